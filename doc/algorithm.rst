@@ -1,0 +1,125 @@
+Decoding algorithm
+==================
+
+This section is normative for the RTL and the reference model alike. The
+decoder follows the anchored iterative decoder of "Anchored Iterative Decoding
+of Reed-Solomon Product Codes for High-Rate Magnetic Tape Storage" (section
+III.B), with the post-processing of its section III.C, adapted to hardware as
+described here.
+
+State
+-----
+
+The state of a block is its bytes, the row syndromes (S1, S2 per row), the
+column syndromes (S_0 to S_31 per column), an anchor bit per column, a row
+list, a column list, the half-iteration count h and the type of the next pass.
+E is the set of erased rows and eps the number of rows in it (see the
+interface specification). At decode start the anchor bits are clear, both
+lists are empty, h is 0 and the next pass is a column pass.
+
+Passes
+------
+
+1. The first pass is a column pass, and row and column passes alternate, except
+   that a pass after post-processing is always a column pass. The first column
+   pass visits every column and the first row pass visits every row. Later
+   passes visit only the entries put on their list since the previous pass of
+   that kind, and take them off the list. Every row and column pass increments
+   h, also one whose list is empty.
+2. Column pass. A visited column with all syndromes zero is anchored and
+   skipped. Any other visited column is decoded with the erasures E by
+   bounded-distance errors-and-erasures decoding. On success every correction
+   is applied to the bytes, the row syndromes of each corrected row are
+   updated, those rows go on the row list, the column's syndromes become zero,
+   and the column is anchored. On failure nothing changes.
+3. Row pass. A visited row with zero syndromes is skipped. Otherwise the
+   single-error solve locates column c = 174 - log(S2/S1) with value
+   e = S1^2/S2. It locates nothing when S1 or S2 is zero or the log exceeds
+   174. The correction is applied only when column c is not anchored and e has
+   at most two bits set (the binary-image filter). Applying it zeroes the row
+   syndromes, updates the syndromes of column c and puts c on the column list.
+4. At the end of every pass the decision is taken in this order. A pending
+   early end (preemption or deadline) ends the block. Otherwise, h equal to
+   the cap ends the block with the CAP flag. Otherwise, when h is at least 2
+   and the pass changed no byte, the loop has converged and post-processing
+   runs. Otherwise the next pass starts.
+
+Within a pass, columns (or rows) are independent, so results do not depend on
+the order in which they are visited or on which solver takes a column. A pass
+reads only syndromes that every update of the previous pass has reached.
+
+Post-processing
+---------------
+
+5. Vote step. Every failing row (nonzero syndromes) whose single-error solve
+   locates a column gives that column one vote. Every column with at least
+   VOTE votes (33 by default) is judged miscorrected: its anchor is released,
+   and every failing row that locates it has its correction applied without the
+   filter.
+6. Stall step, only when the vote step judged no column. When exactly one or
+   two columns have nonzero syndromes, every failing row is solved in erasure
+   mode at those columns, without the filter, and the nonzero corrections are
+   applied. With two columns at locators X1 and X2, e1 = (S2 + S1 X2) /
+   (X1 (X1 + X2)) and e2 = (S2 + S1 X1) / (X2 (X1 + X2)). With one column at
+   locator X1, e1 = S1 / X1, and a row whose S2 differs from e1 X1^2 is left
+   alone.
+7. When post-processing changed a byte, the post-processing round count
+   increments and a column pass over the changed columns follows. Otherwise
+   the block ends. Post-processing steps are not half-iterations, and they run
+   only when h is below the cap, so the cap bounds the loop.
+
+Corrections applied by post-processing update syndromes and lists exactly as
+row-pass corrections do.
+
+Erased rows
+-----------
+
+8. When eps is 32, the column code has no check left. A column fill that
+   absorbed a live error cannot be told from a correct one, and it would
+   spread that error into every erased row. For such a block anchoring is
+   disabled, and rows in E are not row-decoded, not counted in votes and not
+   solved in the stall step. Their bytes are set by column fills alone. When
+   eps is below 32, rows in E are decoded like any other row. When eps is
+   above 32 the block is not decoded.
+
+Column decoding
+---------------
+
+The extension row has locator 0, so an error there adds to S_0 only and gives
+no Chien root. Berlekamp-Massey over S_0 to S_31, with the erasures entered
+first (the erasure locator over rows of E other than 255, and register length
+eps), ends with length L and locator Lambda. L - deg Lambda = 1 means the
+extension row is in error or erased, and its value is the S_0 residual, S_0
+plus the sum of the other error values. A column fails when
+2(L - eps) + eps > 32, when L - deg Lambda > 1, when the number of distinct
+roots over rows 0 to 254 differs from deg Lambda, or when L = deg Lambda and
+the S_0 residual is nonzero. The Forney value at a root X is
+X Omega(X^-1) / Lambda'(X^-1), with Omega = S Lambda mod x^32 and
+S(x) = S_0 + S_1 x + ... + S_31 x^31. A correction of value zero changes
+nothing and is not counted.
+
+End of a block
+--------------
+
+A block ends clean when all row and column syndromes are zero. Its status
+reports h, the post-processing rounds, the CAP and early-end flags, the erasure
+mask and the per-codeword flags: row failing (nonzero row syndromes at the
+end), column failing (nonzero column syndromes at the end), column anchored
+(anchor bit at the end) and row exact at arrival (well-formed with zero
+syndromes as received). The reference model must reproduce block content, h
+and these flags exactly.
+
+A clean block as received runs a full column pass that anchors every column,
+then a full row pass that changes nothing, and ends clean with h = 2 and no
+solver cycle.
+
+Limits of the code
+------------------
+
+Some patterns are beyond the code. At eps = 32 a live row with two errors
+cannot be located, because every erased row then carries a multiple of its
+syndromes. Such a block ends failed, or, when the filter passes a row
+miscorrection, clean with wrong bytes. The smallest stall that the stall step
+clears is two columns by 17 rows at eps = 0 and two columns by 5 rows at
+eps = 24. A two-by-two pattern is corrected by the first column pass when eps
+is 24 or less and ends failed at eps = 32.

@@ -1,0 +1,546 @@
+Interface specification
+=======================
+
+Samarinda-ECC runs on one clock, ``clk``, at 450 MHz, with one synchronous
+active-low reset, ``rst_n``. This document gives everything that is seen at the
+ports and registers: the port list, the beat formats, the block and ingest
+rules, the status descriptor, the register map and the outcome wherever two
+requests meet on one resource. The decoding algorithm is specified in
+``algorithm.rst``. Figures named here are the specification's figures and are
+defined once, in this document or in ``algorithm.rst``.
+
+Code and block layout
+---------------------
+
+A block is a table of 256 rows by 175 columns of bytes over GF(2^8) with the
+field polynomial x^8+x^4+x^3+x^2+1 (0x11D) and alpha = 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Data rows
+     - 0 to 223
+   * - C2 parity rows
+     - 224 to 254
+   * - Extension row
+     - 255, the XOR of rows 0 to 254 in every column
+   * - Data columns
+     - 0 to 172
+   * - C1 parity columns
+     - 173 and 174
+   * - User bytes
+     - 224 x 173 = 38,752; user byte k sits at row k / 173, column k mod 173
+   * - Track of row r
+     - r mod 32, so each track carries 8 rows of a block
+   * - Row locator (C2)
+     - alpha^(254 - r) for rows 0 to 254, and 0 for row 255
+   * - Column locator (C1)
+     - alpha^(174 - c)
+
+Each row is a codeword of C1, the narrow-sense RS code with roots alpha and
+alpha^2 shortened to 175 bytes. Its syndromes are S1 = sum of y[c] X_c and
+S2 = sum of y[c] X_c^2 over the column locators X_c. Each column is a codeword
+of C2, the RS(255,224) code with roots alpha^1 to alpha^31 over rows 0 to 254,
+extended by the overall-parity row 255 to length 256 and distance 33. Its
+syndromes are S_j = sum of y[r] X_r^j for j = 0 to 31, so S_0 is the XOR of all
+256 bytes. A block is clean when every row and column syndrome is zero.
+
+Ports
+-----
+
+All streams follow AXI4-Stream: a transfer happens on a rising edge with
+TVALID and TREADY high, and a source holds TVALID and its payload until the
+transfer. Byte k of TDATA is bits [8k+7:8k].
+
+.. list-table:: Top-level ports of ``sam_top``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk
+     - in
+     - 1
+     - Clock, 450 MHz
+   * - rst_n
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - rd_tvalid, rd_tready, rd_tdata, rd_tkeep, rd_tlast, rd_tuser
+     - in/out
+     - 1, 1, 128, 16, 1, 30
+     - Read detector, row codewords
+   * - vfy_tvalid, vfy_tready, vfy_tdata, vfy_tkeep, vfy_tlast, vfy_tuser
+     - in/out
+     - 1, 1, 128, 16, 1, 30
+     - Read-while-write verify head, same form as the read detector
+   * - wr_tvalid, wr_tready, wr_tdata, wr_tkeep, wr_tlast, wr_tuser
+     - out/in
+     - 1, 1, 128, 16, 1, 30
+     - Write channel, row codewords
+   * - hin_tvalid, hin_tready, hin_tdata, hin_tkeep, hin_tlast
+     - in/out
+     - 1, 1, 128, 16, 1
+     - Host user data in (write mode)
+   * - hout_tvalid, hout_tready, hout_tdata, hout_tkeep, hout_tlast
+     - out/in
+     - 1, 1, 128, 16, 1
+     - Host corrected user data out
+   * - sts_tvalid, sts_tready, sts_tdata, sts_tlast
+     - out/in
+     - 1, 1, 64, 1
+     - Status descriptors
+   * - paddr, pprot, psel, penable, pwrite, pwdata, pstrb
+     - in
+     - 12, 3, 1, 1, 1, 32, 4
+     - APB4 requester side
+   * - pready, prdata, pslverr
+     - out
+     - 1, 32, 1
+     - APB4 completer side
+   * - irq
+     - out
+     - 1
+     - Interrupt, level, active high
+
+Row beats
+~~~~~~~~~
+
+A row travels as 11 beats. Beat b carries columns 16b to 16b+15, column 16b+k
+in byte k. Beats 0 to 9 have TKEEP = 0xFFFF. Beat 10 carries columns 160 to 174
+in bytes 0 to 14 and has TKEEP = 0x7FFF and TLAST high.
+
+.. list-table:: TUSER of the read, verify and write ports
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [4:0]
+     - track
+     - Track the row was read from (written to); must equal row mod 32
+   * - [12:5]
+     - row
+     - Row number 0 to 255
+   * - [28:13]
+     - block
+     - Block number, compared modulo 2^16
+   * - [29]
+     - flag
+     - Read and verify ports: sync loss. Write port: rewrite
+
+TUSER is taken from the first beat of a row. A later beat of the same row with
+different TUSER makes the row malformed.
+
+Host beats
+~~~~~~~~~~
+
+A decoded block leaves ``hout`` as 2,422 beats of 16 user bytes, user byte
+16i+k in byte k of beat i, TKEEP = 0xFFFF, and TLAST on beat 2,421. Host data
+in has the same form.
+
+Read path
+---------
+
+Ingest
+~~~~~~
+
+The read detector port is never back-pressured: ``rd_tready`` is high in every
+cycle out of reset. Each row is written into its block's slot as it arrives,
+and its S1 and S2 are computed on the way. A row is well-formed when it has
+exactly 11 beats with the TKEEP values above, TLAST on beat 10 only, track
+equal to row mod 32 and TUSER constant over its beats. Otherwise it is
+malformed: it is counted and treated as not arrived. A row that runs past 11
+beats without TLAST is malformed, and its beats are discarded up to TLAST.
+
+Ingest keeps up to two blocks open, because track skew interleaves rows of
+adjacent blocks. Block numbers compare modulo 2^16. Let d be the block number
+of an arriving row minus the number of the newest open block, as a signed
+16-bit value.
+
+.. list-table:: Outcome of a row by its block number
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Block is open
+     - Row is taken into it
+   * - No block is open
+     - The block opens, and the row is taken
+   * - 1 <= d <= 32767
+     - Every open block whose number is at least 2 below the row's closes,
+       oldest first. The row's block then opens
+   * - -4 < d <= 0, block not open
+     - Late row of a closed block. Discarded and counted, not reported to the
+       dead-track detector
+   * - d <= -4
+     - Reposition. Both open blocks close, oldest first, and the row's block
+       opens
+
+A block also closes when all 256 row numbers have been seen (well-formed or
+malformed), and every open block closes on a flush (CTRL.FLUSH). When a third
+block would open while two are open, the oldest closes first. A block that
+opens takes the lowest-numbered free slot. With no free slot the block is
+dropped: it stays open to ingest, its rows are reported to the dead-track
+detector but not stored, and a drop record is made (see Slots and order).
+
+Rows within a block may arrive in any order. A row number seen again in the
+same block is a duplicate: it is counted, and the latest copy decides the row's
+content and whether it counts as arrived. The row's bytes are written to the
+buffer as they arrive, so a malformed copy also changes the buffer, but such
+a row is then a missing row and is zeroed by the syndrome pass.
+
+At the close of a block, the rows that never arrived well-formed are its
+missing rows. The erasure mask is frozen first (see Dead-track detector), then
+each missing row is reported to the detector as a non-exact row of track
+row mod 32, in row order.
+
+Erased rows
+~~~~~~~~~~~
+
+The erased rows E of a block are the 8 rows of each track in its erasure mask
+together with its missing rows, and eps is the number of rows in E. When more
+than four tracks are in the mask, track erasures are disabled for the block,
+only missing rows are in E, and the descriptor flags ERASE_OFF. When eps is
+above 32 the block is not decoded: h = 0, the descriptor flags UNDECODED,
+FAILED and REREAD, and the data leaves as received with missing rows zero.
+
+Slots and order
+~~~~~~~~~~~~~~~
+
+Six slots hold blocks from their opening until their descriptor has been sent.
+Blocks are decoded and drained in the order in which they opened, one block in
+the decoder at a time. A slot's life is: filling, closed, syndrome pass,
+waiting, decoding, corrections draining, drain, free. The syndrome pass of the
+next block runs while the current block decodes, in the other of the two
+syndrome banks.
+
+.. list-table:: Resource conflicts and their outcome
+   :header-rows: 1
+
+   * - Situation
+     - Outcome
+   * - A block opens and no slot is free
+     - The block is dropped. Consecutive dropped blocks, with no slot-holding
+       block opened between them, share one drop descriptor that gives the
+       first block number and the count. It is sent in order. IRQ DROPPED
+   * - A block takes the last free slot while the oldest slot-holding block
+       is the one decoding
+     - That block is ended at its next pass boundary, flagged PREEMPT and
+       REREAD. IRQ PREEMPT. When the oldest block is decoded and waiting for
+       the host, nothing is ended
+   * - A decode runs longer than DEADLINE cycles from its start
+     - The block is ended at its next pass boundary, flagged DEADLINE and
+       REREAD. IRQ DEADLINE
+   * - Host stalls hout or sts
+     - Drains stop, slots fill, and the rules above apply. Ingest never stalls
+   * - Ingest writes a word while another unit uses the same buffer macro
+     - Ingest wins. Other requests of that cycle wait
+   * - Two corrections meet on one buffer word
+     - Applied in arrival order. Each read-modify-write sees the previous one
+   * - Two row corrections meet on one column's syndromes
+     - Applied in arrival order, neither is lost
+   * - A row of a block that has closed arrives
+     - Discarded and counted (late row), whether or not the block still holds a
+       slot
+
+An early end is taken only at a pass boundary, before post-processing could
+start. The ended block's content equals the reference state after its h
+half-iterations. A block ended with all syndromes zero is still reported clean.
+
+Drain and descriptors
+~~~~~~~~~~~~~~~~~~~~~
+
+A decoded block drains once every queued correction of it has been written to
+the buffer. Its 2,422 data beats leave on ``hout``, followed by its 16-beat
+descriptor on ``sts``. A dropped-block descriptor has no data. Descriptors
+leave in block order. The slot is free once its descriptor has been sent.
+
+.. list-table:: Status descriptor, 16 beats of 64 bits, TLAST on beat 15
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - Block number (first block of a drop record)
+   * - 0
+     - [16]
+     - CLEAN, all syndromes zero at the end
+   * - 0
+     - [17]
+     - FAILED, not clean (not set on a drop record)
+   * - 0
+     - [18]
+     - CAP, the decode ended at the half-iteration cap
+   * - 0
+     - [19]
+     - PREEMPT, ended early to free a slot
+   * - 0
+     - [20]
+     - DEADLINE, ended early at the slot deadline
+   * - 0
+     - [21]
+     - REREAD, the host should read the block again
+   * - 0
+     - [22]
+     - DROPPED, a drop record
+   * - 0
+     - [23]
+     - ERASE_OFF, more than four dead tracks, track erasures disabled
+   * - 0
+     - [24]
+     - UNDECODED, more than 32 erased rows
+   * - 0
+     - [41:32]
+     - h, half-iterations run
+   * - 0
+     - [47:42]
+     - Post-processing rounds that changed the block
+   * - 0
+     - [63:48]
+     - Drop record: number of blocks dropped. Otherwise 0
+   * - 1
+     - [31:0]
+     - Erasure mask, one bit per track
+   * - 1
+     - [40:32]
+     - eps, number of erased rows
+   * - 1
+     - [56:48]
+     - Number of missing rows
+   * - 2 to 5
+     - all
+     - Row failing, row 64(b-2)+i in bit i of beat b
+   * - 6 to 8
+     - all
+     - Column failing, column 64(b-6)+i in bit i of beat b
+   * - 9 to 11
+     - all
+     - Column anchored, column 64(b-9)+i in bit i of beat b
+   * - 12 to 15
+     - all
+     - Row exact at arrival, row 64(b-12)+i in bit i of beat b
+
+Unused bits are zero. A drop record has zeros in beats 1 to 15 and sets
+DROPPED and REREAD only.
+
+Dead-track detector
+-------------------
+
+Each track has a tumbling window of DTD_WINDOW rows of that track, a count of
+exact rows in the window and a state, live or dead. A well-formed row is
+reported at its end: it is exact when its syndromes are zero and its
+sync-loss flag is low. Missing and malformed rows are reported at block close
+as non-exact. Rows of dropped blocks count. Late rows do not. When a track's
+window fills, a live track with an exact count of DTD_DEAD or fewer becomes
+dead, a dead track with DTD_LIVE or more becomes live, and the window restarts.
+Reports reach the detector in stream order. A well-formed row is reported at
+its last beat. The missing rows of a block are reported when it closes, which
+is at the first beat of the row that closes it, at the last beat of its 256th
+row (after that row's own report), or at a flush. The erasure mask of a block
+is the set of dead tracks at that moment, before its own missing rows count.
+Writing DTD_WINDOW or DTD_THRESH restarts every window without changing the
+states.
+
+With the defaults (a window of 32, dead at zero exact rows, live at four), a
+live track at one flipped bit per row (a binary symmetric channel bit rate of
+1/1,400) is exact with probability e^-1 per row and is declared dead with
+probability about 4 x 10^-7 per window. A track replaced by random bytes is
+declared dead by the end of the first full window of random rows, so within 64
+of its rows.
+
+Registers
+---------
+
+APB4, 32-bit data, 12-bit byte address, no wait states (PREADY is high in
+every cycle out of reset and low in reset). PSLVERR is high for an access to
+an address at or above 0x078 or not word-aligned. PPROT is ignored. PSTRB
+selects the written bytes of read-write registers. Writes to read-only
+registers are ignored.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x53414D01
+     - Block identifier
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - [0] MODE (0 read, 1 write), [8] FLUSH (write 1 to close every open
+       block, reads 0), [9] STATS_CLR (write 1 to clear every counter, reads 0)
+   * - 0x008
+     - CAP
+     - RW
+     - 350
+     - [9:0] half-iteration cap. A write of 0 stores 1
+   * - 0x00C
+     - DEADLINE
+     - RW
+     - 34,880
+     - [23:0] slot deadline in cycles from decode start. 0 disables it
+   * - 0x010
+     - VOTE
+     - RW
+     - 33
+     - [8:0] vote threshold of post-processing. A write of 0 stores 1
+   * - 0x014
+     - DTD_WINDOW
+     - RW
+     - 32
+     - [12:0] window in rows per track, 1 to 4,096. A write of 0 stores 1 and
+       a larger value stores 4,096
+   * - 0x018
+     - DTD_THRESH
+     - RW
+     - 0x0004_0000
+     - [12:0] DTD_DEAD, [28:16] DTD_LIVE
+   * - 0x01C
+     - IRQ_EN
+     - RW
+     - 0
+     - Enable per IRQ_STATUS bit
+   * - 0x020
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - [0] RECORD, a record entered the block-status queue. [1] QUEUE_OVF.
+       [2] DROPPED. [3] PREEMPT. [4] DEADLINE. [5] ERASE_OFF. [6] FAILED
+   * - 0x024
+     - STATUS
+     - RO
+     - 0x0000_000E
+     - [2:0] free slots, [3] IDLE (every slot free), [4] MODE_ACTIVE,
+       [12:8] queue level 0 to 16
+   * - 0x028
+     - BSQ_DATA0
+     - RO
+     - 0
+     - Head record, descriptor beat 0 bits [31:0]
+   * - 0x02C
+     - BSQ_DATA1
+     - RO
+     - 0
+     - Head record, descriptor beat 0 bits [63:32]
+   * - 0x030
+     - BSQ_DATA2
+     - RO
+     - 0
+     - Head record, descriptor beat 1 bits [31:0]
+   * - 0x034
+     - BSQ_DATA3
+     - RO
+     - 0
+     - Head record, descriptor beat 1 bits [63:32]
+   * - 0x038
+     - BSQ_POP
+     - WO
+     - 
+     - Any write removes the head record. No effect when empty
+   * - 0x03C
+     - DEAD_TRACKS
+     - RO
+     - 0
+     - Current dead-track state, one bit per track
+   * - 0x040
+     - CNT_BLOCKS
+     - RO
+     - 0
+     - Descriptors of slot-holding blocks
+   * - 0x044
+     - CNT_CLEAN
+     - RO
+     - 0
+     - Blocks ended clean
+   * - 0x048
+     - CNT_FAILED
+     - RO
+     - 0
+     - Blocks ended failed
+   * - 0x04C
+     - CNT_EARLY
+     - RO
+     - 0
+     - Blocks ended by PREEMPT or DEADLINE
+   * - 0x050
+     - CNT_DROPPED
+     - RO
+     - 0
+     - Blocks dropped
+   * - 0x054
+     - CNT_ROW_CORR
+     - RO
+     - 0
+     - Bytes corrected by row solves, post-processing included
+   * - 0x058
+     - CNT_COL_CORR
+     - RO
+     - 0
+     - Bytes corrected by column decodes
+   * - 0x05C
+     - CNT_LATE
+     - RO
+     - 0
+     - Late rows
+   * - 0x060
+     - CNT_DUP
+     - RO
+     - 0
+     - Duplicate rows
+   * - 0x064
+     - CNT_MALFORMED
+     - RO
+     - 0
+     - Malformed rows
+   * - 0x068
+     - CNT_BUF_READS
+     - RO
+     - 0
+     - Buffer word reads by the syndrome pass and the drain
+   * - 0x06C
+     - CNT_SOLVER
+     - RO
+     - 0
+     - Enabled cycles of both solvers, summed
+   * - 0x070
+     - CNT_CHIEN
+     - RO
+     - 0
+     - Enabled cycles of the Chien-Forney unit
+   * - 0x074
+     - CNT_QUEUE_OVF
+     - RO
+     - 0
+     - Records lost to a full block-status queue
+
+Counters are 32 bits and saturate. The block-status queue holds 16 records.
+A record is pushed when a descriptor is handed to the drain, so records are in
+block order. When the queue is full the new record is discarded, QUEUE_OVF is
+set and CNT_QUEUE_OVF counts it. ``irq`` is high while any bit of
+IRQ_STATUS AND IRQ_EN is set. A register write and a hardware event that set
+and clear one IRQ_STATUS bit in the same cycle leave it set. A BSQ_POP and a
+push in the same cycle are both carried out. MODE takes effect when every slot
+is free. The write path is not built yet, so write mode accepts no host data.
+
+Reset
+-----
+
+There is one clock domain. Reset clears all control state: open blocks,
+slots, queues, worklists, counters, registers and the dead-track state. It
+does not clear SRAM contents. Blocks in flight are lost without a descriptor.
+No port accepts a transfer while ``rst_n`` is low: rd_tready, vfy_tready,
+hin_tready and pready are low, and hout_tvalid, sts_tvalid and wr_tvalid are
+low. Every port accepts a transfer in the first cycle after reset ends.

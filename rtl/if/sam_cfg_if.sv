@@ -1,0 +1,18 @@
+// Configuration from the registers
+
+interface sam_cfg_if;
+  import sam_pkg::*;
+
+  logic                  mode_write;
+  hcount_t               cap;
+  logic [DEADLINE_W-1:0] deadline;
+  logic [8:0]            vote_thr;
+  logic [DTD_W-1:0]      dtd_window;
+  logic [DTD_W-1:0]      dtd_dead_thr;
+  logic [DTD_W-1:0]      dtd_live_thr;
+  logic                  flush;
+  logic                  dtd_restart;
+
+  modport source(output mode_write, output cap, output deadline, output vote_thr, output dtd_window, output dtd_dead_thr, output dtd_live_thr, output flush, output dtd_restart);
+  modport sink(input mode_write, input cap, input deadline, input vote_thr, input dtd_window, input dtd_dead_thr, input dtd_live_thr, input flush, input dtd_restart);
+endinterface

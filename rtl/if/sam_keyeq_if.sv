@@ -1,0 +1,41 @@
+// Key equation result, solvers to Chien-Forney
+
+interface sam_keyeq_if;
+  import sam_pkg::*;
+
+  logic    valid;
+  logic    ready;
+  col_t    col;
+  lambda_t lambda;
+  omega_t  omega;
+  len_t    len;
+  gf_t     s0;
+
+  modport source(
+      output valid,
+      output col,
+      output lambda,
+      output omega,
+      output len,
+      output s0,
+      input ready
+  );
+  modport sink(
+      input valid,
+      input col,
+      input lambda,
+      input omega,
+      input len,
+      input s0,
+      output ready
+  );
+  modport monitor(
+      input valid,
+      input col,
+      input lambda,
+      input omega,
+      input len,
+      input s0,
+      input ready
+  );
+endinterface

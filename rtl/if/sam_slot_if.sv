@@ -1,0 +1,50 @@
+// Slot allocation and block close, ingest to sequencer
+
+interface sam_slot_if;
+  import sam_pkg::*;
+
+  logic       free_ok;
+  slot_t      free_slot;
+  logic       alloc;
+  blk_t       alloc_block;
+  logic       drop;
+  blk_t       drop_block;
+  logic       close_valid;
+  slot_t      close_slot;
+  blk_t       close_block;
+  row_map_t   close_arrived;
+  row_map_t   close_exact;
+  track_map_t close_mask;
+  logic       close_erase_off;
+
+  modport ingest(
+      input free_ok,
+      input free_slot,
+      output alloc,
+      output alloc_block,
+      output drop,
+      output drop_block,
+      output close_valid,
+      output close_slot,
+      output close_block,
+      output close_arrived,
+      output close_exact,
+      output close_mask,
+      output close_erase_off
+  );
+  modport sequencer(
+      output free_ok,
+      output free_slot,
+      input alloc,
+      input alloc_block,
+      input drop,
+      input drop_block,
+      input close_valid,
+      input close_slot,
+      input close_block,
+      input close_arrived,
+      input close_exact,
+      input close_mask,
+      input close_erase_off
+  );
+endinterface

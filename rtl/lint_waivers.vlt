@@ -1,0 +1,5 @@
+`verilator_config
+// Waivers for Verilator -Wall, each with its reason
+// package constants are shared by all units and not every unit uses each
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/sam_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/sam_gf_tables_pkg.sv"

@@ -1,0 +1,31 @@
+rtl/pkg/sam_gf_tables_pkg.sv
+rtl/pkg/sam_pkg.sv
+rtl/if/sam_bufport_if.sv
+rtl/if/sam_bufstat_if.sv
+rtl/if/sam_blkctx_if.sv
+rtl/if/sam_cfg_if.sv
+rtl/if/sam_coljob_if.sv
+rtl/if/sam_colreq_if.sv
+rtl/if/sam_corr_if.sv
+rtl/if/sam_desc_if.sv
+rtl/if/sam_dtd_if.sv
+rtl/if/sam_keyeq_if.sv
+rtl/if/sam_rowjob_if.sv
+rtl/if/sam_rowres_if.sv
+rtl/if/sam_rstrd_if.sv
+rtl/if/sam_slot_if.sv
+rtl/if/sam_stat_if.sv
+rtl/if/sam_synpass_if.sv
+rtl/if/sam_verdict_if.sv
+rtl/ram/sam_ram_sp.sv
+rtl/ing/sam_ing.sv
+rtl/dtd/sam_dtd.sv
+rtl/buf/sam_buf.sv
+rtl/csyn/sam_csyn.sv
+rtl/kes/sam_kes.sv
+rtl/chf/sam_chf.sv
+rtl/row/sam_row.sv
+rtl/seq/sam_seq.sv
+rtl/out/sam_out.sv
+rtl/csr/sam_csr.sv
+rtl/top/sam_top.sv

@@ -1,0 +1,233 @@
+// Samarinda-ECC top level
+
+module sam_top
+  import sam_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+    // read detector
+    input  logic               rd_tvalid,
+    output logic               rd_tready,
+    input  logic [      127:0] rd_tdata,
+    input  logic [       15:0] rd_tkeep,
+    input  logic               rd_tlast,
+    input  logic [TUSER_W-1:0] rd_tuser,
+    // read-while-write verify head
+    input  logic               vfy_tvalid,
+    output logic               vfy_tready,
+    input  logic [      127:0] vfy_tdata,
+    input  logic [       15:0] vfy_tkeep,
+    input  logic               vfy_tlast,
+    input  logic [TUSER_W-1:0] vfy_tuser,
+    // write channel
+    output logic               wr_tvalid,
+    input  logic               wr_tready,
+    output logic [      127:0] wr_tdata,
+    output logic [       15:0] wr_tkeep,
+    output logic               wr_tlast,
+    output logic [TUSER_W-1:0] wr_tuser,
+    // host data in
+    input  logic               hin_tvalid,
+    output logic               hin_tready,
+    input  logic [      127:0] hin_tdata,
+    input  logic [       15:0] hin_tkeep,
+    input  logic               hin_tlast,
+    // host data out
+    output logic               hout_tvalid,
+    input  logic               hout_tready,
+    output logic [      127:0] hout_tdata,
+    output logic [       15:0] hout_tkeep,
+    output logic               hout_tlast,
+    // status stream
+    output logic               sts_tvalid,
+    input  logic               sts_tready,
+    output logic [       63:0] sts_tdata,
+    output logic               sts_tlast,
+    // registers
+    input  logic [       11:0] paddr,
+    input  logic [        2:0] pprot,
+    input  logic               psel,
+    input  logic               penable,
+    input  logic               pwrite,
+    input  logic [       31:0] pwdata,
+    input  logic [        3:0] pstrb,
+    output logic               pready,
+    output logic [       31:0] prdata,
+    output logic               pslverr,
+    output logic               irq
+);
+
+  sam_bufport_if ing_buf ();
+  sam_bufport_if syn_buf ();
+  sam_bufport_if drain_buf ();
+  sam_rstrd_if rst_rd ();
+  sam_slot_if slot ();
+  sam_dtd_if dtd ();
+  sam_cfg_if cfg ();
+  sam_stat_if stat ();
+  sam_bufstat_if bufstat ();
+  sam_synpass_if synpass ();
+  sam_blkctx_if ctx ();
+  sam_colreq_if colreq ();
+  sam_coljob_if coljob ();
+  sam_keyeq_if keyeq ();
+  sam_verdict_if verdict ();
+  sam_corr_if col_corr_buf ();
+  sam_corr_if col_corr_row ();
+  sam_corr_if row_corr_buf ();
+  sam_corr_if row_corr_syn ();
+  sam_rowjob_if rowjob ();
+  sam_rowres_if rowres ();
+  sam_desc_if desc ();
+
+  // read path
+  sam_ing u_ing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_tvalid(rd_tvalid),
+      .rd_tready(rd_tready),
+      .rd_tdata(rd_tdata),
+      .rd_tkeep(rd_tkeep),
+      .rd_tlast(rd_tlast),
+      .rd_tuser(rd_tuser),
+      .buf_port(ing_buf.client),
+      .rst_rd(rst_rd.server),
+      .slot(slot.ingest),
+      .dtd(dtd.ingest),
+      .cfg(cfg.sink),
+      .stat(stat.ingest)
+  );
+
+  sam_dtd u_dtd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dtd(dtd.detector),
+      .cfg(cfg.sink)
+  );
+
+  sam_buf u_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ing_port(ing_buf.buffer),
+      .syn_port(syn_buf.buffer),
+      .drain_port(drain_buf.buffer),
+      .col_corr(col_corr_buf.sink),
+      .row_corr(row_corr_buf.sink),
+      .bufstat(bufstat.buffer),
+      .stat(stat.buffer)
+  );
+
+  sam_csyn u_csyn (
+      .clk(clk),
+      .rst_n(rst_n),
+      .buf_port(syn_buf.client),
+      .pass(synpass.store),
+      .ctx(ctx.sink),
+      .req(colreq.sink),
+      .job(coljob.source),
+      .verdict(verdict.sink),
+      .row_corr(row_corr_syn.sink)
+  );
+
+  // column decoder
+  sam_kes u_kes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(ctx.sink),
+      .job(coljob.sink),
+      .key(keyeq.source),
+      .stat(stat.solver)
+  );
+
+  sam_chf u_chf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(ctx.sink),
+      .key(keyeq.sink),
+      .corr_buf(col_corr_buf.source),
+      .corr_row(col_corr_row.source),
+      .verdict(verdict.source),
+      .stat(stat.chien)
+  );
+
+  // row unit and sequencer
+  sam_row u_row (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(ctx.sink),
+      .rst_rd(rst_rd.client),
+      .job(rowjob.sink),
+      .res(rowres.source),
+      .col_corr(col_corr_row.sink),
+      .corr_buf(row_corr_buf.source),
+      .corr_syn(row_corr_syn.source)
+  );
+
+  sam_seq u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot(slot.sequencer),
+      .pass(synpass.control),
+      .ctx(ctx.source),
+      .colreq(colreq.source),
+      .verdict(verdict.sink),
+      .col_corr(col_corr_row.monitor),
+      .row_corr(row_corr_syn.monitor),
+      .rowjob(rowjob.source),
+      .rowres(rowres.sink),
+      .desc(desc.source),
+      .bufstat(bufstat.sink),
+      .cfg(cfg.sink),
+      .stat(stat.sequencer)
+  );
+
+  // drain and host side
+  sam_out u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .desc(desc.sink),
+      .buf_port(drain_buf.client),
+      .hout_tvalid(hout_tvalid),
+      .hout_tready(hout_tready),
+      .hout_tdata(hout_tdata),
+      .hout_tkeep(hout_tkeep),
+      .hout_tlast(hout_tlast),
+      .sts_tvalid(sts_tvalid),
+      .sts_tready(sts_tready),
+      .sts_tdata(sts_tdata),
+      .sts_tlast(sts_tlast)
+  );
+
+  sam_csr u_csr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .pprot(pprot),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr),
+      .irq(irq),
+      .cfg(cfg.source),
+      .stat(stat.csr),
+      .dtd(dtd.monitor)
+  );
+
+  // write path, not built: ports held idle
+  assign vfy_tready = 1'b0;
+  assign hin_tready = 1'b0;
+  assign wr_tvalid = 1'b0;
+  assign wr_tdata = '0;
+  assign wr_tkeep = '0;
+  assign wr_tlast = 1'b0;
+  assign wr_tuser = '0;
+
+  logic unused_write_path;
+  assign unused_write_path = ^{vfy_tvalid, vfy_tdata, vfy_tkeep, vfy_tlast, vfy_tuser,
+                               wr_tready, hin_tvalid, hin_tdata, hin_tkeep, hin_tlast};
+
+endmodule
