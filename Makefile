@@ -16,7 +16,7 @@ SLANG ?= slang
 VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --x-assign unique --x-initial unique -O2 \
-  -CFLAGS "-O2 -std=gnu++17" -I$(ROOT)/dv/model
+  -CFLAGS "-O2 -std=gnu++17 -I$(ROOT)/dv/model"
 VL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
@@ -54,6 +54,10 @@ test-top:
 	@bash scripts/run_tests.sh top $(TOP_TESTS)
 
 test: model-check test-units test-top
+
+# reference model self-test and cross-check against galois and reedsolo
+model-check:
+	python3 scripts/model_check.py
 
 -include dv/tb/tb.mk
 -include tools/tools.mk

@@ -106,7 +106,7 @@ reports h, the post-processing rounds, the CAP and early-end flags, the erasure
 mask and the per-codeword flags: row failing (nonzero row syndromes at the
 end), column failing (nonzero column syndromes at the end), column anchored
 (anchor bit at the end) and row exact at arrival (well-formed with zero
-syndromes as received). The reference model must reproduce block content, h
+syndromes as received, whatever its sync-loss flag). The reference model must reproduce block content, h
 and these flags exactly.
 
 A clean block as received runs a full column pass that anchors every column,
@@ -119,7 +119,12 @@ Limits of the code
 Some patterns are beyond the code. At eps = 32 a live row with two errors
 cannot be located, because every erased row then carries a multiple of its
 syndromes. Such a block ends failed, or, when the filter passes a row
-miscorrection, clean with wrong bytes. The smallest stall that the stall step
-clears is two columns by 17 rows at eps = 0 and two columns by 5 rows at
-eps = 24. A two-by-two pattern is corrected by the first column pass when eps
-is 24 or less and ends failed at eps = 32.
+miscorrection, clean with wrong bytes. With four dead tracks and one flipped
+bit per eight live rows, the reference model ends about 72% of blocks failed
+and about 6% clean with wrong bytes, because a live row with two flipped bits
+is common on that channel. The smallest stall that the stall step clears is
+two columns by 17 rows at eps = 0 and two columns by 5 rows at eps = 24,
+where one of the two columns can also miscorrect in the first column pass and
+the block then fails. A two-by-two pattern is corrected by the first column
+pass when eps is 24 or less. At eps = 32 it ends failed, or clean with wrong
+bytes when a row miscorrection passes the filter.

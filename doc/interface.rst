@@ -251,6 +251,18 @@ An early end is taken only at a pass boundary, before post-processing could
 start. The ended block's content equals the reference state after its h
 half-iterations. A block ended with all syndromes zero is still reported clean.
 
+Rewritten rows
+~~~~~~~~~~~~~~
+
+This rule is specified for the write path and is not built yet. Today a late
+row is discarded. A row that failed verification is rewritten behind its
+block, so on read its good copy arrives after the block has closed. A block
+that ends failed will therefore be held in its slot while at least two slots
+are free, for up to REWRITE_HOLD blocks of later arrivals. A late row of a
+held block that is exact replaces the stored row when the stored row is not
+exact, and when the hold ends with at least one replaced row the block's
+syndrome pass and decode run again before it drains.
+
 Drain and descriptors
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -352,7 +364,8 @@ live track at one flipped bit per row (a binary symmetric channel bit rate of
 1/1,400) is exact with probability e^-1 per row and is declared dead with
 probability about 4 x 10^-7 per window. A track replaced by random bytes is
 declared dead by the end of the first full window of random rows, so within 64
-of its rows.
+of its rows, unless one of those random rows happens to be exact (about
+5 x 10^-4 per window).
 
 Registers
 ---------

@@ -1,0 +1,152 @@
+Design
+======
+
+Samarinda-ECC decodes a Reed-Solomon product code of 256 rows by 175 columns
+for a 32-track tape drive at 1,000 MB/s of user data. One clock at 450 MHz
+drives the whole block, so a block arrives every 17,440 cycles as 2,816 row
+beats. The decoder is the anchored iterative decoder of "Anchored Iterative
+Decoding of Reed-Solomon Product Codes for High-Rate Magnetic Tape Storage"
+(section III), entirely in hardware. It works on syndromes only, and every
+correction is written into the block buffer as a byte read-modify-write.
+
+Block diagram
+-------------
+
+::
+
+   rd ──► sam_ing ──rows──► sam_buf (6 slots x 11 banks) ◄──corrections──┐
+            │  │                 │  ▲                                    │
+            │  └─row status─┐    │  └─reads──── sam_out ──► hout, sts    │
+            ▼               │    ▼                                      │
+         sam_dtd            │  sam_csyn ──column jobs──► sam_kes (x2)    │
+            │               │    ▲  ▲                         │          │
+            └──mask──► sam_seq ──┘  │ row updates             ▼          │
+                        │  ▲        │                     sam_chf ───────┤
+                        ▼  │        │                         │          │
+                       sam_row ─────┴─────────────────────────┘──────────┘
+                        ▲
+   APB ──► sam_csr ─────┘ (configuration, status queue, counters, irq)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+   * - sam_ing
+     - Takes row beats from the read detector at up to one per cycle and
+       never back-pressures. Writes each row into its slot, computes S1 and
+       S2 as the bytes arrive, keeps two blocks open and closes them.
+   * - sam_dtd
+     - Counts exact rows per track over a tumbling window and keeps a
+       dead or live state per track with hysteresis.
+   * - sam_buf
+     - Six block slots, each 11 banks of 256 x 128 single-port macros (one
+       per 16-column slice). Per-macro arbitration with ingest first, and a
+       correction queue per bank that turns byte corrections into
+       read-modify-writes.
+   * - sam_csyn
+     - Column syndrome pass over a closed slot in 2,816 cycles, two syndrome
+       banks, column jobs to the solvers, and incremental updates from row
+       corrections.
+   * - sam_kes
+     - Two errors-and-erasures solvers, reformulated inversionless
+       Berlekamp-Massey over S_0 to S_31.
+   * - sam_chf
+     - Chien search over 16 rows per cycle, Forney values, the extension-row
+       value and the column verdict.
+   * - sam_row
+     - The working row syndrome table, single-error and erasure-mode row
+       solves, the anchor check and the binary-image filter.
+   * - sam_seq
+     - Slot life cycle, pass control, worklists, anchors, post-processing,
+       cap, early ends and each block's status.
+   * - sam_out
+     - Drains a decoded slot as packed user bytes, then its descriptor.
+   * - sam_csr
+     - APB4 registers, the block-status queue, counters and the interrupt.
+
+The write path (sam_enc and sam_fmt) is not built yet. Its ports are held
+idle.
+
+Read path
+---------
+
+A block flows through a slot. Ingest fills a free slot and closes the block.
+The syndrome pass then reads the slot once, slice by slice, writing zeros in
+place of rows that did not arrive, and leaves the column syndromes and a
+nonzero-column map in one of the two syndrome banks. The row unit loads the
+block's row syndromes from the row status table written by ingest. The
+sequencer then runs passes until the decode ends. In a column pass it asks the
+syndrome store for each listed column with nonzero syndromes, the store hands
+the syndromes to a free solver, the solver's locator and evaluator go to the
+Chien-Forney unit, and a successful column sends its corrections to the buffer
+and to the row unit, which updates the row syndromes. In a row pass the
+sequencer sends each listed row to the row unit, which solves it and sends an
+accepted correction to the buffer and to the syndrome store. Once the decode
+has ended and every queued correction is written, the drain reads rows 0 to
+223 once and sends the user bytes and the descriptor.
+
+The decoder never reads the buffer, so buffer writes may trail it. The pass
+boundary is kept on the syndromes: a column pass starts only when every row
+correction has reached the column syndromes, and a row pass only when every
+column verdict, and so every column correction, is in.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Rate
+     - Worst case per block
+   * - Syndrome pass
+     - 1 word per cycle
+     - 2,816 cycles after the last row
+   * - Column pass
+     - 2 solvers of at most 40 cycles, Chien 16 cycles, 1 correction per cycle
+     - about 5,700 cycles with four dead tracks (175 columns x 32 corrections)
+   * - Row pass
+     - 1 row per cycle
+     - about 300 cycles
+   * - Drain
+     - 1 beat per cycle
+     - 2,422 beats
+
+Low power comes from the architecture. Columns and rows with zero syndromes
+are skipped, passes after the first two touch only list entries, corrections
+are byte writes, and the solver and Chien registers run on enables, so a clean
+block costs two full-block buffer reads and no solver cycle.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Organisation
+   * - Block buffer
+     - 6 x 44,800 bytes
+     - 66 macros of 256 x 128 (slot x slice)
+   * - Column syndromes
+     - 2 x 175 x 256 bits
+     - one 256 x 256 macro per bank
+   * - Row status
+     - 6 x 256 x 16 bits
+     - one 2,048 x 39 macro
+   * - Descriptor queue
+     - 16 x 1,024 bits
+     - one 64 x 256 macro
+   * - Working row table
+     - 256 x 16 bits
+     - flops
+
+Every array over 4,096 bits sits behind the RAM wrapper, sam_ram_sp, which
+maps it to an ASAP7 fakeram macro. The simulation models of the macros in
+rtl/ram/models are the project's own. Their read data is defined only in the
+cycle after a read.

@@ -1,0 +1,670 @@
+// Reference model self-test
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "sam_model.h"
+
+static int passed = 0;
+static int failed = 0;
+
+static void check(int condition, const char *name) {
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL: %s\n", name);
+  }
+}
+
+static int track_bits(int first, int count) {
+  unsigned int mask = 0;
+  int k;
+  for (k = 0; k < count; k++) {
+    mask |= 1U << ((first + 7 * k) % 32);
+  }
+  return (int)mask;
+}
+
+static int column_is_zero(const unsigned char *syn) {
+  int j;
+  for (j = 0; j < 32; j++) {
+    if (syn[j] != 0) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+// Check the field and the row solvers against direct arithmetic.
+static void test_field(void) {
+  int a;
+  int bad = 0;
+
+  printf("selftest: field and row solvers\n");
+  for (a = 1; a < 256; a++) {
+    if (sm_gf_mul(a, sm_gf_inv(a)) != 1 || sm_gf_exp(sm_gf_log(a)) != a) {
+      bad++;
+    }
+  }
+  check(bad == 0, "field inverse and log");
+  check(sm_gf_exp(8) == 0x1d && sm_gf_exp(255) == 1 && sm_gf_exp(-1) == sm_gf_inv(2), "field exp");
+
+  for (a = 0; a < 2000; a++) {
+    int col_a = rand() % 175;
+    int col_b = (col_a + 1 + rand() % 174) % 175;
+    int value_a = 1 + rand() % 255;
+    int value_b = 1 + rand() % 255;
+    int x_a = sm_gf_exp(174 - col_a);
+    int x_b = sm_gf_exp(174 - col_b);
+    int s1 = sm_gf_mul(value_a, x_a);
+    int s2 = sm_gf_mul(value_a, sm_gf_mul(x_a, x_a));
+    int col;
+    int value;
+    int got_a;
+    int got_b;
+    if (!sm_row_solve(s1, s2, &col, &value) || col != col_a || value != value_a) {
+      bad++;
+    }
+    if (!sm_row_solve1(s1, s2, col_a, &value) || value != value_a) {
+      bad++;
+    }
+    s1 ^= sm_gf_mul(value_b, x_b);
+    s2 ^= sm_gf_mul(value_b, sm_gf_mul(x_b, x_b));
+    sm_row_solve2(s1, s2, col_a, col_b, &got_a, &got_b);
+    if (got_a != value_a || got_b != value_b) {
+      bad++;
+    }
+  }
+  check(bad == 0, "row solves");
+  check(sm_weight_ok(0x81) && !sm_weight_ok(0x83) && sm_weight_ok(0), "two-bit filter");
+}
+
+// Encode blocks and check every codeword.
+static void test_encoder(void) {
+  int handle;
+  int k;
+  int row;
+  int col;
+  int bad = 0;
+
+  printf("selftest: encoder\n");
+  handle = sm_block_new(7);
+  check(handle >= 0, "block handle");
+  check(sm_encode(handle) == 1, "random block encodes to codewords");
+  for (k = 0; k < 38752; k++) {
+    sm_set_user(handle, k, k & 0xff);
+  }
+  check(sm_encode(handle) == 1, "counting block encodes to codewords");
+  check(sm_user_byte(handle, 38751) == (38751 & 0xff), "user byte order");
+  for (col = 0; col < 175; col++) {
+    int extension = 0;
+    for (row = 0; row < 255; row++) {
+      extension ^= sm_sent_byte(handle, row, col);
+    }
+    bad += extension != sm_sent_byte(handle, 255, col);
+  }
+  check(bad == 0, "extension row");
+  sm_block_free(handle);
+}
+
+// Random errors and erasures within and beyond the column capacity.
+static void test_column_decoder(void) {
+  unsigned char column[256];
+  unsigned char truth[256];
+  unsigned char syn[32];
+  unsigned char err[256];
+  unsigned char erase_rows[32];
+  int trial;
+  int bad_inside = 0;
+  int bad_outside = 0;
+  int outside_ok = 0;
+
+  printf("selftest: column decoder\n");
+  for (trial = 0; trial < 20000; trial++) {
+    int eps = rand() % 33;
+    int errors = (32 - eps) / 2;
+    int beyond = trial % 4 == 3;
+    int used[256];
+    int count = 0;
+    int k;
+    int row;
+
+    if (errors > 0) {
+      errors = rand() % (errors + 1);
+    }
+    if (beyond) {
+      errors = (32 - eps) / 2 + 1 + rand() % 4;
+    }
+
+    // a codeword: zero is enough since the decoder is linear
+    memset(truth, 0, sizeof(truth));
+    memset(column, 0, sizeof(column));
+    memset(used, 0, sizeof(used));
+
+    // erasures, ascending, row 255 included sometimes
+    while (count < eps) {
+      row = rand() % 4 == 0 ? 255 : rand() % 256;
+      if (!used[row]) {
+        used[row] = 1;
+        count++;
+      }
+    }
+    count = 0;
+    for (row = 0; row < 256; row++) {
+      if (used[row]) {
+        erase_rows[count++] = (unsigned char)row;
+        column[row] = (unsigned char)(rand() % 256);
+      }
+    }
+    for (k = 0; k < errors; k++) {
+      do {
+        row = rand() % 8 == 0 ? 255 : rand() % 256;
+      } while (used[row]);
+      used[row] = 2;
+      column[row] = (unsigned char)(1 + rand() % 255);
+    }
+    sm_syndromes_col(column, syn);
+    if (!beyond) {
+      if (!sm_col_decode(syn, eps, erase_rows, err)) {
+        bad_inside++;
+        continue;
+      }
+      for (row = 0; row < 256; row++) {
+        if ((column[row] ^ err[row]) != truth[row]) {
+          bad_inside++;
+          break;
+        }
+      }
+    } else if (sm_col_decode(syn, eps, erase_rows, err)) {
+      // a success beyond capacity must still land on a codeword
+      for (row = 0; row < 256; row++) {
+        column[row] ^= err[row];
+      }
+      sm_syndromes_col(column, syn);
+      outside_ok++;
+      bad_outside += !column_is_zero(syn);
+    }
+  }
+  printf("selftest: %d decodes beyond capacity reported success\n", outside_ok);
+  check(bad_inside == 0, "column decode within 2v + eps <= 32");
+  check(bad_outside == 0, "column decode success gives a codeword");
+
+  // extension alone in error and alone erased
+  memset(column, 0, sizeof(column));
+  column[255] = 0x5a;
+  sm_syndromes_col(column, syn);
+  check(sm_col_decode(syn, 0, erase_rows, err) && err[255] == 0x5a, "extension error");
+  erase_rows[0] = 255;
+  check(sm_col_decode(syn, 1, erase_rows, err) && err[255] == 0x5a, "extension erasure");
+  column[3] = 0x11;
+  sm_syndromes_col(column, syn);
+  check(sm_col_decode(syn, 0, erase_rows, err) && err[255] == 0x5a && err[3] == 0x11, "extension and row 3");
+}
+
+// Flip one bit in each of count distinct live rows.
+static void plant_live_bits(int handle, int dead_mask, int count) {
+  int used[256];
+  int k;
+  memset(used, 0, sizeof(used));
+  for (k = 0; k < count; k++) {
+    int row;
+    do {
+      row = rand() % 256;
+    } while (used[row] || ((unsigned int)dead_mask >> (row % 32) & 1U));
+    used[row] = 1;
+    sm_ch_flip_bit(handle, row, rand() % 175, rand() % 8);
+  }
+}
+
+static int decode_ok(int handle, int dead_mask) {
+  sm_decode_mask(handle, dead_mask, 350, 33, 0);
+  return sm_clean(handle) == 1 && sm_bytes_wrong(handle) == 0;
+}
+
+// Clean channel, light and heavy flips.
+static void test_flips(void) {
+  int handle;
+  int k;
+  int col;
+  int anchored = 0;
+  int exact = 0;
+  int clean = 0;
+  int highest = 0;
+
+  printf("selftest: clean block and random flips\n");
+  handle = sm_block_new(1);
+  check(decode_ok(handle, 0), "clean block decodes");
+  check(sm_h(handle) == 2 && sm_pp_rounds(handle) == 0 && !sm_cap_hit(handle), "clean block h 2");
+  for (col = 0; col < 175; col++) {
+    anchored += sm_col_anchor(handle, col);
+  }
+  for (k = 0; k < 256; k++) {
+    exact += sm_row_exact(handle, k);
+  }
+  check(anchored == 175 && exact == 256, "clean block flags");
+  sm_block_free(handle);
+
+  for (k = 0; k < 20; k++) {
+    handle = sm_block_new(100 + k);
+    sm_ch_bsc(handle, k < 10 ? 1.0 : 6.0, -1, 0, 255);
+    clean += decode_ok(handle, 0);
+    if (sm_h(handle) > highest) {
+      highest = sm_h(handle);
+    }
+    sm_block_free(handle);
+  }
+  printf("selftest: flips, %d of 20 blocks clean, highest h %d\n", clean, highest);
+  check(clean == 20, "blocks at one and six flips per row");
+}
+
+// Dead tracks up to four with single-bit errors on live rows, then the throughput channel.
+static void test_dead_tracks(void) {
+  int tracks;
+  int k;
+
+  printf("selftest: dead tracks\n");
+  for (tracks = 1; tracks <= 4; tracks++) {
+    int clean = 0;
+    int highest = 0;
+    for (k = 0; k < 8; k++) {
+      int mask = track_bits(k, tracks);
+      int handle = sm_block_new(200 + 10 * tracks + k);
+      int track;
+      for (track = 0; track < 32; track++) {
+        if ((unsigned int)mask >> track & 1U) {
+          sm_ch_dead_track(handle, track, 0);
+        }
+      }
+      plant_live_bits(handle, mask, 24);
+      clean += decode_ok(handle, mask);
+      if (sm_h(handle) > highest) {
+        highest = sm_h(handle);
+      }
+      check(sm_eps(handle) == 8 * tracks && sm_four_track(handle) == (tracks == 4), "eps of dead tracks");
+      sm_block_free(handle);
+    }
+    printf("selftest: %d dead tracks, %d of 8 clean, highest h %d\n", tracks, clean, highest);
+    check(clean == 8 && highest <= 4, "dead tracks with single-bit live rows");
+  }
+
+  // the throughput channel: a live row with two byte errors is beyond the code at four dead tracks
+  {
+    int clean = 0;
+    int wrong = 0;
+    int highest = 0;
+    for (k = 0; k < 32; k++) {
+      int mask = track_bits(k, 4);
+      int handle = sm_block_new(260 + k);
+      int track;
+      for (track = 0; track < 32; track++) {
+        if ((unsigned int)mask >> track & 1U) {
+          sm_ch_dead_track(handle, track, 0);
+        }
+      }
+      sm_ch_bsc(handle, 0.125, ~mask, 0, 255);
+      sm_decode_mask(handle, mask, 350, 33, 0);
+      clean += sm_clean(handle) == 1;
+      wrong += sm_clean(handle) == 1 && sm_bytes_wrong(handle) != 0;
+      if (sm_h(handle) > highest) {
+        highest = sm_h(handle);
+      }
+      sm_block_free(handle);
+    }
+    printf("selftest: four dead tracks and 1/8 flips, %d of 32 clean, %d clean with wrong bytes, highest h %d\n",
+           clean, wrong, highest);
+    check(highest <= 8, "four dead tracks converge early");
+  }
+}
+
+// The smallest stalls at eps 0 and 24, and two by two at eps 32.
+static void test_stalls(void) {
+  int handle;
+  int mask;
+  int track;
+  int cleared;
+  int miscorrected;
+
+  printf("selftest: stall patterns\n");
+  handle = sm_block_new(300);
+  check(sm_ch_stall(handle, 10, 100, 17, 0), "plant 2 x 17");
+  check(decode_ok(handle, 0) && sm_pp_rounds(handle) >= 1, "2 x 17 at eps 0 cleared by the stall step");
+  printf("selftest: 2 x 17, h %d pp %d\n", sm_h(handle), sm_pp_rounds(handle));
+  sm_block_free(handle);
+
+  handle = sm_block_new(301);
+  sm_ch_stall(handle, 10, 100, 16, 0);
+  check(decode_ok(handle, 0) && sm_pp_rounds(handle) == 0, "2 x 16 at eps 0 cleared by columns");
+  sm_block_free(handle);
+
+  mask = track_bits(3, 3);
+  handle = sm_block_new(302);
+  for (track = 0; track < 32; track++) {
+    if ((unsigned int)mask >> track & 1U) {
+      sm_ch_dead_track(handle, track, 0);
+    }
+  }
+  check(sm_ch_stall(handle, 20, 21, 5, mask), "plant 2 x 5");
+
+  // With 8 syndromes left, about one column in twenty miscorrects its 5 errors in the first pass, and the
+  // block then fails with that column anchored.
+  cleared = decode_ok(handle, mask) && sm_pp_rounds(handle) >= 1;
+  miscorrected = !cleared && sm_col_anchor(handle, 20) + sm_col_anchor(handle, 21) == 1;
+  check(cleared || miscorrected, "2 x 5 at eps 24 cleared by the stall step");
+  printf("selftest: 2 x 5 at eps 24, h %d pp %d, %s\n", sm_h(handle), sm_pp_rounds(handle),
+         cleared ? "cleared" : "one column miscorrected by the first pass");
+  sm_block_free(handle);
+
+  mask = track_bits(5, 4);
+  handle = sm_block_new(303);
+  for (track = 0; track < 32; track++) {
+    if ((unsigned int)mask >> track & 1U) {
+      sm_ch_dead_track(handle, track, 0);
+    }
+  }
+  sm_ch_stall(handle, 40, 41, 2, mask);
+  sm_decode_mask(handle, mask, 350, 33, 0);
+  printf("selftest: 2 x 2 at eps 32, h %d pp %d clean %d wrong bytes %d\n", sm_h(handle), sm_pp_rounds(handle),
+         sm_clean(handle), sm_bytes_wrong(handle));
+  check(sm_bytes_wrong(handle) > 0 && !sm_cap_hit(handle), "2 x 2 at eps 32 is beyond the code");
+  sm_block_free(handle);
+}
+
+// One failing column whose single errors the filter rejects, and a stall after convergence on a column pass.
+static void test_stall_cases(void) {
+  int handle;
+  int rows[256];
+  int k;
+
+  printf("selftest: one-column stall and convergence on a column pass\n");
+  handle = sm_block_new(310);
+  for (k = 0; k < 20; k++) {
+    sm_ch_add_error(handle, 3 + 11 * k, 60, 0x07 << (k % 6));
+  }
+  check(decode_ok(handle, 0) && sm_pp_rounds(handle) == 1 && sm_h(handle) == 3, "one-column stall");
+  sm_block_free(handle);
+
+  // one row of column 10 is fixed by the row pass at h 2, so the column pass at h 3 converges
+  handle = sm_block_new(311);
+  for (k = 0; k < 17; k++) {
+    rows[k] = 5 + 13 * k;
+    sm_ch_add_error(handle, rows[k], 10, 0x31 + k);
+    sm_ch_add_error(handle, rows[k], 120, 0x52 + k);
+  }
+  sm_ch_add_error(handle, 250, 10, 0x04);
+  check(decode_ok(handle, 0) && sm_pp_rounds(handle) == 1 && sm_h(handle) == 4, "stall after a column pass");
+  printf("selftest: stall after a column pass, h %d pp %d\n", sm_h(handle), sm_pp_rounds(handle));
+  sm_block_free(handle);
+}
+
+// Cap and early end around a pending vote.
+static void test_cap_and_early_end(void) {
+  int handle = sm_block_new(320);
+  int copy;
+
+  printf("selftest: cap and early end with a pending vote\n");
+  sm_ch_miscorrect(handle, 44, 0, 0, 0);
+  sm_ch_bsc(handle, 0.05, -1, 0, 255);
+  copy = sm_block_copy(handle);
+  sm_decode_mask(copy, 0, 2, 33, 0);
+  check(sm_h(copy) == 2 && sm_cap_hit(copy) == 1 && sm_pp_rounds(copy) == 0 && sm_clean(copy) == 0, "cap 2");
+  check(sm_col_anchor(copy, 44) == 1 && sm_col_fail(copy, 44) == 0, "cap 2 keeps the anchor");
+  sm_decode_mask(copy, 0, 3, 33, 0);
+  check(sm_h(copy) == 3 && sm_cap_hit(copy) == 1 && sm_pp_rounds(copy) == 1 && sm_clean(copy) == 1, "cap 3");
+  sm_decode_mask(copy, 0, 350, 33, 2);
+  check(sm_h(copy) == 2 && sm_early_end(copy) == 1 && sm_pp_rounds(copy) == 0, "early end after a row pass");
+  sm_decode_mask(copy, 0, 350, 33, 1);
+  check(sm_h(copy) == 1 && sm_early_end(copy) == 1 && sm_row_fail(copy, sm_ch_miscorrect_row(copy, 0)) == 1,
+        "early end after a column pass");
+  sm_decode_mask(copy, 0, 350, 0, 0);
+  check(sm_clean(copy) == 1 && sm_pp_rounds(copy) == 1, "vote threshold 0 acts as 1");
+  sm_block_free(copy);
+  sm_block_free(handle);
+}
+
+// A column miscorrection of weight 33 judged by the vote.
+static void test_miscorrection(void) {
+  int variant;
+
+  printf("selftest: planted miscorrection\n");
+  for (variant = 0; variant < 6; variant++) {
+    int held = variant % 3 == 0 ? 0 : (variant % 3 == 1 ? 8 : 16);
+    int with_ext = variant >= 3;
+    int handle = sm_block_new(400 + variant);
+    int col = 17 * variant + 5;
+    int rows_ok = 1;
+    int k;
+
+    check(sm_ch_miscorrect(handle, col, 0, held, with_ext), "plant miscorrection");
+    for (k = 0; k < 33; k++) {
+      int row = sm_ch_miscorrect_row(handle, k);
+      rows_ok &= row >= 0 && (k == 0 || row > sm_ch_miscorrect_row(handle, k - 1));
+    }
+    rows_ok &= (sm_ch_miscorrect_row(handle, 32) == 255) == with_ext;
+    check(rows_ok, "miscorrection rows");
+    check(decode_ok(handle, 0) && sm_pp_rounds(handle) == 1, "miscorrection judged by 33 votes");
+    printf("selftest: miscorrection held %d ext %d, h %d pp %d\n", held, with_ext, sm_h(handle),
+           sm_pp_rounds(handle));
+    sm_block_free(handle);
+
+    // a threshold of 34 leaves it in place
+    handle = sm_block_new(400 + variant);
+    sm_ch_miscorrect(handle, col, 0, held, with_ext);
+    sm_decode_mask(handle, 0, 350, 34, 0);
+    check(sm_clean(handle) == 0 && sm_pp_rounds(handle) == 0, "threshold 34 keeps the miscorrection");
+    sm_block_free(handle);
+  }
+}
+
+// Errors and erasures on the extension row.
+static void test_extension(void) {
+  int handle;
+  int mask;
+  int track;
+
+  printf("selftest: extension row\n");
+  handle = sm_block_new(500);
+  sm_ch_ext(handle, 0x24);
+  check(decode_ok(handle, 0), "extension row error in every column");
+  sm_block_free(handle);
+
+  handle = sm_block_new(501);
+  sm_ch_row_state(handle, 255, 1);
+  sm_ch_bsc(handle, 1.0, -1, 0, 254);
+  check(decode_ok(handle, 0) && sm_eps(handle) == 1, "missing extension row");
+  sm_block_free(handle);
+
+  mask = track_bits(31, 4);
+  handle = sm_block_new(502);
+  for (track = 0; track < 32; track++) {
+    if ((unsigned int)mask >> track & 1U) {
+      sm_ch_dead_track(handle, track, 0);
+    }
+  }
+  check(decode_ok(handle, mask), "dead track 31 with three others");
+  sm_block_free(handle);
+
+  handle = sm_block_new(503);
+  sm_ch_add_error(handle, 255, 3, 0x80);
+  sm_ch_add_error(handle, 12, 3, 0x33);
+  mask = track_bits(2, 3);
+  for (track = 0; track < 32; track++) {
+    if ((unsigned int)mask >> track & 1U) {
+      sm_ch_dead_track(handle, track, 0);
+    }
+  }
+  check(decode_ok(handle, mask), "extension error with erasures");
+  sm_block_free(handle);
+}
+
+// Limits: eps above 32, more than four dead tracks, cap and early end.
+static void test_limits(void) {
+  int handle;
+  int copy;
+  int row;
+  int h;
+
+  printf("selftest: limits\n");
+  handle = sm_block_new(600);
+  for (row = 0; row < 33; row++) {
+    sm_ch_row_state(handle, 7 * row, row % 2 ? 1 : 2);
+  }
+  sm_decode_mask(handle, 0, 350, 33, 0);
+  check(sm_undecoded(handle) == 1 && sm_h(handle) == 0 && sm_eps(handle) == 33, "eps 33 is not decoded");
+  check(sm_row_exact(handle, 0) == 0 && sm_row_exact(handle, 1) == 1, "missing row not exact");
+  sm_block_free(handle);
+
+  handle = sm_block_new(601);
+  sm_ch_bsc(handle, 1.0, -1, 0, 255);
+  sm_decode_mask(handle, 0x1f, 350, 33, 0);
+  check(sm_erase_off(handle) == 1 && sm_eps(handle) == 0 && sm_clean(handle) == 1, "five dead tracks");
+  sm_block_free(handle);
+
+  // heavy flips need several passes
+  handle = sm_block_new(602);
+  sm_ch_bsc(handle, 10.0, -1, 0, 255);
+  h = sm_decode_mask(handle, 0, 350, 33, 0);
+  printf("selftest: ten flips per row, h %d clean %d\n", h, sm_clean(handle));
+  copy = sm_block_copy(handle);
+  sm_decode_mask(copy, 0, 2, 33, 0);
+  check(h <= 2 || (sm_h(copy) == 2 && sm_cap_hit(copy) == 1), "cap of 2");
+  sm_decode_mask(copy, 0, 350, 33, 1);
+  check(sm_h(copy) == 1 && sm_early_end(copy) == 1 && sm_cap_hit(copy) == 0, "early end at h 1");
+  sm_decode_mask(copy, 0, 350, 33, 0);
+  check(sm_h(copy) == h && sm_bytes_changed(copy) == sm_bytes_changed(handle), "decode repeats");
+  sm_block_free(copy);
+  sm_block_free(handle);
+}
+
+// Four dead tracks and a live row with two errors never reach a 33-vote.
+static void test_four_track_rule(void) {
+  int k;
+  int judged = 0;
+
+  printf("selftest: four-track rule\n");
+  for (k = 0; k < 16; k++) {
+    int mask = track_bits(k, 4);
+    int handle = sm_block_new(700 + k);
+    int track;
+    int live = 0;
+    for (track = 0; track < 32; track++) {
+      if ((unsigned int)mask >> track & 1U) {
+        sm_ch_dead_track(handle, track, 0);
+      } else if (live == 0) {
+        live = track + 32 * (k % 7);
+      }
+    }
+    sm_ch_add_error(handle, live, 30, 1 + k);
+    sm_ch_add_error(handle, live, 90, 0x40);
+    sm_decode_mask(handle, mask, 350, 33, 0);
+    judged += sm_pp_rounds(handle) > 0 && sm_clean(handle) == 1 && sm_bytes_wrong(handle) > 0;
+    check(!sm_cap_hit(handle) && sm_h(handle) <= 6, "four-track block ends early");
+    sm_block_free(handle);
+  }
+  check(judged == 0, "no clean block with wrong bytes after a vote");
+}
+
+// Window, thresholds and block-close accounting of the dead-track detector.
+static void test_detector(void) {
+  unsigned int rows[8];
+  int k;
+  int window;
+  int false_dead = 0;
+  int detected = 1;
+
+  printf("selftest: dead-track detector\n");
+  sm_dtd_reset(32, 0, 4);
+  for (k = 0; k < 31; k++) {
+    sm_dtd_row(3, 0);
+  }
+  check(sm_dtd_mask() == 0 && sm_dtd_seen(3) == 31, "dead only at the window end");
+  sm_dtd_row(3, 0);
+  check(sm_dtd_mask() == 8, "dead after a window of non-exact rows");
+  for (k = 0; k < 32; k++) {
+    sm_dtd_row(3, k < 3);
+  }
+  check(sm_dtd_mask() == 8, "three exact rows keep it dead");
+  for (k = 0; k < 32; k++) {
+    sm_dtd_row(3, k < 4);
+  }
+  check(sm_dtd_mask() == 0, "four exact rows make it live");
+  for (k = 0; k < 32; k++) {
+    sm_dtd_row(3, 0);
+  }
+  for (k = 0; k < 5; k++) {
+    sm_dtd_row(3, 1);
+  }
+  sm_dtd_config(8, 0, 4);
+  check(sm_dtd_mask() == 8 && sm_dtd_seen(3) == 0, "new settings keep the state");
+  for (k = 0; k < 8; k++) {
+    sm_dtd_row(3, k < 4);
+  }
+  check(sm_dtd_mask() == 0, "window of 8");
+
+  memset(rows, 0, sizeof(rows));
+  for (k = 0; k < 256; k += 32) {
+    rows[k / 32] |= 1U << 5;
+  }
+  sm_dtd_reset(16, 0, 4);
+  sm_dtd_close_missing(rows);
+  sm_dtd_close_missing(rows);
+  check(sm_dtd_mask() == 1 << 5, "missing rows count at block close");
+
+  // live tracks at one flip per row, random tracks detected within 64 of their rows unless a random row
+  // happens to be exact (2^-16 per row)
+  sm_dtd_reset(32, 0, 4);
+  for (k = 0; k < 6; k++) {
+    int dying = (5 + 11 * k) % 32;
+    int row_first = 37 * k % 256;
+    int dead_rows = 0;
+    int random_exact = 0;
+    int found = 0;
+    for (window = 0; window < 20; window++) {
+      int handle = sm_block_new(800 + 20 * k + window);
+      int row;
+      sm_ch_bsc(handle, 1.0, -1, 0, 255);
+      if (window < 12) {
+        sm_ch_dead_track(handle, dying, window == 0 ? row_first : 0);
+      }
+      for (row = 0; row < 256; row++) {
+        int exact = sm_rx_row_syn(handle, row, 1) == 0 && sm_rx_row_syn(handle, row, 2) == 0;
+        sm_dtd_row(row % 32, exact);
+        if (window < 12 && row % 32 == dying && row >= (window == 0 ? row_first : 0) && !found) {
+          dead_rows++;
+          random_exact += exact;
+          found = (sm_dtd_mask() >> dying & 1) != 0;
+        }
+        false_dead += (sm_dtd_mask() & ~(1 << dying)) != 0;
+      }
+      sm_block_free(handle);
+    }
+    printf("selftest: track %d declared dead after %d of its rows, live again %d\n", dying, dead_rows,
+           (sm_dtd_mask() >> dying & 1) == 0);
+    detected &= found && (dead_rows <= 64 || random_exact > 0) && sm_dtd_mask() == 0;
+  }
+  check(false_dead == 0, "no live track declared dead");
+  check(detected, "random tracks declared dead within 64 rows and live again");
+}
+
+int main(int argc, char **argv) {
+  int seed = argc > 1 ? atoi(argv[1]) : 1;
+
+  printf("selftest: seed %d\n", seed);
+  srand((unsigned int)seed);
+  sm_init(seed);
+  test_field();
+  test_encoder();
+  test_column_decoder();
+  test_flips();
+  test_dead_tracks();
+  test_stalls();
+  test_stall_cases();
+  test_miscorrection();
+  test_cap_and_early_end();
+  test_extension();
+  test_limits();
+  test_four_track_rule();
+  test_detector();
+  printf("model-selftest: %d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

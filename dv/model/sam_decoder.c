@@ -1,0 +1,583 @@
+// Anchored iterative decoder
+#include <stdio.h>
+#include <string.h>
+
+#include "sam_model_int.h"
+
+enum { PASS_COLUMN = 0, PASS_ROW = 1 };
+
+typedef struct decode_state {
+  sm_block *block;
+  uint8_t erased[SM_ROWS];
+  uint8_t erase_rows[SM_CSYN];
+  uint8_t row_list[SM_ROWS];
+  uint8_t col_list[SM_COLS];
+  int eps;
+  int four_track;
+  int vote_thr;
+  int changes;
+} decode_state;
+
+static int col_zero(const decode_state *state, int col) {
+  int j;
+  for (j = 0; j < SM_CSYN; j++) {
+    if (state->block->col_syn[col][j] != 0) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+static int row_failing(const decode_state *state, int row) {
+  return state->block->row_s1[row] != 0 || state->block->row_s2[row] != 0;
+}
+
+// Rows of erased tracks take part in row decoding unless the four-track rule holds.
+static int row_decodable(const decode_state *state, int row) {
+  return !(state->four_track && state->erased[row]);
+}
+
+// correct one byte from a row decision
+static void row_apply(decode_state *state, int row, int col, uint8_t value) {
+  sm_block *block = state->block;
+  uint8_t locator = row_locator(row);
+  uint8_t power = 1;
+  int j;
+
+  if (value == 0) {
+    return;
+  }
+  block->out[row][col] ^= value;
+  block->row_s1[row] ^= field_mul(value, col_locator(col));
+  block->row_s2[row] ^= field_mul(value, field_mul(col_locator(col), col_locator(col)));
+  block->col_syn[col][0] ^= value;
+  for (j = 1; j < SM_CSYN; j++) {
+    power = field_mul(power, locator);
+    block->col_syn[col][j] ^= field_mul(value, power);
+  }
+  state->col_list[col] = 1;
+  state->changes++;
+}
+
+static int column_pass(decode_state *state) {
+  sm_block *block = state->block;
+  uint8_t err[SM_ROWS];
+  uint8_t visit[SM_COLS];
+  int decoded = 0;
+  int failed = 0;
+  int col;
+  int row;
+
+  memcpy(visit, state->col_list, sizeof(visit));
+  memset(state->col_list, 0, sizeof(state->col_list));
+  for (col = 0; col < SM_COLS; col++) {
+    if (!visit[col]) {
+      continue;
+    }
+    if (col_zero(state, col)) {
+      block->anchor[col] = (uint8_t)!state->four_track;
+      continue;
+    }
+    if (!sm_col_decode(block->col_syn[col], state->eps, state->erase_rows, err)) {
+      failed++;
+      continue;
+    }
+
+    // apply the column corrections and update the rows they touch
+    for (row = 0; row < SM_ROWS; row++) {
+      uint8_t locator = col_locator(col);
+      if (err[row] == 0) {
+        continue;
+      }
+      block->out[row][col] ^= err[row];
+      block->row_s1[row] ^= field_mul(err[row], locator);
+      block->row_s2[row] ^= field_mul(err[row], field_mul(locator, locator));
+      state->row_list[row] = 1;
+      state->changes++;
+    }
+    memset(block->col_syn[col], 0, SM_CSYN);
+    block->anchor[col] = (uint8_t)!state->four_track;
+    decoded++;
+  }
+  return decoded + failed;
+}
+
+static int row_pass(decode_state *state) {
+  sm_block *block = state->block;
+  uint8_t visit[SM_ROWS];
+  int solved = 0;
+  int row;
+
+  memcpy(visit, state->row_list, sizeof(visit));
+  memset(state->row_list, 0, sizeof(state->row_list));
+  for (row = 0; row < SM_ROWS; row++) {
+    int col;
+    int value;
+    if (!visit[row] || !row_failing(state, row) || !row_decodable(state, row)) {
+      continue;
+    }
+    if (!sm_row_solve(block->row_s1[row], block->row_s2[row], &col, &value)) {
+      continue;
+    }
+    if (block->anchor[col] || !sm_weight_ok(value)) {
+      continue;
+    }
+    row_apply(state, row, col, (uint8_t)value);
+    solved++;
+  }
+  return solved;
+}
+
+// Vote step, then the stall step when no column is judged, returning the bytes changed
+static int post_process(decode_state *state) {
+  sm_block *block = state->block;
+  int located[SM_ROWS];
+  uint8_t values[SM_ROWS];
+  int votes[SM_COLS];
+  int judged = 0;
+  int nonzero[2];
+  int nonzero_count = 0;
+  int row;
+  int col;
+
+  state->changes = 0;
+
+  // count votes of failing rows
+  memset(votes, 0, sizeof(votes));
+  for (row = 0; row < SM_ROWS; row++) {
+    int value = 0;
+    located[row] = -1;
+    values[row] = 0;
+    if (!row_failing(state, row) || !row_decodable(state, row)) {
+      continue;
+    }
+    if (sm_row_solve(block->row_s1[row], block->row_s2[row], &located[row], &value)) {
+      values[row] = (uint8_t)value;
+      votes[located[row]]++;
+    }
+  }
+
+  // release judged columns and force their rows
+  for (col = 0; col < SM_COLS; col++) {
+    if (votes[col] < state->vote_thr) {
+      continue;
+    }
+    judged++;
+    block->anchor[col] = 0;
+    for (row = 0; row < SM_ROWS; row++) {
+      if (located[row] == col) {
+        row_apply(state, row, col, values[row]);
+      }
+    }
+    if (sm_verbosity >= 2) {
+      printf("model: vote judged column %d with %d votes\n", col, votes[col]);
+    }
+  }
+  if (judged > 0) {
+    return state->changes;
+  }
+
+  // stall step on one or two failing columns
+  for (col = 0; col < SM_COLS; col++) {
+    if (!col_zero(state, col)) {
+      if (nonzero_count < 2) {
+        nonzero[nonzero_count] = col;
+      }
+      nonzero_count++;
+    }
+  }
+  if (nonzero_count < 1 || nonzero_count > 2) {
+    return 0;
+  }
+  for (row = 0; row < SM_ROWS; row++) {
+    int value_a;
+    int value_b;
+    if (!row_failing(state, row) || !row_decodable(state, row)) {
+      continue;
+    }
+    if (nonzero_count == 1) {
+      if (sm_row_solve1(block->row_s1[row], block->row_s2[row], nonzero[0], &value_a)) {
+        row_apply(state, row, nonzero[0], (uint8_t)value_a);
+      }
+    } else {
+      sm_row_solve2(block->row_s1[row], block->row_s2[row], nonzero[0], nonzero[1], &value_a, &value_b);
+      row_apply(state, row, nonzero[0], (uint8_t)value_a);
+      row_apply(state, row, nonzero[1], (uint8_t)value_b);
+    }
+  }
+  if (sm_verbosity >= 2) {
+    printf("model: stall step on %d column(s), %d bytes\n", nonzero_count, state->changes);
+  }
+  return state->changes;
+}
+
+static void load_received(sm_block *block) {
+  int row;
+  int col;
+
+  // missing and malformed rows enter as zeros
+  memcpy(block->out, block->rx, sizeof(block->out));
+  for (row = 0; row < SM_ROWS; row++) {
+    if (block->state[row] != SM_ROW_OK) {
+      memset(block->out[row], 0, SM_COLS);
+    }
+  }
+  for (row = 0; row < SM_ROWS; row++) {
+    sm_row_syndromes(block->out[row], &block->row_s1[row], &block->row_s2[row]);
+    block->exact[row] = (uint8_t)(block->state[row] == SM_ROW_OK && block->row_s1[row] == 0 &&
+                                  block->row_s2[row] == 0);
+  }
+  for (col = 0; col < SM_COLS; col++) {
+    sm_col_syndromes((const uint8_t(*)[SM_COLS])block->out, col, block->col_syn[col]);
+  }
+  memset(block->anchor, 0, sizeof(block->anchor));
+}
+
+static void finish(sm_block *block) {
+  int row;
+  int col;
+
+  block->clean = 1;
+  for (row = 0; row < SM_ROWS; row++) {
+    if (block->row_s1[row] != 0 || block->row_s2[row] != 0) {
+      block->clean = 0;
+    }
+  }
+  for (col = 0; col < SM_COLS; col++) {
+    int j;
+    for (j = 0; j < SM_CSYN; j++) {
+      if (block->col_syn[col][j] != 0) {
+        block->clean = 0;
+      }
+    }
+  }
+  block->decoded = 1;
+  if (sm_verbosity >= 1) {
+    printf("model: block %d eps %d h %d pp %d clean %d cap %d early %d undecoded %d\n", block->block_no,
+           block->eps, block->h, block->pp_rounds, block->clean, block->cap_hit, block->early_end,
+           block->undecoded);
+  }
+}
+
+int sm_decode(int handle, const unsigned int *erase_map, int cap, int vote_thr, int stop_h) {
+  decode_state state;
+  sm_block *block = sm_block_get(handle);
+  int next = PASS_COLUMN;
+  int row;
+
+  if (block == NULL) {
+    return -1;
+  }
+  sm_field_setup();
+  memset(&state, 0, sizeof(state));
+  state.block = block;
+
+  // the registers store 1 for a written 0
+  state.vote_thr = vote_thr < 1 ? 1 : vote_thr;
+  cap = cap < 1 ? 1 : cap;
+  block->h = 0;
+  block->pp_rounds = 0;
+  block->cap_hit = 0;
+  block->early_end = 0;
+  block->undecoded = 0;
+  load_received(block);
+
+  // erased rows in ascending order
+  for (row = 0; row < SM_ROWS; row++) {
+    if ((erase_map[row / 32] >> (row % 32) & 1U) != 0) {
+      state.erased[row] = 1;
+      if (state.eps < SM_CSYN) {
+        state.erase_rows[state.eps] = (uint8_t)row;
+      }
+      state.eps++;
+    }
+  }
+  block->eps = state.eps;
+  state.four_track = state.eps == SM_CSYN;
+  block->four_track = state.four_track;
+  if (state.eps > SM_CSYN) {
+    block->undecoded = 1;
+    finish(block);
+    return 0;
+  }
+
+  // first passes visit everything
+  memset(state.row_list, 1, sizeof(state.row_list));
+  memset(state.col_list, 1, sizeof(state.col_list));
+
+  for (;;) {
+    int visited;
+    state.changes = 0;
+    if (next == PASS_COLUMN) {
+      visited = column_pass(&state);
+      next = PASS_ROW;
+    } else {
+      visited = row_pass(&state);
+      next = PASS_COLUMN;
+    }
+    block->h++;
+    if (sm_verbosity >= 2) {
+      printf("model: pass h %d %s, %d worked, %d bytes changed\n", block->h,
+             next == PASS_ROW ? "column" : "row", visited, state.changes);
+    }
+
+    // pass-end decision: early end, cap, convergence
+    if (stop_h > 0 && block->h >= stop_h) {
+      block->early_end = 1;
+      break;
+    }
+    if (block->h >= cap) {
+      block->cap_hit = 1;
+      break;
+    }
+    if (block->h < 2 || state.changes != 0) {
+      continue;
+    }
+    if (post_process(&state) == 0) {
+      break;
+    }
+    block->pp_rounds++;
+    next = PASS_COLUMN;
+  }
+  finish(block);
+  return block->h;
+}
+
+int sm_decode_mask(int handle, int dead_mask, int cap, int vote_thr, int stop_h) {
+  unsigned int erase_map[8];
+  sm_block *block = sm_block_get(handle);
+  uint32_t tracks = (uint32_t)dead_mask;
+  int dead = 0;
+  int track;
+  int h;
+
+  if (block == NULL) {
+    return -1;
+  }
+  sm_erase_rows(handle, dead_mask, erase_map);
+  h = sm_decode(handle, erase_map, cap, vote_thr, stop_h);
+  for (track = 0; track < SM_TRACKS; track++) {
+    dead += (int)(tracks >> track & 1U);
+  }
+  block->erase_off = dead > 4;
+  return h;
+}
+
+// result getters
+static sm_block *decoded_block(int handle) {
+  sm_block *block = sm_block_get(handle);
+  if (block == NULL || !block->decoded) {
+    return NULL;
+  }
+  return block;
+}
+
+int sm_out_byte(int handle, int row, int col) {
+  sm_block *block = decoded_block(handle);
+  if (block == NULL || row < 0 || row >= SM_ROWS || col < 0 || col >= SM_COLS) {
+    return -1;
+  }
+  return block->out[row][col];
+}
+
+int sm_out_user(int handle, int k) {
+  if (k < 0 || k >= SM_USER_BYTES) {
+    return -1;
+  }
+  return sm_out_byte(handle, k / SM_DATA_COLS, k % SM_DATA_COLS);
+}
+
+int sm_h(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->h;
+}
+
+int sm_pp_rounds(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->pp_rounds;
+}
+
+int sm_clean(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->clean;
+}
+
+int sm_cap_hit(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->cap_hit;
+}
+
+int sm_early_end(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->early_end;
+}
+
+int sm_undecoded(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->undecoded;
+}
+
+int sm_eps(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->eps;
+}
+
+int sm_four_track(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->four_track;
+}
+
+int sm_erase_off(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->erase_off;
+}
+
+int sm_row_fail(int handle, int row) {
+  sm_block *block = decoded_block(handle);
+  if (block == NULL || row < 0 || row >= SM_ROWS) {
+    return -1;
+  }
+  return block->row_s1[row] != 0 || block->row_s2[row] != 0;
+}
+
+int sm_col_fail(int handle, int col) {
+  sm_block *block = decoded_block(handle);
+  int j;
+  if (block == NULL || col < 0 || col >= SM_COLS) {
+    return -1;
+  }
+  for (j = 0; j < SM_CSYN; j++) {
+    if (block->col_syn[col][j] != 0) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+int sm_col_anchor(int handle, int col) {
+  sm_block *block = decoded_block(handle);
+  if (block == NULL || col < 0 || col >= SM_COLS) {
+    return -1;
+  }
+  return block->anchor[col];
+}
+
+int sm_row_exact(int handle, int row) {
+  sm_block *block = decoded_block(handle);
+  if (block == NULL || row < 0 || row >= SM_ROWS) {
+    return -1;
+  }
+  return block->exact[row];
+}
+
+typedef int (*flag_getter)(int handle, int index);
+
+static int flag_map(int handle, unsigned int *map, int count, flag_getter getter) {
+  int total = 0;
+  int index;
+
+  memset(map, 0, (size_t)((count + 31) / 32) * sizeof(unsigned int));
+  if (decoded_block(handle) == NULL) {
+    return -1;
+  }
+  for (index = 0; index < count; index++) {
+    if (getter(handle, index) == 1) {
+      map[index / 32] |= 1U << (index % 32);
+      total++;
+    }
+  }
+  return total;
+}
+
+int sm_row_fail_map(int handle, unsigned int *map) {
+  return flag_map(handle, map, SM_ROWS, sm_row_fail);
+}
+
+int sm_col_fail_map(int handle, unsigned int *map) {
+  return flag_map(handle, map, SM_COLS, sm_col_fail);
+}
+
+int sm_col_anchor_map(int handle, unsigned int *map) {
+  return flag_map(handle, map, SM_COLS, sm_col_anchor);
+}
+
+int sm_row_exact_map(int handle, unsigned int *map) {
+  return flag_map(handle, map, SM_ROWS, sm_row_exact);
+}
+
+int sm_out_row_syn(int handle, int row, int which) {
+  sm_block *block = decoded_block(handle);
+  if (block == NULL || row < 0 || row >= SM_ROWS) {
+    return -1;
+  }
+  return which == 2 ? block->row_s2[row] : block->row_s1[row];
+}
+
+int sm_out_col_syn(int handle, int col, int j) {
+  sm_block *block = decoded_block(handle);
+  if (block == NULL || col < 0 || col >= SM_COLS || j < 0 || j >= SM_CSYN) {
+    return -1;
+  }
+  return block->col_syn[col][j];
+}
+
+int sm_bytes_changed(int handle) {
+  sm_block *block = decoded_block(handle);
+  int total = 0;
+  int row;
+  int col;
+  if (block == NULL) {
+    return -1;
+  }
+  for (row = 0; row < SM_ROWS; row++) {
+    for (col = 0; col < SM_COLS; col++) {
+      total += block->out[row][col] != block->rx[row][col];
+    }
+  }
+  return total;
+}
+
+int sm_bytes_wrong(int handle) {
+  sm_block *block = decoded_block(handle);
+  int total = 0;
+  int row;
+  int col;
+  if (block == NULL) {
+    return -1;
+  }
+  for (row = 0; row < SM_ROWS; row++) {
+    for (col = 0; col < SM_COLS; col++) {
+      total += block->out[row][col] != block->sent[row][col];
+    }
+  }
+  return total;
+}
+
+int sm_rx_row_syn(int handle, int row, int which) {
+  sm_block *block = sm_block_get(handle);
+  uint8_t s1 = 0;
+  uint8_t s2 = 0;
+  if (block == NULL || row < 0 || row >= SM_ROWS) {
+    return -1;
+  }
+  sm_field_setup();
+  if (block->state[row] == SM_ROW_OK) {
+    sm_row_syndromes(block->rx[row], &s1, &s2);
+  }
+  return which == 2 ? s2 : s1;
+}
+
+int sm_rx_col_syn(int handle, int col, int j) {
+  sm_block *block = sm_block_get(handle);
+  uint8_t column[SM_ROWS];
+  uint8_t syn[SM_CSYN];
+  int row;
+  if (block == NULL || col < 0 || col >= SM_COLS || j < 0 || j >= SM_CSYN) {
+    return -1;
+  }
+  for (row = 0; row < SM_ROWS; row++) {
+    column[row] = block->state[row] == SM_ROW_OK ? block->rx[row][col] : 0;
+  }
+  sm_syndromes_col(column, syn);
+  return syn[j];
+}

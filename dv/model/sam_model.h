@@ -1,0 +1,117 @@
+// Samarinda-ECC reference model
+#ifndef SAM_MODEL_H
+#define SAM_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// Bit maps are arrays of 32-bit words (svBitVecVal), bit r of the map in word r / 32, bit r % 32.
+// Row maps have 8 words, column maps 6 words, track masks are one int (bit t = track t).
+
+// row arrival states
+#define SM_ROW_OK 0
+#define SM_ROW_MISSING 1
+#define SM_ROW_MALFORMED 2
+
+// column decode outcomes, from sm_col_reason
+#define SM_COL_OK 0
+#define SM_COL_TOO_MANY 1
+#define SM_COL_LENGTH 2
+#define SM_COL_ROOTS 3
+#define SM_COL_RESIDUAL 4
+
+// field
+int sm_gf_mul(int a, int b);                                 // product in GF(2^8), 0x11D
+int sm_gf_inv(int a);                                        // inverse, 0 for 0
+int sm_gf_exp(int power);                                    // alpha^power, any integer power
+int sm_gf_log(int a);                                        // log to base alpha, -1 for 0
+
+// model setup
+void sm_init(int seed);                                      // seed the random source, free every block
+void sm_verbose(int level);                                  // 0 silent, 1 block summary, 2 every pass
+
+// blocks
+int sm_block_new(int block_no);                              // new block with random user data (from seed and block_no), encoded; handle or -1
+int sm_block_copy(int handle);                               // copy of a block with its channel state; new handle
+void sm_block_free(int handle);                              // release a handle
+void sm_set_user(int handle, int k, int value);              // set user byte k (row k / 173, column k % 173) before sm_encode
+int sm_encode(int handle);                                   // re-encode from the user bytes, reset the channel; 1 when every syndrome is zero
+int sm_user_byte(int handle, int k);                         // user byte k as encoded
+int sm_sent_byte(int handle, int row, int col);              // encoded (true) byte
+
+// channel
+int sm_get_byte(int handle, int row, int col);               // received byte as it leaves the channel
+void sm_set_byte(int handle, int row, int col, int value);   // overwrite a received byte
+void sm_ch_add_error(int handle, int row, int col, int value); // XOR value into a received byte
+void sm_ch_flip_bit(int handle, int row, int col, int bit);  // flip one received bit
+int sm_ch_bsc(int handle, double flips_per_row, int track_mask, int row_first, int row_last); // BSC on rows row_first..row_last of the masked tracks at flips_per_row / 1400 per bit; bits flipped
+int sm_ch_dead_track(int handle, int track, int row_first);  // random bytes on rows of track from row_first on; rows replaced
+void sm_ch_sync_loss(int handle, int row, int flag);         // set the sync-loss flag of a row
+void sm_ch_row_state(int handle, int row, int state);        // SM_ROW_OK, SM_ROW_MISSING or SM_ROW_MALFORMED
+int sm_row_sync(int handle, int row);                        // sync-loss flag of a row
+int sm_row_state(int handle, int row);                       // arrival state of a row
+int sm_ch_stall(int handle, int col_a, int col_b, int num_rows, int avoid_tracks); // random nonzero errors at num_rows random rows (outside avoid_tracks) in both columns; 0 on bad arguments
+int sm_ch_miscorrect(int handle, int col, int avoid_tracks, int held, int with_ext); // add a weight-33 C2 codeword to a column, minus held of its rows, 33 rows drawn outside avoid_tracks (row 255 among them when with_ext); 1 on success
+int sm_ch_miscorrect_row(int handle, int index);             // rows of the last sm_ch_miscorrect in ascending order, index 0..32, -1 outside
+int sm_ch_ext(int handle, int value);                        // XOR value into every column of the extension row; 1
+
+// erasures
+int sm_erase_rows(int handle, int dead_mask, unsigned int *erase_map); // E = rows of dead tracks (ignored past four) plus missing or malformed rows, into an 8-word map; returns eps
+
+// decoder
+int sm_decode(int handle, const unsigned int *erase_map, int cap, int vote_thr, int stop_h); // decode from the received bytes with the 8-word erase map; cap and vote_thr below 1 act as 1; stop_h 0 for none; returns h
+int sm_decode_mask(int handle, int dead_mask, int cap, int vote_thr, int stop_h); // sm_erase_rows then sm_decode; returns h
+int sm_out_byte(int handle, int row, int col);               // decoded byte
+int sm_out_user(int handle, int k);                          // decoded user byte k
+int sm_h(int handle);                                        // half-iterations of the last decode
+int sm_pp_rounds(int handle);                                // post-processing rounds that changed the block
+int sm_clean(int handle);                                    // every row and column syndrome zero at the end
+int sm_cap_hit(int handle);                                  // ended at the cap
+int sm_early_end(int handle);                                // ended at stop_h
+int sm_undecoded(int handle);                                // eps above 32, not decoded
+int sm_eps(int handle);                                      // eps of the last decode
+int sm_four_track(int handle);                               // eps equal to 32, four-track rule applied
+int sm_erase_off(int handle);                                // more than four dead tracks in the mask of sm_decode_mask
+int sm_row_fail(int handle, int row);                        // nonzero row syndromes at the end
+int sm_col_fail(int handle, int col);                        // nonzero column syndromes at the end
+int sm_col_anchor(int handle, int col);                      // anchor bit at the end
+int sm_row_exact(int handle, int row);                       // received, well-formed and zero syndromes as received
+int sm_row_fail_map(int handle, unsigned int *map);          // row failing flags into an 8-word map; returns their count
+int sm_col_fail_map(int handle, unsigned int *map);          // column failing flags into a 6-word map; returns their count
+int sm_col_anchor_map(int handle, unsigned int *map);        // anchor flags into a 6-word map; returns their count
+int sm_row_exact_map(int handle, unsigned int *map);         // row exact flags into an 8-word map; returns their count
+int sm_out_row_syn(int handle, int row, int which);          // decoded-state row syndrome, which 1 or 2
+int sm_out_col_syn(int handle, int col, int j);              // decoded-state column syndrome S_j
+int sm_bytes_changed(int handle);                            // decoded bytes that differ from the received ones
+int sm_bytes_wrong(int handle);                              // decoded bytes that differ from the sent ones
+
+// syndromes
+void sm_syndromes_row(const unsigned char *row, unsigned char *syn);   // 175 bytes in, S1 and S2 out
+void sm_syndromes_col(const unsigned char *col, unsigned char *syn);   // 256 bytes in, S_0..S_31 out
+int sm_rx_row_syn(int handle, int row, int which);           // received row syndrome (missing rows as zeros), which 1 or 2
+int sm_rx_col_syn(int handle, int col, int j);               // received column syndrome S_j (missing rows as zeros)
+
+// column and row solvers
+int sm_col_decode(const unsigned char *syn, int eps, const unsigned char *erase_rows, unsigned char *err); // errors and erasures over 32 syndromes, eps ascending rows; err[256] error values; 1 on success
+int sm_col_reason(void);                                     // SM_COL_* outcome of the last sm_col_decode
+int sm_col_kes(const unsigned char *syn, int eps, const unsigned char *erase_rows, unsigned char *lambda, unsigned char *omega); // normalized lambda[33] (lambda[0] = 1) and omega[32]; returns L
+int sm_row_solve(int s1, int s2, int *col, int *value);      // single-error solve; 1 when it locates a column
+int sm_row_solve1(int s1, int s2, int col, int *value);      // one-erasure solve at col; 1 when S2 agrees
+int sm_row_solve2(int s1, int s2, int col_a, int col_b, int *value_a, int *value_b); // two-erasure solve; 1 unless col_a equals col_b
+int sm_weight_ok(int value);                                 // at most two bits set
+
+// dead-track detector
+void sm_dtd_reset(int window, int dead_thr, int live_thr);   // every track live, windows restarted; window 1..4096
+void sm_dtd_config(int window, int dead_thr, int live_thr);  // new settings, windows restarted, states kept
+void sm_dtd_row(int track, int exact);                       // one row of a track, in arrival order
+void sm_dtd_close_missing(const unsigned int *row_map);      // block close, each mapped row 0..255 counts as non-exact, in row order
+int sm_dtd_mask(void);                                       // dead tracks, bit t = track t
+int sm_dtd_exact(int track);                                 // exact rows in the open window of a track
+int sm_dtd_seen(int track);                                  // rows in the open window of a track
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,102 @@
+// Reference model imports
+
+package sam_model_pkg;
+
+  // row arrival states
+  localparam int SM_ROW_OK = 0;
+  localparam int SM_ROW_MISSING = 1;
+  localparam int SM_ROW_MALFORMED = 2;
+
+  // field
+  import "DPI-C" function int sm_gf_mul(input int a, input int b);
+  import "DPI-C" function int sm_gf_inv(input int a);
+  import "DPI-C" function int sm_gf_exp(input int power);
+  import "DPI-C" function int sm_gf_log(input int a);
+
+  // model setup and blocks
+  import "DPI-C" function void sm_init(input int seed);
+  import "DPI-C" function void sm_verbose(input int level);
+  import "DPI-C" function int sm_block_new(input int block_no);
+  import "DPI-C" function int sm_block_copy(input int handle);
+  import "DPI-C" function void sm_block_free(input int handle);
+  import "DPI-C" function void sm_set_user(input int handle, input int k, input int value);
+  import "DPI-C" function int sm_encode(input int handle);
+  import "DPI-C" function int sm_user_byte(input int handle, input int k);
+  import "DPI-C" function int sm_sent_byte(input int handle, input int row, input int col);
+
+  // channel
+  import "DPI-C" function int sm_get_byte(input int handle, input int row, input int col);
+  import "DPI-C" function void sm_set_byte(input int handle, input int row, input int col, input int value);
+  import "DPI-C" function void sm_ch_add_error(input int handle, input int row, input int col, input int value);
+  import "DPI-C" function void sm_ch_flip_bit(input int handle, input int row, input int col, input int bit_index);
+  import "DPI-C" function int sm_ch_bsc(input int handle, input real flips_per_row, input int track_mask,
+                                        input int row_first, input int row_last);
+  import "DPI-C" function int sm_ch_dead_track(input int handle, input int track, input int row_first);
+  import "DPI-C" function void sm_ch_sync_loss(input int handle, input int row, input int flag);
+  import "DPI-C" function void sm_ch_row_state(input int handle, input int row, input int state);
+  import "DPI-C" function int sm_row_sync(input int handle, input int row);
+  import "DPI-C" function int sm_row_state(input int handle, input int row);
+  import "DPI-C" function int sm_ch_stall(input int handle, input int col_a, input int col_b, input int num_rows,
+                                          input int avoid_tracks);
+  import "DPI-C" function int sm_ch_miscorrect(input int handle, input int col, input int avoid_tracks,
+                                               input int held, input int with_ext);
+  import "DPI-C" function int sm_ch_miscorrect_row(input int handle, input int index);
+  import "DPI-C" function int sm_ch_ext(input int handle, input int value);
+
+  // erasures and decoder
+  import "DPI-C" function int sm_erase_rows(input int handle, input int dead_mask, output bit [255:0] erase_map);
+  import "DPI-C" function int sm_decode(input int handle, input bit [255:0] erase_map, input int cap,
+                                        input int vote_thr, input int stop_h);
+  import "DPI-C" function int sm_decode_mask(input int handle, input int dead_mask, input int cap,
+                                             input int vote_thr, input int stop_h);
+  import "DPI-C" function int sm_out_byte(input int handle, input int row, input int col);
+  import "DPI-C" function int sm_out_user(input int handle, input int k);
+  import "DPI-C" function int sm_h(input int handle);
+  import "DPI-C" function int sm_pp_rounds(input int handle);
+  import "DPI-C" function int sm_clean(input int handle);
+  import "DPI-C" function int sm_cap_hit(input int handle);
+  import "DPI-C" function int sm_early_end(input int handle);
+  import "DPI-C" function int sm_undecoded(input int handle);
+  import "DPI-C" function int sm_eps(input int handle);
+  import "DPI-C" function int sm_four_track(input int handle);
+  import "DPI-C" function int sm_erase_off(input int handle);
+  import "DPI-C" function int sm_row_fail(input int handle, input int row);
+  import "DPI-C" function int sm_col_fail(input int handle, input int col);
+  import "DPI-C" function int sm_col_anchor(input int handle, input int col);
+  import "DPI-C" function int sm_row_exact(input int handle, input int row);
+  import "DPI-C" function int sm_row_fail_map(input int handle, output bit [255:0] map);
+  import "DPI-C" function int sm_col_fail_map(input int handle, output bit [174:0] map);
+  import "DPI-C" function int sm_col_anchor_map(input int handle, output bit [174:0] map);
+  import "DPI-C" function int sm_row_exact_map(input int handle, output bit [255:0] map);
+  import "DPI-C" function int sm_out_row_syn(input int handle, input int row, input int which);
+  import "DPI-C" function int sm_out_col_syn(input int handle, input int col, input int j);
+  import "DPI-C" function int sm_bytes_changed(input int handle);
+  import "DPI-C" function int sm_bytes_wrong(input int handle);
+
+  // syndromes and solvers
+  import "DPI-C" function void sm_syndromes_row(input byte unsigned row[175], output byte unsigned syn[2]);
+  import "DPI-C" function void sm_syndromes_col(input byte unsigned col[256], output byte unsigned syn[32]);
+  import "DPI-C" function int sm_rx_row_syn(input int handle, input int row, input int which);
+  import "DPI-C" function int sm_rx_col_syn(input int handle, input int col, input int j);
+  import "DPI-C" function int sm_col_decode(input byte unsigned syn[32], input int eps,
+                                            input byte unsigned erase_rows[32], output byte unsigned err[256]);
+  import "DPI-C" function int sm_col_reason();
+  import "DPI-C" function int sm_col_kes(input byte unsigned syn[32], input int eps,
+                                         input byte unsigned erase_rows[32], output byte unsigned lambda[33],
+                                         output byte unsigned omega[32]);
+  import "DPI-C" function int sm_row_solve(input int s1, input int s2, output int col, output int value);
+  import "DPI-C" function int sm_row_solve1(input int s1, input int s2, input int col, output int value);
+  import "DPI-C" function int sm_row_solve2(input int s1, input int s2, input int col_a, input int col_b,
+                                            output int value_a, output int value_b);
+  import "DPI-C" function int sm_weight_ok(input int value);
+
+  // dead-track detector
+  import "DPI-C" function void sm_dtd_reset(input int window, input int dead_thr, input int live_thr);
+  import "DPI-C" function void sm_dtd_config(input int window, input int dead_thr, input int live_thr);
+  import "DPI-C" function void sm_dtd_row(input int track, input int exact);
+  import "DPI-C" function void sm_dtd_close_missing(input bit [255:0] row_map);
+  import "DPI-C" function int sm_dtd_mask();
+  import "DPI-C" function int sm_dtd_exact(input int track);
+  import "DPI-C" function int sm_dtd_seen(input int track);
+
+endpackage

@@ -1,0 +1,8 @@
+../../model/sam_model_pkg.sv
+tb.sv
+../../model/sam_gf.c
+../../model/sam_codec.c
+../../model/sam_channel.c
+../../model/sam_decoder.c
+../../model/sam_dtd.c
+dpi_check.cpp
