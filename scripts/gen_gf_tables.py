@@ -44,9 +44,9 @@ def main():
         "",
         "package sam_gf_tables_pkg;",
         "",
-        "  // alpha^i for i = 0 to 254",
+        "  // alpha^i for i = 0 to 255, so that a power of 255 needs no reduction",
     ]
-    lines += table_lines("GF_EXP", exp, 8, 255)
+    lines += table_lines("GF_EXP", exp + [1], 8, 256)
     lines += ["", "  // discrete log, entry 0 unused"]
     lines += table_lines("GF_LOG", log, 8, 256)
     lines += ["", "  // multiplicative inverse, entry 0 unused"]

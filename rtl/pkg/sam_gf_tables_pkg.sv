@@ -3,8 +3,8 @@
 
 package sam_gf_tables_pkg;
 
-  // alpha^i for i = 0 to 254
-  localparam logic [7:0] GF_EXP [255] = '{
+  // alpha^i for i = 0 to 255, so that a power of 255 needs no reduction
+  localparam logic [7:0] GF_EXP [256] = '{
     8'h01, 8'h02, 8'h04, 8'h08, 8'h10, 8'h20, 8'h40, 8'h80,
     8'h1d, 8'h3a, 8'h74, 8'he8, 8'hcd, 8'h87, 8'h13, 8'h26,
     8'h4c, 8'h98, 8'h2d, 8'h5a, 8'hb4, 8'h75, 8'hea, 8'hc9,
@@ -36,7 +36,7 @@ package sam_gf_tables_pkg;
     8'h12, 8'h24, 8'h48, 8'h90, 8'h3d, 8'h7a, 8'hf4, 8'hf5,
     8'hf7, 8'hf3, 8'hfb, 8'heb, 8'hcb, 8'h8b, 8'h0b, 8'h16,
     8'h2c, 8'h58, 8'hb0, 8'h7d, 8'hfa, 8'he9, 8'hcf, 8'h83,
-    8'h1b, 8'h36, 8'h6c, 8'hd8, 8'had, 8'h47, 8'h8e
+    8'h1b, 8'h36, 8'h6c, 8'hd8, 8'had, 8'h47, 8'h8e, 8'h01
   };
 
   // discrete log, entry 0 unused

@@ -140,7 +140,7 @@ package sam_pkg;
   endfunction
 
   function automatic gf_t gf_exp(input logic [7:0] power);
-    return GF_EXP[(power == 8'd255) ? 8'd0 : power];
+    return GF_EXP[power];
   endfunction
 
   function automatic logic [7:0] gf_log(input gf_t value);

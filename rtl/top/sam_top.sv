@@ -61,7 +61,7 @@ module sam_top
   sam_bufport_if syn_buf ();
   sam_bufport_if drain_buf ();
   sam_rstrd_if rst_rd ();
-  sam_slot_if slot ();
+  sam_slot_if slot_bus ();
   sam_dtd_if dtd ();
   sam_cfg_if cfg ();
   sam_stat_if stat ();
@@ -78,7 +78,7 @@ module sam_top
   sam_corr_if row_corr_syn ();
   sam_rowjob_if rowjob ();
   sam_rowres_if rowres ();
-  sam_desc_if desc ();
+  sam_desc_if desc_bus ();
 
   // read path
   sam_ing u_ing (
@@ -92,7 +92,7 @@ module sam_top
       .rd_tuser(rd_tuser),
       .buf_port(ing_buf.client),
       .rst_rd(rst_rd.server),
-      .slot(slot.ingest),
+      .slot(slot_bus.ingest),
       .dtd(dtd.ingest),
       .cfg(cfg.sink),
       .stat(stat.ingest)
@@ -166,7 +166,7 @@ module sam_top
   sam_seq u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .slot(slot.sequencer),
+      .slot(slot_bus.sequencer),
       .pass(synpass.control),
       .ctx(ctx.source),
       .colreq(colreq.source),
@@ -175,7 +175,7 @@ module sam_top
       .row_corr(row_corr_syn.monitor),
       .rowjob(rowjob.source),
       .rowres(rowres.sink),
-      .desc(desc.source),
+      .desc(desc_bus.source),
       .bufstat(bufstat.sink),
       .cfg(cfg.sink),
       .stat(stat.sequencer)
@@ -185,7 +185,7 @@ module sam_top
   sam_out u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .desc(desc.sink),
+      .desc(desc_bus.sink),
       .buf_port(drain_buf.client),
       .hout_tvalid(hout_tvalid),
       .hout_tready(hout_tready),
