@@ -1,0 +1,914 @@
+// Row unit testbench
+
+module tb;
+  import sam_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  typedef struct {
+    int row;
+    bit failing;
+    bit located;
+    int col;
+    bit applied;
+    int num;
+    int cols[2];
+    int values[2];
+  } expect_t;
+
+  typedef struct {
+    int row;
+    int col;
+    int value;
+  } corr_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  sam_blkctx_if ctx ();
+  sam_rstrd_if rst_rd ();
+  sam_rowjob_if job ();
+  sam_rowres_if res ();
+  sam_corr_if col_corr ();
+  sam_corr_if corr_buf ();
+  sam_corr_if corr_syn ();
+
+  sam_row dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(ctx.sink),
+      .rst_rd(rst_rd.client),
+      .job(job.sink),
+      .res(res.source),
+      .col_corr(col_corr.sink),
+      .corr_buf(corr_buf.source),
+      .corr_syn(corr_syn.source)
+  );
+
+  bind sam_row sam_row_checker u_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx_slot(ctx.slot),
+      .rd_req_valid(rst_rd.req_valid),
+      .rd_req_ready(rst_rd.req_ready),
+      .rd_rsp_valid(rst_rd.rsp_valid),
+      .job_valid(job.valid),
+      .job_ready(job.ready),
+      .job_row(job.row),
+      .job_mode(job.mode),
+      .job_stall_num(job.stall_num),
+      .job_stall_col0(job.stall_col0),
+      .job_stall_col1(job.stall_col1),
+      .job_load_start(job.load_start),
+      .job_load_done(job.load_done),
+      .res_valid(res.valid),
+      .res_row(res.row),
+      .col_valid(col_corr.valid),
+      .col_ready(col_corr.ready),
+      .col_slot(col_corr.slot),
+      .col_col(col_corr.col),
+      .buf_valid(corr_buf.valid),
+      .buf_ready(corr_buf.ready),
+      .buf_row(corr_buf.row),
+      .buf_col(corr_buf.col),
+      .buf_value(corr_buf.value),
+      .syn_valid(corr_syn.valid),
+      .syn_ready(corr_syn.ready),
+      .syn_row(corr_syn.row),
+      .syn_col(corr_syn.col),
+      .syn_value(corr_syn.value)
+  );
+
+  // field arithmetic, written apart from the design
+  int exp_table[255];
+  int log_table[256];
+
+  function automatic int tb_mul(int a, int b);
+    int product;
+    product = 0;
+    for (int i = 0; i < 8; i++) begin
+      if (b & 1) product ^= a;
+      b = b >> 1;
+      a = a << 1;
+      if (a & 'h100) a ^= 'h11d;
+    end
+    return product;
+  endfunction
+
+  function automatic int tb_pow(int power);
+    power = power % 255;
+    if (power < 0) power += 255;
+    return exp_table[power];
+  endfunction
+
+  function automatic int tb_inv(int a);
+    return (a == 0) ? 0 : exp_table[(255-log_table[a])%255];
+  endfunction
+
+  function automatic int tb_div(int a, int b);
+    return tb_mul(a, tb_inv(b));
+  endfunction
+
+  function automatic int col_x(int col);
+    return tb_pow(174 - col);
+  endfunction
+
+  function automatic int bits_set(int value);
+    int n;
+    n = 0;
+    for (int i = 0; i < 8; i++) n += (value >> i) & 1;
+    return n;
+  endfunction
+
+  // scoreboard state
+  int errors = 0;
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+  int case_errors;
+  string case_name;
+
+  int server_s1[NUM_SLOTS][NUM_ROWS];
+  int server_s2[NUM_SLOTS][NUM_ROWS];
+  int ref_s1[NUM_ROWS];
+  int ref_s2[NUM_ROWS];
+  int built_col[NUM_ROWS];
+  int built_value[NUM_ROWS];
+
+  expect_t expect_q[$];
+  corr_t buf_q[$];
+  corr_t syn_q[$];
+
+  int buf_ready_pct = 100;
+  int syn_ready_pct = 100;
+  int server_ready_pct = 70;
+  bit abort = 1'b0;
+  int busy_cycles;
+
+  task automatic fail(string message);
+    errors++;
+    $display("[%0d] ERROR %s: %s", cycle, case_name, message);
+  endtask
+
+  task automatic begin_case(string name);
+    case_name   = name;
+    case_errors = errors;
+    $display("[%0d] case %s", cycle, name);
+  endtask
+
+  task automatic end_case();
+    if (errors == case_errors) begin
+      passed++;
+      $display("[%0d] case %s passed", cycle, case_name);
+    end else begin
+      failed++;
+      $display("[%0d] case %s FAILED (%0d errors)", cycle, case_name, errors - case_errors);
+    end
+  endtask
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("row: watchdog expired at cycle %0d", cycle);
+      $fatal(1, "row: %0d passed, %0d failed", passed, failed + 1);
+    end
+  end
+
+  // row status server with random stalls and a fixed read latency
+  logic [RST_RD_LAT-1:0] server_valid;
+  int server_slot[RST_RD_LAT];
+  int server_row[RST_RD_LAT];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      server_valid <= '0;
+      rst_rd.req_ready <= 1'b0;
+      rst_rd.rsp_valid <= 1'b0;
+    end else begin
+      rst_rd.req_ready <= ($urandom_range(99) < server_ready_pct);
+      server_valid[0] <= rst_rd.req_valid && rst_rd.req_ready;
+      server_slot[0] <= int'(rst_rd.req_slot);
+      server_row[0] <= int'(rst_rd.req_row);
+      for (int i = 1; i < RST_RD_LAT - 1; i++) begin
+        server_valid[i] <= server_valid[i-1];
+        server_slot[i]  <= server_slot[i-1];
+        server_row[i]   <= server_row[i-1];
+      end
+      rst_rd.rsp_valid <= server_valid[RST_RD_LAT-2];
+      if (server_valid[RST_RD_LAT-2]) begin
+        rst_rd.rsp_s1 <= 8'(server_s1[server_slot[RST_RD_LAT-2]][server_row[RST_RD_LAT-2]]);
+        rst_rd.rsp_s2 <= 8'(server_s2[server_slot[RST_RD_LAT-2]][server_row[RST_RD_LAT-2]]);
+      end else begin
+        rst_rd.rsp_s1 <= 8'($urandom);
+        rst_rd.rsp_s2 <= 8'($urandom);
+      end
+    end
+  end
+
+  // correction sinks with random back-pressure
+  always @(posedge clk) begin
+    corr_buf.ready <= ($urandom_range(99) < buf_ready_pct);
+    corr_syn.ready <= ($urandom_range(99) < syn_ready_pct);
+  end
+
+  // result and correction monitors, sampled mid-cycle
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (res.valid) begin
+        if (expect_q.size() == 0) begin
+          fail($sformatf("unexpected result for row %0d", res.row));
+        end else begin
+          expect_t e;
+          e = expect_q.pop_front();
+          if (int'(res.row) != e.row || res.failing != e.failing || res.located != e.located
+              || res.applied != e.applied || (e.located && int'(res.col) != e.col)) begin
+            fail($sformatf(
+                 "result row %0d fail %0d loc %0d col %0d app %0d, expected row %0d fail %0d loc %0d col %0d app %0d",
+                 res.row,
+                 res.failing,
+                 res.located,
+                 res.col,
+                 res.applied,
+                 e.row,
+                 e.failing,
+                 e.located,
+                 e.col,
+                 e.applied
+                 ));
+          end
+        end
+      end
+      if (corr_buf.valid && corr_buf.ready)
+        check_corr("buffer", buf_q, corr_buf.slot, corr_buf.row, corr_buf.col, corr_buf.value);
+      if (corr_syn.valid && corr_syn.ready)
+        check_corr("syndrome", syn_q, corr_syn.slot, corr_syn.row, corr_syn.col, corr_syn.value);
+    end
+  end
+
+  task automatic check_corr(string stream, ref corr_t queue[$], input slot_t slot, input row_t row,
+                            input col_t col, input gf_t value);
+    corr_t c;
+    if (queue.size() == 0) begin
+      fail($sformatf("unexpected %s correction row %0d col %0d", stream, row, col));
+      return;
+    end
+    c = queue.pop_front();
+    if (slot != ctx.slot || int'(row) != c.row || int'(col) != c.col || int'(value) != c.value) begin
+      fail($sformatf(
+           "%s correction slot %0d row %0d col %0d value %02x, expected row %0d col %0d value %02x",
+           stream,
+           slot,
+           row,
+           col,
+           value,
+           c.row,
+           c.col,
+           c.value
+           ));
+    end
+  endtask
+
+  // reference row solve
+  function automatic expect_t model_job(int row, row_mode_e mode);
+    expect_t e;
+    int s1;
+    int s2;
+    int k;
+    int value;
+    bit excluded;
+
+    s1 = ref_s1[row];
+    s2 = ref_s2[row];
+    excluded = ctx.four_track && ctx.erase_map[row];
+    e.row = row;
+    e.failing = (s1 != 0) || (s2 != 0);
+    e.located = 1'b0;
+    e.col = 0;
+    e.applied = 1'b0;
+    e.num = 0;
+    value = 0;
+    if (s1 != 0 && s2 != 0 && !excluded) begin
+      k = (log_table[s2] - log_table[s1] + 255) % 255;
+      if (k <= 174) begin
+        e.located = 1'b1;
+        e.col = 174 - k;
+        value = tb_div(tb_mul(s1, s1), s2);
+      end
+    end
+
+    case (mode)
+      ROW_SOLVE: begin
+        if (e.located && !job.anchor[e.col] && bits_set(value) <= 2) begin
+          e.cols[0] = e.col;
+          e.values[0] = value;
+          e.num = 1;
+        end
+      end
+      ROW_FORCE: begin
+        if (e.located && job.judged[e.col]) begin
+          e.cols[0] = e.col;
+          e.values[0] = value;
+          e.num = 1;
+        end
+      end
+      ROW_STALL: begin
+        int x1;
+        int x2;
+        int e1;
+        int e2;
+        x1 = col_x(int'(job.stall_col0));
+        x2 = col_x(int'(job.stall_col1));
+        if (!excluded && job.stall_num == 2) begin
+          e1 = tb_div(s2 ^ tb_mul(s1, x2), tb_mul(x1, x1 ^ x2));
+          e2 = tb_div(s2 ^ tb_mul(s1, x1), tb_mul(x2, x1 ^ x2));
+          if (e1 != 0) begin
+            e.cols[e.num]   = int'(job.stall_col0);
+            e.values[e.num] = e1;
+            e.num++;
+          end
+          if (e2 != 0) begin
+            e.cols[e.num]   = int'(job.stall_col1);
+            e.values[e.num] = e2;
+            e.num++;
+          end
+        end else if (!excluded && job.stall_num == 1) begin
+          e1 = tb_div(s1, x1);
+          if (e1 != 0 && s2 == tb_mul(e1, tb_mul(x1, x1))) begin
+            e.cols[0] = int'(job.stall_col0);
+            e.values[0] = e1;
+            e.num = 1;
+          end
+        end
+      end
+      default: ;
+    endcase
+    e.applied = (e.num != 0);
+    return e;
+  endfunction
+
+  // row contents by construction
+  task automatic build_single(int slot, int row, int col, int value);
+    server_s1[slot][row] = tb_mul(value, col_x(col));
+    server_s2[slot][row] = tb_mul(value, tb_mul(col_x(col), col_x(col)));
+    built_col[row] = col;
+    built_value[row] = value;
+  endtask
+
+  task automatic build_double(int slot, int row, int col0, int value0, int col1, int value1);
+    int x0;
+    int x1;
+    x0 = col_x(col0);
+    x1 = col_x(col1);
+    server_s1[slot][row] = tb_mul(value0, x0) ^ tb_mul(value1, x1);
+    server_s2[slot][row] = tb_mul(value0, tb_mul(x0, x0)) ^ tb_mul(value1, tb_mul(x1, x1));
+    built_col[row] = -1;
+  endtask
+
+  function automatic int random_value(bit low_weight);
+    int value;
+    if (low_weight) begin
+      value = (1 << $urandom_range(7));
+      if ($urandom_range(1)) value |= (1 << $urandom_range(7));
+      return value;
+    end
+    return $urandom_range(255, 1);
+  endfunction
+
+  // fill a slot: zero, single-error, two-error and random rows
+  task automatic fill_slot(int slot, int zero_pct, int single_pct, int double_pct);
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      int pick;
+      pick = $urandom_range(99);
+      built_col[r] = -1;
+      if (pick < zero_pct) begin
+        server_s1[slot][r] = 0;
+        server_s2[slot][r] = 0;
+      end else if (pick < zero_pct + single_pct) begin
+        build_single(slot, r, $urandom_range(174), random_value($urandom_range(3) != 0));
+      end else if (pick < zero_pct + single_pct + double_pct) begin
+        int c0;
+        int c1;
+        c0 = $urandom_range(174);
+        c1 = (c0 + $urandom_range(174, 1)) % 175;
+        build_double(slot, r, c0, random_value(1'b0), c1, random_value(1'b0));
+      end else begin
+        server_s1[slot][r] = $urandom_range(255);
+        server_s2[slot][r] = $urandom_range(255);
+      end
+    end
+  endtask
+
+  task automatic set_context(int slot, int missing_pct, bit four_track);
+    row_map_t missing;
+    row_map_t erase;
+    missing = '0;
+    erase   = '0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      missing[r] = ($urandom_range(99) < missing_pct);
+    end
+    if (four_track) begin
+      for (int t = 0; t < 4; t++) begin
+        int track;
+        track = (t * 8 + $urandom_range(7)) % 32;
+        for (int r = track; r < NUM_ROWS; r += 32) erase[r] = 1'b1;
+      end
+    end else begin
+      erase = missing;
+    end
+    ctx.active = 1'b1;
+    ctx.slot = slot_t'(slot);
+    ctx.bank = '0;
+    ctx.eps = '0;
+    ctx.erase_row = '0;
+    ctx.missing_map = missing;
+    ctx.erase_map = erase | missing;
+    ctx.four_track = four_track;
+    @(negedge clk);
+  endtask
+
+  // check the live map, and the table itself against the reference
+  task automatic check_table(string where);
+    int bad;
+    bad = 0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      bit nz;
+      nz = (ref_s1[r] != 0) || (ref_s2[r] != 0);
+      if (res.row_nz[r] != nz) begin
+        if (bad < 4)
+          fail($sformatf("%s: row_nz[%0d] = %0d, expected %0d", where, r, res.row_nz[r], nz));
+        bad++;
+      end
+      if (int'(dut.u_table.s1[r]) != ref_s1[r] || int'(dut.u_table.s2[r]) != ref_s2[r]) begin
+        if (bad < 4)
+          fail($sformatf(
+               "%s: row %0d holds %02x %02x, expected %02x %02x",
+               where,
+               r,
+               dut.u_table.s1[r],
+               dut.u_table.s2[r],
+               ref_s1[r],
+               ref_s2[r]
+               ));
+        bad++;
+      end
+    end
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // load a slot through the row-status server
+  task automatic load_slot(int slot, bit in_first_cycle = 1'b0);
+    int start;
+    if (!in_first_cycle) begin
+      job.load_start = 1'b1;
+      @(negedge clk);
+    end
+    job.load_start = 1'b0;
+    start = cycle;
+    while (!job.load_done) begin
+      @(negedge clk);
+      if (cycle - start > 5000) begin
+        fail("load_done never came");
+        return;
+      end
+    end
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      ref_s1[r] = ctx.missing_map[r] ? 0 : server_s1[slot][r];
+      ref_s2[r] = ctx.missing_map[r] ? 0 : server_s2[slot][r];
+      if (ctx.missing_map[r]) built_col[r] = -1;
+    end
+    $display("[%0d] loaded slot %0d in %0d cycles", cycle, slot, cycle - start);
+    check_table("after load");
+  endtask
+
+  task automatic wait_results();
+    int start;
+    start = cycle;
+    while (expect_q.size() != 0 || buf_q.size() != 0 || syn_q.size() != 0) begin
+      @(negedge clk);
+      if (abort) return;
+      if (cycle - start > 20000) begin
+        fail($sformatf(
+             "results missing: %0d results, %0d and %0d corrections",
+             expect_q.size(),
+             buf_q.size(),
+             syn_q.size()
+             ));
+        expect_q.delete();
+        buf_q.delete();
+        syn_q.delete();
+        return;
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  // run a pass over a list of rows
+  task automatic run_pass(row_mode_e mode, int rows[$], int gap_pct, int min_applied = -1);
+    int applied;
+    int located_single;
+    applied = 0;
+    located_single = 0;
+    job.mode = mode;
+    foreach (rows[i]) begin
+      expect_t e;
+      if (abort) return;
+      while ($urandom_range(99) < gap_pct) @(negedge clk);
+      e = model_job(rows[i], mode);
+
+      // the model must find every row built with a single error
+      if (built_col[rows[i]] >= 0 && !(ctx.four_track && ctx.erase_map[rows[i]])) begin
+        int value;
+        value = tb_div(tb_mul(ref_s1[rows[i]], ref_s1[rows[i]]), ref_s2[rows[i]]);
+        if (!e.located || e.col != built_col[rows[i]] || value != built_value[rows[i]]) begin
+          fail($sformatf("model misses built row %0d col %0d", rows[i], built_col[rows[i]]));
+        end
+        located_single++;
+      end
+
+      expect_q.push_back(e);
+      for (int n = 0; n < e.num; n++) begin
+        buf_q.push_back('{rows[i], e.cols[n], e.values[n]});
+        syn_q.push_back('{rows[i], e.cols[n], e.values[n]});
+      end
+      if (e.applied) begin
+        built_col[rows[i]] = -1;
+        ref_s1[rows[i]] = 0;
+        ref_s2[rows[i]] = 0;
+        applied++;
+      end
+      job.valid = 1'b1;
+      job.row   = row_t'(rows[i]);
+      forever begin
+        bit accepted;
+        accepted = job.ready;
+        @(negedge clk);
+        if (accepted || abort) break;
+      end
+      job.valid = 1'b0;
+      if (abort) return;
+    end
+    wait_results();
+    if (abort) return;
+    check_table($sformatf("after %s pass", mode.name()));
+    $display("[%0d] %s pass over %0d rows: %0d applied, %0d built single errors", cycle,
+             mode.name(), rows.size(), applied, located_single);
+    if (min_applied >= 0 && applied < min_applied) begin
+      fail($sformatf(
+           "only %0d corrections applied, test expected at least %0d", applied, min_applied));
+    end
+  endtask
+
+  function automatic void all_rows(ref int rows[$], input bit shuffle);
+    rows.delete();
+    for (int r = 0; r < NUM_ROWS; r++) rows.push_back(r);
+    if (shuffle) rows.shuffle();
+  endfunction
+
+  function automatic void some_rows(ref int rows[$], input int pct);
+    rows.delete();
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if ($urandom_range(99) < pct) rows.push_back(r);
+    end
+    rows.shuffle();
+  endfunction
+
+  // column corrections, one per cycle
+  task automatic send_col(int row, int col, int value);
+    int x;
+    x = col_x(col);
+    ref_s1[row] ^= tb_mul(value, x);
+    ref_s2[row] ^= tb_mul(value, tb_mul(x, x));
+    built_col[row] = -1;
+    col_corr.valid = 1'b1;
+    col_corr.slot  = ctx.slot;
+    col_corr.row   = row_t'(row);
+    col_corr.col   = col_t'(col);
+    col_corr.value = gf_t'(value);
+    forever begin
+      bit accepted;
+      accepted = col_corr.ready;
+      @(negedge clk);
+      if (accepted) break;
+    end
+    col_corr.valid = 1'b0;
+  endtask
+
+  task automatic random_maps(int anchor_pct, int judged_pct);
+    col_map_t anchor;
+    col_map_t judged;
+    for (int c = 0; c < NUM_COLS; c++) begin
+      anchor[c] = ($urandom_range(99) < anchor_pct);
+      judged[c] = ($urandom_range(99) < judged_pct);
+    end
+    job.anchor = anchor;
+    job.judged = judged;
+    @(negedge clk);
+  endtask
+
+  task automatic set_stall(int num, int col0, int col1);
+    job.stall_num  = 2'(num);
+    job.stall_col0 = col_t'(col0);
+    job.stall_col1 = col_t'(col1);
+    @(negedge clk);
+  endtask
+
+  task automatic idle_inputs();
+    job.valid = 1'b0;
+    job.load_start = 1'b0;
+    job.row = '0;
+    job.mode = ROW_SOLVE;
+    job.anchor = '0;
+    job.judged = '0;
+    job.stall_num = '0;
+    job.stall_col0 = '0;
+    job.stall_col1 = '0;
+    col_corr.valid = 1'b0;
+    col_corr.slot = '0;
+    col_corr.row = '0;
+    col_corr.col = '0;
+    col_corr.value = '0;
+  endtask
+
+  int seed;
+  int rows [$];
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    exp_table[0] = 1;
+    for (int i = 1; i < 255; i++) exp_table[i] = tb_mul(exp_table[i-1], 2);
+    log_table[0] = 0;
+    for (int i = 0; i < 255; i++) log_table[exp_table[i]] = i;
+    $display("row: seed %0d", seed);
+
+    idle_inputs();
+    ctx.active = 1'b0;
+    ctx.slot = '0;
+    ctx.bank = '0;
+    ctx.eps = '0;
+    ctx.erase_row = '0;
+    ctx.erase_map = '0;
+    ctx.missing_map = '0;
+    ctx.four_track = 1'b0;
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(2);
+
+    // load and vote over a mixed table
+    begin_case("load and vote");
+    fill_slot(2, 0, 0, 0);
+    fill_slot(3, 20, 40, 20);
+    set_context(3, 10, 1'b0);
+    load_slot(3);
+    random_maps(0, 0);
+    all_rows(rows, 1'b1);
+    run_pass(ROW_VOTE, rows, 10);
+    end_case();
+
+    // single errors with anchors and the two-bit filter
+    for (int iteration = 0; iteration < 4; iteration++) begin
+      begin_case($sformatf("solve %0d", iteration));
+      buf_ready_pct = 100 - 20 * iteration;
+      syn_ready_pct = 100 - 25 * iteration;
+      fill_slot(iteration, 15, 60, 10);
+      set_context(iteration, 5, 1'b0);
+      load_slot(iteration);
+      random_maps(30, 0);
+      all_rows(rows, 1'b1);
+      run_pass(ROW_SOLVE, rows, 20 * (iteration % 2), 40);
+      end_case();
+    end
+    buf_ready_pct = 100;
+    syn_ready_pct = 100;
+
+    // column updates, then a vote pass reads back
+    begin_case("column updates");
+    fill_slot(4, 50, 30, 0);
+    set_context(4, 0, 1'b0);
+    load_slot(4);
+    for (int n = 0; n < 600; n++) begin
+      send_col($urandom_range(255), $urandom_range(174), $urandom_range(255, 1));
+      if ($urandom_range(3) == 0) @(negedge clk);
+    end
+    // back-to-back updates of one row
+    for (int n = 0; n < 12; n++) send_col(77, $urandom_range(174), $urandom_range(255, 1));
+    for (int n = 0; n < 6; n++) begin
+      send_col(78, 10, n + 1);
+      send_col(79, 100 + n, 3);
+    end
+    // a job right after the last update must see it
+    random_maps(0, 0);
+    all_rows(rows, 1'b1);
+    rows = rows.find(r) with (r != 79);
+    rows.push_front(79);
+    send_col(79, 44, 1);
+    run_pass(ROW_VOTE, rows, 0);
+    end_case();
+
+    // updates on zero rows give exact single errors
+    begin_case("updates then solve");
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      server_s1[5][r] = 0;
+      server_s2[5][r] = 0;
+    end
+    set_context(5, 0, 1'b0);
+    load_slot(5);
+    for (int r = 0; r < NUM_ROWS; r += 2) begin
+      int col;
+      int value;
+      col   = $urandom_range(174);
+      value = random_value(1'b1);
+      send_col(r, col, value);
+      built_col[r]   = col;
+      built_value[r] = value;
+      built_col[r+1] = -1;
+    end
+    random_maps(0, 0);
+    all_rows(rows, 1'b1);
+    run_pass(ROW_SOLVE, rows, 0, 128);
+    end_case();
+
+    // judged columns forced without filter or anchor
+    for (int iteration = 0; iteration < 2; iteration++) begin
+      begin_case($sformatf("force %0d", iteration));
+      fill_slot(1, 10, 70, 10);
+      set_context(1, 5, 1'b0);
+      load_slot(1);
+      random_maps(50, 40);
+      all_rows(rows, 1'b1);
+      buf_ready_pct = 60;
+      syn_ready_pct = 90 - 60 * iteration;
+      run_pass(ROW_VOTE, rows, 0);
+      run_pass(ROW_FORCE, rows, 10, 20);
+      end_case();
+    end
+    buf_ready_pct = 100;
+    syn_ready_pct = 100;
+
+    // two-column stall, rows built at the stall columns
+    for (int iteration = 0; iteration < 3; iteration++) begin
+      int col0;
+      int col1;
+      begin_case($sformatf("stall two %0d", iteration));
+      col0 = $urandom_range(174);
+      col1 = (col0 + $urandom_range(174, 1)) % 175;
+      fill_slot(2, 30, 0, 0);
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        if ($urandom_range(99) < 50) begin
+          int pick;
+          pick = $urandom_range(2);
+          build_double(2, r, col0, (pick == 1) ? 0 : random_value(1'b0), col1,
+                       (pick == 2) ? 0 : random_value(1'b0));
+        end
+      end
+      set_context(2, 5, 1'b0);
+      load_slot(2);
+      set_stall(2, col0, col1);
+      buf_ready_pct = 100 - 30 * iteration;
+      syn_ready_pct = 40 + 30 * iteration;
+      all_rows(rows, 1'b1);
+      run_pass(ROW_STALL, rows, 0, 60);
+      end_case();
+    end
+    buf_ready_pct = 100;
+    syn_ready_pct = 100;
+
+    // one-column stall, only rows that match S2 = e1 X1^2
+    for (int iteration = 0; iteration < 2; iteration++) begin
+      int col0;
+      begin_case($sformatf("stall one %0d", iteration));
+      col0 = (iteration == 0) ? 174 : $urandom_range(173);
+      fill_slot(0, 30, 0, 0);
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        if ($urandom_range(99) < 40) build_single(0, r, col0, random_value(1'b0));
+      end
+      set_context(0, 5, 1'b0);
+      load_slot(0);
+      set_stall(1, col0, 0);
+      all_rows(rows, 1'b1);
+      run_pass(ROW_STALL, rows, 5, 40);
+      end_case();
+    end
+
+    // four dead tracks, rows of E excluded in every mode
+    begin_case("four track");
+    fill_slot(3, 10, 60, 10);
+    set_context(3, 0, 1'b1);
+    load_slot(3);
+    random_maps(0, 100);
+    all_rows(rows, 1'b1);
+    run_pass(ROW_VOTE, rows, 0);
+    run_pass(ROW_FORCE, rows, 0);
+    set_stall(2, 5, 120);
+    run_pass(ROW_STALL, rows, 0);
+    fill_slot(3, 10, 60, 10);
+    load_slot(3);
+    random_maps(20, 0);
+    run_pass(ROW_SOLVE, rows, 0);
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (ctx.erase_map[r] && (ref_s1[r] == 0) && (server_s1[3][r] != 0)) begin
+        fail($sformatf("erased row %0d was corrected", r));
+      end
+    end
+    end_case();
+
+    // sustained rate, one job per cycle with free outputs
+    begin_case("job rate");
+    fill_slot(4, 20, 60, 0);
+    set_context(4, 0, 1'b0);
+    load_slot(4);
+    random_maps(0, 0);
+    all_rows(rows, 1'b0);
+    busy_cycles = 0;
+    fork
+      begin
+        run_pass(ROW_SOLVE, rows, 0);
+      end
+      begin
+        @(negedge clk);
+        while (expect_q.size() != 0 || job.valid) begin
+          if (job.valid && !job.ready) busy_cycles++;
+          @(negedge clk);
+        end
+      end
+    join
+    $display("[%0d] 256 jobs with %0d stalled cycles", cycle, busy_cycles);
+    if (busy_cycles > 2) fail($sformatf("%0d stalled cycles at full rate", busy_cycles));
+    end_case();
+
+    // random passes of every mode with random back-pressure
+    for (int iteration = 0; iteration < 6; iteration++) begin
+      row_mode_e mode;
+      begin_case($sformatf("random %0d", iteration));
+      fill_slot(iteration % NUM_SLOTS, 20, 50, 15);
+      set_context(iteration % NUM_SLOTS, 10, iteration % 3 == 2);
+      load_slot(iteration % NUM_SLOTS);
+      buf_ready_pct = $urandom_range(100, 30);
+      syn_ready_pct = $urandom_range(100, 30);
+      for (int pass = 0; pass < 4; pass++) begin
+        mode = row_mode_e'($urandom_range(3));
+        random_maps(30, 30);
+        set_stall($urandom_range(2, 1), 7, 150);
+        some_rows(rows, 70);
+        run_pass(mode, rows, 20);
+        for (int n = 0; n < 20; n++)
+        send_col($urandom_range(255), $urandom_range(174), $urandom_range(255, 1));
+      end
+      end_case();
+    end
+    buf_ready_pct = 100;
+    syn_ready_pct = 100;
+
+    // reset in mid-pass, then a load in the first cycle after reset
+    begin_case("reset in traffic");
+    fill_slot(5, 0, 100, 0);
+    set_context(5, 0, 1'b0);
+    load_slot(5);
+    random_maps(0, 0);
+    buf_ready_pct = 30;
+    syn_ready_pct = 30;
+    all_rows(rows, 1'b1);
+    fork
+      run_pass(ROW_SOLVE, rows, 0);
+    join_none
+    wait_cycles(40);
+    abort = 1'b1;
+    rst_n = 1'b0;
+    idle_inputs();
+    wait_cycles(3);
+    expect_q.delete();
+    buf_q.delete();
+    syn_q.delete();
+    abort = 1'b0;
+    buf_ready_pct = 100;
+    syn_ready_pct = 100;
+    fill_slot(1, 20, 60, 0);
+    set_context(1, 10, 1'b0);
+    if (corr_buf.valid || corr_syn.valid || res.valid || job.load_done || rst_rd.req_valid) begin
+      fail("outputs active in reset");
+    end
+    rst_n = 1'b1;
+    job.load_start = 1'b1;
+    @(negedge clk);
+    if (!rst_rd.req_valid) fail("no row-status read right after reset");
+    load_slot(1, 1'b1);
+    random_maps(10, 0);
+    all_rows(rows, 1'b1);
+    run_pass(ROW_SOLVE, rows, 0, 40);
+    end_case();
+
+    wait_cycles(10);
+    if (errors != 0 || failed != 0) begin
+      $fatal(1, "row: %0d passed, %0d failed", passed, failed);
+    end
+    $display("row: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

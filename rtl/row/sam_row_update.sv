@@ -1,0 +1,73 @@
+// Row syndrome update from column corrections
+
+module sam_row_update
+  import sam_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    input  logic in_valid,
+    input  row_t in_row,
+    input  col_t in_col,
+    input  gf_t  in_value,
+    output logic busy,
+    output logic upd_valid,
+    output row_t upd_row,
+    output gf_t  upd_s1,
+    output gf_t  upd_s2
+);
+
+  gf_t  locator;
+  gf_t  square;
+  gf_t  unused_inverse;
+
+  logic lookup_valid;
+  row_t lookup_row;
+  gf_t  lookup_value;
+  gf_t  lookup_locator;
+  gf_t  lookup_square;
+
+  sam_row_locator u_locator (
+      .col(in_col),
+      .locator(locator),
+      .square(square),
+      .inverse(unused_inverse)
+  );
+
+  // look up the column locators
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_valid <= 1'b0;
+    end else begin
+      lookup_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      lookup_row     <= in_row;
+      lookup_value   <= in_value;
+      lookup_locator <= locator;
+      lookup_square  <= square;
+    end
+  end
+
+  // scale the value by X and X^2
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      upd_valid <= 1'b0;
+    end else begin
+      upd_valid <= lookup_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid) begin
+      upd_row <= lookup_row;
+      upd_s1  <= gf_mul(lookup_value, lookup_locator);
+      upd_s2  <= gf_mul(lookup_value, lookup_square);
+    end
+  end
+
+  assign busy = lookup_valid | upd_valid;
+
+endmodule
