@@ -1,0 +1,141 @@
+/* Samarinda-ECC register map */
+#ifndef SAM_REGS_H
+#define SAM_REGS_H
+
+/* Register offsets from the block base, 32-bit registers */
+#define SAM_ID_OFFSET             0x000u
+#define SAM_CTRL_OFFSET           0x004u
+#define SAM_CAP_OFFSET            0x008u
+#define SAM_DEADLINE_OFFSET       0x00Cu
+#define SAM_VOTE_OFFSET           0x010u
+#define SAM_DTD_WINDOW_OFFSET     0x014u
+#define SAM_DTD_THRESH_OFFSET     0x018u
+#define SAM_IRQ_EN_OFFSET         0x01Cu
+#define SAM_IRQ_STATUS_OFFSET     0x020u
+#define SAM_STATUS_OFFSET         0x024u
+#define SAM_BSQ_DATA0_OFFSET      0x028u
+#define SAM_BSQ_DATA1_OFFSET      0x02Cu
+#define SAM_BSQ_DATA2_OFFSET      0x030u
+#define SAM_BSQ_DATA3_OFFSET      0x034u
+#define SAM_BSQ_POP_OFFSET        0x038u
+#define SAM_DEAD_TRACKS_OFFSET    0x03Cu
+#define SAM_CNT_BLOCKS_OFFSET     0x040u
+#define SAM_CNT_CLEAN_OFFSET      0x044u
+#define SAM_CNT_FAILED_OFFSET     0x048u
+#define SAM_CNT_EARLY_OFFSET      0x04Cu
+#define SAM_CNT_DROPPED_OFFSET    0x050u
+#define SAM_CNT_ROW_CORR_OFFSET   0x054u
+#define SAM_CNT_COL_CORR_OFFSET   0x058u
+#define SAM_CNT_LATE_OFFSET       0x05Cu
+#define SAM_CNT_DUP_OFFSET        0x060u
+#define SAM_CNT_MALFORMED_OFFSET  0x064u
+#define SAM_CNT_BUF_READS_OFFSET  0x068u
+#define SAM_CNT_SOLVER_OFFSET     0x06Cu
+#define SAM_CNT_CHIEN_OFFSET      0x070u
+#define SAM_CNT_QUEUE_OVF_OFFSET  0x074u
+
+/* Accesses at or above this offset, or not word-aligned, return PSLVERR */
+#define SAM_REG_END               0x078u
+
+/* ID */
+#define SAM_ID_VALUE              0x53414D01u
+
+/* CTRL */
+#define SAM_CTRL_MODE_SHIFT       0u
+#define SAM_CTRL_MODE_MASK        0x00000001u
+#define SAM_CTRL_MODE_READ        0u
+#define SAM_CTRL_MODE_WRITE       1u
+#define SAM_CTRL_FLUSH_SHIFT      8u
+#define SAM_CTRL_FLUSH_MASK       0x00000100u
+#define SAM_CTRL_STATS_CLR_SHIFT  9u
+#define SAM_CTRL_STATS_CLR_MASK   0x00000200u
+
+/* CAP, half-iteration cap, a write of 0 stores 1 */
+#define SAM_CAP_SHIFT             0u
+#define SAM_CAP_MASK              0x000003FFu
+
+/* DEADLINE, cycles from decode start, 0 disables it */
+#define SAM_DEADLINE_SHIFT        0u
+#define SAM_DEADLINE_MASK         0x00FFFFFFu
+
+/* VOTE, post-processing vote threshold, a write of 0 stores 1 */
+#define SAM_VOTE_SHIFT            0u
+#define SAM_VOTE_MASK             0x000001FFu
+
+/* DTD_WINDOW, rows per track, stored as 1 to 4,096 */
+#define SAM_DTD_WINDOW_SHIFT      0u
+#define SAM_DTD_WINDOW_MASK       0x00001FFFu
+#define SAM_DTD_WINDOW_MAX        4096u
+
+/* DTD_THRESH */
+#define SAM_DTD_DEAD_SHIFT        0u
+#define SAM_DTD_DEAD_MASK         0x00001FFFu
+#define SAM_DTD_LIVE_SHIFT        16u
+#define SAM_DTD_LIVE_MASK         0x1FFF0000u
+
+/* IRQ_EN and IRQ_STATUS bits, IRQ_STATUS is write 1 to clear */
+#define SAM_IRQ_RECORD            0x00000001u
+#define SAM_IRQ_QUEUE_OVF         0x00000002u
+#define SAM_IRQ_DROPPED           0x00000004u
+#define SAM_IRQ_PREEMPT           0x00000008u
+#define SAM_IRQ_DEADLINE          0x00000010u
+#define SAM_IRQ_ERASE_OFF         0x00000020u
+#define SAM_IRQ_FAILED            0x00000040u
+#define SAM_IRQ_ALL               0x0000007Fu
+
+/* STATUS */
+#define SAM_STATUS_FREE_SLOTS_SHIFT   0u
+#define SAM_STATUS_FREE_SLOTS_MASK    0x00000007u
+#define SAM_STATUS_IDLE_SHIFT         3u
+#define SAM_STATUS_IDLE_MASK          0x00000008u
+#define SAM_STATUS_MODE_ACTIVE_SHIFT  4u
+#define SAM_STATUS_MODE_ACTIVE_MASK   0x00000010u
+#define SAM_STATUS_QUEUE_LEVEL_SHIFT  8u
+#define SAM_STATUS_QUEUE_LEVEL_MASK   0x00001F00u
+
+/* Block-status queue, BSQ_DATA0 to 3 hold descriptor beats 0 and 1 of the head record */
+#define SAM_BSQ_DEPTH             16u
+#define SAM_BSQ_BLOCK_SHIFT       0u
+#define SAM_BSQ_BLOCK_MASK        0x0000FFFFu
+#define SAM_BSQ_CLEAN             0x00010000u
+#define SAM_BSQ_FAILED            0x00020000u
+#define SAM_BSQ_CAP               0x00040000u
+#define SAM_BSQ_PREEMPT           0x00080000u
+#define SAM_BSQ_DEADLINE          0x00100000u
+#define SAM_BSQ_REREAD            0x00200000u
+#define SAM_BSQ_DROPPED           0x00400000u
+#define SAM_BSQ_ERASE_OFF         0x00800000u
+#define SAM_BSQ_UNDECODED         0x01000000u
+/* BSQ_DATA1 */
+#define SAM_BSQ_H_SHIFT           0u
+#define SAM_BSQ_H_MASK            0x000003FFu
+#define SAM_BSQ_PP_ROUNDS_SHIFT   10u
+#define SAM_BSQ_PP_ROUNDS_MASK    0x0000FC00u
+#define SAM_BSQ_DROP_COUNT_SHIFT  16u
+#define SAM_BSQ_DROP_COUNT_MASK   0xFFFF0000u
+/* BSQ_DATA2 is the erasure mask, one bit per track */
+/* BSQ_DATA3 */
+#define SAM_BSQ_EPS_SHIFT         0u
+#define SAM_BSQ_EPS_MASK          0x000001FFu
+#define SAM_BSQ_MISSING_SHIFT     16u
+#define SAM_BSQ_MISSING_MASK      0x01FF0000u
+
+/* Reset values */
+#define SAM_ID_RESET              0x53414D01u
+#define SAM_CTRL_RESET            0x00000000u
+#define SAM_CAP_RESET             350u
+#define SAM_DEADLINE_RESET        34880u
+#define SAM_VOTE_RESET            33u
+#define SAM_DTD_WINDOW_RESET      32u
+#define SAM_DTD_THRESH_RESET      0x00040000u
+#define SAM_IRQ_EN_RESET          0x00000000u
+#define SAM_IRQ_STATUS_RESET      0x00000000u
+#define SAM_STATUS_RESET          0x0000000Eu
+#define SAM_BSQ_DATA_RESET        0x00000000u
+#define SAM_DEAD_TRACKS_RESET     0x00000000u
+#define SAM_CNT_RESET             0x00000000u
+
+/* Counters are 32 bits and saturate at this value */
+#define SAM_CNT_MAX               0xFFFFFFFFu
+
+#endif /* SAM_REGS_H */

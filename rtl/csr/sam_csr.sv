@@ -1,0 +1,344 @@
+// APB4 registers
+
+module sam_csr
+  import sam_pkg::*;
+#(
+    parameter int COUNT_W = 32
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic              [11:0] paddr,
+    input  logic              [ 2:0] pprot,
+    input  logic                     psel,
+    input  logic                     penable,
+    input  logic                     pwrite,
+    input  logic              [31:0] pwdata,
+    input  logic              [ 3:0] pstrb,
+    output logic                     pready,
+    output logic              [31:0] prdata,
+    output logic                     pslverr,
+    output logic                     irq,
+           sam_cfg_if.source         cfg,
+           sam_stat_if.csr           stat,
+           sam_dtd_if.monitor        dtd
+);
+
+  // register offsets
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_CTRL = 12'h004;
+  localparam logic [11:0] ADDR_CAP = 12'h008;
+  localparam logic [11:0] ADDR_DEADLINE = 12'h00C;
+  localparam logic [11:0] ADDR_VOTE = 12'h010;
+  localparam logic [11:0] ADDR_DTD_WINDOW = 12'h014;
+  localparam logic [11:0] ADDR_DTD_THRESH = 12'h018;
+  localparam logic [11:0] ADDR_IRQ_EN = 12'h01C;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h020;
+  localparam logic [11:0] ADDR_STATUS = 12'h024;
+  localparam logic [11:0] ADDR_BSQ_DATA0 = 12'h028;
+  localparam logic [11:0] ADDR_BSQ_DATA1 = 12'h02C;
+  localparam logic [11:0] ADDR_BSQ_DATA2 = 12'h030;
+  localparam logic [11:0] ADDR_BSQ_DATA3 = 12'h034;
+  localparam logic [11:0] ADDR_BSQ_POP = 12'h038;
+  localparam logic [11:0] ADDR_DEAD_TRACKS = 12'h03C;
+  localparam logic [11:0] ADDR_COUNTERS = 12'h040;
+  localparam logic [11:0] ADDR_END = 12'h078;
+
+  localparam logic [31:0] ID_VALUE = 32'h53414D01;
+
+  // CTRL fields
+  localparam int CTRL_MODE = 0;
+  localparam int CTRL_FLUSH = 8;
+  localparam int CTRL_STATS_CLR = 9;
+
+  // IRQ_STATUS bits
+  localparam int IRQ_RECORD = 0;
+  localparam int IRQ_QUEUE_OVF = 1;
+  localparam int IRQ_DROPPED = 2;
+  localparam int IRQ_PREEMPT = 3;
+  localparam int IRQ_DEADLINE = 4;
+  localparam int IRQ_ERASE_OFF = 5;
+  localparam int IRQ_FAILED = 6;
+  localparam int IRQ_BITS = 7;
+
+  // counters in address order
+  localparam int CNT_BLOCKS = 0;
+  localparam int CNT_CLEAN = 1;
+  localparam int CNT_FAILED = 2;
+  localparam int CNT_EARLY = 3;
+  localparam int CNT_DROPPED = 4;
+  localparam int CNT_ROW_CORR = 5;
+  localparam int CNT_COL_CORR = 6;
+  localparam int CNT_LATE = 7;
+  localparam int CNT_DUP = 8;
+  localparam int CNT_MALFORMED = 9;
+  localparam int CNT_BUF_READS = 10;
+  localparam int CNT_SOLVER = 11;
+  localparam int CNT_CHIEN = 12;
+  localparam int CNT_QUEUE_OVF = 13;
+  localparam int NUM_COUNTERS = 14;
+  localparam int INC_W = 6;
+
+  localparam int QUEUE_DEPTH = 16;
+  localparam int QW = $clog2(QUEUE_DEPTH);
+
+  // registers
+  logic                     mode;
+  logic                     mode_active;
+  hcount_t                  cap;
+  logic    [DEADLINE_W-1:0] deadline;
+  logic    [           8:0] vote;
+  logic    [     DTD_W-1:0] dtd_window;
+  logic    [     DTD_W-1:0] dtd_dead;
+  logic    [     DTD_W-1:0] dtd_live;
+  logic    [  IRQ_BITS-1:0] irq_en;
+  logic    [  IRQ_BITS-1:0] irq_status;
+  logic    [   COUNT_W-1:0] counter     [NUM_COUNTERS];
+
+  // block-status queue
+  logic    [         127:0] queue       [ QUEUE_DEPTH];
+  logic    [        QW-1:0] queue_head;
+  logic    [        QW-1:0] queue_tail;
+  logic    [          QW:0] queue_level;
+  logic    [         127:0] queue_top;
+
+  // access decode
+  logic                     access;
+  logic                     bad_addr;
+  logic                     write_en;
+  logic    [          31:0] merged;
+  logic                     ctrl_write;
+  logic                     pop;
+  logic                     pop_done;
+  logic                     push;
+  logic                     overflow;
+  logic                     drop_rec;
+  logic    [  IRQ_BITS-1:0] irq_set;
+  logic    [  IRQ_BITS-1:0] irq_clear;
+  logic    [     INC_W-1:0] increment   [NUM_COUNTERS];
+  logic    [          31:0] read_value;
+
+  assign pready   = rst_n;
+  assign access   = psel && penable;
+  assign bad_addr = (paddr >= ADDR_END) || (paddr[1:0] != 2'b00);
+  assign pslverr  = access && bad_addr;
+  assign write_en = access && pwrite && !bad_addr;
+
+  // merge the strobed bytes into the register's current value
+  function automatic logic [31:0] strobe_merge(input logic [31:0] current);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) begin
+      result[8*b+:8] = pstrb[b] ? pwdata[8*b+:8] : current[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    merged = '0;
+    case (paddr)
+      ADDR_CTRL:       merged = strobe_merge(32'(mode));
+      ADDR_CAP:        merged = strobe_merge(32'(cap));
+      ADDR_DEADLINE:   merged = strobe_merge(32'(deadline));
+      ADDR_VOTE:       merged = strobe_merge(32'(vote));
+      ADDR_DTD_WINDOW: merged = strobe_merge(32'(dtd_window));
+      ADDR_DTD_THRESH: merged = strobe_merge({3'b000, dtd_live, 3'b000, dtd_dead});
+      ADDR_IRQ_EN:     merged = strobe_merge(32'(irq_en));
+      default:         merged = '0;
+    endcase
+  end
+
+  assign ctrl_write = write_en && (paddr == ADDR_CTRL) && pstrb[1];
+
+  // read-write registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode       <= 1'b0;
+      cap        <= hcount_t'(CAP_DEFAULT);
+      deadline   <= DEADLINE_W'(DEADLINE_DEFAULT);
+      vote       <= 9'(VOTE_DEFAULT);
+      dtd_window <= DTD_W'(DTD_WINDOW_DEFAULT);
+      dtd_dead   <= DTD_W'(DTD_DEAD_DEFAULT);
+      dtd_live   <= DTD_W'(DTD_LIVE_DEFAULT);
+      irq_en     <= '0;
+    end else if (write_en) begin
+      case (paddr)
+        ADDR_CTRL: mode <= merged[CTRL_MODE];
+        ADDR_CAP: cap <= (merged[HW-1:0] == '0) ? hcount_t'(1) : merged[HW-1:0];
+        ADDR_DEADLINE: deadline <= merged[DEADLINE_W-1:0];
+        ADDR_VOTE: vote <= (merged[8:0] == '0) ? 9'd1 : merged[8:0];
+        ADDR_DTD_WINDOW: begin
+          if (merged[DTD_W-1:0] == '0) begin
+            dtd_window <= DTD_W'(1);
+          end else if (merged[DTD_W-1:0] > DTD_W'(DTD_WINDOW_MAX)) begin
+            dtd_window <= DTD_W'(DTD_WINDOW_MAX);
+          end else begin
+            dtd_window <= merged[DTD_W-1:0];
+          end
+        end
+        ADDR_DTD_THRESH: begin
+          dtd_dead <= merged[DTD_W-1:0];
+          dtd_live <= merged[16+:DTD_W];
+        end
+        ADDR_IRQ_EN: irq_en <= merged[IRQ_BITS-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // mode change waits for every slot to be free
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_active <= 1'b0;
+    end else if (stat.idle) begin
+      mode_active <= mode;
+    end
+  end
+
+  // command pulses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg.flush       <= 1'b0;
+      cfg.dtd_restart <= 1'b0;
+    end else begin
+      cfg.flush       <= ctrl_write && pwdata[CTRL_FLUSH];
+      cfg.dtd_restart <= write_en && ((paddr == ADDR_DTD_WINDOW) || (paddr == ADDR_DTD_THRESH));
+    end
+  end
+
+  assign cfg.mode_write   = mode_active;
+  assign cfg.cap          = cap;
+  assign cfg.deadline     = deadline;
+  assign cfg.vote_thr     = vote;
+  assign cfg.dtd_window   = dtd_window;
+  assign cfg.dtd_dead_thr = dtd_dead;
+  assign cfg.dtd_live_thr = dtd_live;
+
+  // block-status queue, a pop and a push in one cycle both take effect
+  assign pop              = write_en && (paddr == ADDR_BSQ_POP);
+  assign pop_done         = pop && (queue_level != '0);
+  assign push             = stat.rec_valid && ((queue_level != (QW + 1)'(QUEUE_DEPTH)) || pop_done);
+  assign overflow         = stat.rec_valid && !push;
+  assign drop_rec         = stat.rec[DB_DROPPED];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_level <= '0;
+    end else begin
+      if (push) begin
+        queue_tail <= queue_tail + 1'b1;
+      end
+      if (pop_done) begin
+        queue_head <= queue_head + 1'b1;
+      end
+      queue_level <= queue_level + (QW + 1)'(push) - (QW + 1)'(pop_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue[queue_tail] <= stat.rec;
+    end
+  end
+
+  assign queue_top = (queue_level != '0) ? queue[queue_head] : '0;
+
+  // interrupt status, an event in the cycle of a clear leaves the bit set
+  always_comb begin
+    irq_set                = '0;
+    irq_set[IRQ_RECORD]    = push;
+    irq_set[IRQ_QUEUE_OVF] = overflow;
+    irq_set[IRQ_DROPPED]   = stat.drop_block;
+    irq_set[IRQ_PREEMPT]   = stat.preempt;
+    irq_set[IRQ_DEADLINE]  = stat.deadline;
+    irq_set[IRQ_ERASE_OFF] = stat.erase_off;
+    irq_set[IRQ_FAILED]    = stat.rec_valid && stat.rec[DB_FAILED];
+  end
+
+  assign irq_clear = (write_en && (paddr == ADDR_IRQ_STATUS) && pstrb[0]) ? pwdata[IRQ_BITS-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+    end else begin
+      irq_status <= (irq_status & ~irq_clear) | irq_set;
+    end
+  end
+
+  assign irq = |(irq_status & irq_en);
+
+  // counter increments
+  always_comb begin
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      increment[i] = '0;
+    end
+    increment[CNT_BLOCKS] = INC_W'(stat.rec_valid && !drop_rec);
+    increment[CNT_CLEAN] = INC_W'(stat.rec_valid && !drop_rec && stat.rec[DB_CLEAN]);
+    increment[CNT_FAILED] = INC_W'(stat.rec_valid && !drop_rec && stat.rec[DB_FAILED]);
+    increment[CNT_EARLY]     = INC_W'(stat.rec_valid && !drop_rec &&
+                                      (stat.rec[DB_PREEMPT] || stat.rec[DB_DEADLINE]));
+    increment[CNT_DROPPED] = INC_W'(stat.drop_block);
+    increment[CNT_ROW_CORR] = INC_W'(stat.row_corr_num);
+    increment[CNT_COL_CORR] = stat.col_corr_num;
+    increment[CNT_LATE] = INC_W'(stat.late_row);
+    increment[CNT_DUP] = INC_W'(stat.dup_row);
+    increment[CNT_MALFORMED] = INC_W'(stat.malformed_row);
+    increment[CNT_BUF_READS] = INC_W'(stat.buf_rd);
+    increment[CNT_SOLVER] = INC_W'(stat.kes_active[0]) + INC_W'(stat.kes_active[1]);
+    increment[CNT_CHIEN] = INC_W'(stat.chf_active);
+    increment[CNT_QUEUE_OVF] = INC_W'(overflow);
+  end
+
+  // saturating counters, a clear wins over an event in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n || (ctrl_write && pwdata[CTRL_STATS_CLR])) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        counter[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        logic [COUNT_W:0] sum;
+        sum = {1'b0, counter[i]} + (COUNT_W + 1)'(increment[i]);
+        counter[i] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+      end
+    end
+  end
+
+  // read mux
+  always_comb begin
+    read_value = '0;
+    if (paddr >= ADDR_COUNTERS) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        if (paddr[6:2] == 5'((ADDR_COUNTERS >> 2) + 12'(i))) begin
+          read_value[COUNT_W-1:0] = counter[i];
+        end
+      end
+    end else begin
+      case (paddr)
+        ADDR_ID: read_value = ID_VALUE;
+        ADDR_CTRL: read_value = 32'(mode);
+        ADDR_CAP: read_value = 32'(cap);
+        ADDR_DEADLINE: read_value = 32'(deadline);
+        ADDR_VOTE: read_value = 32'(vote);
+        ADDR_DTD_WINDOW: read_value = 32'(dtd_window);
+        ADDR_DTD_THRESH: read_value = {3'b000, dtd_live, 3'b000, dtd_dead};
+        ADDR_IRQ_EN: read_value = 32'(irq_en);
+        ADDR_IRQ_STATUS: read_value = 32'(irq_status);
+        ADDR_STATUS:
+        read_value = {19'b0, queue_level, 3'b000, mode_active, stat.idle, stat.free_slots};
+        ADDR_BSQ_DATA0: read_value = queue_top[31:0];
+        ADDR_BSQ_DATA1: read_value = queue_top[63:32];
+        ADDR_BSQ_DATA2: read_value = queue_top[95:64];
+        ADDR_BSQ_DATA3: read_value = queue_top[127:96];
+        ADDR_DEAD_TRACKS: read_value = dtd.dead;
+        default: read_value = '0;
+      endcase
+    end
+  end
+
+  assign prdata = (psel && !pwrite && !bad_addr) ? read_value : '0;
+
+  logic unused_apb;
+  assign unused_apb = ^pprot;
+
+endmodule
