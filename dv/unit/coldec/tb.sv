@@ -1,0 +1,462 @@
+// Column decoder testbench, solvers and Chien-Forney chained
+
+module tb;
+  import sam_pkg::*;
+  import sam_coldec_tb_pkg::*;
+
+  localparam int NumCores = 2;
+  localparam int CycleLimit = 1500000;
+  localparam int SolverBudget = 40;
+  localparam int ChienBudget = 16;
+  localparam int PassBudget = 5800;
+
+  typedef struct {
+    int col;
+    int row;
+    int value;
+  } corr_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  sam_blkctx_if ctx ();
+  sam_coljob_if job ();
+  sam_keyeq_if key ();
+  sam_corr_if corr_buf ();
+  sam_corr_if corr_row ();
+  sam_verdict_if verdict ();
+  sam_stat_if stat ();
+
+  sam_kes u_kes (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctx  (ctx.sink),
+      .job  (job.sink),
+      .key  (key.source),
+      .stat (stat.solver)
+  );
+
+  sam_chf u_chf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(ctx.sink),
+      .key(key.sink),
+      .corr_buf(corr_buf.source),
+      .corr_row(corr_row.source),
+      .verdict(verdict.source),
+      .stat(stat.chien)
+  );
+
+  int unsigned cycle;
+  int passed;
+  int failed;
+  int seed;
+  int next_col;
+  int job_rate;
+  int buf_rate;
+  int row_rate;
+  bit reset_request;
+  int reset_hold;
+  int slot_value;
+  column_case_t send_q[$];
+  column_case_t in_flight[int];
+  int keyed[$];
+  corr_t buf_q[$];
+  corr_t row_q[$];
+
+  // measurements
+  bit core_busy[NumCores];
+  int core_col[NumCores];
+  int core_cycles[NumCores];
+  int solver_max[NumCores];
+  longint solver_sum[NumCores];
+  int solver_jobs[NumCores];
+  bit chien_open;
+  int chien_count;
+  int chien_max;
+  longint chien_sum;
+  int chien_columns;
+  longint kes_active_cycles;
+  longint chf_active_cycles;
+  int corr_count;
+  int last_verdict_cycle;
+  int first_accept_cycle;
+  int ok_count;
+  int fail_count;
+  int ext_erased_count;
+  int ext_corr_count;
+
+  function automatic void fail(input string text);
+    failed++;
+    $display("[%0d] ERROR %s", cycle, text);
+  endfunction
+
+  task automatic present(input column_case_t c);
+    job.valid <= 1'b1;
+    job.col   <= col_t'(c.col);
+    for (int j = 0; j < 32; j++) job.syn[j] <= c.syn[j];
+    in_flight[c.col] = c;
+  endtask
+
+  task automatic accept_job();
+    int started;
+    if (!(job.valid && job.ready)) return;
+    if (first_accept_cycle < 0) first_accept_cycle = int'(cycle);
+    started = -1;
+    for (int i = 0; i < NumCores; i++) begin
+      if (stat.kes_active[i] && !core_busy[i]) started = i;
+    end
+    if (started < 0) begin
+      fail($sformatf("job col %0d accepted but no core became active", job.col));
+    end else begin
+      core_busy[started] = 1'b1;
+      core_col[started] = int'(job.col);
+      core_cycles[started] = 0;
+    end
+  endtask
+
+  task automatic count_activity();
+    for (int i = 0; i < NumCores; i++) begin
+      if (stat.kes_active[i]) begin
+        kes_active_cycles++;
+        if (core_busy[i]) begin
+          core_cycles[i]++;
+        end else begin
+          fail($sformatf("core %0d active without a job", i));
+        end
+      end
+    end
+    if (stat.chf_active) chf_active_cycles++;
+  endtask
+
+  // a key leaving the solvers fixes the order of corrections and verdicts
+  task automatic take_key();
+    int col;
+    column_case_t c;
+    if (!(key.valid && key.ready)) return;
+    col = int'(key.col);
+    for (int i = 0; i < NumCores; i++) begin
+      if (core_busy[i] && core_col[i] == col) begin
+        core_busy[i]  = 1'b0;
+        solver_max[i] = core_cycles[i] > solver_max[i] ? core_cycles[i] : solver_max[i];
+        solver_sum[i] += core_cycles[i];
+        solver_jobs[i]++;
+      end
+    end
+    if (!in_flight.exists(col)) begin
+      fail($sformatf("key for col %0d that is not in flight", col));
+      return;
+    end
+    c = in_flight[col];
+    for (int i = 0; i < c.ncorr; i++) begin
+      buf_q.push_back('{col: c.col, row: c.row[i], value: int'(c.value[i])});
+      row_q.push_back('{col: c.col, row: c.row[i], value: int'(c.value[i])});
+    end
+    keyed.push_back(col);
+  endtask
+
+  function automatic void check_corr(input string name, ref corr_t queue[$], input logic [2:0] slot,
+                                     input logic [7:0] row, input logic [7:0] col,
+                                     input logic [7:0] value);
+    corr_t expected;
+    if (queue.size() == 0) begin
+      fail($sformatf("%s: unexpected correction col %0d row %0d", name, col, row));
+      return;
+    end
+    expected = queue.pop_front();
+    if (int'(slot) != slot_value || int'(row) != expected.row || int'(col) != expected.col
+        || int'(value) != expected.value) begin
+      fail($sformatf(
+           "%s: got slot %0d col %0d row %0d value %02h, expected col %0d row %0d value %02h",
+           name,
+           slot,
+           col,
+           row,
+           value,
+           expected.col,
+           expected.row,
+           expected.value
+           ));
+    end
+    corr_count++;
+    if (int'(row) == EXT_ROW) ext_corr_count++;
+  endfunction
+
+  function automatic void check_verdict();
+    column_case_t c;
+    int col;
+    if (keyed.size() == 0) begin
+      fail($sformatf("unexpected verdict col %0d", verdict.col));
+      return;
+    end
+    col = keyed.pop_front();
+    c   = in_flight[col];
+    in_flight.delete(col);
+    if (int'(verdict.col) != col || verdict.ok != c.ok || int'(verdict.num_corr) != c.ncorr) begin
+      fail($sformatf(
+           "verdict col %0d ok %0d num %0d, expected %s",
+           verdict.col,
+           verdict.ok,
+           verdict.num_corr,
+           case_text(
+               c
+           )
+           ));
+    end else begin
+      passed++;
+      if (c.ok) ok_count++;
+      else fail_count++;
+    end
+    if ((buf_q.size() > 0 && buf_q[0].col == col) || (row_q.size() > 0 && row_q[0].col == col)) begin
+      fail($sformatf("verdict col %0d before its corrections were taken", col));
+    end
+    last_verdict_cycle = int'(cycle);
+  endfunction
+
+  task automatic count_chien();
+    if (chien_open && u_chf.u_search.search_busy) chien_count++;
+    if (key.valid && key.ready) begin
+      if (chien_open) record_chien();
+      chien_open  = 1'b1;
+      chien_count = 0;
+    end else if (chien_open && !u_chf.u_search.search_busy && chien_count > 0) begin
+      record_chien();
+    end
+  endtask
+
+  task automatic record_chien();
+    chien_open = 1'b0;
+    chien_max  = chien_count > chien_max ? chien_count : chien_max;
+    chien_sum += chien_count;
+    chien_columns++;
+  endtask
+
+  // driver, sinks and checks in one process so their order is fixed
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (reset_request && reset_hold == 0) begin
+      reset_hold = 3 + cd_rand(4);
+    end
+    if (reset_hold > 0) begin
+      reset_hold = reset_hold - 1;
+      rst_n <= 1'b0;
+      job.valid <= 1'b0;
+      corr_buf.ready <= 1'b0;
+      corr_row.ready <= 1'b0;
+      in_flight.delete();
+      keyed.delete();
+      buf_q.delete();
+      row_q.delete();
+      chien_open = 1'b0;
+      for (int i = 0; i < NumCores; i++) core_busy[i] = 1'b0;
+      if (reset_hold == 0) begin
+        // release reset with a job waiting in the first cycle
+        reset_request = 1'b0;
+        rst_n <= 1'b1;
+        if (send_q.size() > 0) present(send_q.pop_front());
+      end
+    end else if (rst_n) begin
+      accept_job();
+      count_activity();
+      count_chien();
+      take_key();
+      if (corr_buf.valid && corr_buf.ready) begin
+        check_corr("corr_buf", buf_q, corr_buf.slot, corr_buf.row, corr_buf.col, corr_buf.value);
+      end
+      if (corr_row.valid && corr_row.ready) begin
+        check_corr("corr_row", row_q, corr_row.slot, corr_row.row, corr_row.col, corr_row.value);
+      end
+      if (verdict.valid) check_verdict();
+      if (!job.valid || job.ready) begin
+        if (send_q.size() > 0 && cd_rand(100) < job_rate) begin
+          present(send_q.pop_front());
+        end else begin
+          job.valid <= 1'b0;
+        end
+      end
+      corr_buf.ready <= cd_rand(100) < buf_rate;
+      corr_row.ready <= cd_rand(100) < row_rate;
+    end
+  end
+
+  task automatic set_block(input int mode, input int arg);
+    erase_list_t rows;
+    void'(cd_new_block(mode, arg));
+    for (int k = 0; k < 32; k++) rows[k] = row_t'(cd_erase_row(k));
+    ctx.active <= 1'b0;
+    @(posedge clk);
+    slot_value = cd_rand(NUM_SLOTS);
+    ctx.eps <= eps_t'(cd_eps());
+    ctx.erase_row <= rows;
+    ctx.slot <= slot_t'(slot_value);
+    ctx.active <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic queue_columns(input int count, input int kind);
+    bit mismatch;
+    column_case_t c;
+    for (int n = 0; n < count; n++) begin
+      c = make_case(next_col, kind < 0 ? draw_kind() : kind, mismatch);
+      if (mismatch)
+        fail($sformatf("reference decoder disagrees with the injected pattern, %s", case_text(c)));
+      next_col = (next_col + 1) % NUM_COLS;
+      if (c.eps > 0 && cd_erase_row(c.eps - 1) == EXT_ROW) ext_erased_count++;
+      send_q.push_back(c);
+    end
+  endtask
+
+  task automatic drain();
+    int start;
+    start = int'(cycle);
+    while (send_q.size() > 0 || in_flight.size() > 0 || job.valid) begin
+      @(posedge clk);
+      if (int'(cycle) - start > 40000) begin
+        fail($sformatf("drain timeout, %0d columns outstanding", in_flight.size()));
+        send_q.delete();
+        in_flight.delete();
+        break;
+      end
+    end
+    repeat (4) @(posedge clk);
+    if (buf_q.size() > 0 || row_q.size() > 0) begin
+      fail($sformatf("%0d and %0d corrections never sent", buf_q.size(), row_q.size()));
+      buf_q.delete();
+      row_q.delete();
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (cycle > CycleLimit) begin
+      $display("coldec: watchdog at cycle %0d", cycle);
+      $display("coldec: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "coldec: watchdog");
+    end
+  end
+
+  initial begin
+    int pass_cycles;
+    longint kes_before;
+    longint chf_before;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    cd_seed(seed);
+    $display("coldec: seed %0d", seed);
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    next_col = 0;
+    job_rate = 100;
+    buf_rate = 100;
+    row_rate = 100;
+    reset_request = 1'b0;
+    reset_hold = 0;
+    chien_open = 1'b0;
+    first_accept_cycle = -1;
+    job.valid = 1'b0;
+    corr_buf.ready = 1'b0;
+    corr_row.ready = 1'b0;
+    ctx.active = 1'b0;
+    ctx.eps = '0;
+    ctx.erase_row = '0;
+    ctx.slot = '0;
+    ctx.bank = '0;
+    ctx.erase_map = '0;
+    ctx.missing_map = '0;
+    ctx.four_track = 1'b0;
+    slot_value = 0;
+    void'(cd_new_block(BLOCK_NONE, 0));
+    queue_columns(4, COL_DECODABLE);
+
+    // reset, with a job waiting in the first cycle after it
+    reset_request = 1'b1;
+    wait (rst_n === 1'b1);
+    drain();
+    $display("coldec: first job after reset done, %0d passed", passed);
+
+    // erasure sweep, eps 0..32
+    for (int eps = 0; eps <= 32; eps++) begin
+      set_block(BLOCK_COUNT, eps);
+      job_rate = 100;
+      buf_rate = (eps % 4 == 0) ? 100 : 40 + cd_rand(61);
+      row_rate = (eps % 4 == 1) ? 100 : 40 + cd_rand(61);
+      queue_columns(40, -1);
+      drain();
+    end
+    $display("coldec: erasure sweep done, %0d passed, %0d failed", passed, failed);
+
+    // random blocks with back-pressure
+    for (int b = 0; b < 80; b++) begin
+      set_block(b % 4 == 0 ? BLOCK_TRACKS : BLOCK_RANDOM, 0);
+      job_rate = 20 + cd_rand(81);
+      buf_rate = 10 + cd_rand(91);
+      row_rate = 10 + cd_rand(91);
+      queue_columns(50, -1);
+      drain();
+    end
+    $display("coldec: random blocks done, %0d passed, %0d failed", passed, failed);
+
+    // reset in mid-traffic
+    for (int r = 0; r < 8; r++) begin
+      set_block(BLOCK_RANDOM, 0);
+      job_rate = 100;
+      buf_rate = 70;
+      row_rate = 50;
+      queue_columns(40, -1);
+      repeat (20 + cd_rand(300)) @(posedge clk);
+      reset_request = 1'b1;
+      wait (reset_hold > 0);
+      wait (rst_n === 1'b1);
+      drain();
+    end
+    $display("coldec: mid-traffic resets done, %0d passed, %0d failed", passed, failed);
+
+    // column pass with four dead tracks, 32 corrections per column
+    set_block(BLOCK_TRACKS, 0);
+    job_rate = 100;
+    buf_rate = 100;
+    row_rate = 100;
+    queue_columns(NUM_COLS, COL_ERASED);
+    corr_count = 0;
+    first_accept_cycle = -1;
+    kes_before = kes_active_cycles;
+    chf_before = chf_active_cycles;
+    drain();
+    pass_cycles = last_verdict_cycle - first_accept_cycle;
+    $display("coldec: four-track pass, %0d columns, %0d corrections in %0d cycles", NUM_COLS,
+             corr_count / 2, pass_cycles);
+    $display("coldec: four-track pass, solver enables %0d cycles, Chien enables %0d cycles",
+             kes_active_cycles - kes_before, chf_active_cycles - chf_before);
+    if (pass_cycles > PassBudget) fail("four-track pass over budget");
+
+    // light traffic, one error in each of 13 columns as at one flipped bit per 20 rows
+    set_block(BLOCK_NONE, 0);
+    queue_columns(13, COL_SINGLE);
+    kes_before = kes_active_cycles;
+    chf_before = chf_active_cycles;
+    drain();
+    $display("coldec: 13 single-error columns, solver enables %0d cycles, Chien enables %0d cycles, %0.1f%% of a block period",
+             kes_active_cycles - kes_before, chf_active_cycles - chf_before,
+             100.0 * real'(kes_active_cycles - kes_before + chf_active_cycles - chf_before) / BLOCK_PERIOD);
+
+    for (int i = 0; i < NumCores; i++) begin
+      $display("coldec: solver %0d: %0d columns, cycles per column max %0d mean %0.2f", i,
+               solver_jobs[i], solver_max[i],
+               solver_jobs[i] > 0 ? real'(solver_sum[i]) / solver_jobs[i] : 0.0);
+      if (solver_max[i] > SolverBudget) fail($sformatf("solver %0d over 40 cycles", i));
+      if (solver_jobs[i] == 0) fail($sformatf("solver %0d never used", i));
+    end
+    $display("coldec: Chien cycles per column max %0d mean %0.2f over %0d columns", chien_max,
+             chien_columns > 0 ? real'(chien_sum) / chien_columns : 0.0, chien_columns);
+    if (chien_max > ChienBudget) fail("Chien search over 16 cycles per column");
+    $display("coldec: verdicts %0d ok, %0d failed columns", ok_count, fail_count);
+    $display("coldec: %0d columns with row 255 erased, %0d row 255 corrections on the two streams",
+             ext_erased_count, ext_corr_count);
+    if (ext_erased_count == 0 || ext_corr_count == 0) fail("row 255 never exercised");
+
+    $display("coldec: %0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "coldec: failures");
+    $finish;
+  end
+
+endmodule

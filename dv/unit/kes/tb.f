@@ -1,0 +1,12 @@
+../../../rtl/pkg/sam_gf_tables_pkg.sv
+../../../rtl/pkg/sam_pkg.sv
+../../../rtl/if/sam_blkctx_if.sv
+../../../rtl/if/sam_coljob_if.sv
+../../../rtl/if/sam_keyeq_if.sv
+../../../rtl/if/sam_stat_if.sv
+../../../rtl/kes/sam_kes_core.sv
+../../../rtl/kes/sam_kes.sv
+../../../rtl/kes/sam_kes_checker.sv
+../coldec/sam_coldec_tb_pkg.sv
+tb.sv
+../coldec/sam_coldec_ref.c

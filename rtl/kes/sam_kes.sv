@@ -1,0 +1,103 @@
+// Errors-and-erasures key equation solvers
+
+module sam_kes
+  import sam_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+          sam_blkctx_if.sink  ctx,
+          sam_coljob_if.sink  job,
+          sam_keyeq_if.source key,
+          sam_stat_if.solver  stat
+);
+
+  localparam int NumCores = 2;
+
+  logic    [NumCores-1:0] core_idle;
+  logic    [NumCores-1:0] core_done;
+  logic    [NumCores-1:0] core_active;
+  logic    [NumCores-1:0] core_start;
+  logic    [NumCores-1:0] core_take;
+  col_t                   core_col        [NumCores];
+  lambda_t                core_lambda     [NumCores];
+  omega_t                 core_omega      [NumCores];
+  len_t                   core_len        [NumCores];
+  gf_t                    core_s0         [NumCores];
+
+  logic                   job_next;
+  logic                   job_pick;
+  logic                   key_next;
+  logic                   key_lock;
+  logic                   key_locked_core;
+  logic                   key_pick;
+
+  // dispatch jobs round robin
+  assign job.ready = rst_n && |core_idle;
+  assign job_pick  = core_idle[job_next] ? job_next : !job_next;
+
+  always_comb begin
+    for (int i = 0; i < NumCores; i++) begin
+      core_start[i] = job.valid && job.ready && job_pick == 1'(i);
+    end
+  end
+
+  // instantiate the cores
+  for (genvar i = 0; i < NumCores; i++) begin : g_core
+    sam_kes_core u_core (
+        .clk(clk),
+        .rst_n(rst_n),
+        .eps(ctx.eps),
+        .erase_row(ctx.erase_row),
+        .start(core_start[i]),
+        .start_col(job.col),
+        .start_syn(job.syn),
+        .take(core_take[i]),
+        .idle(core_idle[i]),
+        .done(core_done[i]),
+        .active(core_active[i]),
+        .res_col(core_col[i]),
+        .res_lambda(core_lambda[i]),
+        .res_omega(core_omega[i]),
+        .res_len(core_len[i]),
+        .res_s0(core_s0[i])
+    );
+  end
+
+  // hand off results
+  // A presented result stays selected until it is taken, whichever core finishes meanwhile.
+  assign key_pick = key_lock ? key_locked_core : (core_done[key_next] ? key_next : !key_next);
+  assign key.valid = core_done[key_pick];
+  assign key.col = core_col[key_pick];
+  assign key.lambda = core_lambda[key_pick];
+  assign key.omega = core_omega[key_pick];
+  assign key.len = core_len[key_pick];
+  assign key.s0 = core_s0[key_pick];
+
+  always_comb begin
+    for (int i = 0; i < NumCores; i++) begin
+      core_take[i] = key.valid && key.ready && key_pick == 1'(i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_next <= 1'b0;
+      key_next <= 1'b0;
+      key_lock <= 1'b0;
+      key_locked_core <= 1'b0;
+    end else begin
+      if (job.valid && job.ready) begin
+        job_next <= !job_pick;
+      end
+      if (key.valid && key.ready) begin
+        key_next <= !key_pick;
+      end
+      key_lock <= key.valid && !key.ready;
+      key_locked_core <= key_pick;
+    end
+  end
+
+  // report activity
+  assign stat.kes_active = core_active;
+
+endmodule
