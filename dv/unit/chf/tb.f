@@ -1,0 +1,13 @@
+../../../rtl/pkg/sam_gf_tables_pkg.sv
+../../../rtl/pkg/sam_pkg.sv
+../../../rtl/if/sam_blkctx_if.sv
+../../../rtl/if/sam_keyeq_if.sv
+../../../rtl/if/sam_corr_if.sv
+../../../rtl/if/sam_verdict_if.sv
+../../../rtl/if/sam_stat_if.sv
+../../../rtl/chf/sam_chf_search.sv
+../../../rtl/chf/sam_chf.sv
+../../../rtl/chf/sam_chf_checker.sv
+../coldec/sam_coldec_tb_pkg.sv
+tb.sv
+../coldec/sam_coldec_ref.c
