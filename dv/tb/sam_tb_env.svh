@@ -1,0 +1,549 @@
+// Top-level test environment
+
+class sam_env extends sam_marker_sink;
+  sam_tb_cfg cfg;
+  virtual sam_tb_if vif;
+  sam_stimulus stimulus;
+  sam_rd_driver driver;
+  sam_rd_monitor monitor;
+  sam_ingest_model ingest;
+  sam_apb_driver apb;
+  sam_host_sink host;
+  sam_scoreboard board;
+  int window;
+  int dead_thr;
+  int live_thr;
+  int resets;
+  longint unsigned last_progress;
+  int records_before_reset;
+
+  function new(sam_tb_cfg cfg, virtual sam_tb_if vif);
+    this.cfg = cfg;
+    this.vif = vif;
+    sm_init(cfg.seed);
+    sam_rand::seed(cfg.seed);
+    stimulus = new(cfg, vif);
+    ingest = new(cfg, stimulus);
+    monitor = new(vif, ingest);
+    driver = new(cfg, vif, stimulus, this);
+    apb = new(vif);
+    host = new(vif, cfg);
+    board = new(cfg, ingest, host);
+    window = cfg.dtd_window > 0 ? (cfg.dtd_window > DTD_WINDOW_MAX ? DTD_WINDOW_MAX : cfg.dtd_window) :
+        (cfg.dtd_window == 0 ? 1 : DTD_WINDOW_DEFAULT);
+    dead_thr = cfg.dtd_dead >= 0 ? cfg.dtd_dead : DTD_DEAD_DEFAULT;
+    live_thr = cfg.dtd_live >= 0 ? cfg.dtd_live : DTD_LIVE_DEFAULT;
+  endfunction
+
+  // idle inputs
+  function void quiet_ports();
+    driver.idle();
+    apb.idle();
+    vif.vfy_tvalid <= 1'b0;
+    vif.vfy_tdata  <= '0;
+    vif.vfy_tkeep  <= '0;
+    vif.vfy_tlast  <= 1'b0;
+    vif.vfy_tuser  <= '0;
+    vif.wr_tready  <= 1'b1;
+    vif.hin_tvalid <= 1'b0;
+    vif.hin_tdata  <= '0;
+    vif.hin_tkeep  <= '0;
+    vif.hin_tlast  <= 1'b0;
+  endfunction
+
+  // every reference state back to its reset value
+  function void reset_references();
+    monitor.drop_row();
+    ingest.reset();
+    ingest.dtd_reset(DTD_WINDOW_DEFAULT, DTD_DEAD_DEFAULT, DTD_LIVE_DEFAULT);
+    ingest.cap  = CAP_DEFAULT;
+    ingest.vote = VOTE_DEFAULT;
+    board.reset();
+    hub.reset();
+    host.flush();
+  endfunction
+
+  // synchronous reset, released at an edge so that the caller can act in the first cycle after it
+  task pulse_reset(int cycles);
+    @(posedge vif.clk);
+    vif.rst_n <= 1'b0;
+    @(posedge vif.clk);
+    reset_references();
+    repeat (cycles > 1 ? cycles - 1 : 0) @(posedge vif.clk);
+    vif.rst_n <= 1'b1;
+  endtask
+
+  // registers of the test, the dead-track windows only before traffic
+  task configure(bit before_traffic);
+    if (cfg.cap >= 0) begin
+      apb.write(REG_CAP, cfg.cap);
+      ingest.cap = cfg.cap == 0 ? 1 : cfg.cap;
+    end
+    if (cfg.vote >= 0) begin
+      apb.write(REG_VOTE, cfg.vote);
+      ingest.vote = cfg.vote == 0 ? 1 : cfg.vote;
+    end
+    if (cfg.deadline >= 0) apb.write(REG_DEADLINE, cfg.deadline);
+    if (before_traffic) begin
+      if (cfg.dtd_window >= 0) apb.write(REG_DTD_WINDOW, cfg.dtd_window);
+      if (cfg.dtd_dead >= 0 || cfg.dtd_live >= 0) begin
+        apb.write(REG_DTD_THRESH, {3'b000, 13'(live_thr), 3'b000, 13'(dead_thr)});
+      end
+      ingest.dtd_config(window, dead_thr, live_thr);
+    end
+    apb.write(REG_IRQ_EN, 32'h7F);
+  endtask
+
+  // stream markers, called by the driver between rows
+  virtual task handle_marker(sam_stream_entry entry);
+    case (entry.marker)
+      MARK_FLUSH: begin
+        repeat (20) @(posedge vif.clk);
+        flush();
+      end
+      MARK_RESET: mid_traffic_reset();
+      MARK_DEADLINE: begin
+        fork
+          apb.write(REG_DEADLINE, entry.value);
+        join_none
+      end
+      MARK_HOST_STALL: begin
+        host.hold_until = cycle_now + longint'(entry.value);
+        sam_report::note($sformatf("host stalls for %0d cycles", entry.value));
+      end
+      MARK_BLOCK_START: begin
+        if (cfg.verbose > 0 || entry.value % 8 == 0)
+          sam_report::note($sformatf("stream: block %0d of %0d starts", entry.value, cfg.blocks));
+      end
+      default: ;
+    endcase
+  endtask
+
+  task flush();
+    logic [31:0] rdata;
+    bit error;
+    apb.access(1'b1, REG_CTRL, 32'h0000_0100, 4'hF, rdata, error);
+    ingest.flush();
+    if (error) sam_report::fail("apb: flush answered PSLVERR");
+  endtask
+
+  // reset in mid-traffic, with a row beat and an APB access right behind it
+  task mid_traffic_reset();
+    logic [31:0] rdata;
+    bit error;
+    sam_report::note($sformatf(
+                     "reset in mid-traffic: %0d blocks open, %0d awaiting descriptors",
+                     ingest.open_blocks.size(),
+                     board.pending()
+                     ));
+    resets++;
+    pulse_reset(cfg.reset_cycles);
+    host.hold_until = 0;
+    vif.hout_tready <= 1'b1;
+    vif.sts_tready  <= 1'b1;
+    fork
+      begin
+        apb.access(1'b0, REG_ID, 32'h0, 4'h0, rdata, error, 1'b1);
+        sam_report::check(rdata == ID_VALUE && !error, $sformatf(
+                          "first access after reset reads ID %08h", rdata));
+        configure(1'b0);
+      end
+    join_none
+  endtask
+
+  // register file after reset
+  task check_reset_values();
+    logic [31:0] value;
+    logic [31:0] want[logic [11:0]];
+    bit error;
+    want[REG_ID] = ID_VALUE;
+    want[REG_CTRL] = 0;
+    want[REG_CAP] = CAP_DEFAULT;
+    want[REG_DEADLINE] = DEADLINE_DEFAULT;
+    want[REG_VOTE] = VOTE_DEFAULT;
+    want[REG_DTD_WINDOW] = DTD_WINDOW_DEFAULT;
+    want[REG_DTD_THRESH] = {16'(DTD_LIVE_DEFAULT), 16'(DTD_DEAD_DEFAULT)};
+    want[REG_IRQ_EN] = 0;
+    want[REG_IRQ_STATUS] = 0;
+    want[REG_STATUS] = 32'h0000_000E;
+    for (logic [11:0] addr = REG_BSQ_DATA0; addr < REG_BSQ_POP; addr += 4) want[addr] = 0;
+    for (logic [11:0] addr = REG_DEAD_TRACKS; addr < REG_END; addr += 4) want[addr] = 0;
+    foreach (want[addr]) begin
+      apb.read(addr, value);
+      sam_report::check(value == want[addr], $sformatf(
+                        "register %03h resets to %08h, reads %08h", addr, want[addr], value));
+    end
+
+    // error responses
+    apb.access(1'b0, REG_END, 0, 0, value, error);
+    sam_report::check(error, "PSLVERR for a read past the register map");
+    apb.access(1'b1, 12'hFFC, 0, 4'hF, value, error);
+    sam_report::check(error, "PSLVERR for a write past the register map");
+    apb.access(1'b0, REG_CAP + 2, 0, 0, value, error);
+    sam_report::check(error, "PSLVERR for an unaligned read");
+
+    // write rules
+    apb.write(REG_CAP, 0);
+    apb.read(REG_CAP, value);
+    sam_report::check(value == 1, $sformatf("CAP write of 0 stores 1, reads %0d", value));
+    apb.write(REG_VOTE, 0);
+    apb.read(REG_VOTE, value);
+    sam_report::check(value == 1, $sformatf("VOTE write of 0 stores 1, reads %0d", value));
+    apb.write(REG_DTD_WINDOW, 5000);
+    apb.read(REG_DTD_WINDOW, value);
+    sam_report::check(value == DTD_WINDOW_MAX, $sformatf(
+                      "DTD_WINDOW write of 5000 stores 4096, reads %0d", value));
+    apb.write(REG_DEADLINE, 32'h00AB_CDEF, 4'b0010);
+    apb.read(REG_DEADLINE, value);
+    sam_report::check(value == ((DEADLINE_DEFAULT & 32'hFFFF_00FF) | 32'h0000_CD00), $sformatf(
+                      "PSTRB selects DEADLINE byte 1, reads %08h", value));
+    apb.write(REG_ID, 32'h1234_5678);
+    apb.read(REG_ID, value);
+    sam_report::check(value == ID_VALUE, "writes to ID are ignored");
+
+    // write mode takes effect at once when every slot is free
+    apb.write(REG_CTRL, 32'h0000_0001);
+    repeat (4) @(posedge vif.clk);
+    apb.read(REG_STATUS, value);
+    sam_report::check(value[4] == 1'b1 && vif.hin_tready == 1'b0, $sformatf(
+                      "write mode active when idle (STATUS %08h), no host data taken", value));
+    apb.write(REG_CTRL, 32'h0000_0000);
+    repeat (4) @(posedge vif.clk);
+    apb.read(REG_STATUS, value);
+    sam_report::check(value == 32'h0000_000E, $sformatf("read mode back, STATUS %08h", value));
+
+    // pop on an empty queue
+    apb.write(REG_BSQ_POP, 0);
+    apb.read(REG_STATUS, value);
+    sam_report::check(value[12:8] == 0, $sformatf(
+                      "pop of an empty queue leaves level %0d", value[12:8]));
+
+    // back to the defaults
+    apb.write(REG_CAP, CAP_DEFAULT);
+    apb.write(REG_VOTE, VOTE_DEFAULT);
+    apb.write(REG_DTD_WINDOW, DTD_WINDOW_DEFAULT);
+    apb.write(REG_DEADLINE, DEADLINE_DEFAULT);
+  endtask
+
+  // wait for every opened block to be accounted for
+  task wait_drained();
+    longint unsigned idle_since;
+    int last_descriptors;
+    idle_since = cycle_now;
+    last_descriptors = board.descriptors;
+    while (board.pending() > 0 || ingest.open_blocks.size() > 0 || host.descriptors.size() > 0) begin
+      @(posedge vif.clk);
+      if (board.descriptors != last_descriptors) begin
+        last_descriptors = board.descriptors;
+        idle_since = cycle_now;
+      end
+      if (cycle_now - idle_since > longint'(cfg.idle_limit)) begin
+        sam_report::fail($sformatf(
+                         "no descriptor for %0d cycles, %0d blocks still awaited (next block %0d)",
+                         cfg.idle_limit,
+                         board.pending(),
+                         board.pending() > 0 ? int'(ingest.opened[board.next_open].number) : -1
+                         ));
+        return;
+      end
+    end
+  endtask
+
+  task score();
+    forever begin
+      @(posedge vif.clk);
+      while (host.descriptors.size() > 0) begin
+        board.take_descriptor(host.descriptors.pop_front(), host.desc_times.pop_front());
+      end
+    end
+  endtask
+
+  task watchdog();
+    while (cycle_now < cfg.timeout_cycles) @(posedge vif.clk);
+    sam_report::fail($sformatf("watchdog: test ran past %0d cycles", cfg.timeout_cycles));
+    finish_test();
+  endtask
+
+  // registers and queues once the stream has drained
+  task final_checks();
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] irq_want;
+    logic [31:0] words[4];
+    int records;
+    int level;
+
+    // statistics counters
+    check_counter(REG_CNT_BLOCKS, "CNT_BLOCKS", board.reg_blocks);
+    check_counter(REG_CNT_CLEAN, "CNT_CLEAN", board.reg_clean);
+    check_counter(REG_CNT_FAILED, "CNT_FAILED", board.reg_failed);
+    check_counter(REG_CNT_EARLY, "CNT_EARLY", board.reg_early);
+    check_counter(REG_CNT_DROPPED, "CNT_DROPPED", board.reg_dropped);
+    check_counter(REG_CNT_LATE, "CNT_LATE", ingest.late_rows);
+    check_counter(REG_CNT_DUP, "CNT_DUP", ingest.dup_rows);
+    check_counter(REG_CNT_MALFORMED, "CNT_MALFORMED", ingest.malformed_rows);
+    check_counter(REG_CNT_BUF_READS, "CNT_BUF_READS",
+                  int'(hub.syn_read_total + hub.drain_read_total));
+    records = board.records.size();
+    check_counter(REG_CNT_QUEUE_OVF, "CNT_QUEUE_OVF",
+                  records > BSQ_DEPTH ? records - BSQ_DEPTH : 0);
+    apb.read(REG_DEAD_TRACKS, value);
+    sam_report::check(value == sm_dtd_mask(), $sformatf(
+                      "DEAD_TRACKS %08h, model %08h", value, sm_dtd_mask()));
+
+    // status
+    level = records > BSQ_DEPTH ? BSQ_DEPTH : records;
+    apb.read(REG_STATUS, status);
+    sam_report::check(status == {19'h0, 5'(level), 3'b000, 1'b0, 1'b1, 3'(NUM_SLOTS)}, $sformatf(
+                      "STATUS %08h when idle with %0d records queued", status, level));
+
+    // interrupt status
+    irq_want = '0;
+    irq_want[IRQ_RECORD] = records > 0;
+    irq_want[IRQ_QUEUE_OVF] = records > BSQ_DEPTH;
+    irq_want[IRQ_DROPPED] = board.reg_dropped > 0;
+    irq_want[IRQ_PREEMPT] = board.reg_preempt > 0;
+    irq_want[IRQ_DEADLINE] = board.reg_deadline > 0;
+    irq_want[IRQ_ERASE_OFF] = board.reg_erase_off > 0;
+    irq_want[IRQ_FAILED] = board.reg_failed > 0;
+    apb.read(REG_IRQ_STATUS, value);
+    sam_report::check(value == irq_want, $sformatf("IRQ_STATUS %08h, expected %08h", value, irq_want
+                      ));
+    sam_report::check(vif.irq == (value[6:0] != 0), $sformatf(
+                      "irq %0d with IRQ_STATUS %08h enabled", vif.irq, value));
+    apb.write(REG_IRQ_STATUS, value);
+    apb.read(REG_IRQ_STATUS, value);
+    @(posedge vif.clk);
+    sam_report::check(value == 0 && vif.irq == 1'b0, $sformatf(
+                      "IRQ_STATUS %08h and irq %0d after clearing", value, vif.irq));
+
+    // block-status queue in block order
+    for (int i = 0; i < level; i++) begin
+      for (int w = 0; w < 4; w++) apb.read(REG_BSQ_DATA0 + 12'(4 * w), words[w]);
+      sam_report::check({words[3], words[2], words[1], words[0]} == board.records[i][127:0],
+                        $sformatf(
+                        "status record %0d: %032h, descriptor %032h",
+                        i,
+                        {
+                          words[3], words[2], words[1], words[0]
+                        },
+                        board.records[i][127:0]
+                        ));
+      apb.write(REG_BSQ_POP, 0);
+    end
+    apb.read(REG_STATUS, status);
+    sam_report::check(status[12:8] == 0, $sformatf(
+                      "queue level %0d after popping every record", status[12:8]));
+
+    // counters clear together, command bits read as zero
+    apb.write(REG_CTRL, 32'h0000_0200);
+    apb.read(REG_CTRL, value);
+    sam_report::check(value == 0, $sformatf("CTRL reads %08h after STATS_CLR", value));
+    for (logic [11:0] addr = REG_CNT_BLOCKS; addr < REG_END; addr += 4) begin
+      apb.read(addr, value);
+      sam_report::check(value == 0, $sformatf("counter %03h reads %0d after STATS_CLR", addr, value
+                        ));
+    end
+  endtask
+
+  task check_counter(logic [11:0] addr, string name, int want);
+    logic [31:0] value;
+    apb.read(addr, value);
+    sam_report::check(value == want, $sformatf("%s %0d, expected %0d", name, value, want));
+  endtask
+
+  // target measurements
+  task figures();
+    logic [31:0] reads;
+    logic [31:0] solver;
+    logic [31:0] chien;
+    logic [31:0] row_corr;
+    logic [31:0] col_corr;
+    real blocks;
+    real activity;
+    real period;
+    apb.read(REG_CNT_BUF_READS, reads);
+    apb.read(REG_CNT_SOLVER, solver);
+    apb.read(REG_CNT_CHIEN, chien);
+    apb.read(REG_CNT_ROW_CORR, row_corr);
+    apb.read(REG_CNT_COL_CORR, col_corr);
+    blocks = board.reg_blocks > 0 ? real'(board.reg_blocks) : 1.0;
+
+    sam_report::figure($sformatf(
+                       "blocks %0d decoded, %0d dropped in %0d records, %0d clean, %0d failed, %0d ended early, %0d at the cap, %0d post-processed, %0d clean with wrong bytes",
+                       board.data_blocks,
+                       board.dropped_blocks,
+                       board.drop_records,
+                       board.clean_blocks,
+                       board.failed_blocks,
+                       board.early_blocks,
+                       board.cap_blocks,
+                       board.pp_blocks,
+                       board.wrong_clean_blocks
+                       ));
+    sam_report::figure($sformatf(
+                       "rows: %0d late, %0d duplicate, %0d malformed, %0d missing at close",
+                       ingest.late_rows,
+                       ingest.dup_rows,
+                       ingest.malformed_rows,
+                       ingest.missing_rows
+                       ));
+    sam_report::figure($sformatf(
+                       "half-iterations: highest %0d, mean %.2f",
+                       board.max_h,
+                       board.data_blocks > 0 ? real'(board.sum_h) / real'(board.data_blocks) : 0.0
+                       ));
+    sam_report::figure($sformatf(
+                       "buffer word reads per block %.1f (two full-block reads are %0d, clean channel %0d)",
+                       real'(reads) / blocks,
+                       2 * BLOCK_WORDS,
+                       CLEAN_BUF_READS
+                       ));
+    activity = 100.0 * (real'(solver) + real'(chien)) / (blocks * real'(BLOCK_PERIOD));
+    sam_report::figure($sformatf(
+                       "solver cycles per block %.1f, Chien cycles per block %.1f, activity %.2f%% of block time",
+                       real'(solver) / blocks,
+                       real'(chien) / blocks,
+                       activity
+                       ));
+    sam_report::figure($sformatf("corrected bytes: %0d by rows, %0d by columns", row_corr, col_corr
+                       ));
+    if (board.h2_count > 0) begin
+      sam_report::figure($sformatf(
+                         "block close to end of half-iteration 2: highest %0d, mean %.0f cycles (target 10000)",
+                         board.h2_latency_max,
+                         real'(board.h2_latency_sum) / real'(board.h2_count)
+                         ));
+      sam_report::figure($sformatf(
+                         "decode cycles per block: highest %0d, mean %.0f",
+                         board.decode_max,
+                         real'(board.decode_sum) / real'(board.decode_count)
+                         ));
+    end
+    if (board.data_blocks > 1) begin
+      period = real'(board.last_desc_time - board.first_desc_time) / real'(board.data_blocks - 1);
+      sam_report::figure($sformatf(
+                         "block throughput: %.0f cycles per block (target %0d), %.0f MB/s of user data",
+                         period,
+                         BLOCK_PERIOD,
+                         real'(USER_BYTES) * 450.0 / period
+                         ));
+      if ($test$plusargs("target_throughput")) begin
+        sam_report::check(
+            period <= real'(BLOCK_PERIOD) * 1.01 && board.early_blocks == 0 && board.dropped_blocks == 0,
+            $sformatf(
+            "throughput target: %.0f cycles per block, %0d early ends, %0d drops",
+            period,
+            board.early_blocks,
+            board.dropped_blocks
+            ));
+      end
+    end
+    if ($test$plusargs("target_h2")) begin
+      sam_report::check(board.h2_count > 0 && board.h2_over == 0, $sformatf(
+                        "half-iteration 2 target: %0d of %0d blocks past 10000 cycles",
+                        board.h2_over,
+                        board.h2_count
+                        ));
+    end
+    if ($test$plusargs("target_reads")) begin
+      sam_report::check(
+          real'(reads) / blocks <= real'(2 * BLOCK_WORDS) && solver == 0 && chien == 0, $sformatf(
+          "clean channel target: %.1f reads per block, %0d solver and %0d Chien cycles",
+          real'(reads) / blocks,
+          solver,
+          chien
+          ));
+    end
+    if ($test$plusargs("target_activity")) begin
+      sam_report::check(activity <= 5.0, $sformatf(
+                        "solver activity target: %.2f%% of block time", activity));
+    end
+    for (int t = 0; t < NUM_TRACKS; t++) begin
+      int rows;
+      if (!cfg.dead_tracks[t] || stimulus.dead_rows_before[t] < 0) continue;
+      rows = ingest.track_dead_at[t] - stimulus.dead_rows_before[t];
+      sam_report::figure($sformatf(
+                         "track %0d declared dead %0d of its rows after it failed", t, rows));
+      if ($test$plusargs("target_detect")) begin
+        sam_report::check(ingest.track_dead_at[t] >= 0 && rows <= 64, $sformatf(
+                          "detection target: track %0d dead after %0d rows", t, rows));
+      end
+    end
+  endtask
+
+  function void end_expectations();
+    case (cfg.expect_kind)
+      "cap": sam_report::check(board.cap_blocks > 0, "at least one block ends at the cap");
+      "drops": sam_report::check(board.drop_records > 0, "host stall leads to a drop record");
+      "early": sam_report::check(board.early_blocks > 0, "at least one block ends early");
+      "preempt":
+      sam_report::check(board.preempt_blocks > 0,
+                        "taking the last slot preempts the decoding block");
+      "live":
+      sam_report::check(ingest.dead_ever == 0, $sformatf(
+                        "no live track declared dead (ever %08h)", ingest.dead_ever));
+      default: ;
+    endcase
+    sam_report::check(
+        board.data_blocks + board.dropped_blocks >= cfg.blocks - (cfg.reset_block >= 0 ? 2 : 0),
+        $sformatf(
+        "%0d blocks generated, %0d decoded and %0d dropped",
+        cfg.blocks,
+        board.data_blocks,
+        board.dropped_blocks
+        ));
+  endfunction
+
+  function void finish_test();
+    int failures;
+    failures = sam_report::failed + sam_check_pkg::failures;
+    sam_report::note($sformatf(
+                     "checkers saw %0d descriptors and %0d row corrections, %0d assertions failed",
+                     sam_check_pkg::descriptors_checked,
+                     sam_check_pkg::corrections_checked,
+                     sam_check_pkg::failures
+                     ));
+    $display("%s: %0d passed, %0d failed", cfg.name, sam_report::passed, failures);
+    stimulus.free_all();
+    if (failures > 0) $fatal(1, "%s failed", cfg.name);
+    $finish;
+  endfunction
+
+  // whole test
+  task run();
+    cfg.show();
+    quiet_ports();
+    host.hold = 1'b1;
+    vif.rst_n <= 1'b0;
+    reset_references();
+    pulse_reset($test$plusargs("short_reset") ? 1 : 10);
+    host.hold = 1'b0;
+
+    fork
+      host.run();
+      monitor.run();
+      score();
+      watchdog();
+    join_none
+    if ($test$plusargs("regs")) check_reset_values();
+    configure(1'b1);
+
+    sam_report::note("stream starts");
+    fork
+      stimulus.run();
+    join_none
+    driver.run();
+    sam_report::note($sformatf(
+                     "stream sent: %0d rows, %0d beats", driver.rows_sent, driver.beats_sent));
+    repeat (50) @(posedge vif.clk);
+    flush();
+    wait_drained();
+    repeat (200) @(posedge vif.clk);
+    sam_report::note("stream drained, reading the registers");
+    figures();
+    final_checks();
+    end_expectations();
+    finish_test();
+  endtask
+endclass

@@ -1,0 +1,187 @@
+// Reference of ingest: open blocks, close rules and dead-track replay
+
+class sam_ingest_model;
+  sam_tb_cfg cfg;
+  sam_stimulus stimulus;
+  sam_block_rec open_blocks[$];
+  sam_block_rec opened[$];
+  int open_count;
+  int cap;
+  int vote;
+
+  // counters as the registers should show them
+  int late_rows;
+  int dup_rows;
+  int malformed_rows;
+  int missing_rows;
+  int rows_reported;
+
+  // detection of dead tracks
+  int track_reports[NUM_TRACKS];
+  int track_dead_at[NUM_TRACKS];
+  logic [31:0] dead_ever;
+
+  function new(sam_tb_cfg cfg, sam_stimulus stimulus);
+    this.cfg = cfg;
+    this.stimulus = stimulus;
+    cap = CAP_DEFAULT;
+    vote = VOTE_DEFAULT;
+    reset();
+  endfunction
+
+  function void dtd_reset(int window, int dead_thr, int live_thr);
+    sm_dtd_reset(window, dead_thr, live_thr);
+  endfunction
+
+  // a register write restarts the windows and keeps the states
+  function void dtd_config(int window, int dead_thr, int live_thr);
+    sm_dtd_config(window, dead_thr, live_thr);
+  endfunction
+
+  function void reset();
+    open_blocks.delete();
+    late_rows = 0;
+    dup_rows = 0;
+    malformed_rows = 0;
+    missing_rows = 0;
+    rows_reported = 0;
+    dead_ever = '0;
+    for (int t = 0; t < NUM_TRACKS; t++) begin
+      track_reports[t] = 0;
+      track_dead_at[t] = -1;
+    end
+  endfunction
+
+  function void open_block(int unsigned number);
+    sam_block_rec rec;
+    rec = new(number);
+    rec.open_index = open_count++;
+    rec.cap = cap;
+    rec.vote = vote;
+    rec.t_open = cycle_now;
+    open_blocks.push_back(rec);
+    opened.push_back(rec);
+    if (cfg.verbose > 0) sam_report::note($sformatf("ingest: block %0d opens", number));
+  endfunction
+
+  // mask frozen first, then the missing rows count as non-exact
+  function void close_block(sam_block_rec rec);
+    int handle;
+    foreach (open_blocks[i]) begin
+      if (open_blocks[i] == rec) begin
+        open_blocks.delete(i);
+        break;
+      end
+    end
+    rec.mask = sm_dtd_mask();
+    rec.missing = ~rec.arrived;
+    sm_dtd_close_missing(rec.missing);
+    missing_rows += popcount256(rec.missing);
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      if (rec.missing[row]) track_report(row % NUM_TRACKS);
+    end
+    rec.closed  = 1'b1;
+    rec.t_close = cycle_now;
+
+    // received block in the model
+    if (stimulus.sent_handle.exists(rec.number))
+      handle = sm_block_copy(stimulus.sent_handle[rec.number]);
+    else handle = sm_block_new(int'(rec.number));
+    rec.handle = handle;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      if (rec.arrived[row]) begin
+        sm_ch_row_state(handle, row, SM_ROW_OK);
+        sm_ch_sync_loss(handle, row, int'(rec.sync_flag[row]));
+        for (int col = 0; col < NUM_COLS; col++) begin
+          if (sm_get_byte(handle, row, col) != int'(rec.recv[row][col]))
+            sm_set_byte(handle, row, col, int'(rec.recv[row][col]));
+        end
+      end else begin
+        sm_ch_row_state(handle, row, rec.seen[row] ? SM_ROW_MALFORMED : SM_ROW_MISSING);
+      end
+    end
+    if (cfg.verbose > 0) begin
+      sam_report::note($sformatf(
+                       "ingest: block %0d closes, mask %08h, %0d missing rows",
+                       rec.number,
+                       rec.mask,
+                       popcount256(
+                           rec.missing
+                       )
+                       ));
+    end
+  endfunction
+
+  function void track_report(int track);
+    track_reports[track]++;
+    if (((sm_dtd_mask() >> track) & 1) != 0) begin
+      if (!dead_ever[track]) track_dead_at[track] = track_reports[track];
+      dead_ever[track] = 1'b1;
+    end
+  endfunction
+
+  function void flush();
+    while (open_blocks.size() > 0) close_block(open_blocks[0]);
+  endfunction
+
+  // outcome of a row by its block number, at its first beat
+  function sam_block_rec row_begin(int unsigned number);
+    int delta;
+    foreach (open_blocks[i]) begin
+      if (open_blocks[i].number == number) return open_blocks[i];
+    end
+    if (open_blocks.size() > 0) begin
+      delta = signed_delta(number, open_blocks[open_blocks.size()-1].number);
+      if (delta >= 1) begin
+        while (open_blocks.size() > 0 &&
+               signed_delta(number, open_blocks[0].number) >= 2) begin close_block(open_blocks[0]);
+            end
+      end else if (delta > -LATE_WINDOW) begin
+        return null;
+      end else begin
+        flush();
+      end
+    end
+    if (open_blocks.size() == 2) close_block(open_blocks[0]);
+    open_block(number);
+    return open_blocks[open_blocks.size()-1];
+  endfunction
+
+  // end of a row that was not late
+  function void row_end(sam_block_rec rec, int row, int track, bit flag, bit well_formed,
+                        ref byte unsigned bytes[NUM_COLS]);
+    byte unsigned syn[2];
+    bit exact;
+    if (rec == null) begin
+      late_rows++;
+      return;
+    end
+    if (cfg.verbose > 1) begin
+      sam_report::note($sformatf(
+                       "ingest: block %0d row %0d ends %s%s",
+                       rec.number,
+                       row,
+                       well_formed ? string'("well-formed") : string'("malformed"),
+                       rec.seen[row] ? string'(", duplicate") : string'("")
+                       ));
+    end
+    if (rec.seen[row]) dup_rows++;
+    rec.seen[row] = 1'b1;
+    if (!well_formed) begin
+      malformed_rows++;
+      rec.arrived[row] = 1'b0;
+    end else begin
+      for (int col = 0; col < NUM_COLS; col++) rec.recv[row][col] = bytes[col];
+      sm_syndromes_row(bytes, syn);
+      exact = syn[0] == 0 && syn[1] == 0 && !flag;
+      rec.arrived[row] = 1'b1;
+      rec.exact[row] = syn[0] == 0 && syn[1] == 0;
+      rec.sync_flag[row] = flag;
+      rec.t_last_row = cycle_now;
+      sm_dtd_row(track, int'(exact));
+      rows_reported++;
+      track_report(track);
+    end
+    if (popcount256(rec.seen) == NUM_ROWS) close_block(rec);
+  endfunction
+endclass

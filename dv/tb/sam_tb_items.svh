@@ -1,0 +1,61 @@
+// Row items and expected block records
+
+class sam_row_item;
+  int unsigned block;
+  int row;
+  int track;
+  bit flag;
+  row_form_e form = FORM_WELL;
+  int form_beat;
+  int extra_beats;
+  byte unsigned data[NUM_COLS];
+  byte unsigned pad;
+  bit packed_beats;
+  int block_index;
+  int cut_beats;
+
+  function new(int unsigned block, int row);
+    this.block = block;
+    this.row   = row;
+    this.track = row % NUM_TRACKS;
+  endfunction
+
+  function logic [TUSER_W-1:0] tuser();
+    logic [TUSER_W-1:0] value;
+    value = '0;
+    value[TU_TRACK_LSB+:5] = 5'(track);
+    value[TU_ROW_LSB+:8] = 8'(row);
+    value[TU_BLOCK_LSB+:16] = 16'(block);
+    value[TU_FLAG_BIT] = flag;
+    return value;
+  endfunction
+endclass
+
+class sam_block_rec;
+  int unsigned number;
+  int open_index;
+  int handle = -1;
+  bit closed;
+  bit dropped;
+  bit accounted;
+  logic [31:0] mask;
+  logic [255:0] seen;
+  logic [255:0] arrived;
+  logic [255:0] missing;
+  logic [255:0] exact;
+  byte unsigned recv[NUM_ROWS][NUM_COLS];
+  bit sync_flag[NUM_ROWS];
+  int cap;
+  int vote;
+  longint unsigned t_open;
+  longint unsigned t_close;
+  longint unsigned t_last_row;
+
+  function new(int unsigned number);
+    this.number = number;
+    seen = '0;
+    arrived = '0;
+    missing = '0;
+    exact = '0;
+  endfunction
+endclass

@@ -1,0 +1,334 @@
+// Block generator and stream scheduler
+
+typedef enum int {
+  MARK_NONE,
+  MARK_FLUSH,
+  MARK_RESET,
+  MARK_DEADLINE,
+  MARK_HOST_STALL,
+  MARK_BLOCK_START,
+  MARK_END
+} marker_e;
+
+class sam_stream_entry;
+  marker_e marker = MARK_NONE;
+  int value;
+  sam_row_item item;
+  longint stamp;
+endclass
+
+localparam longint RELEASE_ALL = 64'h0000_7FFF_FFFF_FFFF;
+
+class sam_stimulus;
+  sam_tb_cfg cfg;
+  virtual sam_tb_if vif;
+  int serial;
+  sam_stream_entry queue[$];
+  sam_stream_entry pending[$];
+  int sent_handle[int unsigned];
+  int skew_of_track[NUM_TRACKS];
+  int dead_rows_before[NUM_TRACKS];
+  int track_rows_made[NUM_TRACKS];
+
+  function new(sam_tb_cfg cfg, virtual sam_tb_if vif);
+    this.cfg = cfg;
+    this.vif = vif;
+    for (int t = 0; t < NUM_TRACKS; t++) begin
+      skew_of_track[t] = cfg.skew_rows > 0 ? sam_rand::range(0, cfg.skew_rows) : 0;
+      dead_rows_before[t] = -1;
+    end
+  endfunction
+
+  function int unsigned number_of(int index);
+    int value;
+    value = cfg.first_block + index;
+    if (cfg.jump_block >= 0 && index >= cfg.jump_block) value += cfg.jump_by;
+    if (cfg.reset_block >= 0 && index > cfg.reset_block) value += 5000;
+    return (value % 65536 + 65536) % 65536;
+  endfunction
+
+  function bit track_dead(int index, int row);
+    if (!cfg.dead_tracks[row%NUM_TRACKS]) return 1'b0;
+    if (index > cfg.dead_block) return 1'b1;
+    return index == cfg.dead_block && row >= cfg.dead_row;
+  endfunction
+
+  // channel of one block
+  function int make_block(int index);
+    int handle;
+    int unsigned number;
+    int live_tracks;
+    int rows[$];
+    int col;
+    int other;
+
+    number = number_of(index);
+    handle = sm_block_new(int'(number));
+    if (handle < 0) $fatal(1, "model refused a new block");
+
+    // dead tracks and sync loss
+    for (int t = 0; t < NUM_TRACKS; t++) begin
+      if (!cfg.dead_tracks[t]) continue;
+      if (index == cfg.dead_block) void'(sm_ch_dead_track(handle, t, cfg.dead_row));
+      else if (index > cfg.dead_block) void'(sm_ch_dead_track(handle, t, 0));
+    end
+    if (cfg.sync_dead) begin
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        if (track_dead(index, row) && sam_rand::chance(50)) sm_ch_sync_loss(handle, row, 1);
+      end
+    end
+    live_tracks = ~cfg.dead_tracks;
+    if (index < cfg.dead_block) live_tracks = -1;
+
+    // random bit flips on live tracks
+    if (cfg.bsc > 0.0) void'(sm_ch_bsc(handle, cfg.bsc, live_tracks, 0, NUM_ROWS - 1));
+
+    // errors spread over a few columns
+    for (int i = 0; i < cfg.colerr_cols; i++) begin
+      col = sam_rand::range(0, NUM_COLS - 1);
+      sam_rand::pick_rows(sam_rand::range(1, cfg.colerr_max), 0, NUM_ROWS - 1, ~live_tracks, rows);
+      foreach (rows[k]) sm_ch_add_error(handle, rows[k], col, int'(sam_rand::nonzero_byte()));
+    end
+
+    // failing columns whose rows each carry one single-bit error
+    for (int i = 0; i < cfg.colfail_cols; i++) begin
+      col = sam_rand::range(0, NUM_COLS - 1);
+      sam_rand::pick_rows(cfg.colfail_rows, 0, NUM_ROWS - 2, ~live_tracks, rows);
+      foreach (rows[k]) sm_ch_flip_bit(handle, rows[k], col, sam_rand::range(0, 7));
+    end
+
+    // extension row errors
+    if (cfg.row255) begin
+      case (index % 3)
+        0: begin
+          for (int i = 0; i < 20; i++) begin
+            col = sam_rand::range(0, NUM_COLS - 1);
+            sm_ch_add_error(handle, EXT_ROW, col, int'(sam_rand::nonzero_byte()));
+            if (i % 4 == 0)
+              sm_ch_add_error(handle, sam_rand::range(0, 254), col, int'(sam_rand::nonzero_byte()));
+          end
+        end
+        1: void'(sm_ch_ext(handle, int'(sam_rand::nonzero_byte())));
+        default: begin
+          sm_ch_row_state(handle, EXT_ROW, SM_ROW_MISSING);
+          for (int i = 0; i < 12; i++) begin
+            sm_ch_add_error(handle, sam_rand::range(0, 254), sam_rand::range(0, NUM_COLS - 1),
+                            int'(sam_rand::nonzero_byte()));
+          end
+        end
+      endcase
+    end
+
+    // stall pattern on two columns
+    if (cfg.stall_rows > 0) begin
+      col   = sam_rand::range(0, NUM_COLS - 1);
+      other = (col + sam_rand::range(1, NUM_COLS - 1)) % NUM_COLS;
+      if (sm_ch_stall(handle, col, other, cfg.stall_rows, ~live_tracks) == 0)
+        $fatal(1, "stall pattern refused");
+    end
+
+    // planted C2 miscorrection
+    if (cfg.miscorrect) begin
+      col = sam_rand::range(0, NUM_COLS - 1);
+      void'(sm_ch_miscorrect(handle, col, ~live_tracks, 0, index % 2));
+    end
+
+    // live row with two errors
+    if (cfg.dr1) begin
+      sam_rand::pick_rows(1, 0, EXT_ROW - 1, ~live_tracks, rows);
+      col   = sam_rand::range(0, NUM_COLS - 1);
+      other = (col + sam_rand::range(1, NUM_COLS - 1)) % NUM_COLS;
+      if (index % 2 == 0) begin
+        sm_ch_flip_bit(handle, rows[0], col, sam_rand::range(0, 7));
+        sm_ch_flip_bit(handle, rows[0], other, sam_rand::range(0, 7));
+      end else begin
+        sm_ch_add_error(handle, rows[0], col, int'(sam_rand::nonzero_byte()));
+        sm_ch_add_error(handle, rows[0], other, int'(sam_rand::nonzero_byte()));
+      end
+    end
+
+    // rows that never arrive or arrive malformed
+    sam_rand::pick_rows(index == cfg.undecoded_block ? 40 : cfg.missing, 0, NUM_ROWS - 1, 0, rows);
+    foreach (rows[k]) sm_ch_row_state(handle, rows[k], SM_ROW_MISSING);
+    sam_rand::pick_rows(cfg.malformed, 0, NUM_ROWS - 1, 0, rows);
+    foreach (rows[k]) begin
+      if (sm_row_state(handle, rows[k]) == SM_ROW_OK)
+        sm_ch_row_state(handle, rows[k], SM_ROW_MALFORMED);
+    end
+
+    if (sent_handle.exists(number)) sm_block_free(sent_handle[number]);
+    sent_handle[number] = handle;
+    return handle;
+  endfunction
+
+  function sam_row_item row_of(int handle, int index, int row);
+    sam_row_item item;
+    item = new(number_of(index), row);
+    item.block_index = index;
+    for (int c = 0; c < NUM_COLS; c++) item.data[c] = 8'(sm_get_byte(handle, row, c));
+    item.flag = sm_row_sync(handle, row) != 0;
+    item.pad = sam_rand::chance(50) ? sam_rand::nonzero_byte() : 8'h00;
+    item.packed_beats = sam_rand::chance(50);
+    return item;
+  endfunction
+
+  function void malform(sam_row_item item);
+    item.form = row_form_e'(sam_rand::range(int'(FORM_BAD_KEEP), int'(FORM_TUSER_CHANGE)));
+    item.form_beat = sam_rand::range(0, BEATS_PER_ROW - 1);
+    item.extra_beats = sam_rand::range(1, 3);
+    if (item.form == FORM_SHORT && item.form_beat == BEATS_PER_ROW - 1) item.form_beat = 4;
+    if (item.form == FORM_TUSER_CHANGE && item.form_beat == 0) item.form_beat = 5;
+    if (item.form == FORM_BAD_TRACK)
+      item.track = (item.row + sam_rand::range(1, NUM_TRACKS - 1)) % NUM_TRACKS;
+  endfunction
+
+  function void add_row(sam_row_item item, longint stamp);
+    sam_stream_entry entry;
+    entry = new();
+    entry.item = item;
+    entry.stamp = stamp * 4096 + longint'(serial % 4096);
+    serial++;
+    pending.push_back(entry);
+  endfunction
+
+  function void add_marker(marker_e marker, int value);
+    sam_stream_entry entry;
+    entry = new();
+    entry.marker = marker;
+    entry.value = value;
+    queue.push_back(entry);
+  endfunction
+
+  // rows of one block with arrival stamps
+  function void schedule_block(int index);
+    int handle;
+    longint base;
+    longint stamp;
+    int dup_rows[$];
+    sam_row_item item;
+    sam_row_item copy;
+    int last_row;
+
+    handle = make_block(index);
+    base = longint'(index) * NUM_ROWS;
+    last_row = NUM_ROWS;
+    if (cfg.reset_block == index) last_row = cfg.reset_row;
+    sam_rand::pick_rows(cfg.dups, 0, 150, 0, dup_rows);
+
+    for (int row = 0; row < last_row; row++) begin
+      int state;
+      state = sm_row_state(handle, row);
+      stamp = base + row + skew_of_track[row%NUM_TRACKS];
+      if (cfg.dead_tracks[row%NUM_TRACKS] && dead_rows_before[row%NUM_TRACKS] < 0 && track_dead(
+              index, row
+          )) begin
+        dead_rows_before[row%NUM_TRACKS] = track_rows_made[row%NUM_TRACKS];
+      end
+      track_rows_made[row%NUM_TRACKS]++;
+      if (state == SM_ROW_MISSING) continue;
+      item = row_of(handle, index, row);
+      if (state == SM_ROW_MALFORMED) malform(item);
+      add_row(item, stamp);
+    end
+
+    // the row cut by a reset
+    if (cfg.reset_block == index) begin
+      item = row_of(handle, index, last_row);
+      item.cut_beats = 5;
+      add_row(item, base + NUM_ROWS + 64);
+    end
+
+    // duplicates, either a stray copy first or a malformed copy last
+    foreach (dup_rows[k]) begin
+      int row;
+      row = dup_rows[k];
+      if (row >= last_row || sm_row_state(handle, row) != SM_ROW_OK) continue;
+      stamp = base + row + skew_of_track[row%NUM_TRACKS];
+      copy  = row_of(handle, index, row);
+      if (k % 2 == 0) begin
+        for (int c = 0; c < NUM_COLS; c++) copy.data[c] = 8'(sam_rand::range(0, 255));
+        add_row(copy, stamp - sam_rand::range(1, 20));
+      end else begin
+        malform(copy);
+        if (copy.form == FORM_BAD_TRACK) copy.form = FORM_BAD_KEEP;
+        add_row(copy, stamp + sam_rand::range(1, 20));
+      end
+    end
+  endfunction
+
+  // release rows that no later block can precede, late copies after the first row of a block
+  function void release_rows(longint limit, int late_for);
+    sam_stream_entry ready[$];
+    sam_stream_entry keep[$];
+    bit late_done;
+    foreach (pending[i]) begin
+      if (pending[i].stamp < limit * 4096) ready.push_back(pending[i]);
+      else keep.push_back(pending[i]);
+    end
+    ready.sort() with (item.stamp);
+    pending   = keep;
+    late_done = 1'b0;
+    foreach (ready[i]) begin
+      queue.push_back(ready[i]);
+      if (!late_done && ready[i].item.block_index == late_for) begin
+        add_late_rows(late_for);
+        late_done = 1'b1;
+      end
+    end
+  endfunction
+
+  // copies of rows of the block two numbers back, which has closed
+  function void add_late_rows(int index);
+    int handle;
+    sam_row_item item;
+    int unsigned number;
+    if (cfg.late_rows == 0 || index < 2) return;
+    if (cfg.jump_block >= 0 && index - 2 < cfg.jump_block && index >= cfg.jump_block) return;
+    if (cfg.reset_block >= 0 && index - 2 <= cfg.reset_block && index > cfg.reset_block) return;
+    number = number_of(index - 2);
+    if (!sent_handle.exists(number)) return;
+    handle = sent_handle[number];
+    for (int i = 0; i < cfg.late_rows; i++) begin
+      item = row_of(handle, index - 2, sam_rand::range(0, NUM_ROWS - 1));
+      queue.push_back(entry_of(item));
+    end
+  endfunction
+
+  static function sam_stream_entry entry_of(sam_row_item item);
+    sam_stream_entry entry;
+    entry = new();
+    entry.item = item;
+    return entry;
+  endfunction
+
+  // whole stream, a block ahead of the driver
+  task run();
+    for (int index = 0; index < cfg.blocks; index++) begin
+      wait_room();
+      if ((cfg.jump_block >= 0 && index == cfg.jump_block) || (cfg.reset_block >= 0 && index == cfg.reset_block + 1)
+          || (cfg.flush_block >= 0 && index == cfg.flush_block + 1)) begin
+        release_rows(RELEASE_ALL, -1);
+      end
+      if (cfg.flush_block >= 0 && index == cfg.flush_block + 1) add_marker(MARK_FLUSH, 0);
+      if (cfg.reset_block >= 0 && index == cfg.reset_block + 1) add_marker(MARK_RESET, 0);
+      add_marker(MARK_BLOCK_START, index);
+      if (cfg.deadline_cycle.size() > 0)
+        add_marker(MARK_DEADLINE, cfg.deadline_cycle[index%cfg.deadline_cycle.size()]);
+      if (index == cfg.stall_block) add_marker(MARK_HOST_STALL, cfg.stall_cycles);
+      schedule_block(index);
+      release_rows(longint'(index + 1) * NUM_ROWS, index);
+    end
+    release_rows(RELEASE_ALL, -1);
+    add_marker(MARK_END, 0);
+  endtask
+
+  // keep about two blocks of rows queued
+  task wait_room();
+    while (queue.size() > 2 * NUM_ROWS) @(posedge vif.clk);
+  endtask
+
+  function void free_all();
+    foreach (sent_handle[number]) sm_block_free(sent_handle[number]);
+    sent_handle.delete();
+  endfunction
+endclass

@@ -1,0 +1,12 @@
++incdir+.
+../model/sam_model_pkg.sv
+../checkers/sam_check_pkg.sv
+../checkers/sam_axis_checker.sv
+../checkers/sam_apb_checker.sv
+../checkers/sam_block_checker.sv
+../checkers/sam_checkers_bind.sv
+sam_tb_if.sv
+sam_tb_pkg.sv
+sam_tb_probe.sv
+sam_tb_bind.sv
+tb.sv

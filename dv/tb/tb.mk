@@ -1,0 +1,34 @@
+# Top-level testbench: one build, one run per dv/tests/NAME.test
+
+TB_BUILD := $(BUILD)/tb
+TB_MODEL_C := $(filter-out %_selftest.c,$(wildcard $(ROOT)/dv/model/*.c))
+TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/tb.f dv/checkers/*.sv dv/model/*.c dv/model/*.h dv/model/*.sv) \
+  $(wildcard rtl/*/*.sv rtl/*/models/*.sv) $(RTL_F) $(MODELS_F)
+# unit folders as libraries, so a submodule missing from the file list is still found
+TB_LIBS := $(addprefix -y ,$(filter-out rtl/pkg/ rtl/if/ rtl/top/,$(sort $(dir $(wildcard rtl/*/*.sv)))))
+TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000
+
+# tests whose plusargs carry +long run only with LONG=1 or through test-top-long
+TOP_TESTS_LONG := $(sort $(basename $(notdir $(shell grep -l -e '+long' dv/tests/*.test 2>/dev/null))))
+ifneq ($(LONG),1)
+TOP_TESTS := $(filter-out $(TOP_TESTS_LONG),$(TOP_TESTS))
+endif
+
+.PHONY: tb-build test-top-long
+
+tb-build: $(TB_BUILD)/Vtb
+
+$(TB_BUILD)/Vtb: $(TB_SOURCES)
+	@mkdir -p $(TB_BUILD)
+	@echo "tb: building"
+	@$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb -Mdir $(TB_BUILD) \
+	  $(TB_LIBS) -f $(RTL_F) -f $(MODELS_F) -F dv/tb/tb.f $(TB_MODEL_C) -CFLAGS -I$(ROOT)/dv/model \
+	  > $(TB_BUILD)/build.log 2>&1 || { tail -40 $(TB_BUILD)/build.log; exit 1; }
+
+test-top-%: $(TB_BUILD)/Vtb
+	@test -f dv/tests/$*.test || { echo "no test dv/tests/$*.test"; exit 1; }
+	@echo "top $*: running"
+	@cd $(TB_BUILD) && ./Vtb $(TB_RUN_FLAGS) +test=$* $$(cat $(ROOT)/dv/tests/$*.test)
+
+test-top-long:
+	@bash scripts/run_tests.sh top $(TOP_TESTS_LONG)
