@@ -1,0 +1,214 @@
+// Block buffer
+
+module sam_buf
+  import sam_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          sam_bufport_if.buffer ing_port,
+          sam_bufport_if.buffer syn_port,
+          sam_bufport_if.buffer drain_port,
+          sam_corr_if.sink      col_corr,
+          sam_corr_if.sink      row_corr,
+          sam_bufstat_if.buffer bufstat,
+          sam_stat_if.buffer    stat
+);
+
+  localparam int QUEUE_DEPTH = 32;
+  localparam int PENDING_W = 16;
+  localparam int BANK_CODES = 2 ** $bits(slice_t);
+
+  typedef struct packed {
+    logic   valid;
+    slot_t  slot;
+    slice_t slice;
+  } read_tag_t;
+
+  logic                       ing_fire;
+  logic                       syn_fire;
+  logic                       drain_fire;
+  logic                       syn_clash;
+  logic                       drain_clash;
+  logic                       drain_corr_clash;
+
+  logic      [NUM_SLICES-1:0] corr_full;
+  logic      [BANK_CODES-1:0] queue_full;
+  logic      [NUM_SLICES-1:0] corr_idle;
+  logic      [NUM_SLICES-1:0] corr_op_valid;
+  slot_t                      corr_op_slot     [NUM_SLICES];
+  word_t                      bank_rdata       [NUM_SLICES] [NUM_SLOTS];
+
+  slice_t                     col_bank;
+  slice_t                     row_bank;
+  logic                       col_fire;
+  logic                       row_fire;
+  logic                       same_bank;
+  logic                       prefer_row;
+
+  read_tag_t                  syn_tag;
+  word_t                      syn_word;
+  word_t                      drain_word;
+  read_tag_t                  drain_tag;
+  logic      [ PENDING_W-1:0] pending_reads;
+
+  // ingest is never refused
+  assign ing_port.req_ready = rst_n;
+  assign ing_fire = rst_n && ing_port.req_valid;
+
+  // syndrome pass waits only for ingest on its macro
+  assign syn_clash = ing_port.req_valid && ing_port.req_slot == syn_port.req_slot &&
+      ing_port.req_slice == syn_port.req_slice;
+  assign syn_port.req_ready = rst_n && !syn_clash;
+  assign syn_fire = syn_port.req_valid && syn_port.req_ready;
+
+  // drain waits for ingest, the syndrome pass and the correction engine
+  always_comb begin
+    drain_corr_clash = 1'b0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (drain_port.req_slice == slice_t'(slice) && corr_op_valid[slice] &&
+          corr_op_slot[slice] == drain_port.req_slot) begin
+        drain_corr_clash = 1'b1;
+      end
+    end
+  end
+  assign drain_clash = (ing_port.req_valid && ing_port.req_slot == drain_port.req_slot &&
+      ing_port.req_slice == drain_port.req_slice) ||
+      (syn_port.req_valid && syn_port.req_slot == drain_port.req_slot &&
+      syn_port.req_slice == drain_port.req_slice) || drain_corr_clash;
+  assign drain_port.req_ready = rst_n && !drain_clash;
+  assign drain_fire = drain_port.req_valid && drain_port.req_ready;
+
+  // correction intake, round robin when both target one bank
+  assign col_bank = slice_t'(col_corr.col >> 4);
+  assign row_bank = slice_t'(row_corr.col >> 4);
+  assign same_bank = col_corr.valid && row_corr.valid && col_bank == row_bank;
+
+  // a column past the last bank reads as a full queue
+  assign queue_full = {{(BANK_CODES - NUM_SLICES) {1'b1}}, corr_full};
+
+  assign col_corr.ready = rst_n && !queue_full[col_bank] && !(row_corr.valid &&
+      row_bank == col_bank && prefer_row);
+  assign row_corr.ready = rst_n && !queue_full[row_bank] && !(col_corr.valid &&
+      row_bank == col_bank && !prefer_row);
+  assign col_fire = col_corr.valid && col_corr.ready;
+  assign row_fire = row_corr.valid && row_corr.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_row <= 1'b0;
+    end else if (same_bank && (col_fire || row_fire)) begin
+      prefer_row <= col_fire;
+    end
+  end
+
+  // slice banks
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_bank
+    logic ing_hit;
+    logic syn_hit;
+    logic drain_hit;
+    logic col_push;
+    logic row_push;
+
+    assign ing_hit   = ing_fire && ing_port.req_slice == slice_t'(slice);
+    assign syn_hit   = syn_fire && syn_port.req_slice == slice_t'(slice);
+    assign drain_hit = drain_fire && drain_port.req_slice == slice_t'(slice);
+    assign col_push  = col_fire && col_bank == slice_t'(slice);
+    assign row_push  = row_fire && row_bank == slice_t'(slice);
+
+    sam_buf_bank #(
+        .QUEUE_DEPTH(QUEUE_DEPTH)
+    ) u_bank (
+        .clk(clk),
+        .rst_n(rst_n),
+        .ing_fire(ing_hit),
+        .ing_slot(ing_port.req_slot),
+        .ing_row(ing_port.req_row),
+        .ing_wdata(ing_port.req_wdata),
+        .syn_fire(syn_hit),
+        .syn_write(syn_port.req_write),
+        .syn_slot(syn_port.req_slot),
+        .syn_row(syn_port.req_row),
+        .syn_wdata(syn_port.req_wdata),
+        .drain_fire(drain_hit),
+        .drain_slot(drain_port.req_slot),
+        .drain_row(drain_port.req_row),
+        .corr_push(col_push || row_push),
+        .corr_slot(col_push ? col_corr.slot : row_corr.slot),
+        .corr_row(col_push ? col_corr.row : row_corr.row),
+        .corr_lane(col_push ? lane_t'(col_corr.col) : lane_t'(row_corr.col)),
+        .corr_value(col_push ? col_corr.value : row_corr.value),
+        .corr_full(corr_full[slice]),
+        .corr_idle(corr_idle[slice]),
+        .corr_op_valid(corr_op_valid[slice]),
+        .corr_op_slot(corr_op_slot[slice]),
+        .rdata(bank_rdata[slice])
+    );
+  end
+
+  // select the macro each read used
+  always_comb begin
+    syn_word   = '0;
+    drain_word = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (syn_tag.slice == slice_t'(slice) && syn_tag.slot == slot_t'(slot)) begin
+          syn_word = bank_rdata[slice][slot];
+        end
+        if (drain_tag.slice == slice_t'(slice) && drain_tag.slot == slot_t'(slot)) begin
+          drain_word = bank_rdata[slice][slot];
+        end
+      end
+    end
+  end
+
+  // read responses two cycles after the request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      syn_tag.valid <= 1'b0;
+      drain_tag.valid <= 1'b0;
+      syn_port.rsp_valid <= 1'b0;
+      drain_port.rsp_valid <= 1'b0;
+    end else begin
+      syn_tag.valid <= syn_fire && !syn_port.req_write;
+      drain_tag.valid <= drain_fire;
+      syn_port.rsp_valid <= syn_tag.valid;
+      drain_port.rsp_valid <= drain_tag.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    syn_tag.slot <= syn_port.req_slot;
+    syn_tag.slice <= syn_port.req_slice;
+    drain_tag.slot <= drain_port.req_slot;
+    drain_tag.slice <= drain_port.req_slice;
+    if (syn_tag.valid) begin
+      syn_port.rsp_rdata <= syn_word;
+    end
+    if (drain_tag.valid) begin
+      drain_port.rsp_rdata <= drain_word;
+    end
+  end
+
+  // ingest only writes
+  assign ing_port.rsp_valid = 1'b0;
+  assign ing_port.rsp_rdata = '0;
+
+  // count word reads, one pulse each
+  // Two reads can land in one cycle, so the surplus pulses are owed and paid on later cycles.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reads <= '0;
+      stat.buf_rd   <= 1'b0;
+    end else begin
+      pending_reads <= pending_reads + PENDING_W'(syn_fire && !syn_port.req_write) +
+          PENDING_W'(drain_fire) - PENDING_W'(pending_reads != '0);
+      stat.buf_rd <= pending_reads != '0;
+    end
+  end
+
+  assign bufstat.corr_idle = (corr_idle == '1) && !col_corr.valid && !row_corr.valid;
+
+  logic unused_ports;
+  assign unused_ports = ^{ing_port.req_write, drain_port.req_write, drain_port.req_wdata};
+
+endmodule

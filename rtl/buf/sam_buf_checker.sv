@@ -1,0 +1,152 @@
+// Block buffer assertions
+
+module sam_buf_checker
+  import sam_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    ing_valid,
+    input logic                    ing_ready,
+    input logic                    ing_write,
+    input slot_t                   ing_slot,
+    input slice_t                  ing_slice,
+    input logic                    syn_valid,
+    input logic                    syn_ready,
+    input logic                    syn_write,
+    input slot_t                   syn_slot,
+    input slice_t                  syn_slice,
+    input logic                    syn_rsp_valid,
+    input logic                    drain_valid,
+    input logic                    drain_ready,
+    input logic                    drain_write,
+    input slot_t                   drain_slot,
+    input slice_t                  drain_slice,
+    input logic                    drain_rsp_valid,
+    input logic                    col_valid,
+    input logic                    col_ready,
+    input slot_t                   col_slot,
+    input col_t                    col_col,
+    input logic   [          26:0] col_payload,
+    input logic                    row_valid,
+    input logic                    row_ready,
+    input slot_t                   row_slot,
+    input col_t                    row_col,
+    input logic   [          26:0] row_payload,
+    input logic                    corr_idle_out,
+    input logic   [NUM_SLICES-1:0] corr_idle
+);
+
+  logic syn_read_fire;
+  logic drain_read_fire;
+
+  assign syn_read_fire   = syn_valid && syn_ready && !syn_write;
+  assign drain_read_fire = drain_valid && drain_ready;
+
+  // ingest is never refused
+  a_ing_ready :
+  assert property (@(posedge clk) rst_n |-> ing_ready);
+
+  // no port accepts a request during reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !ing_ready && !syn_ready && !drain_ready && !col_ready && !row_ready);
+
+  // port usage
+  a_ing_write_only :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid |-> ing_write);
+
+  a_drain_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !drain_write);
+
+  // addresses in range
+  a_ing_address :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid |->
+      ing_slot < slot_t'(NUM_SLOTS) && ing_slice < slice_t'(NUM_SLICES));
+
+  a_syn_address :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_valid |->
+      syn_slot < slot_t'(NUM_SLOTS) && syn_slice < slice_t'(NUM_SLICES));
+
+  a_drain_address :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |->
+      drain_slot < slot_t'(NUM_SLOTS) && drain_slice < slice_t'(NUM_SLICES));
+
+  a_col_corr_address :
+  assert property (@(posedge clk) disable iff (!rst_n) col_valid |->
+      col_slot < slot_t'(NUM_SLOTS) && col_col < col_t'(NUM_COLS));
+
+  a_row_corr_address :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |->
+      row_slot < slot_t'(NUM_SLOTS) && row_col < col_t'(NUM_COLS));
+
+  // correction sources hold their transfer until accepted
+  a_col_corr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) col_valid && !col_ready |=>
+      col_valid && $stable(
+      col_payload
+  ));
+
+  a_row_corr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && !row_ready |=>
+      row_valid && $stable(
+      row_payload
+  ));
+
+  // read data returns exactly two cycles after the request
+  a_syn_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syn_read_fire |-> ##BUF_RD_LAT syn_rsp_valid);
+
+  a_syn_response :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_rsp_valid |-> $past(
+      syn_read_fire, BUF_RD_LAT
+  ));
+
+  a_drain_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_read_fire |-> ##BUF_RD_LAT drain_rsp_valid);
+
+  a_drain_response :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_rsp_valid |-> $past(
+      drain_read_fire, BUF_RD_LAT
+  ));
+
+  // idle means every engine is empty
+  a_corr_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_idle_out |-> corr_idle == '1);
+
+endmodule
+
+bind sam_buf sam_buf_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ing_valid(ing_port.req_valid),
+    .ing_ready(ing_port.req_ready),
+    .ing_write(ing_port.req_write),
+    .ing_slot(ing_port.req_slot),
+    .ing_slice(ing_port.req_slice),
+    .syn_valid(syn_port.req_valid),
+    .syn_ready(syn_port.req_ready),
+    .syn_write(syn_port.req_write),
+    .syn_slot(syn_port.req_slot),
+    .syn_slice(syn_port.req_slice),
+    .syn_rsp_valid(syn_port.rsp_valid),
+    .drain_valid(drain_port.req_valid),
+    .drain_ready(drain_port.req_ready),
+    .drain_write(drain_port.req_write),
+    .drain_slot(drain_port.req_slot),
+    .drain_slice(drain_port.req_slice),
+    .drain_rsp_valid(drain_port.rsp_valid),
+    .col_valid(col_corr.valid),
+    .col_ready(col_corr.ready),
+    .col_slot(col_corr.slot),
+    .col_col(col_corr.col),
+    .col_payload({col_corr.slot, col_corr.row, col_corr.col, col_corr.value}),
+    .row_valid(row_corr.valid),
+    .row_ready(row_corr.ready),
+    .row_slot(row_corr.slot),
+    .row_col(row_corr.col),
+    .row_payload({row_corr.slot, row_corr.row, row_corr.col, row_corr.value}),
+    .corr_idle_out(bufstat.corr_idle),
+    .corr_idle(corr_idle)
+);
