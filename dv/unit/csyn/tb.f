@@ -1,0 +1,21 @@
+../../../rtl/pkg/sam_gf_tables_pkg.sv
+../../../rtl/pkg/sam_pkg.sv
+../../../rtl/if/sam_bufport_if.sv
+../../../rtl/if/sam_synpass_if.sv
+../../../rtl/if/sam_blkctx_if.sv
+../../../rtl/if/sam_colreq_if.sv
+../../../rtl/if/sam_coljob_if.sv
+../../../rtl/if/sam_verdict_if.sv
+../../../rtl/if/sam_corr_if.sv
+../../../rtl/ram/models/fakeram7_256x256.sv
+../../../rtl/ram/sam_ram_sp.sv
+../../../rtl/csyn/sam_csyn_horner.sv
+../../../rtl/csyn/sam_csyn_pass.sv
+../../../rtl/csyn/sam_csyn_upd.sv
+../../../rtl/csyn/sam_csyn_job.sv
+../../../rtl/csyn/sam_csyn.sv
+../../../rtl/csyn/sam_csyn_checker.sv
+../../../rtl/csyn/sam_csyn_pass_checker.sv
+../../../rtl/csyn/sam_csyn_upd_checker.sv
+../../../rtl/csyn/sam_csyn_job_checker.sv
+tb.sv

@@ -1,0 +1,649 @@
+// Column syndrome store unit testbench
+
+module tb;
+  import sam_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int PASS_TAIL = 40;
+  localparam int IDLE_TIMEOUT = 20_000;
+
+  typedef gf_t column_t[NUM_ROWS];
+  typedef gf_t block_t[NUM_ROWS][NUM_COLS];
+  typedef gf_t syndromes_t[NUM_CSYN];
+
+  typedef struct {
+    int    drive_at;
+    word_t data;
+  } response_t;
+
+  typedef struct {
+    col_t      col;
+    csyn_vec_t syn;
+  } job_expect_t;
+
+  typedef struct {
+    row_t row;
+    col_t col;
+    gf_t  value;
+  } update_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  sam_bufport_if buf_port ();
+  sam_synpass_if pass ();
+  sam_blkctx_if ctx ();
+  sam_colreq_if req ();
+  sam_coljob_if job ();
+  sam_verdict_if verdict ();
+  sam_corr_if row_corr ();
+
+  sam_csyn dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .buf_port(buf_port.client),
+      .pass(pass.store),
+      .ctx(ctx.sink),
+      .req(req.sink),
+      .job(job.source),
+      .verdict(verdict.sink),
+      .row_corr(row_corr.sink)
+  );
+
+  // behavioural buffer and the block content behind each syndrome bank
+  word_t bufmem[NUM_SLOTS][NUM_SLICES][NUM_ROWS];
+  block_t held[NUM_BANKS];
+  block_t pass_block;
+
+  // GF(2^8) written out from the field polynomial
+  function automatic gf_t mul(input gf_t a, input gf_t b);
+    gf_t product = 8'h00;
+    gf_t shifted = a;
+    for (int i = 0; i < 8; i++) begin
+      if (b[i]) product ^= shifted;
+      shifted = shifted[7] ? ((shifted << 1) ^ 8'h1d) : (shifted << 1);
+    end
+    return product;
+  endfunction
+
+  // X_r^j, with X_255 = 0 and 0^0 = 1
+  gf_t locator_power[NUM_ROWS][NUM_CSYN];
+
+  function automatic void build_locator_powers();
+    gf_t alpha_power[255];
+    alpha_power[0] = 8'h01;
+    for (int i = 1; i < 255; i++) alpha_power[i] = mul(alpha_power[i-1], 8'h02);
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      gf_t locator = (row == NUM_ROWS - 1) ? 8'h00 : alpha_power[254-row];
+      locator_power[row][0] = 8'h01;
+      for (int j = 1; j < NUM_CSYN; j++) begin
+        locator_power[row][j] = mul(locator_power[row][j-1], locator);
+      end
+    end
+  endfunction
+
+  // S_j = sum over rows of y[r] * X_r^j
+  function automatic csyn_vec_t column_syndromes(input int bank, input int col);
+    csyn_vec_t syn = '0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      gf_t symbol = held[bank][row][col];
+      if (symbol != 8'h00) begin
+        for (int j = 0; j < NUM_CSYN; j++) begin
+          syn[j] ^= mul(symbol, locator_power[row][j]);
+        end
+      end
+    end
+    return syn;
+  endfunction
+
+  response_t responses[$];
+  job_expect_t job_expect[$];
+  col_t req_queue[$];
+  update_t update_queue[$];
+  col_t clear_queue[$];
+
+  int cycle = 0;
+  int passed = 0;
+  int failed = 0;
+  int seed = 1;
+  int buf_ready_rate = 100;
+  int job_ready_rate = 100;
+  int req_rate = 0;
+  int update_rate = 0;
+  int clear_rate = 0;
+  int hot_columns = 0;
+  col_t hot[3];
+  int updates_accepted = 0;
+  int clears_sent = 0;
+  int jobs_checked = 0;
+  int reset_left = 0;
+  logic first_cycle = 1'b0;
+  col_t first_col;
+  update_t first_update;
+
+  // pass in flight
+  logic pass_running = 1'b0;
+  slot_t pass_slot;
+  bank_t pass_bank;
+  row_map_t pass_missing;
+  int pass_index = 0;
+  int pass_start_cycle = 0;
+  int pass_cycles = 0;
+  int pass_done_count = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("csyn: ERROR cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic col_t pick_column();
+    if (hot_columns != 0) return hot[$urandom_range(2)];
+    return col_t'($urandom_range(NUM_COLS - 1));
+  endfunction
+
+  logic buf_fire;
+  logic start_fire;
+  logic req_fire;
+  logic job_fire;
+  logic update_fire;
+
+  // per-cycle sampling, checking and driving
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    buf_fire = buf_port.req_valid && buf_port.req_ready;
+    start_fire = pass.start_valid && pass.start_ready;
+    req_fire = req.valid && req.ready;
+    job_fire = job.valid && job.ready;
+    update_fire = row_corr.valid && row_corr.ready;
+
+    if (!rst_n) begin
+      check(!pass.start_ready && !req.ready && !row_corr.ready && !buf_port.req_valid && !job.valid,
+            "a port is active during reset");
+      responses.delete();
+      job_expect.delete();
+      pass_running = 1'b0;
+      // the flags clear, so every held syndrome reads as zero
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int row = 0; row < NUM_ROWS; row++) begin
+          for (int col = 0; col < NUM_COLS; col++) held[bank][row][col] = 8'h00;
+        end
+      end
+    end else begin
+      // pass requests arrive slice-major with zero writes for missing rows
+      if (buf_fire) begin
+        automatic int slice = pass_index / NUM_ROWS;
+        automatic int row = pass_index % NUM_ROWS;
+        check(pass_running, "buffer request outside a pass");
+        check(
+            buf_port.req_slot == pass_slot && buf_port.req_slice == slice_t'(slice) &&
+              buf_port.req_row == row_t'(row),
+            $sformatf(
+            "pass request %0d went to slot %0d slice %0d row %0d",
+            pass_index,
+            buf_port.req_slot,
+            buf_port.req_slice,
+            buf_port.req_row
+            ));
+        check(buf_port.req_write == pass_missing[row],
+              "pass read a missing row or wrote a good one");
+        if (buf_port.req_write) begin
+          check(buf_port.req_wdata == '0, "missing row written with nonzero data");
+          bufmem[buf_port.req_slot][buf_port.req_slice][buf_port.req_row] = buf_port.req_wdata;
+        end else begin
+          responses.push_back('{cycle + 1,
+                              bufmem[buf_port.req_slot][buf_port.req_slice][buf_port.req_row]});
+        end
+        pass_index++;
+      end
+
+      if (pass.done) begin
+        check(pass_running && pass_index == BLOCK_WORDS, "done before every word was requested");
+        check(pass.done_bank == pass_bank, "done names the wrong bank");
+        pass_cycles = cycle - pass_start_cycle;
+        for (int row = 0; row < NUM_ROWS; row++) begin
+          for (int col = 0; col < NUM_COLS; col++) held[pass_bank][row][col] = pass_block[row][col];
+        end
+        pass_running = 1'b0;
+        pass_done_count++;
+      end
+
+      if (first_cycle) begin
+        check(start_fire && req_fire && update_fire,
+              "request refused in the first cycle after reset");
+      end
+
+      // column jobs return the syndromes held when the request was taken
+      if (job_fire) begin
+        if (job_expect.size() == 0) begin
+          check(1'b0, "unexpected column job");
+        end else begin
+          automatic job_expect_t expected = job_expect.pop_front();
+          check(job.col == expected.col, "column job out of order");
+          check(job.syn == expected.syn, $sformatf(
+                "column %0d syndromes %h, expected %h", job.col, job.syn, expected.syn));
+          jobs_checked++;
+        end
+      end
+      if (req_fire) begin
+        job_expect.push_back('{req.col, column_syndromes(ctx.bank, req.col)});
+      end
+
+      // a clear applies before an update taken in the same cycle
+      if (verdict.valid && verdict.ok) begin
+        for (int row = 0; row < NUM_ROWS; row++) held[ctx.bank][row][verdict.col] = 8'h00;
+      end
+      if (update_fire) begin
+        held[ctx.bank][row_corr.row][row_corr.col] ^= row_corr.value;
+        updates_accepted++;
+      end
+
+      if (start_fire) begin
+        pass_running = 1'b1;
+        pass_slot = pass.start_slot;
+        pass_bank = pass.start_bank;
+        pass_missing = pass.start_missing;
+        pass_index = 0;
+        pass_start_cycle = cycle;
+        for (int row = 0; row < NUM_ROWS; row++) begin
+          for (int col = 0; col < NUM_COLS; col++) begin
+            pass_block[row][col] = pass_missing[row] ? 8'h00 :
+                bufmem[pass_slot][col/SLICE_COLS][row][8*(col%SLICE_COLS)+:8];
+          end
+        end
+      end
+    end
+
+    // buffer responses exactly two cycles after the request
+    if (responses.size() != 0 && responses[0].drive_at == cycle) begin
+      automatic response_t response = responses.pop_front();
+      buf_port.rsp_valid <= 1'b1;
+      buf_port.rsp_rdata <= response.data;
+    end else begin
+      buf_port.rsp_valid <= 1'b0;
+      buf_port.rsp_rdata <= 'x;
+    end
+    buf_port.req_ready <= rst_n && ($urandom_range(99) < buf_ready_rate);
+    job.ready <= $urandom_range(99) < job_ready_rate;
+
+    // reset, with a request on each input in the first cycle after it
+    first_cycle <= 1'b0;
+    if (reset_left > 0) begin
+      reset_left--;
+      rst_n <= reset_left == 0;
+      first_cycle <= reset_left == 0;
+      req.valid <= reset_left == 0;
+      req.col <= first_col;
+      row_corr.valid <= reset_left == 0;
+      row_corr.row <= first_update.row;
+      row_corr.col <= first_update.col;
+      row_corr.value <= first_update.value;
+      verdict.valid <= 1'b0;
+    end else begin
+      drive_requests();
+    end
+  end
+
+  task automatic drive_requests();
+    if (!req.valid || req_fire) begin
+      if (req_queue.size() != 0) begin
+        req.valid <= 1'b1;
+        req.col   <= req_queue.pop_front();
+      end else if ($urandom_range(99) < req_rate) begin
+        req.valid <= 1'b1;
+        req.col   <= pick_column();
+      end else begin
+        req.valid <= 1'b0;
+      end
+    end
+
+    if (!row_corr.valid || update_fire) begin
+      if (update_queue.size() != 0) begin
+        automatic update_t update = update_queue.pop_front();
+        row_corr.valid <= 1'b1;
+        row_corr.row   <= update.row;
+        row_corr.col   <= update.col;
+        row_corr.value <= update.value;
+      end else if ($urandom_range(99) < update_rate) begin
+        row_corr.valid <= 1'b1;
+        row_corr.row   <= ($urandom_range(15) == 0) ? row_t'(EXT_ROW) : row_t'($urandom_range(255));
+        row_corr.col   <= pick_column();
+        row_corr.value <= gf_t'($urandom_range(255, 1));
+      end else begin
+        row_corr.valid <= 1'b0;
+      end
+      row_corr.slot <= ctx.slot;
+    end
+
+    if (clear_queue.size() != 0) begin
+      verdict.valid <= 1'b1;
+      verdict.ok <= 1'b1;
+      verdict.col <= clear_queue.pop_front();
+      clears_sent++;
+    end else if ($urandom_range(99) < clear_rate) begin
+      verdict.valid <= 1'b1;
+      verdict.ok <= $urandom_range(3) != 0;
+      verdict.col <= pick_column();
+      clears_sent++;
+    end else begin
+      verdict.valid <= 1'b0;
+    end
+    verdict.num_corr <= '0;
+  endtask
+
+  // source handshakes of the unit
+  always @(posedge clk) begin
+    if (rst_n && $past(rst_n) && $past(buf_port.req_valid && !buf_port.req_ready)) begin
+      check(buf_port.req_valid && buf_port.req_write == $past(buf_port.req_write
+            ) && buf_port.req_row == $past(buf_port.req_row) && buf_port.req_slice == $past(
+            buf_port.req_slice), "buffer request dropped or changed");
+    end
+    if (rst_n && $past(rst_n) && $past(job.valid && !job.ready)) begin
+      check(job.valid && job.col == $past(job.col) && job.syn == $past(job.syn),
+            "column job dropped or changed");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "csyn: watchdog expired at cycle %0d", cycle);
+  end
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // random block in a slot, with rows of zeros and all-zero columns mixed in
+  task automatic fill_slot(input int slot, input int sparse);
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        word_t word = {$urandom(), $urandom(), $urandom(), $urandom()};
+        if (sparse != 0) begin
+          for (int lane = 0; lane < SLICE_COLS; lane++) begin
+            if ($urandom_range(99) < sparse) word[8*lane+:8] = 8'h00;
+          end
+        end
+        if (slice == NUM_SLICES - 1) word[127:120] = 8'h00;
+        bufmem[slot][slice][row] = word;
+      end
+    end
+  endtask
+
+  function automatic row_map_t random_missing(input int count);
+    row_map_t missing = '0;
+    for (int i = 0; i < count; i++) missing[$urandom_range(NUM_ROWS-1)] = 1'b1;
+    return missing;
+  endfunction
+
+  task automatic run_pass(input int slot, input int bank, input row_map_t missing);
+    pass.start_valid <= 1'b1;
+    pass.start_slot <= slot_t'(slot);
+    pass.start_bank <= bank_t'(bank);
+    pass.start_missing <= missing;
+    @(posedge clk);
+    while (!(pass.start_valid && pass.start_ready)) @(posedge clk);
+    pass.start_valid <= 1'b0;
+  endtask
+
+  task automatic wait_pass();
+    int waited = 0;
+    @(posedge clk);
+    while (pass_running) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4 * BLOCK_WORDS * 10) $fatal(1, "csyn: pass never finished");
+    end
+  endtask
+
+  task automatic wait_updates();
+    int waited = 0;
+    while (update_queue.size() != 0 || row_corr.valid || pass.upd_busy) begin
+      @(posedge clk);
+      waited++;
+      if (waited > IDLE_TIMEOUT) $fatal(1, "csyn: updates never finished");
+    end
+  endtask
+
+  task automatic wait_jobs();
+    int waited = 0;
+    while (req_queue.size() != 0 || req.valid || job_expect.size() != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > IDLE_TIMEOUT) $fatal(1, "csyn: column jobs never finished");
+    end
+  endtask
+
+  // read every column of the decode bank and compare its flag
+  task automatic sweep_columns(input int bank);
+    ctx.bank <= bank_t'(bank);
+    @(posedge clk);
+    for (int col = 0; col < NUM_COLS; col++) begin
+      csyn_vec_t syn = column_syndromes(bank, col);
+      check(pass.col_nz[bank][col] == (syn != '0), $sformatf(
+            "bank %0d column %0d flag %0b", bank, col, pass.col_nz[bank][col]));
+      req_queue.push_back(col_t'(col));
+    end
+    wait_jobs();
+  endtask
+
+  task automatic check_buffer_zeroed(input int slot, input row_map_t missing);
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        if (missing[row]) check(bufmem[slot][slice][row] == '0, "missing row left in the buffer");
+      end
+    end
+  endtask
+
+  task automatic report_phase(input string name);
+    $display("csyn: cycle %0d, %0d checks passed, %0d failed: %s", cycle, passed, failed, name);
+  endtask
+
+  task automatic stop_random();
+    req_rate = 0;
+    update_rate = 0;
+    clear_rate = 0;
+  endtask
+
+  row_map_t missing;
+  int first_cycle_jobs;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("csyn: seed %0d", seed);
+    build_locator_powers();
+    pass.start_valid = 1'b0;
+    pass.start_slot = '0;
+    pass.start_bank = '0;
+    pass.start_missing = '0;
+    req.valid = 1'b0;
+    req.col = '0;
+    job.ready = 1'b0;
+    row_corr.valid = 1'b0;
+    row_corr.slot = '0;
+    row_corr.row = '0;
+    row_corr.col = '0;
+    row_corr.value = '0;
+    verdict.valid = 1'b0;
+    verdict.ok = 1'b0;
+    verdict.col = '0;
+    verdict.num_corr = '0;
+    buf_port.req_ready = 1'b0;
+    buf_port.rsp_valid = 1'b0;
+    ctx.active = 1'b1;
+    ctx.slot = slot_t'(0);
+    ctx.bank = bank_t'(0);
+    ctx.eps = '0;
+    ctx.erase_row = '0;
+    ctx.erase_map = '0;
+    ctx.missing_map = '0;
+    ctx.four_track = 1'b0;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+
+    // full-rate pass, timed
+    fill_slot(2, 0);
+    missing = random_missing(12);
+    missing[0] = 1'b1;
+    run_pass(2, 0, missing);
+    wait_pass();
+    $display("csyn: pass cycles %0d with the buffer always ready (target %0d plus tail)",
+             pass_cycles, BLOCK_WORDS);
+    check(pass_cycles <= BLOCK_WORDS + PASS_TAIL, $sformatf("pass took %0d cycles", pass_cycles));
+    check_buffer_zeroed(2, missing);
+    sweep_columns(0);
+    report_phase("full-rate pass");
+
+    // back-pressure from the buffer and the solvers, extension row missing
+    buf_ready_rate = 60;
+    job_ready_rate = 50;
+    fill_slot(5, 0);
+    missing = random_missing(40);
+    missing[EXT_ROW] = 1'b1;
+    run_pass(5, 1, missing);
+    wait_pass();
+    check_buffer_zeroed(5, missing);
+    sweep_columns(1);
+    report_phase("pass under back-pressure");
+
+    // sparse block with many zero columns, no missing rows
+    buf_ready_rate = 80;
+    fill_slot(1, 97);
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int row = 0; row < NUM_ROWS; row++) bufmem[1][slice][row][8*3+:8] = 8'h00;
+    end
+    run_pass(1, 0, '0);
+    wait_pass();
+    sweep_columns(0);
+    report_phase("sparse block");
+
+    // every row missing
+    fill_slot(3, 0);
+    run_pass(3, 1, '1);
+    wait_pass();
+    check_buffer_zeroed(3, '1);
+    sweep_columns(1);
+    report_phase("every row missing");
+
+    // updates and clears in bank 0 while a pass fills bank 1
+    fill_slot(2, 0);
+    run_pass(2, 0, random_missing(5));
+    wait_pass();
+    ctx.bank <= bank_t'(0);
+    fill_slot(4, 0);
+    run_pass(4, 1, random_missing(8));
+    update_rate = 60;
+    clear_rate = 3;
+    req_rate = 30;
+    job_ready_rate = 70;
+    wait_cycles(3000);
+    stop_random();
+    wait_updates();
+    wait_jobs();
+    wait_pass();
+    sweep_columns(0);
+    sweep_columns(1);
+    report_phase("updates beside a pass");
+
+    // hot columns: back-to-back updates, clears and jobs on one column
+    ctx.bank <= bank_t'(1);
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 3; i++) hot[i] = col_t'($urandom_range(NUM_COLS - 1));
+      hot_columns = 1;
+      update_rate = 90;
+      clear_rate = 10;
+      req_rate = 40;
+      wait_cycles(500);
+      stop_random();
+      wait_updates();
+      wait_jobs();
+      sweep_columns(1);
+    end
+    hot_columns = 0;
+    report_phase("hot columns");
+
+    // a clear in the cycle an update of its column is taken, and clears of pending updates
+    ctx.bank <= bank_t'(1);
+    @(posedge clk);
+    for (int i = 0; i < 40; i++) begin
+      automatic col_t col = col_t'($urandom_range(NUM_COLS - 1));
+      update_queue.push_back('{row_t'($urandom_range(255)), col, gf_t'($urandom_range(255, 1))});
+      update_queue.push_back('{row_t'($urandom_range(255)), col, gf_t'($urandom_range(255, 1))});
+      wait_cycles($urandom_range(3));
+      clear_queue.push_back(col);
+      wait_cycles($urandom_range(4));
+    end
+    wait_updates();
+    sweep_columns(1);
+
+    // a clear at every offset behind two updates of different columns, so that it meets
+    // each stage of the pipeline, the second pending write included
+    for (int offset = 0; offset < 14; offset++) begin
+      automatic col_t first = col_t'($urandom_range(NUM_COLS - 1));
+      automatic col_t second = col_t'((int'(first) + 1 + $urandom_range(NUM_COLS - 2)) % NUM_COLS);
+      update_queue.push_back('{row_t'($urandom_range(255)), first, gf_t'($urandom_range(255, 1))});
+      update_queue.push_back('{row_t'($urandom_range(255)), second, gf_t'($urandom_range(255, 1))});
+      wait_cycles(offset);
+      clear_queue.push_back(second);
+      wait_cycles(2);
+      wait_updates();
+      req_queue.push_back(first);
+      req_queue.push_back(second);
+      wait_jobs();
+    end
+    report_phase("clears meeting updates");
+
+    // reset in the middle of a pass and updates, then requests in the first cycle after it
+    fill_slot(0, 0);
+    run_pass(0, 0, random_missing(3));
+    ctx.bank <= bank_t'(1);
+    update_rate = 60;
+    req_rate = 30;
+    wait_cycles($urandom_range(1500, 300));
+    stop_random();
+    req_queue.delete();
+    update_queue.delete();
+    pass.start_valid <= 1'b1;
+    pass.start_slot <= slot_t'(0);
+    pass.start_bank <= bank_t'(0);
+    pass.start_missing <= '0;
+    first_col = col_t'(9);
+    first_update = '{row_t'(3), col_t'(9), 8'h77};
+    reset_left = 3;
+    while (reset_left != 0 || !rst_n) @(posedge clk);
+    first_cycle_jobs = jobs_checked;
+    pass.start_valid <= 1'b0;
+    wait_jobs();
+    check(jobs_checked == first_cycle_jobs + 1, "first job after reset lost");
+    wait_pass();
+    sweep_columns(0);
+    sweep_columns(1);
+    report_phase("reset in mid-traffic");
+
+    // decode after the reset
+    ctx.bank <= bank_t'(0);
+    update_rate = 50;
+    clear_rate = 2;
+    req_rate = 30;
+    wait_cycles(2000);
+    stop_random();
+    wait_updates();
+    wait_jobs();
+    sweep_columns(0);
+    report_phase("updates after reset");
+
+    $display("csyn: %0d passes, %0d updates, %0d verdicts, %0d jobs checked", pass_done_count,
+             updates_accepted, clears_sent, jobs_checked);
+    $display("csyn: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "csyn: %0d checks failed", failed);
+    end
+    $finish;
+  end
+
+endmodule

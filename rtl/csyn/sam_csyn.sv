@@ -1,0 +1,195 @@
+// Column syndrome store
+
+module sam_csyn
+  import sam_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          sam_bufport_if.client buf_port,
+          sam_synpass_if.store  pass,
+          sam_blkctx_if.sink    ctx,
+          sam_colreq_if.sink    req,
+          sam_coljob_if.source  job,
+          sam_verdict_if.sink   verdict,
+          sam_corr_if.sink      row_corr
+);
+
+  localparam int JOB_DEPTH = 4;
+
+  logic      pass_write;
+  bank_t     pass_bank;
+  col_t      pass_col;
+  csyn_vec_t pass_data;
+
+  logic      update_op;
+  logic      update_write;
+  bank_t     update_bank;
+  col_t      update_col;
+  csyn_vec_t update_wdata;
+  logic      update_hazard;
+
+  logic      job_read;
+  logic      job_macro_free;
+  logic      clear;
+  logic      update_flag;
+  logic      update_nonzero;
+  logic      pass_nonzero;
+
+  csyn_vec_t rdata          [NUM_BANKS];
+  col_map_t  col_nz         [NUM_BANKS];
+
+  // syndrome pass
+  sam_csyn_pass u_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_valid(pass.start_valid),
+      .start_ready(pass.start_ready),
+      .start_slot(pass.start_slot),
+      .start_bank(pass.start_bank),
+      .start_missing(pass.start_missing),
+      .buf_port(buf_port),
+      .write_valid(pass_write),
+      .write_bank(pass_bank),
+      .write_col(pass_col),
+      .write_data(pass_data),
+      .done(pass.done),
+      .done_bank(pass.done_bank)
+  );
+
+  // row-correction updates
+  assign clear = verdict.valid && verdict.ok;
+
+  sam_csyn_upd u_upd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(row_corr.valid),
+      .in_ready(row_corr.ready),
+      .in_bank(ctx.bank),
+      .in_col(row_corr.col),
+      .in_row(row_corr.row),
+      .in_value(row_corr.value),
+      .kill_valid(clear),
+      .kill_bank(ctx.bank),
+      .kill_col(verdict.col),
+      .col_nz(col_nz),
+      .op_valid(update_op),
+      .op_write(update_write),
+      .op_bank(update_bank),
+      .op_col(update_col),
+      .op_wdata(update_wdata),
+      .rdata(rdata),
+      .query_bank(ctx.bank),
+      .query_col(req.col),
+      .query_hit(update_hazard),
+      .busy(pass.upd_busy)
+  );
+
+  // column jobs
+  sam_csyn_job #(
+      .DEPTH(JOB_DEPTH)
+  ) u_job (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(req.valid),
+      .req_ready(req.ready),
+      .req_col(req.col),
+      .bank(ctx.bank),
+      .col_nz(col_nz),
+      .macro_free(job_macro_free),
+      .hazard(update_hazard),
+      .read_valid(job_read),
+      .rdata(rdata),
+      .job_valid(job.valid),
+      .job_ready(job.ready),
+      .job_col(job.col),
+      .job_syn(job.syn)
+  );
+
+  // pass writes first, then updates, then job reads
+  assign job_macro_free = !(pass_write && pass_bank == ctx.bank) &&
+      !(update_op && update_bank == ctx.bank);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic pass_sel;
+    logic update_sel;
+    logic job_sel;
+    logic ce;
+    logic we;
+    col_t addr;
+    csyn_vec_t wdata;
+
+    assign pass_sel = pass_write && pass_bank == bank_t'(bank);
+    assign update_sel = update_op && update_bank == bank_t'(bank) && !pass_sel;
+    assign job_sel = job_read && ctx.bank == bank_t'(bank);
+
+    assign ce = pass_sel || update_sel || job_sel;
+    assign we = pass_sel || (update_sel && update_write);
+
+    always_comb begin
+      if (pass_sel) begin
+        addr  = pass_col;
+        wdata = pass_data;
+      end else if (update_sel) begin
+        addr  = update_col;
+        wdata = update_wdata;
+      end else begin
+        addr  = req.col;
+        wdata = update_wdata;
+      end
+    end
+
+    sam_ram_sp #(
+        .DEPTH(NUM_ROWS),
+        .WIDTH($bits(csyn_vec_t))
+    ) u_ram (
+        .clk(clk),
+        .ce(ce),
+        .we(we),
+        .addr(addr),
+        .wdata(wdata),
+        .rdata(rdata[bank])
+    );
+  end
+
+  // nonzero flags, a clear flag reads as all-zero syndromes
+  // Later rules win within a cycle, so a verdict clear overrides an update write of that column.
+  assign update_flag = update_op && update_write;
+  assign update_nonzero = update_wdata != '0;
+  assign pass_nonzero = pass_data != '0;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_flags
+    logic start_clear;
+    col_map_t update_mask;
+    col_map_t pass_mask;
+    col_map_t clear_mask;
+    col_map_t flags_next;
+
+    assign start_clear = pass.start_valid && pass.start_ready && pass.start_bank == bank_t'(bank);
+    assign update_mask = (update_flag && update_bank == bank_t'(bank)) ?
+        col_map_t'(1) << update_col : '0;
+    assign pass_mask = (pass_write && pass_bank == bank_t'(bank)) ? col_map_t'(1) << pass_col : '0;
+    assign clear_mask = (clear && ctx.bank == bank_t'(bank)) ? col_map_t'(1) << verdict.col : '0;
+
+    always_comb begin
+      flags_next = col_nz[bank];
+      flags_next = (flags_next & ~update_mask) | (update_nonzero ? update_mask : '0);
+      flags_next = (flags_next & ~pass_mask) | (pass_nonzero ? pass_mask : '0);
+      flags_next = flags_next & ~clear_mask;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || start_clear) begin
+        col_nz[bank] <= '0;
+      end else begin
+        col_nz[bank] <= flags_next;
+      end
+    end
+  end
+
+  assign pass.col_nz = col_nz;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{row_corr.slot, verdict.num_corr, ctx.active, ctx.slot, ctx.eps,
+                           ctx.erase_row, ctx.erase_map, ctx.missing_map, ctx.four_track};
+
+endmodule

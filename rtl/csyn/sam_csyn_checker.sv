@@ -1,0 +1,121 @@
+// Column syndrome store assertions
+
+module sam_csyn_checker
+  import sam_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input logic      buf_valid,
+    input logic      buf_ready,
+    input logic      buf_write,
+    input slice_t    buf_slice,
+    input row_t      buf_row,
+    input logic      start_valid,
+    input logic      start_ready,
+    input logic      req_valid,
+    input logic      req_ready,
+    input col_t      req_col,
+    input logic      job_valid,
+    input logic      job_ready,
+    input col_t      job_col,
+    input csyn_vec_t job_syn,
+    input logic      verdict_valid,
+    input col_t      verdict_col,
+    input logic      update_valid,
+    input logic      update_ready,
+    input col_t      update_col,
+    input logic      pass_write,
+    input bank_t     pass_bank,
+    input bank_t     decode_bank,
+    input logic      job_read,
+    input logic      update_op,
+    input bank_t     update_bank
+);
+
+  // no port accepts a transfer during reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !start_ready && !req_ready && !update_ready);
+
+  // buffer requests and column jobs hold until taken
+  a_buf_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_valid && !buf_ready |=>
+      buf_valid && $stable(
+      {buf_write, buf_slice, buf_row}
+  ));
+
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=>
+      job_valid && $stable(
+      {job_col, job_syn}
+  ));
+
+  // columns in range
+  a_req_col :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_col < col_t'(NUM_COLS));
+
+  a_verdict_col :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid |-> verdict_col < col_t'(NUM_COLS));
+
+  a_update_col :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid |-> update_col < col_t'(NUM_COLS));
+
+  // sources of the unit hold their requests
+  a_start_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid && !start_ready |=> start_valid);
+
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=>
+      req_valid && $stable(
+      req_col
+  ));
+
+  a_update_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid && !update_ready |=>
+      update_valid && $stable(
+      update_col
+  ));
+
+  // one access per macro and cycle
+  a_job_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) job_read |->
+      !(pass_write && pass_bank == decode_bank) &&
+      !(update_op && update_bank == decode_bank));
+
+  // the pass and the decoder use different banks
+  a_pass_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_write && update_op |->
+      pass_bank != update_bank);
+
+endmodule
+
+bind sam_csyn sam_csyn_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .buf_valid(buf_port.req_valid),
+    .buf_ready(buf_port.req_ready),
+    .buf_write(buf_port.req_write),
+    .buf_slice(buf_port.req_slice),
+    .buf_row(buf_port.req_row),
+    .start_valid(pass.start_valid),
+    .start_ready(pass.start_ready),
+    .req_valid(req.valid),
+    .req_ready(req.ready),
+    .req_col(req.col),
+    .job_valid(job.valid),
+    .job_ready(job.ready),
+    .job_col(job.col),
+    .job_syn(job.syn),
+    .verdict_valid(verdict.valid),
+    .verdict_col(verdict.col),
+    .update_valid(row_corr.valid),
+    .update_ready(row_corr.ready),
+    .update_col(row_corr.col),
+    .pass_write(pass_write),
+    .pass_bank(pass_bank),
+    .decode_bank(ctx.bank),
+    .job_read(job_read),
+    .update_op(update_op),
+    .update_bank(update_bank)
+);

@@ -1,0 +1,107 @@
+// Column job read path
+
+module sam_csyn_job
+  import sam_pkg::*;
+#(
+    parameter int DEPTH = 4
+) (
+    input  logic      clk,
+    input  logic      rst_n,
+    input  logic      req_valid,
+    output logic      req_ready,
+    input  col_t      req_col,
+    input  bank_t     bank,
+    input  col_map_t  col_nz    [NUM_BANKS],
+    input  logic      macro_free,
+    input  logic      hazard,
+    output logic      read_valid,
+    input  csyn_vec_t rdata     [NUM_BANKS],
+    output logic      job_valid,
+    input  logic      job_ready,
+    output col_t      job_col,
+    output csyn_vec_t job_syn
+);
+
+  localparam int PTR_W = $clog2(DEPTH);
+
+  typedef struct packed {
+    col_t      col;
+    csyn_vec_t syn;
+  } entry_t;
+
+  localparam int COL_CODES = 2 ** $bits(col_t);
+
+  logic   [COL_CODES-1:0] flags;
+  logic                   nonzero;
+  logic                   request_fire;
+  logic                   fetch_valid;
+  col_t                   fetch_col;
+  bank_t                  fetch_bank;
+  logic                   fetch_nonzero;
+
+  entry_t                 fifo          [DEPTH];
+  logic   [    PTR_W-1:0] write_ptr;
+  logic   [    PTR_W-1:0] read_ptr;
+  logic   [      PTR_W:0] count;
+  logic                   push;
+  logic                   pop;
+
+  // flags of the decode bank, columns past the last read as zero
+  assign flags = COL_CODES'(col_nz[bank]);
+
+  // accept while the FIFO has room for every job in flight
+  assign req_ready = rst_n && macro_free && !hazard &&
+      (count + (PTR_W + 1)'(fetch_valid)) < (PTR_W + 1)'(DEPTH);
+  assign request_fire = req_valid && req_ready;
+
+  // read the macro only for a nonzero column
+  assign nonzero = flags[req_col];
+  assign read_valid = request_fire && nonzero;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid <= 1'b0;
+    end else begin
+      fetch_valid <= request_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_fire) begin
+      fetch_col <= req_col;
+      fetch_bank <= bank;
+      fetch_nonzero <= nonzero;
+    end
+  end
+
+  // output FIFO
+  assign push = fetch_valid;
+  assign pop  = job_valid && job_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr <= '0;
+      count <= '0;
+    end else begin
+      if (push) begin
+        write_ptr <= write_ptr + 1'b1;
+      end
+      if (pop) begin
+        read_ptr <= read_ptr + 1'b1;
+      end
+      count <= count + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      fifo[write_ptr] <= '{col: fetch_col, syn: fetch_nonzero ? rdata[fetch_bank] : '0};
+    end
+  end
+
+  assign job_valid = rst_n && count != '0;
+  assign job_col   = fifo[read_ptr].col;
+  assign job_syn   = fifo[read_ptr].syn;
+
+endmodule

@@ -1,0 +1,54 @@
+// Column syndrome update assertions
+
+module sam_csyn_upd_checker
+  import sam_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic head_valid,
+    input logic merge,
+    input logic read_valid,
+    input logic write_valid,
+    input logic match_write,
+    input logic match_read,
+    input logic op_valid,
+    input logic busy,
+    input logic in_valid,
+    input logic in_ready
+);
+
+  // a column is in the read-modify-write at most once
+  a_single_match :
+  assert property (@(posedge clk) disable iff (!rst_n) !(match_read && match_write));
+
+  // a merge never issues a macro read
+  a_merge_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) merge |-> !op_valid || write_valid);
+
+  // a capture always finds the pending write retiring
+  a_write_retires :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> op_valid);
+
+  // an accepted update keeps busy high until it is written
+  a_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready |=> busy);
+
+  a_busy_head :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid || read_valid |-> busy);
+
+endmodule
+
+bind sam_csyn_upd sam_csyn_upd_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .head_valid(head_valid),
+    .merge(merge),
+    .read_valid(read_valid),
+    .write_valid(write_valid),
+    .match_write(match_write),
+    .match_read(match_read),
+    .op_valid(op_valid),
+    .busy(busy),
+    .in_valid(in_valid),
+    .in_ready(in_ready)
+);
