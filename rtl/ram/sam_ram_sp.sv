@@ -13,7 +13,6 @@ module sam_ram_sp #(
 );
 
   localparam int BITS = DEPTH * WIDTH;
-  localparam int AW = $clog2(DEPTH);
 
   // macro selection by shape
   if (DEPTH == 256 && WIDTH == 128) begin : g_256x128
@@ -50,6 +49,12 @@ module sam_ram_sp #(
     assign wide_wdata = 39'(wdata);
     assign rdata = wide_rdata[WIDTH-1:0];
 
+    // pad bits of a narrow array are written as zero and never read
+    if (WIDTH < 39) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^wide_rdata[38:WIDTH];
+    end
+
     fakeram7_2048x39 u_macro (
         .clk(clk),
         .ce_in(ce),
@@ -73,8 +78,5 @@ module sam_ram_sp #(
   end else begin : g_unmapped
     $error("sam_ram_sp: no macro for %0d x %0d", DEPTH, WIDTH);
   end
-
-  logic unused_aw;
-  assign unused_aw = ^AW;
 
 endmodule
