@@ -1,0 +1,24 @@
+../../../rtl/pkg/sam_gf_tables_pkg.sv
+../../../rtl/pkg/sam_pkg.sv
+../../../rtl/if/sam_blkctx_if.sv
+../../../rtl/if/sam_bufstat_if.sv
+../../../rtl/if/sam_cfg_if.sv
+../../../rtl/if/sam_colreq_if.sv
+../../../rtl/if/sam_corr_if.sv
+../../../rtl/if/sam_desc_if.sv
+../../../rtl/if/sam_rowjob_if.sv
+../../../rtl/if/sam_rowres_if.sv
+../../../rtl/if/sam_slot_if.sv
+../../../rtl/if/sam_stat_if.sv
+../../../rtl/if/sam_synpass_if.sv
+../../../rtl/if/sam_verdict_if.sv
+../../../rtl/seq/sam_seq_ffs.sv
+../../../rtl/seq/sam_seq_ctx.sv
+../../../rtl/seq/sam_seq_post.sv
+../../../rtl/seq/sam_seq_slots.sv
+../../../rtl/seq/sam_seq_pass.sv
+../../../rtl/seq/sam_seq.sv
+../../../rtl/seq/sam_seq_checker.sv
+../../../rtl/seq/sam_seq_bind.sv
+seq_tb_pkg.sv
+tb.sv

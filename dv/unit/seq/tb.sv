@@ -1,0 +1,1581 @@
+// Sequencer unit testbench
+
+module tb;
+  import sam_pkg::*;
+  import seq_tb_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 20_000_000;
+  localparam int PRINT_LIMIT = 20;
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  sam_slot_if slot ();
+  sam_synpass_if pass ();
+  sam_blkctx_if ctx ();
+  sam_colreq_if colreq ();
+  sam_verdict_if verdict ();
+  sam_corr_if col_corr ();
+  sam_corr_if row_corr ();
+  sam_rowjob_if rowjob ();
+  sam_rowres_if rowres ();
+  sam_desc_if desc ();
+  sam_bufstat_if bufstat ();
+  sam_cfg_if cfg ();
+  sam_stat_if stat ();
+
+  sam_seq dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot(slot.sequencer),
+      .pass(pass.control),
+      .ctx(ctx.source),
+      .colreq(colreq.source),
+      .verdict(verdict.sink),
+      .col_corr(col_corr.monitor),
+      .row_corr(row_corr.monitor),
+      .rowjob(rowjob.source),
+      .rowres(rowres.sink),
+      .desc(desc.source),
+      .bufstat(bufstat.sink),
+      .cfg(cfg.sink),
+      .stat(stat.sequencer)
+  );
+
+  // ------------------------------------------------------------------ knobs
+
+  int p_start = 100;
+  int p_colreq = 100;
+  int p_rowjob = 100;
+  int p_desc = 100;
+  int p_col_corr = 100;
+  int p_row_corr = 100;
+  int pass_lat = 200;
+  int load_lat = 40;
+  int col_lat = 4;
+  int col_jitter = 0;
+  int row_lat = 4;
+  int upd_lat = 3;
+  int buf_lat = 10;
+  int free_lat = 20;
+  bit reorder = 0;
+  bit host_hold = 0;
+  int desc_allow = -1;
+  int verbose = 0;
+
+  function automatic bit chance(int percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  // ------------------------------------------------------------------ checks
+
+  int errors = 0;
+  int printed = 0;
+  string test_name = "";
+  int tests_passed = 0;
+  int tests_failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (!ok) begin
+      errors++;
+      if (printed < PRINT_LIMIT) begin
+        $display("[%0d] ERROR %s: %s", cycle, test_name, what);
+        printed++;
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------ blocks
+
+  tblock slot_blk[NUM_SLOTS];
+  tblock dec_blk;
+  exp_entry exp_q[$];
+  int last_job_pass = -1;
+  tblock last_job_block;
+
+  // event totals, testbench side and register side
+  longint tb_row_corr = 0;
+  longint tb_col_corr = 0;
+  longint tb_drops = 0;
+  longint tb_preempt = 0;
+  longint tb_deadline = 0;
+  longint tb_erase_off = 0;
+  longint st_row_corr = 0;
+  longint st_col_corr = 0;
+  longint st_drops = 0;
+  longint st_preempt = 0;
+  longint st_deadline = 0;
+  longint st_erase_off = 0;
+
+  // ------------------------------------------------------------------ block patterns
+
+  // ------------------------------------------------------------------ ingest side
+
+  // free slots as the sequencer should show them
+  bit vis_free[NUM_SLOTS];
+
+  always @(posedge clk) begin
+    int lowest;
+    int count;
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) vis_free[s] = 1;
+    end else begin
+      lowest = -1;
+      count  = 0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (vis_free[s]) begin
+          count++;
+          if (lowest < 0) lowest = s;
+        end
+      end
+      check(slot.free_ok == (count != 0), "free_ok");
+      if (count != 0) check(int'(slot.free_slot) == lowest, "free_slot is not the lowest free");
+      check(int'(stat.free_slots) == count, "stat free_slots");
+      check(stat.idle == (count == NUM_SLOTS), "stat idle");
+      if (slot.alloc) vis_free[slot.free_slot] = 0;
+      if (desc.free_valid) vis_free[desc.free_slot] = 1;
+    end
+  end
+
+  function automatic int free_count();
+    int count = 0;
+    for (int s = 0; s < NUM_SLOTS; s++) count += vis_free[s];
+    return count;
+  endfunction
+
+  int open_count = 0;
+  bit drop_open = 0;
+
+  // flush: every open block closes, and so does an open drop record
+  task automatic do_flush();
+    @(negedge clk);
+    cfg.flush = 1'b1;
+    drop_open = 0;
+    @(negedge clk);
+    cfg.flush = 1'b0;
+  endtask
+
+  task automatic open_blk(tblock b);
+    exp_entry e;
+    @(negedge clk);
+    b.open_seq = open_count++;
+    if (slot.free_ok) begin
+      b.slot = slot.free_slot;
+      check(slot_blk[b.slot] == null, "allocated slot still holds a block");
+      slot_blk[b.slot] = b;
+      e = new();
+      e.drop = 0;
+      e.b = b;
+      exp_q.push_back(e);
+      drop_open = 0;
+      slot.alloc = 1'b1;
+      slot.alloc_block = 16'(b.number);
+      if (verbose > 0) $display("[%0d] open block %0d slot %0d", cycle, b.number, b.slot);
+    end else begin
+      b.dropped = 1;
+      tb_drops++;
+      if (exp_q.size() != 0 && exp_q[$].drop && drop_open && exp_q[$].numbers.size() < 65535) begin
+        exp_q[$].numbers.push_back(b.number);
+      end else begin
+        e = new();
+        e.drop = 1;
+        e.numbers.push_back(b.number);
+        exp_q.push_back(e);
+        drop_open = 1;
+      end
+      slot.drop = 1'b1;
+      slot.drop_block = 16'(b.number);
+      if (verbose > 0) $display("[%0d] drop block %0d", cycle, b.number);
+    end
+    @(negedge clk);
+    slot.alloc = 1'b0;
+    slot.drop  = 1'b0;
+  endtask
+
+  task automatic close_blk(tblock b);
+    if (b.dropped) return;
+    @(negedge clk);
+    b.cap = int'(cfg.cap);
+    b.vote_thr = int'(cfg.vote_thr);
+    b.expect_run();
+    b.closed = 1;
+    b.close_cycle = cycle;
+    if (b.erase_off) tb_erase_off++;
+    if (verbose > 0) $display("[%0d] close %s", cycle, b.summary());
+    slot.close_valid = 1'b1;
+    slot.close_slot = slot_t'(b.slot);
+    slot.close_block = 16'(b.number);
+    slot.close_arrived = b.arrived;
+    slot.close_exact = b.exact;
+    slot.close_mask = b.mask;
+    slot.close_erase_off = b.erase_off;
+    @(negedge clk);
+    slot.close_valid = 1'b0;
+  endtask
+
+  // ------------------------------------------------------------------ job monitor
+
+  function automatic void check_job(int kind, int value, int mode);
+    tblock b = dec_blk;
+    int j;
+    if (b == null) begin
+      check(0, "job with no block in the decoder");
+      return;
+    end
+    check(b.loaded, "job before the row table load finished");
+    check(b.pass_done, "job before the syndrome pass finished");
+    j = b.jobs_seen;
+    if (j >= b.exp_kind.size()) begin
+      check(0, $sformatf(
+            "block %0d: extra job kind %0d value %0d mode %0d", b.number, kind, value, mode));
+    end else begin
+      check(b.exp_kind[j] == kind && b.exp_val[j] == value && (kind == 0 || b.exp_mode[j] == mode),
+            $sformatf(
+            "block %0d job %0d: got kind %0d value %0d mode %0d, expected %0d %0d %0d",
+            b.number,
+            j,
+            kind,
+            value,
+            mode,
+            b.exp_kind[j],
+            b.exp_val[j],
+            b.exp_mode[j]
+            ));
+      check(b.results_seen >= b.pass_first[b.exp_pass[j]], $sformatf(
+            "block %0d job %0d of pass %0d issued before the previous pass ended",
+            b.number,
+            j,
+            b.exp_pass[j]
+            ));
+      last_job_pass  = b.exp_pass[j];
+      last_job_block = b;
+    end
+    b.jobs_seen++;
+  endfunction
+
+  function automatic void note_result();
+    tblock b = dec_blk;
+    if (b == null) begin
+      check(0, "result with no block in the decoder");
+      return;
+    end
+    b.results_seen++;
+    if (b.pass_first.size() > 2 && b.results_seen == b.pass_first[2] && b.row2_end_cycle < 0) begin
+      b.row2_end_cycle = cycle;
+    end
+  endfunction
+
+  // ------------------------------------------------------------------ syndrome store
+
+  cmap_t nz_tb[NUM_BANKS];
+  bit pass_busy;
+  int pass_count;
+  int pass_bank;
+  tblock pass_blk;
+  int upd_col[$];
+  int upd_bank[$];
+  longint upd_due[$];
+
+  assign pass.col_nz[0] = nz_tb[0];
+  assign pass.col_nz[1] = nz_tb[1];
+
+  always @(posedge clk) begin
+    tblock b;
+    if (!rst_n) begin
+      pass.start_ready <= 1'b0;
+      pass.done <= 1'b0;
+      pass.done_bank <= '0;
+      pass.upd_busy <= 1'b0;
+      row_corr.ready <= 1'b0;
+      nz_tb[0] <= '0;
+      nz_tb[1] <= '0;
+      pass_busy = 0;
+      upd_col.delete();
+      upd_bank.delete();
+      upd_due.delete();
+    end else begin
+      pass.done <= 1'b0;
+      if (pass.start_valid && pass.start_ready) begin
+        b = slot_blk[pass.start_slot];
+        check(b != null && b.closed, "syndrome pass for a slot without a closed block");
+        if (b != null) begin
+          check(pass.start_missing == ~b.arrived, "syndrome pass missing map");
+          check(!(ctx.active && ctx.bank == pass.start_bank), "syndrome pass into the decode bank");
+          b.bank   = pass.start_bank;
+          pass_blk = b;
+        end
+        pass_busy  = 1;
+        pass_count = pass_lat;
+        pass_bank  = pass.start_bank;
+      end else if (pass_busy) begin
+        pass_count--;
+        if (pass_count <= 0) begin
+          pass.done <= 1'b1;
+          pass.done_bank <= bank_t'(pass_bank);
+          if (pass_blk != null) begin
+            nz_tb[pass_bank] <= pass_blk.w.col_nz_map();
+            pass_blk.pass_done = 1;
+          end
+          pass_busy = 0;
+        end
+      end
+
+      // clear a column that decoded
+      if (verdict.valid && verdict.ok) nz_tb[ctx.bank][verdict.col] <= 1'b0;
+
+      // row corrections update the column syndromes
+      if (row_corr.valid && row_corr.ready) begin
+        check(dec_blk != null && int'(row_corr.slot) == dec_blk.slot, "row correction slot");
+        if (dec_blk != null) begin
+          dec_blk.w.apply(row_corr.row, row_corr.col, row_corr.value);
+          dec_blk.buf_done_cycle = cycle + buf_lat;
+        end
+        tb_row_corr++;
+        upd_col.push_back(row_corr.col);
+        upd_bank.push_back(ctx.bank);
+        upd_due.push_back(cycle + upd_lat);
+      end
+      while (upd_due.size() > 0 && upd_due[0] <= cycle) begin
+        if (dec_blk != null) nz_tb[upd_bank[0]][upd_col[0]] <= dec_blk.w.col_nz(upd_col[0]);
+        void'(upd_col.pop_front());
+        void'(upd_bank.pop_front());
+        void'(upd_due.pop_front());
+      end
+      pass.upd_busy <= (upd_due.size() > 0);
+      row_corr.ready <= chance(p_row_corr);
+      pass.start_ready <= !pass_busy && chance(p_start);
+    end
+  end
+
+  // ------------------------------------------------------------------ column decoder
+
+  int cq_col[$];
+  longint cq_due[$];
+  bit cd_active;
+  int cd_col;
+  bit cd_ok;
+  int cd_rows[$];
+  u8 cd_vals[$];
+  int cd_idx;
+
+  always @(posedge clk) begin
+    int pick;
+    if (!rst_n) begin
+      colreq.ready <= 1'b0;
+      col_corr.valid <= 1'b0;
+      col_corr.slot <= '0;
+      col_corr.row <= '0;
+      col_corr.col <= '0;
+      col_corr.value <= '0;
+      col_corr.ready <= 1'b0;
+      verdict.valid <= 1'b0;
+      verdict.col <= '0;
+      verdict.ok <= 1'b0;
+      verdict.num_corr <= '0;
+      cq_col.delete();
+      cq_due.delete();
+      cd_active = 0;
+    end else begin
+      verdict.valid <= 1'b0;
+      if (colreq.valid && colreq.ready) begin
+        check(dec_blk != null && nz_tb[ctx.bank][colreq.col], $sformatf(
+              "column request %0d with zero syndromes", colreq.col));
+        check(upd_due.size() == 0, "column request while syndrome updates are pending");
+        check_job(0, colreq.col, 0);
+        if (dec_blk != null) begin
+          if (dec_blk.first_col_cycle < 0) dec_blk.first_col_cycle = cycle;
+          if (last_job_pass == 0) dec_blk.last_col_cycle = cycle;
+        end
+        cq_col.push_back(colreq.col);
+        cq_due.push_back(cycle + col_lat + $urandom_range(col_jitter));
+      end
+      if (col_corr.valid && col_corr.ready) begin
+        if (dec_blk != null) begin
+          dec_blk.w.apply(col_corr.row, col_corr.col, col_corr.value);
+          dec_blk.buf_done_cycle = cycle + buf_lat;
+        end
+        cd_idx++;
+      end
+      if (cd_active) begin
+        if (cd_idx >= cd_rows.size()) begin
+          verdict.valid <= 1'b1;
+          verdict.col <= col_t'(cd_col);
+          verdict.ok <= cd_ok;
+          verdict.num_corr <= 6'(cd_rows.size());
+          if (cd_ok) tb_col_corr += cd_rows.size();
+          col_corr.valid <= 1'b0;
+          cd_active = 0;
+        end else begin
+          col_corr.valid <= 1'b1;
+          col_corr.slot  <= slot_t'(dec_blk.slot);
+          col_corr.row   <= row_t'(cd_rows[cd_idx]);
+          col_corr.col   <= col_t'(cd_col);
+          col_corr.value <= cd_vals[cd_idx];
+        end
+      end
+      if (!cd_active && cq_col.size() > 0) begin
+        pick = (reorder && cq_col.size() > 1 && chance(50)) ? 1 : 0;
+        if (cq_due[pick] <= cycle && dec_blk != null) begin
+          cd_col = cq_col[pick];
+          cq_col.delete(pick);
+          cq_due.delete(pick);
+          cd_ok = dec_blk.w.col_decode(cd_col, cd_rows, cd_vals);
+          cd_idx = 0;
+          cd_active = 1;
+        end
+      end
+      colreq.ready   <= chance(p_colreq);
+      col_corr.ready <= chance(p_col_corr);
+    end
+  end
+
+  // ------------------------------------------------------------------ row unit
+
+  int rp_row[$];
+  longint rp_due[$];
+  bit rp_failing[$];
+  bit rp_located[$];
+  int rp_col[$];
+  int rp_ncorr[$];
+  int rp_corr_col[$];
+  u8 rp_corr_val[$];
+  int rc_row[$];
+  int rc_col[$];
+  u8 rc_val[$];
+  bit loading;
+  int load_count;
+
+  function automatic void check_ctx(tblock b);
+    int k;
+    check(ctx.active, "load_start without an active context");
+    check(int'(ctx.slot) == b.slot, "ctx slot");
+    check(int'(ctx.bank) == b.bank, "ctx bank");
+    check(int'(ctx.eps) == b.eps, $sformatf("ctx eps %0d, expected %0d", ctx.eps, b.eps));
+    check(ctx.erase_map == b.emap, "ctx erase_map");
+    check(ctx.missing_map == ~b.arrived, "ctx missing_map");
+    check(ctx.four_track == (b.eps == MAX_ERASED), "ctx four_track");
+    k = 0;
+    for (int r = 0; r < ROWS; r++) begin
+      if (b.emap[r] && k < MAX_ERASED) begin
+        check(int'(ctx.erase_row[k]) == r, $sformatf("ctx erase_row[%0d]", k));
+        k++;
+      end
+    end
+    for (; k < MAX_ERASED; k++) check(ctx.erase_row[k] == '0, "ctx erase_row tail not zero");
+  endfunction
+
+  always @(posedge clk) begin
+    tblock b;
+    bit failing;
+    bit located;
+    int col;
+    bit applied;
+    int ccols[$];
+    u8 cvals[$];
+    if (!rst_n) begin
+      rowjob.ready <= 1'b0;
+      rowjob.load_done <= 1'b0;
+      rowres.valid <= 1'b0;
+      rowres.row <= '0;
+      rowres.failing <= 1'b0;
+      rowres.located <= 1'b0;
+      rowres.col <= '0;
+      rowres.applied <= 1'b0;
+      rowres.row_nz <= '0;
+      row_corr.valid <= 1'b0;
+      row_corr.slot <= '0;
+      row_corr.row <= '0;
+      row_corr.col <= '0;
+      row_corr.value <= '0;
+      rp_row.delete();
+      rp_due.delete();
+      rp_failing.delete();
+      rp_located.delete();
+      rp_col.delete();
+      rp_ncorr.delete();
+      rp_corr_col.delete();
+      rp_corr_val.delete();
+      rc_row.delete();
+      rc_col.delete();
+      rc_val.delete();
+      loading = 0;
+    end else begin
+      rowjob.load_done <= 1'b0;
+      rowres.valid <= 1'b0;
+
+      // row table load
+      if (rowjob.load_start) begin
+        b = slot_blk[ctx.slot];
+        check(b != null, "load_start for an empty slot");
+        if (b != null) begin
+          dec_blk = b;
+          check_ctx(b);
+        end
+        loading = 1;
+        load_count = load_lat;
+      end else if (loading) begin
+        load_count--;
+        if (load_count <= 0) begin
+          rowjob.load_done <= 1'b1;
+          if (dec_blk != null) dec_blk.loaded = 1;
+          loading = 0;
+        end
+      end
+
+      // jobs in, results out in order
+      if (rowjob.valid && rowjob.ready) begin
+        check(!cd_active && cq_col.size() == 0 && !col_corr.valid,
+              "row job while column corrections are pending");
+        check_job(1, rowjob.row, int'(rowjob.mode));
+        if (dec_blk != null) begin
+          dec_blk.w.row_rule(rowjob.row, int'(rowjob.mode), rowjob.anchor, rowjob.judged,
+                             int'(rowjob.stall_num), int'(rowjob.stall_col0),
+                             int'(rowjob.stall_col1), failing, located, col, applied, ccols, cvals);
+        end else begin
+          failing = 0;
+          located = 0;
+          col = 0;
+          ccols.delete();
+          cvals.delete();
+        end
+        rp_row.push_back(rowjob.row);
+        rp_due.push_back(cycle + row_lat);
+        rp_failing.push_back(failing);
+        rp_located.push_back(located);
+        rp_col.push_back(col);
+        rp_ncorr.push_back(ccols.size());
+        foreach (ccols[k]) begin
+          rp_corr_col.push_back(ccols[k]);
+          rp_corr_val.push_back(cvals[k]);
+        end
+      end
+
+      if (row_corr.valid && row_corr.ready) begin
+        void'(rc_row.pop_front());
+        void'(rc_col.pop_front());
+        void'(rc_val.pop_front());
+      end
+
+      if (rp_row.size() > 0 && rp_due[0] <= cycle) begin
+        rowres.valid <= 1'b1;
+        rowres.row <= row_t'(rp_row[0]);
+        rowres.failing <= rp_failing[0];
+        rowres.located <= rp_located[0];
+        rowres.col <= col_t'(rp_col[0]);
+        rowres.applied <= (rp_ncorr[0] != 0);
+        repeat (rp_ncorr[0]) begin
+          rc_row.push_back(rp_row[0]);
+          rc_col.push_back(rp_corr_col.pop_front());
+          rc_val.push_back(rp_corr_val.pop_front());
+        end
+        void'(rp_row.pop_front());
+        void'(rp_due.pop_front());
+        void'(rp_failing.pop_front());
+        void'(rp_located.pop_front());
+        void'(rp_col.pop_front());
+        void'(rp_ncorr.pop_front());
+      end
+
+      if (rc_row.size() > 0) begin
+        row_corr.valid <= 1'b1;
+        row_corr.slot  <= (dec_blk != null) ? slot_t'(dec_blk.slot) : '0;
+        row_corr.row   <= row_t'(rc_row[0]);
+        row_corr.col   <= col_t'(rc_col[0]);
+        row_corr.value <= rc_val[0];
+      end else begin
+        row_corr.valid <= 1'b0;
+      end
+
+      rowjob.ready  <= chance(p_rowjob) && (rc_row.size() < 8);
+      rowres.row_nz <= (dec_blk != null) ? dec_blk.w.row_nz_map() : '0;
+    end
+  end
+
+  // result counting for the boundary check
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (verdict.valid) note_result();
+      if (rowres.valid) note_result();
+    end
+  end
+
+  // ------------------------------------------------------------------ buffer
+
+  longint buf_last_due = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bufstat.corr_idle <= 1'b1;
+      buf_last_due = 0;
+    end else begin
+      if ((col_corr.valid && col_corr.ready) || (row_corr.valid && row_corr.ready)) begin
+        if (cycle + buf_lat > buf_last_due) buf_last_due = cycle + buf_lat;
+      end
+      bufstat.corr_idle <= (cycle >= buf_last_due);
+    end
+  end
+
+  // ------------------------------------------------------------------ drain
+
+  function automatic void compare_desc(string who, desc_t got, desc_t want);
+    if (got == want) return;
+    check(0, $sformatf(
+          "%s: descriptor beat 0 %h expected %h, beat 1 %h expected %h",
+          who,
+          got[63:0],
+          want[63:0],
+          got[127:64],
+          want[127:64]
+          ));
+    for (int beat = 2; beat < DESC_BEATS; beat++) begin
+      if (got[beat*64+:64] != want[beat*64+:64]) begin
+        check(
+            0, $sformatf(
+            "%s: descriptor beat %0d %h expected %h", who, beat, got[beat*64+:64], want[beat*64+:64]
+            ));
+      end
+    end
+  endfunction
+
+  function automatic void take_desc(logic is_drop, slot_t desc_slot, desc_t d);
+    exp_entry e;
+    desc_t want;
+    tblock b;
+    int count;
+    if (exp_q.size() == 0) begin
+      check(0, "descriptor with nothing expected");
+      return;
+    end
+    e = exp_q[0];
+    if (e.drop) begin
+      check(is_drop, "expected a drop record");
+      count = d[DB_COUNT_LSB+:16];
+      want = '0;
+      want[DB_BLOCK_LSB+:16] = 16'(e.numbers[0]);
+      want[DB_REREAD] = 1'b1;
+      want[DB_DROPPED] = 1'b1;
+      want[DB_COUNT_LSB+:16] = 16'(e.numbers.size());
+      compare_desc("drop record", d, want);
+      void'(exp_q.pop_front());
+      if (verbose > 0) $display("[%0d] drain drop record %0d x %0d", cycle, e.numbers[0], count);
+    end else begin
+      b = e.b;
+      check(!is_drop, $sformatf("block %0d: got a drop record", b.number));
+      check(int'(desc_slot) == b.slot, $sformatf("block %0d: descriptor slot", b.number));
+      check(cycle >= b.buf_done_cycle, $sformatf(
+            "block %0d: handed before corrections drained", b.number));
+      want = maker::expected_desc(b);
+      compare_desc($sformatf("block %0d", b.number), d, want);
+      if (!b.undecoded) begin
+        check(b.jobs_seen == b.exp_kind.size(), $sformatf(
+              "block %0d: %0d jobs, expected %0d", b.number, b.jobs_seen, b.exp_kind.size()));
+        check(b.results_seen == b.jobs_seen, $sformatf(
+              "block %0d: %0d results for %0d jobs", b.number, b.results_seen, b.jobs_seen));
+        check(b.w.same_bytes(b.m.w), $sformatf(
+              "block %0d: block content differs from the model", b.number));
+      end
+      if (b.m.early && b.early_preempt) tb_preempt++;
+      if (b.m.early && b.early_deadline) tb_deadline++;
+      b.received = 1;
+      void'(exp_q.pop_front());
+      if (verbose > 0) $display("[%0d] drain %s", cycle, b.summary());
+    end
+  endfunction
+
+  int free_slot_q[$];
+  longint free_due_q[$];
+  bit handed_last;
+  desc_t handed_desc;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc.ready <= 1'b0;
+      desc.free_valid <= 1'b0;
+      desc.free_slot <= '0;
+      free_slot_q.delete();
+      free_due_q.delete();
+      handed_last = 0;
+    end else begin
+      desc.free_valid <= 1'b0;
+
+      // record of the descriptor handed last cycle
+      if (handed_last) begin
+        check(stat.rec_valid && stat.rec == handed_desc[127:0], "status record");
+      end else begin
+        check(!stat.rec_valid, "status record without a descriptor");
+      end
+      handed_last = 0;
+
+      if (desc.valid && desc.is_drop) begin
+        check(!(exp_q.size() == 1 && exp_q[0].drop && drop_open), "open drop record handed on");
+      end
+      if (desc.valid && desc.ready) begin
+        if (desc_allow > 0) desc_allow--;
+        take_desc(desc.is_drop, desc.slot, desc.desc);
+        handed_last = 1;
+        handed_desc = desc.desc;
+        if (!desc.is_drop) begin
+          free_slot_q.push_back(desc.slot);
+          free_due_q.push_back(cycle + $urandom_range(free_lat));
+        end
+      end
+      desc.ready <= (desc_allow != 0) && chance(p_desc);
+
+      if (!host_hold && free_slot_q.size() > 0 && free_due_q[0] <= cycle) begin
+        desc.free_valid <= 1'b1;
+        desc.free_slot  <= slot_t'(free_slot_q[0]);
+        slot_blk[free_slot_q[0]] = null;
+        void'(free_slot_q.pop_front());
+        void'(free_due_q.pop_front());
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------ register events
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      st_row_corr += stat.row_corr_num;
+      st_col_corr += stat.col_corr_num;
+      st_drops += stat.drop_block;
+      st_preempt += stat.preempt;
+      st_deadline += stat.deadline;
+      st_erase_off += stat.erase_off;
+    end
+  end
+
+  // ------------------------------------------------------------------ test helpers
+
+  task automatic clear_tb();
+    for (int s = 0; s < NUM_SLOTS; s++) slot_blk[s] = null;
+    dec_blk = null;
+    last_job_block = null;
+    last_job_pass = -1;
+    exp_q.delete();
+    drop_open = 0;
+    pass_blk  = null;
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    slot.alloc = 1'b0;
+    slot.drop = 1'b0;
+    slot.close_valid = 1'b0;
+    clear_tb();
+    repeat (cycles) @(negedge clk);
+    clear_tb();
+    tb_row_corr = 0;
+    tb_col_corr = 0;
+    tb_drops = 0;
+    tb_preempt = 0;
+    tb_deadline = 0;
+    tb_erase_off = 0;
+    st_row_corr = 0;
+    st_col_corr = 0;
+    st_drops = 0;
+    st_preempt = 0;
+    st_deadline = 0;
+    st_erase_off = 0;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic default_knobs();
+    p_start = 100;
+    p_colreq = 100;
+    p_rowjob = 100;
+    p_desc = 100;
+    p_col_corr = 100;
+    p_row_corr = 100;
+    pass_lat = 200;
+    load_lat = 40;
+    col_lat = 4;
+    col_jitter = 0;
+    row_lat = 4;
+    upd_lat = 3;
+    buf_lat = 10;
+    free_lat = 20;
+    reorder = 0;
+    host_hold = 0;
+    desc_allow = -1;
+    cfg.cap = 10'(CAP_DEFAULT);
+    cfg.vote_thr = 9'(VOTE_DEFAULT);
+    cfg.deadline = '0;
+  endtask
+
+  task automatic random_knobs();
+    p_start = $urandom_range(100, 20);
+    p_colreq = $urandom_range(100, 20);
+    p_rowjob = $urandom_range(100, 20);
+    p_desc = $urandom_range(100, 20);
+    p_col_corr = $urandom_range(100, 30);
+    p_row_corr = $urandom_range(100, 30);
+    pass_lat = $urandom_range(400, 20);
+    load_lat = $urandom_range(300, 2);
+    col_lat = $urandom_range(40, 0);
+    col_jitter = $urandom_range(20, 0);
+    row_lat = $urandom_range(8, 1);
+    upd_lat = $urandom_range(8, 1);
+    buf_lat = $urandom_range(60, 0);
+    free_lat = $urandom_range(200, 0);
+    reorder = chance(50);
+  endtask
+
+  task automatic begin_test(string name);
+    test_name = name;
+    printed = 0;
+    tb_row_corr = 0;
+    tb_col_corr = 0;
+    tb_drops = 0;
+    tb_preempt = 0;
+    tb_deadline = 0;
+    tb_erase_off = 0;
+    st_row_corr = 0;
+    st_col_corr = 0;
+    st_drops = 0;
+    st_preempt = 0;
+    st_deadline = 0;
+    st_erase_off = 0;
+    $display("seq: test %s", name);
+  endtask
+
+  task automatic end_test(int errors_before);
+    check(st_row_corr == tb_row_corr, $sformatf(
+          "row correction count %0d, expected %0d", st_row_corr, tb_row_corr));
+    check(st_col_corr == tb_col_corr, $sformatf(
+          "column correction count %0d, expected %0d", st_col_corr, tb_col_corr));
+    check(st_drops == tb_drops, $sformatf("drop events %0d, expected %0d", st_drops, tb_drops));
+    check(st_preempt == tb_preempt, $sformatf(
+          "preempt events %0d, expected %0d", st_preempt, tb_preempt));
+    check(st_deadline == tb_deadline, $sformatf(
+          "deadline events %0d, expected %0d", st_deadline, tb_deadline));
+    check(st_erase_off == tb_erase_off, $sformatf(
+          "erase_off events %0d, expected %0d", st_erase_off, tb_erase_off));
+    $display("  events: %0d row corrections, %0d column corrections", st_row_corr, st_col_corr);
+    $display("  events: %0d drops, %0d preempts, %0d deadlines", st_drops, st_preempt, st_deadline);
+    if (errors == errors_before) begin
+      tests_passed++;
+      $display("seq: test %s passed", test_name);
+    end else begin
+      tests_failed++;
+      $display("seq: test %s FAILED with %0d errors", test_name, errors - errors_before);
+    end
+  endtask
+
+  // wait until every expected descriptor left and every slot is free again
+  task automatic wait_drained(longint limit);
+    longint start = cycle;
+    while (!(exp_q.size() == 0 && free_slot_q.size() == 0 && stat.idle)) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        check(0, $sformatf("timeout: %0d descriptors outstanding, idle %0d", exp_q.size(), stat.idle
+              ));
+        if (exp_q.size() > 0 && !exp_q[0].drop) begin
+          $display("  head block %0d jobs %0d/%0d results %0d", exp_q[0].b.number,
+                   exp_q[0].b.jobs_seen, exp_q[0].b.exp_kind.size(), exp_q[0].b.results_seen);
+        end
+        return;
+      end
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic run_block(tblock b, int gap);
+    open_blk(b);
+    repeat (gap) @(negedge clk);
+    close_blk(b);
+  endtask
+
+  // wait until the block issues a job of the given pass
+  task automatic wait_pass(tblock b, int pass_index);
+    longint start = cycle;
+    forever begin
+      @(negedge clk);
+      if (last_job_block == b && last_job_pass >= pass_index) return;
+      if (cycle - start > 400000 || b.received) begin
+        check(0, $sformatf("block %0d never ran pass %0d", b.number, pass_index));
+        return;
+      end
+    end
+  endtask
+
+  // wait for the next job of the block, or give up
+  task automatic wait_next_job(tblock b, int limit, output int pass_index);
+    int seen = b.jobs_seen;
+    pass_index = -1;
+    repeat (limit) begin
+      @(negedge clk);
+      if (b.received) return;
+      if (b.jobs_seen > seen && last_job_block == b) begin
+        pass_index = last_job_pass;
+        return;
+      end
+    end
+  endtask
+
+  function automatic void mark_early(tblock b, int pass_index, bit preempt);
+    kind_e kind;
+    if (pass_index < 0) begin
+      b.early_from = 1;
+    end else begin
+      kind = b.m.trace[pass_index].kind;
+      b.early_from = (kind == K_COL || kind == K_ROW) ? b.m.trace[pass_index].h_at :
+          b.m.trace[pass_index].h_at + 1;
+    end
+    if (preempt) b.early_preempt = 1;
+    else b.early_deadline = 1;
+    b.expect_run();
+    if (verbose > 0) $display("[%0d] early end from h %0d: %s", cycle, b.early_from, b.summary());
+  endfunction
+
+  // keep looking for a pattern until the model shows the wanted behaviour
+  function automatic tblock find_block(want_e want);
+    tblock b;
+    b = maker::find(want, int'(cfg.cap), int'(cfg.vote_thr));
+    check(b != null, $sformatf("no pattern found for %s", want.name()));
+    if (b == null) b = maker::make_block(maker::next_number(), '0, '0, 0, 0, 1);
+    return b;
+  endfunction
+
+  // ------------------------------------------------------------------ tests
+
+  task automatic test_clean();
+    int start_errors = errors;
+    tblock b;
+    begin_test("clean_block");
+    default_knobs();
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 0, 1);
+    run_block(b, 5);
+    wait_drained(100000);
+    check(b.m.h == 2 && b.m.clean && b.exp_kind.size() == 0, "model: clean block not h 2");
+    end_test(start_errors);
+  endtask
+
+  task automatic test_errors();
+    int start_errors = errors;
+    tblock b;
+    begin_test("random_errors");
+    for (int i = 0; i < 6; i++) begin
+      default_knobs();
+      if (i >= 3) random_knobs();
+      b = maker::make_block(maker::next_number(), '0, '0, 0, $urandom_range(60, 1), chance(50));
+      run_block(b, $urandom_range(20));
+      wait_drained(400000);
+    end
+    end_test(start_errors);
+  endtask
+
+  task automatic test_erasures();
+    int start_errors = errors;
+    tblock b;
+    bit [31:0] dead;
+    begin_test("erased_rows");
+    for (int tracks = 1; tracks <= 4; tracks++) begin
+      default_knobs();
+      if (tracks >= 3) random_knobs();
+      dead = maker::random_tracks(tracks);
+      b = maker::make_block(maker::next_number(), dead, dead, 0, $urandom_range(30, 5), 1);
+      run_block(b, 3);
+      wait_drained(400000);
+      check(b.eps == 8 * tracks, "erased row count");
+    end
+
+    // missing rows alone, and with a dead track
+    default_knobs();
+    b = maker::make_block(maker::next_number(), '0, '0, $urandom_range(24, 3), 10, 1);
+    run_block(b, 3);
+    wait_drained(400000);
+    dead = maker::random_tracks(2);
+    b = maker::make_block(maker::next_number(), dead, dead, 16, 10, 0);
+    run_block(b, 3);
+    wait_drained(400000);
+
+    // four masked tracks that carry no errors: zero columns must not anchor
+    b = maker::make_block(maker::next_number(), '0, maker::random_tracks(4), 0, 12, 1);
+    run_block(b, 3);
+    wait_drained(400000);
+
+    // four tracks as missing rows and track rows mixed, eps exactly 32
+    dead = maker::random_tracks(3);
+    b = maker::make_block(maker::next_number(), dead, dead, 8, 20, 1);
+    while (b.eps != MAX_ERASED) b = maker::make_block(maker::next_number(), dead, dead, 8, 20, 1);
+    run_block(b, 3);
+    wait_drained(400000);
+    end_test(start_errors);
+  endtask
+
+  task automatic test_undecoded();
+    int start_errors = errors;
+    tblock b;
+    bit [31:0] dead;
+    begin_test("undecoded_and_erase_off");
+    default_knobs();
+    dead = maker::random_tracks(4);
+    b = maker::make_block(maker::next_number(), dead, dead, 3, 5, 1);
+    while (b.eps <= MAX_ERASED) b = maker::make_block(maker::next_number(), dead, dead, 3, 5, 1);
+    run_block(b, 3);
+    wait_drained(100000);
+    b = maker::make_block(maker::next_number(), '0, '0, 40, 5, 1);
+    run_block(b, 3);
+    wait_drained(100000);
+
+    // five dead tracks turn track erasures off
+    dead = maker::random_tracks(5);
+    b = maker::make_block(maker::next_number(), dead, dead, 0, 5, 1);
+    run_block(b, 3);
+    wait_drained(400000);
+    b = maker::make_block(maker::next_number(), '0, maker::random_tracks(6), 4, 5, 1);
+    run_block(b, 3);
+    wait_drained(400000);
+    end_test(start_errors);
+  endtask
+
+  task automatic test_post();
+    int start_errors = errors;
+    tblock b;
+    begin_test("post_processing");
+    default_knobs();
+    b = find_block(WANT_VOTE_FORCE);
+    run_block(b, 3);
+    wait_drained(400000);
+    $display("  vote and force: %s", b.summary());
+
+    b = find_block(WANT_STALL);
+    run_block(b, 3);
+    wait_drained(400000);
+    $display("  stall: %s", b.summary());
+
+    // one-column and two-column stalls explicitly
+    for (int i = 0; i < 4; i++) begin
+      random_knobs();
+      b = maker::make_stall1(maker::next_number(), $urandom_range(174), $urandom_range(30, 17), 0);
+      run_block(b, 3);
+      wait_drained(400000);
+      b = maker::make_stall2(
+          maker::next_number(),
+          $urandom_range(
+              80
+          ),
+          $urandom_range(
+              174, 90
+          ),
+          $urandom_range(
+              20, 5
+          ),
+          maker::random_tracks(
+              i)
+      );
+      run_block(b, 3);
+      wait_drained(400000);
+    end
+
+    // a judged column that stays failing keeps its anchor released
+    default_knobs();
+    cfg.vote_thr = 9'd10;
+    b = find_block(WANT_RELEASED);
+    run_block(b, 3);
+    wait_drained(400000);
+    $display("  released anchor: %s", b.summary());
+
+    // lower vote threshold
+    default_knobs();
+    cfg.vote_thr = 9'd12;
+    b = maker::make_stall1(maker::next_number(), $urandom_range(174), 20, 0);
+    run_block(b, 3);
+    wait_drained(400000);
+    $display("  vote threshold 12: %s", b.summary());
+    end_test(start_errors);
+  endtask
+
+  // long decodes whose later passes work from the lists
+  task automatic test_deep();
+    int start_errors = errors;
+    tblock b;
+    begin_test("list_passes");
+    for (int i = 0; i < 6; i++) begin
+      default_knobs();
+      if (i >= 2) random_knobs();
+      b = find_block(WANT_DEEP);
+      run_block(b, 3);
+      wait_drained(800000);
+      $display("  %s", b.summary());
+    end
+    end_test(start_errors);
+  endtask
+
+  // DR3: post-processing after a column pass that converged is followed by a column pass
+  task automatic test_dr3();
+    int start_errors = errors;
+    tblock b;
+    begin_test("dr3_next_pass_after_post");
+    default_knobs();
+    b = find_block(WANT_PP_AFTER_COL);
+    run_block(b, 3);
+    wait_drained(400000);
+    $display("  %s", b.summary());
+    end_test(start_errors);
+  endtask
+
+  // DR7: cap 2 and 3 with a vote pending at h = 2
+  task automatic test_dr7_cap();
+    int start_errors = errors;
+    tblock b;
+    tblock twin;
+    begin_test("dr7_cap_with_pending_vote");
+    for (int cap = 2; cap <= 3; cap++) begin
+      default_knobs();
+      b = find_block(WANT_VOTE_FORCE);
+      cfg.cap = 10'(cap);
+      run_block(b, 3);
+      wait_drained(400000);
+      check(b.m.cap_hit && b.m.h == cap, $sformatf("model: cap %0d not hit", cap));
+      check((cap == 2) == (b.m.pp == 0), "model: post-processing below the cap only");
+      $display("  cap %0d: %s", cap, b.summary());
+    end
+    cfg.cap = 10'(CAP_DEFAULT);
+    end_test(start_errors);
+  endtask
+
+  // early end by preemption or deadline while a pass of each kind runs
+  task automatic early_case(kind_e kind, bit preempt, bit at_load, int cap);
+    tblock a;
+    tblock others[$];
+    tblock extra;
+    int pass_index;
+    want_e want;
+    default_knobs();
+    cfg.cap  = 10'(cap);
+    p_colreq = 60;
+    col_lat  = 10;
+    case (kind)
+      K_VOTE, K_FORCE: want = WANT_VOTE_FORCE;
+      K_STALL: want = WANT_STALL;
+      K_ROW: want = WANT_ROWS;
+      default: want = WANT_MULTI_PASS;
+    endcase
+    a = find_block(want);
+    run_block(a, 2);
+    if (preempt) begin
+      // four more blocks leave one slot free
+      for (int i = 0; i < 4; i++) begin
+        extra = maker::make_block(maker::next_number(), '0, '0, 0, $urandom_range(8), 1);
+        others.push_back(extra);
+        run_block(extra, 2);
+      end
+      check(free_count() == 1, "preempt setup: one free slot");
+    end
+    if (at_load) begin
+      while (!(ctx.active && dec_blk == a)) @(negedge clk);
+      pass_index = -1;
+    end else begin
+      pass_index = maker::pick_pass(a, kind, (kind == K_COL) ? 2 : 0);
+      check(pass_index >= 0, $sformatf("block %0d has no %s pass with jobs", a.number, kind.name()
+            ));
+      wait_pass(a, pass_index);
+    end
+    if (preempt) begin
+      mark_early(a, pass_index, 1);
+      extra = maker::make_block(maker::next_number(), '0, '0, 0, 3, 1);
+      others.push_back(extra);
+      open_blk(extra);
+      close_blk(extra);
+    end else begin
+      mark_early(a, pass_index, 0);
+      cfg.deadline = 24'd1;
+      repeat (3) @(negedge clk);
+      cfg.deadline = '0;
+    end
+    wait_drained(600000);
+    $display("  %s %s cap %0d: %s", preempt ? "preempt" : "deadline",
+             at_load ? "LOAD" : kind.name(), cap, a.summary());
+    if (cap < CAP_DEFAULT)
+      check(a.m.early && !a.m.cap_hit && a.m.h == cap, "model: early end ahead of the cap");
+    cfg.cap = 10'(CAP_DEFAULT);
+  endtask
+
+  // The last two cases meet the cap at the pass that takes the early end (DR7).
+  task automatic test_early();
+    int start_errors = errors;
+    kind_e kinds[13] = '{
+        K_COL,
+        K_COL,
+        K_ROW,
+        K_VOTE,
+        K_FORCE,
+        K_STALL,
+        K_COL,
+        K_ROW,
+        K_VOTE,
+        K_FORCE,
+        K_STALL,
+        K_ROW,
+        K_FORCE
+    };
+    bit preempt[13] = '{1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0, 1, 0};
+    int caps[13] = '{350, 350, 350, 350, 350, 350, 350, 350, 350, 350, 350, 2, 3};
+    begin_test("early_end_per_pass_type");
+    foreach (kinds[i]) early_case(kinds[i], preempt[i], i == 0, caps[i]);
+    end_test(start_errors);
+  endtask
+
+  // a deadline set before decode start ends a long first column pass
+  task automatic test_deadline();
+    int start_errors = errors;
+    tblock b;
+    bit [31:0] dead;
+    begin_test("deadline_counter");
+    default_knobs();
+    dead = maker::random_tracks(4);
+    b = maker::make_block(maker::next_number(), dead, dead, 0, 0, 1);
+    cfg.deadline = 24'd400;
+    b.early_deadline = 1;
+    b.early_from = 1;
+    run_block(b, 3);
+    wait_drained(400000);
+    check(b.m.h == 1 && b.m.early, "model: deadline block not ended at h 1");
+
+    // the default deadline never fires on a normal decode
+    cfg.deadline = 24'(DEADLINE_DEFAULT);
+    b = maker::make_block(maker::next_number(), maker::random_tracks(4), '0, 0, 20, 1);
+    run_block(b, 3);
+    wait_drained(400000);
+    cfg.deadline = '0;
+    end_test(start_errors);
+  endtask
+
+  // DR8: host stalled, the oldest block is decoded, slots run out and drops merge
+  task automatic test_dr8();
+    int start_errors = errors;
+    tblock blocks[$];
+    tblock b;
+    begin_test("dr8_host_stall_and_drops");
+    default_knobs();
+    host_hold = 1;
+    col_lat = 30;
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 10, 1);
+    blocks.push_back(b);
+    run_block(b, 2);
+    while (!b.received) @(posedge clk);
+    b = find_block(WANT_MULTI_PASS);
+    blocks.push_back(b);
+    run_block(b, 2);
+    while (!(ctx.active && dec_blk == b)) @(posedge clk);
+
+    // four more slots: the last one goes while A waits for the host
+    for (int i = 0; i < 4; i++) begin
+      b = maker::make_block(maker::next_number(), '0, '0, 0, 4, 1);
+      blocks.push_back(b);
+      open_blk(b);
+    end
+    check(free_count() == 0, "dr8: every slot taken");
+    check(!blocks[1].received, "dr8: second block still decoding at the last slot");
+
+    // three drops share one record
+    for (int i = 0; i < 3; i++) begin
+      b = maker::make_block(maker::next_number(), '0, '0, 0, 0, 1);
+      open_blk(b);
+      check(b.dropped, "dr8: block dropped");
+    end
+    for (int i = 2; i < blocks.size(); i++) close_blk(blocks[i]);
+    check(exp_q.size() > 0 && exp_q[$].drop && exp_q[$].numbers.size() == 3,
+          "dr8: three drops in one record");
+
+    // an open drop record waits at the head and keeps counting
+    while (!(exp_q.size() == 1 && exp_q[0].drop)) @(negedge clk);
+    repeat (30) @(negedge clk);
+    check(!desc.valid, "dr8: open drop record handed on");
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 0, 1);
+    open_blk(b);
+    check(exp_q.size() == 1 && exp_q[0].numbers.size() == 4, "dr8: fourth drop joins the record");
+
+    // a flush completes it, and the next drop starts a new record
+    do_flush();
+    while (exp_q.size() != 0) @(negedge clk);
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 0, 1);
+    open_blk(b);
+    check(exp_q.size() == 1 && exp_q[0].numbers.size() == 1, "dr8: drop after a flush");
+    repeat (30) @(negedge clk);
+    check(!desc.valid, "dr8: second drop record handed on while open");
+
+    // recovery: the first block with a slot completes the second record
+    host_hold = 0;
+    while (free_count() < 2) @(negedge clk);
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 5, 1);
+    run_block(b, 2);
+    wait_drained(400000);
+    check(st_preempt == 0, "dr8: nothing preempted");
+    end_test(start_errors);
+  endtask
+
+  // preemption when the decoding block is the oldest
+  task automatic test_preempt_pipeline();
+    int start_errors = errors;
+    tblock blocks[$];
+    tblock b;
+    int pass_index;
+    begin_test("preempt_oldest_decoding");
+    default_knobs();
+    col_lat = 20;
+    b = find_block(WANT_MULTI_PASS);
+    blocks.push_back(b);
+    run_block(b, 2);
+    for (int i = 0; i < 4; i++) begin
+      b = maker::make_block(maker::next_number(), maker::random_tracks($urandom_range(4)), '0, 0, 6,
+                            1);
+      blocks.push_back(b);
+      run_block(b, 2);
+    end
+    pass_index = maker::pick_pass(blocks[0], K_COL, 2);
+    wait_pass(blocks[0], pass_index);
+    mark_early(blocks[0], pass_index, 1);
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 6, 1);
+    blocks.push_back(b);
+    run_block(b, 2);
+
+    // no slot left: the next block drops
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 6, 1);
+    open_blk(b);
+    check(b.dropped, "preempt: seventh block dropped");
+
+    // the next block with a slot completes the drop record
+    while (free_count() < 2) @(negedge clk);
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 6, 1);
+    run_block(b, 2);
+    wait_drained(800000);
+    end_test(start_errors);
+  endtask
+
+  // a stream of blocks with random content and timing
+  task automatic stream(int num_blocks, bit allow_preempt);
+    tblock open_list[$];
+    tblock b;
+    int kind;
+    int pass_index;
+    for (int i = 0; i < num_blocks; i++) begin
+      kind = $urandom_range(99);
+      if (kind < 10) b = maker::make_block(maker::next_number(), '0, '0, 0, 0, 1);
+      else if (kind < 35)
+        b = maker::make_block(maker::next_number(), '0, '0, 0, $urandom_range(40, 1), chance(60));
+      else if (kind < 60) begin
+        bit [31:0] dead;
+        dead = maker::random_tracks($urandom_range(4, 1));
+        b = maker::make_block(maker::next_number(), dead, dead, $urandom_range(3),
+                              $urandom_range(30), chance(70));
+      end else if (kind < 68)
+        b = maker::make_block(maker::next_number(), '0, '0, $urandom_range(30, 1), 8, 1);
+      else if (kind < 76)
+        b = maker::make_mis(maker::next_number(), $urandom_range(174), $urandom_range(24, 17));
+      else if (kind < 84)
+        b = maker::make_stall1(
+            maker::next_number(), $urandom_range(174), $urandom_range(30, 17), $urandom_range(1)
+        );
+      else if (kind < 92)
+        b = maker::make_stall2(
+            maker::next_number(),
+            $urandom_range(
+                80
+            ),
+            $urandom_range(
+                174, 90
+            ),
+            $urandom_range(
+                22, 5
+            ),
+            '0
+        );
+      else if (kind < 96)
+        b = maker::make_block(maker::next_number(), '0, '0, $urandom_range(60, 33), 4, 1);
+      else if (kind < 98)
+        b = maker::make_block(
+            maker::next_number(), maker::random_tracks(5), maker::random_tracks(5), 0, 4, 1
+        );
+      else b = maker::make_block(maker::next_number(), '0, maker::random_tracks(4), 0, 10, 1);
+
+      // never take the last slot unless the preemption can be placed exactly
+      while (free_count() < 2) begin
+        if (allow_preempt && free_count() == 1 && dec_blk != null && !dec_blk.received &&
+            dec_blk.early_from == 0 && !dec_blk.undecoded && oldest_holder() == dec_blk &&
+            chance(
+                30
+            )) begin
+          wait_next_job(dec_blk, 3000, pass_index);
+          if (pass_index >= 0 && free_count() == 1 && oldest_holder() == dec_blk &&
+              free_slot_q.size() == 0) begin
+            mark_early(dec_blk, pass_index, 1);
+            break;
+          end
+        end
+        @(negedge clk);
+      end
+      open_blk(b);
+      open_list.push_back(b);
+
+      // at most two open blocks, closed oldest first
+      if (open_list.size() == 2 || chance(40)) begin
+        repeat ($urandom_range(30)) @(negedge clk);
+        close_blk(open_list.pop_front());
+      end
+      repeat ($urandom_range(200)) @(negedge clk);
+    end
+    while (open_list.size() > 0) close_blk(open_list.pop_front());
+  endtask
+
+  // oldest block still holding a slot
+  function automatic tblock oldest_holder();
+    tblock best;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_blk[s] != null && (best == null || slot_blk[s].open_seq < best.open_seq)) begin
+        best = slot_blk[s];
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic test_stream();
+    int start_errors = errors;
+    begin_test("random_stream");
+    for (int segment = 0; segment < 6; segment++) begin
+      default_knobs();
+      random_knobs();
+      if (segment % 3 == 2) cfg.cap = 10'($urandom_range(8, 2));
+      if (segment % 2 == 1) cfg.vote_thr = 9'($urandom_range(33, 8));
+      stream(8, segment >= 2);
+      wait_drained(2000000);
+    end
+    end_test(start_errors);
+  endtask
+
+  // reset in mid-traffic, then a block opens in the first cycle after reset
+  task automatic test_reset();
+    int start_errors = errors;
+    tblock b;
+    begin_test("reset_mid_traffic");
+    default_knobs();
+    random_knobs();
+    fork
+      stream(6, 0);
+      begin
+        repeat ($urandom_range(6000, 1500)) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    do_reset(5);
+    default_knobs();
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 12, 1);
+    b.slot = 0;
+    slot_blk[0] = b;
+    begin
+      exp_entry e = new();
+      e.drop = 0;
+      e.b = b;
+      exp_q.push_back(e);
+    end
+    slot.alloc = 1'b1;
+    slot.alloc_block = 16'(b.number);
+    check(slot.free_ok && slot.free_slot == '0, "free slot 0 right after reset");
+    @(negedge clk);
+    slot.alloc = 1'b0;
+    repeat (3) @(negedge clk);
+    close_blk(b);
+    wait_drained(400000);
+    b = maker::make_block(maker::next_number(), maker::random_tracks(2), '0, 0, 12, 1);
+    run_block(b, 2);
+    wait_drained(400000);
+    end_test(start_errors);
+  endtask
+
+  // first two half-iterations of a four-dead-track block within 10,000 cycles of its last row
+  task automatic test_throughput();
+    int start_errors = errors;
+    tblock b;
+    bit [31:0] dead;
+    longint span;
+    begin_test("throughput");
+    default_knobs();
+    pass_lat = BLOCK_WORDS;
+    load_lat = 260;
+    col_lat = 0;
+    row_lat = 6;
+    buf_lat = 4;
+    free_lat = 0;
+    cfg.deadline = 24'(DEADLINE_DEFAULT);
+    for (int i = 0; i < 3; i++) begin
+      dead = maker::random_tracks(4);
+      b = maker::make_block(maker::next_number(), dead, dead, 0, 28, 1);
+      run_block(b, 1);
+      wait_drained(400000);
+      span = b.row2_end_cycle - b.close_cycle;
+      $display("  block %0d: half-iteration 2 ends %0d cycles after the close, h %0d", b.number,
+               span, b.m.h);
+      $display("  block %0d: %0d column jobs in %0d cycles", b.number, b.m.trace[0].jobs.size(),
+               b.last_col_cycle - b.first_col_cycle + 1);
+      check(b.row2_end_cycle > 0 && span <= 10000, "first two half-iterations over 10,000 cycles");
+      check(b.last_col_cycle - b.first_col_cycle + 1 <= b.m.trace[0].jobs.size() + 2,
+            "column requests not issued one per cycle");
+    end
+    cfg.deadline = '0;
+    end_test(start_errors);
+  endtask
+
+  // ------------------------------------------------------------------ main
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
+    void'($urandom(seed));
+    field_setup();
+    $display("seq: seed %0d", seed);
+    slot.alloc = 1'b0;
+    slot.alloc_block = '0;
+    slot.drop = 1'b0;
+    slot.drop_block = '0;
+    slot.close_valid = 1'b0;
+    slot.close_slot = '0;
+    slot.close_block = '0;
+    slot.close_arrived = '0;
+    slot.close_exact = '0;
+    slot.close_mask = '0;
+    slot.close_erase_off = 1'b0;
+    cfg.mode_write = 1'b0;
+    cfg.dtd_window = 13'(DTD_WINDOW_DEFAULT);
+    cfg.dtd_dead_thr = '0;
+    cfg.dtd_live_thr = 13'(DTD_LIVE_DEFAULT);
+    cfg.flush = 1'b0;
+    cfg.dtd_restart = 1'b0;
+    default_knobs();
+    clear_tb();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_clean();
+    test_errors();
+    test_erasures();
+    test_undecoded();
+    test_post();
+    test_deep();
+    test_dr3();
+    test_dr7_cap();
+    test_early();
+    test_deadline();
+    test_dr8();
+    test_preempt_pipeline();
+    test_throughput();
+    test_stream();
+    test_reset();
+
+    $display("seq: %0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) $fatal(1, "seq: %0d tests failed", tests_failed);
+    $finish;
+  end
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "seq: watchdog expired at cycle %0d", cycle);
+  end
+
+endmodule

@@ -1,0 +1,350 @@
+// Iteration sequencer
+
+module sam_seq
+  import sam_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+          sam_slot_if.sequencer  slot,
+          sam_synpass_if.control pass,
+          sam_blkctx_if.source   ctx,
+          sam_colreq_if.source   colreq,
+          sam_verdict_if.sink    verdict,
+          sam_corr_if.monitor    col_corr,
+          sam_corr_if.monitor    row_corr,
+          sam_rowjob_if.source   rowjob,
+          sam_rowres_if.sink     rowres,
+          sam_desc_if.source     desc,
+          sam_bufstat_if.sink    bufstat,
+          sam_cfg_if.sink        cfg,
+          sam_stat_if.sequencer  stat
+);
+
+  // slots to decoder
+  logic                  bank_done      [NUM_BANKS];
+  logic                  dec_avail;
+  slot_t                 dec_slot;
+  bank_t                 dec_bank;
+  logic                  dec_take;
+  logic                  dec_end;
+  logic                  dec_finish;
+  logic                  preempt_req;
+  row_map_t              slot_missing;
+  track_map_t            slot_mask;
+  logic                  slot_erase_off;
+  blk_t                  slot_block;
+  row_map_t              slot_exact;
+
+  // drain head
+  logic                  head_valid;
+  logic                  head_drop;
+  slot_t                 head_slot;
+  blk_t                  head_block;
+  blk_t                  head_count;
+  logic                  hand;
+
+  // erased rows
+  logic                  ctx_start;
+  logic                  ctx_done;
+  logic                  ctx_active;
+  slot_t                 ctx_slot;
+  bank_t                 ctx_bank;
+  row_map_t              erase_map;
+  eps_t                  eps;
+  erase_list_t           erase_row;
+  logic                  four_track;
+  logic                  undecoded;
+  eps_t                  missing_count;
+
+  // post-processing
+  logic                  vote_clear;
+  logic                  vote_valid;
+  col_t                  vote_col;
+  logic                  vote_busy;
+  logic                  judge;
+  logic                  judge_done;
+  col_map_t              judged;
+  logic                  any_judged;
+  logic        [    1:0] stall_num;
+  col_t                  stall_col0;
+  col_t                  stall_col1;
+
+  // block result
+  hcount_t               h;
+  logic        [PPW-1:0] pp_rounds;
+  logic                  flag_cap;
+  logic                  flag_preempt;
+  logic                  flag_deadline;
+  logic                  flag_undecoded;
+  col_map_t              anchor;
+  logic                  end_preempt;
+  logic                  end_deadline;
+  col_map_t              bank_col_nz;
+
+  // finished descriptor
+  logic                  done_valid_q;
+  slot_t                 done_slot_q;
+  desc_t                 done_desc_q;
+  desc_t                 block_desc;
+  desc_t                 drop_desc;
+  logic                  desc_fire;
+
+  // status
+  logic                  rec_valid_q;
+  logic        [  127:0] rec_q;
+  logic        [    1:0] row_corr_num_q;
+  logic        [    5:0] col_corr_num_q;
+  logic                  drop_block_q;
+  logic                  preempt_q;
+  logic                  deadline_q;
+  logic                  erase_off_q;
+
+  sam_seq_slots u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .free_ok(slot.free_ok),
+      .free_slot(slot.free_slot),
+      .alloc(slot.alloc),
+      .drop(slot.drop),
+      .drop_block(slot.drop_block),
+      .flush(cfg.flush),
+      .close_valid(slot.close_valid),
+      .close_slot(slot.close_slot),
+      .close_block(slot.close_block),
+      .close_arrived(slot.close_arrived),
+      .close_exact(slot.close_exact),
+      .close_mask(slot.close_mask),
+      .close_erase_off(slot.close_erase_off),
+      .start_valid(pass.start_valid),
+      .start_slot(pass.start_slot),
+      .start_bank(pass.start_bank),
+      .start_missing(pass.start_missing),
+      .start_ready(pass.start_ready),
+      .pass_done(pass.done),
+      .pass_done_bank(pass.done_bank),
+      .bank_done(bank_done),
+      .dec_avail(dec_avail),
+      .dec_slot(dec_slot),
+      .dec_bank(dec_bank),
+      .dec_take(dec_take),
+      .dec_end(dec_end),
+      .dec_finish(dec_finish),
+      .ctx_slot(ctx_slot),
+      .ctx_bank(ctx_bank),
+      .ctx_missing(slot_missing),
+      .ctx_mask(slot_mask),
+      .ctx_erase_off(slot_erase_off),
+      .ctx_block(slot_block),
+      .ctx_exact(slot_exact),
+      .preempt_req(preempt_req),
+      .head_valid(head_valid),
+      .head_drop(head_drop),
+      .head_slot(head_slot),
+      .head_block(head_block),
+      .head_count(head_count),
+      .hand(hand),
+      .free_valid(desc.free_valid),
+      .free_slot_ret(desc.free_slot),
+      .free_slots(stat.free_slots),
+      .idle(stat.idle)
+  );
+
+  sam_seq_ctx u_ctx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(ctx_start),
+      .missing(slot_missing),
+      .mask(slot_mask),
+      .erase_off(slot_erase_off),
+      .done(ctx_done),
+      .erase_map(erase_map),
+      .eps(eps),
+      .erase_row(erase_row),
+      .four_track(four_track),
+      .undecoded(undecoded),
+      .missing_count(missing_count)
+  );
+
+  assign bank_col_nz = pass.col_nz[ctx_bank];
+
+  sam_seq_pass u_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dec_avail(dec_avail),
+      .dec_slot(dec_slot),
+      .dec_bank(dec_bank),
+      .bank_done(bank_done),
+      .dec_take(dec_take),
+      .dec_end(dec_end),
+      .dec_finish(dec_finish),
+      .desc_free(!done_valid_q),
+      .preempt_req(preempt_req),
+      .ctx_start(ctx_start),
+      .ctx_done(ctx_done),
+      .four_track(four_track),
+      .undecoded(undecoded),
+      .erase_map(erase_map),
+      .ctx_active(ctx_active),
+      .ctx_slot(ctx_slot),
+      .ctx_bank(ctx_bank),
+      .colreq(colreq),
+      .verdict(verdict),
+      .col_corr(col_corr),
+      .row_corr(row_corr),
+      .rowjob(rowjob),
+      .rowres(rowres),
+      .col_nz(bank_col_nz),
+      .upd_busy(pass.upd_busy),
+      .corr_idle(bufstat.corr_idle),
+      .cap(cfg.cap),
+      .deadline(cfg.deadline),
+      .vote_clear(vote_clear),
+      .vote_valid(vote_valid),
+      .vote_col(vote_col),
+      .vote_busy(vote_busy),
+      .judge(judge),
+      .judge_done(judge_done),
+      .judged(judged),
+      .any_judged(any_judged),
+      .stall_num(stall_num),
+      .stall_col0(stall_col0),
+      .stall_col1(stall_col1),
+      .h(h),
+      .pp_rounds(pp_rounds),
+      .flag_cap(flag_cap),
+      .flag_preempt(flag_preempt),
+      .flag_deadline(flag_deadline),
+      .flag_undecoded(flag_undecoded),
+      .anchor(anchor),
+      .end_preempt(end_preempt),
+      .end_deadline(end_deadline)
+  );
+
+  sam_seq_post u_post (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vote_clear(vote_clear),
+      .vote_valid(vote_valid),
+      .vote_col(vote_col),
+      .vote_busy(vote_busy),
+      .vote_thr(cfg.vote_thr),
+      .judge(judge),
+      .col_nz(bank_col_nz),
+      .judge_done(judge_done),
+      .judged(judged),
+      .any_judged(any_judged),
+      .stall_num(stall_num),
+      .stall_col0(stall_col0),
+      .stall_col1(stall_col1)
+  );
+
+  // block context
+  assign ctx.active = ctx_active;
+  assign ctx.slot = ctx_slot;
+  assign ctx.bank = ctx_bank;
+  assign ctx.eps = eps;
+  assign ctx.erase_row = erase_row;
+  assign ctx.erase_map = erase_map;
+  assign ctx.missing_map = slot_missing;
+  assign ctx.four_track = four_track;
+
+  // descriptor of the finished block
+  always_comb begin
+    logic clean;
+    clean = !flag_undecoded && (rowres.row_nz == '0) && (bank_col_nz == '0);
+    block_desc = '0;
+    block_desc[DB_BLOCK_LSB+:16] = slot_block;
+    block_desc[DB_CLEAN] = clean;
+    block_desc[DB_FAILED] = !clean;
+    block_desc[DB_CAP] = flag_cap;
+    block_desc[DB_PREEMPT] = flag_preempt;
+    block_desc[DB_DEADLINE] = flag_deadline;
+    block_desc[DB_REREAD] = flag_preempt || flag_deadline || flag_undecoded;
+    block_desc[DB_ERASE_OFF] = slot_erase_off;
+    block_desc[DB_UNDECODED] = flag_undecoded;
+    block_desc[DB_H_LSB+:HW] = h;
+    block_desc[DB_PP_LSB+:PPW] = pp_rounds;
+    block_desc[DB_MASK_LSB+:NUM_TRACKS] = slot_mask;
+    block_desc[DB_EPS_LSB+:EPS_W] = eps;
+    block_desc[DB_MISSING_LSB+:EPS_W] = missing_count;
+    block_desc[DB_ROW_FAIL_LSB+:NUM_ROWS] = rowres.row_nz;
+    block_desc[DB_COL_FAIL_LSB+:NUM_COLS] = bank_col_nz;
+    block_desc[DB_COL_ANCHOR_LSB+:NUM_COLS] = anchor;
+    block_desc[DB_ROW_EXACT_LSB+:NUM_ROWS] = slot_exact;
+  end
+
+  // drop record
+  always_comb begin
+    drop_desc = '0;
+    drop_desc[DB_BLOCK_LSB+:16] = head_block;
+    drop_desc[DB_REREAD] = 1'b1;
+    drop_desc[DB_DROPPED] = 1'b1;
+    drop_desc[DB_COUNT_LSB+:16] = head_count;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+      done_slot_q  <= '0;
+      done_desc_q  <= '0;
+    end else begin
+      if (dec_finish) begin
+        done_valid_q <= 1'b1;
+        done_slot_q  <= ctx_slot;
+        done_desc_q  <= block_desc;
+      end else if (desc_fire && !head_drop) begin
+        done_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // hand entries to the drain in block order
+  assign desc.valid = head_valid && (head_drop || (done_valid_q && (done_slot_q == head_slot)));
+  assign desc.is_drop = head_drop;
+  assign desc.slot = head_drop ? slot_t'(0) : head_slot;
+  assign desc.desc = head_drop ? drop_desc : done_desc_q;
+  assign desc_fire = desc.valid && desc.ready;
+  assign hand = desc_fire;
+
+  // events for the registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid_q <= 1'b0;
+      rec_q <= '0;
+      row_corr_num_q <= '0;
+      col_corr_num_q <= '0;
+      drop_block_q <= 1'b0;
+      preempt_q <= 1'b0;
+      deadline_q <= 1'b0;
+      erase_off_q <= 1'b0;
+    end else begin
+      rec_valid_q <= desc_fire;
+      if (desc_fire) begin
+        rec_q <= desc.desc[127:0];
+      end
+      row_corr_num_q <= 2'(row_corr.valid && row_corr.ready);
+      col_corr_num_q <= (verdict.valid && verdict.ok) ? verdict.num_corr : '0;
+      drop_block_q <= slot.drop;
+      preempt_q <= end_preempt;
+      deadline_q <= end_deadline;
+      erase_off_q <= slot.close_valid && slot.close_erase_off;
+    end
+  end
+
+  assign stat.rec_valid = rec_valid_q;
+  assign stat.rec = rec_q;
+  assign stat.row_corr_num = row_corr_num_q;
+  assign stat.col_corr_num = col_corr_num_q;
+  assign stat.drop_block = drop_block_q;
+  assign stat.preempt = preempt_q;
+  assign stat.deadline = deadline_q;
+  assign stat.erase_off = erase_off_q;
+
+  // inputs the sequencer does not use
+  logic unused;
+  assign unused = ^{slot.alloc_block, cfg.mode_write, cfg.dtd_window, cfg.dtd_dead_thr,
+                    cfg.dtd_live_thr, cfg.dtd_restart, col_corr.slot, col_corr.col,
+                    col_corr.value, row_corr.slot, row_corr.row, row_corr.value, rowres.row,
+                    rowres.failing};
+
+endmodule
