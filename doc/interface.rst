@@ -226,13 +226,16 @@ syndrome banks.
    * - A block opens and no slot is free
      - The block is dropped. Consecutive dropped blocks, with no slot-holding
        block opened between them, share one drop descriptor that gives the
-       first block number and the count. It is sent in order. IRQ DROPPED
+       first block number and the count. The record is complete when a block
+       next opens with a slot, or on a flush, and is then sent in order.
+       IRQ DROPPED
    * - A block takes the last free slot while the oldest slot-holding block
        is the one decoding
      - That block is ended at its next pass boundary, flagged PREEMPT and
        REREAD. IRQ PREEMPT. When the oldest block is decoded and waiting for
        the host, nothing is ended
-   * - A decode runs longer than DEADLINE cycles from its start
+   * - A decode runs longer than DEADLINE cycles from the start of its first
+       pass
      - The block is ended at its next pass boundary, flagged DEADLINE and
        REREAD. IRQ DEADLINE
    * - Host stalls hout or sts
@@ -404,7 +407,8 @@ registers are ignored.
      - DEADLINE
      - RW
      - 34,880
-     - [23:0] slot deadline in cycles from decode start. 0 disables it
+     - [23:0] slot deadline in cycles from the start of the first pass.
+       0 disables it
    * - 0x010
      - VOTE
      - RW

@@ -4,7 +4,7 @@ set -u
 kind=$1
 shift
 root=$(cd "$(dirname "$0")/.." && pwd)
-known="$root/dv/known_issues.txt"
+known="$root/doc/known_issues.rst"
 passed=0
 failed=0
 xfailed=0
@@ -14,7 +14,7 @@ for name in "$@"; do
   if make -C "$root" --no-print-directory "$target"; then
     passed=$((passed + 1))
     echo "== $kind/$name: PASS"
-  elif grep -qx "$kind/$name" "$known" 2>/dev/null; then
+  elif grep -qF "\`\`$kind/$name\`\`" "$known" 2>/dev/null; then
     xfailed=$((xfailed + 1))
     echo "== $kind/$name: FAIL (listed known issue)"
   else

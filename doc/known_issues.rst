@@ -1,0 +1,67 @@
+Known issues
+============
+
+This is the one list of failing tests, missed targets, features not yet built
+and known weaknesses. A test named here as ``units/NAME`` or ``top/NAME`` still
+runs in ``make test``, and its failure is reported but does not fail the run.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``top/hoststall``
+     - Consecutive dropped blocks are sent as one drop record each instead of
+       one shared record, when the drain has room for the record at once.
+   * - ``top/trackdie``
+     - The same drop-record fault, on blocks dropped under full slots.
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measured
+     - Reason
+   * - Drain at one beat per cycle
+     - 2,422 beats in 2,464 cycles (``make test-unit-out``)
+     - The drain reads one 16-byte word per cycle and a row holds 173 user
+       bytes in 11 words. Full rate would need a buffer of about 42 beats.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - State
+   * - Write path: encoder (sam_enc), track distributor and verify checker
+       (sam_fmt), rewrite queue
+     - Not built. The ``vfy``, ``hin`` and ``wr`` ports are held idle and
+       MODE = write accepts no host data. Design review DR6 and DR11 are
+       open with it.
+   * - Rewritten rows on read (interface specification, Rewritten rows)
+     - Not built. Late rows are discarded. Design review R3.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weakness
+     - Detail
+   * - Wrong bytes reported clean at eps = 32
+     - With four dead tracks the column code has no check left, so a live row
+       with two flipped bits that the row code miscorrects past the filter is
+       reported clean with wrong bytes. On the throughput channel (four dead
+       tracks and one flipped bit per eight live rows) the reference model
+       shows this for about 6% of blocks and ``make test-top-throughput``
+       saw 7 of 64. This is a limit of the code, stated in the algorithm
+       specification, and the RTL matches the model block for block.
