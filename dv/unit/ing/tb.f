@@ -1,0 +1,22 @@
+../../../rtl/pkg/sam_gf_tables_pkg.sv
+../../../rtl/pkg/sam_pkg.sv
+../../../rtl/if/sam_bufport_if.sv
+../../../rtl/if/sam_rstrd_if.sv
+../../../rtl/if/sam_slot_if.sv
+../../../rtl/if/sam_dtd_if.sv
+../../../rtl/if/sam_cfg_if.sv
+../../../rtl/if/sam_stat_if.sv
+../../../rtl/ram/sam_ram_sp.sv
+../../../rtl/ram/models/fakeram7_2048x39.sv
+../../../rtl/ram/models/fakeram_256x128.sv
+../../../rtl/ram/models/fakeram7_256x256.sv
+../../../rtl/ram/models/fakeram7_64x256.sv
+../../../rtl/ing/sam_ing_syn.sv
+../../../rtl/ing/sam_ing_rst.sv
+../../../rtl/ing/sam_ing_pool.sv
+../../../rtl/ing/sam_ing_walk.sv
+../../../rtl/ing/sam_ing.sv
+../../../rtl/ing/sam_ing_checker.sv
+../../../rtl/ing/sam_ing_pool_checker.sv
+../../../rtl/ing/sam_ing_walk_checker.sv
+tb.sv

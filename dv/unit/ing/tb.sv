@@ -1,0 +1,1438 @@
+// Ingest unit testbench
+
+interface sam_ing_tb_port_if (
+    input logic clk
+);
+  import sam_pkg::*;
+
+  logic                rst_n;
+  logic                tvalid;
+  logic                tready;
+  word_t               tdata;
+  logic  [       15:0] tkeep;
+  logic                tlast;
+  logic  [TUSER_W-1:0] tuser;
+endinterface
+
+module tb;
+  import sam_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int CLOSE_SPACING = 48;
+  localparam int SETTLE_CYCLES = 48;
+  localparam int DTD_SEED = 32'h1234_5678;
+  localparam int MAX_MESSAGES = 40;
+
+  typedef enum int {
+    ROW_WELL,
+    ROW_SHORT,
+    ROW_LONG,
+    ROW_KEEP,
+    ROW_LAST_KEEP,
+    ROW_TRACK,
+    ROW_USER
+  } row_kind_e;
+
+  typedef enum int {
+    SLOT_FREE,
+    SLOT_OPEN,
+    SLOT_CLOSED
+  } slot_state_e;
+
+  typedef struct {
+    bit alloc;
+    int block;
+  } slot_event_t;
+
+  typedef struct {
+    bit         miss;
+    int         track;
+    bit         exact;
+    track_map_t tracks;
+  } report_t;
+
+  class CloseExpect;
+    int       slot;
+    int       block;
+    row_map_t arrived;
+    row_map_t exact;
+    int       report_index;
+    int       table_value  [NUM_ROWS];
+  endclass
+
+  class ModelBlock;
+    int       block;
+    row_map_t seen;
+    int       count;
+    bit       store;
+    int       slot;
+    row_map_t arrived;
+    row_map_t exact;
+    int       table_value[NUM_ROWS];
+  endclass
+
+  class ReadJob;
+    int       slot;
+    row_map_t check;
+    int       table_value[NUM_ROWS];
+    int       next_row;
+  endclass
+
+  typedef struct {
+    longint cycle;
+    int     row;
+    bit     check;
+    int     value;
+  } read_pending_t;
+
+  // model, stand-ins and stimulus
+  class IngEnv;
+    virtual sam_ing_tb_port_if port;
+    virtual sam_bufport_if buf_port;
+    virtual sam_rstrd_if rst_rd;
+    virtual sam_slot_if slot;
+    virtual sam_dtd_if dtd;
+    virtual sam_cfg_if cfg;
+    virtual sam_stat_if stat;
+    longint cycle = 0;
+    int queue_peak = 0;
+
+    function new(virtual sam_ing_tb_port_if port, virtual sam_bufport_if buf_port,
+                 virtual sam_rstrd_if rst_rd, virtual sam_slot_if slot, virtual sam_dtd_if dtd,
+                 virtual sam_cfg_if cfg, virtual sam_stat_if stat);
+      this.port = port;
+      this.buf_port = buf_port;
+      this.rst_rd = rst_rd;
+      this.slot = slot;
+      this.dtd = dtd;
+      this.cfg = cfg;
+      this.stat = stat;
+    endfunction
+
+    int passed = 0;
+    int failed = 0;
+    bit strict = 1'b1;
+
+    function void check(input bit ok, input string what);
+      if (ok) begin
+        passed++;
+      end else begin
+        failed++;
+        if (failed <= MAX_MESSAGES) begin
+          $display("ing: FAIL at cycle %0d: %s", cycle, what);
+        end
+      end
+    endfunction
+
+    // field arithmetic, built here from the polynomial
+    int gf_exp_table[510];
+    int gf_log_table[256];
+
+    function void gf_setup();
+      int x;
+      x = 1;
+      for (int i = 0; i < 255; i++) begin
+        gf_exp_table[i] = x;
+        gf_exp_table[i+255] = x;
+        gf_log_table[x] = i;
+        x = x << 1;
+        if ((x & 256) != 0) begin
+          x = x ^ 'h11d;
+        end
+      end
+    endfunction
+
+    function int gmul(input int a, input int b);
+      if (a == 0 || b == 0) begin
+        return 0;
+      end
+      return gf_exp_table[gf_log_table[a]+gf_log_table[b]];
+    endfunction
+
+    function int gpow(input int power);
+      int reduced;
+      reduced = power % 255;
+      if (reduced < 0) begin
+        reduced += 255;
+      end
+      return gf_exp_table[reduced];
+    endfunction
+
+    function int gdiv(input int a, input int b);
+      if (a == 0) begin
+        return 0;
+      end
+      return gf_exp_table[(gf_log_table[a]-gf_log_table[b]+255)%255];
+    endfunction
+
+    // S1 and S2 straight from the definition
+    function int row_syndromes(input int bytes[NUM_COLS]);
+      int s1;
+      int s2;
+      s1 = 0;
+      s2 = 0;
+      for (int c = 0; c < NUM_COLS; c++) begin
+        s1 ^= gmul(bytes[c], gpow(174 - c));
+        s2 ^= gmul(bytes[c], gpow(2 * (174 - c)));
+      end
+      return (s2 << 8) | s1;
+    endfunction
+
+    function int signed16(input int value);
+      int low;
+      low = value & 'hffff;
+      return low >= 'h8000 ? low - 'h10000 : low;
+    endfunction
+
+    function int lowest(input bit [NUM_SLOTS-1:0] map);
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        if (map[i]) begin
+          return i;
+        end
+      end
+      return 0;
+    endfunction
+
+    // expectations, filled by the model as beats are driven
+    slot_event_t exp_slot_events[$];
+    report_t exp_reports[$];
+    CloseExpect exp_closes[$];
+
+    // reference model of ingest
+    ModelBlock m_open[$];
+    bit m_ref_valid;
+    int m_ref_block;
+    bit m_row_active;
+    int m_beat_index;
+    bit [TUSER_W-1:0] m_user;
+    bit m_bad;
+    bit m_take;
+    bit m_completes;
+    ModelBlock m_target;
+    int m_bytes[NUM_COLS];
+    bit [NUM_SLOTS-1:0] m_free;
+    bit [NUM_SLOTS-1:0] m_closed;
+    int m_reports;
+    int m_late = 0;
+    int m_dup = 0;
+    int m_malformed = 0;
+    bit m_written[NUM_SLOTS][NUM_SLICES][NUM_ROWS];
+    word_t m_word[NUM_SLOTS][NUM_SLICES][NUM_ROWS];
+
+    function void m_push_report(input report_t report);
+      exp_reports.push_back(report);
+      m_reports++;
+    endfunction
+
+    function void m_close(input ModelBlock block);
+      CloseExpect expect_close;
+      int index;
+      index = m_reports;
+      for (int i = 0; i < m_open.size(); i++) begin
+        if (m_open[i] == block) begin
+          m_open.delete(i);
+          break;
+        end
+      end
+      for (int k = 0; k < ROWS_PER_TRACK; k++) begin
+        report_t report;
+        report.miss   = 1'b1;
+        report.track  = 0;
+        report.exact  = 1'b0;
+        report.tracks = ~block.arrived[NUM_TRACKS*k+:NUM_TRACKS];
+        m_push_report(report);
+      end
+      if (block.store) begin
+        expect_close = new();
+        expect_close.slot = block.slot;
+        expect_close.block = block.block;
+        expect_close.arrived = block.arrived;
+        expect_close.exact = block.exact;
+        expect_close.report_index = index;
+        expect_close.table_value = block.table_value;
+        exp_closes.push_back(expect_close);
+        m_closed[block.slot] = 1'b1;
+      end
+    endfunction
+
+    function ModelBlock m_open_block(input int number);
+      ModelBlock   block;
+      slot_event_t event_record;
+      block = new();
+      block.block = number;
+      block.seen = '0;
+      block.count = 0;
+      block.arrived = '0;
+      block.exact = '0;
+      event_record.block = number;
+      if (m_free != '0) begin
+        block.store = 1'b1;
+        block.slot = lowest(m_free);
+        m_free[block.slot] = 1'b0;
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          for (int r = 0; r < NUM_ROWS; r++) begin
+            m_written[block.slot][s][r] = 1'b0;
+          end
+        end
+        event_record.alloc = 1'b1;
+      end else begin
+        block.store = 1'b0;
+        block.slot = 0;
+        event_record.alloc = 1'b0;
+      end
+      exp_slot_events.push_back(event_record);
+      m_ref_valid = 1'b1;
+      m_ref_block = number;
+      m_open.push_back(block);
+      return block;
+    endfunction
+
+    function void m_flush();
+      while (m_open.size() > 0) begin
+        m_close(m_open[0]);
+      end
+      m_ref_valid = 1'b0;
+      if (m_row_active) begin
+        m_take = 1'b0;
+      end
+    endfunction
+
+    // first beat of a row: find or open its block
+    function void m_head(input int number, input int row);
+      ModelBlock hit_block;
+      ModelBlock closing[$];
+      int distance;
+      hit_block   = null;
+      m_completes = 1'b0;
+      foreach (m_open[i]) begin
+        if (m_open[i].block == number) begin
+          hit_block = m_open[i];
+        end
+      end
+      if (hit_block != null) begin
+        m_take   = 1'b1;
+        m_target = hit_block;
+        if (hit_block.seen[row]) begin
+          m_dup++;
+        end else begin
+          hit_block.seen[row] = 1'b1;
+          hit_block.count++;
+          m_completes = hit_block.count == NUM_ROWS;
+        end
+        return;
+      end
+      if (m_ref_valid) begin
+        distance = signed16(number - m_ref_block);
+        if (distance >= 1) begin
+          foreach (m_open[i]) begin
+            if (signed16(number - m_open[i].block) >= 2) begin
+              closing.push_back(m_open[i]);
+            end
+          end
+          foreach (closing[i]) begin
+            m_close(closing[i]);
+          end
+          if (m_open.size() == 2) begin
+            m_close(m_open[0]);
+          end
+        end else if (distance > -4) begin
+          m_take = 1'b0;
+          m_late++;
+          return;
+        end else begin
+          while (m_open.size() > 0) begin
+            m_close(m_open[0]);
+          end
+        end
+      end
+      m_target = m_open_block(number);
+      m_target.seen[row] = 1'b1;
+      m_target.count = 1;
+      m_take = 1'b1;
+    endfunction
+
+    function void m_beat(input word_t data, input bit [15:0] keep, input bit last,
+                         input bit [TUSER_W-1:0] user);
+      int beat;
+      int row;
+      if (!m_row_active) begin
+        m_user = user;
+        m_bad  = int'(user[4:0]) != int'(user[12:5]) % NUM_TRACKS;
+        beat   = 0;
+        m_head(int'(user[28:13]), int'(user[12:5]));
+      end else begin
+        beat = m_beat_index;
+        if (user != m_user) begin
+          m_bad = 1'b1;
+        end
+      end
+      row = int'(m_user[12:5]);
+      if (beat < NUM_SLICES - 1) begin
+        m_bad |= keep != 16'hffff;
+      end else if (beat == NUM_SLICES - 1) begin
+        m_bad |= keep != 16'h7fff;
+      end else begin
+        m_bad = 1'b1;
+      end
+      m_bad |= last != (beat == NUM_SLICES - 1);
+      if (m_take && beat < NUM_SLICES) begin
+        word_t word;
+        word = data;
+        if (beat == NUM_SLICES - 1) begin
+          word[127:120] = 8'h00;
+        end
+        for (int k = 0; k < SLICE_COLS; k++) begin
+          if (SLICE_COLS * beat + k < NUM_COLS) begin
+            m_bytes[SLICE_COLS*beat+k] = int'(word[8*k+:8]);
+          end
+        end
+        if (m_target.store) begin
+          m_written[m_target.slot][beat][row] = 1'b1;
+          m_word[m_target.slot][beat][row] = word;
+        end
+      end
+      m_beat_index = beat >= NUM_SLICES ? NUM_SLICES : beat + 1;
+      m_row_active = !last;
+      if (last && m_take) begin
+        if (m_bad) begin
+          m_malformed++;
+          m_target.arrived[row] = 1'b0;
+          m_target.exact[row]   = 1'b0;
+        end else begin
+          report_t report;
+          int syndromes;
+          syndromes = row_syndromes(m_bytes);
+          report.miss = 1'b0;
+          report.track = row % NUM_TRACKS;
+          report.exact = syndromes == 0 && !m_user[TU_FLAG_BIT];
+          report.tracks = '0;
+          m_push_report(report);
+          m_target.arrived[row] = 1'b1;
+          m_target.exact[row] = syndromes == 0;
+          m_target.table_value[row] = syndromes;
+        end
+        if (m_completes) begin
+          m_close(m_target);
+        end
+      end
+    endfunction
+
+    // would the first beat of this row close a block
+    function bit m_would_close(input int number, input int row);
+      int distance;
+      foreach (m_open[i]) begin
+        if (m_open[i].block == number) begin
+          return !m_open[i].seen[row] && m_open[i].count == NUM_ROWS - 1;
+        end
+      end
+      if (!m_ref_valid || m_open.size() == 0) begin
+        return 1'b0;
+      end
+      distance = signed16(number - m_ref_block);
+      if (distance >= 1) begin
+        if (m_open.size() == 2) begin
+          return 1'b1;
+        end
+        return signed16(number - m_open[0].block) >= 2;
+      end
+      return distance <= -4;
+    endfunction
+
+    function void m_reset();
+      m_open.delete();
+      m_ref_valid = 1'b0;
+      m_row_active = 1'b0;
+      m_take = 1'b0;
+      m_free = '1;
+      m_closed = '0;
+      m_reports = 0;
+      exp_slot_events.delete();
+      exp_reports.delete();
+      exp_closes.delete();
+    endfunction
+
+    // dead-track stand-in: registered, and its map moves with every report it takes
+    int unsigned dtd_state;
+    track_map_t dead_history[$];
+    int seen_rows = 0;
+    int seen_misses = 0;
+    int seen_erase_off = 0;
+
+
+    function track_map_t dead_of(input int unsigned state);
+      track_map_t map;
+      int count;
+      map   = '0;
+      count = int'(state[27:25]);
+      for (int i = 0; i < count; i++) begin
+        map[(state>>(4*i))&31] = 1'b1;
+      end
+      return map;
+    endfunction
+
+    function void dtd_take(input int unsigned mix);
+      dtd_state = dtd_state * 1103515245 + 12345 + mix;
+      dead_history.push_back(dead_of(dtd_state));
+    endfunction
+
+    // sequencer and buffer stand-ins
+    slot_state_e slot_state[NUM_SLOTS];
+    bit [NUM_SLOTS-1:0] tb_free;
+    bit [NUM_SLOTS-1:0] release_mask = '0;
+    bit tb_written[NUM_SLOTS][NUM_SLICES][NUM_ROWS];
+    word_t tb_word[NUM_SLOTS][NUM_SLICES][NUM_ROWS];
+    int count_alloc = 0;
+    int count_drop = 0;
+    int count_close = 0;
+    int count_writes = 0;
+    int count_late = 0;
+    int count_dup = 0;
+    int count_malformed = 0;
+
+    // row unit stand-in reading the table
+    ReadJob read_jobs[$];
+    read_pending_t read_pending[$];
+    int count_table_reads = 0;
+    int count_table_stalls = 0;
+
+    function void check_buffer(input int slot_index, input int block);
+      int bad_words;
+      bad_words = 0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int r = 0; r < NUM_ROWS; r++) begin
+          if (tb_written[slot_index][s][r] != m_written[slot_index][s][r] ||
+              (m_written[slot_index][s][r] && tb_word[slot_index][s][r] != m_word[slot_index][s][r]))
+              begin
+            bad_words++;
+            if (bad_words <= 3) begin
+              $display("ing: slot %0d slice %0d row %0d written %0d/%0d data %h expected %h",
+                       slot_index, s, r, tb_written[slot_index][s][r], m_written[slot_index][s][r],
+                       tb_word[slot_index][s][r], m_word[slot_index][s][r]);
+            end
+          end
+        end
+      end
+      check(bad_words == 0, $sformatf(
+            "buffer of block %0d has %0d wrong words at close", block, bad_words));
+    endfunction
+
+    function void on_close();
+      CloseExpect expect_close;
+      int index;
+      ReadJob job;
+      count_close++;
+      check(slot_state[slot.close_slot] == SLOT_OPEN, $sformatf(
+            "close of slot %0d that is not open", slot.close_slot));
+      slot_state[slot.close_slot] = SLOT_CLOSED;
+      check(slot.close_erase_off == ($countones(slot.close_mask) > MAX_DEAD_TRACKS),
+            "erase_off agrees with the mask");
+      seen_erase_off += int'(slot.close_erase_off);
+      if (!strict) begin
+        return;
+      end
+      if (exp_closes.size() == 0) begin
+        check(1'b0, $sformatf("unexpected close of block %0d", slot.close_block));
+        return;
+      end
+      expect_close = exp_closes.pop_front();
+      index = expect_close.report_index;
+      check(
+          int'(slot.close_block) == expect_close.block && int'(slot.close_slot) == expect_close.slot,
+          $sformatf(
+          "close block %0d slot %0d, expected block %0d slot %0d",
+          slot.close_block,
+          slot.close_slot,
+          expect_close.block,
+          expect_close.slot
+          ));
+      check(slot.close_arrived == expect_close.arrived, $sformatf(
+            "arrived map of block %0d", expect_close.block));
+      check(slot.close_exact == expect_close.exact, $sformatf(
+            "exact map of block %0d", expect_close.block));
+      if (index < dead_history.size()) begin
+        check(slot.close_mask == dead_history[index], $sformatf(
+              "mask of block %0d is %h, expected %h after %0d reports",
+              expect_close.block,
+              slot.close_mask,
+              dead_history[index],
+              index
+              ));
+      end else begin
+        check(1'b0, "close came before the reports ahead of it");
+      end
+      check_buffer(int'(slot.close_slot), expect_close.block);
+      job = new();
+      job.slot = expect_close.slot;
+      job.check = expect_close.arrived;
+      job.table_value = expect_close.table_value;
+      job.next_row = 0;
+      read_jobs.push_back(job);
+    endfunction
+
+    function void on_report();
+      report_t expect_report;
+      int unsigned mix;
+      check(!(dtd.row_valid && dtd.miss_valid), "row report and miss vector in one cycle");
+      if (dtd.row_valid) begin
+        seen_rows++;
+        mix = {dtd.row_track, dtd.row_exact};
+      end else begin
+        seen_misses++;
+        mix = dtd.miss_tracks ^ 32'h5555_0000;
+      end
+      dtd_take(mix);
+      if (!strict) begin
+        return;
+      end
+      if (exp_reports.size() == 0) begin
+        check(1'b0, "unexpected dead-track report");
+        return;
+      end
+      expect_report = exp_reports.pop_front();
+      if (dtd.row_valid) begin
+        check(
+            !expect_report.miss && int'(dtd.row_track) == expect_report.track &&
+                  dtd.row_exact == expect_report.exact,
+            $sformatf(
+            "row report track %0d exact %0d, expected miss %0d track %0d exact %0d",
+            dtd.row_track,
+            dtd.row_exact,
+            expect_report.miss,
+            expect_report.track,
+            expect_report.exact
+            ));
+      end else begin
+        check(expect_report.miss && dtd.miss_tracks == expect_report.tracks, $sformatf(
+              "miss vector %h, expected miss %0d vector %h",
+              dtd.miss_tracks,
+              expect_report.miss,
+              expect_report.tracks
+              ));
+      end
+    endfunction
+
+    function void on_slot_event();
+      slot_event_t expect_event;
+      check(!(slot.alloc && slot.drop), "alloc and drop in one cycle");
+      if (slot.alloc) begin
+        count_alloc++;
+        check(slot.free_ok && tb_free[slot.free_slot], "alloc without a free slot");
+        tb_free[slot.free_slot] = 1'b0;
+        slot_state[slot.free_slot] = SLOT_OPEN;
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          for (int r = 0; r < NUM_ROWS; r++) begin
+            tb_written[slot.free_slot][s][r] = 1'b0;
+          end
+        end
+      end
+      if (slot.drop) begin
+        count_drop++;
+      end
+      if (!strict || !(slot.alloc || slot.drop)) begin
+        return;
+      end
+      if (exp_slot_events.size() == 0) begin
+        check(1'b0, "unexpected alloc or drop");
+        return;
+      end
+      expect_event = exp_slot_events.pop_front();
+      if (slot.alloc) begin
+        check(expect_event.alloc && int'(slot.alloc_block) == expect_event.block, $sformatf(
+              "alloc of block %0d, expected alloc %0d of block %0d",
+              slot.alloc_block,
+              expect_event.alloc,
+              expect_event.block
+              ));
+      end else begin
+        check(!expect_event.alloc && int'(slot.drop_block) == expect_event.block, $sformatf(
+              "drop of block %0d, expected alloc %0d of block %0d",
+              slot.drop_block,
+              expect_event.alloc,
+              expect_event.block
+              ));
+      end
+    endfunction
+
+    function void on_write();
+      int slot_index;
+      slot_index = int'(buf_port.req_slot);
+      count_writes++;
+      if (!(buf_port.req_write && slot_index < NUM_SLOTS && int'(buf_port.req_slice) < NUM_SLICES))
+          begin
+        check(1'b0, "malformed buffer request");
+        return;
+      end
+      if (slot_state[slot_index] != SLOT_OPEN) begin
+        check(1'b0, $sformatf("buffer write to slot %0d that is not filling", slot_index));
+      end
+      tb_written[slot_index][buf_port.req_slice][buf_port.req_row] = 1'b1;
+      tb_word[slot_index][buf_port.req_slice][buf_port.req_row] = buf_port.req_wdata;
+    endfunction
+
+    function void on_table();
+      read_pending_t pending;
+      ReadJob job;
+      bit accepted;
+      if (rst_rd.rsp_valid) begin
+        if (read_pending.size() == 0) begin
+          check(1'b0, "table response without a request");
+        end else begin
+          pending = read_pending.pop_front();
+          check(cycle == pending.cycle + RST_RD_LAT, "table response latency");
+          if (pending.check) begin
+            check({rst_rd.rsp_s2, rst_rd.rsp_s1} == 16'(pending.value), $sformatf(
+                  "table row %0d holds %h, expected %h",
+                  pending.row,
+                  {
+                    rst_rd.rsp_s2, rst_rd.rsp_s1
+                  },
+                  pending.value
+                  ));
+          end
+          count_table_reads++;
+        end
+      end
+
+      // record an accepted request
+      accepted = rst_rd.req_valid && rst_rd.req_ready;
+      if (rst_rd.req_valid && !rst_rd.req_ready) begin
+        count_table_stalls++;
+      end
+      if (accepted) begin
+        job = read_jobs[0];
+        pending.cycle = cycle;
+        pending.row = int'(rst_rd.req_row);
+        pending.check = job.check[rst_rd.req_row];
+        pending.value = job.table_value[rst_rd.req_row];
+        read_pending.push_back(pending);
+        job.next_row++;
+        if (job.next_row == NUM_ROWS) begin
+          void'(read_jobs.pop_front());
+        end
+      end
+
+      // hold a refused request, otherwise maybe issue the next row
+      if (rst_rd.req_valid && !accepted) begin
+        return;
+      end
+      if (read_jobs.size() > 0 && ($urandom % 4) != 0) begin
+        job = read_jobs[0];
+        rst_rd.req_valid <= 1'b1;
+        rst_rd.req_slot  <= slot_t'(job.slot);
+        rst_rd.req_row   <= row_t'(job.next_row);
+      end else begin
+        rst_rd.req_valid <= 1'b0;
+      end
+    endfunction
+
+    // every monitor samples at the rising edge, close before writes
+
+    function void sample ();
+      if (cycle > WATCHDOG_CYCLES) begin
+        $display("ing: watchdog expired");
+        $fatal(1, "ing: watchdog");
+      end
+      if (!port.rst_n) begin
+        check(port.tready == 1'b0, "rd_tready low in reset");
+        for (int i = 0; i < NUM_SLOTS; i++) begin
+          slot_state[i] = SLOT_FREE;
+        end
+        tb_free = '1;
+        release_mask = '0;
+        slot.free_ok   <= 1'b1;
+        slot.free_slot <= '0;
+        read_jobs.delete();
+        read_pending.delete();
+        rst_rd.req_valid <= 1'b0;
+        dtd_state = DTD_SEED;
+        dead_history.delete();
+        dead_history.push_back(dead_of(dtd_state));
+        dtd.dead <= dead_of(dtd_state);
+      end else begin
+        check(port.tready == 1'b1, "rd_tready high out of reset");
+        if (slot.close_valid) begin
+          on_close();
+        end
+        if (buf_port.req_valid) begin
+          on_write();
+        end
+        on_slot_event();
+        if (dtd.row_valid || dtd.miss_valid) begin
+          on_report();
+          dtd.dead <= dead_of(dtd_state);
+        end
+        count_late += int'(stat.late_row);
+        count_dup += int'(stat.dup_row);
+        count_malformed += int'(stat.malformed_row);
+        on_table();
+        for (int i = 0; i < NUM_SLOTS; i++) begin
+          if (release_mask[i]) begin
+            tb_free[i] = 1'b1;
+            slot_state[i] = SLOT_FREE;
+          end
+        end
+        release_mask = '0;
+        slot.free_ok   <= tb_free != '0;
+        slot.free_slot <= slot_t'(lowest(tb_free));
+      end
+      cycle++;
+    endfunction
+
+
+    // stimulus, applied after the falling edge
+    longint last_close_cycle = 0;
+
+    function word_t random_word();
+      return {$urandom, $urandom, $urandom, $urandom};
+    endfunction
+
+    function void apply(input bit valid, input word_t data, input bit [15:0] keep, input bit last,
+                        input bit [TUSER_W-1:0] user, input bit flush);
+      port.tvalid = valid;
+      port.tdata  = data;
+      port.tkeep  = keep;
+      port.tlast  = last;
+      port.tuser  = user;
+      cfg.flush   = flush;
+      if (flush) begin
+        m_flush();
+      end
+      if (valid) begin
+        m_beat(data, keep, last, user);
+      end
+    endfunction
+
+    task drive(input bit valid, input word_t data, input bit [15:0] keep, input bit last,
+               input bit [TUSER_W-1:0] user, input bit flush);
+      @(negedge port.clk);
+      apply(valid, data, keep, last, user, flush);
+    endtask
+
+    task idle(input int cycles);
+      repeat (cycles) begin
+        drive(1'b0, random_word(), 16'($urandom), 1'($urandom), TUSER_W'($urandom), 1'b0);
+      end
+    endtask
+
+    task flush_now();
+      drive(1'b0, random_word(), 16'h0, 1'b0, '0, 1'b1);
+      last_close_cycle = cycle;
+    endtask
+
+    function bit [TUSER_W-1:0] make_user(input int number, input int row, input int track,
+                                         input bit flag);
+      bit [TUSER_W-1:0] user;
+      user = '0;
+      user[4:0] = 5'(track);
+      user[12:5] = 8'(row);
+      user[28:13] = 16'(number);
+      user[TU_FLAG_BIT] = flag;
+      return user;
+    endfunction
+
+    // a C1 codeword with the given number of byte errors
+    function void make_row(output int bytes[NUM_COLS], input int errors);
+      int d1;
+      int d2;
+      int p173;
+      d1 = 0;
+      d2 = 0;
+      for (int c = 0; c < NUM_DATA_COLS; c++) begin
+        bytes[c] = int'($urandom % 256);
+        d1 ^= gmul(bytes[c], gpow(174 - c));
+        d2 ^= gmul(bytes[c], gpow(2 * (174 - c)));
+      end
+      p173 = gdiv(d1 ^ d2, gpow(1) ^ gpow(2));
+      bytes[173] = p173;
+      bytes[174] = d1 ^ gmul(p173, gpow(1));
+      for (int e = 0; e < errors; e++) begin
+        bytes[$urandom%NUM_COLS] ^= 1 + int'($urandom % 255);
+      end
+    endfunction
+
+    // one row on the read port, in any of its malformed forms
+    task send_row(input int number, input int row, input row_kind_e kind = ROW_WELL,
+                  input int errors = 0, input bit flag = 1'b0, input int gap_percent = 0,
+                  input int short_beats = 0, input int flush_beat = -1);
+      int bytes[NUM_COLS];
+      word_t beats[$];
+      bit [15:0] keeps[$];
+      bit lasts[$];
+      bit [TUSER_W-1:0] users[$];
+      bit [TUSER_W-1:0] user;
+      int count;
+      int pick;
+      make_row(bytes, errors);
+      user = make_user(number, row, row % NUM_TRACKS, flag);
+      if (kind == ROW_TRACK) begin
+        user[4:0] = 5'((row + 1 + int'($urandom % 31)) % NUM_TRACKS);
+      end
+      for (int b = 0; b < NUM_SLICES; b++) begin
+        word_t word;
+        word = random_word();
+        for (int k = 0; k < SLICE_COLS; k++) begin
+          if (SLICE_COLS * b + k < NUM_COLS) begin
+            word[8*k+:8] = 8'(bytes[SLICE_COLS*b+k]);
+          end
+        end
+        beats.push_back(word);
+        keeps.push_back(b == NUM_SLICES - 1 ? 16'h7fff : 16'hffff);
+        lasts.push_back(b == NUM_SLICES - 1);
+        users.push_back(user);
+      end
+      case (kind)
+        ROW_SHORT: begin
+          count = short_beats > 0 ? short_beats : 1 + int'($urandom % (NUM_SLICES - 1));
+          while (beats.size() > count) begin
+            void'(beats.pop_back());
+            void'(keeps.pop_back());
+            void'(lasts.pop_back());
+            void'(users.pop_back());
+          end
+          lasts[count-1] = 1'b1;
+        end
+        ROW_LONG: begin
+          count = 1 + int'($urandom % 4);
+          lasts[NUM_SLICES-1] = 1'b0;
+          for (int i = 0; i < count; i++) begin
+            beats.push_back(random_word());
+            keeps.push_back(16'hffff);
+            lasts.push_back(i == count - 1);
+            users.push_back(user);
+          end
+        end
+        ROW_KEEP: begin
+          pick = int'($urandom % NUM_SLICES);
+          keeps[pick] ^= 16'(1 << ($urandom % 16));
+        end
+        ROW_LAST_KEEP: keeps[NUM_SLICES-1] = 16'hffff;
+        ROW_USER: begin
+          pick = 1 + int'($urandom % (NUM_SLICES - 1));
+          users[pick] ^= TUSER_W'(1) << ($urandom % TUSER_W);
+        end
+        default: ;
+      endcase
+      foreach (beats[i]) begin
+        while (int'($urandom % 100) < gap_percent) begin
+          idle(1);
+        end
+        drive(1'b1, beats[i], keeps[i], lasts[i], users[i], i == flush_beat);
+      end
+    endtask
+
+    // keep close walks apart so that the four block records always suffice
+    task send_spaced(input int number, input int row, input row_kind_e kind = ROW_WELL,
+                     input int errors = 0, input bit flag = 1'b0, input int gap_percent = 0);
+      if (m_would_close(number, row)) begin
+        while (cycle < last_close_cycle + CLOSE_SPACING) begin
+          idle(1);
+        end
+        send_row(number, row, kind, errors, flag, gap_percent);
+        last_close_cycle = cycle;
+      end else begin
+        send_row(number, row, kind, errors, flag, gap_percent);
+      end
+    endtask
+
+    task settle();
+      int guard;
+      idle(SETTLE_CYCLES);
+      guard = 0;
+      while ((read_jobs.size() > 0 || read_pending.size() > 0) && guard < 20000) begin
+        idle(1);
+        guard++;
+      end
+      if (strict) begin
+        check(exp_reports.size() == 0, $sformatf("%0d reports never came", exp_reports.size()));
+        check(exp_closes.size() == 0, $sformatf("%0d closes never came", exp_closes.size()));
+        check(exp_slot_events.size() == 0, $sformatf(
+              "%0d allocs or drops never came", exp_slot_events.size()));
+      end
+      check(count_late == m_late, $sformatf("late rows %0d, expected %0d", count_late, m_late));
+      check(count_dup == m_dup, $sformatf("duplicate rows %0d, expected %0d", count_dup, m_dup));
+      check(count_malformed == m_malformed, $sformatf(
+            "malformed rows %0d, expected %0d", count_malformed, m_malformed));
+    endtask
+
+    task release_slots();
+      bit [NUM_SLOTS-1:0] closed;
+      settle();
+      closed = '0;
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        closed[i] = slot_state[i] == SLOT_CLOSED;
+      end
+      if (strict) begin
+        check(closed == m_closed, $sformatf("closed slots %b, expected %b", closed, m_closed));
+      end
+      @(negedge port.clk);
+      release_mask = closed;
+      m_free |= closed;
+      m_closed = '0;
+      idle(2);
+    endtask
+
+    task reset_unit(input int cycles, input bit beat_after, input int number, input int row);
+      @(negedge port.clk);
+      port.rst_n  = 1'b0;
+      port.tvalid = 1'b0;
+      cfg.flush   = 1'b0;
+      repeat (cycles - 1) begin
+        @(negedge port.clk);
+      end
+      @(negedge port.clk);
+      m_reset();
+      port.rst_n  = 1'b1;
+      port.tvalid = 1'b0;
+      if (beat_after) begin
+        int bytes[NUM_COLS];
+        word_t word;
+        make_row(bytes, 0);
+        word = random_word();
+        for (int k = 0; k < SLICE_COLS; k++) begin
+          word[8*k+:8] = 8'(bytes[k]);
+        end
+        apply(1'b1, word, 16'hffff, 1'b0, make_user(number, row, row % NUM_TRACKS, 1'b0), 1'b0);
+      end
+    endtask
+
+    // send the rest of a row whose first beat went out with reset_unit
+    task finish_row(input int number, input int row);
+      for (int b = 1; b < NUM_SLICES; b++) begin
+        drive(1'b1, random_word(), b == NUM_SLICES - 1 ? 16'h7fff : 16'hffff, b == NUM_SLICES - 1,
+              make_user(number, row, row % NUM_TRACKS, 1'b0), 1'b0);
+      end
+    endtask
+
+    function row_kind_e random_kind();
+      case ($urandom % 6)
+        0: return ROW_SHORT;
+        1: return ROW_LONG;
+        2: return ROW_KEEP;
+        3: return ROW_LAST_KEEP;
+        4: return ROW_TRACK;
+        default: return ROW_USER;
+      endcase
+    endfunction
+
+    // two whole blocks in row order, then a partial one closed by a jump of two
+    task test_basic();
+      $display("ing: whole blocks, back-to-back beats");
+      for (int b = 0; b < 2; b++) begin
+        for (int r = 0; r < NUM_ROWS; r++) begin
+          send_row(100 + b, r, ROW_WELL, ($urandom % 3 == 0) ? 0 : 1 + int'($urandom % 2), 1'b0,
+                   b * 20);
+        end
+      end
+      for (int r = 0; r < 40; r++) begin
+        send_row(102, r, ROW_WELL, int'($urandom % 2));
+      end
+      idle(CLOSE_SPACING);
+      send_row(104, 0, ROW_WELL, 0);
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+    endtask
+
+    // every malformed form, duplicates both ways and sync loss
+    task test_malformed();
+      int order[NUM_ROWS];
+      $display("ing: malformed rows, duplicates and sync loss");
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        order[r] = r;
+      end
+      order.shuffle();
+      foreach (order[i]) begin
+        int r;
+        r = order[i];
+        case (r % 12)
+          0: send_row(300, r, ROW_SHORT, 0, 1'b0, 10);
+          1: send_row(300, r, ROW_LONG, 0, 1'b0, 10);
+          2: send_row(300, r, ROW_KEEP);
+          3: send_row(300, r, ROW_LAST_KEEP);
+          4: send_row(300, r, ROW_TRACK);
+          5: send_row(300, r, ROW_USER);
+          6: begin
+            send_row(300, r, ROW_WELL, 0);
+            send_row(300, r, random_kind());
+          end
+          7: begin
+            send_row(300, r, random_kind());
+            send_row(300, r, ROW_WELL, 0);
+          end
+          8: begin
+            send_row(300, r, ROW_WELL, 0);
+            send_row(300, r, ROW_WELL, 1);
+          end
+          9: send_row(300, r, ROW_WELL, 0, 1'b1);
+          10: ;
+          default: send_row(300, r, ROW_WELL, int'($urandom % 2), 1'b0, 30);
+        endcase
+      end
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+    endtask
+
+    // design review case DR4: skewed adjacent blocks, a late row, a jump back and the wrap
+    task test_dr4();
+      int numbers[4];
+      $display("ing: interleaved blocks, late row, reposition and block-number wrap");
+      numbers = '{65534, 65535, 0, 1};
+      for (int r = 0; r < NUM_ROWS - 24; r++) begin
+        send_spaced(numbers[0], r, ROW_WELL, int'($urandom % 2));
+      end
+      for (int i = 0; i < 3; i++) begin
+        for (int k = 0; k < 24; k++) begin
+          send_spaced(numbers[i], NUM_ROWS - 24 + k, ROW_WELL, int'($urandom % 2));
+          send_spaced(numbers[i+1], k, ROW_WELL, int'($urandom % 2), 1'b0, 5);
+        end
+        for (int r = 24; r < NUM_ROWS - 24; r++) begin
+          send_spaced(numbers[i+1], r, ROW_WELL, int'($urandom % 2));
+          if (i == 2 && r == 30) begin
+            send_spaced(numbers[0], 7, ROW_WELL, 0);
+          end
+        end
+      end
+      send_spaced(numbers[1], 3, ROW_WELL, 0);
+      for (int r = 0; r < 20; r++) begin
+        send_spaced(40000, r, ROW_WELL, int'($urandom % 2));
+      end
+      send_spaced(1, 250, ROW_WELL, 0);
+      for (int r = 0; r < 10; r++) begin
+        send_spaced(40003, r, ROW_WELL, 0);
+      end
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+    endtask
+
+    // half the number range apart, two open blocks need not be adjacent
+    task test_half_range();
+      $display("ing: open blocks half the number range apart");
+      for (int r = 0; r < 3; r++) begin
+        send_spaced(10, r, ROW_WELL, 0);
+        send_spaced(11, r, ROW_WELL, 1);
+      end
+      send_spaced(10 + 32768, 0, ROW_WELL, 0);
+      send_spaced(10, 5, ROW_WELL, 0);
+      send_spaced(10 + 32769, 0, ROW_WELL, 0);
+      send_spaced(10 + 32768, 1, ROW_WELL, 0);
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+    endtask
+
+    // edges of the late window and of the advance range
+    task test_boundaries();
+      $display("ing: late window and advance range edges");
+      send_spaced(2000, 0, ROW_WELL, 0);
+      send_spaced(1997, 1, ROW_WELL, 0);
+      send_spaced(2000, 1, ROW_WELL, 1);
+      send_spaced(1996, 2, ROW_WELL, 0);
+      send_spaced(1996 + 32767, 3, ROW_WELL, 0);
+      send_spaced((1996 + 32767 + 32768) % 65536, 4, ROW_WELL, 0);
+      send_spaced((1996 + 32767 + 32768 + 1) % 65536, 5, ROW_WELL, 0);
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+    endtask
+
+    // more blocks than slots while nothing drains
+    task test_exhaustion();
+      $display("ing: slot exhaustion and drops");
+      for (int b = 0; b < NUM_SLOTS + 3; b++) begin
+        for (int r = 0; r < 12; r++) begin
+          if (r != 5) begin
+            send_spaced(500 + b, r * 3, ROW_WELL, int'($urandom % 2), 1'b0, 10);
+          end
+        end
+      end
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+      for (int r = 0; r < 4; r++) begin
+        send_spaced(600, r, ROW_WELL, 0);
+      end
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+    endtask
+
+    task test_flush();
+      $display("ing: flush between rows, in mid-row and with a first beat");
+      for (int r = 0; r < 10; r++) begin
+        send_row(700, r, ROW_WELL, int'($urandom % 2));
+      end
+      idle(2);
+      flush_now();
+      idle(CLOSE_SPACING);
+      for (int r = 0; r < 6; r++) begin
+        send_row(700, r, ROW_WELL, int'($urandom % 2));
+      end
+      idle(CLOSE_SPACING);
+      send_row(700, 6, ROW_WELL, 0, 1'b0, 20, 0, 4);
+      last_close_cycle = cycle;
+      idle(CLOSE_SPACING);
+      send_row(700, 7, ROW_WELL, 0, 1'b0, 0, 0, 0);
+      last_close_cycle = cycle;
+      idle(CLOSE_SPACING);
+      send_row(701, 1, ROW_WELL, 0);
+      idle(CLOSE_SPACING);
+      flush_now();
+      idle(CLOSE_SPACING);
+      flush_now();
+      idle(CLOSE_SPACING);
+      release_slots();
+    endtask
+
+    // short malformed rows open blocks in consecutive cycles
+    task test_consecutive_opens();
+      $display("ing: blocks opened in consecutive cycles");
+      for (int b = 0; b < 4; b++) begin
+        send_row(800 + b, b, ROW_SHORT, 0, 1'b0, 0, 1);
+      end
+      idle(CLOSE_SPACING);
+      send_row(803, 9, ROW_WELL, 0);
+      send_row(802, 9, ROW_WELL, 1);
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+    endtask
+
+    task test_reset();
+      $display("ing: reset in mid-row and a beat in the first cycle after reset");
+      for (int r = 0; r < 8; r++) begin
+        send_row(900, r, ROW_WELL, int'($urandom % 2));
+      end
+      idle(SETTLE_CYCLES);
+      check(exp_reports.size() == 0 && exp_slot_events.size() == 0, "quiet before reset");
+      for (int b = 0; b < 4; b++) begin
+        drive(1'b1, random_word(), 16'hffff, 1'b0, make_user(900, 20, 20, 1'b0), 1'b0);
+      end
+      reset_unit(3, 1'b1, 900, 21);
+      finish_row(900, 21);
+      for (int r = 0; r < 5; r++) begin
+        send_row(900, 30 + r, ROW_WELL, int'($urandom % 2));
+      end
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+    endtask
+
+    // random stream of skewed blocks with every kind of fault
+    task test_random(input int blocks);
+      int number;
+      int carry_block[$];
+      int carry_row  [$];
+      $display("ing: random stream of %0d blocks", blocks);
+      number = int'($urandom % 65536);
+      for (int b = 0; b < blocks; b++) begin
+        int rows[$];
+        int skew;
+        int head_block[$];
+        int head_row[$];
+        int gap;
+        gap = int'($urandom % 4) == 0 ? 25 : 2;
+        for (int r = 0; r < NUM_ROWS; r++) begin
+          if ($urandom % 50 != 0) begin
+            rows.push_back(r);
+          end
+        end
+        for (int i = 0; i + 1 < rows.size(); i++) begin
+          if ($urandom % 8 == 0) begin
+            int held;
+            held = rows[i];
+            rows[i] = rows[i+1];
+            rows[i+1] = held;
+          end
+        end
+        skew = int'($urandom % 24);
+        while (carry_block.size() > 0 || head_block.size() < skew) begin
+          if (head_block.size() < skew && (carry_block.size() == 0 || $urandom % 2 == 0)) begin
+            head_block.push_back(number);
+            head_row.push_back(rows.pop_front());
+            send_spaced(number, head_row[$], ($urandom % 20 == 0) ? random_kind() : ROW_WELL,
+                        int'($urandom % 3 == 0) ? 0 : 1, $urandom % 40 == 0, gap);
+          end else begin
+            send_spaced(carry_block.pop_front(), carry_row.pop_front(), ROW_WELL,
+                        int'($urandom % 2), 1'b0, gap);
+          end
+        end
+        while (rows.size() > skew) begin
+          int r;
+          r = rows.pop_front();
+          send_spaced(number, r, ($urandom % 20 == 0) ? random_kind() : ROW_WELL,
+                      ($urandom % 3 == 0) ? 0 : 1, $urandom % 40 == 0, gap);
+          if ($urandom % 30 == 0) begin
+            send_spaced(number, int'($urandom % NUM_ROWS),
+                        ($urandom % 2 == 0) ? random_kind() : ROW_WELL, int'($urandom % 2));
+          end
+          if ($urandom % 200 == 0) begin
+            send_spaced((number + 65534) % 65536, int'($urandom % NUM_ROWS), ROW_WELL, 0);
+          end
+        end
+        while (rows.size() > 0) begin
+          carry_block.push_back(number);
+          carry_row.push_back(rows.pop_front());
+        end
+        if ($urandom % 6 == 0) begin
+          while (cycle < last_close_cycle + CLOSE_SPACING) begin
+            idle(1);
+          end
+          flush_now();
+          carry_block.delete();
+          carry_row.delete();
+        end
+        number = (number + (($urandom % 5 == 0) ? 2 : 1)) % 65536;
+        if ($urandom % 3 == 0) begin
+          release_slots();
+        end
+        $display("ing: random block %0d done at cycle %0d", b, cycle);
+      end
+      while (cycle < last_close_cycle + CLOSE_SPACING) begin
+        idle(1);
+      end
+      flush_now();
+      release_slots();
+    endtask
+
+    // a storm of one-beat rows, each of a new block, outruns the close walks
+    task test_storm();
+      $display("ing: storm of one-beat rows");
+      strict = 1'b0;
+      for (int b = 0; b < 120; b++) begin
+        send_row(1000 + b, b % NUM_ROWS, ROW_SHORT, 0, 1'b0, 0, 1);
+      end
+      idle(SETTLE_CYCLES);
+      send_row(1120, 0, ROW_SHORT, 0, 1'b0, 0, 1);
+      flush_now();
+      idle(SETTLE_CYCLES);
+      for (int b = 0; b < 200; b++) begin
+        if (b % 3 == 2) begin
+          send_row(1200 + b, b % NUM_ROWS, ROW_WELL, int'($urandom % 2));
+        end else begin
+          send_row(1200 + b, b % NUM_ROWS, ROW_SHORT, 0, 1'b0, 0, 1 + int'($urandom % 3));
+        end
+      end
+      flush_now();
+      idle(4 * SETTLE_CYCLES);
+      settle();
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        check(slot_state[i] != SLOT_OPEN, $sformatf("slot %0d left open after the storm", i));
+      end
+      reset_unit(2, 1'b0, 0, 0);
+      strict = 1'b1;
+      idle(4);
+    endtask
+
+    task run();
+      gf_setup();
+      port.tvalid = 1'b0;
+      port.tdata = '0;
+      port.tkeep = '0;
+      port.tlast = 1'b0;
+      port.tuser = '0;
+      cfg.mode_write = 1'b0;
+      cfg.cap = hcount_t'(CAP_DEFAULT);
+      cfg.deadline = DEADLINE_W'(DEADLINE_DEFAULT);
+      cfg.vote_thr = 9'(VOTE_DEFAULT);
+      cfg.dtd_window = DTD_W'(DTD_WINDOW_DEFAULT);
+      cfg.dtd_dead_thr = DTD_W'(DTD_DEAD_DEFAULT);
+      cfg.dtd_live_thr = DTD_W'(DTD_LIVE_DEFAULT);
+      cfg.flush = 1'b0;
+      cfg.dtd_restart = 1'b0;
+      rst_rd.req_slot = '0;
+      rst_rd.req_row = '0;
+      reset_unit(4, 1'b0, 0, 0);
+      idle(2);
+
+      test_basic();
+      test_malformed();
+      test_dr4();
+      test_half_range();
+      test_boundaries();
+      test_exhaustion();
+      test_flush();
+      test_consecutive_opens();
+      test_reset();
+      test_random(14);
+      test_storm();
+      test_basic();
+
+      $display("ing: %0d allocs, %0d drops, %0d closes, %0d buffer writes", count_alloc,
+               count_drop, count_close, count_writes);
+      $display("ing: %0d row reports, %0d miss vectors, %0d closes with erase_off", seen_rows,
+               seen_misses, seen_erase_off);
+      $display("ing: %0d late, %0d duplicate, %0d malformed rows", count_late, count_dup,
+               count_malformed);
+      $display("ing: %0d table reads, %0d of them held off by a table write", count_table_reads,
+               count_table_stalls);
+      $display("ing: report queue peaked at %0d items", queue_peak);
+      $display("ing: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) begin
+        $fatal(1, "ing: failures");
+      end
+    endtask
+
+  endclass
+
+  // clock and the unit
+  logic clk = 1'b0;
+
+  sam_ing_tb_port_if port (clk);
+  sam_bufport_if buf_port ();
+  sam_rstrd_if rst_rd ();
+  sam_slot_if slot ();
+  sam_dtd_if dtd ();
+  sam_cfg_if cfg ();
+  sam_stat_if stat ();
+
+  sam_ing dut (
+      .clk(clk),
+      .rst_n(port.rst_n),
+      .rd_tvalid(port.tvalid),
+      .rd_tready(port.tready),
+      .rd_tdata(port.tdata),
+      .rd_tkeep(port.tkeep),
+      .rd_tlast(port.tlast),
+      .rd_tuser(port.tuser),
+      .buf_port(buf_port.client),
+      .rst_rd(rst_rd.server),
+      .slot(slot.ingest),
+      .dtd(dtd.ingest),
+      .cfg(cfg.sink),
+      .stat(stat.ingest)
+  );
+
+  assign buf_port.req_ready = 1'b1;
+  assign buf_port.rsp_valid = 1'b0;
+  assign buf_port.rsp_rdata = '0;
+
+  always #5 clk = ~clk;
+
+  IngEnv env;
+
+  // every monitor samples at the rising edge
+  always @(posedge clk) begin
+    if (env != null) begin
+      env.sample();
+      if (port.rst_n && int'(dut.u_walk.queue_count) > env.queue_peak) begin
+        env.queue_peak = int'(dut.u_walk.queue_count);
+      end
+    end
+  end
+
+  initial begin
+    int seed;
+    seed = 1;
+    if ($value$plusargs("seed=%d", seed)) begin
+      $display("ing: seed %0d", seed);
+    end
+    void'($urandom(seed));
+    port.rst_n = 1'b0;
+    env = new(port, buf_port, rst_rd, slot, dtd, cfg, stat);
+    env.run();
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,104 @@
+// Ingest assertions
+
+module sam_ing_checker
+  import sam_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input logic         rd_tready,
+    input logic         buf_valid,
+    input logic         buf_ready,
+    input logic         buf_write,
+    input slot_t        buf_slot,
+    input slice_t       buf_slice,
+    input logic         free_ok,
+    input logic         alloc,
+    input logic         drop,
+    input logic         close_valid,
+    input slot_t        close_slot,
+    input logic         row_valid,
+    input logic         miss_valid,
+    input logic         rst_valid,
+    input logic         rst_ready,
+    input logic         rst_rsp_valid,
+    input logic   [1:0] pre_close,
+    input logic         post_close,
+    input logic         open_event,
+    input logic         new_pos,
+    input logic   [1:0] open_live,
+    input logic   [1:0] head_close
+);
+
+  logic rst_fire;
+
+  assign rst_fire = rst_valid && rst_ready;
+
+  // the read port is never back-pressured and quiet in reset
+  a_ready :
+  assert property (@(posedge clk) rd_tready == rst_n);
+
+  // buffer writes are never refused and stay in range
+  a_buf_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_valid |-> buf_ready);
+
+  a_buf_write :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_valid |->
+      buf_write && buf_slot < slot_t'(NUM_SLOTS) && buf_slice < slice_t'(NUM_SLICES));
+
+  // slot requests
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> free_ok && !drop);
+
+  a_close_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> close_slot < slot_t'(NUM_SLOTS));
+
+  // one report kind per cycle
+  a_report_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(row_valid && miss_valid));
+
+  // row table answers after exactly RST_RD_LAT cycles
+  a_rst_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_fire |-> ##RST_RD_LAT rst_rsp_valid);
+
+  a_rst_response :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_rsp_valid |-> $past(
+      rst_fire, RST_RD_LAT
+  ));
+
+  // a beat never closes blocks both before and after itself
+  a_close_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pre_close != 2'b00 && post_close));
+
+  // a block opens into a free position
+  a_open_position :
+  assert property (@(posedge clk) disable iff (!rst_n) open_event |->
+      !(open_live[new_pos] && !head_close[new_pos]));
+
+endmodule
+
+bind sam_ing sam_ing_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_tready(rd_tready),
+    .buf_valid(buf_port.req_valid),
+    .buf_ready(buf_port.req_ready),
+    .buf_write(buf_port.req_write),
+    .buf_slot(buf_port.req_slot),
+    .buf_slice(buf_port.req_slice),
+    .free_ok(slot.free_ok),
+    .alloc(slot.alloc),
+    .drop(slot.drop),
+    .close_valid(slot.close_valid),
+    .close_slot(slot.close_slot),
+    .row_valid(dtd.row_valid),
+    .miss_valid(dtd.miss_valid),
+    .rst_valid(rst_rd.req_valid),
+    .rst_ready(rst_rd.req_ready),
+    .rst_rsp_valid(rst_rd.rsp_valid),
+    .pre_close(pre_close),
+    .post_close(post_close),
+    .open_event(open_event),
+    .new_pos(new_pos),
+    .open_live(open_live),
+    .head_close(head_close)
+);
