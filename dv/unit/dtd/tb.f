@@ -1,0 +1,7 @@
+../../../rtl/pkg/sam_gf_tables_pkg.sv
+../../../rtl/pkg/sam_pkg.sv
+../../../rtl/if/sam_dtd_if.sv
+../../../rtl/if/sam_cfg_if.sv
+../../../rtl/dtd/sam_dtd.sv
+../../../rtl/dtd/sam_dtd_checker.sv
+tb.sv
