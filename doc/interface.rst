@@ -158,8 +158,10 @@ beats without TLAST is malformed, and its beats are discarded up to TLAST.
 
 Ingest keeps up to two blocks open, because track skew interleaves rows of
 adjacent blocks. Block numbers compare modulo 2^16. Let d be the block number
-of an arriving row minus the number of the newest open block, as a signed
-16-bit value.
+of an arriving row minus the number of the newest block opened since reset or
+the last flush (whether or not it is still open), as a signed 16-bit value.
+"No block is open" in the table means that no block has opened since reset or
+the last flush, so a row of a closed block is late and never reopens it.
 
 .. list-table:: Outcome of a row by its block number
    :header-rows: 1
@@ -186,6 +188,13 @@ block would open while two are open, the oldest closes first. A block that
 opens takes the lowest-numbered free slot. With no free slot the block is
 dropped: it stays open to ingest, its rows are reported to the dead-track
 detector but not stored, and a drop record is made (see Slots and order).
+
+A flush in the same cycle as a beat acts first, and the rest of a row in
+flight is then discarded without being counted. A late row is counted as late
+only, never also as malformed. Ingest tracks at most four blocks at a time (two
+open and two whose close is being reported). A block that opens while all four
+are busy is dropped like a block with no free slot, which only a burst of
+short malformed rows can cause.
 
 Rows within a block may arrive in any order. A row number seen again in the
 same block is a duplicate: it is counted, and the latest copy decides the row's
