@@ -8,16 +8,7 @@ runs in ``make test``, and its failure is reported but does not fail the run.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``top/hoststall``
-     - Consecutive dropped blocks are sent as one drop record each instead of
-       one shared record, when the drain has room for the record at once.
-   * - ``top/trackdie``
-     - The same drop-record fault, on blocks dropped under full slots.
+None at present.
 
 Missed targets
 --------------

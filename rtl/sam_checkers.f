@@ -1,0 +1,18 @@
+rtl/ing/sam_ing_checker.sv
+rtl/ing/sam_ing_pool_checker.sv
+rtl/ing/sam_ing_walk_checker.sv
+rtl/dtd/sam_dtd_checker.sv
+rtl/buf/sam_buf_bank_checker.sv
+rtl/buf/sam_buf_checker.sv
+rtl/buf/sam_buf_corr_checker.sv
+rtl/csyn/sam_csyn_checker.sv
+rtl/csyn/sam_csyn_job_checker.sv
+rtl/csyn/sam_csyn_pass_checker.sv
+rtl/csyn/sam_csyn_upd_checker.sv
+rtl/kes/sam_kes_checker.sv
+rtl/chf/sam_chf_checker.sv
+rtl/row/sam_row_checker.sv
+rtl/seq/sam_seq_bind.sv
+rtl/seq/sam_seq_checker.sv
+rtl/out/sam_out_checker.sv
+rtl/csr/sam_csr_checker.sv
