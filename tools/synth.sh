@@ -1,0 +1,28 @@
+#!/usr/bin/env bash
+# Synthesis run with its log and summary
+set -euo pipefail
+
+top=$1
+out_dir=$2
+threads=$3
+libraries=$4
+dont_use=$5
+sdc=$6
+shift 6
+
+mkdir -p "$out_dir"
+rm -f "$out_dir/report.txt" "$out_dir/$top.v"
+
+# Synthesize, keeping the inner stages for the equivalence check
+echo "synth: $top at $threads threads, log in $out_dir/synth.log"
+if ! gatesyn tools/synth.tcl "$top" "$out_dir" "$threads" "$libraries" "$dont_use" "$sdc" "$@" \
+  >"$out_dir/synth.log" 2>&1; then
+  grep -E "^(ERROR|Error)" "$out_dir/synth.log" | head -20 || true
+  echo "synth: FAILED, see $out_dir/synth.log"
+  exit 1
+fi
+
+# Summarize
+test -s "$out_dir/report.txt"
+grep -E "^Warning" "$out_dir/synth.log" | sort | uniq -c | sort -rn | head -5 | sed 's/^/synth: /' || true
+sed 's/^/synth: /' "$out_dir/report.txt"

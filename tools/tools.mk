@@ -1,0 +1,60 @@
+# Elaboration, synthesis, layout and equivalence targets
+
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+
+ELAB_DIR := $(BUILD)/elab
+SYNTH_DIR := $(BUILD)/synth
+PNR_DIR := $(BUILD)/pnr
+SDC := $(ROOT)/syn/constraints.sdc
+LAYOUT_CONFIG := $(ROOT)/syn/config.mk
+
+RAM_MACROS := fakeram_256x128 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39
+PNR_UNITS ?= kes chf
+EQ_BUDGET_S ?= 3600
+
+# Slow-corner cells, then the macros, whose Liberty files are in ns
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib)
+MACRO_LIBS = $(foreach macro,$(RAM_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+.PHONY: elab synth pnr tools-check
+
+# whole-design lint: latches, loops, undriven and multiply driven nets
+elab:
+	@bash tools/elab.sh $(TOP) $(ELAB_DIR) $(RTL_F) $(MODELS_F) $(RAM_MACROS)
+
+tools-check:
+	@for tool in $(GATESYN) $(LAYPNR) $(EQCHECK); do \
+	  command -v $$tool >/dev/null || { echo "tools: $$tool is not on PATH"; exit 1; }; \
+	done
+	@test -n "$(FLOW_HOME)" -a -d "$(FLOW_HOME)/platforms/asap7" || \
+	  { echo "tools: set FLOW_HOME to the OpenROAD-flow-scripts flow folder"; exit 1; }
+
+# full-design synthesis at the slow corner
+synth: tools-check
+	@echo "synth: $(TOP) into $(SYNTH_DIR)"
+	@bash tools/synth.sh $(TOP) $(SYNTH_DIR) $(JOBS) "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" "$(SYNTH_DONT_USE)" \
+	  $(SDC) $(RTL_F)
+
+# one unit alone, top sam_<unit>
+synth-unit-%: tools-check
+	@echo "synth: sam_$* into $(SYNTH_DIR)/$*"
+	@bash tools/synth.sh sam_$* $(SYNTH_DIR)/$* $(JOBS) "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" "$(SYNTH_DONT_USE)" \
+	  $(SDC) $(RTL_F)
+
+# layout of each unit in PNR_UNITS, then the routed netlist against the RTL
+pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
+
+pnr-unit-%: synth-unit-%
+	@bash tools/pnr.sh $* sam_$* $(SYNTH_DIR)/$* $(PNR_DIR)/$* $(LAYOUT_CONFIG) $(JOBS) \
+	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" $(EQ_BUDGET_S) $(RTL_F)
+
+-include formal/formal.mk
