@@ -1,0 +1,35 @@
+# Samarinda-ECC layout configuration
+
+LAYOUT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# Design, one unit at a time
+UNIT ?= kes
+export PLATFORM = asap7
+export DESIGN_NAME ?= sam_$(UNIT)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export VERILOG_FILES ?= $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(LAYOUT_DIR)/constraints.sdc
+
+# Macros found in the netlist
+MACROS ?=
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.55
+export TNS_END_PERCENT = 100
+
+# The reset net is buffered only at placement, so it stays untimed in the floorplan step.
+export PRE_FLOORPLAN_TCL = $(LAYOUT_DIR)/floorplan_pre.tcl
+export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)/floorplan_post.tcl

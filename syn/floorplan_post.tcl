@@ -1,0 +1,2 @@
+# Reset paths back on after floorplan repair
+unset_path_exceptions -from [get_ports rst_n]
