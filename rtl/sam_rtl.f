@@ -18,14 +18,38 @@ rtl/if/sam_stat_if.sv
 rtl/if/sam_synpass_if.sv
 rtl/if/sam_verdict_if.sv
 rtl/ram/sam_ram_sp.sv
+rtl/ing/sam_ing_pool.sv
+rtl/ing/sam_ing_rst.sv
+rtl/ing/sam_ing_syn.sv
+rtl/ing/sam_ing_walk.sv
 rtl/ing/sam_ing.sv
 rtl/dtd/sam_dtd.sv
+rtl/buf/sam_buf_bank.sv
+rtl/buf/sam_buf_corr.sv
 rtl/buf/sam_buf.sv
+rtl/csyn/sam_csyn_horner.sv
+rtl/csyn/sam_csyn_job.sv
+rtl/csyn/sam_csyn_pass.sv
+rtl/csyn/sam_csyn_upd.sv
 rtl/csyn/sam_csyn.sv
+rtl/kes/sam_kes_core.sv
 rtl/kes/sam_kes.sv
+rtl/chf/sam_chf_search.sv
 rtl/chf/sam_chf.sv
+rtl/row/sam_row_fork.sv
+rtl/row/sam_row_locator.sv
+rtl/row/sam_row_solve.sv
+rtl/row/sam_row_table.sv
+rtl/row/sam_row_update.sv
 rtl/row/sam_row.sv
+rtl/seq/sam_seq_ctx.sv
+rtl/seq/sam_seq_ffs.sv
+rtl/seq/sam_seq_pass.sv
+rtl/seq/sam_seq_post.sv
+rtl/seq/sam_seq_slots.sv
 rtl/seq/sam_seq.sv
+rtl/out/sam_out_pack.sv
+rtl/out/sam_out_queue.sv
 rtl/out/sam_out.sv
 rtl/csr/sam_csr.sv
 rtl/top/sam_top.sv
