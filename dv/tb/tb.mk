@@ -1,6 +1,6 @@
 # Top-level testbench: one build, one run per dv/tests/NAME.test
 
-TB_BUILD := $(BUILD)/tb
+TB_BUILD ?= $(BUILD)/tb
 TB_MODEL_C := $(filter-out %_selftest.c,$(wildcard $(ROOT)/dv/model/*.c))
 TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/tb.f dv/checkers/*.sv dv/model/*.c dv/model/*.h dv/model/*.sv) \
   $(wildcard rtl/*/*.sv rtl/*/models/*.sv) $(RTL_F) $(MODELS_F)
