@@ -15,7 +15,6 @@ module sam_buf
 );
 
   localparam int QUEUE_DEPTH = 32;
-  localparam int PENDING_W = 16;
   localparam int BANK_CODES = 2 ** $bits(slice_t);
 
   typedef struct packed {
@@ -49,7 +48,6 @@ module sam_buf
   word_t                      syn_word;
   word_t                      drain_word;
   read_tag_t                  drain_tag;
-  logic      [ PENDING_W-1:0] pending_reads;
 
   // ingest is never refused
   assign ing_port.req_ready = rst_n;
@@ -193,16 +191,12 @@ module sam_buf
   assign ing_port.rsp_valid = 1'b0;
   assign ing_port.rsp_rdata = '0;
 
-  // count word reads, one pulse each
-  // Two reads can land in one cycle, so the surplus pulses are owed and paid on later cycles.
+  // count word reads, up to two per cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_reads <= '0;
-      stat.buf_rd   <= 1'b0;
+      stat.buf_rd <= '0;
     end else begin
-      pending_reads <= pending_reads + PENDING_W'(syn_fire && !syn_port.req_write) +
-          PENDING_W'(drain_fire) - PENDING_W'(pending_reads != '0);
-      stat.buf_rd <= pending_reads != '0;
+      stat.buf_rd <= 2'(syn_fire && !syn_port.req_write) + 2'(drain_fire);
     end
   end
 

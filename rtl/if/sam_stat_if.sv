@@ -18,7 +18,7 @@ interface sam_stat_if;
   logic         idle;
   logic [1:0]   kes_active;
   logic         chf_active;
-  logic         buf_rd;
+  logic [1:0]   buf_rd;
 
   modport solver(output kes_active);
   modport chien(output chf_active);

@@ -245,7 +245,7 @@ module tb;
                 ));
         end
       end
-      if (stat.buf_rd) pulses_since_reset++;
+      pulses_since_reset += int'(stat.buf_rd);
 
       // reads see every earlier write
       if (syn_fire && !syn_port.req_write) begin
@@ -457,7 +457,7 @@ module tb;
   task automatic check_read_count();
     wait_quiet();
     wait_cycles(8);
-    while (stat.buf_rd) @(posedge clk);
+    while (stat.buf_rd != '0) @(posedge clk);
     wait_cycles(2);
     check(pulses_since_reset == reads_since_reset, $sformatf(
           "read pulses %0d for %0d reads", pulses_since_reset, reads_since_reset));

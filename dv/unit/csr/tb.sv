@@ -292,7 +292,7 @@ module tb;
     stat.erase_off = 1'b0;
     stat.kes_active = '0;
     stat.chf_active = 1'b0;
-    stat.buf_rd = 1'b0;
+    stat.buf_rd = '0;
   endtask
 
   function automatic logic [127:0] random_record(bit allow_drop);
@@ -324,7 +324,7 @@ module tb;
       stat.erase_off = ($urandom_range(99) < pct / 4);
       stat.kes_active = heavy ? 2'b11 : 2'($urandom_range(3));
       stat.chf_active = heavy || ($urandom_range(1) == 1);
-      stat.buf_rd = heavy || ($urandom_range(1) == 1);
+      stat.buf_rd = heavy ? 2'd2 : 2'($urandom_range(2));
 
       // model
       drop = stat.rec[DB_DROPPED];
