@@ -646,6 +646,44 @@ static void test_detector(void) {
   check(detected, "random tracks declared dead within 64 rows and live again");
 }
 
+// Bytes corrected by row solves and by column decodes.
+static void test_corrections(void) {
+  int handle;
+  int rows = 0;
+  int k;
+
+  printf("selftest: correction counts\n");
+  handle = sm_block_new(700);
+  check(decode_ok(handle, 0) && sm_row_corrections(handle) == 0 && sm_col_corrections(handle) == 0,
+        "clean block corrects nothing");
+  sm_block_free(handle);
+
+  // one column of single-bit errors is fixed by the first column pass alone
+  handle = sm_block_new(701);
+  for (k = 0; k < 12; k++) {
+    sm_ch_flip_bit(handle, 20 * k + 3, 40, k % 8);
+    rows++;
+  }
+  check(decode_ok(handle, 0) && sm_col_corrections(handle) == rows && sm_row_corrections(handle) == 0,
+        "one failing column counts its bytes as column corrections");
+  sm_block_free(handle);
+
+  // the stall step corrects by rows
+  handle = sm_block_new(702);
+  sm_ch_stall(handle, 10, 100, 17, 0);
+  check(decode_ok(handle, 0) && sm_row_corrections(handle) >= 34 &&
+            sm_row_corrections(handle) + sm_col_corrections(handle) >= sm_bytes_changed(handle),
+        "2 x 17 stall counts row corrections");
+  printf("selftest: 2 x 17, %d row and %d column corrections, %d bytes changed\n", sm_row_corrections(handle),
+         sm_col_corrections(handle), sm_bytes_changed(handle));
+
+  // an early end counts only the passes run
+  sm_decode_mask(handle, 0, 350, 33, 1);
+  check(sm_row_corrections(handle) == 0 && sm_col_corrections(handle) == sm_bytes_changed(handle),
+        "early end at h 1 counts the first column pass only");
+  sm_block_free(handle);
+}
+
 int main(int argc, char **argv) {
   int seed = argc > 1 ? atoi(argv[1]) : 1;
 
@@ -665,6 +703,7 @@ int main(int argc, char **argv) {
   test_limits();
   test_four_track_rule();
   test_detector();
+  test_corrections();
   printf("model-selftest: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -57,6 +57,7 @@ static void row_apply(decode_state *state, int row, int col, uint8_t value) {
   }
   state->col_list[col] = 1;
   state->changes++;
+  block->row_corrections++;
 }
 
 static int column_pass(decode_state *state) {
@@ -94,6 +95,7 @@ static int column_pass(decode_state *state) {
       block->row_s2[row] ^= field_mul(err[row], field_mul(locator, locator));
       state->row_list[row] = 1;
       state->changes++;
+      block->col_corrections++;
     }
     memset(block->col_syn[col], 0, SM_CSYN);
     block->anchor[col] = (uint8_t)!state->four_track;
@@ -277,6 +279,8 @@ int sm_decode(int handle, const unsigned int *erase_map, int cap, int vote_thr, 
   cap = cap < 1 ? 1 : cap;
   block->h = 0;
   block->pp_rounds = 0;
+  block->row_corrections = 0;
+  block->col_corrections = 0;
   block->cap_hit = 0;
   block->early_end = 0;
   block->undecoded = 0;
@@ -395,6 +399,16 @@ int sm_h(int handle) {
 int sm_pp_rounds(int handle) {
   sm_block *block = decoded_block(handle);
   return block == NULL ? -1 : block->pp_rounds;
+}
+
+int sm_row_corrections(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->row_corrections;
+}
+
+int sm_col_corrections(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->col_corrections;
 }
 
 int sm_clean(int handle) {

@@ -66,6 +66,8 @@ int sm_out_byte(int handle, int row, int col);               // decoded byte
 int sm_out_user(int handle, int k);                          // decoded user byte k
 int sm_h(int handle);                                        // half-iterations of the last decode
 int sm_pp_rounds(int handle);                                // post-processing rounds that changed the block
+int sm_row_corrections(int handle);                          // bytes changed by row solves, post-processing included
+int sm_col_corrections(int handle);                          // bytes changed by column decodes
 int sm_clean(int handle);                                    // every row and column syndrome zero at the end
 int sm_cap_hit(int handle);                                  // ended at the cap
 int sm_early_end(int handle);                                // ended at stop_h

@@ -81,6 +81,8 @@ typedef struct sm_block {
   int decoded;
   int h;
   int pp_rounds;
+  int row_corrections;
+  int col_corrections;
   int clean;
   int cap_hit;
   int early_end;

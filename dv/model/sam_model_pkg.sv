@@ -53,6 +53,8 @@ package sam_model_pkg;
   import "DPI-C" function int sm_out_user(input int handle, input int k);
   import "DPI-C" function int sm_h(input int handle);
   import "DPI-C" function int sm_pp_rounds(input int handle);
+  import "DPI-C" function int sm_row_corrections(input int handle);
+  import "DPI-C" function int sm_col_corrections(input int handle);
   import "DPI-C" function int sm_clean(input int handle);
   import "DPI-C" function int sm_cap_hit(input int handle);
   import "DPI-C" function int sm_early_end(input int handle);

@@ -11,19 +11,28 @@ class sam_tb_cfg;
   int rate_pct = 100;
   int skew_rows;
   int late_rows;
+  int tail_late_block = -1;
   int jump_block = -1;
   int jump_by = 1000;
+  int jump2_block = -1;
+  int jump2_by = 1000;
   int flush_block = -1;
+  int flush_at[$];
 
   // channel
   real bsc;
   int dead_tracks;
   int dead_block;
   int dead_row;
+  int revive_block = -1;
   int missing;
   int malformed;
   int dups;
   int undecoded_block = -1;
+  int missing_at[$];
+  row_form_e malform_forms[$];
+  int sync_live_pct;
+  int sync_tracks;
   int colerr_cols;
   int colerr_max = 16;
   int colfail_cols;
@@ -49,11 +58,18 @@ class sam_tb_cfg;
   int dtd_window = -1;
   int dtd_dead = -1;
   int dtd_live = -1;
+  int dtd_at[$];
 
-  // reset
+  // reset, one point by block and row or a list of block:row pairs
   int reset_block = -1;
   int reset_row = 100;
+  int reset_blocks[$];
+  int reset_rows[$];
   int reset_cycles = 8;
+
+  // background register traffic, with BSQ_POP until this many descriptors
+  bit irq_storm;
+  int storm_pop_descriptors = 12;
 
   // run limits
   longint unsigned timeout_cycles = 0;
@@ -73,18 +89,27 @@ class sam_tb_cfg;
     void'($value$plusargs("rate=%d", rate_pct));
     void'($value$plusargs("skew=%d", skew_rows));
     void'($value$plusargs("late=%d", late_rows));
+    void'($value$plusargs("tail_late_block=%d", tail_late_block));
     void'($value$plusargs("jump_block=%d", jump_block));
     void'($value$plusargs("jump_by=%d", jump_by));
+    void'($value$plusargs("jump2_block=%d", jump2_block));
+    void'($value$plusargs("jump2_by=%d", jump2_by));
     void'($value$plusargs("flush_block=%d", flush_block));
+    if ($value$plusargs("flush_at=%s", text)) parse_list(text, flush_at);
 
     if ($value$plusargs("bsc=%s", text)) bsc = text.atoreal();
     if ($value$plusargs("dead_tracks=%h", value)) dead_tracks = value;
     void'($value$plusargs("dead_block=%d", dead_block));
     void'($value$plusargs("dead_row=%d", dead_row));
+    void'($value$plusargs("revive_block=%d", revive_block));
     void'($value$plusargs("missing=%d", missing));
     void'($value$plusargs("malformed=%d", malformed));
     void'($value$plusargs("dups=%d", dups));
     void'($value$plusargs("undecoded_block=%d", undecoded_block));
+    if ($value$plusargs("missing_at=%s", text)) parse_list(text, missing_at);
+    if ($value$plusargs("malform_forms=%s", text)) parse_forms(text, malform_forms);
+    void'($value$plusargs("sync_live=%d", sync_live_pct));
+    if ($value$plusargs("sync_tracks=%h", value)) sync_tracks = value;
     void'($value$plusargs("colerr_cols=%d", colerr_cols));
     void'($value$plusargs("colerr_max=%d", colerr_max));
     void'($value$plusargs("colfail_cols=%d", colfail_cols));
@@ -108,10 +133,24 @@ class sam_tb_cfg;
     void'($value$plusargs("dtd_window=%d", dtd_window));
     void'($value$plusargs("dtd_dead=%d", dtd_dead));
     void'($value$plusargs("dtd_live=%d", dtd_live));
+    if ($value$plusargs("dtd_at=%s", text)) parse_list(text, dtd_at);
 
     void'($value$plusargs("reset_block=%d", reset_block));
     void'($value$plusargs("reset_row=%d", reset_row));
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    if ($value$plusargs("reset_at=%s", text)) begin
+      int pairs[$];
+      parse_list(text, pairs);
+      for (int i = 0; i + 1 < pairs.size(); i += 2) begin
+        reset_blocks.push_back(pairs[i]);
+        reset_rows.push_back(pairs[i+1]);
+      end
+    end else if (reset_block >= 0) begin
+      reset_blocks.push_back(reset_block);
+      reset_rows.push_back(reset_row);
+    end
+    irq_storm = $test$plusargs("irq_storm");
+    void'($value$plusargs("storm_pop=%d", storm_pop_descriptors));
 
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = longint'(value);
     void'($value$plusargs("idle_limit=%d", idle_limit));
@@ -123,16 +162,50 @@ class sam_tb_cfg;
     end
   endfunction
 
-  // comma-separated integers
+  // integers separated by commas or colons
   static function void parse_list(string text, ref int values[$]);
     int start;
     start = 0;
     for (int i = 0; i <= text.len(); i++) begin
-      if (i == text.len() || text[i] == ",") begin
+      if (i == text.len() || text[i] == "," || text[i] == ":") begin
         if (i > start) values.push_back(text.substr(start, i - 1).atoi());
         start = i + 1;
       end
     end
+  endfunction
+
+  // malformed row kinds by name
+  static function void parse_forms(string text, ref row_form_e forms[$]);
+    int start;
+    string word;
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        word = text.substr(start, i - 1);
+        case (word)
+          "keep":  forms.push_back(FORM_BAD_KEEP);
+          "short": forms.push_back(FORM_SHORT);
+          "long":  forms.push_back(FORM_LONG);
+          "track": forms.push_back(FORM_BAD_TRACK);
+          "tuser": forms.push_back(FORM_TUSER_CHANGE);
+          default: $fatal(1, "unknown malformed row kind '%s'", word);
+        endcase
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // reset points whose block comes before the block of this index
+  function int resets_before(int index);
+    int count;
+    count = 0;
+    foreach (reset_blocks[i]) if (index > reset_blocks[i]) count++;
+    return count;
+  endfunction
+
+  function int reset_row_of(int index);
+    foreach (reset_blocks[i]) if (reset_blocks[i] == index) return reset_rows[i];
+    return -1;
   endfunction
 
   function void show();

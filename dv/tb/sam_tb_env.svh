@@ -14,6 +14,13 @@ class sam_env extends sam_marker_sink;
   int dead_thr;
   int live_thr;
   int resets;
+  int resets_in_ingest;
+  int resets_in_syndromes;
+  int resets_in_decode;
+  int resets_in_drain;
+  int dtd_writes;
+  int flush_kinds[2][3];
+  bit stream_done;
   longint unsigned last_progress;
   int records_before_reset;
 
@@ -99,8 +106,17 @@ class sam_env extends sam_marker_sink;
     case (entry.marker)
       MARK_FLUSH: begin
         repeat (20) @(posedge vif.clk);
+        sam_report::note($sformatf(
+                         "flush with %0d open blocks%s",
+                         ingest.open_blocks.size(),
+                         entry.value > 0 ? $sformatf(
+                             ", a row paused at beat %0d", entry.value
+                         ) : ""
+                         ));
+        flush_kinds[entry.value>0][ingest.open_blocks.size()]++;
         flush();
       end
+      MARK_DTD: dtd_settings(entry.values[0], entry.values[1], entry.values[2]);
       MARK_RESET: mid_traffic_reset();
       MARK_DEADLINE: begin
         fork
@@ -125,18 +141,67 @@ class sam_env extends sam_marker_sink;
     apb.access(1'b1, REG_CTRL, 32'h0000_0100, 4'hF, rdata, error);
     ingest.flush();
     if (error) sam_report::fail("apb: flush answered PSLVERR");
+
+    // let the close reach ingest before the next beat
+    repeat (4) @(posedge vif.clk);
+  endtask
+
+  // Detector settings in mid-stream, -1 keeps a field. Each write restarts every window and
+  // keeps the dead or live states, and the reference replay restarts with it.
+  task dtd_settings(int new_window, int new_dead, int new_live);
+    logic [31:0] value;
+    repeat (20) @(posedge vif.clk);
+    if (new_window >= 0) begin
+      apb.write(REG_DTD_WINDOW, new_window);
+      window = new_window == 0 ? 1 : (new_window > DTD_WINDOW_MAX ? DTD_WINDOW_MAX : new_window);
+    end
+    if (new_dead >= 0 || new_live >= 0) begin
+      if (new_dead >= 0) dead_thr = new_dead;
+      if (new_live >= 0) live_thr = new_live;
+      apb.write(REG_DTD_THRESH, {3'b000, 13'(live_thr), 3'b000, 13'(dead_thr)});
+    end
+    ingest.dtd_config(window, dead_thr, live_thr);
+    dtd_writes++;
+    sam_report::note($sformatf(
+                     "detector settings: window %0d, dead at %0d, live at %0d, dead tracks %08h",
+                     window,
+                     dead_thr,
+                     live_thr,
+                     sm_dtd_mask()
+                     ));
+    repeat (8) @(posedge vif.clk);
+    apb.read(REG_DEAD_TRACKS, value);
+    sam_report::check(value == sm_dtd_mask(), $sformatf(
+                      "DEAD_TRACKS %08h after the settings write, model %08h", value, sm_dtd_mask()
+                      ));
   endtask
 
   // reset in mid-traffic, with a row beat and an APB access right behind it
   task mid_traffic_reset();
     logic [31:0] rdata;
     bit error;
+    bit syndromes;
+    bit decoding;
+    bit draining;
+
+    // the decoder context covers the syndrome pass too, passes begin with the first job
+    syndromes = hub.current != null && hub.current.col_jobs == 0 && hub.current.row_jobs == 0;
+    decoding  = hub.current != null && !syndromes;
+    draining  = host.building != null || vif.hout_tvalid;
     sam_report::note($sformatf(
-                     "reset in mid-traffic: %0d blocks open, %0d awaiting descriptors",
+                     "reset in mid-traffic: %0d blocks open, %0d awaiting descriptors, syndrome pass %s, decoder %s, drain %s",
                      ingest.open_blocks.size(),
-                     board.pending()
+                     board.pending(),
+                     syndromes ? "busy" : "idle",
+                     decoding ? "busy" : "idle",
+                     draining ? "busy" : "idle"
                      ));
     resets++;
+    if (ingest.open_blocks.size() > 0) resets_in_ingest++;
+    if (syndromes) resets_in_syndromes++;
+    if (decoding) resets_in_decode++;
+    if (draining) resets_in_drain++;
+    host.force_ready_until = cycle_now + longint'(cfg.reset_cycles) + 8;
     pulse_reset(cfg.reset_cycles);
     host.hold_until = 0;
     vif.hout_tready <= 1'b1;
@@ -147,6 +212,22 @@ class sam_env extends sam_marker_sink;
         sam_report::check(rdata == ID_VALUE && !error, $sformatf(
                           "first access after reset reads ID %08h", rdata));
         configure(1'b0);
+      end
+
+      // every port in the first cycle after reset
+      begin
+        @(posedge vif.clk);
+        sam_report::check(
+            vif.rst_n && vif.rd_tvalid && vif.rd_tready && vif.psel && !vif.penable
+            && vif.hout_tready && vif.sts_tready && vif.wr_tready,
+            $sformatf(
+            "first cycle after reset: row beat %0d/%0d, APB setup %0d, hout and sts ready %0d%0d",
+            vif.rd_tvalid,
+            vif.rd_tready,
+            vif.psel,
+            vif.hout_tready,
+            vif.sts_tready
+            ));
       end
     join_none
   endtask
@@ -270,6 +351,7 @@ class sam_env extends sam_marker_sink;
     logic [31:0] status;
     logic [31:0] irq_want;
     logic [31:0] words[4];
+    logic [127:0] queued[$];
     int records;
     int level;
 
@@ -284,20 +366,49 @@ class sam_env extends sam_marker_sink;
     check_counter(REG_CNT_MALFORMED, "CNT_MALFORMED", ingest.malformed_rows);
     check_counter(REG_CNT_BUF_READS, "CNT_BUF_READS",
                   int'(hub.syn_read_total + hub.drain_read_total));
+    sam_report::note($sformatf(
+                     "buffer reads: %0d by the syndrome pass (last at %0d), %0d by the drain (last at %0d), %0d counted by the buffer (last at %0d)",
+                     hub.syn_read_total,
+                     hub.last_syn_read,
+                     hub.drain_read_total,
+                     hub.last_drain_read,
+                     hub.buf_rd_events,
+                     hub.last_buf_rd
+                     ));
+    check_counter(REG_CNT_ROW_CORR, "CNT_ROW_CORR", int'(board.reg_row_corr));
+    check_counter(REG_CNT_COL_CORR, "CNT_COL_CORR", int'(board.reg_col_corr));
+    sam_report::check(
+        board.reg_row_corr == longint'(hub.row_corr_total)
+        && board.reg_col_corr == longint'(hub.col_corr_total),
+        $sformatf(
+        "corrections counted by the sequencer: %0d by rows, %0d by columns, model %0d and %0d",
+        hub.row_corr_total,
+        hub.col_corr_total,
+        board.reg_row_corr,
+        board.reg_col_corr
+        ));
     records = board.records.size();
-    check_counter(REG_CNT_QUEUE_OVF, "CNT_QUEUE_OVF",
-                  records > BSQ_DEPTH ? records - BSQ_DEPTH : 0);
+    check_counter(REG_CNT_QUEUE_OVF, "CNT_QUEUE_OVF", hub.queue_ovf_count);
+    if (!cfg.irq_storm) begin
+      sam_report::check(
+          hub.queue_ovf_count == (records > BSQ_DEPTH ? records - BSQ_DEPTH : 0), $sformatf(
+          "%0d records lost to a full queue, %0d descriptors sent", hub.queue_ovf_count, records));
+    end
     apb.read(REG_DEAD_TRACKS, value);
     sam_report::check(value == sm_dtd_mask(), $sformatf(
                       "DEAD_TRACKS %08h, model %08h", value, sm_dtd_mask()));
 
     // status
-    level = records > BSQ_DEPTH ? BSQ_DEPTH : records;
+    level = hub.bsq.size();
+    if (!cfg.irq_storm) begin
+      sam_report::check(level == (records > BSQ_DEPTH ? BSQ_DEPTH : records), $sformatf(
+                        "%0d records queued for %0d descriptors", level, records));
+    end
     apb.read(REG_STATUS, status);
     sam_report::check(status == {19'h0, 5'(level), 3'b000, 1'b0, 1'b1, 3'(NUM_SLOTS)}, $sformatf(
                       "STATUS %08h when idle with %0d records queued", status, level));
 
-    // interrupt status
+    // interrupt status, from the outcomes unless register traffic cleared bits on the way
     irq_want = '0;
     irq_want[IRQ_RECORD] = records > 0;
     irq_want[IRQ_QUEUE_OVF] = records > BSQ_DEPTH;
@@ -306,6 +417,8 @@ class sam_env extends sam_marker_sink;
     irq_want[IRQ_DEADLINE] = board.reg_deadline > 0;
     irq_want[IRQ_ERASE_OFF] = board.reg_erase_off > 0;
     irq_want[IRQ_FAILED] = board.reg_failed > 0;
+    if (cfg.irq_storm) irq_want = 32'(hub.irq_status);
+    apb.write(REG_IRQ_EN, 32'h7F);
     apb.read(REG_IRQ_STATUS, value);
     sam_report::check(value == irq_want, $sformatf("IRQ_STATUS %08h, expected %08h", value, irq_want
                       ));
@@ -317,23 +430,36 @@ class sam_env extends sam_marker_sink;
     sam_report::check(value == 0 && vif.irq == 1'b0, $sformatf(
                       "IRQ_STATUS %08h and irq %0d after clearing", value, vif.irq));
 
-    // block-status queue in block order
+    // block-status queue in block order, the oldest records when nothing popped them
+    queued = hub.bsq;
     for (int i = 0; i < level; i++) begin
+      logic [127:0] want;
+      want = cfg.irq_storm ? queued[i] : board.records[i][127:0];
       for (int w = 0; w < 4; w++) apb.read(REG_BSQ_DATA0 + 12'(4 * w), words[w]);
-      sam_report::check({words[3], words[2], words[1], words[0]} == board.records[i][127:0],
-                        $sformatf(
-                        "status record %0d: %032h, descriptor %032h",
+      sam_report::check({words[3], words[2], words[1], words[0]} == want, $sformatf(
+                        "status record %0d: %032h, expected %032h",
                         i,
                         {
                           words[3], words[2], words[1], words[0]
                         },
-                        board.records[i][127:0]
+                        want
                         ));
       apb.write(REG_BSQ_POP, 0);
     end
     apb.read(REG_STATUS, status);
     sam_report::check(status[12:8] == 0, $sformatf(
                       "queue level %0d after popping every record", status[12:8]));
+
+    sam_report::figure($sformatf(
+                       "registers: %0d reads checked by the shadow, %0d clears met a set, %0d pops met a push (%0d when full), %0d records lost, irq masked %0d and high %0d cycles",
+                       hub.shadow_reads,
+                       hub.w1c_collision_total(),
+                       hub.pop_push_same_cycle,
+                       hub.pop_push_full,
+                       hub.queue_overflows,
+                       hub.irq_masked_cycles,
+                       hub.irq_high_cycles
+                       ));
 
     // counters clear together, command bits read as zero
     apb.write(REG_CTRL, 32'h0000_0200);
@@ -406,8 +532,28 @@ class sam_env extends sam_marker_sink;
                        real'(chien) / blocks,
                        activity
                        ));
-    sam_report::figure($sformatf("corrected bytes: %0d by rows, %0d by columns", row_corr, col_corr
+    sam_report::figure($sformatf(
+                       "corrected bytes: %0d by rows, %0d by columns, checked per block in %0d blocks",
+                       row_corr,
+                       col_corr,
+                       board.corr_blocks_checked
                        ));
+    sam_report::figure($sformatf(
+                       "stream: %0d flushes (%0d with two open blocks, %0d rows cut), %0d detector writes, %0d resets (%0d with open blocks, %0d in a syndrome pass, %0d in a decode, %0d in a drain)",
+                       ingest.flushes,
+                       ingest.flushes_two_open,
+                       ingest.rows_cut_by_flush,
+                       dtd_writes,
+                       resets,
+                       resets_in_ingest,
+                       resets_in_syndromes,
+                       resets_in_decode,
+                       resets_in_drain
+                       ));
+    foreach (driver.forms_sent[form]) begin
+      if (form != FORM_WELL)
+        sam_report::figure($sformatf("%0d rows sent as %s", driver.forms_sent[form], form.name()));
+    end
     if (board.h2_count > 0) begin
       sam_report::figure($sformatf(
                          "block close to end of half-iteration 2: highest %0d, mean %.0f cycles (target 10000)",
@@ -472,8 +618,94 @@ class sam_env extends sam_marker_sink;
     end
   endtask
 
+  // Background register traffic. Until storm_pop descriptors have been sent it writes IRQ_STATUS,
+  // BSQ_POP and IRQ_EN back to back, and aims a clear or a pop at the cycle of the next record push.
+  // Then it stops popping so that the queue overflows.
+  task irq_storm();
+    logic [31:0] rdata;
+    logic [31:0] data;
+    logic [11:0] addr;
+    bit write;
+    bit error;
+    int choice;
+    int aimed;
+    int aimed_full;
+    bit full;
+    longint unsigned target;
+    while (!stream_done) begin
+      bit popping;
+      logic [11:0] check_addr;
+      popping = board.descriptors < cfg.storm_pop_descriptors;
+
+      // The push time is known to a cycle or so, so the aim steps through three offsets. Once the
+      // queue is full a few pops are aimed too.
+      target = hub.next_push_time();
+      full = hub.bsq.size() == BSQ_DEPTH && aimed_full < 6;
+      if ((popping || full) && target > cycle_now + 4 && target < cycle_now + 40) begin
+        target = target + longint'((full ? aimed_full : aimed) % 3) - 1;
+        addr   = full || (aimed / 3) % 2 == 0 ? REG_BSQ_POP : REG_IRQ_STATUS;
+        if (full) aimed_full++;
+        else aimed++;
+        while (cycle_now + 2 < target) @(posedge vif.clk);
+        apb.access(1'b1, addr, 32'h7F, 4'hF, rdata, error, 1'b1);
+        apb.access(1'b0, addr == REG_BSQ_POP ? REG_STATUS : REG_IRQ_STATUS, 32'h0, 4'h0, rdata,
+                   error, 1'b1);
+        continue;
+      end
+      if (!popping && !sam_rand::chance(5)) begin
+        @(posedge vif.clk);
+        continue;
+      end
+
+      // a clear or a pop is read back at once, so that the shadow sees its outcome
+      choice = sam_rand::range(0, 99);
+      write = 1'b1;
+      data = 32'(sam_rand::next());
+      check_addr = '1;
+      if (choice < 40) begin
+        addr = REG_IRQ_STATUS;
+        if (sam_rand::chance(80)) data[IRQ_RECORD] = 1'b1;
+        check_addr = REG_IRQ_STATUS;
+      end else if (choice < 75) begin
+        addr  = popping ? REG_BSQ_POP : REG_STATUS;
+        write = popping;
+        if (popping) check_addr = REG_STATUS;
+      end else if (choice < 85) begin
+        addr = REG_IRQ_EN;
+      end else begin
+        addr  = REG_BSQ_DATA0 + 12'(4 * sam_rand::range(0, 3));
+        write = 1'b0;
+      end
+      apb.access(write, addr, data, 4'hF, rdata, error, sam_rand::chance(80));
+      if (error) sam_report::fail($sformatf("apb: access to %03h answered PSLVERR", addr));
+      if (check_addr != '1) apb.access(1'b0, check_addr, 32'h0, 4'h0, rdata, error, 1'b1);
+    end
+  endtask
+
+  // named expectations at the end, separated by commas
   function void end_expectations();
-    case (cfg.expect_kind)
+    string names[$];
+    int start;
+    start = 0;
+    for (int i = 0; i <= cfg.expect_kind.len(); i++) begin
+      if (i == cfg.expect_kind.len() || cfg.expect_kind[i] == ",") begin
+        if (i > start) names.push_back(cfg.expect_kind.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+    foreach (names[n]) end_expectation(names[n]);
+    sam_report::check(
+        board.data_blocks + board.dropped_blocks >= cfg.blocks - 2 * cfg.reset_blocks.size(),
+        $sformatf(
+        "%0d blocks generated, %0d decoded and %0d dropped",
+        cfg.blocks,
+        board.data_blocks,
+        board.dropped_blocks
+        ));
+  endfunction
+
+  function void end_expectation(string name);
+    case (name)
       "cap": sam_report::check(board.cap_blocks > 0, "at least one block ends at the cap");
       "drops": sam_report::check(board.drop_records > 0, "host stall leads to a drop record");
       "early": sam_report::check(board.early_blocks > 0, "at least one block ends early");
@@ -483,16 +715,77 @@ class sam_env extends sam_marker_sink;
       "live":
       sam_report::check(ingest.dead_ever == 0, $sformatf(
                         "no live track declared dead (ever %08h)", ingest.dead_ever));
-      default: ;
+      "deadline":
+      sam_report::check(
+          board.deadline_blocks > 0 && board.max_early_h >= 2 && board.preempt_blocks == 0,
+          $sformatf(
+          "%0d blocks end at the deadline, the latest after h %0d, %0d preempted",
+          board.deadline_blocks,
+          board.max_early_h,
+          board.preempt_blocks
+          ));
+      "erase_off":
+      sam_report::check(board.erase_off_blocks > 0, $sformatf(
+                        "%0d blocks decoded with track erasures off", board.erase_off_blocks));
+      "undecoded":
+      sam_report::check(board.undecoded_blocks > 0, $sformatf(
+                        "%0d blocks left undecoded", board.undecoded_blocks));
+      "flush": begin
+        for (int mid = 0; mid < 2; mid++) begin
+          for (int open = 1; open <= 2; open++) begin
+            sam_report::check(flush_kinds[mid][open] > 0, $sformatf(
+                              "%0d flushes %s with %0d open blocks",
+                              flush_kinds[mid][open],
+                              mid != 0 ? "in mid-row" : "between rows",
+                              open
+                              ));
+          end
+        end
+        sam_report::check(ingest.rows_cut_by_flush > 0, $sformatf(
+                          "%0d rows cut by a flush", ingest.rows_cut_by_flush));
+      end
+      "forms": begin
+        row_form_e forms[4] = '{FORM_BAD_KEEP, FORM_SHORT, FORM_LONG, FORM_BAD_TRACK};
+        foreach (forms[f]) begin
+          sam_report::check(driver.forms_sent.exists(forms[f]), $sformatf(
+                            "a %s row was sent", forms[f].name()));
+        end
+      end
+      "dtd":
+      sam_report::check(
+          dtd_writes > 0 && ingest.dead_ever != 0, $sformatf(
+          "%0d detector settings writes, tracks ever dead %08h", dtd_writes, ingest.dead_ever));
+      "resets":
+      sam_report::check(
+          resets_in_ingest > 0 && resets_in_syndromes > 0 && resets_in_decode > 0 && resets_in_drain > 0,
+          $sformatf(
+          "resets: %0d with open blocks, %0d in a syndrome pass, %0d in a decode, %0d in a drain",
+          resets_in_ingest,
+          resets_in_syndromes,
+          resets_in_decode,
+          resets_in_drain
+          ));
+      "storm": begin
+        sam_report::check(hub.w1c_verified > 0, $sformatf(
+                          "%0d IRQ_STATUS clears met a set of the same bit (RECORD %0d), %0d read back set",
+                          hub.w1c_collision_total(),
+                          hub.w1c_collisions[IRQ_RECORD],
+                          hub.w1c_verified
+                          ));
+        sam_report::check(hub.pop_push_verified > 0, $sformatf(
+                          "%0d pops in the cycle of a push, %0d read back with the level of both",
+                          hub.pop_push_same_cycle,
+                          hub.pop_push_verified
+                          ));
+        sam_report::check(hub.queue_overflows > 0 && hub.irq_masked_cycles > 0, $sformatf(
+                          "%0d records lost to a full queue, %0d cycles with a masked status bit",
+                          hub.queue_overflows,
+                          hub.irq_masked_cycles
+                          ));
+      end
+      "clean", "stall_clears", "stall_fails", "vote", "eps32": ;
+      default: $fatal(1, "unknown expectation '%s'", name);
     endcase
-    sam_report::check(
-        board.data_blocks + board.dropped_blocks >= cfg.blocks - (cfg.reset_block >= 0 ? 2 : 0),
-        $sformatf(
-        "%0d blocks generated, %0d decoded and %0d dropped",
-        cfg.blocks,
-        board.data_blocks,
-        board.dropped_blocks
-        ));
   endfunction
 
   function void finish_test();
@@ -533,7 +826,13 @@ class sam_env extends sam_marker_sink;
     fork
       stimulus.run();
     join_none
+    if (cfg.irq_storm) begin
+      fork
+        irq_storm();
+      join_none
+    end
     driver.run();
+    stream_done = 1'b1;
     sam_report::note($sformatf(
                      "stream sent: %0d rows, %0d beats", driver.rows_sent, driver.beats_sent));
     repeat (50) @(posedge vif.clk);

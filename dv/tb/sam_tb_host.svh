@@ -12,6 +12,7 @@ class sam_host_sink;
   virtual sam_tb_if vif;
   sam_tb_cfg cfg;
   longint unsigned hold_until;
+  longint unsigned force_ready_until;
   bit hold;
   sam_hout_block building;
   sam_hout_block blocks[$];
@@ -82,6 +83,10 @@ class sam_host_sink;
       // ready for the next cycle
       vif.hout_tready <= !stalled() && sam_rand::chance(cfg.hout_ready_pct);
       vif.sts_tready  <= !stalled() && sam_rand::chance(cfg.sts_ready_pct);
+      if (cycle_now < force_ready_until) begin
+        vif.hout_tready <= 1'b1;
+        vif.sts_tready  <= 1'b1;
+      end
     end
   endtask
 endclass

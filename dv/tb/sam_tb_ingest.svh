@@ -5,6 +5,8 @@ class sam_ingest_model;
   sam_stimulus stimulus;
   sam_block_rec open_blocks[$];
   sam_block_rec opened[$];
+  int unsigned newest_number;
+  bit newest_valid;
   int open_count;
   int cap;
   int vote;
@@ -15,6 +17,9 @@ class sam_ingest_model;
   int malformed_rows;
   int missing_rows;
   int rows_reported;
+  int rows_cut_by_flush;
+  int flushes;
+  int flushes_two_open;
 
   // detection of dead tracks
   int track_reports[NUM_TRACKS];
@@ -40,6 +45,7 @@ class sam_ingest_model;
 
   function void reset();
     open_blocks.delete();
+    newest_valid = 1'b0;
     late_rows = 0;
     dup_rows = 0;
     malformed_rows = 0;
@@ -120,18 +126,26 @@ class sam_ingest_model;
     end
   endfunction
 
-  function void flush();
+  function void close_all();
     while (open_blocks.size() > 0) close_block(open_blocks[0]);
   endfunction
 
-  // outcome of a row by its block number, at its first beat
+  // A flush also forgets the newest block, so the next row opens its block whatever its number.
+  function void flush();
+    flushes++;
+    if (open_blocks.size() == 2) flushes_two_open++;
+    close_all();
+    newest_valid = 1'b0;
+  endfunction
+
+  // outcome of a row by its block number against the newest block opened, at its first beat
   function sam_block_rec row_begin(int unsigned number);
     int delta;
     foreach (open_blocks[i]) begin
       if (open_blocks[i].number == number) return open_blocks[i];
     end
-    if (open_blocks.size() > 0) begin
-      delta = signed_delta(number, open_blocks[open_blocks.size()-1].number);
+    if (newest_valid) begin
+      delta = signed_delta(number, newest_number);
       if (delta >= 1) begin
         while (open_blocks.size() > 0 &&
                signed_delta(number, open_blocks[0].number) >= 2) begin close_block(open_blocks[0]);
@@ -139,11 +153,13 @@ class sam_ingest_model;
       end else if (delta > -LATE_WINDOW) begin
         return null;
       end else begin
-        flush();
+        close_all();
       end
     end
     if (open_blocks.size() == 2) close_block(open_blocks[0]);
     open_block(number);
+    newest_number = number;
+    newest_valid  = 1'b1;
     return open_blocks[open_blocks.size()-1];
   endfunction
 
@@ -154,6 +170,13 @@ class sam_ingest_model;
     bit exact;
     if (rec == null) begin
       late_rows++;
+      return;
+    end
+
+    // A flush closed the block while the row was in flight. The row is dropped without a count,
+    // and it stays a missing row of the closed block.
+    if (rec.closed) begin
+      rows_cut_by_flush++;
       return;
     end
     if (cfg.verbose > 1) begin

@@ -73,7 +73,29 @@ module sam_tb_probe
     input slice_t drain_req_slice,
     input row_t   drain_req_row,
     input logic   drain_rsp_valid,
-    input word_t  drain_rsp_rdata
+    input word_t  drain_rsp_rdata,
+
+    // status events to the registers
+    input logic         stat_rec_valid,
+    input logic [127:0] stat_rec,
+    input logic [  1:0] stat_row_corr_num,
+    input logic [  5:0] stat_col_corr_num,
+    input logic         stat_drop_block,
+    input logic         stat_preempt,
+    input logic         stat_deadline,
+    input logic         stat_erase_off,
+    input logic         stat_buf_rd,
+
+    // register port
+    input logic [11:0] paddr,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic        pready,
+    input logic [31:0] prdata,
+    input logic        irq
 );
   import sam_tb_pkg::*;
 
@@ -92,6 +114,17 @@ module sam_tb_probe
   word_addr_t drain_pending[$];
   row_addr_t row_pending[$];
   logic active_before;
+  logic [6:0] regs_events;
+  logic regs_stats_clear;
+
+  always_comb begin
+    regs_events = '0;
+    regs_events[IRQ_DROPPED] = stat_drop_block;
+    regs_events[IRQ_PREEMPT] = stat_preempt;
+    regs_events[IRQ_DEADLINE] = stat_deadline;
+    regs_events[IRQ_ERASE_OFF] = stat_erase_off;
+    regs_stats_clear = psel && penable && pready && pwrite && paddr == REG_CTRL && pstrb[1] && pwdata[9];
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -146,6 +179,14 @@ module sam_tb_probe
           syn_pending.push_back('{syn_req_slot, syn_req_slice, syn_req_row});
         end
       end
+
+      if (stat_buf_rd) hub.on_buf_rd();
+
+      // corrections counted and the register shadow
+      if (stat_row_corr_num != 0 || stat_col_corr_num != 0)
+        hub.on_corr_counts(int'(stat_row_corr_num), int'(stat_col_corr_num));
+      hub.on_regs_cycle(psel && penable && pready, pwrite, paddr, pwdata, pstrb, prdata, irq,
+                        stat_rec_valid, stat_rec, regs_events, regs_stats_clear);
 
       // drain words
       if (drain_rsp_valid) begin

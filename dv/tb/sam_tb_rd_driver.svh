@@ -12,6 +12,8 @@ class sam_rd_driver;
   longint unsigned schedule_start;
   longint unsigned rows_sent;
   longint unsigned beats_sent;
+  int forms_sent[row_form_e];
+  sam_stream_entry pause;
 
   function new(sam_tb_cfg cfg, virtual sam_tb_if vif, sam_stimulus stimulus,
                sam_marker_sink markers);
@@ -44,6 +46,8 @@ class sam_rd_driver;
     int beats;
     logic [TUSER_W-1:0] user;
     beats = BEATS_PER_ROW;
+    if (forms_sent.exists(item.form)) forms_sent[item.form]++;
+    else forms_sent[item.form] = 1;
     if (item.form == FORM_SHORT) beats = item.form_beat + 1;
     if (item.form == FORM_LONG) beats = BEATS_PER_ROW + item.extra_beats;
     if (max_beats > 0 && max_beats < beats) beats = max_beats;
@@ -70,6 +74,13 @@ class sam_rd_driver;
         keep = (beat == BEATS_PER_ROW - 1) ? 16'hFFFF : 16'h7FFF;
       if (item.form == FORM_TUSER_CHANGE && beat >= item.form_beat)
         beat_user[TU_FLAG_BIT] = ~user[TU_FLAG_BIT];
+
+      // a marker held for this beat, with the row paused around it
+      if (pause != null && beat == pause.value) begin
+        vif.rd_tvalid <= 1'b0;
+        markers.handle_marker(pause);
+        pause = null;
+      end
 
       // random gap inside the row
       if (beat > 0 && !item.packed_beats) begin
@@ -99,6 +110,10 @@ class sam_rd_driver;
     forever begin
       while (stimulus.queue.size() == 0) @(posedge vif.clk);
       entry = stimulus.queue.pop_front();
+      if (entry.marker == MARK_FLUSH && entry.value > 0) begin
+        pause = entry;
+        continue;
+      end
       if (entry.marker != MARK_NONE) begin
         markers.handle_marker(entry);
         if (entry.marker == MARK_END) begin

@@ -17,6 +17,7 @@ class sam_scoreboard;
   int preempt_blocks;
   int deadline_blocks;
   int cap_blocks;
+  int max_early_h;
   int pp_blocks;
   int erase_off_blocks;
   int undecoded_blocks;
@@ -31,6 +32,9 @@ class sam_scoreboard;
   int reg_deadline;
   int reg_dropped;
   int reg_erase_off;
+  longint reg_row_corr;
+  longint reg_col_corr;
+  int corr_blocks_checked;
   int max_h;
   longint sum_h;
   desc_t records[$];
@@ -67,6 +71,8 @@ class sam_scoreboard;
     reg_deadline = 0;
     reg_dropped = 0;
     reg_erase_off = 0;
+    reg_row_corr = 0;
+    reg_col_corr = 0;
   endfunction
 
   function int pending();
@@ -197,6 +203,17 @@ class sam_scoreboard;
     // the drain hand-off it came from
     handoff = null;
     if (hub.handoffs.size() > 0) handoff = hub.handoffs.pop_front();
+    // the status record pushed for it
+    if (hub.rec_pushes.size() == 0) begin
+      sam_report::fail($sformatf("descriptor of block %0d without a status record", beat0[15:0]));
+    end else begin
+      logic [127:0] record;
+      record = hub.rec_pushes.pop_front();
+      sam_report::check(
+          record === got[127:0], $sformatf(
+          "status record %032h of block %0d, descriptor %032h", record, beat0[15:0], got[127:0]));
+    end
+
     if (handoff == null)
       sam_report::fail($sformatf(
                        "descriptor of block %0d without a hand-off to the drain", beat0[15:0]));
@@ -333,11 +350,15 @@ class sam_scoreboard;
     if (got[DB_PREEMPT]) reg_preempt++;
     if (got[DB_DEADLINE]) reg_deadline++;
     if (got[DB_ERASE_OFF]) reg_erase_off++;
+    reg_row_corr += longint'(sm_row_corrections(rec.handle));
+    reg_col_corr += longint'(sm_col_corrections(rec.handle));
     if (got[DB_CLEAN]) clean_blocks++;
     if (got[DB_FAILED]) failed_blocks++;
     if (got[DB_PREEMPT]) preempt_blocks++;
     if (got[DB_DEADLINE]) deadline_blocks++;
     if (got[DB_PREEMPT] || got[DB_DEADLINE]) early_blocks++;
+    if (got[DB_DEADLINE] && int'(got[DB_H_LSB+:HW]) > max_early_h)
+      max_early_h = int'(got[DB_H_LSB+:HW]);
     if (got[DB_CAP]) cap_blocks++;
     if (got[DB_PP_LSB+:PPW] != 0) pp_blocks++;
     if (got[DB_ERASE_OFF]) erase_off_blocks++;
@@ -454,11 +475,14 @@ class sam_scoreboard;
   // ingest close seen inside sam_top
   function void check_close(sam_block_rec rec);
     sam_close_info info;
-    if (!hub.closes.exists(rec.number)) begin
+    sam_close_info list [$];
+    if (!hub.closes.exists(rec.number) || hub.closes[rec.number].size() == 0) begin
       sam_report::fail($sformatf("block %0d: no slot close seen from ingest", rec.number));
       return;
     end
-    info = hub.closes[rec.number];
+    list = hub.closes[rec.number];
+    info = list.pop_front();
+    hub.closes[rec.number] = list;
     sam_report::check(
         info.arrived == rec.arrived, $sformatf(
         "block %0d: ingest arrived map%s", rec.number, map_diff("", info.arrived, rec.arrived, 256)
@@ -469,7 +493,7 @@ class sam_scoreboard;
     sam_report::check(
         info.erase_off == ($countones(rec.mask) > MAX_DEAD_TRACKS), $sformatf(
         "block %0d: ingest erase_off %0d with mask %08h", rec.number, info.erase_off, rec.mask));
-    hub.closes.delete(rec.number);
+    if (hub.closes[rec.number].size() == 0) hub.closes.delete(rec.number);
   endfunction
 
   // syndrome pass reads the received words once and zeroes missing rows
@@ -657,17 +681,36 @@ class sam_scoreboard;
   // held syndromes at the end against the model, and pass timing
   function void check_timing(sam_block_rec rec);
     sam_decode_info info;
+    sam_decode_info list[$];
     logic [NUM_COLS-1:0] col_map;
     logic [NUM_ROWS-1:0] row_map;
     longint unsigned latency;
-    if (!hub.decodes.exists(rec.number)) begin
+    if (!hub.decodes.exists(rec.number) || hub.decodes[rec.number].size() == 0) begin
       if (sm_undecoded(rec.handle) == 0)
         sam_report::note($sformatf("block %0d: no decode seen", rec.number));
       return;
     end
-    info = hub.decodes[rec.number];
-    hub.decodes.delete(rec.number);
+    list = hub.decodes[rec.number];
+    info = list.pop_front();
+    hub.decodes[rec.number] = list;
+    if (hub.decodes[rec.number].size() == 0) hub.decodes.delete(rec.number);
     check_first_syndromes(rec, info);
+
+    // bytes corrected by rows and by columns, counted by the sequencer
+    sam_report::check(info.row_corr == sm_row_corrections(rec.handle
+                      ) && info.col_corr == sm_col_corrections(rec.handle), $sformatf(
+                      "block %0d: %0d row and %0d column corrections counted, model %0d and %0d",
+                      rec.number,
+                      info.row_corr,
+                      info.col_corr,
+                      sm_row_corrections(
+                          rec.handle
+                      ),
+                      sm_col_corrections(
+                          rec.handle
+                      )
+                      ));
+    corr_blocks_checked++;
     if (!info.ended) return;
     void'(sm_col_fail_map(rec.handle, col_map));
     sam_report::check(info.col_nz_end == col_map, $sformatf(

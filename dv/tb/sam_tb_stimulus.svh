@@ -7,12 +7,14 @@ typedef enum int {
   MARK_DEADLINE,
   MARK_HOST_STALL,
   MARK_BLOCK_START,
+  MARK_DTD,
   MARK_END
 } marker_e;
 
 class sam_stream_entry;
   marker_e marker = MARK_NONE;
   int value;
+  int values[$];
   sam_row_item item;
   longint stamp;
 endclass
@@ -29,6 +31,7 @@ class sam_stimulus;
   int skew_of_track[NUM_TRACKS];
   int dead_rows_before[NUM_TRACKS];
   int track_rows_made[NUM_TRACKS];
+  int form_serial;
 
   function new(sam_tb_cfg cfg, virtual sam_tb_if vif);
     this.cfg = cfg;
@@ -43,12 +46,14 @@ class sam_stimulus;
     int value;
     value = cfg.first_block + index;
     if (cfg.jump_block >= 0 && index >= cfg.jump_block) value += cfg.jump_by;
-    if (cfg.reset_block >= 0 && index > cfg.reset_block) value += 5000;
+    if (cfg.jump2_block >= 0 && index >= cfg.jump2_block) value += cfg.jump2_by;
+    value += 5000 * cfg.resets_before(index);
     return (value % 65536 + 65536) % 65536;
   endfunction
 
   function bit track_dead(int index, int row);
     if (!cfg.dead_tracks[row%NUM_TRACKS]) return 1'b0;
+    if (cfg.revive_block >= 0 && index >= cfg.revive_block) return 1'b0;
     if (index > cfg.dead_block) return 1'b1;
     return index == cfg.dead_block && row >= cfg.dead_row;
   endfunction
@@ -68,7 +73,7 @@ class sam_stimulus;
 
     // dead tracks and sync loss
     for (int t = 0; t < NUM_TRACKS; t++) begin
-      if (!cfg.dead_tracks[t]) continue;
+      if (!cfg.dead_tracks[t] || (cfg.revive_block >= 0 && index >= cfg.revive_block)) continue;
       if (index == cfg.dead_block) void'(sm_ch_dead_track(handle, t, cfg.dead_row));
       else if (index > cfg.dead_block) void'(sm_ch_dead_track(handle, t, 0));
     end
@@ -78,7 +83,19 @@ class sam_stimulus;
       end
     end
     live_tracks = ~cfg.dead_tracks;
-    if (index < cfg.dead_block) live_tracks = -1;
+    if (index < cfg.dead_block || (cfg.revive_block >= 0 && index >= cfg.revive_block))
+      live_tracks = -1;
+
+    // sync loss on live rows, which still carry good data
+    if (cfg.sync_live_pct > 0 || cfg.sync_tracks != 0) begin
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        if (track_dead(index, row)) continue;
+        if (cfg.sync_tracks[row%NUM_TRACKS] || (cfg.sync_live_pct > 0 && sam_rand::chance(
+                cfg.sync_live_pct
+            )))
+          sm_ch_sync_loss(handle, row, 1);
+      end
+    end
 
     // random bit flips on live tracks
     if (cfg.bsc > 0.0) void'(sm_ch_bsc(handle, cfg.bsc, live_tracks, 0, NUM_ROWS - 1));
@@ -155,6 +172,9 @@ class sam_stimulus;
       if (sm_row_state(handle, rows[k]) == SM_ROW_OK)
         sm_ch_row_state(handle, rows[k], SM_ROW_MALFORMED);
     end
+    for (int i = 0; i + 1 < cfg.missing_at.size(); i += 2) begin
+      if (cfg.missing_at[i] == index) sm_ch_row_state(handle, cfg.missing_at[i+1], SM_ROW_MISSING);
+    end
 
     if (sent_handle.exists(number)) sm_block_free(sent_handle[number]);
     sent_handle[number] = handle;
@@ -174,7 +194,11 @@ class sam_stimulus;
 
   function void malform(sam_row_item item);
     item.form = row_form_e'(sam_rand::range(int'(FORM_BAD_KEEP), int'(FORM_TUSER_CHANGE)));
-    item.form_beat = sam_rand::range(0, BEATS_PER_ROW - 1);
+    if (cfg.malform_forms.size() > 0) begin
+      item.form = cfg.malform_forms[form_serial%cfg.malform_forms.size()];
+      form_serial++;
+    end
+    item.form_beat   = sam_rand::range(0, BEATS_PER_ROW - 1);
     item.extra_beats = sam_rand::range(1, 3);
     if (item.form == FORM_SHORT && item.form_beat == BEATS_PER_ROW - 1) item.form_beat = 4;
     if (item.form == FORM_TUSER_CHANGE && item.form_beat == 0) item.form_beat = 5;
@@ -199,6 +223,31 @@ class sam_stimulus;
     queue.push_back(entry);
   endfunction
 
+  // marker sorted into the rows, behind every row stamped up to this row position of a block
+  function sam_stream_entry add_marker_at(marker_e marker, int value, int index, int row);
+    sam_stream_entry entry;
+    entry = new();
+    entry.marker = marker;
+    entry.value = value;
+    entry.stamp = (longint'(index) * NUM_ROWS + longint'(row) + 1) * 4096 - 1;
+    pending.push_back(entry);
+    return entry;
+  endfunction
+
+  // flushes and detector settings placed by block index and row position
+  function void add_stream_markers(int index);
+    sam_stream_entry entry;
+    for (int i = 0; i + 2 < cfg.flush_at.size(); i += 3) begin
+      if (cfg.flush_at[i] == index)
+        void'(add_marker_at(MARK_FLUSH, cfg.flush_at[i+2], index, cfg.flush_at[i+1]));
+    end
+    for (int i = 0; i + 4 < cfg.dtd_at.size(); i += 5) begin
+      if (cfg.dtd_at[i] != index) continue;
+      entry = add_marker_at(MARK_DTD, 0, index, cfg.dtd_at[i+1]);
+      for (int k = 2; k < 5; k++) entry.values.push_back(cfg.dtd_at[i+k]);
+    end
+  endfunction
+
   // rows of one block with arrival stamps
   function void schedule_block(int index);
     int handle;
@@ -212,7 +261,7 @@ class sam_stimulus;
     handle = make_block(index);
     base = longint'(index) * NUM_ROWS;
     last_row = NUM_ROWS;
-    if (cfg.reset_block == index) last_row = cfg.reset_row;
+    if (cfg.reset_row_of(index) >= 0) last_row = cfg.reset_row_of(index);
     sam_rand::pick_rows(cfg.dups, 0, 150, 0, dup_rows);
 
     for (int row = 0; row < last_row; row++) begin
@@ -232,7 +281,7 @@ class sam_stimulus;
     end
 
     // the row cut by a reset
-    if (cfg.reset_block == index) begin
+    if (cfg.reset_row_of(index) >= 0) begin
       item = row_of(handle, index, last_row);
       item.cut_beats = 5;
       add_row(item, base + NUM_ROWS + 64);
@@ -270,7 +319,7 @@ class sam_stimulus;
     late_done = 1'b0;
     foreach (ready[i]) begin
       queue.push_back(ready[i]);
-      if (!late_done && ready[i].item.block_index == late_for) begin
+      if (!late_done && ready[i].item != null && ready[i].item.block_index == late_for) begin
         add_late_rows(late_for);
         late_done = 1'b1;
       end
@@ -284,13 +333,27 @@ class sam_stimulus;
     int unsigned number;
     if (cfg.late_rows == 0 || index < 2) return;
     if (cfg.jump_block >= 0 && index - 2 < cfg.jump_block && index >= cfg.jump_block) return;
-    if (cfg.reset_block >= 0 && index - 2 <= cfg.reset_block && index > cfg.reset_block) return;
+    if (cfg.jump2_block >= 0 && index - 2 < cfg.jump2_block && index >= cfg.jump2_block) return;
+    foreach (cfg.reset_blocks[i]) begin
+      if (index - 2 <= cfg.reset_blocks[i] && index > cfg.reset_blocks[i]) return;
+    end
     number = number_of(index - 2);
     if (!sent_handle.exists(number)) return;
     handle = sent_handle[number];
     for (int i = 0; i < cfg.late_rows; i++) begin
       item = row_of(handle, index - 2, sam_rand::range(0, NUM_ROWS - 1));
       queue.push_back(entry_of(item));
+    end
+  endfunction
+
+  // Copies of rows of this block and of the block three back, sent when no block is open.
+  // Both are late against the newest block opened and must not reopen a block.
+  function void add_tail_late_rows(int index);
+    int unsigned number;
+    for (int back = 0; back <= 3 && back <= index; back += 3) begin
+      number = number_of(index - back);
+      if (!sent_handle.exists(number)) continue;
+      queue.push_back(entry_of(row_of(sent_handle[number], index - back, 5 + back)));
     end
   endfunction
 
@@ -304,19 +367,23 @@ class sam_stimulus;
   // whole stream, a block ahead of the driver
   task run();
     for (int index = 0; index < cfg.blocks; index++) begin
+      bit after_reset;
+      after_reset = cfg.resets_before(index) != cfg.resets_before(index - 1);
       wait_room();
-      if ((cfg.jump_block >= 0 && index == cfg.jump_block) || (cfg.reset_block >= 0 && index == cfg.reset_block + 1)
-          || (cfg.flush_block >= 0 && index == cfg.flush_block + 1)) begin
+      if ((cfg.jump_block >= 0 && index == cfg.jump_block) || (cfg.jump2_block >= 0 && index == cfg.jump2_block)
+          || after_reset || (cfg.flush_block >= 0 && index == cfg.flush_block + 1)) begin
         release_rows(RELEASE_ALL, -1);
       end
       if (cfg.flush_block >= 0 && index == cfg.flush_block + 1) add_marker(MARK_FLUSH, 0);
-      if (cfg.reset_block >= 0 && index == cfg.reset_block + 1) add_marker(MARK_RESET, 0);
+      if (after_reset) add_marker(MARK_RESET, 0);
       add_marker(MARK_BLOCK_START, index);
       if (cfg.deadline_cycle.size() > 0)
         add_marker(MARK_DEADLINE, cfg.deadline_cycle[index%cfg.deadline_cycle.size()]);
       if (index == cfg.stall_block) add_marker(MARK_HOST_STALL, cfg.stall_cycles);
+      add_stream_markers(index);
       schedule_block(index);
       release_rows(longint'(index + 1) * NUM_ROWS, index);
+      if (index == cfg.tail_late_block) add_tail_late_rows(index);
     end
     release_rows(RELEASE_ALL, -1);
     add_marker(MARK_END, 0);

@@ -2,11 +2,14 @@
 
 TB_BUILD ?= $(BUILD)/tb
 TB_MODEL_C := $(filter-out %_selftest.c,$(wildcard $(ROOT)/dv/model/*.c))
+# The unit checkers bind themselves into the units. Their assertions report with $$error, which
+# stops the run at the first failure because no error limit is given.
+TB_CHECKERS_F := rtl/sam_checkers.f
 TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/tb.f dv/checkers/*.sv dv/model/*.c dv/model/*.h dv/model/*.sv) \
-  $(wildcard rtl/*/*.sv rtl/*/models/*.sv) $(RTL_F) $(MODELS_F)
+  $(wildcard rtl/*/*.sv rtl/*/models/*.sv) $(RTL_F) $(MODELS_F) $(wildcard $(TB_CHECKERS_F))
 # unit folders as libraries, so a submodule missing from the file list is still found
 TB_LIBS := $(addprefix -y ,$(filter-out rtl/pkg/ rtl/if/ rtl/top/,$(sort $(dir $(wildcard rtl/*/*.sv)))))
-TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000
+TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # tests whose plusargs carry +long run only with LONG=1 or through test-top-long
 TOP_TESTS_LONG := $(sort $(basename $(notdir $(shell grep -l -e '+long' dv/tests/*.test 2>/dev/null))))
@@ -22,7 +25,8 @@ $(TB_BUILD)/Vtb: $(TB_SOURCES)
 	@mkdir -p $(TB_BUILD)
 	@echo "tb: building"
 	@$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb -Mdir $(TB_BUILD) \
-	  $(TB_LIBS) -f $(RTL_F) -f $(MODELS_F) -F dv/tb/tb.f $(TB_MODEL_C) -CFLAGS -I$(ROOT)/dv/model \
+	  $(TB_LIBS) -f $(RTL_F) -f $(MODELS_F) $(addprefix -f ,$(wildcard $(TB_CHECKERS_F))) -F dv/tb/tb.f \
+	  $(TB_MODEL_C) -CFLAGS -I$(ROOT)/dv/model \
 	  > $(TB_BUILD)/build.log 2>&1 || { tail -40 $(TB_BUILD)/build.log; exit 1; }
 
 test-top-%: $(TB_BUILD)/Vtb

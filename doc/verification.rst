@@ -1,0 +1,380 @@
+Verification
+============
+
+Samarinda-ECC is verified against one transaction-level reference model, a C
+library in ``dv/model`` that encodes blocks, applies channel errors, replays the
+dead-track detector and decodes by the rules of ``algorithm.rst``. The model
+and every test are written from the specification. The top-level testbench in
+``dv/tb`` drives ``sam_top`` through its ports, calls the model over DPI-C and
+checks every block against it: content, h, post-processing rounds, flags and
+the per-codeword maps of the descriptor. Ten units, the column decoder as a
+whole and the model bindings also have testbenches of their own in
+``dv/unit``. Expected values always come from the model or from an independent
+implementation in the testbench, never from the design.
+
+Top-level testbench
+-------------------
+
+The stimulus builds each block in the model, spoils it with the channel of the
+test and schedules its rows with track skew, duplicates, late rows and
+malformed rows. The driver sends the rows on ``rd`` at line rate or at the
+rate of the test and never waits for TREADY. A monitor rebuilds each row by the
+well-formed rules and feeds an ingest reference that opens and closes blocks by
+the block-number rules, freezes the erasure mask and reports rows to the
+model's dead-track detector in stream order.
+
+Each descriptor on ``sts`` is matched to the next opened block. The scoreboard
+decodes that block in the model with the frozen mask, the cap and the vote
+threshold of its time, and with ``stop_h`` set to the reported h when the block
+was ended early. It then compares the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Reference
+   * - Descriptor, all 16 beats
+     - Model decode and the ingest reference (mask, missing rows)
+   * - Host data, 2,422 beats
+     - Model user bytes after the decode
+   * - Buffer words read by the syndrome pass, and zero fills of missing rows
+     - Received rows
+   * - Buffer words read by the drain, rows 0 to 223
+     - Model bytes after the decode
+   * - Row syndromes loaded from the row status table
+     - Received rows
+   * - Column syndromes of the first column pass
+     - Received block
+   * - Nonzero row and column syndromes at the end of the decode
+     - Model row and column failing maps
+   * - Bytes corrected by rows and by columns, per block
+     - Model counts (``sm_row_corrections``, ``sm_col_corrections``)
+   * - Status record pushed into the block-status queue
+     - Descriptor beats 0 and 1
+   * - Open order and slot or drop outcome inside ingest
+     - Ingest reference
+
+A passive probe bound into ``sam_top`` (``sam_tb_probe``) watches the internal
+interfaces that these checks need. It also keeps a cycle-by-cycle shadow of
+IRQ_STATUS, IRQ_EN and the block-status queue from the status events and the
+APB transfers. Every read of IRQ_STATUS, IRQ_EN, STATUS (queue level),
+BSQ_DATA0 to BSQ_DATA3 and CNT_QUEUE_OVF is compared with the shadow, and so is
+``irq`` in every cycle. At the end of a test the counters, DEAD_TRACKS, STATUS,
+IRQ_STATUS and the queue are read and checked, and STATS_CLR must clear every
+counter.
+
+Bound checkers run in every top-level test. ``dv/checkers`` holds the
+AXI4-Stream rules on all six streams, the APB4 rules and the block invariants
+(h within the cap, clean or failed, a clean block has no failing bit, an
+anchored column is changed only after its release, no row of a four-track
+block is row-decoded). The unit checkers of ``rtl/sam_checkers.f`` are built in
+too, and a failing unit assertion stops the run.
+
+Running the tests
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Runs
+   * - ``make test``
+     - Model cross-check, every unit test and every short top-level test
+   * - ``make test-top``
+     - Every short top-level test, ``LONG=1`` adds the long ones
+   * - ``make test-top-long``
+     - The long top-level tests (64 blocks each)
+   * - ``make test-top-NAME``
+     - One top-level test, ``dv/tests/NAME.test``
+   * - ``make test-unit-NAME``
+     - One unit test, ``dv/unit/NAME``
+   * - ``make model-check``
+     - Model self-test, and the encoders and column decoder against galois
+       and reedsolo
+
+A top-level test is a line of plusargs in ``dv/tests/NAME.test``, with its own
+fixed seed. The build goes to ``build/tb``, and you can move it with
+``TB_BUILD`` so that two builds do not collide. A test prints a line per block
+and a set of figures, and ends with ``NAME: N passed, N failed``. Any failure
+ends the run with ``$fatal``, so the exit code is nonzero. ``+verbose=1`` prints
+every block open and close.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - clean
+     - Clean channel, h = 2 and no solver cycle, two full-block reads per block
+   * - single
+     - One flipped bit per 20 rows
+   * - colerr
+     - Errors in 10 columns, up to 16 rows each
+   * - colfail
+     - Two columns of 20 single-bit rows, fixed by rows and a second column pass
+   * - corrections
+     - Stall, miscorrection and column errors on a noisy channel, both
+       correction counts large
+   * - row255
+     - Errors on the extension row, an extension-row codeword, a missing
+       extension row
+   * - stall0, stall24
+     - Smallest stall cleared by the stall step at eps 0 (2 x 17) and eps 24
+       (2 x 5)
+   * - stall32
+     - 2 x 2 pattern at eps 32 ends failed
+   * - miscorrect
+     - Planted C2 miscorrection undone by the vote
+   * - cap2, cap3
+     - Decode stopped at a cap of 2 and 3
+   * - dead4
+     - Four dead tracks with sync loss, four-track rule, first two
+       half-iterations timed
+   * - dr1
+     - Live row with two errors at eps 32
+   * - dead5
+     - Five dead tracks, ERASE_OFF, decode with missing rows only
+   * - eps33
+     - Four dead tracks plus a missing row, eps 32 when the row is in the mask
+       and 33 (UNDECODED) when it is not
+   * - missing
+     - Missing, malformed and duplicate rows, a block with 40 missing rows
+   * - malformed
+     - One of each malformed kind (track field, TKEEP, short row, long row) in
+       every block
+   * - synclive
+     - Sync loss on live rows, one track flagged throughout and declared dead
+   * - dtdwrite
+     - DTD_WINDOW and DTD_THRESH written in mid-stream, a track dying and
+       coming back
+   * - skew
+     - Wrap from 65533 with skew, late rows, duplicates, reposition by -1000,
+       flush between blocks
+   * - wrap
+     - Wrap from 65532 with skew 60, reposition at d = -4 across the wrap,
+       forward jump to 3000
+   * - late
+     - Late rows of closed blocks while no block is open
+   * - flush
+     - Flush between rows and in mid-row, with one and with two open blocks
+   * - early
+     - DEADLINE changed per block, early ends
+   * - deadline
+     - DEADLINE small against multi-pass blocks, ends after h 1, 3 and 5
+   * - preempt
+     - Stream at six times line rate, preemption of the decoding block
+   * - hoststall
+     - Host stalls, slots fill, drop records
+   * - trackdie
+     - Track dies in mid-block while the host stalls, detection time
+   * - irqstorm
+     - Register traffic during a stream of short blocks: clears, pops, IRQ_EN
+       changes, queue overflow
+   * - reset
+     - Reset in mid-row, register reset values
+   * - resets
+     - Resets during the syndrome pass, the decode and the drain
+   * - randinit
+     - One-cycle reset from a random initial state
+   * - throughput
+     - Long. 64 blocks, four dead tracks, one flipped bit per eight live rows
+   * - activity
+     - Long. 64 blocks at one flipped bit per 20 rows
+   * - livetrack
+     - Long. 64 blocks at one flipped bit per row on every track
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - model
+     - Model DPI bindings: encoder, column decoder, block decode, detector
+   * - ing
+     - Framing rules, two open blocks, late and reposition edges, wrap, flush
+       in mid-row and with a first beat, drops, bursts of one-beat rows, reset
+       in mid-row
+   * - dtd
+     - Windows of 1 and 4,096 rows, hysteresis, restart, detection time,
+       reset
+   * - buf
+     - Bank arbitration with ingest first, correction queues, reads after
+       writes to one word, read counts, reset with a request on every port
+       after it
+   * - csyn
+     - Pass timing, missing rows, updates and clears in the same cycle,
+       back-pressure, reset in mid-pass
+   * - kes
+     - Both solvers against the model over erasure sweeps and random columns
+   * - chf
+     - Chien search, Forney values, extension row and verdict
+   * - coldec
+     - Solvers and Chien-Forney chained, four-track columns, enable counts
+   * - row
+     - Row table load, votes, column updates, solves, four-track rule, job
+       rate, reset
+   * - seq
+     - Passes, erasures, post-processing, cap, deadline, preemption, stream,
+       reset, throughput
+   * - out
+     - Drain of single blocks, full queue, reset in drain, long run
+   * - csr
+     - Register map, strobes, errors, queue, counters and saturation,
+       interrupt, first access after reset
+
+Cover points
+------------
+
+Each cover point is hit by the named test with its fixed seed, and the test
+prints it among its figures. Where a seed could miss it, the test names it in
+``+expect`` and fails when it is missed (flush, dtdwrite, malformed, resets,
+irqstorm, deadline, dead5, eps33, hoststall, preempt, cap2, miscorrect,
+stall0, stall24). The other points follow from how the stimulus is built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Observed at
+     - Test
+   * - Block-number wrap 65535 to 0 with two blocks open
+     - Ingest reference, descriptors
+     - skew, wrap
+   * - Reposition at exactly d = -4, and far backwards
+     - Ingest reference, open order
+     - wrap, skew
+   * - Forward jump closing both open blocks
+     - Ingest reference, open order
+     - wrap
+   * - Late row with a block open, and with none open
+     - CNT_LATE
+     - skew, wrap, late
+   * - Duplicate row, stray copy first and malformed copy last
+     - CNT_DUP, descriptor
+     - missing, skew
+   * - Malformed row of each kind
+     - Driver form counts, CNT_MALFORMED
+     - malformed
+   * - Flush between rows and in mid-row, one and two open blocks
+     - Flush counters of the environment
+     - flush
+   * - Row cut by a flush, dropped without a count
+     - Ingest reference, counters
+     - flush
+   * - Detector settings written in mid-stream
+     - DEAD_TRACKS after each write, masks
+     - dtdwrite
+   * - Track dead, then live again
+     - DEAD_TRACKS, masks
+     - dtdwrite
+   * - Sync loss on live rows
+     - Row exact map (beats 12 to 15), masks
+     - synclive
+   * - eps = 32 and the four-track rule
+     - Block checker, descriptor
+     - dead4, dr1, stall32
+   * - eps above 32 from the mask and one missing row
+     - Descriptor UNDECODED, host data
+     - eps33
+   * - More than four dead tracks
+     - Descriptor ERASE_OFF, IRQ ERASE_OFF
+     - dead5
+   * - Extension row in error and erased
+     - Descriptor, host data
+     - row255
+   * - Vote step and stall step
+     - Descriptor post-processing rounds
+     - miscorrect, stall0, stall24
+   * - CAP, DEADLINE and PREEMPT ends
+     - Descriptor, model decode with ``stop_h``
+     - cap2, deadline, preempt
+   * - Drop record over consecutive dropped blocks
+     - Drop descriptor, CNT_DROPPED
+     - hoststall, trackdie
+   * - IRQ_STATUS clear in the cycle of a set of the same bit
+     - Register shadow, read back at once
+     - irqstorm
+   * - BSQ_POP in the cycle of a push, queue partly full and full
+     - Register shadow, STATUS read back at once
+     - irqstorm
+   * - Queue overflow, QUEUE_OVF and CNT_QUEUE_OVF
+     - Register shadow
+     - irqstorm
+   * - Status bit masked by IRQ_EN
+     - ``irq`` against the shadow in every cycle
+     - irqstorm
+   * - Reset during the syndrome pass, the decode and the drain
+     - Decoder context and host data at the reset
+     - resets
+   * - Row beat, APB setup and host TREADY in the first cycle after reset
+     - First-cycle check, stream checkers
+     - reset, resets
+
+Target measurements
+-------------------
+
+Each target is measured by the test named here, which prints the figure and
+fails when the target is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Figure
+     - Command
+   * - One block per 17,440 cycles over 64 blocks, four dead tracks and one
+       flipped bit per eight live rows
+     - Block throughput
+     - ``make test-top-throughput``
+   * - First two half-iterations within 10,000 cycles of the last row
+     - Block close to end of half-iteration 2
+     - ``make test-top-throughput``, ``make test-top-dead4``
+   * - Clean channel: two full-block reads per block, no solver cycle
+     - Buffer word reads per block, solver and Chien cycles
+     - ``make test-top-clean``
+   * - Solver and Chien enables at most 5% of block time at one flipped bit
+       per 20 rows
+     - Activity
+     - ``make test-top-activity``
+   * - Random track declared dead within 64 of its rows
+     - Track declared dead after its failure
+     - ``make test-top-throughput``, ``make test-top-trackdie``
+   * - Live track at one flipped bit per row never declared dead
+     - Tracks ever dead
+     - ``make test-top-livetrack``
+
+Not covered
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - State
+   * - Write path (encoder, track distributor, verify checker, rewrite queue)
+     - Not built. The tests check only that ``vfy_tready``, ``hin_tready`` and
+       ``wr_tvalid`` stay low. No transfer is offered on ``vfy`` and ``hin``
+       after reset, because a source could never drop it.
+   * - Rewritten rows on read
+     - Not built, so not tested.
+   * - Moment of an early end
+     - The testbench takes PREEMPT and DEADLINE from the descriptor and checks
+       the block at the reported h. It does not predict the pass boundary at
+       which the deadline must fire, or that every required preemption
+       happened.
+   * - Flush in the cycle of a first beat, four-block ingest limit
+     - Unit test ``ing`` only. At the top level a row is paused around a
+       flush.
+   * - Counter saturation
+     - Unit test ``csr`` only.
+   * - MODE change with slots busy
+     - Only the change while idle is tested.
+   * - Host data right after reset
+     - ``hout`` and ``sts`` are ready in the first cycle, but no block has
+       drained yet, so no beat is transferred.
