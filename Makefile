@@ -60,6 +60,7 @@ model-check:
 	python3 scripts/model_check.py
 
 -include dv/tb/tb.mk
+-include dv/cov.mk
 -include tools/tools.mk
 
 clean:

@@ -1,0 +1,73 @@
+# Line and branch coverage of the RTL
+
+COV_BUILD := $(BUILD)/cov
+COV_GOAL ?= 90
+COV_KNOWN := doc/known_issues.rst
+COV_WAIVERS := dv/coverage_waivers.txt
+
+# Verilate without --build so that the C++ compile joins the job server of this make.
+# Compile the one-time setup code at -O0, because its one function registers thousands
+# of cover points; this halves the build and costs no run time.
+COV_VL_FLAGS := --cc --exe --main --timing --assert -j $(JOBS) \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+  --x-assign unique --x-initial unique -O2 \
+  -CFLAGS "-std=gnu++17 -I$(ROOT)/dv/model" \
+  --coverage-line --coverage-user
+COV_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COV_TB_LIBS := $(addprefix -y ,$(filter-out rtl/pkg/ rtl/if/ rtl/top/,$(sort $(dir $(wildcard rtl/*/*.sv)))))
+COV_TB_MODEL_C := $(filter-out %_selftest.c,$(wildcard $(ROOT)/dv/model/*.c))
+
+# short top-level tests and every unit test, top level first since it builds longest
+COV_UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
+COV_TOP_TESTS := $(sort $(basename $(notdir $(shell grep -L -e '+long' dv/tests/*.test 2>/dev/null))))
+COV_RUNS := $(addprefix top-,$(COV_TOP_TESTS)) $(addprefix unit-,$(COV_UNIT_TESTS))
+
+.PHONY: coverage coverage-runs coverage-force
+.PRECIOUS: $(COV_BUILD)/tb/Vtb $(COV_BUILD)/unit/%/Vtb
+
+# Run every test, then merge and check even when a build or run failed. The check
+# fails on any run without a result, so the status of the runs is not needed here.
+coverage:
+	@rm -rf $(COV_BUILD)/data
+	@echo "coverage: $(words $(COV_TOP_TESTS)) top-level and $(words $(COV_UNIT_TESTS)) unit tests"
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(JOBS) coverage-runs \
+	  || echo "coverage: a build failed"
+	@python3 scripts/coverage.py --build $(COV_BUILD) --goal $(COV_GOAL) --known $(COV_KNOWN) \
+	  --waivers $(COV_WAIVERS) $(COV_RUNS)
+
+coverage-runs: $(addprefix $(COV_BUILD)/data/,$(addsuffix .rc,$(COV_RUNS)))
+
+# Verilator and the C++ make decide what is out of date, so the builds are always entered.
+coverage-force:
+
+$(COV_BUILD)/tb/Vtb: coverage-force
+	@mkdir -p $(COV_BUILD)/tb
+	@echo "coverage tb: building"
+	@$(VERILATOR) $(COV_VL_FLAGS) --top-module tb -Mdir $(COV_BUILD)/tb \
+	  $(COV_TB_LIBS) -f $(RTL_F) -f $(MODELS_F) -F dv/tb/tb.f $(COV_TB_MODEL_C) \
+	  > $(COV_BUILD)/tb/build.log 2>&1 || { tail -40 $(COV_BUILD)/tb/build.log; exit 1; }
+	@$(MAKE) --no-print-directory -C $(COV_BUILD)/tb -f Vtb.mk $(COV_CXX_OPT) \
+	  >> $(COV_BUILD)/tb/build.log 2>&1 || { tail -40 $(COV_BUILD)/tb/build.log; exit 1; }
+
+$(COV_BUILD)/unit/%/Vtb: coverage-force
+	@mkdir -p $(COV_BUILD)/unit/$*
+	@echo "coverage unit $*: building"
+	@$(VERILATOR) $(COV_VL_FLAGS) --top-module tb -Mdir $(COV_BUILD)/unit/$* -F dv/unit/$*/tb.f \
+	  > $(COV_BUILD)/unit/$*/build.log 2>&1 || { tail -40 $(COV_BUILD)/unit/$*/build.log; exit 1; }
+	@$(MAKE) --no-print-directory -C $(COV_BUILD)/unit/$* -f Vtb.mk $(COV_CXX_OPT) \
+	  >> $(COV_BUILD)/unit/$*/build.log 2>&1 || { tail -40 $(COV_BUILD)/unit/$*/build.log; exit 1; }
+
+# Keep the exit code of each run for the report, which weighs it against the known issues.
+$(COV_BUILD)/data/top-%.rc: $(COV_BUILD)/tb/Vtb
+	@mkdir -p $(COV_BUILD)/data
+	@echo "coverage top $*: running"
+	@cd $(COV_BUILD)/tb && ./Vtb $(TB_RUN_FLAGS) +test=$* $$(cat $(ROOT)/dv/tests/$*.test) \
+	  +verilator+coverage+file+$(COV_BUILD)/data/top-$*.dat > $(COV_BUILD)/data/top-$*.log 2>&1; \
+	  echo $$? > $@
+
+$(COV_BUILD)/data/unit-%.rc: $(COV_BUILD)/unit/%/Vtb
+	@mkdir -p $(COV_BUILD)/data
+	@echo "coverage unit $*: running"
+	@cd $(COV_BUILD)/unit/$* && ./Vtb $(VL_RUN_FLAGS) +seed=$(SEED) \
+	  +verilator+coverage+file+$(COV_BUILD)/data/unit-$*.dat > $(COV_BUILD)/data/unit-$*.log 2>&1; \
+	  echo $$? > $@
