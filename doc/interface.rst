@@ -555,7 +555,7 @@ registers are ignored.
 Counters are 32 bits and saturate. The block-status queue holds 16 records.
 A record is pushed when a descriptor is handed to the drain, so records are in
 block order. When the queue is full the new record is discarded, QUEUE_OVF is
-set and CNT_QUEUE_OVF counts it. ``irq`` is high while any bit of
+set and CNT_QUEUE_OVF counts it one cycle later. ``irq`` is high while any bit of
 IRQ_STATUS AND IRQ_EN is set. A register write and a hardware event that set
 and clear one IRQ_STATUS bit in the same cycle leave it set. A BSQ_POP and a
 push in the same cycle are both carried out. MODE takes effect when every slot

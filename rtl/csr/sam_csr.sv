@@ -111,6 +111,7 @@ module sam_csr
   logic                     pop_done;
   logic                     push;
   logic                     overflow;
+  logic                     overflow_count;
   logic                     drop_rec;
   logic    [  IRQ_BITS-1:0] irq_set;
   logic    [  IRQ_BITS-1:0] irq_clear;
@@ -286,7 +287,18 @@ module sam_csr
     increment[CNT_BUF_READS] = INC_W'(stat.buf_rd);
     increment[CNT_SOLVER] = INC_W'(stat.kes_active[0]) + INC_W'(stat.kes_active[1]);
     increment[CNT_CHIEN] = INC_W'(stat.chf_active);
-    increment[CNT_QUEUE_OVF] = INC_W'(overflow);
+    increment[CNT_QUEUE_OVF] = INC_W'(overflow_count);
+  end
+
+  // count a lost record one cycle late
+  // The overflow decision depends on a BSQ_POP decoded from paddr in the same
+  // cycle, which leaves no time for the counter's adder behind it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || (ctrl_write && pwdata[CTRL_STATS_CLR])) begin
+      overflow_count <= 1'b0;
+    end else begin
+      overflow_count <= overflow;
+    end
   end
 
   // saturating counters, a clear wins over an event in the same cycle
