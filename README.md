@@ -1,0 +1,98 @@
+# Samarinda-ECC
+
+Samarinda-ECC is the error-correction subsystem of a 32-track tape drive ASIC.
+It decodes a Reed-Solomon product code of 256 rows of RS(175,173) by 175
+columns of extended RS(256,224) at 1,000 MB/s of user data on one 450 MHz
+clock (ASAP7), with an anchored iterative decoder that runs until nothing
+changes, the binary-image filter, post-processing for miscorrections and stall
+patterns, and a dead-track detector. The RTL is hand-written SystemVerilog.
+
+```
+ rd ──► sam_ing ──rows──► sam_buf (6 slots x 11 banks) ◄──────corrections──────┐
+          │   │               │    ▲                                          │
+          │   └─row status─┐  │    └─reads── sam_out ──► hout, sts            │
+          ▼                │  ▼                                               │
+       sam_dtd             │ sam_csyn ──column jobs──► sam_kes (2 solvers)    │
+          │                │   ▲   ▲                       │                  │
+          └──mask──► sam_seq ──┘   │ row updates           ▼                  │
+                      │  ▲         │                   sam_chf ──────────────┤
+                      ▼  │         │                       │                  │
+                     sam_row ──────┴───────────────────────┘──────────────────┘
+ APB ──► sam_csr (configuration, block-status queue, counters, irq)
+```
+
+## Features on main
+
+- Read path end to end: ingest at one beat per cycle with no back-pressure,
+  two open blocks for track skew, late, duplicate and malformed rows, six
+  block slots in SRAM macros, the column syndrome pass, two
+  errors-and-erasures solvers (reformulated inversionless Berlekamp-Massey),
+  Chien search at 16 rows per cycle with Forney values and the extension row,
+  the row unit with the anchor check and two-bit filter, the sequencer with
+  worklists, anchoring, post-processing (vote and stall steps), the cap,
+  preemption and the slot deadline, and the drain with a 16-beat status
+  descriptor per block.
+- Dead-track detection with hysteresis, and erasure decoding of dead tracks
+  and missing rows.
+- APB4 registers with a 16-entry block-status queue, counters and an
+  interrupt. The register header is `include/sam_regs.h`.
+
+Not built yet: the write path (encoder, track distributor, read-while-write
+verifier and rewrite queue). Its ports (`vfy_*`, `hin_*`, `wr_*`) are held
+idle, with TREADY and TVALID low. See `doc/known_issues.rst`.
+
+## Layout
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | RTL, one module per file. `rtl/sam_rtl.f` lists the synthesizable design, `rtl/sam_ram_models.f` the macro simulation models, `rtl/sam_checkers.f` the bound unit checkers |
+| `dv/` | C reference model (`dv/model`), top-level testbench (`dv/tb`, `dv/tests`), checkers, unit testbenches (`dv/unit`), mutants |
+| `doc/` | Specification (`interface.rst`, `algorithm.rst`), design, design review, verification plan, known issues |
+| `include/` | Register header for software |
+| `syn/` | Constraints and layout configuration |
+| `tools/` | Everything specific to the synthesis, layout, simulation and equivalence tools, see `tools/README.rst` |
+
+## Running the tests
+
+You need Verilator 5, slang, Python 3 with `galois` and `reedsolo`, and the
+tools listed in `tools/README.rst`. `.ci/run` installs the packages and runs
+the same targets.
+
+```
+make test        # model cross-check, unit tests and short top-level tests
+make lint        # Verilator -Wall and slang on the design
+make elab        # synthesis lint: no latch, loop, undriven or multiply driven net
+make test-top-long   # 64-block streams and target measurements
+```
+
+## Measured results
+
+Each figure names the make target that measured it. The requirements'
+targets are given beside them.
+
+| Figure | Measured | Target | Target run |
+| --- | --- | --- | --- |
+| Buffer reads per block, clean channel | 5,280 words (2,816 syndrome pass, 2,464 drain), 0 solver and Chien cycles | two full-block reads (5,632 words), 0 solver cycles | `make test-top-clean` |
+| Solver and Chien activity, one flipped bit per 20 rows, 64 blocks | 3.78% of block time (430 solver and 228 Chien cycles per block) | at most 5% | `make test-top-activity` |
+| Block close to end of the second half-iteration, four dead tracks and one flipped bit per eight live rows | 8,576 cycles highest, 8,433 mean | 10,000 | `make test-top-throughput` |
+| Stream of 64 blocks at line rate, same channel | no drop or early end, decode 9,698 cycles highest; descriptor spacing 17,480 cycles per block | one block per 17,440 cycles | `make test-top-throughput` |
+| Dead-track detection of a track replaced by random bytes | 32 rows, 37 for a track dying mid-block under full slots; 63 rows worst over 96 offsets | 64 rows | `make test-top-trackdie`, `make test-unit-dtd` |
+| Live tracks at one flipped bit per row | no track declared dead in 64 blocks, nor in 65,536 rows per track | never | `make test-top-livetrack`, `make test-unit-dtd` |
+| Solver cycles per column | 33 | at most 40 | `make test-unit-coldec` |
+| Chien cycles per column | 16 | 16 | `make test-unit-coldec` |
+| Syndrome pass | 2,834 cycles | 2,816 plus a tail | `make test-unit-csyn` |
+| Drain of one block | 2,464 cycles for 2,422 beats | one beat per cycle | `make test-unit-out` |
+| Line and branch coverage of the RTL | 99.8% of lines, 99.0% of branches, 16 waived points | 90% | `make coverage` |
+
+Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
+ps): 334,397 cells and 147,185 um2 of cells, macros excluded. The worst setup
+slack before buffering is -183 ps, on a high-fan-out path in the sequencer's
+status hand-off, and the synthesis tool's estimate of the layout meets the
+clock with 2 ps to spare. No layout of the whole design has been run. See
+`tools/README.rst` for the tools behind each target.
+
+On the four-dead-track channel of the throughput target, most blocks end
+failed and some end clean with wrong bytes, because live rows with two flipped
+bits are beyond the code at eps = 32. The RTL matches the reference model
+block for block there. `doc/known_issues.rst` lists this and every other known
+issue.
