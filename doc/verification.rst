@@ -362,7 +362,10 @@ Not covered
        ``wr_tvalid`` stay low. No transfer is offered on ``vfy`` and ``hin``
        after reset, because a source could never drop it.
    * - Rewritten rows on read
-     - Not built, so not tested.
+     - Not built, so not tested. The planned test (design review R3) writes a
+       block whose rows on five tracks fail, sends their exact copies after the
+       block has closed, and expects the block to decode clean after its
+       second syndrome pass.
    * - Moment of an early end
      - The testbench takes PREEMPT and DEADLINE from the descriptor and checks
        the block at the reported h. It does not predict the pass boundary at

@@ -32,7 +32,7 @@ coverage:
 	@echo "coverage: $(words $(COV_TOP_TESTS)) top-level and $(words $(COV_UNIT_TESTS)) unit tests"
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(JOBS) coverage-runs \
 	  || echo "coverage: a build failed"
-	@python3 scripts/coverage.py --build $(COV_BUILD) --goal $(COV_GOAL) --known $(COV_KNOWN) \
+	@python3 scripts/cov_report.py --build $(COV_BUILD) --goal $(COV_GOAL) --known $(COV_KNOWN) \
 	  --waivers $(COV_WAIVERS) $(COV_RUNS)
 
 coverage-runs: $(addprefix $(COV_BUILD)/data/,$(addsuffix .rc,$(COV_RUNS)))
