@@ -1,0 +1,679 @@
+#!/usr/bin/env python3
+"""Mutation testing of the unit RTL."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import random
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+READY = ROOT / "dv" / "mutants" / "ready.txt"
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "kind", "operator", "file", "line", "old", "new", "test", "waiver"]
+
+# Share of the 30 faults per unit, as (control, datapath)
+SHARES = {
+    "ing": (2, 1),
+    "dtd": (2, 1),
+    "buf": (1, 2),
+    "csyn": (1, 2),
+    "kes": (1, 2),
+    "chf": (1, 2),
+    "row": (1, 2),
+    "seq": (2, 1),
+    "out": (2, 1),
+    "csr": (2, 1),
+}
+MIN_LOGIC_LINES = 50
+
+CONTROL_NAMES = re.compile(
+    r"(state|valid|ready|count|cnt|ptr|pointer|busy|done|start|last|full|empty|pending|"
+    r"head|tail|phase|active|fire|stall|grant|req|ack|enable|credit|level|wait|turn|"
+    r"first|open|close|flag|mode|\bsel\b|select|idle|load|take|hold|step)",
+    re.IGNORECASE,
+)
+SKIP_LINE = re.compile(
+    r"^\s*(input|output|inout|logic|wire|reg|bit|int|typedef|import|module|endmodule|"
+    r"parameter|localparam|genvar|function|endfunction|task|endtask|interface|modport|"
+    r"for\b|`|end\b|endcase|begin|default\s*:?\s*begin|else\s*begin|\}|\)|\(|case)"
+)
+SKIP_WORDS = re.compile(r"\b(assert|assume|cover|property|sequence|disable|initial|final)\b|\$")
+NUMBER = re.compile(r"(?<![\w'$.\[])(\d+)?'([sS]?)([dDhHbB])([0-9a-fA-F_]+)|(?<![\w'$.\[])(\d+)(?![\w'])")
+
+
+def log(message):
+    print(message, flush=True)
+
+
+# Source reading
+
+def strip_comment(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def logic_lines(path):
+    count = 0
+    for raw in path.read_text().splitlines():
+        text = strip_comment(raw).strip()
+        if text and not text.startswith("/*") and not text.startswith("*"):
+            count += 1
+    return count
+
+
+def unit_files(unit):
+    folder = ROOT / "rtl" / unit
+    return sorted(path for path in folder.glob("*.sv") if not re.search(r"checker|bind", path.name))
+
+
+def condition_span(text):
+    """Return the start and end of the parenthesised condition after 'if', or None."""
+    match = re.search(r"\bif\s*\(", text)
+    if not match:
+        return None
+    start = match.end() - 1
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return start, index + 1
+    return None
+
+
+def scan_lines(path):
+    """Yield (line number, text, in reset branch) for statement lines outside assertions."""
+    depth = 0
+    reset_depth = None
+    reset_next = False
+    skip_depth = 0
+    in_block_comment = False
+    in_property = False
+    in_enum = False
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        text = raw
+        if in_block_comment:
+            if "*/" not in text:
+                continue
+            text = text.split("*/", 1)[1]
+            in_block_comment = False
+        if "/*" in text:
+            head, tail = text.split("/*", 1)
+            if "*/" not in tail:
+                in_block_comment = True
+            text = head
+        code = strip_comment(text)
+        stripped = code.strip()
+
+        # Leave out simulation-only regions and assertion bodies
+        if re.match(r"`(ifndef|ifdef)\s+(SYNTHESIS|VERILATOR|FORMAL)", stripped) or "translate_off" in raw:
+            skip_depth += 1
+            continue
+        if skip_depth:
+            if stripped.startswith("`endif") or "translate_on" in raw:
+                skip_depth -= 1
+            continue
+        if re.search(r"\b(property|sequence)\b", stripped) and not re.search(r"\bend(property|sequence)\b", stripped):
+            in_property = True
+        if in_property:
+            if re.search(r"\bend(property|sequence)\b", stripped) or stripped.endswith(";"):
+                in_property = False
+            continue
+
+        in_reset = reset_depth is not None or reset_next
+        if reset_next and stripped:
+            reset_next = False
+        opens = len(re.findall(r"\bbegin\b", code))
+        closes = len(re.findall(r"\bend\b", code))
+        depth -= closes
+        if reset_depth is not None and depth <= reset_depth:
+            reset_depth = None
+        if re.search(r"\bif\s*\(\s*!\s*rst_n\s*\)", code) or re.search(r"\bif\s*\(\s*rst_n\s*==\s*1'b0\s*\)", code):
+            if opens:
+                reset_depth = depth
+            else:
+                reset_next = True
+        depth += opens
+        if re.search(r"\benum\b", stripped) and "}" not in stripped:
+            in_enum = True
+            continue
+        if in_enum:
+            in_enum = "}" not in stripped
+            continue
+        if stripped:
+            yield number, raw, in_reset
+
+
+# Fault operators, each returning the new line or None
+
+def op_negate_condition(text, in_reset):
+    span = condition_span(text)
+    if not span or in_reset:
+        return None
+    start, end = span
+    inner = text[start + 1 : end - 1].strip()
+    if "rst_n" in inner:
+        return None
+    return text[:start] + "(!(" + inner + "))" + text[end:]
+
+
+def op_and_or(text, in_reset):
+    if "&&" in text:
+        return text.replace("&&", "||", 1)
+    if "||" in text:
+        return text.replace("||", "&&", 1)
+    return None
+
+
+def op_eq_ne(text, in_reset):
+    match = re.search(r"(?<![=!<>])(==|!=)(?!=)", text)
+    if not match:
+        return None
+    swapped = "!=" if match.group(1) == "==" else "=="
+    return text[: match.start()] + swapped + text[match.end() :]
+
+
+def op_constant(text, in_reset):
+    # skip constants inside selects, which would change widths
+    masked = re.sub(r"\[[^\]]*\]", lambda match: " " * len(match.group(0)), text)
+    for match in NUMBER.finditer(masked):
+        if match.group(5) is not None:
+            value = int(match.group(5))
+            return text[: match.start()] + str(value + 1) + text[match.end() :]
+        width, signed, base, digits = match.group(1), match.group(2), match.group(3).lower(), match.group(4)
+        radix = {"d": 10, "h": 16, "b": 2}[base]
+        try:
+            value = int(digits.replace("_", ""), radix)
+        except ValueError:
+            continue
+        limit = (1 << int(width)) if width else None
+        value = value + 1 if limit is None or value + 1 < limit else value - 1
+        digits_new = {"d": str(value), "h": format(value, "x"), "b": format(value, "b")}[base]
+        literal = f"{width or ''}'{signed}{base}{digits_new}"
+        return text[: match.start()] + literal + text[match.end() :]
+    return None
+
+
+def op_drop_xor_term(text, in_reset):
+    operand = r"~?(\([^()]*\)|[\w.]+(\([^()]*\))?(\[[^\]]*\])*)"
+    match = re.search(r"\s*\^\s*" + operand, text)
+    if not match or "^=" in text:
+        return None
+    return text[: match.start()] + text[match.end() :]
+
+
+def op_invert_reset(text, in_reset):
+    if not in_reset:
+        return None
+    match = re.search(r"(<=|=)\s*([^;]+);", text)
+    if not match:
+        return None
+    value = match.group(2).strip()
+    if value == "'0":
+        new_value = "'1"
+    elif value == "'1":
+        new_value = "'0"
+    elif re.fullmatch(r"(\d+)?'[sS]?[dDhHbB][0-9a-fA-F_]+|\d+", value):
+        new_value = f"~({value})"
+    else:
+        return None
+    return text[: match.start(2)] + new_value + text[match.end(2) :]
+
+
+def op_stuck_handshake(text, in_reset):
+    if in_reset:
+        return None
+    match = re.match(r"(\s*(assign\s+)?([\w.\[\]]*(valid|ready)[\w\[\]]*)\s*(<=|=)\s*)([^;]+);", text)
+    if not match:
+        return None
+    if match.group(6).strip() in ("1'b1", "'1"):
+        return None
+    return match.group(1) + "1'b1;" + text[match.end() :]
+
+
+def op_relational(text, in_reset):
+    span = condition_span(text)
+    if not span:
+        return None
+    start, end = span
+    condition = text[start:end]
+    match = re.search(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])", condition)
+    if not match:
+        return None
+    swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group(1)]
+    condition = condition[: match.start()] + swap + condition[match.end() :]
+    return text[:start] + condition + text[end:]
+
+
+def op_flip_bit(text, in_reset):
+    if in_reset:
+        return None
+    match = re.match(r"(\s*(assign\s+)?[\w.\[\]:+\-]+\s*(<=|=)\s*)([^;]+);", text)
+    if not match or "if" in text or "?" in match.group(4) or match.group(4).lstrip().startswith("'{"):
+        return None
+    return match.group(1) + "(" + match.group(4).strip() + ") ^ 1'b1;" + text[match.end() :]
+
+
+CONTROL_OPERATORS = {
+    "negate-condition": op_negate_condition,
+    "and-or": op_and_or,
+    "eq-ne": op_eq_ne,
+    "constant-off-by-one": op_constant,
+    "invert-reset": op_invert_reset,
+    "stuck-handshake": op_stuck_handshake,
+    "relational-boundary": op_relational,
+}
+DATAPATH_OPERATORS = {
+    "drop-xor-term": op_drop_xor_term,
+    "constant-off-by-one": op_constant,
+    "eq-ne": op_eq_ne,
+    "and-or": op_and_or,
+    "flip-bit": op_flip_bit,
+}
+
+
+def classify(text, in_reset):
+    code = strip_comment(text)
+    if in_reset or re.search(r"\b(if|case|unique|priority)\b", code):
+        return "control"
+    target = re.split(r"<=|=", code, maxsplit=1)[0]
+    if CONTROL_NAMES.search(target):
+        return "control"
+    return "datapath"
+
+
+def candidates(path):
+    """Yield (line, kind, text, applicable operators) for the mutable lines of one file."""
+    for number, raw, in_reset in scan_lines(path):
+        code = strip_comment(raw)
+        stripped = code.strip()
+        if not stripped or SKIP_LINE.match(stripped) or SKIP_WORDS.search(stripped):
+            continue
+        if not re.search(r"<=|=|\bif\s*\(", stripped):
+            continue
+        kind = classify(code, in_reset)
+        operators = CONTROL_OPERATORS if kind == "control" else DATAPATH_OPERATORS
+        usable = {}
+        for name, operator in operators.items():
+            mutated = operator(code, in_reset)
+            if mutated is not None and mutated.strip() != stripped:
+                usable[name] = mutated
+        if usable:
+            yield number, kind, raw, usable
+
+
+# Table
+
+def read_table():
+    header, rows = [], []
+    if not TABLE.exists():
+        return header, rows
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("#"):
+            header.append(line)
+            continue
+        fields = line.split("\t")
+        if fields[0] == "id":
+            continue
+        fields += [""] * (len(COLUMNS) - len(fields))
+        rows.append(dict(zip(COLUMNS, fields)))
+    return header, rows
+
+
+def write_table(header, rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    lines = list(header)
+    lines.append("\t".join(COLUMNS))
+    for row in rows:
+        lines.append("\t".join(str(row[column]) for column in COLUMNS))
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def ready_units():
+    if not READY.exists():
+        return []
+    units = []
+    for line in READY.read_text().splitlines():
+        word = line.split("#", 1)[0].strip()
+        if word:
+            units.append(word)
+    return units
+
+
+def unit_test(unit):
+    """The unit's own test, or the unit test that builds its RTL."""
+    own = ROOT / "dv" / "unit" / unit / "tb.f"
+    if own.exists():
+        return f"test-unit-{unit}"
+    for tb_list in sorted((ROOT / "dv" / "unit").glob("*/tb.f")):
+        if f"rtl/{unit}/" in tb_list.read_text():
+            return f"test-unit-{tb_list.parent.name}"
+    return None
+
+
+# Drawing
+
+def seeded_stream(seed, path):
+    """Write a byte stream for shuf --random-source, fixed by the seed."""
+    with open(path, "wb") as handle:
+        for block in range(4096):
+            handle.write(hashlib.sha256(f"{seed}:{block}".encode()).digest())
+
+
+def shuffled(items, seed, label):
+    WORK.mkdir(parents=True, exist_ok=True)
+    source = WORK / f"random-{seed}-{label}.bin"
+    seeded_stream(f"{seed}:{label}", source)
+    result = subprocess.run(
+        ["shuf", f"--random-source={source}"],
+        input="\n".join(items) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    source.unlink()
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(arguments):
+    header, rows = read_table()
+    if not header:
+        header = [
+            "# Mutants: deliberate one-line bugs, planted in the unit RTL to test the tests.",
+            "# scripts/mutants.py run applies each to a copy of the tree, never to the product.",
+            "# A row leaves only if its mutant does not build or its line is gone; later draws only add rows.",
+        ]
+    taken_units = {row["unit"] for row in rows}
+    taken_lines = {(row["file"], row["old"]) for row in rows}
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    units = arguments.units or list(SHARES)
+    added = []
+    for unit in units:
+        if unit not in SHARES:
+            log(f"draw: {unit} is not a unit with a share")
+            continue
+        if unit in taken_units and not arguments.again:
+            log(f"draw: {unit} already has rows, skipped")
+            continue
+        files = unit_files(unit)
+        size = sum(logic_lines(path) for path in files)
+        if size <= MIN_LOGIC_LINES:
+            log(f"draw: {unit} has {size} lines of logic, too few, skipped")
+            continue
+        test = unit_test(unit)
+        if test is None:
+            log(f"draw: {unit} has no unit test yet, skipped")
+            continue
+
+        # Pool the mutable lines by kind
+        pools = {"control": {}, "datapath": {}}
+        for path in files:
+            relative = path.relative_to(ROOT).as_posix()
+            for number, kind, raw, usable in candidates(path):
+                if (relative, raw.strip()) in taken_lines:
+                    continue
+                pools[kind][f"{relative}:{number}"] = (raw, usable)
+
+        # Draw each share with a seeded shuf
+        control_share, datapath_share = SHARES[unit]
+        wanted = {"control": control_share, "datapath": datapath_share}
+        picks = {}
+        for kind in ("control", "datapath"):
+            order = shuffled(sorted(pools[kind]), arguments.seed, f"{unit}-{kind}")
+            picks[kind] = order[: wanted[kind]]
+        for kind, other in (("control", "datapath"), ("datapath", "control")):
+            short = wanted[kind] - len(picks[kind])
+            if short > 0:
+                spare = [key for key in shuffled(sorted(pools[other]), arguments.seed, f"{unit}-{other}")
+                         if key not in picks[other]]
+                log(f"draw: {unit} has {short} {kind} lines too few, taking {other} lines")
+                picks[other] += spare[:short]
+
+        for kind in ("control", "datapath"):
+            for key in picks[kind]:
+                relative, number = key.rsplit(":", 1)
+                raw, usable = pools[kind][key]
+                chooser = random.Random(f"{arguments.seed}:{key}")
+                specific = sorted(name for name in usable if name != "flip-bit")
+                operator = chooser.choice(specific or sorted(usable))
+                indent = raw[: len(raw) - len(raw.lstrip())]
+                new = usable[operator].strip()
+                row = {
+                    "id": f"M{next_id:02d}",
+                    "unit": unit,
+                    "kind": kind,
+                    "operator": operator,
+                    "file": relative,
+                    "line": number,
+                    "old": raw.strip(),
+                    "new": new,
+                    "test": test,
+                    "waiver": "",
+                }
+                assert indent + new != raw
+                next_id += 1
+                rows.append(row)
+                added.append(row)
+                log(f"draw: {row['id']} {unit} {kind} {operator} {relative}:{number}")
+        header.append(f"# draw seed {arguments.seed}: {unit}, shuf --random-source from the seed")
+
+    if added:
+        write_table(header, rows)
+    log(f"draw: {len(added)} rows added, {len(rows)} in the table")
+
+
+# Running
+
+def locate(row, root):
+    """Find the row's line in a tree: the recorded line, else the nearest line with that text."""
+    path = root / row["file"]
+    if not path.exists():
+        return None, None
+    lines = path.read_text().splitlines(keepends=True)
+    recorded = int(row["line"]) - 1
+    matches = [index for index, text in enumerate(lines) if strip_comment(text).strip() == strip_comment(row["old"]).strip()]
+    if not matches:
+        matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return lines, None
+    return lines, min(matches, key=lambda index: abs(index - recorded))
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    subprocess.run(
+        ["rsync", "-a", "--exclude", "/build", "--exclude", "/.git", f"{ROOT}/", f"{target}/"],
+        check=True,
+    )
+
+
+def run_test(tree, test, jobs, timeout):
+    """Run one test in a tree; returns built, passed, timed out, seconds, output tail."""
+    start = time.time()
+    unit_dir = tree / "build" / "unit" / test.removeprefix("test-unit-")
+    # Run in a session of its own, so that a time-out ends the simulator too
+    process = subprocess.Popen(
+        ["make", "-C", str(tree), "--no-print-directory", test, f"JOBS={jobs}", "SEED=1"],
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        text=True,
+        start_new_session=True,
+    )
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return (unit_dir / "Vtb").exists(), False, True, time.time() - start, ""
+    built = (unit_dir / "Vtb").exists()
+    tail = "\n".join(output.splitlines()[-6:])
+    return built, process.returncode == 0, False, time.time() - start, tail
+
+
+def run_mutant(row, jobs, timeout, keep):
+    tree = WORK / row["id"]
+    copy_tree(tree)
+    lines, index = locate(row, tree)
+    if index is None:
+        shutil.rmtree(tree)
+        return row, "gone", 0.0, ""
+    original = lines[index]
+    indent = original[: len(original) - len(original.lstrip())]
+    ending = "\n" if original.endswith("\n") else ""
+    lines[index] = indent + row["new"] + ending
+    (tree / row["file"]).write_text("".join(lines))
+    built, passed, timed_out, seconds, tail = run_test(tree, row["test"], jobs, timeout)
+    if not keep:
+        shutil.rmtree(tree)
+    if timed_out:
+        return row, "timed-out", seconds, tail
+    if not built:
+        return row, "no-build", seconds, tail
+    return row, ("survived" if passed else "killed"), seconds, tail
+
+
+def run_baseline(test, jobs, timeout):
+    tree = WORK / f"baseline-{test}"
+    copy_tree(tree)
+    built, passed, timed_out, seconds, tail = run_test(tree, test, jobs, timeout)
+    shutil.rmtree(tree)
+    return test, built and passed and not timed_out, seconds, tail
+
+
+def run(arguments):
+    _, rows = read_table()
+    ready = ready_units()
+    selected = [row for row in rows if row["unit"] in ready]
+    if arguments.ids:
+        selected = [row for row in rows if row["id"] in arguments.ids]
+    log(f"mutants: units ready: {' '.join(ready) or 'none'}; {len(selected)} of {len(rows)} rows to run")
+    if not selected:
+        return 0
+    WORK.mkdir(parents=True, exist_ok=True)
+    parallel = max(1, arguments.parallel)
+    jobs = max(1, (os.cpu_count() or 2) // parallel)
+
+    # Each test must pass on the unchanged tree first
+    tests = sorted({row["test"] for row in selected})
+    failing_tests = set()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
+        for test, good, seconds, tail in pool.map(lambda name: run_baseline(name, jobs, arguments.timeout), tests):
+            log(f"mutants: baseline {test}: {'passed' if good else 'FAILED'} ({seconds:.0f} s)")
+            if not good:
+                failing_tests.add(test)
+                log(tail)
+
+    results = {}
+    runnable = [row for row in selected if row["test"] not in failing_tests]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
+        futures = [pool.submit(run_mutant, row, jobs, arguments.timeout, arguments.keep) for row in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, seconds, tail = future.result()
+            results[row["id"]] = verdict
+            waiver = f" (waived: {row['waiver']})" if row["waiver"] and verdict != "killed" else ""
+            log(f"mutant {row['id']} {row['unit']} {row['operator']} {row['file']}:{row['line']}: "
+                f"{verdict} ({seconds:.0f} s){waiver}")
+            if verdict == "no-build" and arguments.verbose:
+                log(tail)
+    for row in selected:
+        if row["test"] in failing_tests:
+            results[row["id"]] = "baseline-fails"
+
+    # Record and judge
+    record = WORK / "results.tsv"
+    with open(record, "w") as handle:
+        for row in selected:
+            handle.write(f"{row['id']}\t{results[row['id']]}\n")
+    counts = {}
+    for verdict in results.values():
+        counts[verdict] = counts.get(verdict, 0) + 1
+    waived = [row for row in selected if row["waiver"] and results[row["id"]] in ("survived", "timed-out")]
+    unwaived = [row for row in selected if not row["waiver"] and results[row["id"]] in ("survived", "timed-out")]
+    summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
+    log(f"mutants: {summary} of {len(selected)}; {len(waived)} survivors waived")
+    problems = []
+    if unwaived:
+        problems.append("survivors without a waiver: " + " ".join(row["id"] for row in unwaived))
+    if len([row for row in rows if row["waiver"]]) > 2:
+        problems.append("more than two waivers")
+    broken = [row["id"] for row in selected if results[row["id"]] in ("no-build", "gone")]
+    if broken:
+        problems.append("rows that do not build or whose line is gone (prune them): " + " ".join(broken))
+    if failing_tests:
+        problems.append("tests failing without a mutant: " + " ".join(sorted(failing_tests)))
+    for problem in problems:
+        log(f"mutants: {problem}")
+    log("mutants: " + ("FAILED" if problems else "passed"))
+    return 1 if problems else 0
+
+
+def prune(arguments):
+    """Drop rows whose line is gone, and rows that the last run found not to build."""
+    header, rows = read_table()
+    no_build = set()
+    record = WORK / "results.tsv"
+    if record.exists():
+        for line in record.read_text().splitlines():
+            identifier, verdict = line.split("\t")
+            if verdict == "no-build":
+                no_build.add(identifier)
+    kept = []
+    for row in rows:
+        _, index = locate(row, ROOT)
+        if index is None:
+            log(f"prune: {row['id']} line gone from {row['file']}")
+        elif row["id"] in no_build:
+            log(f"prune: {row['id']} does not build")
+        else:
+            kept.append(row)
+    if len(kept) != len(rows):
+        write_table(header, kept)
+    log(f"prune: {len(rows) - len(kept)} rows removed, {len(kept)} kept")
+
+
+def show(arguments):
+    _, rows = read_table()
+    ready = set(ready_units())
+    for row in rows:
+        _, index = locate(row, ROOT)
+        where = f"line {index + 1}" if index is not None else "line gone"
+        mark = "ready" if row["unit"] in ready else "waiting"
+        log(f"{row['id']} {row['unit']:5} {row['kind']:8} {row['operator']:20} {row['file']} {where} ({mark})")
+        log(f"    - {row['old']}")
+        log(f"    + {row['new']}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="add rows for units that have none")
+    draw_parser.add_argument("units", nargs="*")
+    draw_parser.add_argument("--seed", type=int, default=20)
+    draw_parser.add_argument("--again", action="store_true", help="draw a unit that already has rows")
+    run_parser = commands.add_parser("run", help="run the rows of the ready units")
+    run_parser.add_argument("ids", nargs="*")
+    run_parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
+    run_parser.add_argument("--keep", action="store_true", help="keep the mutated trees")
+    run_parser.add_argument("--verbose", action="store_true")
+    commands.add_parser("prune", help="drop rows that do not build or whose line is gone")
+    commands.add_parser("show", help="list the rows and where their lines are")
+    arguments = parser.parse_args()
+    handlers = {"draw": draw, "run": run, "prune": prune, "show": show}
+    sys.exit(handlers[arguments.command](arguments) or 0)
+
+
+if __name__ == "__main__":
+    main()
