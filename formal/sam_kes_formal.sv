@@ -1,0 +1,94 @@
+// Solver output handshake proof harness
+
+module sam_kes_formal
+  import sam_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        job_valid,
+    input col_t        job_col,
+    input csyn_vec_t   job_syn,
+    input logic        key_ready,
+    input eps_t        eps_in,
+    input erase_list_t erase_row_in
+);
+
+  sam_blkctx_if ctx ();
+  sam_coljob_if job ();
+  sam_keyeq_if key ();
+  sam_stat_if stat ();
+
+  sam_kes u_kes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(ctx.sink),
+      .job(job.sink),
+      .key(key.source),
+      .stat(stat.solver)
+  );
+
+  // Hold the block context, as the sequencer does while a block decodes
+  logic  [1:0] cycle = 2'd0;
+  eps_t        eps;
+  erase_list_t erase_row;
+
+  always_ff @(posedge clk) begin
+    if (cycle != 2'd3) begin
+      cycle <= cycle + 2'd1;
+    end
+    if (cycle == 2'd0) begin
+      eps <= eps_in;
+      erase_row <= erase_row_in;
+    end
+  end
+
+  assign ctx.active = 1'b1;
+  assign ctx.slot = '0;
+  assign ctx.bank = '0;
+  assign ctx.eps = eps;
+  assign ctx.erase_row = erase_row;
+  assign ctx.erase_map = '0;
+  assign ctx.missing_map = '0;
+  assign ctx.four_track = 1'b0;
+
+  assign job.valid = job_valid;
+  assign job.col = job_col;
+  assign job.syn = job_syn;
+  assign key.ready = key_ready;
+
+  // Reset first, then no reset
+  always_comb begin
+    if (cycle == 2'd0) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+  end
+
+  // Remember an offer that was not taken
+  logic    held;
+  col_t    held_col;
+  lambda_t held_lambda;
+  omega_t  held_omega;
+  len_t    held_len;
+  gf_t     held_s0;
+
+  always_ff @(posedge clk) begin
+    held <= rst_n && key.valid && !key.ready;
+    held_col <= key.col;
+    held_lambda <= key.lambda;
+    held_omega <= key.omega;
+    held_len <= key.len;
+    held_s0 <= key.s0;
+  end
+
+  // An offer stays, unchanged, until it is taken
+  always_comb begin
+    if (cycle != 2'd0 && held) begin
+      assert (key.valid);
+      assert (key.col == held_col && key.lambda == held_lambda && key.omega == held_omega &&
+              key.len == held_len && key.s0 == held_s0);
+    end
+  end
+
+endmodule
