@@ -63,3 +63,25 @@ Weaknesses
        shows this for about 6% of blocks and ``make test-top-throughput``
        saw 7 of 64. This is a limit of the code, stated in the algorithm
        specification, and the RTL matches the model block for block.
+
+Checks not yet in CI
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - State
+   * - Mutants
+     - The table of 30 deliberate one-line test bugs is drawn and committed
+       (``dv/mutants/mutants.tsv``, run by ``scripts/mutants.py run``). No
+       unit is marked ready in ``dv/mutants/ready.txt`` yet, so CI runs none
+       of them and no kill figure is claimed.
+   * - Formal
+     - SymbiYosys harnesses for the buffer correction queue and the solver
+       handshake are in ``formal/`` (``make formal``). The correction queue's
+       induction does not close yet. CI does not run them.
+   * - Layout and equivalence
+     - ``make pnr`` is set up for units. It is outside CI by design and has
+       not been run to completion on main.
+
