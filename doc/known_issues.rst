@@ -78,9 +78,11 @@ Checks not yet in CI
        unit is marked ready in ``dv/mutants/ready.txt`` yet, so CI runs none
        of them and no kill figure is claimed.
    * - Formal
-     - SymbiYosys harnesses for the buffer correction queue and the solver
-       handshake are in ``formal/`` (``make formal``). The correction queue's
-       induction does not close yet. CI does not run them.
+     - ``make formal`` runs in CI with two SymbiYosys proofs: every correction
+       of the buffer's correction engine lands exactly once (bounded, depth
+       12 cycles) and the solver handshake (unbounded, by induction). The
+       other properties of the requirements (order queue, nothing lost in
+       the syndrome updates, progress within a bound) have no proof yet.
    * - Layout and equivalence
      - ``make pnr`` is set up for units. It is outside CI by design and has
        not been run to completion on main.
