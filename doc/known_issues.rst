@@ -64,8 +64,8 @@ Weaknesses
        saw 7 of 64. This is a limit of the code, stated in the algorithm
        specification, and the RTL matches the model block for block.
 
-Checks not yet in CI
---------------------
+Checks outside CI or incomplete
+-------------------------------
 
 .. list-table::
    :header-rows: 1
