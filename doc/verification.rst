@@ -349,6 +349,23 @@ fails when the target is missed.
      - Tracks ever dead
      - ``make test-top-livetrack``
 
+Coverage, proofs and mutants
+----------------------------
+
+``make coverage`` builds the top-level testbench and every unit testbench with
+Verilator's line coverage, runs the short tests and merges the passing runs.
+It fails below 90% of the RTL's lines or branches, on a failing run that is
+not a listed known issue, and on a waiver whose line no longer matches. The
+waivers are in ``dv/coverage_waivers.txt``, each with its reason.
+
+``make formal`` runs the SymbiYosys proofs in ``formal/``. Each property is an
+immediate assertion in a small harness around one unit. A bounded proof gives
+its depth in its ``.sby`` file.
+
+``scripts/mutants.py`` draws one-line faults across the units and runs each on
+a copy of the tree against the unit test named in ``dv/mutants/mutants.tsv``.
+Only units listed in ``dv/mutants/ready.txt`` run.
+
 Not covered
 -----------
 
