@@ -22,7 +22,9 @@ if ! gatesyn tools/synth.tcl "$top" "$out_dir" "$threads" "$libraries" "$dont_us
   exit 1
 fi
 
-# Summarize
+# Summarize, with the timing estimate that counts the repairs of layout
 test -s "$out_dir/report.txt"
+grep -o "the clock of .*, by an estimate of the layout" "$out_dir/synth.log" | sed 's/^/layout_estimate /' \
+  >>"$out_dir/report.txt" || true
 grep -E "^Warning" "$out_dir/synth.log" | sort | uniq -c | sort -rn | head -5 | sed 's/^/synth: /' || true
 sed 's/^/synth: /' "$out_dir/report.txt"

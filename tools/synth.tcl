@@ -56,3 +56,4 @@ puts $report "area_um2 [format %.1f $area]"
 close $report
 report_results
 report_cell_usage
+report_checks -path_count 5 -digits 1

@@ -11,7 +11,7 @@ SDC := $(ROOT)/syn/constraints.sdc
 LAYOUT_CONFIG := $(ROOT)/syn/config.mk
 
 RAM_MACROS := fakeram_256x128 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39
-PNR_UNITS ?= kes chf
+PNR_UNITS ?= ing dtd buf csyn kes chf row seq out csr
 EQ_BUDGET_S ?= 3600
 
 # Slow-corner cells, then the macros, whose Liberty files are in ns
@@ -27,7 +27,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 .PHONY: elab synth pnr tools-check
 
-# whole-design lint: latches, loops, undriven and multiply driven nets
+# whole-design lint for latches, loops and bad drivers
 elab:
 	@bash tools/elab.sh $(TOP) $(ELAB_DIR) $(RTL_F) $(MODELS_F) $(RAM_MACROS)
 
