@@ -30,6 +30,20 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
 export TNS_END_PERCENT = 100
 
+# Expected clock insertion delay, which the port delays follow
+export IO_CLOCK_LATENCY ?= 150
+
+# The row status macro of ingest is 167 um tall, so that unit gets a tall core
+ifeq ($(UNIT),ing)
+export CORE_UTILIZATION = 30
+export CORE_ASPECT_RATIO = 2
+endif
+
+# The buffer spans 66 macros, and its clock tree is about three times as deep
+ifeq ($(UNIT),buf)
+export IO_CLOCK_LATENCY = 450
+endif
+
 # The reset net is buffered only at placement, so it stays untimed in the floorplan step.
 export PRE_FLOORPLAN_TCL = $(LAYOUT_DIR)/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)/floorplan_post.tcl

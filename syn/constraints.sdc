@@ -11,6 +11,16 @@ set input_min 40
 set output_max 440
 set output_min 20
 
+# Inputs of a unit come from registers of its neighbours on the same clock tree, so the
+# earliest input change follows the clock by about the insertion delay. A layout run sets
+# IO_CLOCK_LATENCY to the delay that it expects. Against an ideal external clock, hold repair
+# would fill the wide inputs of a unit with buffers.
+set io_latency 0
+if {[info exists ::env(IO_CLOCK_LATENCY)]} {
+  set io_latency $::env(IO_CLOCK_LATENCY)
+}
+set input_min [expr {min($input_min + $io_latency, $input_max)}]
+
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
