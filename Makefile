@@ -22,7 +22,7 @@ VL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS := $(sort $(notdir $(basename $(wildcard dv/tests/*.test))))
 
-.PHONY: all lint test elab test-units test-top model-check clean help
+.PHONY: all lint test elab test-units test-top model-check mutants clean help
 
 all: lint test elab
 
@@ -62,6 +62,10 @@ model-check:
 -include dv/tb/tb.mk
 -include dv/cov.mk
 -include tools/tools.mk
+
+# deliberate one-line test bugs of the units listed in dv/mutants/ready.txt
+mutants:
+	@python3 scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD)

@@ -8,7 +8,16 @@ runs in ``make test``, and its failure is reported but does not fail the run.
 Failing tests
 -------------
 
-None at present.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``formal/seq_slots``
+     - The sequencer's 16-entry order queue has no full check. With all six
+       slots held and the drain stalled, each dropped block after a flush
+       adds a record, and ten such records overwrite the oldest entry. The
+       bounded proof (20 cycles) finds it. Not yet fixed in the RTL.
 
 Missed targets
 --------------
@@ -78,12 +87,21 @@ Checks outside CI or incomplete
        unit is marked ready in ``dv/mutants/ready.txt`` yet, so CI runs none
        of them and no kill figure is claimed.
    * - Formal
-     - ``make formal`` runs in CI with two SymbiYosys proofs: every correction
-       of the buffer's correction engine lands exactly once (bounded, depth
-       12 cycles) and the solver handshake (unbounded, by induction). The
-       other properties of the requirements (order queue, nothing lost in
-       the syndrome updates, progress within a bound) have no proof yet.
+     - ``make formal`` runs in CI with three SymbiYosys proofs: every
+       correction of the buffer's correction engine lands exactly once
+       (bounded, depth 12 cycles), the solver handshake (unbounded, by
+       induction) and the sequencer's order queue (bounded, 20 cycles, fails,
+       listed above). Induction did not close for the two bounded proofs.
+       Nothing lost in the syndrome updates and progress within a bound have
+       no proof yet.
+   * - Mutants
+     - A run outside CI killed 27 of the 30 rows. Survivors: M12 (register
+       read of an unmapped address is not checked), M17 (buffer drain word
+       default, probably equivalent), M19 (syndrome store update flag,
+       needs a test).
    * - Layout and equivalence
-     - ``make pnr`` is set up for units. It is outside CI by design and has
-       not been run to completion on main.
+     - ``make pnr`` lays out each unit from one config and SDC, outside CI.
+       All ten units routed with no DRC error and were proved equal to their
+       RTL. No layout of the whole design, and no gate-level run of the
+       synthesized netlist from X, has been done.
 

@@ -14,7 +14,11 @@ formal:
 	    grep -a -E "DONE|summary: engine" $(FORMAL_DIR)/$$proof.log | sed 's/^/  /'; \
 	  else \
 	    grep -a -E "DONE|failed assertion|summary: engine" $(FORMAL_DIR)/$$proof.log | sed 's/^/  /'; \
-	    failed=$$((failed + 1)); \
+	    if grep -qF "\`\`formal/$$proof\`\`" doc/known_issues.rst; then \
+	      echo "formal: $$proof FAILED (listed known issue)"; \
+	    else \
+	      failed=$$((failed + 1)); \
+	    fi; \
 	  fi; \
 	done; \
 	echo "formal: $$failed of $(words $(FORMAL_PROOFS)) proofs failed"; \

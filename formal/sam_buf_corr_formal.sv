@@ -31,7 +31,7 @@ module sam_buf_corr_formal
   slot_t op_slot;
   row_t  op_row;
   word_t op_wdata;
-  word_t rdata      [NUM_SLOTS];
+  word_t rdata       [NUM_SLOTS];
   logic  marked;
   logic  marked_done;
   gf_t   push_value;
@@ -62,9 +62,9 @@ module sam_buf_corr_formal
 
   // Pick the watched word and its base content in the reset cycle
   slot_t watch_slot;
-  row_t  watch_row;
+  row_t watch_row;
   word_t base_word;
-  logic  [1:0] cycle = 2'd0;
+  logic [1:0] cycle = 2'd0;
 
   always_ff @(posedge clk) begin
     if (cycle != 2'd3) begin
@@ -72,8 +72,8 @@ module sam_buf_corr_formal
     end
     if (cycle == 2'd0) begin
       watch_slot <= watch_slot_in;
-      watch_row <= watch_row_in;
-      base_word <= base_word_in & BASE_MASK;
+      watch_row  <= watch_row_in;
+      base_word  <= base_word_in & BASE_MASK;
     end
   end
 
@@ -107,7 +107,7 @@ module sam_buf_corr_formal
       memory_word <= op_wdata;
     end
     read_watch <= rst_n && op_valid && !op_write && op_grant && hit;
-    read_data <= memory_word;
+    read_data  <= memory_word;
   end
 
   always_comb begin

@@ -19,18 +19,18 @@ module sam_kes_formal
   sam_stat_if stat ();
 
   sam_kes u_kes (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .ctx(ctx.sink),
-      .job(job.sink),
-      .key(key.source),
-      .stat(stat.solver)
+      .ctx  (ctx.sink),
+      .job  (job.sink),
+      .key  (key.source),
+      .stat (stat.solver)
   );
 
   // Hold the block context, as the sequencer does while a block decodes
-  logic  [1:0] cycle = 2'd0;
-  eps_t        eps;
-  erase_list_t erase_row;
+  logic        [1:0] cycle = 2'd0;
+  eps_t              eps;
+  erase_list_t       erase_row;
 
   always_ff @(posedge clk) begin
     if (cycle != 2'd3) begin

@@ -1,0 +1,248 @@
+// Slot ownership and block order proof harness
+
+module sam_seq_slots_formal
+  import sam_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       alloc_try,
+    input logic       drop_try,
+    input blk_t       drop_block,
+    input logic       flush,
+    input logic       close_try,
+    input slot_t      close_slot,
+    input blk_t       close_block,
+    input row_map_t   close_arrived,
+    input row_map_t   close_exact,
+    input track_map_t close_mask,
+    input logic       close_erase_off,
+    input logic       start_try,
+    input logic       done_try,
+    input logic       take_try,
+    input logic       end_try,
+    input logic       finish_try,
+    input logic       hand_try,
+    input logic       free_try,
+    input slot_t      free_slot_ret
+);
+
+  localparam int QUEUE_DEPTH = 16;
+  localparam int PTR_W = $clog2(QUEUE_DEPTH);
+
+  // Slot states, as the unit numbers them
+  localparam logic [2:0] FREE = 3'd0;
+  localparam logic [2:0] FILL = 3'd1;
+  localparam logic [2:0] DECODE = 3'd5;
+  localparam logic [2:0] HANDED = 3'd7;
+
+  logic             free_ok;
+  slot_t            free_slot;
+  logic             alloc;
+  logic             drop;
+  logic             close_valid;
+  logic             start_valid;
+  slot_t            start_slot;
+  bank_t            start_bank;
+  row_map_t         start_missing;
+  logic             start_ready;
+  logic             pass_done;
+  bank_t            pass_done_bank;
+  logic             bank_done      [NUM_BANKS];
+  logic             dec_avail;
+  slot_t            dec_slot;
+  bank_t            dec_bank;
+  logic             dec_take;
+  logic             dec_end;
+  logic             dec_finish;
+  slot_t            ctx_slot;
+  bank_t            ctx_bank;
+  row_map_t         ctx_missing;
+  track_map_t       ctx_mask;
+  logic             ctx_erase_off;
+  blk_t             ctx_block;
+  row_map_t         ctx_exact;
+  logic             preempt_req;
+  logic             head_valid;
+  logic             head_drop;
+  slot_t            head_slot;
+  blk_t             head_block;
+  blk_t             head_count;
+  logic             hand;
+  logic             free_valid;
+  logic       [2:0] free_slots;
+  logic             idle;
+
+  sam_seq_slots u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .free_ok(free_ok),
+      .free_slot(free_slot),
+      .alloc(alloc),
+      .drop(drop),
+      .drop_block(drop_block),
+      .flush(flush),
+      .close_valid(close_valid),
+      .close_slot(close_slot),
+      .close_block(close_block),
+      .close_arrived(close_arrived),
+      .close_exact(close_exact),
+      .close_mask(close_mask),
+      .close_erase_off(close_erase_off),
+      .start_valid(start_valid),
+      .start_slot(start_slot),
+      .start_bank(start_bank),
+      .start_missing(start_missing),
+      .start_ready(start_ready),
+      .pass_done(pass_done),
+      .pass_done_bank(pass_done_bank),
+      .bank_done(bank_done),
+      .dec_avail(dec_avail),
+      .dec_slot(dec_slot),
+      .dec_bank(dec_bank),
+      .dec_take(dec_take),
+      .dec_end(dec_end),
+      .dec_finish(dec_finish),
+      .ctx_slot(ctx_slot),
+      .ctx_bank(ctx_bank),
+      .ctx_missing(ctx_missing),
+      .ctx_mask(ctx_mask),
+      .ctx_erase_off(ctx_erase_off),
+      .ctx_block(ctx_block),
+      .ctx_exact(ctx_exact),
+      .preempt_req(preempt_req),
+      .head_valid(head_valid),
+      .head_drop(head_drop),
+      .head_slot(head_slot),
+      .head_block(head_block),
+      .head_count(head_count),
+      .hand(hand),
+      .free_valid(free_valid),
+      .free_slot_ret(free_slot_ret),
+      .free_slots(free_slots),
+      .idle(idle)
+  );
+
+  logic [1:0] cycle = 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (cycle != 2'd3) begin
+      cycle <= cycle + 2'd1;
+    end
+  end
+
+  // Ingest opens a block in a free slot or drops it, and closes only filling slots
+  assign alloc = rst_n && alloc_try && free_ok;
+  assign drop = rst_n && drop_try && !alloc_try && !free_ok;
+  assign close_valid = rst_n && close_try && u_slots.state_q[close_slot] == FILL;
+
+  // One syndrome pass at a time
+  logic  pass_running;
+  bank_t pass_bank;
+
+  assign start_ready = rst_n && start_try && !pass_running;
+  assign pass_done = rst_n && done_try && pass_running;
+  assign pass_done_bank = pass_bank;
+
+  // One block in the decoder at a time
+  logic  [1:0] decoder;
+  slot_t       taken_slot;
+  bank_t       taken_bank;
+
+  assign dec_take = rst_n && take_try && decoder == 2'd0 && dec_avail;
+  assign dec_end = rst_n && end_try && decoder == 2'd1 && bank_done[taken_bank];
+  assign dec_finish = rst_n && finish_try && decoder == 2'd2;
+  assign ctx_slot = taken_slot;
+  assign ctx_bank = taken_bank;
+
+  // The drain takes the head once its block has finished, and later frees a handed slot
+  logic  finished;
+  slot_t finished_slot;
+
+  assign hand = rst_n && hand_try && head_valid && (head_drop || (finished && finished_slot == head_slot));
+  assign free_valid = rst_n && free_try && u_slots.state_q[free_slot_ret] == HANDED;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_running <= 1'b0;
+      pass_bank <= '0;
+      decoder <= 2'd0;
+      taken_slot <= '0;
+      taken_bank <= '0;
+      finished <= 1'b0;
+      finished_slot <= '0;
+    end else begin
+      if (dec_finish) begin
+        finished <= 1'b1;
+        finished_slot <= taken_slot;
+      end else if (hand && !head_drop) begin
+        finished <= 1'b0;
+      end
+      if (start_valid && start_ready) begin
+        pass_running <= 1'b1;
+        pass_bank <= start_bank;
+      end else if (pass_done) begin
+        pass_running <= 1'b0;
+      end
+      if (dec_take) begin
+        decoder <= 2'd1;
+        taken_slot <= dec_slot;
+        taken_bank <= dec_bank;
+      end else if (dec_end) begin
+        decoder <= 2'd2;
+      end else if (dec_finish) begin
+        decoder <= 2'd0;
+      end
+    end
+  end
+
+  // Reset first, then no reset
+  always_comb begin
+    if (cycle == 2'd0) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+    assume (close_slot < slot_t'(NUM_SLOTS));
+    assume (free_slot_ret < slot_t'(NUM_SLOTS));
+  end
+
+  // Live entries lie between the head and the tail
+  logic [  PTR_W:0] used;
+  logic [  PTR_W:0] to_dec;
+  logic [  PTR_W:0] to_pass;
+  logic [      3:0] owners  [NUM_SLOTS];
+  logic [PTR_W-1:0] offset;
+
+  assign used = u_slots.tail_q - u_slots.head_q;
+  assign to_dec = u_slots.dec_ptr_q - u_slots.head_q;
+  assign to_pass = u_slots.pass_ptr_q - u_slots.head_q;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      owners[s] = '0;
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        offset = PTR_W'(e) - u_slots.head_q[PTR_W-1:0];
+        if ({1'b0, offset} < used && !u_slots.entry_drop_q[e] &&
+            u_slots.entry_slot_q[e] == slot_t'(s)) begin
+          owners[s] = owners[s] + 4'd1;
+        end
+      end
+    end
+  end
+
+  // Pointers keep their order, and a slot belongs to exactly one queued block until it is handed
+  always_comb begin
+    if (cycle != 2'd0) begin
+      assert (used <= (PTR_W + 1)'(QUEUE_DEPTH));
+      assert (to_dec <= to_pass && to_pass <= used);
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (u_slots.state_q[s] == FREE || u_slots.state_q[s] == HANDED) begin
+          assert (owners[s] == 4'd0);
+        end else begin
+          assert (owners[s] == 4'd1);
+        end
+      end
+    end
+  end
+
+endmodule

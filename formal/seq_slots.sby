@@ -1,0 +1,23 @@
+# Sequencer slots: one queued block per held slot and ordered pointers, bounded at 20 cycles
+
+[options]
+mode bmc
+depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top sam_seq_slots_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_slots.sv sam_seq_slots_formal.sv
+prep -top sam_seq_slots_formal
+flatten
+memory_map
+setundef -undriven -anyseq
+setundef -anyseq
+opt -fast
+
+[files]
+../rtl/pkg/sam_gf_tables_pkg.sv
+../rtl/pkg/sam_pkg.sv
+../rtl/seq/sam_seq_slots.sv
+sam_seq_slots_formal.sv
