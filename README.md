@@ -88,8 +88,11 @@ Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
 ps): 334,397 cells and 147,185 um2 of cells, macros excluded. The worst setup
 slack before buffering is -183 ps, on a high-fan-out path in the sequencer's
 status hand-off, and the synthesis tool's estimate of the layout meets the
-clock with 2 ps to spare. No layout of the whole design has been run. See
-`tools/README.rst` for the tools behind each target.
+clock with 2 ps to spare. No layout of the whole design has been run. The
+layout runs unit by unit from one config and SDC (`make pnr`, outside CI): all
+ten units routed with no DRC error, positive setup slack at the slow corner
+and positive hold slack at the fast corner, and each routed netlist was proved
+equal to its RTL. See `tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
 failed and some end clean with wrong bytes, because live rows with two flipped
