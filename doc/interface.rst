@@ -266,14 +266,56 @@ half-iterations. A block ended with all syndromes zero is still reported clean.
 Rewritten rows
 ~~~~~~~~~~~~~~
 
-This rule is specified for the write path and is not built yet. Today a late
-row is discarded. A row that failed verification is rewritten behind its
-block, so on read its good copy arrives after the block has closed. A block
-that ends failed will therefore be held in its slot while at least two slots
-are free, for up to REWRITE_HOLD blocks of later arrivals. A late row of a
-held block that is exact replaces the stored row when the stored row is not
-exact, and when the hold ends with at least one replaced row the block's
-syndrome pass and decode run again before it drains.
+A row that failed verification on write is rewritten behind its block, so on
+read its good copy arrives after the block has closed, often while the block
+is still in its syndrome pass or first decode. Such rows are staged outside
+the slot and used only after the decode has ended failed, so the outcome never
+depends on decode speed.
+
+The staging window of a block opens when the block closes. It closes at the
+first of these events:
+
+* ingest opens a block whose number is at least LATE_WINDOW (4) above the
+  block's number, which is also the point from which a row of the block is no
+  longer late (see the table above);
+* a flush, or a pending mode change (CTRL.MODE differs from
+  STATUS.MODE_ACTIVE);
+* the block's decode ends clean, or ends early (PREEMPT, DEADLINE);
+* HOLD cycles after the block's decode ended failed;
+* fewer than two slots are free while the block is held.
+
+While the window is open, a late row of the block (well-formed, both
+syndromes zero, sync-loss flag low) is staged: its bytes are kept in a staging
+store of STAGE_ROWS (64) rows shared by all blocks, tagged with the slot and
+row. A late row that is not exact, a second copy of a staged row, and a row
+that finds the store full are discarded. Every late row is counted in
+CNT_LATE, and each staged row also in CNT_STAGED. HOLD = 0 disables staging
+and holding, and late rows are then only discarded.
+
+A block whose decode ends failed (not early) is held in its slot until its
+staging window closes. The drain does not take it, and blocks behind it wait
+in their slots, because descriptors leave in block order. Blocks behind it are
+still given their syndrome pass and decoded. When the window closes, the
+staged rows of the block replace their stored rows wherever the stored row
+was not exact at arrival (rows exact at arrival, in the descriptor's row-exact
+map, keep their stored copy). If no row was replaced, the block drains as it
+ended. Otherwise the block is decoded again:
+
+1. A syndrome pass copies each replaced row into the slot, reads the whole
+   slot, and recomputes the column syndromes and the row syndromes from the
+   content, which is the content after the first decode with the replaced rows
+   in place. Missing rows that were not replaced are still written as zeros.
+2. The replaced rows leave the missing set and count as exact at arrival. The
+   erasure mask stays as it was frozen at close, so E is the rows of the
+   masked tracks and the missing rows that are left.
+3. A fresh decode runs, with every anchor clear and h counting from 0,
+   exactly as a first decode of that content with that E.
+
+The descriptor of a re-decoded block sets REDECODED, gives the number of
+replaced rows, and reports the fresh decode (h, flags and maps). A block is
+decoded again at most once. The staging rows of a block are released when its
+window closes without a re-decode, or when its re-decode's syndrome pass has
+copied them.
 
 Drain and descriptors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -320,6 +362,12 @@ leave in block order. The slot is free once its descriptor has been sent.
      - [24]
      - UNDECODED, more than 32 erased rows
    * - 0
+     - [25]
+     - REDECODED, decoded again with rewritten rows (see Rewritten rows)
+   * - 0
+     - [26]
+     - WRITE, 0 in every read-mode descriptor
+   * - 0
      - [41:32]
      - h, half-iterations run
    * - 0
@@ -337,6 +385,9 @@ leave in block order. The slot is free once its descriptor has been sent.
    * - 1
      - [56:48]
      - Number of missing rows
+   * - 1
+     - [63:57]
+     - Number of rows replaced by rewritten rows
    * - 2 to 5
      - all
      - Row failing, row 64(b-2)+i in bit i of beat b
@@ -352,6 +403,199 @@ leave in block order. The slot is free once its descriptor has been sent.
 
 Unused bits are zero. A drop record has zeros in beats 1 to 15 and sets
 DROPPED and REREAD only.
+
+Write path
+----------
+
+In write mode the host sends user data on ``hin``, the encoder turns each
+block of 2,422 host beats into 256 encoded rows, the formatter sends every row
+on ``wr`` and keeps a copy in a slot, and the verify head returns each row on
+``vfy`` after it has been written. Rows that do not verify are rewritten from
+the slot. Every written block ends with a descriptor on ``sts`` and a record
+in the block-status queue.
+
+Encoder
+~~~~~~~
+
+A block takes 2,422 host beats. User byte 16i+k is byte k of beat i, and user
+byte k goes to row k / 173, column k mod 173, as on ``hout``. The encoder
+appends the two C1 parity bytes of each data row as columns 173 and 174, and
+after row 223 it sends the C2 parity rows 224 to 254 and the extension row
+255. The block is the codeword of the code described above, equal to the
+reference model's encoder. The next block starts from a zero state with no gap
+beyond the parity rows.
+
+The block's last host beat is the beat with TLAST or beat 2,421, whichever
+comes first. The following cases are framing errors. The block is still
+encoded and written, the descriptor flags the error, CNT_HOST_ERR counts the
+block once and IRQ HOST_ERR is raised.
+
+.. list-table:: Host framing
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - TLAST before beat 2,421
+     - The block ends at that beat. Its remaining user bytes are zero.
+       HOST_SHORT
+   * - Beat 2,421 without TLAST
+     - The block ends at beat 2,421, and the next beat starts the next block.
+       HOST_LONG
+   * - TKEEP not 0xFFFF on a beat
+     - The beat still carries 16 positions. Bytes with TKEEP low are zero.
+       HOST_KEEP
+
+The encoder takes one cycle per row beat and one bubble cycle per row, so a
+block leaves in 256 x 12 = 3,072 cycles when ``wr`` never stalls, and the host
+can then send one beat in most cycles. ``hin_tready`` is low while the encoder
+waits for the write channel or for a free slot.
+
+Write channel
+~~~~~~~~~~~~~
+
+Every row leaves on ``wr`` as 11 row beats in row order, with TUSER track =
+row mod 32, the row and the block number, and the rewrite flag. The first
+written block after reset takes the number in WR_BLOCK, and each later block
+the next number modulo 2^16. A write to WR_BLOCK sets the number of the next
+block that starts. A block takes the lowest free slot at its first row, and
+each row is written into the slot as it is sent. While no slot is free the
+encoder waits at the block's first row. ``wr_tready`` low stalls the encoder
+and then the host, and no beat is lost or sent twice.
+
+Verify
+~~~~~~
+
+``vfy_tready`` is high in every cycle of write mode. A verify row is checked
+like a read row (11 beats, TKEEP, TLAST, track equal to row mod 32, TUSER
+constant) and its S1 and S2 are computed. The block number of its first beat
+must name a written block that still holds a slot, or the row is discarded
+and counted in CNT_VFY_DISCARD. Otherwise the outcome is:
+
+.. list-table:: Outcome of a verify row of a held block
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Row already verified exact
+     - Ignored
+   * - Well-formed, syndromes zero, sync-loss flag low
+     - The row is verified exact
+   * - Otherwise (not exact, sync loss, or malformed)
+     - Counted in CNT_VFY_BAD and the block's VFY_BAD count. The row is
+       queued for rewrite unless it is already queued
+
+The verify window of a written block closes when the first verify row of a
+block at least two numbers above it is seen, and again each time VFY_TIMEOUT
+cycles pass after the last row of the block was sent (new or rewritten). At
+each close, every row of the block that is neither verified exact nor queued
+is queued and counted as verified bad. A lost verify row is therefore
+rewritten rather than waited for, and DEADLINE = 0 cannot hang the write
+path.
+
+Rewrite queue
+~~~~~~~~~~~~~
+
+The rewrite queue holds RWQ_DEPTH (64) entries of slot, block and row, in
+first-in first-out order. At each row boundary the formatter sends the head
+of the queue ahead of the next new row. A rewrite reads the row back from the
+slot and sends it on the row's own track with the rewrite flag set. It is
+counted in CNT_REWRITES and in the block's REWRITES count, and it is verified
+again like any other row. A row that must be queued after it has already been
+rewritten RETRY times is not queued, and its block is flagged for full
+rewrite with the reason RETRY.
+
+Block end
+~~~~~~~~~
+
+A written block is done when all 256 rows have verified exact. It is flagged
+for full rewrite when a row cannot enter the full queue (OVERFLOW, counted in
+CNT_RWQ_OVF), when a row reaches its retry limit (RETRY), or when it is not
+done DEADLINE cycles after its row 255 was first sent (DEADLINE, never with
+DEADLINE = 0). A flagged block's queue entries are removed before its slot is
+freed, and it takes no further rewrites. The host should then write the block
+again. Blocks end in any order, but their descriptors leave in block order, and
+each slot is freed when its descriptor is handed to the drain. Verify rows of
+a block whose slot was freed are discarded and counted.
+
+.. list-table:: Write descriptor, 16 beats of 64 bits, TLAST on beat 15
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - Block number
+   * - 0
+     - [16]
+     - DONE, every row verified exact
+   * - 0
+     - [17]
+     - FULL_REWRITE, the host should write the block again
+   * - 0
+     - [18], [19], [20]
+     - Reason of a full rewrite: OVERFLOW, RETRY, DEADLINE (the first that
+       happened; two in one cycle set both)
+   * - 0
+     - [21], [22], [23]
+     - Host framing: HOST_SHORT, HOST_LONG, HOST_KEEP
+   * - 0
+     - [26]
+     - WRITE, 1
+   * - 0
+     - [41:32]
+     - REWRITES, rows sent with the rewrite flag, saturating at 1,023
+   * - 0
+     - [57:48]
+     - VFY_BAD, verify rows of the block found bad and rows queued at a
+       window close, saturating at 1,023
+   * - 2 to 5
+     - all
+     - Row verified exact, row 64(b-2)+i in bit i of beat b
+
+Other bits are zero. The first two beats form the block-status record, as in
+read mode.
+
+Rate
+~~~~
+
+With ``wr`` never stalled, the encoder sends a block in 3,072 cycles. At the
+tape rate the write channel takes 44,800 bytes per 17,440 cycles (32 tracks
+at 36 MB/s), which a 1,000 MB/s host stream fills, so every rewrite costs one
+row of host throughput. With k rewrites per block the host rate is
+1,000 x 256 / (256 + k) MB/s.
+
+Modes
+-----
+
+CTRL.MODE selects read (0) or write (1). STATUS.MODE_ACTIVE is the mode in
+force. A written mode takes effect once every slot is free and both paths are
+idle: no block open in ingest and no row in flight, no partial block in the
+encoder, an empty rewrite queue and no written block held. Until then the old
+mode goes on, and every hold of a read block ends (see Rewritten rows). To
+leave read mode with a block still open, write CTRL.FLUSH.
+
+.. list-table:: Ports in each mode
+   :header-rows: 1
+
+   * - Port
+     - Read mode
+     - Write mode
+   * - ``rd``
+     - Rows are ingested
+     - TREADY high, beats discarded and counted in CNT_RD_DISCARD
+   * - ``hin``, ``vfy``
+     - TREADY low
+     - Host data and verify rows are taken
+   * - ``wr``
+     - Idle
+     - Encoded rows and rewrites
+   * - ``hout``
+     - Decoded blocks
+     - Idle
+   * - ``sts``
+     - Read descriptors
+     - Write descriptors
 
 Dead-track detector
 -------------------
@@ -384,7 +628,7 @@ Registers
 
 APB4, 32-bit data, 12-bit byte address, no wait states (PREADY is high in
 every cycle out of reset and low in reset). PSLVERR is high for an access to
-an address at or above 0x078 or not word-aligned. PPROT is ignored. PSTRB
+an address at or above 0x0B0 or not word-aligned. PPROT is ignored. PSTRB
 selects the written bytes of read-write registers. Writes to read-only
 registers are ignored.
 
@@ -444,13 +688,17 @@ registers are ignored.
      - RW1C
      - 0
      - [0] RECORD, a record entered the block-status queue. [1] QUEUE_OVF.
-       [2] DROPPED. [3] PREEMPT. [4] DEADLINE. [5] ERASE_OFF. [6] FAILED
+       [2] DROPPED. [3] PREEMPT. [4] DEADLINE. [5] ERASE_OFF. [6] FAILED.
+       [7] FULL_REWRITE, a written block was flagged for full rewrite.
+       [8] HOST_ERR, a written block had a host framing error.
+       [9] REDECODED, a block was decoded again with rewritten rows
    * - 0x024
      - STATUS
      - RO
      - 0x0000_000E
      - [2:0] free slots, [3] IDLE (every slot free), [4] MODE_ACTIVE,
-       [12:8] queue level 0 to 16
+       [12:8] queue level 0 to 16. Free slots and IDLE are those of the mode
+       in force
    * - 0x028
      - BSQ_DATA0
      - RO
@@ -485,7 +733,7 @@ registers are ignored.
      - CNT_BLOCKS
      - RO
      - 0
-     - Descriptors of slot-holding blocks
+     - Read descriptors of slot-holding blocks
    * - 0x044
      - CNT_CLEAN
      - RO
@@ -551,6 +799,80 @@ registers are ignored.
      - RO
      - 0
      - Records lost to a full block-status queue
+   * - 0x078
+     - WR_BLOCK
+     - RW
+     - 0
+     - [15:0] number of the next block the encoder starts. Reads give the
+       number in force
+   * - 0x07C
+     - RETRY
+     - RW
+     - 3
+     - [3:0] rewrites of one row before its block is flagged for full
+       rewrite. A write of 0 stores 1
+   * - 0x080
+     - VFY_TIMEOUT
+     - RW
+     - 34,880
+     - [23:0] verify window timeout in cycles. A write below 4,096 stores
+       4,096
+   * - 0x084
+     - HOLD
+     - RW
+     - 34,880
+     - [23:0] cycles a failed read block is held after its decode ends.
+       0 disables staging and holding
+   * - 0x088
+     - CNT_WR_BLOCKS
+     - RO
+     - 0
+     - Write descriptors
+   * - 0x08C
+     - CNT_REWRITES
+     - RO
+     - 0
+     - Rows sent with the rewrite flag
+   * - 0x090
+     - CNT_VFY_BAD
+     - RO
+     - 0
+     - Verify rows found bad, and rows queued at a window close
+   * - 0x094
+     - CNT_RWQ_OVF
+     - RO
+     - 0
+     - Rows that found the rewrite queue full
+   * - 0x098
+     - CNT_FULL_REWRITE
+     - RO
+     - 0
+     - Written blocks flagged for full rewrite
+   * - 0x09C
+     - CNT_VFY_DISCARD
+     - RO
+     - 0
+     - Verify rows discarded (block not held)
+   * - 0x0A0
+     - CNT_RD_DISCARD
+     - RO
+     - 0
+     - Read-port beats discarded in write mode
+   * - 0x0A4
+     - CNT_HOST_ERR
+     - RO
+     - 0
+     - Written blocks with a host framing error
+   * - 0x0A8
+     - CNT_STAGED
+     - RO
+     - 0
+     - Late rows staged for a re-decode
+   * - 0x0AC
+     - CNT_REDECODED
+     - RO
+     - 0
+     - Blocks decoded again with rewritten rows
 
 Counters are 32 bits and saturate. The block-status queue holds 16 records.
 A record is pushed when a descriptor is handed to the drain, so records are in
@@ -558,15 +880,17 @@ block order. When the queue is full the new record is discarded, QUEUE_OVF is
 set and CNT_QUEUE_OVF counts it one cycle later. ``irq`` is high while any bit of
 IRQ_STATUS AND IRQ_EN is set. A register write and a hardware event that set
 and clear one IRQ_STATUS bit in the same cycle leave it set. A BSQ_POP and a
-push in the same cycle are both carried out. MODE takes effect when every slot
-is free. The write path is not built yet, so write mode accepts no host data.
+push in the same cycle are both carried out. MODE takes effect as described
+in Modes. A write to WR_BLOCK in the cycle in which a block starts applies to
+the next block.
 
 Reset
 -----
 
 There is one clock domain. Reset clears all control state: open blocks,
 slots, queues, worklists, counters, registers and the dead-track state. It
-does not clear SRAM contents. Blocks in flight are lost without a descriptor.
+does not clear SRAM contents. Blocks in flight, written blocks, queued
+rewrites and staged rows are lost without a descriptor.
 No port accepts a transfer while ``rst_n`` is low: rd_tready, vfy_tready,
 hin_tready and pready are low, and hout_tvalid, sts_tvalid and wr_tvalid are
 low. Every port accepts a transfer in the first cycle after reset ends.

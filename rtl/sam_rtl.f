@@ -17,6 +17,9 @@ rtl/if/sam_slot_if.sv
 rtl/if/sam_stat_if.sv
 rtl/if/sam_synpass_if.sv
 rtl/if/sam_verdict_if.sv
+rtl/if/sam_wrow_if.sv
+rtl/if/sam_stage_if.sv
+rtl/if/sam_rstwr_if.sv
 rtl/ram/sam_ram_sp.sv
 rtl/ing/sam_ing_pool.sv
 rtl/ing/sam_ing_rst.sv
@@ -52,4 +55,6 @@ rtl/out/sam_out_pack.sv
 rtl/out/sam_out_queue.sv
 rtl/out/sam_out.sv
 rtl/csr/sam_csr.sv
+rtl/enc/sam_enc.sv
+rtl/fmt/sam_fmt.sv
 rtl/top/sam_top.sv

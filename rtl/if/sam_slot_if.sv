@@ -16,6 +16,12 @@ interface sam_slot_if;
   row_map_t   close_exact;
   track_map_t close_mask;
   logic       close_erase_off;
+  logic       stage_open [NUM_SLOTS];
+  blk_t       stage_block[NUM_SLOTS];
+  logic       release_valid;
+  slot_t      release_slot;
+  logic       newest_valid;
+  blk_t       newest_block;
 
   modport ingest(
       input free_ok,
@@ -30,7 +36,13 @@ interface sam_slot_if;
       output close_arrived,
       output close_exact,
       output close_mask,
-      output close_erase_off
+      output close_erase_off,
+      input stage_open,
+      input stage_block,
+      input release_valid,
+      input release_slot,
+      output newest_valid,
+      output newest_block
   );
   modport sequencer(
       output free_ok,
@@ -45,6 +57,12 @@ interface sam_slot_if;
       input close_arrived,
       input close_exact,
       input close_mask,
-      input close_erase_off
+      input close_erase_off,
+      output stage_open,
+      output stage_block,
+      output release_valid,
+      output release_slot,
+      input newest_valid,
+      input newest_block
   );
 endinterface

@@ -19,11 +19,41 @@ interface sam_stat_if;
   logic [1:0]   kes_active;
   logic         chf_active;
   logic [1:0]   buf_rd;
+  // write path and rewritten rows
+  logic         wrec_valid;
+  logic [127:0] wrec;
+  logic         rewrite_sent;
+  logic         vfy_bad;
+  logic         rwq_ovf;
+  logic         full_rewrite;
+  logic         vfy_discard;
+  logic [2:0]   wr_free_slots;
+  logic         wr_idle;
+  blk_t         wr_next_block;
+  logic         host_err;
+  logic         enc_idle;
+  logic         rd_discard;
+  logic         rd_idle;
+  logic         staged;
+  logic         redecoded;
 
   modport solver(output kes_active);
   modport chien(output chf_active);
   modport buffer(output buf_rd);
-  modport ingest(output late_row, output dup_row, output malformed_row);
+  modport ingest(output late_row, output dup_row, output malformed_row, output rd_discard, output rd_idle, output staged);
+  modport encoder(output host_err, output enc_idle);
+  modport writer(
+      output wrec_valid,
+      output wrec,
+      output rewrite_sent,
+      output vfy_bad,
+      output rwq_ovf,
+      output full_rewrite,
+      output vfy_discard,
+      output wr_free_slots,
+      output wr_idle,
+      output wr_next_block
+  );
   modport sequencer(
       output rec_valid,
       output rec,
@@ -34,7 +64,8 @@ interface sam_stat_if;
       output deadline,
       output erase_off,
       output free_slots,
-      output idle
+      output idle,
+      output redecoded
   );
   modport csr(
       input rec_valid,
@@ -52,6 +83,22 @@ interface sam_stat_if;
       input idle,
       input kes_active,
       input chf_active,
-      input buf_rd
+      input buf_rd,
+      input wrec_valid,
+      input wrec,
+      input rewrite_sent,
+      input vfy_bad,
+      input rwq_ovf,
+      input full_rewrite,
+      input vfy_discard,
+      input wr_free_slots,
+      input wr_idle,
+      input wr_next_block,
+      input host_err,
+      input enc_idle,
+      input rd_discard,
+      input rd_idle,
+      input staged,
+      input redecoded
   );
 endinterface

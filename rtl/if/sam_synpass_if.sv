@@ -8,8 +8,12 @@ interface sam_synpass_if;
   slot_t    start_slot;
   bank_t    start_bank;
   row_map_t start_missing;
+  logic     start_redo;
+  row_map_t start_exact;
   logic     done;
   bank_t    done_bank;
+  logic     done_redo;
+  row_map_t done_replaced;
   col_map_t col_nz [NUM_BANKS];
   logic     upd_busy;
 
@@ -18,9 +22,13 @@ interface sam_synpass_if;
       output start_slot,
       output start_bank,
       output start_missing,
+      output start_redo,
+      output start_exact,
       input start_ready,
       input done,
       input done_bank,
+      input done_redo,
+      input done_replaced,
       input col_nz,
       input upd_busy
   );
@@ -29,9 +37,13 @@ interface sam_synpass_if;
       input start_slot,
       input start_bank,
       input start_missing,
+      input start_redo,
+      input start_exact,
       output start_ready,
       output done,
       output done_bank,
+      output done_redo,
+      output done_replaced,
       output col_nz,
       output upd_busy
   );

@@ -39,6 +39,17 @@ package sam_pkg;
   localparam int DTD_LIVE_DEFAULT = 4;
   localparam int DTD_WINDOW_MAX = 4096;
   localparam int LATE_WINDOW = 4;
+  localparam int RETRY_DEFAULT = 3;
+  localparam int VFY_TIMEOUT_DEFAULT = 2 * BLOCK_PERIOD;
+  localparam int VFY_TIMEOUT_MIN = 4096;
+  localparam int HOLD_DEFAULT = 2 * BLOCK_PERIOD;
+
+  // write path and rewritten rows
+  localparam int RWQ_DEPTH = 64;
+  localparam int STAGE_ROWS = 64;
+  localparam int STAGE_RD_LAT = 2;
+  localparam int RETRY_W = 4;
+  localparam int WCOUNT_W = 10;
 
   // widths
   localparam int HW = 10;
@@ -60,6 +71,9 @@ package sam_pkg;
   typedef logic [HW-1:0] hcount_t;
   typedef logic [5:0] len_t;
   typedef logic [EPS_W-1:0] eps_t;
+  typedef logic [$clog2(STAGE_ROWS)-1:0] stage_idx_t;
+  typedef logic [RETRY_W-1:0] retry_t;
+  typedef logic [WCOUNT_W-1:0] wcount_t;
 
   typedef gf_t [NUM_CSYN-1:0] csyn_vec_t;
   typedef gf_t [NUM_CSYN:0] lambda_t;
@@ -97,16 +111,39 @@ package sam_pkg;
   localparam int DB_DROPPED = 22;
   localparam int DB_ERASE_OFF = 23;
   localparam int DB_UNDECODED = 24;
+  localparam int DB_REDECODED = 25;
+  localparam int DB_WRITE = 26;
   localparam int DB_H_LSB = 32;
   localparam int DB_PP_LSB = 42;
   localparam int DB_COUNT_LSB = 48;
   localparam int DB_MASK_LSB = 64;
   localparam int DB_EPS_LSB = 96;
   localparam int DB_MISSING_LSB = 112;
+  localparam int DB_REPLACED_LSB = 121;
   localparam int DB_ROW_FAIL_LSB = 2 * 64;
   localparam int DB_COL_FAIL_LSB = 6 * 64;
   localparam int DB_COL_ANCHOR_LSB = 9 * 64;
   localparam int DB_ROW_EXACT_LSB = 12 * 64;
+
+  // write descriptor, same 16 beats, DB_WRITE set
+  localparam int WB_DONE = 16;
+  localparam int WB_FULL_REWRITE = 17;
+  localparam int WB_OVERFLOW = 18;
+  localparam int WB_RETRY = 19;
+  localparam int WB_DEADLINE = 20;
+  localparam int WB_HOST_SHORT = 21;
+  localparam int WB_HOST_LONG = 22;
+  localparam int WB_HOST_KEEP = 23;
+  localparam int WB_REWRITES_LSB = 32;
+  localparam int WB_VFY_BAD_LSB = 48;
+  localparam int WB_VERIFIED_LSB = 2 * 64;
+
+  // host framing flags of a written block
+  typedef struct packed {
+    logic keep;
+    logic long_block;
+    logic short_block;
+  } host_flags_t;
 
   typedef logic [DESC_W-1:0] desc_t;
 
