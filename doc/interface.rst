@@ -217,6 +217,15 @@ only missing rows are in E, and the descriptor flags ERASE_OFF. When eps is
 above 32 the block is not decoded: h = 0, the descriptor flags UNDECODED,
 FAILED and REREAD, and the data leaves as received with missing rows zero.
 
+A block decoded at eps = 32 has no column check left. Its columns are filled
+from the other 224 rows, so a live row with two or more errors that the row
+code miscorrects past the two-bit filter is copied into the erased rows, and
+the block can then be reported CLEAN with wrong bytes. The descriptor's eps
+field tells you that a block was decoded at this limit, and such a block
+should be trusted only as far as its rows were. With eps below 32 the column
+code keeps at least one check, and a clean block has every row and column
+syndrome zero.
+
 Slots and order
 ~~~~~~~~~~~~~~~
 
