@@ -55,6 +55,11 @@ rtl/out/sam_out_pack.sv
 rtl/out/sam_out_queue.sv
 rtl/out/sam_out.sv
 rtl/csr/sam_csr.sv
+rtl/enc/sam_enc_pack.sv
+rtl/enc/sam_enc_c1.sv
+rtl/enc/sam_enc_c2.sv
+rtl/enc/sam_enc_state.sv
+rtl/enc/sam_enc_queue.sv
 rtl/enc/sam_enc.sv
 rtl/fmt/sam_fmt.sv
 rtl/top/sam_top.sv
