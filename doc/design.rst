@@ -145,6 +145,9 @@ Memories
    * - Working row table
      - 256 x 16 bits
      - flops
+   * - Encoder column state
+     - 175 x 32 bytes
+     - 32 macros of 64 x 256, two banks of 16 (even and odd slices)
 
 Every array over 4,096 bits sits behind the RAM wrapper, sam_ram_sp, which
 maps it to an ASAP7 fakeram macro. The simulation models of the macros in

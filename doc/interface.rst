@@ -448,7 +448,19 @@ block once and IRQ HOST_ERR is raised.
 The encoder takes one cycle per row beat and one bubble cycle per row, so a
 block leaves in 256 x 12 = 3,072 cycles when ``wr`` never stalls, and the host
 can then send one beat in most cycles. ``hin_tready`` is low while the encoder
-waits for the write channel or for a free slot.
+waits for the write channel or for a free slot. The encoder buffers at most
+three host beats, so with ``wr`` never stalled and a host beat offered in every
+cycle, ``hin_tready`` is low in exactly 650 of the 3,072 cycles of a block,
+most of them while the parity rows leave.
+
+CNT_HOST_ERR counts a block with a framing error, and IRQ HOST_ERR is raised,
+when the block's last row beat leaves the encoder. A beat can set more than one
+flag, for example TLAST early with TKEEP not 0xFFFF.
+
+While a mode change is pending (CTRL.MODE differs from STATUS.MODE_ACTIVE),
+``hin_tready`` stays low at the start of a block, so the first beat of a new
+block is not taken. A block already started is taken and encoded to its end,
+because the change waits for the encoder to be idle.
 
 Write channel
 ~~~~~~~~~~~~~

@@ -72,6 +72,17 @@ Weaknesses
        shows this for about 6% of blocks and ``make test-top-throughput``
        saw 7 of 64. This is a limit of the code, stated in the algorithm
        specification, and the RTL matches the model block for block.
+   * - Encoder column-state area
+     - The encoder reads and writes one slice of column state (4,096 bits) in
+       every cycle, and the narrowest macro is 256 bits wide, so its two banks
+       take 32 macros of 64 x 256 (524,288 bits) for 44,800 bits of state,
+       with 6 of 64 words used. The macros are 48,557 um2 of the encoder's
+       54,712 um2 after synthesis.
+   * - Mode change during a written block
+     - The encoder holds back a new block only while ``cfg.mode_pending`` is
+       high, and the registers change the mode on ``stat.idle`` alone. Until
+       the registers drive ``mode_pending`` and wait for ``stat.enc_idle``, a
+       mode change can cut a block in the encoder.
 
 Checks outside CI or incomplete
 -------------------------------

@@ -227,6 +227,13 @@ Unit tests
    * - csr
      - Register map, strobes, errors, queue, counters and saturation,
        interrupt, first access after reset
+   * - enc
+     - Encoded rows against the model over back-to-back blocks, host gaps,
+       random and long write stalls, each framing error, intake in read mode
+       and with a mode change pending, reset in mid-block and the first host
+       beat after reset. At full rate it measures the block time (3,072
+       cycles), the host wait cycles (650 per block) and the row bubbles (one
+       per row)
 
 Cover points
 ------------
