@@ -92,7 +92,10 @@ into the specification, and the test or run that covers it. Tests are run by
        and write a slice every beat.
      - Missed unit rate
      - Flops, or banking with no read and write on one macro in a cycle.
-     - Not built: the encoder is not built yet
+       Built as two banks (even and odd slices) with each write three cycles
+       after its read, and a slice is not issued while its bank is written,
+       which gives one bubble per row.
+     - unit ``enc`` (3,072 cycles per block, 650 host wait cycles per block)
    * - R1
      - Missing rows written as zeros are valid codewords. With four dead
        tracks and a malformed live row, or a block flushed after 16 rows,
