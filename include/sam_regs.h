@@ -33,9 +33,23 @@
 #define SAM_CNT_SOLVER_OFFSET     0x06Cu
 #define SAM_CNT_CHIEN_OFFSET      0x070u
 #define SAM_CNT_QUEUE_OVF_OFFSET  0x074u
+#define SAM_WR_BLOCK_OFFSET       0x078u
+#define SAM_RETRY_OFFSET          0x07Cu
+#define SAM_VFY_TIMEOUT_OFFSET    0x080u
+#define SAM_HOLD_OFFSET           0x084u
+#define SAM_CNT_WR_BLOCKS_OFFSET  0x088u
+#define SAM_CNT_REWRITES_OFFSET   0x08Cu
+#define SAM_CNT_VFY_BAD_OFFSET    0x090u
+#define SAM_CNT_RWQ_OVF_OFFSET    0x094u
+#define SAM_CNT_FULL_REWRITE_OFFSET 0x098u
+#define SAM_CNT_VFY_DISCARD_OFFSET  0x09Cu
+#define SAM_CNT_RD_DISCARD_OFFSET 0x0A0u
+#define SAM_CNT_HOST_ERR_OFFSET   0x0A4u
+#define SAM_CNT_STAGED_OFFSET     0x0A8u
+#define SAM_CNT_REDECODED_OFFSET  0x0ACu
 
 /* Accesses at or above this offset, or not word-aligned, return PSLVERR */
-#define SAM_REG_END               0x078u
+#define SAM_REG_END               0x0B0u
 
 /* ID */
 #define SAM_ID_VALUE              0x53414D01u
@@ -81,9 +95,12 @@
 #define SAM_IRQ_DEADLINE          0x00000010u
 #define SAM_IRQ_ERASE_OFF         0x00000020u
 #define SAM_IRQ_FAILED            0x00000040u
-#define SAM_IRQ_ALL               0x0000007Fu
+#define SAM_IRQ_FULL_REWRITE      0x00000080u
+#define SAM_IRQ_HOST_ERR          0x00000100u
+#define SAM_IRQ_REDECODED         0x00000200u
+#define SAM_IRQ_ALL               0x000003FFu
 
-/* STATUS */
+/* STATUS, free slots and IDLE are those of the mode in force */
 #define SAM_STATUS_FREE_SLOTS_SHIFT   0u
 #define SAM_STATUS_FREE_SLOTS_MASK    0x00000007u
 #define SAM_STATUS_IDLE_SHIFT         3u
@@ -106,6 +123,8 @@
 #define SAM_BSQ_DROPPED           0x00400000u
 #define SAM_BSQ_ERASE_OFF         0x00800000u
 #define SAM_BSQ_UNDECODED         0x01000000u
+#define SAM_BSQ_REDECODED         0x02000000u
+#define SAM_BSQ_WRITE             0x04000000u
 /* BSQ_DATA1 */
 #define SAM_BSQ_H_SHIFT           0u
 #define SAM_BSQ_H_MASK            0x000003FFu
@@ -119,6 +138,40 @@
 #define SAM_BSQ_EPS_MASK          0x000001FFu
 #define SAM_BSQ_MISSING_SHIFT     16u
 #define SAM_BSQ_MISSING_MASK      0x01FF0000u
+#define SAM_BSQ_REPLACED_SHIFT    25u
+#define SAM_BSQ_REPLACED_MASK     0xFE000000u
+
+/* Write records (SAM_BSQ_WRITE set): BSQ_DATA0 */
+#define SAM_BSQ_WR_DONE           0x00010000u
+#define SAM_BSQ_WR_FULL_REWRITE   0x00020000u
+#define SAM_BSQ_WR_OVERFLOW       0x00040000u
+#define SAM_BSQ_WR_RETRY          0x00080000u
+#define SAM_BSQ_WR_DEADLINE       0x00100000u
+#define SAM_BSQ_WR_HOST_SHORT     0x00200000u
+#define SAM_BSQ_WR_HOST_LONG      0x00400000u
+#define SAM_BSQ_WR_HOST_KEEP      0x00800000u
+/* Write records: BSQ_DATA1 */
+#define SAM_BSQ_WR_REWRITES_SHIFT 0u
+#define SAM_BSQ_WR_REWRITES_MASK  0x000003FFu
+#define SAM_BSQ_WR_VFY_BAD_SHIFT  16u
+#define SAM_BSQ_WR_VFY_BAD_MASK   0x03FF0000u
+
+/* WR_BLOCK, number of the next written block, reads give the number in force */
+#define SAM_WR_BLOCK_SHIFT        0u
+#define SAM_WR_BLOCK_MASK         0x0000FFFFu
+
+/* RETRY, rewrites of one row before a full rewrite, a write of 0 stores 1 */
+#define SAM_RETRY_SHIFT           0u
+#define SAM_RETRY_MASK            0x0000000Fu
+
+/* VFY_TIMEOUT, verify window timeout in cycles, stored as 4,096 or more */
+#define SAM_VFY_TIMEOUT_SHIFT     0u
+#define SAM_VFY_TIMEOUT_MASK      0x00FFFFFFu
+#define SAM_VFY_TIMEOUT_MIN       4096u
+
+/* HOLD, cycles a failed read block is held, 0 disables staging and holding */
+#define SAM_HOLD_SHIFT            0u
+#define SAM_HOLD_MASK             0x00FFFFFFu
 
 /* Reset values */
 #define SAM_ID_RESET              0x53414D01u
@@ -133,6 +186,10 @@
 #define SAM_STATUS_RESET          0x0000000Eu
 #define SAM_BSQ_DATA_RESET        0x00000000u
 #define SAM_DEAD_TRACKS_RESET     0x00000000u
+#define SAM_WR_BLOCK_RESET        0x00000000u
+#define SAM_RETRY_RESET           3u
+#define SAM_VFY_TIMEOUT_RESET     34880u
+#define SAM_HOLD_RESET            34880u
 #define SAM_CNT_RESET             0x00000000u
 
 /* Counters are 32 bits and saturate at this value */

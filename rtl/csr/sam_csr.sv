@@ -40,8 +40,13 @@ module sam_csr
   localparam logic [11:0] ADDR_BSQ_DATA3 = 12'h034;
   localparam logic [11:0] ADDR_BSQ_POP = 12'h038;
   localparam logic [11:0] ADDR_DEAD_TRACKS = 12'h03C;
-  localparam logic [11:0] ADDR_COUNTERS = 12'h040;
-  localparam logic [11:0] ADDR_END = 12'h078;
+  localparam logic [11:0] ADDR_READ_COUNTERS = 12'h040;
+  localparam logic [11:0] ADDR_WR_BLOCK = 12'h078;
+  localparam logic [11:0] ADDR_RETRY = 12'h07C;
+  localparam logic [11:0] ADDR_VFY_TIMEOUT = 12'h080;
+  localparam logic [11:0] ADDR_HOLD = 12'h084;
+  localparam logic [11:0] ADDR_WRITE_COUNTERS = 12'h088;
+  localparam logic [11:0] ADDR_END = 12'h0B0;
 
   localparam logic [31:0] ID_VALUE = 32'h53414D01;
 
@@ -58,9 +63,12 @@ module sam_csr
   localparam int IRQ_DEADLINE = 4;
   localparam int IRQ_ERASE_OFF = 5;
   localparam int IRQ_FAILED = 6;
-  localparam int IRQ_BITS = 7;
+  localparam int IRQ_FULL_REWRITE = 7;
+  localparam int IRQ_HOST_ERR = 8;
+  localparam int IRQ_REDECODED = 9;
+  localparam int IRQ_BITS = 10;
 
-  // counters in address order
+  // counters in address order, read counters first
   localparam int CNT_BLOCKS = 0;
   localparam int CNT_CLEAN = 1;
   localparam int CNT_FAILED = 2;
@@ -75,11 +83,34 @@ module sam_csr
   localparam int CNT_SOLVER = 11;
   localparam int CNT_CHIEN = 12;
   localparam int CNT_QUEUE_OVF = 13;
-  localparam int NUM_COUNTERS = 14;
+  localparam int NUM_READ_COUNTERS = 14;
+  localparam int CNT_WR_BLOCKS = 14;
+  localparam int NUM_COUNTERS = 24;
   localparam int INC_W = 6;
+
+  // events counted one cycle late, in counter order from CNT_WR_BLOCKS
+  localparam int EV_WR_BLOCKS = 0;
+  localparam int EV_REWRITES = 1;
+  localparam int EV_VFY_BAD = 2;
+  localparam int EV_RWQ_OVF = 3;
+  localparam int EV_FULL_REWRITE = 4;
+  localparam int EV_VFY_DISCARD = 5;
+  localparam int EV_RD_DISCARD = 6;
+  localparam int EV_HOST_ERR = 7;
+  localparam int EV_STAGED = 8;
+  localparam int EV_REDECODED = 9;
+  localparam int NUM_EVENTS = 10;
 
   localparam int QUEUE_DEPTH = 16;
   localparam int QW = $clog2(QUEUE_DEPTH);
+
+  // address of a counter
+  function automatic logic [11:0] counter_addr(input int index);
+    if (index < NUM_READ_COUNTERS) begin
+      return ADDR_READ_COUNTERS + 12'(4 * index);
+    end
+    return ADDR_WRITE_COUNTERS + 12'(4 * (index - NUM_READ_COUNTERS));
+  endfunction
 
   // registers
   logic                     mode;
@@ -92,6 +123,9 @@ module sam_csr
   logic    [     DTD_W-1:0] dtd_live;
   logic    [  IRQ_BITS-1:0] irq_en;
   logic    [  IRQ_BITS-1:0] irq_status;
+  retry_t                   retry;
+  logic    [DEADLINE_W-1:0] vfy_timeout;
+  logic    [DEADLINE_W-1:0] hold;
   logic    [   COUNT_W-1:0] counter     [NUM_COUNTERS];
 
   // block-status queue
@@ -100,6 +134,7 @@ module sam_csr
   logic    [        QW-1:0] queue_tail;
   logic    [          QW:0] queue_level;
   logic    [         127:0] queue_top;
+  logic    [         127:0] record;
 
   // access decode
   logic                     access;
@@ -107,22 +142,30 @@ module sam_csr
   logic                     write_en;
   logic    [          31:0] merged;
   logic                     ctrl_write;
+  logic                     stats_clear;
   logic                     pop;
   logic                     pop_done;
+  logic                     record_valid;
   logic                     push;
   logic                     overflow;
   logic                     overflow_count;
   logic                     drop_rec;
+  logic                     read_rec;
+  logic    [NUM_EVENTS-1:0] events;
+  logic    [NUM_EVENTS-1:0] events_late;
+  logic                     paths_idle;
+  logic    [           2:0] free_in_force;
+  logic                     idle_in_force;
   logic    [  IRQ_BITS-1:0] irq_set;
   logic    [  IRQ_BITS-1:0] irq_clear;
   logic    [     INC_W-1:0] increment   [NUM_COUNTERS];
   logic    [          31:0] read_value;
 
-  assign pready   = rst_n;
-  assign access   = psel && penable;
-  assign bad_addr = (paddr >= ADDR_END) || (paddr[1:0] != 2'b00);
-  assign pslverr  = access && bad_addr;
-  assign write_en = access && pwrite && !bad_addr;
+  assign pready      = rst_n;
+  assign access      = psel && penable;
+  assign bad_addr    = (paddr >= ADDR_END) || (paddr[1:0] != 2'b00);
+  assign pslverr     = access && bad_addr;
+  assign write_en    = access && pwrite && !bad_addr;
 
   // merge the strobed bytes into the register's current value
   function automatic logic [31:0] strobe_merge(input logic [31:0] current);
@@ -136,30 +179,38 @@ module sam_csr
   always_comb begin
     merged = '0;
     case (paddr)
-      ADDR_CTRL:       merged = strobe_merge(32'(mode));
-      ADDR_CAP:        merged = strobe_merge(32'(cap));
-      ADDR_DEADLINE:   merged = strobe_merge(32'(deadline));
-      ADDR_VOTE:       merged = strobe_merge(32'(vote));
-      ADDR_DTD_WINDOW: merged = strobe_merge(32'(dtd_window));
-      ADDR_DTD_THRESH: merged = strobe_merge({3'b000, dtd_live, 3'b000, dtd_dead});
-      ADDR_IRQ_EN:     merged = strobe_merge(32'(irq_en));
-      default:         merged = '0;
+      ADDR_CTRL:        merged = strobe_merge(32'(mode));
+      ADDR_CAP:         merged = strobe_merge(32'(cap));
+      ADDR_DEADLINE:    merged = strobe_merge(32'(deadline));
+      ADDR_VOTE:        merged = strobe_merge(32'(vote));
+      ADDR_DTD_WINDOW:  merged = strobe_merge(32'(dtd_window));
+      ADDR_DTD_THRESH:  merged = strobe_merge({3'b000, dtd_live, 3'b000, dtd_dead});
+      ADDR_IRQ_EN:      merged = strobe_merge(32'(irq_en));
+      ADDR_WR_BLOCK:    merged = strobe_merge(32'(stat.wr_next_block));
+      ADDR_RETRY:       merged = strobe_merge(32'(retry));
+      ADDR_VFY_TIMEOUT: merged = strobe_merge(32'(vfy_timeout));
+      ADDR_HOLD:        merged = strobe_merge(32'(hold));
+      default:          merged = '0;
     endcase
   end
 
-  assign ctrl_write = write_en && (paddr == ADDR_CTRL) && pstrb[1];
+  assign ctrl_write  = write_en && (paddr == ADDR_CTRL) && pstrb[1];
+  assign stats_clear = ctrl_write && pwdata[CTRL_STATS_CLR];
 
   // read-write registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mode       <= 1'b0;
-      cap        <= hcount_t'(CAP_DEFAULT);
-      deadline   <= DEADLINE_W'(DEADLINE_DEFAULT);
-      vote       <= 9'(VOTE_DEFAULT);
-      dtd_window <= DTD_W'(DTD_WINDOW_DEFAULT);
-      dtd_dead   <= DTD_W'(DTD_DEAD_DEFAULT);
-      dtd_live   <= DTD_W'(DTD_LIVE_DEFAULT);
-      irq_en     <= '0;
+      mode        <= 1'b0;
+      cap         <= hcount_t'(CAP_DEFAULT);
+      deadline    <= DEADLINE_W'(DEADLINE_DEFAULT);
+      vote        <= 9'(VOTE_DEFAULT);
+      dtd_window  <= DTD_W'(DTD_WINDOW_DEFAULT);
+      dtd_dead    <= DTD_W'(DTD_DEAD_DEFAULT);
+      dtd_live    <= DTD_W'(DTD_LIVE_DEFAULT);
+      irq_en      <= '0;
+      retry       <= retry_t'(RETRY_DEFAULT);
+      vfy_timeout <= DEADLINE_W'(VFY_TIMEOUT_DEFAULT);
+      hold        <= DEADLINE_W'(HOLD_DEFAULT);
     end else if (write_en) begin
       case (paddr)
         ADDR_CTRL: mode <= merged[CTRL_MODE];
@@ -180,45 +231,73 @@ module sam_csr
           dtd_live <= merged[16+:DTD_W];
         end
         ADDR_IRQ_EN: irq_en <= merged[IRQ_BITS-1:0];
+        ADDR_RETRY: retry <= (merged[RETRY_W-1:0] == '0) ? retry_t'(1) : merged[RETRY_W-1:0];
+        ADDR_VFY_TIMEOUT: begin
+          if (merged[DEADLINE_W-1:0] < DEADLINE_W'(VFY_TIMEOUT_MIN)) begin
+            vfy_timeout <= DEADLINE_W'(VFY_TIMEOUT_MIN);
+          end else begin
+            vfy_timeout <= merged[DEADLINE_W-1:0];
+          end
+        end
+        ADDR_HOLD: hold <= merged[DEADLINE_W-1:0];
         default: ;
       endcase
     end
   end
 
-  // mode change waits for every slot to be free
+  // mode in force, changed only once the path it leaves is idle
+  assign paths_idle = mode_active ? (stat.wr_idle && stat.enc_idle) : (stat.idle && stat.rd_idle);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mode_active <= 1'b0;
-    end else if (stat.idle) begin
+    end else if ((mode != mode_active) && paths_idle) begin
       mode_active <= mode;
     end
   end
 
-  // command pulses
+  // command pulses and the next written block number
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cfg.flush       <= 1'b0;
       cfg.dtd_restart <= 1'b0;
+      cfg.wr_block_we <= 1'b0;
+      cfg.wr_block    <= '0;
     end else begin
       cfg.flush       <= ctrl_write && pwdata[CTRL_FLUSH];
       cfg.dtd_restart <= write_en && ((paddr == ADDR_DTD_WINDOW) || (paddr == ADDR_DTD_THRESH));
+      cfg.wr_block_we <= write_en && (paddr == ADDR_WR_BLOCK) && (pstrb[1:0] != 2'b00);
+      if (write_en && (paddr == ADDR_WR_BLOCK)) begin
+        cfg.wr_block <= merged[15:0];
+      end
     end
   end
 
   assign cfg.mode_write   = mode_active;
+  assign cfg.mode_pending = mode != mode_active;
   assign cfg.cap          = cap;
   assign cfg.deadline     = deadline;
   assign cfg.vote_thr     = vote;
   assign cfg.dtd_window   = dtd_window;
   assign cfg.dtd_dead_thr = dtd_dead;
   assign cfg.dtd_live_thr = dtd_live;
+  assign cfg.retry_limit  = retry;
+  assign cfg.vfy_timeout  = vfy_timeout;
+  assign cfg.hold_cycles  = hold;
 
-  // block-status queue, a pop and a push in one cycle both take effect
+  // free slots and idle of the mode in force
+  assign free_in_force    = mode_active ? stat.wr_free_slots : stat.free_slots;
+  assign idle_in_force    = mode_active ? stat.wr_idle : stat.idle;
+
+  // block-status queue, fed by read and write records, a pop and a push in one cycle both take effect
+  assign record_valid     = stat.rec_valid || stat.wrec_valid;
+  assign record           = stat.rec_valid ? stat.rec : stat.wrec;
   assign pop              = write_en && (paddr == ADDR_BSQ_POP);
   assign pop_done         = pop && (queue_level != '0);
-  assign push             = stat.rec_valid && ((queue_level != (QW + 1)'(QUEUE_DEPTH)) || pop_done);
-  assign overflow         = stat.rec_valid && !push;
+  assign push             = record_valid && ((queue_level != (QW + 1)'(QUEUE_DEPTH)) || pop_done);
+  assign overflow         = record_valid && !push;
   assign drop_rec         = stat.rec[DB_DROPPED];
+  assign read_rec         = stat.rec_valid && !drop_rec;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -238,7 +317,7 @@ module sam_csr
 
   always_ff @(posedge clk) begin
     if (push) begin
-      queue[queue_tail] <= stat.rec;
+      queue[queue_tail] <= record;
     end
   end
 
@@ -246,17 +325,28 @@ module sam_csr
 
   // interrupt status, an event in the cycle of a clear leaves the bit set
   always_comb begin
-    irq_set                = '0;
-    irq_set[IRQ_RECORD]    = push;
-    irq_set[IRQ_QUEUE_OVF] = overflow;
-    irq_set[IRQ_DROPPED]   = stat.drop_block;
-    irq_set[IRQ_PREEMPT]   = stat.preempt;
-    irq_set[IRQ_DEADLINE]  = stat.deadline;
-    irq_set[IRQ_ERASE_OFF] = stat.erase_off;
-    irq_set[IRQ_FAILED]    = stat.rec_valid && stat.rec[DB_FAILED];
+    irq_set                   = '0;
+    irq_set[IRQ_RECORD]       = push;
+    irq_set[IRQ_QUEUE_OVF]    = overflow;
+    irq_set[IRQ_DROPPED]      = stat.drop_block;
+    irq_set[IRQ_PREEMPT]      = stat.preempt;
+    irq_set[IRQ_DEADLINE]     = stat.deadline;
+    irq_set[IRQ_ERASE_OFF]    = stat.erase_off;
+    irq_set[IRQ_FAILED]       = stat.rec_valid && stat.rec[DB_FAILED];
+    irq_set[IRQ_FULL_REWRITE] = stat.full_rewrite;
+    irq_set[IRQ_HOST_ERR]     = stat.host_err;
+    irq_set[IRQ_REDECODED]    = stat.redecoded;
   end
 
-  assign irq_clear = (write_en && (paddr == ADDR_IRQ_STATUS) && pstrb[0]) ? pwdata[IRQ_BITS-1:0] : '0;
+  // clear the bits of each strobed byte
+  always_comb begin
+    irq_clear = '0;
+    if (write_en && (paddr == ADDR_IRQ_STATUS)) begin
+      for (int i = 0; i < IRQ_BITS; i++) begin
+        irq_clear[i] = pstrb[i/8] && pwdata[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -268,16 +358,44 @@ module sam_csr
 
   assign irq = |(irq_status & irq_en);
 
+  // write-path and re-decode events
+  always_comb begin
+    events                  = '0;
+    events[EV_WR_BLOCKS]    = stat.wrec_valid;
+    events[EV_REWRITES]     = stat.rewrite_sent;
+    events[EV_VFY_BAD]      = stat.vfy_bad;
+    events[EV_RWQ_OVF]      = stat.rwq_ovf;
+    events[EV_FULL_REWRITE] = stat.full_rewrite;
+    events[EV_VFY_DISCARD]  = stat.vfy_discard;
+    events[EV_RD_DISCARD]   = stat.rd_discard;
+    events[EV_HOST_ERR]     = stat.host_err;
+    events[EV_STAGED]       = stat.staged;
+    events[EV_REDECODED]    = stat.redecoded;
+  end
+
+  // count a lost record and the events above one cycle late
+  // The overflow decision depends on a BSQ_POP decoded from paddr in the same
+  // cycle, and the events come from distant units, so neither has time left
+  // for the counter's adder behind it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || stats_clear) begin
+      overflow_count <= 1'b0;
+      events_late    <= '0;
+    end else begin
+      overflow_count <= overflow;
+      events_late    <= events;
+    end
+  end
+
   // counter increments
   always_comb begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       increment[i] = '0;
     end
-    increment[CNT_BLOCKS] = INC_W'(stat.rec_valid && !drop_rec);
-    increment[CNT_CLEAN] = INC_W'(stat.rec_valid && !drop_rec && stat.rec[DB_CLEAN]);
-    increment[CNT_FAILED] = INC_W'(stat.rec_valid && !drop_rec && stat.rec[DB_FAILED]);
-    increment[CNT_EARLY]     = INC_W'(stat.rec_valid && !drop_rec &&
-                                      (stat.rec[DB_PREEMPT] || stat.rec[DB_DEADLINE]));
+    increment[CNT_BLOCKS] = INC_W'(read_rec);
+    increment[CNT_CLEAN] = INC_W'(read_rec && stat.rec[DB_CLEAN]);
+    increment[CNT_FAILED] = INC_W'(read_rec && stat.rec[DB_FAILED]);
+    increment[CNT_EARLY] = INC_W'(read_rec && (stat.rec[DB_PREEMPT] || stat.rec[DB_DEADLINE]));
     increment[CNT_DROPPED] = INC_W'(stat.drop_block);
     increment[CNT_ROW_CORR] = INC_W'(stat.row_corr_num);
     increment[CNT_COL_CORR] = stat.col_corr_num;
@@ -288,22 +406,14 @@ module sam_csr
     increment[CNT_SOLVER] = INC_W'(stat.kes_active[0]) + INC_W'(stat.kes_active[1]);
     increment[CNT_CHIEN] = INC_W'(stat.chf_active);
     increment[CNT_QUEUE_OVF] = INC_W'(overflow_count);
-  end
-
-  // count a lost record one cycle late
-  // The overflow decision depends on a BSQ_POP decoded from paddr in the same
-  // cycle, which leaves no time for the counter's adder behind it.
-  always_ff @(posedge clk) begin
-    if (!rst_n || (ctrl_write && pwdata[CTRL_STATS_CLR])) begin
-      overflow_count <= 1'b0;
-    end else begin
-      overflow_count <= overflow;
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      increment[CNT_WR_BLOCKS+e] = INC_W'(events_late[e]);
     end
   end
 
   // saturating counters, a clear wins over an event in the same cycle
   always_ff @(posedge clk) begin
-    if (!rst_n || (ctrl_write && pwdata[CTRL_STATS_CLR])) begin
+    if (!rst_n || stats_clear) begin
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         counter[i] <= '0;
       end
@@ -316,35 +426,36 @@ module sam_csr
     end
   end
 
-  // read mux
+  // read mux, write-only offsets read as zero
   always_comb begin
     read_value = '0;
-    if (paddr >= ADDR_COUNTERS) begin
-      for (int i = 0; i < NUM_COUNTERS; i++) begin
-        if (paddr[6:2] == 5'((ADDR_COUNTERS >> 2) + 12'(i))) begin
-          read_value[COUNT_W-1:0] = counter[i];
-        end
+    case (paddr)
+      ADDR_ID: read_value = ID_VALUE;
+      ADDR_CTRL: read_value = 32'(mode);
+      ADDR_CAP: read_value = 32'(cap);
+      ADDR_DEADLINE: read_value = 32'(deadline);
+      ADDR_VOTE: read_value = 32'(vote);
+      ADDR_DTD_WINDOW: read_value = 32'(dtd_window);
+      ADDR_DTD_THRESH: read_value = {3'b000, dtd_live, 3'b000, dtd_dead};
+      ADDR_IRQ_EN: read_value = 32'(irq_en);
+      ADDR_IRQ_STATUS: read_value = 32'(irq_status);
+      ADDR_STATUS:
+      read_value = {19'b0, queue_level, 3'b000, mode_active, idle_in_force, free_in_force};
+      ADDR_BSQ_DATA0: read_value = queue_top[31:0];
+      ADDR_BSQ_DATA1: read_value = queue_top[63:32];
+      ADDR_BSQ_DATA2: read_value = queue_top[95:64];
+      ADDR_BSQ_DATA3: read_value = queue_top[127:96];
+      ADDR_DEAD_TRACKS: read_value = dtd.dead;
+      ADDR_WR_BLOCK: read_value = 32'(stat.wr_next_block);
+      ADDR_RETRY: read_value = 32'(retry);
+      ADDR_VFY_TIMEOUT: read_value = 32'(vfy_timeout);
+      ADDR_HOLD: read_value = 32'(hold);
+      default: ;
+    endcase
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      if (paddr == counter_addr(i)) begin
+        read_value[COUNT_W-1:0] = counter[i];
       end
-    end else begin
-      case (paddr)
-        ADDR_ID: read_value = ID_VALUE;
-        ADDR_CTRL: read_value = 32'(mode);
-        ADDR_CAP: read_value = 32'(cap);
-        ADDR_DEADLINE: read_value = 32'(deadline);
-        ADDR_VOTE: read_value = 32'(vote);
-        ADDR_DTD_WINDOW: read_value = 32'(dtd_window);
-        ADDR_DTD_THRESH: read_value = {3'b000, dtd_live, 3'b000, dtd_dead};
-        ADDR_IRQ_EN: read_value = 32'(irq_en);
-        ADDR_IRQ_STATUS: read_value = 32'(irq_status);
-        ADDR_STATUS:
-        read_value = {19'b0, queue_level, 3'b000, mode_active, stat.idle, stat.free_slots};
-        ADDR_BSQ_DATA0: read_value = queue_top[31:0];
-        ADDR_BSQ_DATA1: read_value = queue_top[63:32];
-        ADDR_BSQ_DATA2: read_value = queue_top[95:64];
-        ADDR_BSQ_DATA3: read_value = queue_top[127:96];
-        ADDR_DEAD_TRACKS: read_value = dtd.dead;
-        default: read_value = '0;
-      endcase
     end
   end
 

@@ -8,7 +8,16 @@ module sam_csr_checker (
     input logic pready,
     input logic pslverr,
     input logic flush,
-    input logic dtd_restart
+    input logic dtd_restart,
+    input logic wr_block_we,
+    input logic rec_valid,
+    input logic wrec_valid,
+    input logic mode_write,
+    input logic mode_pending,
+    input logic idle,
+    input logic rd_idle,
+    input logic wr_idle,
+    input logic enc_idle
 );
 
   // APB completer rules
@@ -28,4 +37,43 @@ module sam_csr_checker (
   a_restart_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dtd_restart |=> !dtd_restart);
 
+  a_wr_block_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_block_we |=> !wr_block_we);
+
+  // only one mode is in force, so read and write records never meet
+  a_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rec_valid && wrec_valid));
+
+  // the mode changes only while pending and once the path it leaves is idle
+  a_mode_change_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(mode_write) |-> $past(mode_pending));
+
+  a_to_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(mode_write) |-> $past(idle && rd_idle));
+
+  a_to_read_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(mode_write) |-> $past(
+      wr_idle && enc_idle
+  ));
+
 endmodule
+
+bind sam_csr sam_csr_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pready(pready),
+    .pslverr(pslverr),
+    .flush(cfg.flush),
+    .dtd_restart(cfg.dtd_restart),
+    .wr_block_we(cfg.wr_block_we),
+    .rec_valid(stat.rec_valid),
+    .wrec_valid(stat.wrec_valid),
+    .mode_write(cfg.mode_write),
+    .mode_pending(cfg.mode_pending),
+    .idle(stat.idle),
+    .rd_idle(stat.rd_idle),
+    .wr_idle(stat.wr_idle),
+    .enc_idle(stat.enc_idle)
+);

@@ -5,8 +5,39 @@ module tb;
 
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int SHORT_W = 8;
-  localparam int NUM_COUNTERS = 14;
-  localparam int NUM_REGS = 30;
+  localparam int NUM_COUNTERS = 24;
+  localparam int NUM_READ_COUNTERS = 14;
+  localparam int NUM_REGS = 44;
+  localparam int NUM_IRQ = 10;
+  localparam logic [31:0] IRQ_ALL = 32'h3ff;
+
+  // register offsets the cases name
+  localparam logic [11:0] A_CTRL = 12'h004;
+  localparam logic [11:0] A_IRQ_EN = 12'h01C;
+  localparam logic [11:0] A_IRQ_STATUS = 12'h020;
+  localparam logic [11:0] A_STATUS = 12'h024;
+  localparam logic [11:0] A_BSQ_DATA0 = 12'h028;
+  localparam logic [11:0] A_BSQ_DATA1 = 12'h02C;
+  localparam logic [11:0] A_BSQ_POP = 12'h038;
+  localparam logic [11:0] A_CNT_BLOCKS = 12'h040;
+  localparam logic [11:0] A_WR_BLOCK = 12'h078;
+  localparam logic [11:0] A_RETRY = 12'h07C;
+  localparam logic [11:0] A_VFY_TIMEOUT = 12'h080;
+  localparam logic [11:0] A_HOLD = 12'h084;
+  localparam logic [11:0] A_CNT_WR_BLOCKS = 12'h088;
+
+  // counter indices past the read counters
+  localparam int C_QUEUE_OVF = 13;
+  localparam int C_WR_BLOCKS = 14;
+  localparam int C_REWRITES = 15;
+  localparam int C_VFY_BAD = 16;
+  localparam int C_RWQ_OVF = 17;
+  localparam int C_FULL_REWRITE = 18;
+  localparam int C_VFY_DISCARD = 19;
+  localparam int C_RD_DISCARD = 20;
+  localparam int C_HOST_ERR = 21;
+  localparam int C_STAGED = 22;
+  localparam int C_REDECODED = 23;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -75,16 +106,11 @@ module tb;
       .dtd(dtd.monitor)
   );
 
-  bind sam_csr sam_csr_checker u_checker (
-      .clk(clk),
-      .rst_n(rst_n),
-      .psel(psel),
-      .penable(penable),
-      .pready(pready),
-      .pslverr(pslverr),
-      .flush(cfg.flush),
-      .dtd_restart(cfg.dtd_restart)
-  );
+  // the next written block number, as the formatter keeps it
+  always @(posedge clk) begin
+    if (!rst_n) stat.wr_next_block <= '0;
+    else if (cfg.wr_block_we) stat.wr_next_block <= cfg.wr_block;
+  end
 
   // scoreboard state
   int errors = 0;
@@ -100,9 +126,29 @@ module tb;
   logic [127:0] model_queue[$];
   int flush_pulses = 0;
   int restart_pulses = 0;
+  int wr_block_pulses = 0;
 
   function automatic int reg_index(logic [11:0] addr);
     return int'(addr >> 2);
+  endfunction
+
+  function automatic bit is_counter(logic [11:0] addr);
+    return (addr >= 12'h040 && addr < A_WR_BLOCK) || (addr >= A_CNT_WR_BLOCKS && addr < 12'h0B0);
+  endfunction
+
+  function automatic int counter_index(logic [11:0] addr);
+    if (addr < A_WR_BLOCK) return int'((addr - 12'h040) >> 2);
+    return NUM_READ_COUNTERS + int'((addr - A_CNT_WR_BLOCKS) >> 2);
+  endfunction
+
+  function automatic logic [11:0] counter_addr(int index);
+    if (index < NUM_READ_COUNTERS) return 12'(12'h040 + 4 * index);
+    return 12'(A_CNT_WR_BLOCKS + 4 * (index - NUM_READ_COUNTERS));
+  endfunction
+
+  function automatic bit is_read_only(logic [11:0] addr);
+    return addr == 12'h000 || addr == A_STATUS || (addr >= A_BSQ_DATA0 && addr <= 12'h034) ||
+        addr == 12'h03C || is_counter(addr);
   endfunction
 
   task automatic fail(string message);
@@ -139,6 +185,7 @@ module tb;
     if (rst_n) begin
       if (cfg.flush) flush_pulses++;
       if (cfg.dtd_restart) restart_pulses++;
+      if (cfg.wr_block_we) wr_block_pulses++;
     end
   end
 
@@ -205,7 +252,7 @@ module tb;
     logic [31:0] merged;
     int index;
     index  = reg_index(addr);
-    merged = model_reg[index];
+    merged = (addr == A_WR_BLOCK) ? 32'(stat.wr_next_block) : model_reg[index];
     for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
     case (addr)
       12'h004: begin
@@ -221,8 +268,15 @@ module tb;
         model_reg[5] = (window == 0) ? 1 : (window > 4096) ? 4096 : window;
       end
       12'h018: model_reg[6] = merged & 32'h1fff1fff;
-      12'h01C: model_reg[7] = merged & 32'h7f;
-      12'h020: if (strb[0]) model_reg[8] = model_reg[8] & ~(data & 32'h7f);
+      12'h01C: model_reg[7] = merged & IRQ_ALL;
+      12'h020: begin
+        if (strb[0]) model_reg[8] = model_reg[8] & ~(data & 32'h0ff);
+        if (strb[1]) model_reg[8] = model_reg[8] & ~(data & 32'h300);
+      end
+      12'h078: model_reg[30] = merged & 32'hffff;
+      12'h07C: model_reg[31] = ((merged & 32'hf) == 0) ? 1 : (merged & 32'hf);
+      12'h080: model_reg[32] = ((merged & 32'hffffff) < 4096) ? 4096 : (merged & 32'hffffff);
+      12'h084: model_reg[33] = merged & 32'hffffff;
       12'h038: if (model_queue.size() != 0) void'(model_queue.pop_front());
       default: ;
     endcase
@@ -231,14 +285,19 @@ module tb;
   function automatic logic [31:0] model_read(logic [11:0] addr, bit short_counters = 1'b0);
     int index;
     index = reg_index(addr);
-    if (addr >= 12'h040) begin
+    if (is_counter(addr)) begin
       longint limit;
       limit = short_counters ? (64'd1 << SHORT_W) - 1 : 64'hffffffff;
-      return 32'((model_count[index-16] > limit) ? limit : model_count[index-16]);
+      return 32'((model_count[counter_index(addr)] > limit) ?
+                 limit : model_count[counter_index(addr)]);
     end
     case (addr)
-      12'h024:
-      return {19'b0, 5'(model_queue.size()), 3'b0, cfg.mode_write, stat.idle, stat.free_slots};
+      12'h024: begin
+        if (cfg.mode_write) begin
+          return {19'b0, 5'(model_queue.size()), 3'b0, 1'b1, stat.wr_idle, stat.wr_free_slots};
+        end
+        return {19'b0, 5'(model_queue.size()), 3'b0, 1'b0, stat.idle, stat.free_slots};
+      end
       12'h028: return (model_queue.size() != 0) ? model_queue[0][31:0] : 0;
       12'h02C: return (model_queue.size() != 0) ? model_queue[0][63:32] : 0;
       12'h030: return (model_queue.size() != 0) ? model_queue[0][95:64] : 0;
@@ -256,6 +315,9 @@ module tb;
     model_reg[4] = 33;
     model_reg[5] = 32;
     model_reg[6] = 32'h00040000;
+    model_reg[31] = 3;
+    model_reg[32] = 34880;
+    model_reg[33] = 34880;
     for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = 0;
     model_queue.delete();
   endtask
@@ -276,6 +338,12 @@ module tb;
       fail($sformatf("cfg.dtd_dead_thr %0d", cfg.dtd_dead_thr));
     if (cfg.dtd_live_thr !== model_reg[6][28:16])
       fail($sformatf("cfg.dtd_live_thr %0d", cfg.dtd_live_thr));
+    if (cfg.retry_limit !== model_reg[31][3:0])
+      fail($sformatf("cfg.retry_limit %0d", cfg.retry_limit));
+    if (cfg.vfy_timeout !== model_reg[32][23:0])
+      fail($sformatf("cfg.vfy_timeout %0d", cfg.vfy_timeout));
+    if (cfg.hold_cycles !== model_reg[33][23:0])
+      fail($sformatf("cfg.hold_cycles %0d", cfg.hold_cycles));
   endtask
 
   task automatic idle_stat();
@@ -293,6 +361,46 @@ module tb;
     stat.kes_active = '0;
     stat.chf_active = 1'b0;
     stat.buf_rd = '0;
+    stat.wrec_valid = 1'b0;
+    stat.wrec = '0;
+    stat.rewrite_sent = 1'b0;
+    stat.vfy_bad = 1'b0;
+    stat.rwq_ovf = 1'b0;
+    stat.full_rewrite = 1'b0;
+    stat.vfy_discard = 1'b0;
+    stat.host_err = 1'b0;
+    stat.rd_discard = 1'b0;
+    stat.staged = 1'b0;
+    stat.redecoded = 1'b0;
+  endtask
+
+  function automatic logic [127:0] random_write_record();
+    logic [127:0] r;
+    r = {$urandom, $urandom, $urandom, $urandom};
+    r[DB_WRITE] = 1'b1;
+    return r;
+  endfunction
+
+  // model a record entering the queue
+  task automatic model_record(logic [127:0] r, bit write_record);
+    if (model_queue.size() < 16) begin
+      model_queue.push_back(r);
+      model_reg[8][0] = 1'b1;
+    end else begin
+      model_reg[8][1] = 1'b1;
+      model_count[C_QUEUE_OVF]++;
+    end
+    if (write_record) begin
+      model_count[C_WR_BLOCKS]++;
+    end else begin
+      if (r[DB_FAILED]) model_reg[8][6] = 1'b1;
+      if (!r[DB_DROPPED]) begin
+        model_count[0]++;
+        if (r[DB_CLEAN]) model_count[1]++;
+        if (r[DB_FAILED]) model_count[2]++;
+        if (r[DB_PREEMPT] || r[DB_DEADLINE]) model_count[3]++;
+      end
+    end
   endtask
 
   function automatic logic [127:0] random_record(bit allow_drop);
@@ -306,12 +414,25 @@ module tb;
   // random events for some cycles, counted by the model
   task automatic drive_events(int cycles, int pct, bit heavy = 1'b0);
     for (int n = 0; n < cycles; n++) begin
-      bit drop;
       idle_stat();
       if ($urandom_range(99) < pct) begin
-        stat.rec_valid = 1'b1;
-        stat.rec = random_record(1'b1);
+        if ($urandom_range(2) == 0) begin
+          stat.wrec_valid = 1'b1;
+          stat.wrec = random_write_record();
+        end else begin
+          stat.rec_valid = 1'b1;
+          stat.rec = random_record(1'b1);
+        end
       end
+      stat.rewrite_sent = ($urandom_range(99) < pct);
+      stat.vfy_bad = ($urandom_range(99) < pct);
+      stat.rwq_ovf = ($urandom_range(99) < pct / 4);
+      stat.full_rewrite = ($urandom_range(99) < pct / 4);
+      stat.vfy_discard = ($urandom_range(99) < pct);
+      stat.rd_discard = ($urandom_range(99) < pct);
+      stat.host_err = ($urandom_range(99) < pct / 4);
+      stat.staged = ($urandom_range(99) < pct);
+      stat.redecoded = ($urandom_range(99) < pct / 4);
       stat.late_row = ($urandom_range(99) < pct);
       stat.dup_row = ($urandom_range(99) < pct);
       stat.malformed_row = ($urandom_range(99) < pct);
@@ -327,23 +448,20 @@ module tb;
       stat.buf_rd = heavy ? 2'd2 : 2'($urandom_range(2));
 
       // model
-      drop = stat.rec[DB_DROPPED];
-      if (stat.rec_valid) begin
-        if (model_queue.size() < 16) begin
-          model_queue.push_back(stat.rec);
-          model_reg[8][0] = 1'b1;
-        end else begin
-          model_reg[8][1] = 1'b1;
-          model_count[13]++;
-        end
-        if (stat.rec[DB_FAILED]) model_reg[8][6] = 1'b1;
-        if (!drop) begin
-          model_count[0]++;
-          if (stat.rec[DB_CLEAN]) model_count[1]++;
-          if (stat.rec[DB_FAILED]) model_count[2]++;
-          if (stat.rec[DB_PREEMPT] || stat.rec[DB_DEADLINE]) model_count[3]++;
-        end
-      end
+      if (stat.rec_valid) model_record(stat.rec, 1'b0);
+      if (stat.wrec_valid) model_record(stat.wrec, 1'b1);
+      model_count[C_REWRITES] += stat.rewrite_sent;
+      model_count[C_VFY_BAD] += stat.vfy_bad;
+      model_count[C_RWQ_OVF] += stat.rwq_ovf;
+      model_count[C_FULL_REWRITE] += stat.full_rewrite;
+      model_count[C_VFY_DISCARD] += stat.vfy_discard;
+      model_count[C_RD_DISCARD] += stat.rd_discard;
+      model_count[C_HOST_ERR] += stat.host_err;
+      model_count[C_STAGED] += stat.staged;
+      model_count[C_REDECODED] += stat.redecoded;
+      if (stat.full_rewrite) model_reg[8][7] = 1'b1;
+      if (stat.host_err) model_reg[8][8] = 1'b1;
+      if (stat.redecoded) model_reg[8][9] = 1'b1;
       if (stat.drop_block) begin
         model_count[4]++;
         model_reg[8][2] = 1'b1;
@@ -367,16 +485,48 @@ module tb;
   int seed;
   logic [31:0] value;
   bit error;
-  logic [11:0] bad_addresses[8] = '{
-      12'h078,
-      12'h07C,
+  logic [11:0] bad_addresses[10] = '{
+      12'h0B0,
+      12'h0B4,
       12'h100,
       12'hFFC,
       12'h001,
       12'h006,
       12'h00B,
-      12'h03F
+      12'h03F,
+      12'h07A,
+      12'h0AD
   };
+
+  // random address of a read-write register
+  function automatic logic [11:0] random_rw_addr();
+    if ($urandom_range(1) == 0) return 12'(4 * $urandom_range(7, 1));
+    return 12'(A_WR_BLOCK + 4 * $urandom_range(3));
+  endfunction
+
+  // wait for the mode in force, with a bound
+  task automatic expect_mode(bit want, int cycles, string what);
+    for (int n = 0; n < cycles && cfg.mode_write != want; n++) @(negedge clk);
+    if (cfg.mode_write != want) fail($sformatf("%s: mode in force %0d", what, cfg.mode_write));
+    if (cfg.mode_pending) fail($sformatf("%s: mode still pending", what));
+  endtask
+
+  task automatic hold_mode(bit want, int cycles, string what);
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      if (cfg.mode_write != want) fail($sformatf("%s: mode changed", what));
+      if (!cfg.mode_pending) fail($sformatf("%s: mode_pending low", what));
+    end
+    check_reg(A_STATUS, model_read(A_STATUS), what);
+    check_reg(A_CTRL, 32'(!want), what);
+  endtask
+
+  task automatic paths(bit idle, bit rd_idle, bit wr_idle, bit enc_idle);
+    stat.idle = idle;
+    stat.rd_idle = rd_idle;
+    stat.wr_idle = wr_idle;
+    stat.enc_idle = enc_idle;
+  endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -392,7 +542,8 @@ module tb;
     pprot = '0;
     idle_stat();
     stat.free_slots = 3'd6;
-    stat.idle = 1'b1;
+    stat.wr_free_slots = 3'd6;
+    paths(1'b1, 1'b1, 1'b1, 1'b1);
     dtd.dead = '0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -405,14 +556,16 @@ module tb;
     check_all("reset");
     check_reg(12'h024, 32'h0000000E, "STATUS");
     check_cfg();
-    if (cfg.mode_write || cfg.flush || cfg.dtd_restart) fail("cfg pulses or mode at reset");
+    if (cfg.mode_write || cfg.mode_pending || cfg.flush || cfg.dtd_restart || cfg.wr_block_we)
+      fail("cfg pulses or mode at reset");
+    if (cfg.wr_block !== '0) fail($sformatf("cfg.wr_block %04x at reset", cfg.wr_block));
     end_case();
 
     begin_case("read write");
-    for (int n = 0; n < 200; n++) begin
+    for (int n = 0; n < 300; n++) begin
       logic [11:0] addr;
       logic [31:0] data;
-      addr = 12'(4 * $urandom_range(7, 1));
+      addr = random_rw_addr();
       case ($urandom_range(
           4
       ))
@@ -437,17 +590,63 @@ module tb;
     check_reg(12'h008, 1);
     write_reg(12'h010, 0);
     check_reg(12'h010, 1);
+    write_reg(12'h004, 32'h0);
     check_cfg();
     end_case();
 
     begin_case("byte strobes");
-    for (int n = 0; n < 300; n++) begin
+    for (int n = 0; n < 400; n++) begin
       logic [11:0] addr;
-      addr = 12'(4 * $urandom_range(7, 1));
+      addr = random_rw_addr();
       write_reg(addr, (addr == 12'h004) ? ($urandom & 32'hfffffcff) : $urandom, 4'($urandom));
       check_reg(addr, model_read(addr));
     end
+    write_reg(12'h004, 32'h0);
     check_cfg();
+    end_case();
+
+    begin_case("write-path registers");
+    write_reg(A_RETRY, 0);
+    check_reg(A_RETRY, 1, "RETRY write of 0");
+    write_reg(A_RETRY, 32'h10);
+    check_reg(A_RETRY, 1, "RETRY write of 16");
+    write_reg(A_RETRY, 32'hf);
+    check_reg(A_RETRY, 15, "RETRY write of 15");
+    write_reg(A_VFY_TIMEOUT, 0);
+    check_reg(A_VFY_TIMEOUT, 4096, "VFY_TIMEOUT write of 0");
+    write_reg(A_VFY_TIMEOUT, 4095);
+    check_reg(A_VFY_TIMEOUT, 4096, "VFY_TIMEOUT write of 4095");
+    write_reg(A_VFY_TIMEOUT, 4097);
+    check_reg(A_VFY_TIMEOUT, 4097, "VFY_TIMEOUT write of 4097");
+    write_reg(A_VFY_TIMEOUT, 32'hffffffff);
+    check_reg(A_VFY_TIMEOUT, 32'hffffff, "VFY_TIMEOUT write of all ones");
+    write_reg(A_VFY_TIMEOUT, 32'h01000800);
+    check_reg(A_VFY_TIMEOUT, 4096, "VFY_TIMEOUT write past its field");
+    write_reg(A_HOLD, 0);
+    check_reg(A_HOLD, 0, "HOLD write of 0");
+    write_reg(A_HOLD, 32'h12345678);
+    check_reg(A_HOLD, 32'h345678, "HOLD write");
+    check_cfg();
+    // WR_BLOCK: one strobe pulse per write, the number in force reads back
+    wr_block_pulses = 0;
+    write_reg(A_WR_BLOCK, 32'hdead1234);
+    if (cfg.wr_block !== 16'h1234) fail($sformatf("cfg.wr_block %04x", cfg.wr_block));
+    check_reg(A_WR_BLOCK, 32'h1234, "WR_BLOCK after a write");
+    write_reg(A_WR_BLOCK, 32'h0000ab00, 4'b0010);
+    check_reg(A_WR_BLOCK, 32'hab34, "WR_BLOCK high byte only");
+    write_reg(A_WR_BLOCK, 32'hffff0000, 4'b1100);
+    check_reg(A_WR_BLOCK, 32'hab34, "WR_BLOCK without its strobes");
+    if (wr_block_pulses != 2) fail($sformatf("%0d WR_BLOCK strobes, expected 2", wr_block_pulses));
+    // the block number in force moves on without a write
+    @(negedge clk);
+    stat.wr_next_block = 16'h4321;
+    model_reg[30] = 32'h4321;
+    check_reg(A_WR_BLOCK, 32'h4321, "WR_BLOCK follows the number in force");
+    write_reg(A_WR_BLOCK, 32'h00000055, 4'b0001);
+    if (cfg.wr_block !== 16'h4355) fail($sformatf("cfg.wr_block %04x after a merge", cfg.wr_block));
+    check_reg(A_WR_BLOCK, 32'h4355, "WR_BLOCK merged with the number in force");
+    write_reg(A_WR_BLOCK, 0);
+    check_all("write-path registers");
     end_case();
 
     begin_case("read-only registers");
@@ -455,7 +654,7 @@ module tb;
     for (int i = 0; i < NUM_REGS; i++) begin
       logic [11:0] addr;
       addr = 12'(4 * i);
-      if (addr == 12'h000 || addr == 12'h024 || (addr >= 12'h028 && addr <= 12'h034) || addr >= 12'h03C) begin
+      if (is_read_only(addr)) begin
         write_reg(addr, $urandom);
       end
     end
@@ -473,6 +672,29 @@ module tb;
     check_all("after bad accesses");
     end_case();
 
+    begin_case("write-only and unmapped reads");
+    // every offset of the map answers without PSLVERR, the write-only BSQ_POP reads zero even
+    // with records queued
+    stat.rec_valid = 1'b1;
+    stat.rec = '1;
+    stat.rec[DB_DROPPED] = 1'b0;
+    model_record(stat.rec, 1'b0);
+    @(negedge clk);
+    stat.rec_valid = 1'b0;
+    for (int i = 0; i < NUM_REGS; i++) begin
+      read_reg(12'(4 * i), value);
+      if (12'(4 * i) == A_BSQ_POP && value !== 32'h0)
+        fail($sformatf("BSQ_POP reads %08x", value));
+    end
+    check_reg(A_BSQ_DATA0, model_read(A_BSQ_DATA0), "head record still queued");
+    for (int i = 0; i < 16; i++) begin
+      read_reg(12'h0B0 + 12'(4 * i), value, 1'b1);
+      if (value !== 32'h0) fail($sformatf("read of %03x returned %08x", 12'h0B0 + 4 * i, value));
+    end
+    write_reg(A_BSQ_POP, 0);
+    check_all("after reads of every offset");
+    end_case();
+
     begin_case("flush and restart pulses");
     flush_pulses   = 0;
     restart_pulses = 0;
@@ -487,28 +709,98 @@ module tb;
     repeat (2) @(negedge clk);
     if (flush_pulses != 2) fail($sformatf("%0d flush pulses, expected 2", flush_pulses));
     if (restart_pulses != 2) fail($sformatf("%0d restart pulses, expected 2", restart_pulses));
+    expect_mode(1'b0, 4, "after CTRL writes");
     check_cfg();
     end_case();
 
-    begin_case("mode change when idle");
-    stat.idle = 1'b0;
+    begin_case("mode change");
     stat.free_slots = 3'd2;
-    write_reg(12'h004, 32'h1);
-    repeat (5) @(negedge clk);
-    if (cfg.mode_write) fail("mode changed while busy");
-    check_reg(12'h024, {19'b0, 5'(model_queue.size()), 3'b0, 1'b0, 1'b0, 3'd2}, "STATUS busy");
-    stat.idle = 1'b1;
+    stat.wr_free_slots = 3'd5;
+    // read to write waits for both the slots and ingest
+    paths(1'b0, 1'b1, 1'b0, 1'b0);
+    write_reg(A_CTRL, 32'h1);
+    hold_mode(1'b0, 6, "read to write, slots busy");
+    paths(1'b1, 1'b0, 1'b1, 1'b1);
+    hold_mode(1'b0, 6, "read to write, ingest busy");
+    check_reg(A_STATUS, {19'b0, 5'(model_queue.size()), 3'b0, 1'b0, 1'b1, 3'd2}, "STATUS read");
+    paths(1'b1, 1'b1, 1'b0, 1'b0);
+    expect_mode(1'b1, 3, "read to write, idle");
+    check_reg(A_STATUS, {19'b0, 5'(model_queue.size()), 3'b0, 1'b1, 1'b0, 3'd5}, "STATUS write");
+    stat.wr_free_slots = 3'd6;
+    paths(1'b0, 1'b0, 1'b1, 1'b1);
+    check_reg(A_STATUS, {19'b0, 5'(model_queue.size()), 3'b0, 1'b1, 1'b1, 3'd6}, "STATUS idle");
+    // write to read waits for the written blocks and the encoder
+    paths(1'b1, 1'b1, 1'b0, 1'b1);
+    write_reg(A_CTRL, 32'h0);
+    hold_mode(1'b1, 6, "write to read, blocks held");
+    paths(1'b1, 1'b1, 1'b1, 1'b0);
+    hold_mode(1'b1, 6, "write to read, encoder busy");
+    paths(1'b0, 1'b0, 1'b1, 1'b1);
+    expect_mode(1'b0, 3, "write to read, idle");
+    // a mode written back before it took effect never takes effect
+    paths(1'b0, 1'b1, 1'b1, 1'b1);
+    write_reg(A_CTRL, 32'h1);
+    hold_mode(1'b0, 3, "pending");
+    write_reg(A_CTRL, 32'h0);
+    if (cfg.mode_pending) fail("mode_pending after writing the mode in force");
+    paths(1'b1, 1'b1, 1'b1, 1'b1);
+    repeat (4) @(negedge clk);
+    if (cfg.mode_write) fail("a withdrawn mode took effect");
     stat.free_slots = 3'd6;
-    repeat (2) @(negedge clk);
-    if (!cfg.mode_write) fail("mode did not follow when idle");
-    check_reg(12'h024, {19'b0, 5'(model_queue.size()), 3'b0, 1'b1, 1'b1, 3'd6}, "STATUS idle");
-    write_reg(12'h004, 32'h0);
-    repeat (2) @(negedge clk);
-    if (cfg.mode_write) fail("mode did not return to read");
+    check_all("after mode changes");
+    end_case();
+
+    begin_case("write records and events");
+    write_reg(A_IRQ_STATUS, IRQ_ALL);
+    write_reg(A_CTRL, 32'h200);
+    for (int n = 0; n < 12; n++) begin
+      idle_stat();
+      stat.wrec_valid = 1'b1;
+      stat.wrec = random_write_record();
+      stat.wrec[DB_FAILED] = 1'b1;
+      model_record(stat.wrec, 1'b1);
+      @(negedge clk);
+    end
+    idle_stat();
+    check_all("write records");
+    if (model_reg[8][6]) fail("model: FAILED set by write records");
+    while (model_queue.size() != 0) begin
+      check_reg(A_BSQ_DATA0, model_read(A_BSQ_DATA0));
+      check_reg(A_BSQ_DATA1, model_read(A_BSQ_DATA1));
+      write_reg(A_BSQ_POP, 0);
+    end
+    // each event alone, counted once
+    for (int e = C_REWRITES; e <= C_REDECODED; e++) begin
+      idle_stat();
+      case (e)
+        C_REWRITES: stat.rewrite_sent = 1'b1;
+        C_VFY_BAD: stat.vfy_bad = 1'b1;
+        C_RWQ_OVF: stat.rwq_ovf = 1'b1;
+        C_FULL_REWRITE: stat.full_rewrite = 1'b1;
+        C_VFY_DISCARD: stat.vfy_discard = 1'b1;
+        C_RD_DISCARD: stat.rd_discard = 1'b1;
+        C_HOST_ERR: stat.host_err = 1'b1;
+        C_STAGED: stat.staged = 1'b1;
+        C_REDECODED: stat.redecoded = 1'b1;
+        default: ;
+      endcase
+      model_count[e] += 1 + e - C_REWRITES;
+      repeat (1 + e - C_REWRITES) @(negedge clk);
+      idle_stat();
+      @(negedge clk);
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        check_reg(counter_addr(c), model_read(counter_addr(c)), $sformatf("event %0d", e));
+      end
+    end
+    model_reg[8][7] = 1'b1;
+    model_reg[8][8] = 1'b1;
+    model_reg[8][9] = 1'b1;
+    check_all("after single events");
+    write_reg(A_IRQ_STATUS, IRQ_ALL);
     end_case();
 
     begin_case("status queue");
-    write_reg(12'h020, 32'h7f);
+    write_reg(12'h020, IRQ_ALL);
     for (int n = 0; n < 20; n++) begin
       stat.rec_valid = 1'b1;
       stat.rec = random_record(1'b0);
@@ -586,24 +878,26 @@ module tb;
     drive_events(300, 100, 1'b1);
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       logic [11:0] addr;
-      addr = 12'(12'h040 + 4 * i);
+      addr = counter_addr(i);
       check_reg(addr, model_read(addr, 1'b1), "short counter");
     end
     read_reg(12'h058, value);
     if (value != 32'hff) fail($sformatf("CNT_COL_CORR %08x, not saturated", value));
+    read_reg(12'h08C, value);
+    if (value != 32'hff) fail($sformatf("CNT_REWRITES %08x, not saturated", value));
     use_short = 1'b0;
-    write_reg(12'h020, 32'h7f);
+    write_reg(12'h020, IRQ_ALL);
     end_case();
 
     begin_case("interrupt");
-    write_reg(12'h020, 32'h7f);
+    write_reg(12'h020, IRQ_ALL);
     write_reg(12'h01C, 32'h0);
     drive_events(40, 50);
     if (irq) fail("irq with nothing enabled");
     check_reg(12'h020, model_read(12'h020));
     while (model_queue.size() != 0) write_reg(12'h038, 0);
-    for (int bit_index = 0; bit_index < 7; bit_index++) begin
-      write_reg(12'h020, 32'h7f);
+    for (int bit_index = 0; bit_index < NUM_IRQ; bit_index++) begin
+      write_reg(12'h020, IRQ_ALL);
       write_reg(12'h01C, 32'(1) << bit_index);
       if (irq) fail($sformatf("irq high with status clear, enable bit %0d", bit_index));
       idle_stat();
@@ -623,6 +917,9 @@ module tb;
           stat.rec = '0;
           stat.rec[DB_FAILED] = 1'b1;
         end
+        7: stat.full_rewrite = 1'b1;
+        8: stat.host_err = 1'b1;
+        9: stat.redecoded = 1'b1;
         default: ;
       endcase
       if (bit_index == 1) begin
@@ -639,7 +936,7 @@ module tb;
       idle_stat();
       #1;
       if (!irq) fail($sformatf("irq low after event %0d", bit_index));
-      write_reg(12'h020, 32'(1) << bit_index, 4'he);
+      write_reg(12'h020, 32'(1) << bit_index, (bit_index < 8) ? 4'he : 4'hd);
       #1;
       if (!irq) fail($sformatf("irq cleared without the strobe, bit %0d", bit_index));
       write_reg(12'h020, 32'(1) << bit_index);
@@ -666,7 +963,7 @@ module tb;
     read_reg(12'h020, value);
     if (!value[2]) fail("DROPPED cleared by a write in the cycle of its event");
     while (model_queue.size() != 0) write_reg(12'h038, 0);
-    write_reg(12'h020, 32'h7f);
+    write_reg(12'h020, IRQ_ALL);
     write_reg(12'h01C, 32'h0);
     end_case();
 
