@@ -16,3 +16,5 @@ rtl/seq/sam_seq_bind.sv
 rtl/seq/sam_seq_checker.sv
 rtl/out/sam_out_checker.sv
 rtl/csr/sam_csr_checker.sv
+rtl/top/sam_bufport_mux_checker.sv
+rtl/top/sam_desc_mux_checker.sv

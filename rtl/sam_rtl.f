@@ -57,4 +57,6 @@ rtl/out/sam_out.sv
 rtl/csr/sam_csr.sv
 rtl/enc/sam_enc.sv
 rtl/fmt/sam_fmt.sv
+rtl/top/sam_bufport_mux.sv
+rtl/top/sam_desc_mux.sv
 rtl/top/sam_top.sv

@@ -57,9 +57,15 @@ module sam_top
     output logic               irq
 );
 
+  // buffer ports, each shared by the read and write paths
   sam_bufport_if ing_buf ();
-  sam_bufport_if syn_buf ();
+  sam_bufport_if fmt_buf_wr ();
+  sam_bufport_if buf_ingest ();
   sam_bufport_if drain_buf ();
+  sam_bufport_if fmt_buf_rd ();
+  sam_bufport_if buf_drain ();
+  sam_bufport_if syn_buf ();
+
   sam_rstrd_if rst_rd ();
   sam_slot_if slot_bus ();
   sam_dtd_if dtd ();
@@ -79,6 +85,13 @@ module sam_top
   sam_rowjob_if rowjob ();
   sam_rowres_if rowres ();
   sam_desc_if desc_bus ();
+  sam_desc_if fmt_desc ();
+  sam_desc_if desc_drain ();
+  sam_wrow_if wrow ();
+
+  // staged rows and row syndrome write-back, wired at integration
+  sam_stage_if stage ();
+  sam_rstwr_if rst_wr ();
 
   // read path
   sam_ing u_ing (
@@ -108,9 +121,9 @@ module sam_top
   sam_buf u_buf (
       .clk(clk),
       .rst_n(rst_n),
-      .ing_port(ing_buf.buffer),
+      .ing_port(buf_ingest.buffer),
       .syn_port(syn_buf.buffer),
-      .drain_port(drain_buf.buffer),
+      .drain_port(buf_drain.buffer),
       .col_corr(col_corr_buf.sink),
       .row_corr(row_corr_buf.sink),
       .bufstat(bufstat.buffer),
@@ -185,7 +198,7 @@ module sam_top
   sam_out u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .desc(desc_bus.sink),
+      .desc(desc_drain.sink),
       .buf_port(drain_buf.client),
       .hout_tvalid(hout_tvalid),
       .hout_tready(hout_tready),
@@ -217,17 +230,63 @@ module sam_top
       .dtd(dtd.monitor)
   );
 
-  // write path, not built: ports held idle
-  assign vfy_tready = 1'b0;
-  assign hin_tready = 1'b0;
-  assign wr_tvalid = 1'b0;
-  assign wr_tdata = '0;
-  assign wr_tkeep = '0;
-  assign wr_tlast = 1'b0;
-  assign wr_tuser = '0;
+  // write path
+  sam_enc u_enc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hin_tvalid(hin_tvalid),
+      .hin_tready(hin_tready),
+      .hin_tdata(hin_tdata),
+      .hin_tkeep(hin_tkeep),
+      .hin_tlast(hin_tlast),
+      .cfg(cfg.sink),
+      .wrow(wrow.source),
+      .stat(stat.encoder)
+  );
 
-  logic unused_write_path;
-  assign unused_write_path = ^{vfy_tvalid, vfy_tdata, vfy_tkeep, vfy_tlast, vfy_tuser,
-                               wr_tready, hin_tvalid, hin_tdata, hin_tkeep, hin_tlast};
+  sam_fmt u_fmt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wrow(wrow.sink),
+      .wr_tvalid(wr_tvalid),
+      .wr_tready(wr_tready),
+      .wr_tdata(wr_tdata),
+      .wr_tkeep(wr_tkeep),
+      .wr_tlast(wr_tlast),
+      .wr_tuser(wr_tuser),
+      .vfy_tvalid(vfy_tvalid),
+      .vfy_tready(vfy_tready),
+      .vfy_tdata(vfy_tdata),
+      .vfy_tkeep(vfy_tkeep),
+      .vfy_tlast(vfy_tlast),
+      .vfy_tuser(vfy_tuser),
+      .buf_wr(fmt_buf_wr.client),
+      .buf_rd(fmt_buf_rd.client),
+      .desc(fmt_desc.source),
+      .cfg(cfg.sink),
+      .stat(stat.writer)
+  );
+
+  // port owners by the mode in force
+  sam_bufport_mux u_ingest_mux (
+      .select_write(cfg.mode_write),
+      .read_client(ing_buf.buffer),
+      .write_client(fmt_buf_wr.buffer),
+      .buffer_port(buf_ingest.client)
+  );
+
+  sam_bufport_mux u_drain_mux (
+      .select_write(cfg.mode_write),
+      .read_client(drain_buf.buffer),
+      .write_client(fmt_buf_rd.buffer),
+      .buffer_port(buf_drain.client)
+  );
+
+  sam_desc_mux u_desc_mux (
+      .select_write(cfg.mode_write),
+      .read_source(desc_bus.sink),
+      .write_source(fmt_desc.sink),
+      .drain(desc_drain.source)
+  );
 
 endmodule
