@@ -28,7 +28,12 @@ localparam logic [11:0] REG_CNT_BUF_READS = 12'h068;
 localparam logic [11:0] REG_CNT_SOLVER = 12'h06C;
 localparam logic [11:0] REG_CNT_CHIEN = 12'h070;
 localparam logic [11:0] REG_CNT_QUEUE_OVF = 12'h074;
-localparam logic [11:0] REG_END = 12'h078;
+localparam logic [11:0] REG_WR_BLOCK = 12'h078;
+localparam logic [11:0] REG_RETRY = 12'h07C;
+localparam logic [11:0] REG_VFY_TIMEOUT = 12'h080;
+localparam logic [11:0] REG_HOLD = 12'h084;
+localparam logic [11:0] REG_CNT_WR_BLOCKS = 12'h088;
+localparam logic [11:0] REG_END = 12'h0B0;
 
 localparam logic [31:0] ID_VALUE = 32'h5341_4D01;
 localparam int BSQ_DEPTH = 16;

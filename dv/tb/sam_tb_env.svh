@@ -249,6 +249,9 @@ class sam_env extends sam_marker_sink;
     want[REG_STATUS] = 32'h0000_000E;
     for (logic [11:0] addr = REG_BSQ_DATA0; addr < REG_BSQ_POP; addr += 4) want[addr] = 0;
     for (logic [11:0] addr = REG_DEAD_TRACKS; addr < REG_END; addr += 4) want[addr] = 0;
+    want[REG_RETRY] = RETRY_DEFAULT;
+    want[REG_VFY_TIMEOUT] = VFY_TIMEOUT_DEFAULT;
+    want[REG_HOLD] = HOLD_DEFAULT;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
@@ -466,6 +469,7 @@ class sam_env extends sam_marker_sink;
     apb.read(REG_CTRL, value);
     sam_report::check(value == 0, $sformatf("CTRL reads %08h after STATS_CLR", value));
     for (logic [11:0] addr = REG_CNT_BLOCKS; addr < REG_END; addr += 4) begin
+      if (addr >= REG_WR_BLOCK && addr < REG_CNT_WR_BLOCKS) continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("counter %03h reads %0d after STATS_CLR", addr, value
                         ));
