@@ -14,6 +14,10 @@ Block diagram
 
 ::
 
+   hin ──► sam_enc ──rows──► sam_fmt ◄── vfy
+                              │  ▲ │
+                   row copies │  │ └──► wr, descriptors to sam_out
+                              ▼  │ rewrite reads
    rd ──► sam_ing ──rows──► sam_buf (6 slots x 11 banks) ◄──corrections──┐
             │  │                 │  ▲                                    │
             │  └─row status─┐    │  └─reads──── sam_out ──► hout, sts    │
@@ -25,7 +29,11 @@ Block diagram
                         ▼  │        │                         │          │
                        sam_row ─────┴─────────────────────────┘──────────┘
                         ▲
-   APB ──► sam_csr ─────┘ (configuration, status queue, counters, irq)
+   APB ──► sam_csr ─────┘ (configuration, modes, status queue, counters, irq)
+
+In write mode the formatter owns the buffer's ingest and drain ports and the
+drain's descriptor input. In read mode ingest, the drain and the sequencer own
+them.
 
 Units
 -----
@@ -65,11 +73,18 @@ Units
        cap, early ends and each block's status.
    * - sam_out
      - Drains a decoded slot as packed user bytes, then its descriptor.
+   * - sam_enc
+     - Packs host beats into rows in write mode, adds the C1 parity of each
+       row and keeps the C2 column state, then sends the parity rows.
+   * - sam_fmt
+     - Sends each row on the write channel and copies it into a slot,
+       checks verify rows, keeps the rewrite queue and ends written blocks.
+   * - sam_bufport_mux, sam_desc_mux
+     - Give the buffer's ingest and drain ports and the drain's descriptor
+       input to the path of the mode in force.
    * - sam_csr
-     - APB4 registers, the block-status queue, counters and the interrupt.
-
-The write path (sam_enc and sam_fmt) is not built yet. Its ports are held
-idle.
+     - APB4 registers, the mode in force, the block-status queue, counters
+       and the interrupt.
 
 Read path
 ---------
@@ -89,10 +104,59 @@ accepted correction to the buffer and to the syndrome store. Once the decode
 has ended and every queued correction is written, the drain reads rows 0 to
 223 once and sends the user bytes and the descriptor.
 
+Rewritten rows arrive after their block has closed (see the interface
+specification, Rewritten rows). While a block's staging window is open,
+ingest keeps its exact late rows in a staging store beside the slots, tagged
+with slot and row, and a block whose decode ends failed is held in its slot.
+When the window of a held block closes, the sequencer asks the
+syndrome store for a re-pass. The re-pass copies each staged row whose stored
+copy was not exact at arrival into the slot, runs the normal syndrome pass over
+the slot and recomputes the S1 and S2 of every row from the content into the
+row status table, so the re-decode starts from the content after the first
+decode. The decoder then takes the block ahead of the next block in order, for
+a fresh decode with every anchor clear. If no row was replaced, the block
+drains as it ended. Blocks behind a held block still get their syndrome pass
+and decode, but drain after it.
+
 The decoder never reads the buffer, so buffer writes may trail it. The pass
 boundary is kept on the syndromes: a column pass starts only when every row
 correction has reached the column syndromes, and a row pass only when every
 column verdict, and so every column correction, is in.
+
+Write path
+----------
+
+The encoder takes host beats only in write mode. It packs 173 user bytes into
+each data row and computes the two C1 parity bytes as the row's beats pass.
+Every beat also updates the C2 column state, the 31-byte remainder and the
+running XOR of each column, which is read and written one 16-column slice per
+beat. After row 223 the encoder sends the 31 parity rows and the extension row
+from that state, which then starts from zero for the next block. One bubble
+cycle per row keeps a read and a write off one macro at the wrap from slice 10
+to slice 0, so a block leaves in 3,072 cycles.
+
+The formatter sends each row on ``wr`` and writes it into the block's slot
+through the buffer's ingest port, which nothing else uses in write mode. A
+block takes the lowest free slot at its first row, and the encoder waits there
+while no slot is free. Verify rows are framed and checked like read rows. An
+exact row is marked in the slot's verified map, and a bad row enters the
+rewrite queue. At each row boundary the head of the queue goes out ahead of
+the next new row, read back from the slot through the drain port and flagged
+as a rewrite. A verify window closes on a verify row of a block two or more numbers
+above and on VFY_TIMEOUT, and each close queues every row that is neither verified nor
+queued, so a lost verify row is rewritten rather than waited for. A block is
+done when all 256 rows are verified. It is flagged for full rewrite on a full
+queue, at a row's retry limit or at DEADLINE, and its queue entries are then
+purged. Descriptors go to the drain in block order with no data, and each
+slot is freed at its hand-off.
+
+Two muxes give the shared ports to the mode in force: sam_bufport_mux on the
+buffer's ingest and drain ports, and sam_desc_mux on the drain's descriptor
+input. The side that is not selected sees no ready, response or slot release,
+and bound assertions check that it never requests. The registers change the
+mode only once the path being left is idle (for read mode every slot free and
+no block open in ingest, for write mode no written block held and no partial
+block in the encoder), so no request or response is in flight at a switch.
 
 Budgets
 -------
@@ -144,6 +208,15 @@ Memories
      - one 64 x 256 macro
    * - Working row table
      - 256 x 16 bits
+     - flops
+   * - Encoder column state
+     - 175 x 32 bytes
+     - 32 macros of 64 x 256, two banks of 16 (even and odd slices)
+   * - Staging store
+     - 64 x 175 bytes
+     - 704 words of 128 bits in 256 x 128 macros, tags in flops
+   * - Rewrite queue
+     - 64 x 27 bits (slot, block, row)
      - flops
 
 Every array over 4,096 bits sits behind the RAM wrapper, sam_ram_sp, which
