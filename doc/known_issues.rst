@@ -72,6 +72,13 @@ Weaknesses
        shows this for about 6% of blocks and ``make test-top-throughput``
        saw 7 of 64. This is a limit of the code, stated in the algorithm
        specification, and the RTL matches the model block for block.
+   * - Mode change with a drop record waiting
+     - The registers leave read mode once every slot is free and ingest is
+       idle. A drop record holds no slot, so after a flush with ``sts``
+       stalled it can still wait for the drain when the mode changes. It then
+       waits until read mode returns, and the descriptor mux's bound
+       assertion fails. The sequencer's idle flag should also cover its
+       order queue. Found by reasoning, no test yet.
 
 Checks outside CI or incomplete
 -------------------------------
