@@ -102,10 +102,12 @@ Checks outside CI or incomplete
        Nothing lost in the syndrome updates and progress within a bound have
        no proof yet.
    * - Mutants
-     - A run outside CI killed 27 of the 30 rows. Survivors: M12 (register
-       read of an unmapped address is not checked), M17 (buffer drain word
-       default, probably equivalent), M19 (syndrome store update flag,
-       needs a test).
+     - A run outside CI killed 27 of the 30 rows. Survivors: M17 (buffer
+       drain word default, probably equivalent), M19 (syndrome store update
+       flag, needs a test). M12 (register read default) is now killed by the
+       register unit test's read of BSQ_POP. The line of M10 (counter read
+       decode) is gone since the register map grew, so the row must be
+       pruned and the register unit drawn again.
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their
