@@ -877,9 +877,8 @@ registers are ignored.
 Counters are 32 bits and saturate. The block-status queue holds 16 records.
 A record is pushed when a descriptor is handed to the drain, so records are in
 block order. When the queue is full the new record is discarded, QUEUE_OVF is
-set and CNT_QUEUE_OVF counts it one cycle later. CNT_WR_BLOCKS to
-CNT_REDECODED also count their events one cycle later, so an event in the
-cycle before a STATS_CLR is not counted. ``irq`` is high while any bit of
+set and CNT_QUEUE_OVF counts it. Every counter counts its events one cycle
+later, so an event in the cycle before a STATS_CLR is not counted. ``irq`` is high while any bit of
 IRQ_STATUS AND IRQ_EN is set. A write to IRQ_STATUS clears the bits written
 as 1 in the bytes that PSTRB selects. A register write and a hardware event
 that set and clear one IRQ_STATUS bit in the same cycle leave it set. A BSQ_POP and a

@@ -85,21 +85,18 @@ module sam_csr
   localparam int CNT_QUEUE_OVF = 13;
   localparam int NUM_READ_COUNTERS = 14;
   localparam int CNT_WR_BLOCKS = 14;
-  localparam int NUM_COUNTERS = 24;
   localparam int INC_W = 6;
 
-  // events counted one cycle late, in counter order from CNT_WR_BLOCKS
-  localparam int EV_WR_BLOCKS = 0;
-  localparam int EV_REWRITES = 1;
-  localparam int EV_VFY_BAD = 2;
-  localparam int EV_RWQ_OVF = 3;
-  localparam int EV_FULL_REWRITE = 4;
-  localparam int EV_VFY_DISCARD = 5;
-  localparam int EV_RD_DISCARD = 6;
-  localparam int EV_HOST_ERR = 7;
-  localparam int EV_STAGED = 8;
-  localparam int EV_REDECODED = 9;
-  localparam int NUM_EVENTS = 10;
+  localparam int CNT_REWRITES = 15;
+  localparam int CNT_VFY_BAD = 16;
+  localparam int CNT_RWQ_OVF = 17;
+  localparam int CNT_FULL_REWRITE = 18;
+  localparam int CNT_VFY_DISCARD = 19;
+  localparam int CNT_RD_DISCARD = 20;
+  localparam int CNT_HOST_ERR = 21;
+  localparam int CNT_STAGED = 22;
+  localparam int CNT_REDECODED = 23;
+  localparam int NUM_COUNTERS = 24;
 
   localparam int QUEUE_DEPTH = 16;
   localparam int QW = $clog2(QUEUE_DEPTH);
@@ -148,17 +145,15 @@ module sam_csr
   logic                     record_valid;
   logic                     push;
   logic                     overflow;
-  logic                     overflow_count;
   logic                     drop_rec;
   logic                     read_rec;
-  logic    [NUM_EVENTS-1:0] events;
-  logic    [NUM_EVENTS-1:0] events_late;
   logic                     paths_idle;
   logic    [           2:0] free_in_force;
   logic                     idle_in_force;
   logic    [  IRQ_BITS-1:0] irq_set;
   logic    [  IRQ_BITS-1:0] irq_clear;
   logic    [     INC_W-1:0] increment   [NUM_COUNTERS];
+  logic    [     INC_W-1:0] increment_q [NUM_COUNTERS];
   logic    [          31:0] read_value;
 
   assign pready      = rst_n;
@@ -290,8 +285,10 @@ module sam_csr
   assign idle_in_force    = mode_active ? stat.wr_idle : stat.idle;
 
   // block-status queue, fed by read and write records, a pop and a push in one cycle both take effect
+  // Select the record by wrec_valid, because rec_valid already starts the read counters' adders and
+  // cannot take the load of 128 mux selects as well.
   assign record_valid     = stat.rec_valid || stat.wrec_valid;
-  assign record           = stat.rec_valid ? stat.rec : stat.wrec;
+  assign record           = stat.wrec_valid ? stat.wrec : stat.rec;
   assign pop              = write_en && (paddr == ADDR_BSQ_POP);
   assign pop_done         = pop && (queue_level != '0);
   assign push             = record_valid && ((queue_level != (QW + 1)'(QUEUE_DEPTH)) || pop_done);
@@ -358,35 +355,6 @@ module sam_csr
 
   assign irq = |(irq_status & irq_en);
 
-  // write-path and re-decode events
-  always_comb begin
-    events                  = '0;
-    events[EV_WR_BLOCKS]    = stat.wrec_valid;
-    events[EV_REWRITES]     = stat.rewrite_sent;
-    events[EV_VFY_BAD]      = stat.vfy_bad;
-    events[EV_RWQ_OVF]      = stat.rwq_ovf;
-    events[EV_FULL_REWRITE] = stat.full_rewrite;
-    events[EV_VFY_DISCARD]  = stat.vfy_discard;
-    events[EV_RD_DISCARD]   = stat.rd_discard;
-    events[EV_HOST_ERR]     = stat.host_err;
-    events[EV_STAGED]       = stat.staged;
-    events[EV_REDECODED]    = stat.redecoded;
-  end
-
-  // count a lost record and the events above one cycle late
-  // The overflow decision depends on a BSQ_POP decoded from paddr in the same
-  // cycle, and the events come from distant units, so neither has time left
-  // for the counter's adder behind it.
-  always_ff @(posedge clk) begin
-    if (!rst_n || stats_clear) begin
-      overflow_count <= 1'b0;
-      events_late    <= '0;
-    end else begin
-      overflow_count <= overflow;
-      events_late    <= events;
-    end
-  end
-
   // counter increments
   always_comb begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
@@ -405,9 +373,32 @@ module sam_csr
     increment[CNT_BUF_READS] = INC_W'(stat.buf_rd);
     increment[CNT_SOLVER] = INC_W'(stat.kes_active[0]) + INC_W'(stat.kes_active[1]);
     increment[CNT_CHIEN] = INC_W'(stat.chf_active);
-    increment[CNT_QUEUE_OVF] = INC_W'(overflow_count);
-    for (int e = 0; e < NUM_EVENTS; e++) begin
-      increment[CNT_WR_BLOCKS+e] = INC_W'(events_late[e]);
+    increment[CNT_QUEUE_OVF] = INC_W'(overflow);
+    increment[CNT_WR_BLOCKS] = INC_W'(stat.wrec_valid);
+    increment[CNT_REWRITES] = INC_W'(stat.rewrite_sent);
+    increment[CNT_VFY_BAD] = INC_W'(stat.vfy_bad);
+    increment[CNT_RWQ_OVF] = INC_W'(stat.rwq_ovf);
+    increment[CNT_FULL_REWRITE] = INC_W'(stat.full_rewrite);
+    increment[CNT_VFY_DISCARD] = INC_W'(stat.vfy_discard);
+    increment[CNT_RD_DISCARD] = INC_W'(stat.rd_discard);
+    increment[CNT_HOST_ERR] = INC_W'(stat.host_err);
+    increment[CNT_STAGED] = INC_W'(stat.staged);
+    increment[CNT_REDECODED] = INC_W'(stat.redecoded);
+  end
+
+  // count every event one cycle late
+  // The events come from distant units and the queue overflow depends on a
+  // BSQ_POP decoded from paddr in the same cycle, so none of them has time
+  // left for a counter's adder behind it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || stats_clear) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        increment_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        increment_q[i] <= increment[i];
+      end
     end
   end
 
@@ -420,7 +411,7 @@ module sam_csr
     end else begin
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         logic [COUNT_W:0] sum;
-        sum = {1'b0, counter[i]} + (COUNT_W + 1)'(increment[i]);
+        sum = {1'b0, counter[i]} + (COUNT_W + 1)'(increment_q[i]);
         counter[i] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
       end
     end
