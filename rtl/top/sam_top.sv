@@ -89,7 +89,7 @@ module sam_top
   sam_desc_if desc_drain ();
   sam_wrow_if wrow ();
 
-  // staged rows and row syndrome write-back, wired at integration
+  // staged rows and row syndrome write-back, ingest to the syndrome store
   sam_stage_if stage ();
   sam_rstwr_if rst_wr ();
 
