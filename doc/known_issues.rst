@@ -78,11 +78,13 @@ Weaknesses
        take 32 macros of 64 x 256 (524,288 bits) for 44,800 bits of state,
        with 6 of 64 words used. The macros are 48,557 um2 of the encoder's
        54,712 um2 after synthesis.
-   * - Mode change during a written block
-     - The encoder holds back a new block only while ``cfg.mode_pending`` is
-       high, and the registers change the mode on ``stat.idle`` alone. Until
-       the registers drive ``mode_pending`` and wait for ``stat.enc_idle``, a
-       mode change can cut a block in the encoder.
+   * - Mode change with a drop record waiting
+     - The registers leave read mode once every slot is free and ingest is
+       idle. A drop record holds no slot, so after a flush with ``sts``
+       stalled it can still wait for the drain when the mode changes. It then
+       waits until read mode returns, and the descriptor mux's bound
+       assertion fails. The sequencer's idle flag should also cover its
+       order queue. Found by reasoning, no test yet.
 
 Checks outside CI or incomplete
 -------------------------------
@@ -106,10 +108,12 @@ Checks outside CI or incomplete
        Nothing lost in the syndrome updates and progress within a bound have
        no proof yet.
    * - Mutants
-     - A run outside CI killed 27 of the 30 rows. Survivors: M12 (register
-       read of an unmapped address is not checked), M17 (buffer drain word
-       default, probably equivalent), M19 (syndrome store update flag,
-       needs a test).
+     - A run outside CI killed 27 of the 30 rows. Survivors: M17 (buffer
+       drain word default, probably equivalent), M19 (syndrome store update
+       flag, needs a test). M12 (register read default) is now killed by the
+       register unit test's read of BSQ_POP. The line of M10 (counter read
+       decode) is gone since the register map grew, so the row must be
+       pruned and the register unit drawn again.
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their
