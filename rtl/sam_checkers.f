@@ -16,3 +16,4 @@ rtl/seq/sam_seq_bind.sv
 rtl/seq/sam_seq_checker.sv
 rtl/out/sam_out_checker.sv
 rtl/csr/sam_csr_checker.sv
+rtl/fmt/sam_fmt_checker.sv

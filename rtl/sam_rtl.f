@@ -56,5 +56,9 @@ rtl/out/sam_out_queue.sv
 rtl/out/sam_out.sv
 rtl/csr/sam_csr.sv
 rtl/enc/sam_enc.sv
+rtl/fmt/sam_fmt_vfy.sv
+rtl/fmt/sam_fmt_send.sv
+rtl/fmt/sam_fmt_rwq.sv
+rtl/fmt/sam_fmt_table.sv
 rtl/fmt/sam_fmt.sv
 rtl/top/sam_top.sv

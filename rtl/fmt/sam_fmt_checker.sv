@@ -1,0 +1,193 @@
+// Formatter assertions
+
+module sam_fmt_checker
+  import sam_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 mode_write,
+    input logic                 wrow_valid,
+    input logic                 wrow_ready,
+    input logic                 wr_tvalid,
+    input logic                 wr_tready,
+    input word_t                wr_tdata,
+    input logic [         15:0] wr_tkeep,
+    input logic                 wr_tlast,
+    input logic [  TUSER_W-1:0] wr_tuser,
+    input logic                 vfy_tready,
+    input logic                 buf_wr_valid,
+    input logic                 buf_wr_ready,
+    input logic                 buf_wr_write,
+    input logic                 buf_rd_valid,
+    input logic                 buf_rd_ready,
+    input logic                 buf_rd_write,
+    input slot_t                buf_rd_slot,
+    input slice_t               buf_rd_slice,
+    input row_t                 buf_rd_row,
+    input logic                 buf_rd_rsp_valid,
+    input logic                 desc_valid,
+    input logic                 desc_ready,
+    input logic                 desc_is_drop,
+    input slot_t                desc_slot,
+    input desc_t                desc_desc,
+    input logic [NUM_SLOTS-1:0] free_map,
+    input logic                 alloc,
+    input slot_t                alloc_slot,
+    input logic                 push,
+    input logic                 rwq_full,
+    input logic                 pop,
+    input logic                 pop_allow,
+    input logic                 head_valid,
+    input slot_t                head_slot,
+    input blk_t                 head_block,
+    input logic [NUM_SLOTS-1:0] held,
+    input blk_t                 block_of     [NUM_SLOTS],
+    input logic                 wr_idle
+);
+
+  logic [BUF_RD_LAT-1:0] read_delay;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_delay <= '0;
+    end else begin
+      read_delay <= {read_delay[BUF_RD_LAT-2:0], buf_rd_valid && buf_rd_ready};
+    end
+  end
+
+  // nothing moves in reset
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n |-> !wr_tvalid && !vfy_tready && !wrow_ready && !buf_wr_valid);
+
+  // write channel, AXI4-Stream
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_tvalid && !wr_tready |=> wr_tvalid && $stable(
+      wr_tdata
+  ) && $stable(
+      wr_tuser
+  ) && $stable(
+      wr_tlast
+  ));
+
+  a_wr_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_tvalid |-> wr_tkeep == (wr_tlast ? 16'h7fff : 16'hffff));
+
+  a_wr_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_tvalid |-> wr_tuser[TU_TRACK_LSB+:5] == wr_tuser[TU_ROW_LSB+:5]);
+
+  a_wr_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_idle |-> !wr_tvalid);
+
+  // verify port is never back-pressured in write mode
+  a_vfy_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) vfy_tready == mode_write);
+
+  // buffer ports
+  a_buf_wr_write :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_wr_valid |-> buf_wr_write && buf_wr_ready);
+
+  a_buf_rd_read :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_rd_valid |-> !buf_rd_write);
+
+  a_buf_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_rd_valid && !buf_rd_ready |=> buf_rd_valid && $stable(
+      buf_rd_slot
+  ) && $stable(
+      buf_rd_slice
+  ) && $stable(
+      buf_rd_row
+  ));
+
+  a_buf_rd_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_rd_rsp_valid == read_delay[BUF_RD_LAT-1]);
+
+  a_buf_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_rd_valid |-> held[buf_rd_slot]);
+
+  // descriptor hand-off
+  a_desc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc_slot
+  ) && $stable(
+      desc_desc
+  ));
+
+  a_desc_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> desc_is_drop);
+
+  a_desc_held :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> held[desc_slot]);
+
+  // slots
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> free_map[alloc_slot]);
+
+  a_free_map :
+  assert property (@(posedge clk) disable iff (!rst_n) free_map == ~held);
+
+  // rewrite queue
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !rwq_full);
+
+  a_pop_head :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid && pop_allow);
+
+  a_pop_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> held[head_slot] && block_of[head_slot] == head_block);
+
+  // encoder beats are taken only in write mode
+  a_wrow_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) wrow_valid && wrow_ready |-> mode_write);
+
+endmodule
+
+bind sam_fmt sam_fmt_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mode_write(cfg.mode_write),
+    .wrow_valid(wrow.valid),
+    .wrow_ready(wrow.ready),
+    .wr_tvalid(wr_tvalid),
+    .wr_tready(wr_tready),
+    .wr_tdata(wr_tdata),
+    .wr_tkeep(wr_tkeep),
+    .wr_tlast(wr_tlast),
+    .wr_tuser(wr_tuser),
+    .vfy_tready(vfy_tready),
+    .buf_wr_valid(buf_wr.req_valid),
+    .buf_wr_ready(buf_wr.req_ready),
+    .buf_wr_write(buf_wr.req_write),
+    .buf_rd_valid(buf_rd.req_valid),
+    .buf_rd_ready(buf_rd.req_ready),
+    .buf_rd_write(buf_rd.req_write),
+    .buf_rd_slot(buf_rd.req_slot),
+    .buf_rd_slice(buf_rd.req_slice),
+    .buf_rd_row(buf_rd.req_row),
+    .buf_rd_rsp_valid(buf_rd.rsp_valid),
+    .desc_valid(desc.valid),
+    .desc_ready(desc.ready),
+    .desc_is_drop(desc.is_drop),
+    .desc_slot(desc.slot),
+    .desc_desc(desc.desc),
+    .free_map(free_map),
+    .alloc(alloc),
+    .alloc_slot(alloc_slot),
+    .push(push),
+    .rwq_full(rwq_full),
+    .pop(pop),
+    .pop_allow(pop_allow),
+    .head_valid(head_valid),
+    .head_slot(head_slot),
+    .head_block(head_block),
+    .held(u_table.held),
+    .block_of(u_table.block_of),
+    .wr_idle(stat.wr_idle)
+);

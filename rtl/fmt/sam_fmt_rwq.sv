@@ -1,0 +1,101 @@
+// Rewrite queue
+
+module sam_fmt_rwq
+  import sam_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 push,
+    input  slot_t                push_slot,
+    input  blk_t                 push_block,
+    input  row_t                 push_row,
+    input  retry_t               push_count,
+    output logic                 full,
+    input  logic [NUM_SLOTS-1:0] purge,
+    output logic                 head_valid,
+    output slot_t                head_slot,
+    output blk_t                 head_block,
+    output row_t                 head_row,
+    output retry_t               head_count,
+    input  logic                 pop,
+    output logic                 empty
+);
+
+  localparam int PW = $clog2(RWQ_DEPTH);
+
+  logic   [     PW:0] write_ptr;
+  logic   [     PW:0] read_ptr;
+  logic   [   PW-1:0] write_index;
+  logic   [   PW-1:0] read_index;
+  logic               head_taken;
+  logic               skip;
+  logic   [      7:0] purge_code;
+
+  logic   [RWQ_DEPTH-1:0] live;
+  slot_t              entry_slot [RWQ_DEPTH];
+  blk_t               entry_block[RWQ_DEPTH];
+  row_t               entry_row  [RWQ_DEPTH];
+  retry_t             entry_count[RWQ_DEPTH];
+
+  assign write_index = write_ptr[PW-1:0];
+  assign read_index = read_ptr[PW-1:0];
+
+  // A purged entry keeps its place until the head passes it, so fullness counts places.
+  assign empty = write_ptr == read_ptr;
+  assign full = (write_ptr - read_ptr) == (PW + 1)'(RWQ_DEPTH);
+
+  assign head_valid = !empty && live[read_index];
+  assign head_slot = entry_slot[read_index];
+  assign head_block = entry_block[read_index];
+  assign head_row = entry_row[read_index];
+  assign head_count = entry_count[read_index];
+
+  assign purge_code = 8'(purge);
+
+  // skip purged entries at the head
+  assign skip = !empty && !live[read_index];
+  assign head_taken = (pop && head_valid) || skip;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+    end else begin
+      if (push && !full) begin
+        write_ptr <= write_ptr + 1'b1;
+      end
+      if (head_taken) begin
+        read_ptr <= read_ptr + 1'b1;
+      end
+    end
+  end
+
+  // remove every entry of a purged slot, and the taken head
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= '0;
+    end else begin
+      for (int index = 0; index < RWQ_DEPTH; index++) begin
+        if (purge_code[entry_slot[index]]) begin
+          live[index] <= 1'b0;
+        end
+      end
+      if (head_taken) begin
+        live[read_index] <= 1'b0;
+      end
+      if (push && !full) begin
+        live[write_index] <= !purge_code[push_slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && !full) begin
+      entry_slot[write_index]  <= push_slot;
+      entry_block[write_index] <= push_block;
+      entry_row[write_index]   <= push_row;
+      entry_count[write_index] <= push_count;
+    end
+  end
+
+endmodule
