@@ -58,7 +58,7 @@ into the specification, and the test or run that covers it. Tests are run by
      - Data corruption on the medium
      - Queue entries carry slot and block number and are purged before the
        slot is freed.
-     - Not built: the write path is not built yet
+     - unit ``fmt`` (queue overflow, discard)
    * - DR7
      - Cap, post-processing and early ends overlapped, so a pass could start
        beyond the cap.

@@ -492,6 +492,13 @@ is queued and counted as verified bad. A lost verify row is therefore
 rewritten rather than waited for, and DEADLINE = 0 cannot hang the write
 path.
 
+A row counts as sent when its last beat is taken on ``wr``. The timeout of a
+block starts when its row 255 is first sent and restarts at each later send of
+one of its rows, so it never queues a row that the encoder has not yet
+delivered. A close by stream needs a verify row of a held block, so a row
+with a stray block number closes nothing. A malformed row is judged with the
+row and block number of its first beat, at its TLAST or at its 12th beat.
+
 Rewrite queue
 ~~~~~~~~~~~~~
 
@@ -503,6 +510,13 @@ counted in CNT_REWRITES and in the block's REWRITES count, and it is verified
 again like any other row. A row that must be queued after it has already been
 rewritten RETRY times is not queued, and its block is flagged for full
 rewrite with the reason RETRY.
+
+A row is rewritten only when its queue entry reaches the head, so the number
+of times it has been queued equals the number of times it has been rewritten
+whenever it is not in the queue. An entry removed by a purge keeps its place
+until the head passes it, and the head skips one such entry per cycle. Until
+then it still counts toward RWQ_DEPTH, so a row can find the queue full while
+fewer than 64 entries are live.
 
 Block end
 ~~~~~~~~~
@@ -516,6 +530,16 @@ freed, and it takes no further rewrites. The host should then write the block
 again. Blocks end in any order, but their descriptors leave in block order, and
 each slot is freed when its descriptor is handed to the drain. Verify rows of
 a block whose slot was freed are discarded and counted.
+
+A block ends when it is done or flagged, and its descriptor gives its state at
+that moment. The queue entries of a done block are removed as for a flagged
+block. A flagged block is never reported DONE, even if its remaining rows
+verify exact later. Verify rows of an ended block that still holds its slot
+are still checked, and a bad one is counted in CNT_VFY_BAD, but they change
+neither the block's counts nor its verified map. The encoder still delivers
+every row of a block flagged while it is being written, and the descriptor
+waits until row 255 has been sent and no rewrite of the block is being read
+from the slot.
 
 .. list-table:: Write descriptor, 16 beats of 64 bits, TLAST on beat 15
    :header-rows: 1

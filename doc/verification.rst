@@ -227,6 +227,14 @@ Unit tests
    * - csr
      - Register map, strobes, errors, queue, counters and saturation,
        interrupt, first access after reset
+   * - fmt
+     - Formatter with the real buffer and a descriptor sink, encoded rows from
+       the model and a verify loopback with faults: clean blocks, bad and
+       malformed verify rows, stalls on every port, lost rows closed by stream
+       and by timeout with DEADLINE = 0 and the defaults, a dead track at the
+       retry limit, deadline, out-of-order ends, queue overflow with purge and
+       slot refill, discards, WR_BLOCK writes, a burst of one-beat rows,
+       reset in mid-traffic and a first row in the first cycle after reset
 
 Cover points
 ------------

@@ -129,6 +129,12 @@ module sam_fmt_checker
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> free_map[alloc_slot]);
 
+  // slot numbers index six-entry tables
+  a_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc |-> alloc_slot < slot_t'(NUM_SLOTS)) and (desc_valid |-> desc_slot < slot_t'(NUM_SLOTS))
+      and (head_valid |-> head_slot < slot_t'(NUM_SLOTS)));
+
   a_free_map :
   assert property (@(posedge clk) disable iff (!rst_n) free_map == ~held);
 

@@ -209,6 +209,8 @@ module tb;
   vrow_t vrow_log[$];
   desc_t wrec_expect[$];
   int extra_vfy_q[$];
+  int burst_rows[$];
+  int burst_number;
 
   int wr_ready_pct = 100;
   int enc_gap_pct = 0;
@@ -466,6 +468,19 @@ module tb;
     l.number = number;
   endfunction
 
+  // a malformed row of one beat, TLAST on its first beat
+  function automatic void build_onebeat(int number, int row);
+    vbeat_t vb;
+    vb.data = {$urandom, $urandom, $urandom, $urandom};
+    vb.keep = 16'hffff;
+    vb.last = 1'b1;
+    vb.user = '0;
+    vb.user[TU_TRACK_LSB+:5] = 5'(row);
+    vb.user[TU_ROW_LSB+:8] = 8'(row);
+    vb.user[TU_BLOCK_LSB+:16] = 16'(number);
+    vbeat_q.push_back(vb);
+  endfunction
+
   int vrow_first;
   int vrow_number;
   bit vrow_open = 1'b0;
@@ -495,7 +510,9 @@ module tb;
         end
       end
       if (vbeat_q.size() == 0) begin
-        if (extra_vfy_q.size() != 0) begin
+        if (burst_rows.size() != 0) begin
+          build_onebeat(burst_number, burst_rows.pop_front());
+        end else if (extra_vfy_q.size() != 0) begin
           build_stray(extra_vfy_q.pop_front());
         end else if (held_q.size() != 0 && held_q[0].due <= cycle) begin
           build_vrow(held_q.pop_front());
@@ -956,6 +973,24 @@ module tb;
     if (stat.wr_next_block != 16'd151) fail($sformatf("next block %0d, expected 151", stat.wr_next_block));
     mark_good();
     check_counts(0, 0);
+    end_case();
+
+    // a burst of one-beat malformed rows at one per cycle
+    begin_case("one-beat burst");
+    b = add_block(151);
+    b.hold_row = 0;
+    b.hold_until = 2_000_000_000;
+    for (int row = 100; row < 140; row++) b.plan[row][0] = A_LOST;
+    b.exp_done = 1;
+    b.exp_vfy_bad = 41;
+    while (blocks[151].next_row != NUM_ROWS || loop_q.size() != 0) @(negedge clk);
+    burst_number = 151;
+    for (int row = 100; row < 140; row++) burst_rows.push_back(row);
+    wait_descs(60000);
+    release_held();
+    wait_idle(4000);
+    mark_good();
+    check_counts(41, 0);
     end_case();
 
     // reset in mid-traffic, then a first row in the first cycle after reset
