@@ -44,7 +44,7 @@ module sam_fmt_rwq
   assign empty = write_ptr == read_ptr;
   assign full = (write_ptr - read_ptr) == (PW + 1)'(RWQ_DEPTH);
 
-  assign head_valid = !empty && live[read_index];
+  assign head_valid = !empty && live[read_index] && !purge_code[entry_slot[read_index]];
   assign head_slot = entry_slot[read_index];
   assign head_block = entry_block[read_index];
   assign head_row = entry_row[read_index];
@@ -52,8 +52,8 @@ module sam_fmt_rwq
 
   assign purge_code = 8'(purge);
 
-  // skip purged entries at the head
-  assign skip = !empty && !live[read_index];
+  // skip purged entries at the head, and entries of a block purged in this cycle
+  assign skip = !empty && !head_valid;
   assign head_taken = (pop && head_valid) || skip;
 
   always_ff @(posedge clk) begin

@@ -179,7 +179,7 @@ module sam_fmt_table
 
   assign free_map = ~held;
   assign closed = done | flagged;
-  assign purge = ended;
+  assign purge = closed;
 
   // stream close, a verify row of a held block two or more numbers ahead
   always_comb begin
