@@ -3,69 +3,69 @@
 module sam_fmt
   import sam_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-           sam_wrow_if.sink      wrow,
-    output logic                 wr_tvalid,
-    input  logic                 wr_tready,
-    output word_t                wr_tdata,
-    output logic [         15:0] wr_tkeep,
-    output logic                 wr_tlast,
-    output logic [  TUSER_W-1:0] wr_tuser,
-    input  logic                 vfy_tvalid,
-    output logic                 vfy_tready,
-    input  word_t                vfy_tdata,
-    input  logic [         15:0] vfy_tkeep,
-    input  logic                 vfy_tlast,
-    input  logic [  TUSER_W-1:0] vfy_tuser,
-           sam_bufport_if.client buf_wr,
-           sam_bufport_if.client buf_rd,
-           sam_desc_if.source    desc,
-           sam_cfg_if.sink       cfg,
-           sam_stat_if.writer    stat
+    input  logic                               clk,
+    input  logic                               rst_n,
+           sam_wrow_if.sink                    wrow,
+    output logic                               wr_tvalid,
+    input  logic                               wr_tready,
+    output word_t                              wr_tdata,
+    output logic                 [       15:0] wr_tkeep,
+    output logic                               wr_tlast,
+    output logic                 [TUSER_W-1:0] wr_tuser,
+    input  logic                               vfy_tvalid,
+    output logic                               vfy_tready,
+    input  word_t                              vfy_tdata,
+    input  logic                 [       15:0] vfy_tkeep,
+    input  logic                               vfy_tlast,
+    input  logic                 [TUSER_W-1:0] vfy_tuser,
+           sam_bufport_if.client               buf_wr,
+           sam_bufport_if.client               buf_rd,
+           sam_desc_if.source                  desc,
+           sam_cfg_if.sink                     cfg,
+           sam_stat_if.writer                  stat
 );
 
-  logic                 end_valid;
-  row_t                 end_row;
-  blk_t                 end_block;
-  logic                 end_exact;
+  logic                        end_valid;
+  row_t                        end_row;
+  blk_t                        end_block;
+  logic                        end_exact;
 
-  blk_t                 next_block;
-  logic [NUM_SLOTS-1:0] free_map;
-  logic                 alloc;
-  slot_t                alloc_slot;
-  blk_t                 alloc_block;
-  logic                 last_valid;
-  slot_t                last_slot;
-  host_flags_t          last_flags;
-  logic                 sent_valid;
-  slot_t                sent_slot;
-  row_t                 sent_row;
-  logic                 sent_rewrite;
-  logic [NUM_SLOTS-1:0] reading;
-  logic                 send_busy;
+  blk_t                        next_block;
+  logic        [NUM_SLOTS-1:0] free_map;
+  logic                        alloc;
+  slot_t                       alloc_slot;
+  blk_t                        alloc_block;
+  logic                        last_valid;
+  slot_t                       last_slot;
+  host_flags_t                 last_flags;
+  logic                        sent_valid;
+  slot_t                       sent_slot;
+  row_t                        sent_row;
+  logic                        sent_rewrite;
+  logic        [NUM_SLOTS-1:0] reading;
+  logic                        send_busy;
 
-  logic                 head_valid;
-  slot_t                head_slot;
-  blk_t                 head_block;
-  row_t                 head_row;
-  retry_t               head_count;
-  logic                 pop;
-  logic                 pop_allow;
-  logic                 rwq_empty;
-  logic                 rwq_full;
-  logic                 push;
-  slot_t                push_slot;
-  blk_t                 push_block;
-  row_t                 push_row;
-  retry_t               push_count;
-  logic [NUM_SLOTS-1:0] purge;
+  logic                        head_valid;
+  slot_t                       head_slot;
+  blk_t                        head_block;
+  row_t                        head_row;
+  retry_t                      head_count;
+  logic                        pop;
+  logic                        pop_allow;
+  logic                        rwq_empty;
+  logic                        rwq_full;
+  logic                        push;
+  slot_t                       push_slot;
+  blk_t                        push_block;
+  row_t                        push_row;
+  retry_t                      push_count;
+  logic        [NUM_SLOTS-1:0] purge;
 
-  logic                 vfy_bad;
-  logic                 rwq_ovf;
-  logic                 full_rewrite;
-  logic                 vfy_discard;
-  logic                 walk_busy;
+  logic                        vfy_bad;
+  logic                        rwq_ovf;
+  logic                        full_rewrite;
+  logic                        vfy_discard;
+  logic                        walk_busy;
 
   sam_fmt_vfy u_vfy (
       .clk(clk),

@@ -3,39 +3,39 @@
 module sam_fmt_rwq
   import sam_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 push,
-    input  slot_t                push_slot,
-    input  blk_t                 push_block,
-    input  row_t                 push_row,
-    input  retry_t               push_count,
-    output logic                 full,
-    input  logic [NUM_SLOTS-1:0] purge,
-    output logic                 head_valid,
-    output slot_t                head_slot,
-    output blk_t                 head_block,
-    output row_t                 head_row,
-    output retry_t               head_count,
-    input  logic                 pop,
-    output logic                 empty
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   push,
+    input  slot_t                  push_slot,
+    input  blk_t                   push_block,
+    input  row_t                   push_row,
+    input  retry_t                 push_count,
+    output logic                   full,
+    input  logic   [NUM_SLOTS-1:0] purge,
+    output logic                   head_valid,
+    output slot_t                  head_slot,
+    output blk_t                   head_block,
+    output row_t                   head_row,
+    output retry_t                 head_count,
+    input  logic                   pop,
+    output logic                   empty
 );
 
   localparam int PW = $clog2(RWQ_DEPTH);
 
-  logic   [     PW:0] write_ptr;
-  logic   [     PW:0] read_ptr;
-  logic   [   PW-1:0] write_index;
-  logic   [   PW-1:0] read_index;
-  logic               head_taken;
-  logic               skip;
-  logic   [      7:0] purge_code;
+  logic   [         PW:0] write_ptr;
+  logic   [         PW:0] read_ptr;
+  logic   [       PW-1:0] write_index;
+  logic   [       PW-1:0] read_index;
+  logic                   head_taken;
+  logic                   skip;
+  logic   [          7:0] purge_code;
 
   logic   [RWQ_DEPTH-1:0] live;
-  slot_t              entry_slot [RWQ_DEPTH];
-  blk_t               entry_block[RWQ_DEPTH];
-  row_t               entry_row  [RWQ_DEPTH];
-  retry_t             entry_count[RWQ_DEPTH];
+  slot_t                  entry_slot  [RWQ_DEPTH];
+  blk_t                   entry_block [RWQ_DEPTH];
+  row_t                   entry_row   [RWQ_DEPTH];
+  retry_t                 entry_count [RWQ_DEPTH];
 
   assign write_index = write_ptr[PW-1:0];
   assign read_index = read_ptr[PW-1:0];

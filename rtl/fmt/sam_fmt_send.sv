@@ -3,40 +3,40 @@
 module sam_fmt_send
   import sam_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        mode_write,
-           sam_wrow_if.sink             wrow,
-    output logic                        wr_tvalid,
-    input  logic                        wr_tready,
-    output word_t                       wr_tdata,
-    output logic        [         15:0] wr_tkeep,
-    output logic                        wr_tlast,
-    output logic        [  TUSER_W-1:0] wr_tuser,
-           sam_bufport_if.client        buf_wr,
-           sam_bufport_if.client        buf_rd,
-    input  blk_t                        cfg_wr_block,
-    input  logic                        cfg_wr_block_we,
-    output blk_t                        next_block,
-    input  logic        [NUM_SLOTS-1:0] free_map,
-    output logic                        alloc,
-    output slot_t                       alloc_slot,
-    output blk_t                        alloc_block,
-    output logic                        last_valid,
-    output slot_t                       last_slot,
-    output host_flags_t                 last_flags,
-    output logic                        sent_valid,
-    output slot_t                       sent_slot,
-    output row_t                        sent_row,
-    output logic                        sent_rewrite,
-    input  logic                        head_valid,
-    input  slot_t                       head_slot,
-    input  blk_t                        head_block,
-    input  row_t                        head_row,
-    input  logic                        pop_allow,
-    output logic                        pop,
-    output logic        [NUM_SLOTS-1:0] reading,
-    output logic                        busy
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 mode_write,
+           sam_wrow_if.sink                      wrow,
+    output logic                                 wr_tvalid,
+    input  logic                                 wr_tready,
+    output word_t                                wr_tdata,
+    output logic                 [         15:0] wr_tkeep,
+    output logic                                 wr_tlast,
+    output logic                 [  TUSER_W-1:0] wr_tuser,
+           sam_bufport_if.client                 buf_wr,
+           sam_bufport_if.client                 buf_rd,
+    input  blk_t                                 cfg_wr_block,
+    input  logic                                 cfg_wr_block_we,
+    output blk_t                                 next_block,
+    input  logic                 [NUM_SLOTS-1:0] free_map,
+    output logic                                 alloc,
+    output slot_t                                alloc_slot,
+    output blk_t                                 alloc_block,
+    output logic                                 last_valid,
+    output slot_t                                last_slot,
+    output host_flags_t                          last_flags,
+    output logic                                 sent_valid,
+    output slot_t                                sent_slot,
+    output row_t                                 sent_row,
+    output logic                                 sent_rewrite,
+    input  logic                                 head_valid,
+    input  slot_t                                head_slot,
+    input  blk_t                                 head_block,
+    input  row_t                                 head_row,
+    input  logic                                 pop_allow,
+    output logic                                 pop,
+    output logic                 [NUM_SLOTS-1:0] reading,
+    output logic                                 busy
 );
 
   localparam int OUT_DEPTH = 4;
@@ -54,39 +54,39 @@ module sam_fmt_send
   } beat_t;
 
   // block being written and row in progress
-  logic                  block_open;
-  slot_t                 block_slot;
-  blk_t                  block_number;
-  logic                  mid_row;
-  logic                  credit;
-  logic       [CW-1:0]   reserved;
-  logic                  issue;
-  logic                  new_fire;
-  slot_t                 lowest_free;
-  logic                  any_free;
-  slot_t                 row_slot;
-  blk_t                  row_block;
+  logic            block_open;
+  slot_t           block_slot;
+  blk_t            block_number;
+  logic            mid_row;
+  logic            credit;
+  logic   [CW-1:0] reserved;
+  logic            issue;
+  logic            new_fire;
+  slot_t           lowest_free;
+  logic            any_free;
+  slot_t           row_slot;
+  blk_t            row_block;
 
   // rewrite in progress
-  logic                  rewrite_active;
-  slot_t                 rewrite_slot;
-  blk_t                  rewrite_block;
-  row_t                  rewrite_row;
-  slice_t                rewrite_slice;
-  logic                  read_fire;
-  logic                  boundary;
+  logic            rewrite_active;
+  slot_t           rewrite_slot;
+  blk_t            rewrite_block;
+  row_t            rewrite_row;
+  slice_t          rewrite_slice;
+  logic            read_fire;
+  logic            boundary;
 
   // issue pipeline, matched to the buffer read latency
-  beat_t                 issue_beat;
-  beat_t                 pipe       [BUF_RD_LAT];
-  beat_t                 out_beat;
+  beat_t           issue_beat;
+  beat_t           pipe           [BUF_RD_LAT];
+  beat_t           out_beat;
 
   // output queue
-  beat_t                 out_queue  [OUT_DEPTH];
-  logic       [     1:0] out_write;
-  logic       [     1:0] out_read;
-  logic       [  CW-1:0] out_count;
-  logic                  out_fire;
+  beat_t           out_queue      [ OUT_DEPTH];
+  logic   [   1:0] out_write;
+  logic   [   1:0] out_read;
+  logic   [CW-1:0] out_count;
+  logic            out_fire;
 
   // lowest free slot
   always_comb begin
@@ -132,8 +132,8 @@ module sam_fmt_send
         next_block <= next_block + 1'b1;
       end
       if (alloc) begin
-        block_open <= 1'b1;
-        block_slot <= lowest_free;
+        block_open   <= 1'b1;
+        block_slot   <= lowest_free;
         block_number <= next_block;
       end else if (new_fire && wrow.block_last) begin
         block_open <= 1'b0;
@@ -160,21 +160,21 @@ module sam_fmt_send
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rewrite_active <= 1'b0;
-      rewrite_slice <= '0;
+      rewrite_slice  <= '0;
     end else if (pop) begin
       rewrite_active <= 1'b1;
-      rewrite_slice <= '0;
+      rewrite_slice  <= '0;
     end else if (read_fire) begin
       rewrite_active <= rewrite_slice != slice_t'(LAST_BEAT);
-      rewrite_slice <= rewrite_slice + 1'b1;
+      rewrite_slice  <= rewrite_slice + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      rewrite_slot <= head_slot;
+      rewrite_slot  <= head_slot;
       rewrite_block <= head_block;
-      rewrite_row <= head_row;
+      rewrite_row   <= head_row;
     end
   end
 
@@ -272,9 +272,9 @@ module sam_fmt_send
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_write <= '0;
-      out_read <= '0;
+      out_read  <= '0;
       out_count <= '0;
-      reserved <= '0;
+      reserved  <= '0;
     end else begin
       if (out_beat.valid) begin
         out_write <= out_write + 1'b1;
@@ -283,7 +283,7 @@ module sam_fmt_send
         out_read <= out_read + 1'b1;
       end
       out_count <= out_count + CW'(out_beat.valid) - CW'(out_fire);
-      reserved <= reserved + CW'(issue) - CW'(out_fire);
+      reserved  <= reserved + CW'(issue) - CW'(out_fire);
     end
   end
 

@@ -3,54 +3,54 @@
 module sam_fmt_table
   import sam_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     input  logic        [DEADLINE_W-1:0] cfg_deadline,
     input  logic        [DEADLINE_W-1:0] cfg_vfy_timeout,
-    input  retry_t                      cfg_retry_limit,
+    input  retry_t                       cfg_retry_limit,
     // verify rows
-    input  logic                        end_valid,
-    input  row_t                        end_row,
-    input  blk_t                        end_block,
-    input  logic                        end_exact,
+    input  logic                         end_valid,
+    input  row_t                         end_row,
+    input  blk_t                         end_block,
+    input  logic                         end_exact,
     // distributor events
-    input  logic                        alloc,
-    input  slot_t                       alloc_slot,
-    input  blk_t                        alloc_block,
-    input  logic                        last_valid,
-    input  slot_t                       last_slot,
-    input  host_flags_t                 last_flags,
-    input  logic                        sent_valid,
-    input  slot_t                       sent_slot,
-    input  row_t                        sent_row,
-    input  logic                        sent_rewrite,
-    input  logic                        pop,
-    input  slot_t                       pop_slot,
-    input  row_t                        pop_row,
-    input  retry_t                      pop_count,
-    output logic                        pop_allow,
+    input  logic                         alloc,
+    input  slot_t                        alloc_slot,
+    input  blk_t                         alloc_block,
+    input  logic                         last_valid,
+    input  slot_t                        last_slot,
+    input  host_flags_t                  last_flags,
+    input  logic                         sent_valid,
+    input  slot_t                        sent_slot,
+    input  row_t                         sent_row,
+    input  logic                         sent_rewrite,
+    input  logic                         pop,
+    input  slot_t                        pop_slot,
+    input  row_t                         pop_row,
+    input  retry_t                       pop_count,
+    output logic                         pop_allow,
     input  logic        [ NUM_SLOTS-1:0] reading,
     output logic        [ NUM_SLOTS-1:0] free_map,
     // rewrite queue
-    output logic                        push,
-    output slot_t                       push_slot,
-    output blk_t                        push_block,
-    output row_t                        push_row,
-    output retry_t                      push_count,
-    input  logic                        rwq_full,
+    output logic                         push,
+    output slot_t                        push_slot,
+    output blk_t                         push_block,
+    output row_t                         push_row,
+    output retry_t                       push_count,
+    input  logic                         rwq_full,
     output logic        [ NUM_SLOTS-1:0] purge,
     // descriptors and events
-    output logic                        desc_valid,
-    input  logic                        desc_ready,
-    output slot_t                       desc_slot,
-    output desc_t                       desc_data,
-    output logic                        wrec_valid,
-    output logic        [        127:0] wrec,
-    output logic                        vfy_bad,
-    output logic                        rwq_ovf,
-    output logic                        full_rewrite,
-    output logic                        vfy_discard,
-    output logic                        walk_busy
+    output logic                         desc_valid,
+    input  logic                         desc_ready,
+    output slot_t                        desc_slot,
+    output desc_t                        desc_data,
+    output logic                         wrec_valid,
+    output logic        [         127:0] wrec,
+    output logic                         vfy_bad,
+    output logic                         rwq_ovf,
+    output logic                         full_rewrite,
+    output logic                         vfy_discard,
+    output logic                         walk_busy
 );
 
   localparam int GROUP = 16;
@@ -70,112 +70,112 @@ module sam_fmt_table
   } reason_t;
 
   // per-slot state
-  logic        [NUM_SLOTS-1:0] held;
-  blk_t                        block_of      [NUM_SLOTS];
-  logic        [NUM_SLOTS-1:0] done;
-  logic        [NUM_SLOTS-1:0] flagged;
-  logic        [NUM_SLOTS-1:0] closed;
-  logic        [NUM_SLOTS-1:0] ended;
-  logic        [NUM_SLOTS-1:0] stream_close;
-  logic        [NUM_SLOTS-1:0] purged;
-  reason_t                     reason        [NUM_SLOTS];
-  host_flags_t                 host_flags    [NUM_SLOTS];
-  logic        [NUM_SLOTS-1:0] all_sent;
-  logic        [NUM_SLOTS-1:0] stream_closed;
-  logic        [NUM_SLOTS-1:0] close_pending;
-  logic        [NUM_SLOTS-1:0] deadline_run;
-  timer_t                      deadline_count[NUM_SLOTS];
-  logic        [NUM_SLOTS-1:0] timeout_armed;
-  timer_t                      timeout_count [NUM_SLOTS];
-  wcount_t                     rewrites      [NUM_SLOTS];
-  wcount_t                     bad_rows      [NUM_SLOTS];
-  vcount_t                     verified_rows [NUM_SLOTS];
+  logic        [   NUM_SLOTS-1:0] held;
+  blk_t                           block_of         [NUM_SLOTS];
+  logic        [   NUM_SLOTS-1:0] done;
+  logic        [   NUM_SLOTS-1:0] flagged;
+  logic        [   NUM_SLOTS-1:0] closed;
+  logic        [   NUM_SLOTS-1:0] ended;
+  logic        [   NUM_SLOTS-1:0] stream_close;
+  logic        [   NUM_SLOTS-1:0] purged;
+  reason_t                        reason           [NUM_SLOTS];
+  host_flags_t                    host_flags       [NUM_SLOTS];
+  logic        [   NUM_SLOTS-1:0] all_sent;
+  logic        [   NUM_SLOTS-1:0] stream_closed;
+  logic        [   NUM_SLOTS-1:0] close_pending;
+  logic        [   NUM_SLOTS-1:0] deadline_run;
+  timer_t                         deadline_count   [NUM_SLOTS];
+  logic        [   NUM_SLOTS-1:0] timeout_armed;
+  timer_t                         timeout_count    [NUM_SLOTS];
+  wcount_t                        rewrites         [NUM_SLOTS];
+  wcount_t                        bad_rows         [NUM_SLOTS];
+  vcount_t                        verified_rows    [NUM_SLOTS];
 
   // per-row maps
-  row_map_t                    verified      [NUM_SLOTS];
-  row_map_t                    queued        [NUM_SLOTS];
-  row_map_t                    rewritten     [NUM_SLOTS];
+  row_map_t                       verified         [NUM_SLOTS];
+  row_map_t                       queued           [NUM_SLOTS];
+  row_map_t                       rewritten        [NUM_SLOTS];
 
   // verify lookup
-  logic                        look_valid;
-  logic                        look_hit;
-  slot_t                       look_slot;
-  row_t                        look_row;
-  blk_t                        look_block;
-  logic                        look_exact;
-  logic                        hit_now;
-  slot_t                       hit_slot;
+  logic                           look_valid;
+  logic                           look_hit;
+  slot_t                          look_slot;
+  row_t                           look_row;
+  blk_t                           look_block;
+  logic                           look_exact;
+  logic                           hit_now;
+  slot_t                          hit_slot;
 
   // window walk
-  logic                        walk_active;
-  slot_t                       walk_slot;
-  logic        [      GW-1:0]  walk_group;
-  logic        [   GROUP-1:0]  walk_bits;
-  logic                        walk_valid;
-  logic                        walk_take;
-  logic        [         3:0]  walk_lane;
-  slot_t                       walk_pick;
-  logic        [   GROUP-1:0]  walk_load;
-  logic        [      GW-1:0]  walk_load_group;
-  slot_t                       load_slot;
+  logic                           walk_active;
+  slot_t                          walk_slot;
+  logic        [          GW-1:0] walk_group;
+  logic        [       GROUP-1:0] walk_bits;
+  logic                           walk_valid;
+  logic                           walk_take;
+  logic        [             3:0] walk_lane;
+  slot_t                          walk_pick;
+  logic        [       GROUP-1:0] walk_load;
+  logic        [          GW-1:0] walk_load_group;
+  slot_t                          load_slot;
 
   // request stage
-  logic                        req_valid;
-  logic                        req_vfy;
-  slot_t                       req_slot;
-  row_t                        req_row;
-  logic                        req_held;
-  logic                        req_verified;
-  logic                        req_queued;
-  logic                        req_ended;
-  logic                        set_verified;
-  logic                        req_bad;
-  logic                        req_queue;
-  logic                        done_set;
+  logic                           req_valid;
+  logic                           req_vfy;
+  slot_t                          req_slot;
+  row_t                           req_row;
+  logic                           req_held;
+  logic                           req_verified;
+  logic                           req_queued;
+  logic                           req_ended;
+  logic                           set_verified;
+  logic                           req_bad;
+  logic                           req_queue;
+  logic                           done_set;
 
   // retry count read and queue decision
-  logic                        s1_valid;
-  slot_t                       s1_slot;
-  row_t                        s1_row;
-  blk_t                        s1_block;
-  logic                        s2_valid;
-  slot_t                       s2_slot;
-  row_t                        s2_row;
-  blk_t                        s2_block;
-  logic                        s2_forward;
-  retry_t                      s2_forward_count;
-  logic                        s2_rewritten;
-  retry_t                      s2_count;
-  logic                        s2_live;
-  logic                        s2_retry;
-  logic                        s2_overflow;
-  logic                        pend_valid;
-  slot_t                       pend_slot;
-  row_t                        pend_row;
-  retry_t                      pend_count;
-  logic                        pend_commit;
-  logic                        ram_ce;
-  logic                        ram_we;
+  logic                           s1_valid;
+  slot_t                          s1_slot;
+  row_t                           s1_row;
+  blk_t                           s1_block;
+  logic                           s2_valid;
+  slot_t                          s2_slot;
+  row_t                           s2_row;
+  blk_t                           s2_block;
+  logic                           s2_forward;
+  retry_t                         s2_forward_count;
+  logic                           s2_rewritten;
+  retry_t                         s2_count;
+  logic                           s2_live;
+  logic                           s2_retry;
+  logic                           s2_overflow;
+  logic                           pend_valid;
+  slot_t                          pend_slot;
+  row_t                           pend_row;
+  retry_t                         pend_count;
+  logic                           pend_commit;
+  logic                           ram_ce;
+  logic                           ram_we;
   logic        [RETRY_ADDR_W-1:0] ram_addr;
-  retry_t                      ram_wdata;
-  retry_t                      ram_rdata;
+  retry_t                         ram_wdata;
+  retry_t                         ram_rdata;
 
   // flags of this cycle
-  logic        [NUM_SLOTS-1:0] expired;
-  slot_t                       expired_slot;
-  logic                        expired_any;
-  logic                        flag_now;
-  slot_t                       flag_slot;
-  reason_t                     flag_reason;
+  logic        [   NUM_SLOTS-1:0] expired;
+  slot_t                          expired_slot;
+  logic                           expired_any;
+  logic                           flag_now;
+  slot_t                          flag_slot;
+  reason_t                        flag_reason;
 
   // hand-off order
-  slot_t                       order         [NUM_SLOTS];
-  logic        [ ORDER_W-1:0]  order_write;
-  logic        [ ORDER_W-1:0]  order_read;
-  logic        [ ORDER_W:0]    order_count;
-  slot_t                       order_head;
-  logic                        head_ready;
-  logic                        desc_fire;
+  slot_t                          order            [NUM_SLOTS];
+  logic        [     ORDER_W-1:0] order_write;
+  logic        [     ORDER_W-1:0] order_read;
+  logic        [       ORDER_W:0] order_count;
+  slot_t                          order_head;
+  logic                           head_ready;
+  logic                           desc_fire;
 
   assign free_map = ~held;
   assign closed = done | flagged;
@@ -429,7 +429,7 @@ module sam_fmt_table
         rewritten[slot] <= '0;
       end
     end else begin
-      ended <= closed;
+      ended  <= closed;
       purged <= ended;
       if (!walk_active && close_pending != '0) begin
         close_pending[walk_pick] <= 1'b0;
@@ -524,7 +524,7 @@ module sam_fmt_table
       // full rewrite, the first reason or both of one cycle
       if (flag_now) begin
         flagged[flag_slot] <= 1'b1;
-        reason[flag_slot] <= flag_reason;
+        reason[flag_slot]  <= flag_reason;
       end
 
       // slot freed at hand-off
@@ -545,10 +545,10 @@ module sam_fmt_table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       order_write <= '0;
-      order_read <= '0;
+      order_read  <= '0;
       order_count <= '0;
-      desc_valid <= 1'b0;
-      desc_slot <= '0;
+      desc_valid  <= 1'b0;
+      desc_slot   <= '0;
     end else begin
       if (alloc) begin
         order_write <= (order_write == ORDER_W'(NUM_SLOTS - 1)) ? '0 : order_write + 1'b1;

@@ -3,19 +3,19 @@
 module sam_fmt_vfy
   import sam_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               mode_write,
-    input  logic               vfy_tvalid,
-    output logic               vfy_tready,
-    input  word_t              vfy_tdata,
-    input  logic        [15:0] vfy_tkeep,
-    input  logic               vfy_tlast,
-    input  logic [TUSER_W-1:0] vfy_tuser,
-    output logic               end_valid,
-    output row_t               end_row,
-    output blk_t               end_block,
-    output logic               end_exact
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                mode_write,
+    input  logic                vfy_tvalid,
+    output logic                vfy_tready,
+    input  word_t               vfy_tdata,
+    input  logic  [       15:0] vfy_tkeep,
+    input  logic                vfy_tlast,
+    input  logic  [TUSER_W-1:0] vfy_tuser,
+    output logic                end_valid,
+    output row_t                end_row,
+    output blk_t                end_block,
+    output logic                end_exact
 );
 
   localparam int LAST_BEAT = BEATS_PER_ROW - 1;
@@ -31,26 +31,26 @@ module sam_fmt_vfy
     blk_t block;
   } row_end_t;
 
-  logic                     beat_fire;
-  logic                     discard;
-  slice_t                   beat;
-  logic                     malformed;
-  logic       [TUSER_W-1:0] first_user;
-  logic       [TUSER_W-1:0] row_user;
-  logic                     first;
-  logic                     keep_ok;
-  logic                     last_ok;
-  logic                     user_ok;
-  logic                     track_ok;
-  logic                     beat_bad;
-  logic                     row_done;
-  logic                     overrun;
-  logic                     syn_beat;
-  word_t                    syn_data;
-  gf_t                      syn1;
-  gf_t                      syn2;
-  row_end_t                 end1;
-  row_end_t                 end2;
+  logic                   beat_fire;
+  logic                   discard;
+  slice_t                 beat;
+  logic                   malformed;
+  logic     [TUSER_W-1:0] first_user;
+  logic     [TUSER_W-1:0] row_user;
+  logic                   first;
+  logic                   keep_ok;
+  logic                   last_ok;
+  logic                   user_ok;
+  logic                   track_ok;
+  logic                   beat_bad;
+  logic                   row_done;
+  logic                   overrun;
+  logic                   syn_beat;
+  word_t                  syn_data;
+  gf_t                    syn1;
+  gf_t                    syn2;
+  row_end_t               end1;
+  row_end_t               end2;
 
   // never back-pressured in write mode
   assign vfy_tready = rst_n && mode_write;

@@ -28,10 +28,10 @@ module tb;
   } vbeat_t;
 
   typedef struct {
-    int     due;
-    int     number;
-    int     row;
-    int     action;
+    int due;
+    int number;
+    int row;
+    int action;
   } loop_t;
 
   typedef struct {
@@ -41,23 +41,23 @@ module tb;
   } vrow_t;
 
   class tb_block;
-    int          number;
-    word_t       rows         [NUM_ROWS][NUM_SLICES];
-    host_flags_t flags;
-    int          plan         [NUM_ROWS][4];
-    int          hold_row;
-    int          hold_until;
-    int          sends        [NUM_ROWS];
-    int          rewrites;
-    int          next_row;
-    int          handed;
-    int          started;
-    bit          have_record;
-    desc_t       record;
-    bit [255:0]  good_seen;
-    int          exp_done;
-    int          exp_reason;
-    int          exp_vfy_bad;
+    int                  number;
+    word_t               rows        [NUM_ROWS] [NUM_SLICES];
+    host_flags_t         flags;
+    int                  plan        [NUM_ROWS] [         4];
+    int                  hold_row;
+    int                  hold_until;
+    int                  sends       [NUM_ROWS];
+    int                  rewrites;
+    int                  next_row;
+    int                  handed;
+    int                  started;
+    bit                  have_record;
+    desc_t               record;
+    bit          [255:0] good_seen;
+    int                  exp_done;
+    int                  exp_reason;
+    int                  exp_vfy_bad;
 
     function new(int number_in, int seed_in);
       int handle;
@@ -68,7 +68,8 @@ module tb;
           word_t w;
           w = '0;
           for (int k = 0; k < SLICE_COLS; k++) begin
-            if (16 * slice + k < NUM_COLS) w[8*k+:8] = 8'(sm_sent_byte(handle, row, 16 * slice + k));
+            if (16 * slice + k < NUM_COLS)
+              w[8*k+:8] = 8'(sm_sent_byte(handle, row, 16 * slice + k));
           end
           rows[row][slice] = w;
         end
@@ -106,18 +107,18 @@ module tb;
   sam_cfg_if cfg ();
   sam_stat_if stat ();
 
-  logic                  wr_tvalid;
-  logic                  wr_tready;
-  word_t                 wr_tdata;
-  logic   [        15:0] wr_tkeep;
-  logic                  wr_tlast;
-  logic   [ TUSER_W-1:0] wr_tuser;
-  logic                  vfy_tvalid;
-  logic                  vfy_tready;
-  word_t                 vfy_tdata;
-  logic   [        15:0] vfy_tkeep;
-  logic                  vfy_tlast;
-  logic   [ TUSER_W-1:0] vfy_tuser;
+  logic                wr_tvalid;
+  logic                wr_tready;
+  word_t               wr_tdata;
+  logic  [       15:0] wr_tkeep;
+  logic                wr_tlast;
+  logic  [TUSER_W-1:0] wr_tuser;
+  logic                vfy_tvalid;
+  logic                vfy_tready;
+  word_t               vfy_tdata;
+  logic  [       15:0] vfy_tkeep;
+  logic                vfy_tlast;
+  logic  [TUSER_W-1:0] vfy_tuser;
 
   sam_fmt dut (
       .clk(clk),
@@ -306,7 +307,7 @@ module tb;
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      enc_row = 0;
+      enc_row   = 0;
       enc_slice = 0;
       wrow.valid <= write_q.size() != 0;
       if (write_q.size() != 0) begin
@@ -342,7 +343,7 @@ module tb;
         wrow.host_flags <= (enc_row == NUM_ROWS - 1) ? b.flags : host_flags_t'($urandom_range(7));
       end else begin
         wrow.valid <= 1'b0;
-        wrow.data <= {$urandom, $urandom, $urandom, $urandom};
+        wrow.data  <= {$urandom, $urandom, $urandom, $urandom};
       end
     end
   end
@@ -359,7 +360,7 @@ module tb;
   logic [TUSER_W-1:0] wr_user;
 
   function automatic int plan_of(tb_block b, int row, int attempt);
-    return b.plan[row][(attempt > 3) ? 3 : attempt];
+    return b.plan[row][(attempt>3)?3 : attempt];
   endfunction
 
   always @(posedge clk) begin
@@ -367,8 +368,10 @@ module tb;
       if (wr_beat == 0) wr_user = wr_tuser;
       else if (wr_tuser !== wr_user) fail("TUSER changed within a row");
       if (wr_beat < NUM_SLICES) wr_beats[wr_beat] = wr_tdata;
-      if (wr_tkeep !== (wr_beat == NUM_SLICES - 1 ? 16'h7fff : 16'hffff)) fail($sformatf("beat %0d TKEEP %04x", wr_beat, wr_tkeep));
-      if (wr_tlast !== (wr_beat == NUM_SLICES - 1)) fail($sformatf("beat %0d TLAST %0d", wr_beat, wr_tlast));
+      if (wr_tkeep !== (wr_beat == NUM_SLICES - 1 ? 16'h7fff : 16'hffff))
+        fail($sformatf("beat %0d TKEEP %04x", wr_beat, wr_tkeep));
+      if (wr_tlast !== (wr_beat == NUM_SLICES - 1))
+        fail($sformatf("beat %0d TLAST %0d", wr_beat, wr_tlast));
       wr_beat++;
       if (wr_tlast || wr_beat > NUM_SLICES) begin
         int number;
@@ -378,7 +381,8 @@ module tb;
         row = int'(wr_user[TU_ROW_LSB+:8]);
         rewrite = wr_user[TU_FLAG_BIT];
         wr_beat = 0;
-        if (int'(wr_user[TU_TRACK_LSB+:5]) != row % NUM_TRACKS) fail($sformatf("row %0d on track %0d", row, wr_user[4:0]));
+        if (int'(wr_user[TU_TRACK_LSB+:5]) != row % NUM_TRACKS)
+          fail($sformatf("row %0d on track %0d", row, wr_user[4:0]));
         if (!blocks.exists(number)) begin
           fail($sformatf("row of unknown block %0d", number));
         end else begin
@@ -386,23 +390,37 @@ module tb;
           int attempt;
           b = blocks[number];
           if (!rewrite) begin
-            if (row != b.next_row) fail($sformatf("block %0d: new row %0d, expected %0d", number, row, b.next_row));
+            if (row != b.next_row)
+              fail($sformatf("block %0d: new row %0d, expected %0d", number, row, b.next_row));
             b.next_row = row + 1;
             if (row == 0) b.started = cycle;
             if (b.sends[row] != 0) fail($sformatf("block %0d row %0d sent new twice", number, row));
           end else begin
             b.rewrites++;
-            if (b.sends[row] == 0) fail($sformatf("block %0d row %0d rewritten before it was written", number, row));
+            if (b.sends[row] == 0)
+              fail($sformatf("block %0d row %0d rewritten before it was written", number, row));
             if (b.handed >= 0 && cycle > b.handed + HANDOFF_SLACK) begin
               fail($sformatf("block %0d row %0d rewritten after its slot was freed", number, row));
             end
             if (b.sends[row] > int'(cfg.retry_limit)) begin
-              fail($sformatf("block %0d row %0d sent %0d times, retry limit %0d", number, row, b.sends[row] + 1, cfg.retry_limit));
+              fail($sformatf(
+                   "block %0d row %0d sent %0d times, retry limit %0d",
+                   number,
+                   row,
+                   b.sends[row] + 1,
+                   cfg.retry_limit
+                   ));
             end
           end
           for (int slice = 0; slice < NUM_SLICES; slice++) begin
             if (wr_beats[slice] !== b.rows[row][slice]) begin
-              fail($sformatf("block %0d row %0d beat %0d data differs (rewrite %0d)", number, row, slice, rewrite));
+              fail($sformatf(
+                   "block %0d row %0d beat %0d data differs (rewrite %0d)",
+                   number,
+                   row,
+                   slice,
+                   rewrite
+                   ));
               break;
             end
           end
@@ -454,7 +472,7 @@ module tb;
 
   // a verify row of any block number, always well-formed and exact-looking
   function automatic void build_stray(int number);
-    loop_t l;
+    loop_t  l;
     vbeat_t vb;
     for (int beat = 0; beat < NUM_SLICES; beat++) begin
       vb.data = '0;
@@ -493,11 +511,11 @@ module tb;
     end else begin
       if (vfy_fire) begin
         vbeat_t done_beat;
-        vfy_fire = 1'b0;
+        vfy_fire  = 1'b0;
         done_beat = vbeat_q.pop_front();
         if (!vrow_open) begin
-          vrow_open = 1'b1;
-          vrow_first = cycle;
+          vrow_open   = 1'b1;
+          vrow_first  = cycle;
           vrow_number = int'(done_beat.user[TU_BLOCK_LSB+:16]);
         end
         if (done_beat.last) begin
@@ -520,12 +538,14 @@ module tb;
           build_vrow(loop_q.pop_front());
         end
       end
-      if (vbeat_q.size() != 0 && (vfy_tvalid || vrow_open || $urandom_range(99) >= vfy_gap_pct)) begin
+      if (vbeat_q.size() != 0 && (vfy_tvalid || vrow_open || $urandom_range(
+              99
+          ) >= vfy_gap_pct)) begin
         vfy_tvalid <= 1'b1;
-        vfy_tdata <= vbeat_q[0].data;
-        vfy_tkeep <= vbeat_q[0].keep;
-        vfy_tlast <= vbeat_q[0].last;
-        vfy_tuser <= vbeat_q[0].user;
+        vfy_tdata  <= vbeat_q[0].data;
+        vfy_tkeep  <= vbeat_q[0].keep;
+        vfy_tlast  <= vbeat_q[0].last;
+        vfy_tuser  <= vbeat_q[0].user;
       end else begin
         vfy_tvalid <= 1'b0;
       end
@@ -542,7 +562,7 @@ module tb;
   end
 
   assign desc.free_valid = 1'b0;
-  assign desc.free_slot = '0;
+  assign desc.free_slot  = '0;
 
   always @(posedge clk) begin
     if (rst_n && monitors_on) begin
@@ -554,7 +574,8 @@ module tb;
       if (stat.wrec_valid) begin
         n_wrec++;
         if (wrec_expect.size() == 0) fail("status record with no descriptor");
-        else if (stat.wrec !== wrec_expect.pop_front()[127:0]) fail("status record differs from descriptor beats 0 and 1");
+        else if (stat.wrec !== wrec_expect.pop_front() [127:0])
+          fail("status record differs from descriptor beats 0 and 1");
       end
       if (desc.valid && desc.ready) begin
         int number;
@@ -566,7 +587,8 @@ module tb;
         end else begin
           int expected;
           expected = order_q.pop_front();
-          if (number != expected) fail($sformatf("descriptor of block %0d, expected block %0d", number, expected));
+          if (number != expected)
+            fail($sformatf("descriptor of block %0d, expected block %0d", number, expected));
         end
         if (blocks.exists(number)) begin
           blocks[number].have_record = 1'b1;
@@ -596,10 +618,13 @@ module tb;
     reason = int'(d[WB_DEADLINE:WB_OVERFLOW]);
     rewrites = int'(d[WB_REWRITES_LSB+:10]);
     vfy_bad = int'(d[WB_VFY_BAD_LSB+:10]);
-    $display("[%0d]   block %0d: done %0d full %0d reason %03b rewrites %0d vfy_bad %0d verified %0d",
-             cycle, b.number, done, full, reason, rewrites, vfy_bad, $countones(d[WB_VERIFIED_LSB+:256]));
+    $display(
+        "[%0d]   block %0d: done %0d full %0d reason %03b rewrites %0d vfy_bad %0d verified %0d",
+        cycle, b.number, done, full, reason, rewrites, vfy_bad, $countones(
+                                                                    d[WB_VERIFIED_LSB+:256]));
     if (!d[DB_WRITE]) fail("WRITE bit clear");
-    if (done == full) fail($sformatf("block %0d: DONE %0d and FULL_REWRITE %0d", b.number, done, full));
+    if (done == full)
+      fail($sformatf("block %0d: DONE %0d and FULL_REWRITE %0d", b.number, done, full));
     if (full && reason == 0) fail("full rewrite without a reason");
     if (done && reason != 0) fail("done block with a reason");
     if (d[23:21] !== b.flags) fail($sformatf("host flags %03b, expected %03b", d[23:21], b.flags));
@@ -607,11 +632,16 @@ module tb;
       fail("reserved descriptor bits set");
     end
     if (done && d[WB_VERIFIED_LSB+:256] != '1) fail("done block with rows not verified");
-    if ((d[WB_VERIFIED_LSB+:256] & ~b.good_seen) != 0) fail("row verified that never returned exact");
-    if (rewrites != ((b.rewrites > 1023) ? 1023 : b.rewrites)) fail($sformatf("block %0d REWRITES %0d, %0d seen on wr", b.number, rewrites, b.rewrites));
-    if (b.exp_done >= 0 && done != b.exp_done) fail($sformatf("block %0d DONE %0d, expected %0d", b.number, done, b.exp_done));
-    if (b.exp_reason >= 0 && reason != b.exp_reason) fail($sformatf("block %0d reason %03b, expected %03b", b.number, reason, b.exp_reason));
-    if (b.exp_vfy_bad >= 0 && vfy_bad != b.exp_vfy_bad) fail($sformatf("block %0d VFY_BAD %0d, expected %0d", b.number, vfy_bad, b.exp_vfy_bad));
+    if ((d[WB_VERIFIED_LSB+:256] & ~b.good_seen) != 0)
+      fail("row verified that never returned exact");
+    if (rewrites != ((b.rewrites > 1023) ? 1023 : b.rewrites))
+      fail($sformatf("block %0d REWRITES %0d, %0d seen on wr", b.number, rewrites, b.rewrites));
+    if (b.exp_done >= 0 && done != b.exp_done)
+      fail($sformatf("block %0d DONE %0d, expected %0d", b.number, done, b.exp_done));
+    if (b.exp_reason >= 0 && reason != b.exp_reason)
+      fail($sformatf("block %0d reason %03b, expected %03b", b.number, reason, b.exp_reason));
+    if (b.exp_vfy_bad >= 0 && vfy_bad != b.exp_vfy_bad)
+      fail($sformatf("block %0d VFY_BAD %0d, expected %0d", b.number, vfy_bad, b.exp_vfy_bad));
   endfunction
 
   // wait until the case has drained
@@ -623,8 +653,13 @@ module tb;
            !stat.wr_idle || extra_vfy_q.size() != 0) begin
       @(negedge clk);
       if (cycle - start > limit) begin
-        fail($sformatf("not idle after %0d cycles: %0d to write, %0d descriptors, %0d verify rows",
-                       limit, write_q.size(), order_q.size(), loop_q.size()));
+        fail($sformatf(
+             "not idle after %0d cycles: %0d to write, %0d descriptors, %0d verify rows",
+             limit,
+             write_q.size(),
+             order_q.size(),
+             loop_q.size()
+             ));
         return;
       end
     end
@@ -651,7 +686,7 @@ module tb;
       end
     end
     rewrites = 0;
-    flagged = 0;
+    flagged  = 0;
     foreach (case_numbers[k]) begin
       tb_block b;
       b = blocks[case_numbers[k]];
@@ -659,15 +694,19 @@ module tb;
       rewrites += b.rewrites;
       if (b.record[WB_FULL_REWRITE]) flagged++;
     end
-    if (n_rewrite_sent != rewrites) fail($sformatf("%0d rewrite events, %0d rewrites seen", n_rewrite_sent, rewrites));
-    if (n_full_rewrite != flagged) fail($sformatf("%0d full-rewrite events, %0d flagged blocks", n_full_rewrite, flagged));
+    if (n_rewrite_sent != rewrites)
+      fail($sformatf("%0d rewrite events, %0d rewrites seen", n_rewrite_sent, rewrites));
+    if (n_full_rewrite != flagged)
+      fail($sformatf("%0d full-rewrite events, %0d flagged blocks", n_full_rewrite, flagged));
     if (n_wrec != n_desc) fail($sformatf("%0d records, %0d descriptors", n_wrec, n_desc));
     if (n_vfy_discard < discard_min || n_vfy_discard > discard_max) begin
       fail($sformatf("%0d discards, expected %0d to %0d", n_vfy_discard, discard_min, discard_max));
     end
-    if (vfy_bad_expect >= 0 && n_vfy_bad != vfy_bad_expect) fail($sformatf("%0d bad verify events, expected %0d", n_vfy_bad, vfy_bad_expect));
-    $display("[%0d]   events: rewrites %0d, vfy_bad %0d, overflow %0d, full %0d, discard %0d, records %0d",
-             cycle, n_rewrite_sent, n_vfy_bad, n_rwq_ovf, n_full_rewrite, n_vfy_discard, n_wrec);
+    if (vfy_bad_expect >= 0 && n_vfy_bad != vfy_bad_expect)
+      fail($sformatf("%0d bad verify events, expected %0d", n_vfy_bad, vfy_bad_expect));
+    $display(
+        "[%0d]   events: rewrites %0d, vfy_bad %0d, overflow %0d, full %0d, discard %0d, records %0d",
+        cycle, n_rewrite_sent, n_vfy_bad, n_rwq_ovf, n_full_rewrite, n_vfy_discard, n_wrec);
   endtask
 
   function automatic void mark_good();
@@ -703,7 +742,8 @@ module tb;
     repeat (cycles) begin
       @(posedge clk);
       #1;
-      if (wr_tvalid || vfy_tready || wrow.ready || buf_wr.req_valid) fail("a port is active in reset");
+      if (wr_tvalid || vfy_tready || wrow.ready || buf_wr.req_valid)
+        fail("a port is active in reset");
     end
   endtask
 
@@ -741,7 +781,7 @@ module tb;
     sm_init(seed);
     $display("fmt: seed %0d", seed);
     wrow.valid = 1'b0;
-    wr_tready = 1'b0;
+    wr_tready  = 1'b0;
     vfy_tvalid = 1'b0;
     desc.ready = 1'b0;
     reset_enter(4);
@@ -912,10 +952,10 @@ module tb;
     loop_delay = 1500;
     b = add_block(120);
     for (int row = 0; row < NUM_ROWS; row++) b.plan[row][0] = A_CORRUPT;
-    b.exp_done = 0;
+    b.exp_done   = 0;
     b.exp_reason = 3'b001;
-    stall_from = cycle + 1800;
-    stall_until = cycle + 4200;
+    stall_from   = cycle + 1800;
+    stall_until  = cycle + 4200;
     for (int n = 0; n < 7; n++) begin
       b = add_block(121 + n);
       b.exp_done = 1;
@@ -970,7 +1010,8 @@ module tb;
     b = add_block(150);
     b.exp_done = 1;
     wait_idle(60000);
-    if (stat.wr_next_block != 16'd151) fail($sformatf("next block %0d, expected 151", stat.wr_next_block));
+    if (stat.wr_next_block != 16'd151)
+      fail($sformatf("next block %0d, expected 151", stat.wr_next_block));
     mark_good();
     check_counts(0, 0);
     end_case();
