@@ -42,7 +42,10 @@ module sam_fmt_checker
     input blk_t                   head_block,
     input logic   [NUM_SLOTS-1:0] held,
     input blk_t                   block_of        [NUM_SLOTS],
-    input logic                   wr_idle
+    input logic                   wr_idle,
+    input logic   [          2:0] out_count,
+    input logic   [          2:0] reserved,
+    input logic   [          3:0] order_count
 );
 
   logic [BUF_RD_LAT-1:0] read_delay;
@@ -149,6 +152,19 @@ module sam_fmt_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       pop |-> held[head_slot] && block_of[head_slot] == head_block);
 
+  // output queue of the distributor and hand-off order
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= 3'd4 && reserved <= 3'd4);
+
+  a_out_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= reserved);
+
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count <= 4'(NUM_SLOTS));
+
+  a_order_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> order_count < 4'(NUM_SLOTS));
+
   // encoder beats are taken only in write mode
   a_wrow_mode :
   assert property (@(posedge clk) disable iff (!rst_n) wrow_valid && wrow_ready |-> mode_write);
@@ -195,5 +211,8 @@ bind sam_fmt sam_fmt_checker u_checker (
     .head_block(head_block),
     .held(u_table.held),
     .block_of(u_table.block_of),
-    .wr_idle(stat.wr_idle)
+    .wr_idle(stat.wr_idle),
+    .out_count(u_send.out_count),
+    .reserved(u_send.reserved),
+    .order_count(u_table.order_count)
 );
