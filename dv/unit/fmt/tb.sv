@@ -52,6 +52,7 @@ module tb;
     int                  next_row;
     int                  handed;
     int                  started;
+    int                  finished;
     bit                  have_record;
     desc_t               record;
     bit          [255:0] good_seen;
@@ -84,6 +85,7 @@ module tb;
       next_row = 0;
       handed = -1;
       started = -1;
+      finished = -1;
       have_record = 0;
       good_seen = '0;
       exp_done = -1;
@@ -394,6 +396,7 @@ module tb;
               fail($sformatf("block %0d: new row %0d, expected %0d", number, row, b.next_row));
             b.next_row = row + 1;
             if (row == 0) b.started = cycle;
+            if (row == NUM_ROWS - 1) b.finished = cycle;
             if (b.sends[row] != 0) fail($sformatf("block %0d row %0d sent new twice", number, row));
           end else begin
             b.rewrites++;
@@ -796,6 +799,13 @@ module tb;
       b.exp_vfy_bad = 0;
     end
     wait_idle(40000);
+    begin
+      int span;
+      span = blocks[102].finished - blocks[100].started + NUM_SLICES;
+      $display("[%0d]   3 blocks, %0d row beats, left wr in %0d cycles", cycle, 3 * BLOCK_WORDS,
+               span);
+      if (span > 3 * BLOCK_WORDS + 16) fail("write channel slower than one beat per cycle");
+    end
     mark_good();
     check_counts(0, 0);
     end_case();
