@@ -48,11 +48,13 @@ Features not built
 
    * - Feature
      - State
-   * - Write path: encoder (sam_enc), track distributor and verify checker
-       (sam_fmt), rewrite queue
-     - Not built. The ``vfy``, ``hin`` and ``wr`` ports are held idle and
-       MODE = write accepts no host data. Design review DR6 and DR11 are
-       open with it.
+   * - Write path: encoder (sam_enc), and the formatter (sam_fmt) at the top
+       level
+     - The formatter (track distributor, verify checker, rewrite queue) is
+       built and passes unit test ``fmt``, but it is not yet connected in
+       ``sam_top``. The encoder is not built. The ``vfy``, ``hin`` and ``wr``
+       ports are held idle and MODE = write accepts no host data. Design
+       review DR11 is open with it.
    * - Rewritten rows on read (interface specification, Rewritten rows)
      - Not built. Late rows are discarded. Design review R3.
 

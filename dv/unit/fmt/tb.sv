@@ -1044,6 +1044,23 @@ module tb;
     check_counts(41, 0);
     end_case();
 
+    // read mode takes nothing
+    begin_case("read mode");
+    cfg.mode_write = 1'b0;
+    b = add_block(152);
+    b.exp_done = 1;
+    b.exp_vfy_bad = 0;
+    repeat (200) begin
+      @(negedge clk);
+      if (vfy_tready || wrow.ready || wr_tvalid) fail("a write-mode port is active in read mode");
+    end
+    if (b.started >= 0) fail("block started in read mode");
+    cfg.mode_write = 1'b1;
+    wait_idle(40000);
+    mark_good();
+    check_counts(0, 0);
+    end_case();
+
     // reset in mid-traffic, then a first row in the first cycle after reset
     begin_case("reset");
     set_wr_block(160);
