@@ -514,9 +514,10 @@ rewrite with the reason RETRY.
 A row is rewritten only when its queue entry reaches the head, so the number
 of times it has been queued equals the number of times it has been rewritten
 whenever it is not in the queue. An entry removed by a purge keeps its place
-until the head passes it, and the head skips one such entry per cycle. Until
-then it still counts toward RWQ_DEPTH, so a row can find the queue full while
-fewer than 64 entries are live.
+until the head passes it. The head skips one such entry per cycle, and all of
+them at once when no live entry is left. Until then it still counts toward
+RWQ_DEPTH, so a row can find the queue full while fewer than 64 entries are
+live.
 
 Block end
 ~~~~~~~~~

@@ -77,7 +77,8 @@ Weaknesses
 
    * - Purged rewrite entries hold their queue places
      - A purge marks the entries of the ended block dead, and the head skips
-       one dead entry per cycle. Dead entries behind live ones hold their
+       one dead entry per cycle, or all of them when none is live. Dead
+       entries behind live ones hold their
        places until the head reaches them, so a row of another block can find
        the queue full and flag its block OVERFLOW with fewer than 64 live
        entries. The rule is stated in the interface specification (Rewrite

@@ -52,7 +52,7 @@ module sam_fmt_rwq
 
   assign purge_code = 8'(purge);
 
-  // skip purged entries at the head, and entries of a block purged in this cycle
+  // Skip purged entries at the head, one per cycle, or all of them once no entry is live.
   assign skip = !empty && !head_valid;
   assign head_taken = (pop && head_valid) || skip;
 
@@ -64,7 +64,9 @@ module sam_fmt_rwq
       if (push && !full) begin
         write_ptr <= write_ptr + 1'b1;
       end
-      if (head_taken) begin
+      if (live == '0) begin
+        read_ptr <= write_ptr;
+      end else if (head_taken) begin
         read_ptr <= read_ptr + 1'b1;
       end
     end
