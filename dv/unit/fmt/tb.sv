@@ -473,9 +473,8 @@ module tb;
     end
   endfunction
 
-  // a verify row of any block number, always well-formed and exact-looking
+  // well-formed all-zero verify row of any block number
   function automatic void build_stray(int number);
-    loop_t  l;
     vbeat_t vb;
     for (int beat = 0; beat < NUM_SLICES; beat++) begin
       vb.data = '0;
@@ -486,7 +485,6 @@ module tb;
       vb.user[TU_BLOCK_LSB+:16] = 16'(number);
       vbeat_q.push_back(vb);
     end
-    l.number = number;
   endfunction
 
   // a malformed row of one beat, TLAST on its first beat
