@@ -48,11 +48,13 @@ Features not built
 
    * - Feature
      - State
-   * - Write path: encoder (sam_enc), track distributor and verify checker
-       (sam_fmt), rewrite queue
-     - Not built. The ``vfy``, ``hin`` and ``wr`` ports are held idle and
-       MODE = write accepts no host data. Design review DR6 and DR11 are
-       open with it.
+   * - Write path: encoder (sam_enc), and the formatter (sam_fmt) at the top
+       level
+     - The formatter (track distributor, verify checker, rewrite queue) is
+       built and passes unit test ``fmt``, but it is not yet connected in
+       ``sam_top``. The encoder is not built. The ``vfy``, ``hin`` and ``wr``
+       ports are held idle and MODE = write accepts no host data. Design
+       review DR11 is open with it.
    * - Rewritten rows on read (interface specification, Rewritten rows)
      - Not built. Late rows are discarded. Design review R3.
 
@@ -85,6 +87,27 @@ Weaknesses
        waits until read mode returns, and the descriptor mux's bound
        assertion fails. The sequencer's idle flag should also cover its
        order queue. Found by reasoning, no test yet.
+
+   * - Purged rewrite entries hold their queue places
+     - A purge marks the entries of the ended block dead, and the head skips
+       one dead entry per cycle, or all of them when none is live. Dead
+       entries behind live ones hold their
+       places until the head reaches them, so a row of another block can find
+       the queue full and flag its block OVERFLOW with fewer than 64 live
+       entries. The rule is stated in the interface specification (Rewrite
+       queue).
+   * - Lost verify row of the last written block with the defaults
+     - VFY_TIMEOUT and DEADLINE both default to 34,880 cycles and both count
+       from the send of row 255. When no block two numbers above follows, the
+       timeout close comes no earlier than the deadline, so a lost verify row
+       is never rewritten in time and the block is flagged DEADLINE. Unit test
+       ``fmt`` case "lost rows, timeout, defaults" expects and shows this. A
+       VFY_TIMEOUT well below DEADLINE avoids it.
+   * - Verify row of a row not yet sent
+     - The verify checker takes a row of a held block without checking that
+       the row has been sent. An exact copy of a row of the block being
+       written, arriving before the row itself is sent, would mark it
+       verified. A real verify head cannot return a row before it is written.
 
 Checks outside CI or incomplete
 -------------------------------
