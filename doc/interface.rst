@@ -860,7 +860,7 @@ registers are ignored.
    * - 0x080
      - VFY_TIMEOUT
      - RW
-     - 34,880
+     - 8,720
      - [23:0] verify window timeout in cycles. A write below 4,096 stores
        4,096
    * - 0x084

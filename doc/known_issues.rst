@@ -96,13 +96,6 @@ Weaknesses
        the queue full and flag its block OVERFLOW with fewer than 64 live
        entries. The rule is stated in the interface specification (Rewrite
        queue).
-   * - Lost verify row of the last written block with the defaults
-     - VFY_TIMEOUT and DEADLINE both default to 34,880 cycles and both count
-       from the send of row 255. When no block two numbers above follows, the
-       timeout close comes no earlier than the deadline, so a lost verify row
-       is never rewritten in time and the block is flagged DEADLINE. Unit test
-       ``fmt`` case "lost rows, timeout, defaults" expects and shows this. A
-       VFY_TIMEOUT well below DEADLINE avoids it.
    * - Verify row of a row not yet sent
      - The verify checker takes a row of a held block without checking that
        the row has been sent. An exact copy of a row of the block being

@@ -188,7 +188,7 @@
 #define SAM_DEAD_TRACKS_RESET     0x00000000u
 #define SAM_WR_BLOCK_RESET        0x00000000u
 #define SAM_RETRY_RESET           3u
-#define SAM_VFY_TIMEOUT_RESET     34880u
+#define SAM_VFY_TIMEOUT_RESET     8720u
 #define SAM_HOLD_RESET            34880u
 #define SAM_CNT_RESET             0x00000000u
 

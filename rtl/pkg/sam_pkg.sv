@@ -40,7 +40,7 @@ package sam_pkg;
   localparam int DTD_WINDOW_MAX = 4096;
   localparam int LATE_WINDOW = 4;
   localparam int RETRY_DEFAULT = 3;
-  localparam int VFY_TIMEOUT_DEFAULT = 2 * BLOCK_PERIOD;
+  localparam int VFY_TIMEOUT_DEFAULT = BLOCK_PERIOD / 2;
   localparam int VFY_TIMEOUT_MIN = 4096;
   localparam int HOLD_DEFAULT = 2 * BLOCK_PERIOD;
 

@@ -316,7 +316,7 @@ module tb;
     model_reg[5] = 32;
     model_reg[6] = 32'h00040000;
     model_reg[31] = 3;
-    model_reg[32] = 34880;
+    model_reg[32] = 8720;
     model_reg[33] = 34880;
     for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = 0;
     model_queue.delete();

@@ -892,12 +892,11 @@ module tb;
     b = add_block(112);
     b.plan[200][0] = A_LOST;
     b.plan[201][0] = A_LONG;
-    b.exp_done = 0;
-    b.exp_reason = 3'b100;
-    b.exp_vfy_bad = 1;
+    b.exp_done = 1;
+    b.exp_vfy_bad = 2;
     wait_idle(120000);
     mark_good();
-    check_counts(1, 0);
+    check_counts(2, 0);
     end_case();
 
     // a dead write track reaches the retry limit (W5)
