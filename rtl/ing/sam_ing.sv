@@ -13,6 +13,8 @@ module sam_ing
     input  logic                 [TUSER_W-1:0] rd_tuser,
            sam_bufport_if.client               buf_port,
            sam_rstrd_if.server                 rst_rd,
+           sam_rstwr_if.server                 rst_wr,
+           sam_stage_if.server                 stage,
            sam_slot_if.ingest                  slot,
            sam_dtd_if.ingest                   dtd,
            sam_cfg_if.sink                     cfg,
@@ -50,10 +52,14 @@ module sam_ing
     entry_t entry_a;
     logic   close_b;
     entry_t entry_b;
+    logic   stage_end;
+    stage_idx_t stage_entry;
   } event_t;
 
   // input register
+  logic                   in_beat;
   logic                   in_valid;
+  logic                   discard;
   word_t                  in_data;
   logic     [       15:0] in_keep;
   logic                   in_last;
@@ -85,6 +91,8 @@ module sam_ing
   logic                   row_take;
   logic                   row_pos;
   logic                   row_completes;
+  logic                   row_stage;
+  stage_idx_t             row_stage_entry;
 
   // decision
   logic     [        1:0] open_live;
@@ -124,6 +132,23 @@ module sam_ing
   logic                   post_close;
   logic                   first_close_pos;
 
+  // staging
+  logic                   stage_hit;
+  slot_t                  stage_slot;
+  logic                   stage_claim;
+  logic                   claim_taken;
+  stage_idx_t             claim_index;
+  logic                   stage_now;
+  stage_idx_t             stage_entry;
+  logic                   stage_beat;
+  logic                   stage_write;
+  stage_idx_t             stage_write_entry;
+  slice_t                 stage_write_slice;
+  logic                   stage_commit;
+  logic                   stage_busy;
+  logic                   walk_busy;
+  logic                   idle_now;
+
   // pipeline
   event_t                 ev_next;
   event_t                 ev1;
@@ -155,13 +180,18 @@ module sam_ing
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_valid      <= 1'b0;
+      in_beat       <= 1'b0;
       flush_pending <= 1'b0;
     end else begin
-      in_valid      <= rd_tvalid;
+      in_beat       <= rd_tvalid;
       flush_pending <= cfg.flush;
     end
   end
+
+  // Write mode discards each beat in the cycle it is handled. The mode changes only while
+  // ingest reports idle, which covers a beat already captured, so no row is split.
+  assign in_valid = in_beat && !cfg.mode_write;
+  assign discard  = in_beat && cfg.mode_write;
 
   always_ff @(posedge clk) begin
     if (rd_tvalid) begin
@@ -319,19 +349,27 @@ module sam_ing
       row_beat      <= '0;
       row_bad       <= 1'b0;
       row_take      <= 1'b0;
+      row_stage     <= 1'b0;
       row_pos       <= 1'b0;
       row_completes <= 1'b0;
-    end else if (in_valid) begin
-      row_active <= !in_last;
-      row_beat   <= (beat == PAST_BEAT) ? PAST_BEAT : beat + beat_t'(1);
-      row_bad    <= row_bad_now;
-      row_take   <= take_beat;
-      if (first_beat) begin
-        row_pos       <= cur_pos;
-        row_completes <= completes_now;
+    end else begin
+      if (in_beat) begin
+        row_active <= !in_last;
       end
-    end else if (flush_pending) begin
-      row_take <= 1'b0;
+      if (in_valid) begin
+        row_beat  <= (beat == PAST_BEAT) ? PAST_BEAT : beat + beat_t'(1);
+        row_bad   <= row_bad_now;
+        row_take  <= take_beat;
+        row_stage <= stage_now;
+        if (first_beat) begin
+          row_pos         <= cur_pos;
+          row_completes   <= completes_now;
+          row_stage_entry <= claim_index;
+        end
+      end else if (flush_pending) begin
+        row_take  <= 1'b0;
+        row_stage <= 1'b0;
+      end
     end
   end
 
@@ -347,10 +385,16 @@ module sam_ing
       stat.late_row      <= 1'b0;
       stat.dup_row       <= 1'b0;
       stat.malformed_row <= 1'b0;
+      stat.rd_discard    <= 1'b0;
+      stat.staged        <= 1'b0;
+      stat.rd_idle       <= 1'b0;
     end else begin
       stat.late_row      <= in_valid && first_beat && head_late;
       stat.dup_row       <= in_valid && first_beat && head_hit && seen_hit;
       stat.malformed_row <= row_end && row_bad_now;
+      stat.rd_discard    <= discard;
+      stat.staged        <= stage_commit;
+      stat.rd_idle       <= idle_now;
     end
   end
 
@@ -370,6 +414,8 @@ module sam_ing
     ev_next.track = cur_row[$bits(track_t)-1:0];
     ev_next.entry_a = open_entry[first_close_pos];
     ev_next.entry_b = open_entry[!first_close_pos];
+    ev_next.stage_end = in_valid && in_last && stage_now;
+    ev_next.stage_entry = stage_entry;
     if (pre_close != 2'b00) begin
       if (open_tracked[first_close_pos]) begin
         ev_next.close_a = 1'b1;
@@ -396,7 +442,7 @@ module sam_ing
       ev3                <= '0;
     end else begin
       buf_port.req_valid <= beat_take && cur_store;
-      s1_beat            <= beat_take;
+      s1_beat            <= beat_take || stage_beat;
       ev1                <= ev_next;
       ev2                <= ev1;
       ev3                <= ev2;
@@ -404,9 +450,11 @@ module sam_ing
   end
 
   always_ff @(posedge clk) begin
-    if (beat_take) begin
+    if (beat_take || stage_beat) begin
       s1_first <= beat == '0;
-      s1_data <= (beat == LAST_BEAT) ? in_data & LAST_BEAT_BYTES_MASK : in_data;
+      s1_data  <= (beat == LAST_BEAT) ? in_data & LAST_BEAT_BYTES_MASK : in_data;
+    end
+    if (beat_take) begin
       buf_port.req_slot <= cur_slot;
       buf_port.req_slice <= slice_t'(beat);
       buf_port.req_row <= cur_row;
@@ -439,7 +487,8 @@ module sam_ing
       .write_row(ev3.row),
       .write_s1(syn1),
       .write_s2(syn2),
-      .rd(rst_rd)
+      .rd(rst_rd),
+      .wr(rst_wr)
   );
 
   // block records
@@ -504,12 +553,83 @@ module sam_ing
       .close_arrived(slot.close_arrived),
       .close_exact(slot.close_exact),
       .close_mask(slot.close_mask),
-      .close_erase_off(slot.close_erase_off)
+      .close_erase_off(slot.close_erase_off),
+      .active(walk_busy)
   );
 
+  // newest block, the reference of the late-row rule
+  assign slot.newest_valid = newest_valid;
+  assign slot.newest_block = newest_block;
+
+  // a late row of a block whose staging window is open, lowest slot first
+  always_comb begin
+    stage_hit  = 1'b0;
+    stage_slot = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (slot.stage_open[s] && slot.stage_block[s] == in_block) begin
+        stage_hit  = 1'b1;
+        stage_slot = slot_t'(s);
+      end
+    end
+  end
+
+  assign stage_claim = in_valid && first_beat && head_late && stage_hit;
+  assign stage_now = first_beat ? claim_taken : (row_stage && !flush_pending);
+  assign stage_entry = first_beat ? claim_index : row_stage_entry;
+  assign stage_beat = in_valid && stage_now && beat <= LAST_BEAT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_write <= 1'b0;
+    end else begin
+      stage_write <= stage_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_beat) begin
+      stage_write_entry <= stage_entry;
+      stage_write_slice <= slice_t'(beat);
+    end
+  end
+
+  sam_ing_stage u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .window_open(slot.stage_open),
+      .release_valid(slot.release_valid),
+      .release_slot(slot.release_slot),
+      .flush(flush_pending),
+      .claim_valid(stage_claim),
+      .claim_slot(stage_slot),
+      .claim_row(in_row),
+      .claim_taken(claim_taken),
+      .claim_index(claim_index),
+      .abort_valid(flush_pending && row_active && row_stage),
+      .abort_index(row_stage_entry),
+      .write_valid(stage_write),
+      .write_index(stage_write_entry),
+      .write_slice(stage_write_slice),
+      .write_data(s1_data),
+      .end_valid(ev3.stage_end),
+      .end_index(ev3.stage_entry),
+      .end_ok(ev3.well_formed && !ev3.flag && syn_zero),
+      .commit(stage_commit),
+      .busy(stage_busy),
+      .stage(stage)
+  );
+
+  // idle for a mode change: nothing open, in flight or being walked, and no beat arriving
+  assign idle_now = !rd_tvalid && !in_beat && !row_active && open_valid == '0 &&
+      !(ev1.row_end || ev1.close_a || ev1.stage_end) &&
+      !(ev2.row_end || ev2.close_a || ev2.stage_end) &&
+      !(ev3.row_end || ev3.close_a || ev3.stage_end) && !walk_busy && !stage_busy;
+
   logic unused_cfg;
-  assign unused_cfg = ^{cfg.mode_write, cfg.cap, cfg.deadline, cfg.vote_thr, cfg.dtd_window,
-                        cfg.dtd_dead_thr, cfg.dtd_live_thr, cfg.dtd_restart, buf_port.req_ready,
-                        buf_port.rsp_valid, buf_port.rsp_rdata};
+  assign unused_cfg = ^{cfg.cap, cfg.deadline, cfg.vote_thr, cfg.dtd_window,
+                        cfg.dtd_dead_thr, cfg.dtd_live_thr, cfg.dtd_restart, cfg.mode_pending,
+                        cfg.wr_block, cfg.wr_block_we, cfg.retry_limit, cfg.vfy_timeout,
+                        cfg.hold_cycles, buf_port.req_ready, buf_port.rsp_valid,
+                        buf_port.rsp_rdata};
 
 endmodule

@@ -26,7 +26,12 @@ module sam_ing_checker
     input logic         open_event,
     input logic         new_pos,
     input logic   [1:0] open_live,
-    input logic   [1:0] head_close
+    input logic   [1:0] head_close,
+    input logic         mode_write,
+    input logic         rd_discard,
+    input logic         rd_idle,
+    input logic         rst_wr_ready,
+    input logic         rst_write
 );
 
   logic rst_fire;
@@ -65,6 +70,28 @@ module sam_ing_checker
       rst_fire, RST_RD_LAT
   ));
 
+  // write mode opens nothing and leaves the buffer port to the write path
+  a_write_no_block :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_write |-> !alloc && !drop);
+
+  a_write_no_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_write && $past(mode_write) |->
+      !buf_valid);
+
+  a_discard_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_discard |-> $past(mode_write));
+
+  // idle means no block open
+  a_idle_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_idle |-> open_live == 2'b00);
+
+  // write-backs never displace an ingest table write
+  a_rst_wr_priority :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_write |-> !rst_wr_ready);
+
+  a_rst_wr_reset :
+  assert property (@(posedge clk) !rst_n |-> !rst_wr_ready);
+
   // a beat never closes blocks both before and after itself
   a_close_order :
   assert property (@(posedge clk) disable iff (!rst_n) !(pre_close != 2'b00 && post_close));
@@ -100,5 +127,10 @@ bind sam_ing sam_ing_checker u_checker (
     .open_event(open_event),
     .new_pos(new_pos),
     .open_live(open_live),
-    .head_close(head_close)
+    .head_close(head_close),
+    .mode_write(cfg.mode_write),
+    .rd_discard(stat.rd_discard),
+    .rd_idle(stat.rd_idle),
+    .rst_wr_ready(rst_wr.req_ready),
+    .rst_write(report && ev3.store)
 );

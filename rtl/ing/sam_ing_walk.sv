@@ -41,7 +41,8 @@ module sam_ing_walk
     output row_map_t                 close_arrived,
     output row_map_t                 close_exact,
     output track_map_t               close_mask,
-    output logic                     close_erase_off
+    output logic                     close_erase_off,
+    output logic                     active
 );
 
   localparam int QW = $clog2(QUEUE_DEPTH);
@@ -221,6 +222,9 @@ module sam_ing_walk
       close_erase_off <= over_limit(dead);
     end
   end
+
+  // events still queued, walked or on their way out
+  assign active = head_valid || walk_busy || row_valid || miss_valid || close_valid;
 
   assign close_slot    = read_slot;
   assign close_block   = read_block;

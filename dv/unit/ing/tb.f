@@ -6,6 +6,8 @@
 ../../../rtl/if/sam_dtd_if.sv
 ../../../rtl/if/sam_cfg_if.sv
 ../../../rtl/if/sam_stat_if.sv
+../../../rtl/if/sam_stage_if.sv
+../../../rtl/if/sam_rstwr_if.sv
 ../../../rtl/ram/sam_ram_sp.sv
 ../../../rtl/ram/models/fakeram7_2048x39.sv
 ../../../rtl/ram/models/fakeram_256x128.sv
@@ -15,8 +17,10 @@
 ../../../rtl/ing/sam_ing_rst.sv
 ../../../rtl/ing/sam_ing_pool.sv
 ../../../rtl/ing/sam_ing_walk.sv
+../../../rtl/ing/sam_ing_stage.sv
 ../../../rtl/ing/sam_ing.sv
 ../../../rtl/ing/sam_ing_checker.sv
 ../../../rtl/ing/sam_ing_pool_checker.sv
 ../../../rtl/ing/sam_ing_walk_checker.sv
+../../../rtl/ing/sam_ing_stage_checker.sv
 tb.sv

@@ -22,6 +22,9 @@ module tb;
   localparam int SETTLE_CYCLES = 48;
   localparam int DTD_SEED = 32'h1234_5678;
   localparam int MAX_MESSAGES = 40;
+  localparam int HOOK_CLOSE = 1;
+  localparam int HOOK_RELEASE = 2;
+  localparam int STAGE_GAP = 6;
 
   typedef enum int {
     ROW_WELL,
@@ -85,6 +88,29 @@ module tb;
     int     value;
   } read_pending_t;
 
+  class StageRow;
+    int    slot;
+    int    row;
+    word_t words[NUM_SLICES];
+  endclass
+
+  typedef struct {
+    int    index;
+    int    slice;
+    word_t data;
+  } stage_read_t;
+
+  typedef struct {
+    longint cycle;
+    word_t  data;
+  } stage_pending_t;
+
+  typedef struct {
+    int slot;
+    int row;
+    int value;
+  } write_back_t;
+
   // model, stand-ins and stimulus
   class IngEnv;
     virtual sam_ing_tb_port_if port;
@@ -94,6 +120,8 @@ module tb;
     virtual sam_dtd_if dtd;
     virtual sam_cfg_if cfg;
     virtual sam_stat_if stat;
+    virtual sam_stage_if stage;
+    virtual sam_rstwr_if rst_wr;
     longint cycle = 0;
     int queue_peak = 0;
 
@@ -219,6 +247,83 @@ module tb;
     bit m_written[NUM_SLOTS][NUM_SLICES][NUM_ROWS];
     word_t m_word[NUM_SLOTS][NUM_SLICES][NUM_ROWS];
 
+    // staging windows as driven, staged rows and the late row in flight
+    bit w_open[NUM_SLOTS];
+    int w_block[NUM_SLOTS];
+    StageRow m_staged[$];
+    bit m_stage_cand = 1'b0;
+    bit m_stage_lost;
+    int m_stage_slot;
+    word_t m_stage_words[NUM_SLICES];
+    int m_stage_commits = 0;
+    int m_discard = 0;
+    bit release_pending = 1'b0;
+
+    function int m_stage_find(input int slot_index, input int row);
+      foreach (m_staged[i]) begin
+        if (m_staged[i].slot == slot_index && m_staged[i].row == row) begin
+          return i;
+        end
+      end
+      return -1;
+    endfunction
+
+    // a late row takes an entry when its block has an open window and the store has room
+    function void m_stage_try(input int number);
+      m_stage_cand = 1'b0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (w_open[s] && w_block[s] == (number & 'hffff)) begin
+          m_stage_cand = m_staged.size() < STAGE_ROWS;
+          m_stage_slot = s;
+          m_stage_lost = 1'b0;
+          return;
+        end
+      end
+    endfunction
+
+    function void m_stage_end(input int row);
+      StageRow entry;
+      int syndromes;
+      syndromes = row_syndromes(m_bytes);
+      m_stage_cand = 1'b0;
+      if (m_bad || syndromes != 0 || m_user[TU_FLAG_BIT] || m_stage_lost ||
+          m_stage_find(m_stage_slot, row) >= 0) begin
+        return;
+      end
+      entry = new();
+      entry.slot = m_stage_slot;
+      entry.row = row;
+      entry.words = m_stage_words;
+      m_staged.push_back(entry);
+      m_stage_commits++;
+    endfunction
+
+    // window and release drives, seen by the unit from the next edge
+    function void set_window(input int slot_index, input bit open, input int number);
+      slot.stage_open[slot_index] = open;
+      slot.stage_block[slot_index] = blk_t'(number);
+      w_open[slot_index] = open;
+      w_block[slot_index] = number & 'hffff;
+      if (!open && m_stage_cand && m_stage_slot == slot_index) begin
+        m_stage_lost = 1'b1;
+      end
+    endfunction
+
+    function void release_stage(input int slot_index);
+      StageRow kept[$];
+      release_pending = 1'b1;
+      slot.release_slot = slot_t'(slot_index);
+      foreach (m_staged[i]) begin
+        if (m_staged[i].slot != slot_index) begin
+          kept.push_back(m_staged[i]);
+        end
+      end
+      m_staged = kept;
+      if (m_stage_cand && m_stage_slot == slot_index) begin
+        m_stage_lost = 1'b1;
+      end
+    endfunction
+
     function void m_push_report(input report_t report);
       exp_reports.push_back(report);
       m_reports++;
@@ -294,6 +399,7 @@ module tb;
       m_ref_valid = 1'b0;
       if (m_row_active) begin
         m_take = 1'b0;
+        m_stage_cand = 1'b0;
       end
     endfunction
 
@@ -304,6 +410,7 @@ module tb;
       int distance;
       hit_block   = null;
       m_completes = 1'b0;
+      m_stage_cand = 1'b0;
       foreach (m_open[i]) begin
         if (m_open[i].block == number) begin
           hit_block = m_open[i];
@@ -338,6 +445,7 @@ module tb;
         end else if (distance > -4) begin
           m_take = 1'b0;
           m_late++;
+          m_stage_try(number);
           return;
         end else begin
           while (m_open.size() > 0) begin
@@ -375,7 +483,7 @@ module tb;
         m_bad = 1'b1;
       end
       m_bad |= last != (beat == NUM_SLICES - 1);
-      if (m_take && beat < NUM_SLICES) begin
+      if ((m_take || m_stage_cand) && beat < NUM_SLICES) begin
         word_t word;
         word = data;
         if (beat == NUM_SLICES - 1) begin
@@ -386,13 +494,17 @@ module tb;
             m_bytes[SLICE_COLS*beat+k] = int'(word[8*k+:8]);
           end
         end
-        if (m_target.store) begin
+        m_stage_words[beat] = word;
+        if (m_take && m_target.store) begin
           m_written[m_target.slot][beat][row] = 1'b1;
           m_word[m_target.slot][beat][row] = word;
         end
       end
       m_beat_index = beat >= NUM_SLICES ? NUM_SLICES : beat + 1;
       m_row_active = !last;
+      if (last && m_stage_cand) begin
+        m_stage_end(row);
+      end
       if (last && m_take) begin
         if (m_bad) begin
           m_malformed++;
@@ -446,6 +558,8 @@ module tb;
       m_free = '1;
       m_closed = '0;
       m_reports = 0;
+      m_staged.delete();
+      m_stage_cand = 1'b0;
       exp_slot_events.delete();
       exp_reports.delete();
       exp_closes.delete();
@@ -725,6 +839,68 @@ module tb;
       end
     endfunction
 
+    // staging read port stand-in
+    stage_read_t stage_reads[$];
+    stage_pending_t stage_pending[$];
+    int count_stage_reads = 0;
+    int count_stage_stalls = 0;
+    int count_staged = 0;
+    int count_discard = 0;
+
+    function void on_stage();
+      stage_pending_t pending;
+      if (stage.rsp_valid) begin
+        if (stage_pending.size() == 0) begin
+          check(1'b0, "staging response without a request");
+        end else begin
+          pending = stage_pending.pop_front();
+          check(cycle == pending.cycle + STAGE_RD_LAT, "staging response latency");
+          check(stage.rsp_data == pending.data, $sformatf(
+                "staged word %h, expected %h", stage.rsp_data, pending.data));
+          count_stage_reads++;
+        end
+      end
+      if (stage.rd_valid && stage.rd_ready) begin
+        pending.cycle = cycle;
+        pending.data  = stage_reads.pop_front().data;
+        stage_pending.push_back(pending);
+      end else if (stage.rd_valid) begin
+        count_stage_stalls++;
+        return;
+      end
+      if (stage_reads.size() > 0 && ($urandom % 4) != 0) begin
+        stage.rd_valid <= 1'b1;
+        stage.rd_index <= stage_idx_t'(stage_reads[0].index);
+        stage.rd_slice <= slice_t'(stage_reads[0].slice);
+      end else begin
+        stage.rd_valid <= 1'b0;
+      end
+    endfunction
+
+    // syndrome write-back stand-in
+    write_back_t backs[$];
+    int count_backs = 0;
+    int count_back_stalls = 0;
+
+    function void on_back();
+      if (rst_wr.req_valid && rst_wr.req_ready) begin
+        void'(backs.pop_front());
+        count_backs++;
+      end else if (rst_wr.req_valid) begin
+        count_back_stalls++;
+        return;
+      end
+      if (backs.size() > 0 && ($urandom % 3) != 0) begin
+        rst_wr.req_valid <= 1'b1;
+        rst_wr.req_slot  <= slot_t'(backs[0].slot);
+        rst_wr.req_row   <= row_t'(backs[0].row);
+        rst_wr.req_s1    <= gf_t'(backs[0].value);
+        rst_wr.req_s2    <= gf_t'(backs[0].value >> 8);
+      end else begin
+        rst_wr.req_valid <= 1'b0;
+      end
+    endfunction
+
     // every monitor samples at the rising edge, close before writes
 
     function void sample ();
@@ -744,6 +920,12 @@ module tb;
         read_jobs.delete();
         read_pending.delete();
         rst_rd.req_valid <= 1'b0;
+        stage_reads.delete();
+        stage_pending.delete();
+        stage.rd_valid <= 1'b0;
+        backs.delete();
+        rst_wr.req_valid <= 1'b0;
+        check(!rst_wr.req_ready, "write-back port ready in reset");
         dtd_state = DTD_SEED;
         dead_history.delete();
         dead_history.push_back(dead_of(dtd_state));
@@ -764,7 +946,11 @@ module tb;
         count_late += int'(stat.late_row);
         count_dup += int'(stat.dup_row);
         count_malformed += int'(stat.malformed_row);
+        count_staged += int'(stat.staged);
+        count_discard += int'(stat.rd_discard);
         on_table();
+        on_stage();
+        on_back();
         for (int i = 0; i < NUM_SLOTS; i++) begin
           if (release_mask[i]) begin
             tb_free[i] = 1'b1;
@@ -794,10 +980,14 @@ module tb;
       port.tlast  = last;
       port.tuser  = user;
       cfg.flush   = flush;
+      slot.release_valid = release_pending;
+      release_pending = 1'b0;
       if (flush) begin
         m_flush();
       end
-      if (valid) begin
+      if (valid && cfg.mode_write) begin
+        m_discard++;
+      end else if (valid) begin
         m_beat(data, keep, last, user);
       end
     endfunction
@@ -853,7 +1043,8 @@ module tb;
     // one row on the read port, in any of its malformed forms
     task send_row(input int number, input int row, input row_kind_e kind = ROW_WELL,
                   input int errors = 0, input bit flag = 1'b0, input int gap_percent = 0,
-                  input int short_beats = 0, input int flush_beat = -1);
+                  input int short_beats = 0, input int flush_beat = -1,
+                  input int hook_beat = -1, input int hook_kind = 0, input int hook_slot = 0);
       int bytes[NUM_COLS];
       word_t beats[$];
       bit [15:0] keeps[$];
@@ -916,7 +1107,13 @@ module tb;
         while (int'($urandom % 100) < gap_percent) begin
           idle(1);
         end
-        drive(1'b1, beats[i], keeps[i], lasts[i], users[i], i == flush_beat);
+        @(negedge port.clk);
+        if (i == hook_beat && hook_kind == HOOK_CLOSE) begin
+          set_window(hook_slot, 1'b0, w_block[hook_slot]);
+        end else if (i == hook_beat && hook_kind == HOOK_RELEASE) begin
+          release_stage(hook_slot);
+        end
+        apply(1'b1, beats[i], keeps[i], lasts[i], users[i], i == flush_beat);
       end
     endtask
 
@@ -952,6 +1149,22 @@ module tb;
       check(count_dup == m_dup, $sformatf("duplicate rows %0d, expected %0d", count_dup, m_dup));
       check(count_malformed == m_malformed, $sformatf(
             "malformed rows %0d, expected %0d", count_malformed, m_malformed));
+      check(count_staged == m_stage_commits, $sformatf(
+            "staged rows %0d, expected %0d", count_staged, m_stage_commits));
+      check(count_discard == m_discard, $sformatf(
+            "discarded beats %0d, expected %0d", count_discard, m_discard));
+      if (strict) begin
+        check(slot.newest_valid == m_ref_valid &&
+              (!m_ref_valid || int'(slot.newest_block) == m_ref_block), $sformatf(
+              "newest block %0d valid %0d, expected %0d valid %0d",
+              slot.newest_block,
+              slot.newest_valid,
+              m_ref_block,
+              m_ref_valid
+              ));
+        check(stat.rd_idle == (m_open.size() == 0), $sformatf(
+              "rd_idle %0d with %0d blocks open", stat.rd_idle, m_open.size()));
+      end
     endtask
 
     task release_slots();
@@ -1219,6 +1432,230 @@ module tb;
       release_slots();
     endtask
 
+    // a cycle with no beat, used to change windows, releases or the mode
+    task window(input int slot_index, input bit open, input int number);
+      @(negedge port.clk);
+      set_window(slot_index, open, number);
+      apply(1'b0, random_word(), '0, 1'b0, '0, 1'b0);
+    endtask
+
+    task release_entries(input int slot_index);
+      @(negedge port.clk);
+      release_stage(slot_index);
+      apply(1'b0, random_word(), '0, 1'b0, '0, 1'b0);
+      idle(2);
+    endtask
+
+    task set_mode(input bit write_mode);
+      @(negedge port.clk);
+      cfg.mode_write = write_mode;
+      apply(1'b0, random_word(), '0, 1'b0, '0, 1'b0);
+    endtask
+
+    // a late row with room behind it, so that its entry is settled before the next one
+    task send_late(input int number, input int row, input row_kind_e kind = ROW_WELL,
+                   input int errors = 0, input bit flag = 1'b0);
+      send_row(number, row, kind, errors, flag);
+      idle(STAGE_GAP);
+    endtask
+
+    // compare the tags with the model and read every staged word back
+    task check_stage();
+      int found;
+      int where;
+      int guard;
+      idle(STAGE_GAP);
+      found = 0;
+      for (int e = 0; e < STAGE_ROWS; e++) begin
+        if (stage.tag_valid[e]) begin
+          found++;
+          where = m_stage_find(int'(stage.tag_slot[e]), int'(stage.tag_row[e]));
+          if (where < 0) begin
+            check(1'b0, $sformatf("entry %0d holds slot %0d row %0d, which the model never staged",
+                                  e, stage.tag_slot[e], stage.tag_row[e]));
+          end else begin
+            for (int k = 0; k < NUM_SLICES; k++) begin
+              stage_reads.push_back('{e, k, m_staged[where].words[k]});
+            end
+          end
+        end
+      end
+      check(found == m_staged.size(), $sformatf(
+            "%0d rows staged, expected %0d", found, m_staged.size()));
+      guard = 0;
+      while ((stage_reads.size() > 0 || stage_pending.size() > 0) && guard < 20000) begin
+        idle(1);
+        guard++;
+      end
+      check(guard < 20000, "staging reads never finished");
+    endtask
+
+    // late rows of a held block: commits, each discard reason, full store, releases
+    task test_staging();
+      int reads_before;
+      int stalls_before;
+      $display("ing: staging of late rows");
+      for (int r = 0; r < 40; r++) begin
+        send_spaced(3000, r, ROW_WELL, r % 2);
+      end
+      send_spaced(3001, 0, ROW_WELL, 0);
+      idle(CLOSE_SPACING);
+      send_spaced(3002, 0, ROW_WELL, 0);
+      idle(CLOSE_SPACING);
+      window(0, 1'b1, 3000);
+
+      // one row of each outcome
+      send_late(2999, 4);
+      send_late(3000, 41);
+      send_late(3000, 43, ROW_WELL, 1);
+      send_late(3000, 45, ROW_WELL, 0, 1'b1);
+      send_late(3000, 47, ROW_KEEP);
+      send_late(3000, 49, ROW_SHORT);
+      send_late(3000, 41);
+      send_late(3000, 51);
+      send_late(3000, 1);
+      send_late(3000, 52, ROW_LONG);
+      check_stage();
+      $display("ing: staging, %0d staged of %0d late rows", m_stage_commits, m_late);
+
+      // window closed in mid-row, then reopened
+      send_row(3000, 53, ROW_WELL, 0, 1'b0, 0, 0, -1, 5, HOOK_CLOSE, 0);
+      idle(STAGE_GAP);
+      window(0, 1'b1, 3000);
+      send_late(3000, 54);
+      check_stage();
+
+      // release in mid-row drops the slot's rows and the row in flight
+      send_row(3000, 55, ROW_WELL, 0, 1'b0, 0, 0, -1, 6, HOOK_RELEASE, 0);
+      idle(STAGE_GAP);
+      check_stage();
+      check(m_staged.size() == 0, "release left rows staged");
+
+      // more rows than entries
+      for (int r = 60; r < 60 + STAGE_ROWS + 6; r++) begin
+        send_late(3000, r);
+      end
+      check_stage();
+      check(m_staged.size() == STAGE_ROWS, "store not full");
+
+      // a second window, rows of two blocks interleaved after a release
+      send_spaced(3003, 0, ROW_WELL, 0);
+      idle(CLOSE_SPACING);
+      window(1, 1'b1, 3001);
+      send_late(3001, 5);
+      release_entries(0);
+      for (int r = 5; r < 20; r++) begin
+        send_late(3001, r);
+        send_late(3000, 200 + r, ROW_WELL, r % 4 == 0 ? 1 : 0);
+      end
+      check_stage();
+      release_entries(1);
+      check_stage();
+
+      // reads of staged words while new rows are written
+      reads_before  = count_stage_reads;
+      stalls_before = count_stage_stalls;
+      for (int pass = 0; pass < 8; pass++) begin
+        for (int e = 0; e < STAGE_ROWS; e++) begin
+          if (stage.tag_valid[e]) begin
+            int where;
+            where = m_stage_find(int'(stage.tag_slot[e]), int'(stage.tag_row[e]));
+            for (int k = 0; k < NUM_SLICES; k++) begin
+              stage_reads.push_back('{e, k, m_staged[where].words[k]});
+            end
+          end
+        end
+      end
+      for (int r = 230; r < 250; r++) begin
+        send_row(3000, r, ROW_WELL, 0);
+      end
+      check_stage();
+      $display("ing: staging, %0d words read, %0d reads held off by row writes",
+               count_stage_reads - reads_before, count_stage_stalls - stalls_before);
+      check(count_stage_stalls > stalls_before, "no read met a row write");
+
+      // flush in the middle of a staged row
+      send_row(3000, 251, ROW_WELL, 0, 1'b0, 0, 0, 5);
+      last_close_cycle = cycle;
+      idle(CLOSE_SPACING);
+      check_stage();
+      window(0, 1'b0, 3000);
+      window(1, 1'b0, 3001);
+      release_entries(0);
+      check_stage();
+      release_slots();
+      $display("ing: staging, %0d rows staged in all", m_stage_commits);
+    endtask
+
+    // write mode: every beat discarded and counted, nothing opened
+    task test_write_mode();
+      bit [TUSER_W-1:0] user;
+      $display("ing: write mode discards read beats");
+      idle(4);
+      check(stat.rd_idle, "not idle before the mode change");
+      set_mode(1'b1);
+      for (int r = 0; r < 6; r++) begin
+        send_row(4000, r, ROW_WELL, r % 2);
+      end
+      send_row(4000, 6, ROW_LONG);
+      send_row(4001, 0, ROW_SHORT);
+      user = make_user(4001, 1, 1, 1'b0);
+      for (int b = 0; b < 4; b++) begin
+        drive(1'b1, random_word(), 16'hffff, 1'b0, user, 1'b0);
+      end
+      idle(3);
+      check(!stat.rd_idle, "idle with a discarded row in flight");
+      for (int b = 4; b < NUM_SLICES; b++) begin
+        drive(1'b1, random_word(), b == NUM_SLICES - 1 ? 16'h7fff : 16'hffff, b == NUM_SLICES - 1,
+              user, 1'b0);
+      end
+      idle(4);
+      check(stat.rd_idle, "not idle after the discarded rows");
+      set_mode(1'b0);
+      for (int r = 0; r < 4; r++) begin
+        send_row(4002, r, ROW_WELL, 0);
+      end
+      idle(8);
+      check(!stat.rd_idle, "idle with a block open");
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+      $display("ing: write mode, %0d beats discarded", count_discard);
+    endtask
+
+    // write-backs of recomputed syndromes beside ingest writes and table reads
+    task test_write_back();
+      ReadJob job;
+      int guard;
+      $display("ing: syndrome write-back");
+      job = new();
+      job.slot = 4;
+      job.check = '1;
+      job.next_row = 0;
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        job.table_value[r] = int'($urandom % 65536);
+        backs.push_back('{4, r, job.table_value[r]});
+      end
+      for (int r = 0; r < 120; r++) begin
+        send_row(4100, r, ROW_WELL, int'($urandom % 2));
+      end
+      idle(2);
+      flush_now();
+      guard = 0;
+      while (backs.size() > 0 && guard < 20000) begin
+        idle(1);
+        guard++;
+      end
+      check(guard < 20000, "write-backs never finished");
+      settle();
+      read_jobs.push_back(job);
+      settle();
+      $display("ing: write-back, %0d rows written, %0d cycles held off", count_backs,
+               count_back_stalls);
+      check(count_back_stalls > 0, "no write-back was held off");
+      release_slots();
+    endtask
+
     // random stream of skewed blocks with every kind of fault
     task test_random(input int blocks);
       int number;
@@ -1343,6 +1780,19 @@ module tb;
       cfg.dtd_restart = 1'b0;
       rst_rd.req_slot = '0;
       rst_rd.req_row = '0;
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        set_window(i, 1'b0, 0);
+      end
+      slot.release_valid = 1'b0;
+      slot.release_slot = '0;
+      stage.rd_valid = 1'b0;
+      stage.rd_index = '0;
+      stage.rd_slice = '0;
+      rst_wr.req_valid = 1'b0;
+      rst_wr.req_slot = '0;
+      rst_wr.req_row = '0;
+      rst_wr.req_s1 = '0;
+      rst_wr.req_s2 = '0;
       reset_unit(4, 1'b0, 0, 0);
       idle(2);
 
@@ -1354,6 +1804,9 @@ module tb;
       test_exhaustion();
       test_flush();
       test_consecutive_opens();
+      test_staging();
+      test_write_mode();
+      test_write_back();
       test_reset();
       test_random(14);
       test_storm();
@@ -1368,6 +1821,8 @@ module tb;
       $display("ing: %0d table reads, %0d of them held off by a table write", count_table_reads,
                count_table_stalls);
       $display("ing: report queue peaked at %0d items", queue_peak);
+      $display("ing: %0d rows staged, %0d staged words read, %0d beats discarded in write mode",
+               count_staged, count_stage_reads, count_discard);
       $display("ing: %0d passed, %0d failed", passed, failed);
       if (failed != 0) begin
         $fatal(1, "ing: failures");
@@ -1386,6 +1841,8 @@ module tb;
   sam_dtd_if dtd ();
   sam_cfg_if cfg ();
   sam_stat_if stat ();
+  sam_stage_if stage ();
+  sam_rstwr_if rst_wr ();
 
   sam_ing dut (
       .clk(clk),
@@ -1398,6 +1855,8 @@ module tb;
       .rd_tuser(port.tuser),
       .buf_port(buf_port.client),
       .rst_rd(rst_rd.server),
+      .rst_wr(rst_wr.server),
+      .stage(stage.server),
       .slot(slot.ingest),
       .dtd(dtd.ingest),
       .cfg(cfg.sink),
@@ -1431,6 +1890,8 @@ module tb;
     void'($urandom(seed));
     port.rst_n = 1'b0;
     env = new(port, buf_port, rst_rd, slot, dtd, cfg, stat);
+    env.stage = stage;
+    env.rst_wr = rst_wr;
     env.run();
     $finish;
   end

@@ -1,0 +1,211 @@
+// Staging store of late rows
+
+module sam_ing_stage
+  import sam_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+    // windows from the sequencer
+    input  logic               window_open  [NUM_SLOTS],
+    input  logic               release_valid,
+    input  slot_t              release_slot,
+    input  logic               flush,
+    // a late row of an open window starts
+    input  logic               claim_valid,
+    input  slot_t              claim_slot,
+    input  row_t               claim_row,
+    output logic               claim_taken,
+    output stage_idx_t         claim_index,
+    // a staged row cut by a flush
+    input  logic               abort_valid,
+    input  stage_idx_t         abort_index,
+    // row beats
+    input  logic               write_valid,
+    input  stage_idx_t         write_index,
+    input  slice_t             write_slice,
+    input  word_t              write_data,
+    // end of a staged row, once its syndromes are known
+    input  logic               end_valid,
+    input  stage_idx_t         end_index,
+    input  logic               end_ok,
+    output logic               commit,
+    output logic               busy,
+           sam_stage_if.server stage
+);
+
+  localparam int NUM_MACROS = 4;
+  localparam int SLOT_CODES = 2 ** $bits(slot_t);
+  localparam int MACRO_W = $clog2(NUM_MACROS);
+  localparam int LOCAL_W = $bits(stage_idx_t) - MACRO_W;
+  localparam int ADDR_W = LOCAL_W + $bits(slice_t);
+
+  typedef logic [MACRO_W-1:0] macro_t;
+  typedef logic [STAGE_ROWS-1:0] entry_map_t;
+
+  logic                      claim_ok;
+  entry_map_t                valid;
+  entry_map_t                reserved;
+  entry_map_t                lost;
+  slot_t                     tag_slot      [STAGE_ROWS];
+  row_t                      tag_row       [STAGE_ROWS];
+
+  logic      [SLOT_CODES-1:0] closing;
+  entry_map_t                entry_closing;
+  entry_map_t                released;
+  entry_map_t                same_row;
+  logic                      end_live;
+  logic                      duplicate;
+  entry_map_t                claim_mask;
+  entry_map_t                end_mask;
+  entry_map_t                abort_mask;
+  entry_map_t                commit_mask;
+  entry_map_t                valid_next;
+  entry_map_t                reserved_next;
+  entry_map_t                free_next;
+  stage_idx_t                first_free;
+  logic                      any_free;
+
+  logic                      read_fire;
+  logic                      read_pending;
+  macro_t                    read_macro;
+  word_t                     macro_rdata   [NUM_MACROS];
+
+  // a window closes on its own fall, a release of its slot or a flush
+  for (genvar s = 0; s < SLOT_CODES; s++) begin : g_closing
+    if (s < NUM_SLOTS) begin : g_slot
+      assign closing[s] = !window_open[s] || (release_valid && release_slot == slot_t'(s)) ||
+          flush;
+    end else begin : g_none
+      assign closing[s] = 1'b1;
+    end
+  end
+
+  for (genvar e = 0; e < STAGE_ROWS; e++) begin : g_entry
+    assign entry_closing[e] = closing[tag_slot[e]];
+    assign released[e] = release_valid && tag_slot[e] == release_slot;
+    assign same_row[e] = valid[e] && tag_slot[e] == tag_slot[end_index] &&
+        tag_row[e] == tag_row[end_index];
+  end
+
+  // decide the end of a row
+  assign end_live = end_valid && reserved[end_index];
+  assign duplicate = |same_row;
+  assign commit = end_live && end_ok && !lost[end_index] && !entry_closing[end_index] &&
+      !duplicate;
+
+  // a claim needs a free entry and a window that stays open in its cycle
+  assign claim_taken = claim_valid && claim_ok && !closing[claim_slot];
+  assign claim_mask = claim_taken ? entry_map_t'(1) << claim_index : '0;
+  assign end_mask = end_live ? entry_map_t'(1) << end_index : '0;
+  assign abort_mask = abort_valid ? entry_map_t'(1) << abort_index : '0;
+  assign commit_mask = commit ? end_mask : '0;
+
+  assign valid_next = (valid & ~released) | commit_mask;
+  assign reserved_next = (reserved & ~end_mask & ~abort_mask) | claim_mask;
+  assign free_next = ~(valid_next | reserved_next);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid    <= '0;
+      reserved <= '0;
+      lost     <= '0;
+    end else begin
+      valid    <= valid_next;
+      reserved <= reserved_next;
+      lost     <= (lost | (reserved & entry_closing)) & reserved_next & ~claim_mask;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < STAGE_ROWS; e++) begin
+      if (claim_mask[e]) begin
+        tag_slot[e] <= claim_slot;
+        tag_row[e]  <= claim_row;
+      end
+    end
+  end
+
+  // lowest free entry for the next claim
+  always_comb begin
+    any_free   = 1'b0;
+    first_free = '0;
+    for (int e = STAGE_ROWS - 1; e >= 0; e--) begin
+      if (free_next[e]) begin
+        any_free   = 1'b1;
+        first_free = stage_idx_t'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claim_ok <= 1'b0;
+    end else begin
+      claim_ok <= any_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    claim_index <= first_free;
+  end
+
+  // tags to the syndrome pass
+  always_comb begin
+    for (int e = 0; e < STAGE_ROWS; e++) begin
+      stage.tag_valid[e] = valid[e];
+      stage.tag_slot[e]  = tag_slot[e];
+      stage.tag_row[e]   = tag_row[e];
+    end
+  end
+
+  // row writes win their macro, reads of the other macros go on
+  assign stage.rd_ready = rst_n &&
+      !(write_valid && write_index[LOCAL_W+:MACRO_W] == stage.rd_index[LOCAL_W+:MACRO_W]);
+  assign read_fire = stage.rd_valid && stage.rd_ready;
+
+  for (genvar m = 0; m < NUM_MACROS; m++) begin : g_macro
+    logic              write_hit;
+    logic              read_hit;
+    logic [ADDR_W-1:0] addr;
+
+    assign write_hit = write_valid && write_index[LOCAL_W+:MACRO_W] == macro_t'(m);
+    assign read_hit = read_fire && stage.rd_index[LOCAL_W+:MACRO_W] == macro_t'(m);
+    assign addr = write_hit ? {write_index[LOCAL_W-1:0], write_slice} :
+        {stage.rd_index[LOCAL_W-1:0], stage.rd_slice};
+
+    sam_ram_sp #(
+        .DEPTH(2 ** ADDR_W),
+        .WIDTH($bits(word_t))
+    ) u_ram (
+        .clk(clk),
+        .ce(write_hit || read_hit),
+        .we(write_hit),
+        .addr(addr),
+        .wdata(write_data),
+        .rdata(macro_rdata[m])
+    );
+  end
+
+  // answer STAGE_RD_LAT cycles after the request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending    <= 1'b0;
+      stage.rsp_valid <= 1'b0;
+    end else begin
+      read_pending    <= read_fire;
+      stage.rsp_valid <= read_pending;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_fire) begin
+      read_macro <= stage.rd_index[LOCAL_W+:MACRO_W];
+    end
+    if (read_pending) begin
+      stage.rsp_data <= macro_rdata[read_macro];
+    end
+  end
+
+  assign busy = reserved != '0;
+
+endmodule
