@@ -33,6 +33,8 @@ rtl/buf/sam_buf_corr.sv
 rtl/buf/sam_buf.sv
 rtl/csyn/sam_csyn_horner.sv
 rtl/csyn/sam_csyn_job.sv
+rtl/csyn/sam_csyn_copy.sv
+rtl/csyn/sam_csyn_rowsyn.sv
 rtl/csyn/sam_csyn_pass.sv
 rtl/csyn/sam_csyn_upd.sv
 rtl/csyn/sam_csyn.sv

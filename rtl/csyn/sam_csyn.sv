@@ -11,7 +11,9 @@ module sam_csyn
           sam_colreq_if.sink    req,
           sam_coljob_if.source  job,
           sam_verdict_if.sink   verdict,
-          sam_corr_if.sink      row_corr
+          sam_corr_if.sink      row_corr,
+          sam_stage_if.client   stage,
+          sam_rstwr_if.client   rst_wr
 );
 
   localparam int JOB_DEPTH = 4;
@@ -34,6 +36,8 @@ module sam_csyn
   logic      update_flag;
   logic      update_nonzero;
   logic      pass_nonzero;
+  logic      pass_clear;
+  bank_t     pass_clear_bank;
 
   csyn_vec_t rdata          [NUM_BANKS];
   col_map_t  col_nz         [NUM_BANKS];
@@ -47,13 +51,21 @@ module sam_csyn
       .start_slot(pass.start_slot),
       .start_bank(pass.start_bank),
       .start_missing(pass.start_missing),
+      .start_redo(pass.start_redo),
+      .start_exact(pass.start_exact),
       .buf_port(buf_port),
+      .stage(stage),
+      .rst_wr(rst_wr),
+      .clear_valid(pass_clear),
+      .clear_bank(pass_clear_bank),
       .write_valid(pass_write),
       .write_bank(pass_bank),
       .write_col(pass_col),
       .write_data(pass_data),
       .done(pass.done),
-      .done_bank(pass.done_bank)
+      .done_bank(pass.done_bank),
+      .done_redo(pass.done_redo),
+      .done_replaced(pass.done_replaced)
   );
 
   // row-correction updates
@@ -164,7 +176,7 @@ module sam_csyn
     col_map_t clear_mask;
     col_map_t flags_next;
 
-    assign start_clear = pass.start_valid && pass.start_ready && pass.start_bank == bank_t'(bank);
+    assign start_clear = pass_clear && pass_clear_bank == bank_t'(bank);
     assign update_mask = (update_flag && update_bank == bank_t'(bank)) ?
         col_map_t'(1) << update_col : '0;
     assign pass_mask = (pass_write && pass_bank == bank_t'(bank)) ? col_map_t'(1) << pass_col : '0;

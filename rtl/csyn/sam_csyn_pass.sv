@@ -10,13 +10,21 @@ module sam_csyn_pass
     input  slot_t                start_slot,
     input  bank_t                start_bank,
     input  row_map_t             start_missing,
+    input  logic                 start_redo,
+    input  row_map_t             start_exact,
            sam_bufport_if.client buf_port,
+           sam_stage_if.client   stage,
+           sam_rstwr_if.client   rst_wr,
+    output logic                 clear_valid,
+    output bank_t                clear_bank,
     output logic                 write_valid,
     output bank_t                write_bank,
     output col_t                 write_col,
     output csyn_vec_t            write_data,
     output logic                 done,
-    output bank_t                done_bank
+    output bank_t                done_bank,
+    output logic                 done_redo,
+    output row_map_t             done_replaced
 );
 
   localparam slice_t LAST_SLICE = slice_t'(NUM_SLICES - 1);
@@ -29,7 +37,29 @@ module sam_csyn_pass
     row_t   row;
   } tag_t;
 
+  typedef enum logic [1:0] {
+    PHASE_IDLE,
+    PHASE_COPY,
+    PHASE_READ
+  } phase_e;
+
+  phase_e                     phase;
   logic                       busy;
+  logic                       start_fire;
+  logic                       copy_start;
+  logic                       copy_write;
+  slice_t                     copy_slice;
+  row_t                       copy_row;
+  word_t                      copy_data;
+  logic                       copy_done;
+  row_map_t                   copy_replaced;
+  logic                       copy_empty;
+  logic                       read_start;
+  row_map_t                   read_missing;
+  logic                       rows_done;
+  logic                       columns_end;
+  logic                       columns_done;
+  logic                       finish;
   slot_t                      slot;
   row_map_t                   missing;
   slice_t                     issue_slice;
@@ -54,27 +84,77 @@ module sam_csyn_pass
   logic                       drain_last;
 
   // start one pass at a time
+  assign busy = phase != PHASE_IDLE;
   assign start_ready = rst_n && !busy;
+  assign start_fire = start_valid && start_ready;
 
-  // requests, slice-major, zero writes for missing rows
-  assign buf_port.req_valid = rst_n && busy && !issue_done;
-  assign buf_port.req_write = issue_missing;
+  // A re-pass first copies the staged rows. With none to copy it ends at once and leaves the
+  // bank as it was, otherwise the replaced rows leave the missing set.
+  assign copy_start = start_fire && start_redo;
+  assign copy_empty = copy_replaced == '0;
+  assign read_start = (start_fire && !start_redo) || (copy_done && !copy_empty);
+  assign read_missing = start_fire ? start_missing : missing & ~copy_replaced;
+
+  sam_csyn_copy u_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(copy_start),
+      .start_slot(start_slot),
+      .start_exact(start_exact),
+      .stage(stage),
+      .write_valid(copy_write),
+      .write_ready(buf_port.req_ready),
+      .write_slice(copy_slice),
+      .write_row(copy_row),
+      .write_data(copy_data),
+      .done(copy_done),
+      .replaced(copy_replaced)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= PHASE_IDLE;
+    end else if (start_fire) begin
+      phase <= start_redo ? PHASE_COPY : PHASE_READ;
+    end else if (copy_done && !copy_empty) begin
+      phase <= PHASE_READ;
+    end else if (done) begin
+      phase <= PHASE_IDLE;
+    end
+  end
+
+  // the bank's flags clear when its reads begin
+  assign clear_valid = read_start;
+  assign clear_bank = start_fire ? start_bank : write_bank;
+
+  // requests, copy writes first, then slice-major reads with zero writes for missing rows
+  always_comb begin
+    if (phase == PHASE_COPY) begin
+      buf_port.req_valid = copy_write;
+      buf_port.req_write = 1'b1;
+      buf_port.req_slice = copy_slice;
+      buf_port.req_row   = copy_row;
+      buf_port.req_wdata = copy_data;
+    end else begin
+      buf_port.req_valid = rst_n && phase == PHASE_READ && !issue_done;
+      buf_port.req_write = issue_missing;
+      buf_port.req_slice = issue_slice;
+      buf_port.req_row   = issue_row;
+      buf_port.req_wdata = '0;
+    end
+  end
+
   assign buf_port.req_slot = slot;
-  assign buf_port.req_slice = issue_slice;
-  assign buf_port.req_row = issue_row;
-  assign buf_port.req_wdata = '0;
-  assign request_fire = buf_port.req_valid && buf_port.req_ready;
+  assign request_fire = buf_port.req_valid && buf_port.req_ready && phase == PHASE_READ;
   assign next_row = issue_row + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy <= 1'b0;
       issue_done <= 1'b0;
       issue_slice <= '0;
       issue_row <= '0;
     end else begin
-      if (start_valid && start_ready) begin
-        busy <= 1'b1;
+      if (read_start) begin
         issue_done <= 1'b0;
         issue_slice <= '0;
         issue_row <= '0;
@@ -85,21 +165,33 @@ module sam_csyn_pass
           issue_done  <= issue_slice == LAST_SLICE;
         end
       end
-      if (done) begin
-        busy <= 1'b0;
-      end
     end
   end
 
   // look up the next row's missing bit a cycle ahead
   always_ff @(posedge clk) begin
-    if (start_valid && start_ready) begin
+    if (start_fire) begin
       slot <= start_slot;
       write_bank <= start_bank;
       missing <= start_missing;
-      issue_missing <= start_missing[0];
+    end
+    if (read_start) begin
+      missing <= read_missing;
+      issue_missing <= read_missing[0];
     end else if (request_fire) begin
       issue_missing <= missing[next_row];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_redo     <= 1'b0;
+      done_replaced <= '0;
+    end else if (start_fire) begin
+      done_redo     <= start_redo;
+      done_replaced <= '0;
+    end else if (copy_done) begin
+      done_replaced <= copy_replaced;
     end
   end
 
@@ -149,6 +241,33 @@ module sam_csyn_pass
 
   assign drain_last = drain_lane == ((drain_slice == LAST_SLICE) ? LAST_LANE_OF_BLOCK : LAST_LANE);
 
+  // row syndromes of a re-pass, written back into the row status table
+  sam_csyn_rowsyn u_rowsyn (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(copy_start),
+      .start_slot(start_slot),
+      .word_valid(arrival_valid && done_redo),
+      .word_slice(arrival.slice),
+      .word_row(arrival.row),
+      .word_data(word),
+      .rst_wr(rst_wr),
+      .done(rows_done)
+  );
+
+  // done once the columns are written and, in a re-pass, every row syndrome is taken
+  assign columns_end = drain_active && drain_last && drain_slice == LAST_SLICE;
+  assign finish = (copy_done && copy_empty) || (phase == PHASE_READ && !done &&
+      (columns_end || columns_done) && (!done_redo || rows_done));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_fire) begin
+      columns_done <= 1'b0;
+    end else if (columns_end) begin
+      columns_done <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drain_active <= 1'b0;
@@ -156,7 +275,7 @@ module sam_csyn_pass
       drain_lane <= '0;
       done <= 1'b0;
     end else begin
-      done <= drain_active && drain_last && drain_slice == LAST_SLICE;
+      done <= finish;
       if (slice_end) begin
         drain_active <= 1'b1;
         drain_slice  <= arrival.slice;

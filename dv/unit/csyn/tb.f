@@ -7,9 +7,13 @@
 ../../../rtl/if/sam_coljob_if.sv
 ../../../rtl/if/sam_verdict_if.sv
 ../../../rtl/if/sam_corr_if.sv
+../../../rtl/if/sam_stage_if.sv
+../../../rtl/if/sam_rstwr_if.sv
 ../../../rtl/ram/models/fakeram7_256x256.sv
 ../../../rtl/ram/sam_ram_sp.sv
 ../../../rtl/csyn/sam_csyn_horner.sv
+../../../rtl/csyn/sam_csyn_copy.sv
+../../../rtl/csyn/sam_csyn_rowsyn.sv
 ../../../rtl/csyn/sam_csyn_pass.sv
 ../../../rtl/csyn/sam_csyn_upd.sv
 ../../../rtl/csyn/sam_csyn_job.sv

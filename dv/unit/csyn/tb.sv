@@ -27,6 +27,17 @@ module tb;
     gf_t  value;
   } update_t;
 
+  typedef struct {
+    slice_t slice;
+    row_t   row;
+    word_t  data;
+  } copy_t;
+
+  typedef struct {
+    int    drive_at;
+    word_t data;
+  } stage_response_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -39,6 +50,8 @@ module tb;
   sam_coljob_if job ();
   sam_verdict_if verdict ();
   sam_corr_if row_corr ();
+  sam_stage_if stage ();
+  sam_rstwr_if rst_wr ();
 
   sam_csyn dut (
       .clk(clk),
@@ -49,7 +62,9 @@ module tb;
       .req(req.sink),
       .job(job.source),
       .verdict(verdict.sink),
-      .row_corr(row_corr.sink)
+      .row_corr(row_corr.sink),
+      .stage(stage.client),
+      .rst_wr(rst_wr.client)
   );
 
   // behavioural buffer and the block content behind each syndrome bank
@@ -70,11 +85,16 @@ module tb;
 
   // X_r^j, with X_255 = 0 and 0^0 = 1
   gf_t locator_power[NUM_ROWS][NUM_CSYN];
+  gf_t column_power[NUM_COLS][2];
 
   function automatic void build_locator_powers();
     gf_t alpha_power[255];
     alpha_power[0] = 8'h01;
     for (int i = 1; i < 255; i++) alpha_power[i] = mul(alpha_power[i-1], 8'h02);
+    for (int col = 0; col < NUM_COLS; col++) begin
+      column_power[col][0] = alpha_power[NUM_COLS-1-col];
+      column_power[col][1] = alpha_power[(2*(NUM_COLS-1-col))%255];
+    end
     for (int row = 0; row < NUM_ROWS; row++) begin
       gf_t locator = (row == NUM_ROWS - 1) ? 8'h00 : alpha_power[254-row];
       locator_power[row][0] = 8'h01;
@@ -97,6 +117,28 @@ module tb;
     end
     return syn;
   endfunction
+
+  // S1 and S2 of a row of the pass content, from the definition
+  function automatic logic [15:0] row_syndromes(input int row);
+    gf_t s1 = 8'h00;
+    gf_t s2 = 8'h00;
+    for (int col = 0; col < NUM_COLS; col++) begin
+      s1 ^= mul(pass_block[row][col], column_power[col][0]);
+      s2 ^= mul(pass_block[row][col], column_power[col][1]);
+    end
+    return {s2, s1};
+  endfunction
+
+  // the content the pass reads: the buffer with copies in place and missing rows zero
+  task automatic build_pass_block();
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      for (int col = 0; col < NUM_COLS; col++) begin
+        pass_block[row][col] = pass_missing[row] ? 8'h00 :
+            bufmem[pass_slot][col/SLICE_COLS][row][8*(col%SLICE_COLS)+:8];
+      end
+    end
+    block_ready = 1'b1;
+  endtask
 
   response_t responses[$];
   job_expect_t job_expect[$];
@@ -122,6 +164,30 @@ module tb;
   logic first_cycle = 1'b0;
   col_t first_col;
   update_t first_update;
+
+  // staging store stand-in
+  word_t stage_mem[STAGE_ROWS][NUM_SLICES];
+  stage_response_t stage_responses[$];
+  int stage_ready_rate = 100;
+  int back_ready_rate = 100;
+  int stage_reads = 0;
+  int stage_stalls = 0;
+  int backs_taken = 0;
+  int back_stalls = 0;
+
+  // re-pass expectations
+  logic pass_redo = 1'b0;
+  copy_t copy_expect[$];
+  row_map_t replaced_expect;
+  row_map_t backs_seen;
+  logic block_ready = 1'b0;
+  int copies_done = 0;
+  int redo_cycles = 0;
+
+  // flags watched against the model in every cycle
+  logic flag_watch = 1'b0;
+  col_map_t flags_before;
+  int flag_changes = 0;
 
   // pass in flight
   logic pass_running = 1'b0;
@@ -163,8 +229,9 @@ module tb;
     update_fire = row_corr.valid && row_corr.ready;
 
     if (!rst_n) begin
-      check(!pass.start_ready && !req.ready && !row_corr.ready && !buf_port.req_valid && !job.valid,
-            "a port is active during reset");
+      check(!pass.start_ready && !req.ready && !row_corr.ready && !buf_port.req_valid && !job.valid &&
+            !stage.rd_valid && !rst_wr.req_valid, "a port is active during reset");
+      stage_responses.delete();
       responses.delete();
       job_expect.delete();
       pass_running = 1'b0;
@@ -176,10 +243,20 @@ module tb;
       end
     end else begin
       // pass requests arrive slice-major with zero writes for missing rows
-      if (buf_fire) begin
+      if (buf_fire && copy_expect.size() != 0) begin
+        automatic copy_t expected = copy_expect.pop_front();
+        check(buf_port.req_write && buf_port.req_slot == pass_slot &&
+              buf_port.req_slice == expected.slice && buf_port.req_row == expected.row &&
+              buf_port.req_wdata == expected.data, $sformatf(
+              "copy write to slice %0d row %0d, expected slice %0d row %0d",
+              buf_port.req_slice, buf_port.req_row, expected.slice, expected.row));
+        bufmem[buf_port.req_slot][buf_port.req_slice][buf_port.req_row] = buf_port.req_wdata;
+        copies_done++;
+      end else if (buf_fire) begin
         automatic int slice = pass_index / NUM_ROWS;
         automatic int row = pass_index % NUM_ROWS;
         check(pass_running, "buffer request outside a pass");
+        if (pass_index == 0) build_pass_block();
         check(
             buf_port.req_slot == pass_slot && buf_port.req_slice == slice_t'(slice) &&
               buf_port.req_row == row_t'(row),
@@ -203,15 +280,71 @@ module tb;
       end
 
       if (pass.done) begin
-        check(pass_running && pass_index == BLOCK_WORDS, "done before every word was requested");
+        automatic bit empty_redo = pass_redo && replaced_expect == '0;
+        check(pass_running && pass_index == (empty_redo ? 0 : BLOCK_WORDS),
+              "done before every word was requested");
+        check(copy_expect.size() == 0, "done before every copy was written");
         check(pass.done_bank == pass_bank, "done names the wrong bank");
+        check(pass.done_redo == pass_redo, "done_redo wrong");
+        check(pass.done_replaced == (pass_redo ? replaced_expect : '0), $sformatf(
+              "replaced map has %0d rows, expected %0d", $countones(pass.done_replaced),
+              $countones(replaced_expect)));
+        if (pass_redo && !empty_redo) begin
+          check(backs_seen == '1, $sformatf("done after %0d of 256 row write-backs",
+                                            $countones(backs_seen)));
+        end
         pass_cycles = cycle - pass_start_cycle;
-        for (int row = 0; row < NUM_ROWS; row++) begin
-          for (int col = 0; col < NUM_COLS; col++) held[pass_bank][row][col] = pass_block[row][col];
+        if (!empty_redo) begin
+          for (int row = 0; row < NUM_ROWS; row++) begin
+            for (int col = 0; col < NUM_COLS; col++) held[pass_bank][row][col] = pass_block[row][col];
+          end
         end
         pass_running = 1'b0;
         pass_done_count++;
       end
+
+      // staging reads answer two cycles after they are taken
+      if (stage.rd_valid) begin
+        check(pass_running && pass_redo, "staging read outside a re-pass");
+        if (stage.rd_ready) begin
+          stage_responses.push_back('{cycle + 1, stage_mem[stage.rd_index][stage.rd_slice]});
+          stage_reads++;
+        end else begin
+          stage_stalls++;
+        end
+      end
+
+      // row syndrome write-backs, each row once, from the content
+      if (rst_wr.req_valid) begin
+        check(pass_running && pass_redo && block_ready, "write-back outside a re-pass");
+        if (rst_wr.req_ready) begin
+          automatic int row = int'(rst_wr.req_row);
+          check(rst_wr.req_slot == pass_slot, "write-back to the wrong slot");
+          check(!backs_seen[row], $sformatf("row %0d written back twice", row));
+          backs_seen[row] = 1'b1;
+          if (block_ready) begin
+            check({rst_wr.req_s2, rst_wr.req_s1} == row_syndromes(row), $sformatf(
+                  "row %0d syndromes %h, expected %h", row, {rst_wr.req_s2, rst_wr.req_s1},
+                  row_syndromes(row)));
+          end
+          backs_taken++;
+        end else begin
+          back_stalls++;
+        end
+      end
+
+      // with spaced updates, a flag moves only to the state of its column
+      if (flag_watch) begin
+        for (int col = 0; col < NUM_COLS; col++) begin
+          if (pass.col_nz[ctx.bank][col] != flags_before[col]) begin
+            flag_changes++;
+            check(pass.col_nz[ctx.bank][col] == (column_syndromes(ctx.bank, col) != '0),
+                  $sformatf("column %0d flag moved to %0b against its syndromes", col,
+                            pass.col_nz[ctx.bank][col]));
+          end
+        end
+      end
+      flags_before = pass.col_nz[ctx.bank];
 
       if (first_cycle) begin
         check(start_fire && req_fire && update_fire,
@@ -248,13 +381,25 @@ module tb;
         pass_slot = pass.start_slot;
         pass_bank = pass.start_bank;
         pass_missing = pass.start_missing;
+        pass_redo = pass.start_redo;
         pass_index = 0;
         pass_start_cycle = cycle;
-        for (int row = 0; row < NUM_ROWS; row++) begin
-          for (int col = 0; col < NUM_COLS; col++) begin
-            pass_block[row][col] = pass_missing[row] ? 8'h00 :
-                bufmem[pass_slot][col/SLICE_COLS][row][8*(col%SLICE_COLS)+:8];
+        block_ready = 1'b0;
+        backs_seen = '0;
+        replaced_expect = '0;
+        copy_expect.delete();
+        // staged rows of the slot, in entry order, where the stored row was not exact
+        if (pass_redo) begin
+          for (int e = 0; e < STAGE_ROWS; e++) begin
+            if (stage.tag_valid[e] && stage.tag_slot[e] == pass_slot &&
+                !pass.start_exact[stage.tag_row[e]]) begin
+              replaced_expect[stage.tag_row[e]] = 1'b1;
+              for (int k = 0; k < NUM_SLICES; k++) begin
+                copy_expect.push_back('{slice_t'(k), stage.tag_row[e], stage_mem[e][k]});
+              end
+            end
           end
+          pass_missing &= ~replaced_expect;
         end
       end
     end
@@ -270,6 +415,15 @@ module tb;
     end
     buf_port.req_ready <= rst_n && ($urandom_range(99) < buf_ready_rate);
     job.ready <= $urandom_range(99) < job_ready_rate;
+    stage.rd_ready <= rst_n && ($urandom_range(99) < stage_ready_rate);
+    rst_wr.req_ready <= rst_n && ($urandom_range(99) < back_ready_rate);
+    if (stage_responses.size() != 0 && stage_responses[0].drive_at == cycle) begin
+      stage.rsp_valid <= 1'b1;
+      stage.rsp_data  <= stage_responses.pop_front().data;
+    end else begin
+      stage.rsp_valid <= 1'b0;
+      stage.rsp_data  <= 'x;
+    end
 
     // reset, with a request on each input in the first cycle after it
     first_cycle <= 1'b0;
@@ -343,6 +497,15 @@ module tb;
             ) && buf_port.req_row == $past(buf_port.req_row) && buf_port.req_slice == $past(
             buf_port.req_slice), "buffer request dropped or changed");
     end
+    if (rst_n && $past(rst_n) && $past(stage.rd_valid && !stage.rd_ready)) begin
+      check(stage.rd_valid && stage.rd_index == $past(stage.rd_index) &&
+            stage.rd_slice == $past(stage.rd_slice), "staging read dropped or changed");
+    end
+    if (rst_n && $past(rst_n) && $past(rst_wr.req_valid && !rst_wr.req_ready)) begin
+      check(rst_wr.req_valid && rst_wr.req_row == $past(rst_wr.req_row) &&
+            rst_wr.req_slot == $past(rst_wr.req_slot) && rst_wr.req_s1 == $past(rst_wr.req_s1) &&
+            rst_wr.req_s2 == $past(rst_wr.req_s2), "write-back dropped or changed");
+    end
     if (rst_n && $past(rst_n) && $past(job.valid && !job.ready)) begin
       check(job.valid && job.col == $past(job.col) && job.syn == $past(job.syn),
             "column job dropped or changed");
@@ -379,15 +542,54 @@ module tb;
     return missing;
   endfunction
 
-  task automatic run_pass(input int slot, input int bank, input row_map_t missing);
+  task automatic run_pass(input int slot, input int bank, input row_map_t missing,
+                          input bit redo = 1'b0, input row_map_t exact = '0);
     pass.start_valid <= 1'b1;
     pass.start_slot <= slot_t'(slot);
     pass.start_bank <= bank_t'(bank);
     pass.start_missing <= missing;
+    pass.start_redo <= redo;
+    pass.start_exact <= exact;
     @(posedge clk);
     while (!(pass.start_valid && pass.start_ready)) @(posedge clk);
     pass.start_valid <= 1'b0;
+    pass.start_redo <= $urandom_range(1);
+    pass.start_exact <= {8{$urandom()}};
   endtask
+
+  // staged rows: some of the slot, some of other slots, the rest free
+  task automatic fill_stage(input int slot, input int own, input int others);
+    row_map_t used = '0;
+    for (int e = 0; e < STAGE_ROWS; e++) stage.tag_valid[e] = 1'b0;
+    for (int i = 0; i < own + others; i++) begin
+      int e;
+      int row;
+      do e = $urandom_range(STAGE_ROWS - 1); while (stage.tag_valid[e]);
+      stage.tag_valid[e] = 1'b1;
+      if (i < own) begin
+        do row = $urandom_range(NUM_ROWS - 1); while (used[row]);
+        used[row] = 1'b1;
+        stage.tag_slot[e] = slot_t'(slot);
+      end else begin
+        row = $urandom_range(NUM_ROWS - 1);
+        stage.tag_slot[e] = slot_t'((slot + 1 + $urandom_range(NUM_SLOTS - 2)) % NUM_SLOTS);
+      end
+      stage.tag_row[e] = row_t'(row);
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        stage_mem[e][k] = {$urandom(), $urandom(), $urandom(), $urandom()};
+        if (k == NUM_SLICES - 1) stage_mem[e][k][127:120] = 8'h00;
+      end
+    end
+  endtask
+
+  // rows of the slot that the staging store holds
+  function automatic row_map_t staged_rows(input int slot);
+    row_map_t rows = '0;
+    for (int e = 0; e < STAGE_ROWS; e++) begin
+      if (stage.tag_valid[e] && stage.tag_slot[e] == slot_t'(slot)) rows[stage.tag_row[e]] = 1'b1;
+    end
+    return rows;
+  endfunction
 
   task automatic wait_pass();
     int waited = 0;
@@ -449,7 +651,10 @@ module tb;
   endtask
 
   row_map_t missing;
+  row_map_t exact;
+  col_map_t flags_snapshot;
   int first_cycle_jobs;
+  int flag_checks;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -460,6 +665,16 @@ module tb;
     pass.start_slot = '0;
     pass.start_bank = '0;
     pass.start_missing = '0;
+    pass.start_redo = 1'b0;
+    pass.start_exact = '0;
+    for (int e = 0; e < STAGE_ROWS; e++) begin
+      stage.tag_valid[e] = 1'b0;
+      stage.tag_slot[e] = '0;
+      stage.tag_row[e] = '0;
+    end
+    stage.rd_ready = 1'b0;
+    stage.rsp_valid = 1'b0;
+    rst_wr.req_ready = 1'b0;
     req.valid = 1'b0;
     req.col = '0;
     job.ready = 1'b0;
@@ -598,6 +813,90 @@ module tb;
     end
     report_phase("clears meeting updates");
 
+    // re-pass: staged rows copied, missing rows zero, row and column syndromes from the content
+    stage_ready_rate = 50;
+    back_ready_rate = 30;
+    buf_ready_rate = 70;
+    fill_slot(3, 0);
+    fill_stage(3, 14, 12);
+    missing = random_missing(20) | (staged_rows(3) & random_missing(128));
+    exact = ~missing & (random_missing(120) | (staged_rows(3) & random_missing(80)));
+    run_pass(3, 1, missing, 1'b1, exact);
+    wait_pass();
+    check(copies_done == NUM_SLICES * $countones(replaced_expect), "copy count");
+    check_buffer_zeroed(3, pass_missing);
+    sweep_columns(1);
+    $display("csyn: re-pass replaced %0d rows, %0d staged rows of the slot exact, %0d missing left",
+             $countones(replaced_expect), $countones(staged_rows(3) & exact),
+             $countones(pass_missing));
+    $display("csyn: re-pass held off %0d staging reads and %0d write-backs", stage_stalls,
+             back_stalls);
+    check(stage_stalls > 0 && back_stalls > 0, "no back-pressure on the staging reads or write-backs");
+    report_phase("re-pass under back-pressure");
+
+    // full-rate re-pass, timed
+    stage_ready_rate = 100;
+    back_ready_rate = 100;
+    buf_ready_rate = 100;
+    fill_slot(4, 0);
+    fill_stage(4, 8, 4);
+    run_pass(4, 0, random_missing(6), 1'b1, '0);
+    wait_pass();
+    sweep_columns(0);
+    $display("csyn: re-pass cycles %0d with 8 rows copied and every port ready", pass_cycles);
+    check(pass_cycles <= BLOCK_WORDS + NUM_SLICES * 8 + STAGE_ROWS + 2 * PASS_TAIL,
+          $sformatf("re-pass took %0d cycles", pass_cycles));
+    report_phase("full-rate re-pass");
+
+    // no row to replace: the slot's staged rows were all exact, or none is staged
+    fill_stage(2, 6, 10);
+    exact = staged_rows(2);
+    flags_snapshot = pass.col_nz[1];
+    run_pass(2, 1, random_missing(4) & ~exact, 1'b1, exact);
+    wait_pass();
+    check(pass_cycles < STAGE_ROWS + PASS_TAIL, $sformatf("empty re-pass took %0d cycles",
+                                                          pass_cycles));
+    check(pass.col_nz[1] == flags_snapshot, "empty re-pass changed the bank's flags");
+    fill_stage(2, 0, 20);
+    run_pass(2, 1, '0, 1'b1, '0);
+    wait_pass();
+    check(pass.col_nz[1] == flags_snapshot, "re-pass with nothing staged changed the bank");
+    sweep_columns(1);
+    report_phase("re-pass with nothing to replace");
+
+    // a normal pass after re-passes
+    fill_slot(5, 0);
+    run_pass(5, 1, random_missing(7));
+    wait_pass();
+    sweep_columns(1);
+    report_phase("normal pass after re-passes");
+
+    // Flags follow their syndromes. Each round zeroes one column by a clear and two equal
+    // updates, so that the next update of another column comes right after a zero write.
+    ctx.bank <= bank_t'(0);
+    wait_cycles(2);
+    flag_watch = 1'b1;
+    flag_checks = flag_changes;
+    for (int round = 0; round < 24; round++) begin
+      automatic col_t first = col_t'($urandom_range(NUM_COLS - 1));
+      automatic col_t second = col_t'((int'(first) + 1 + $urandom_range(NUM_COLS - 2)) % NUM_COLS);
+      automatic update_t update = '{row_t'($urandom_range(255)), first, gf_t'($urandom_range(255, 1))};
+      clear_queue.push_back(first);
+      wait_cycles(12);
+      update_queue.push_back(update);
+      wait_cycles(12);
+      update_queue.push_back(update);
+      wait_cycles(12);
+      update_queue.push_back('{row_t'($urandom_range(255)), second, gf_t'($urandom_range(255, 1))});
+      wait_cycles(12);
+    end
+    wait_updates();
+    flag_watch = 1'b0;
+    $display("csyn: %0d flag changes checked against the syndromes", flag_changes - flag_checks);
+    check(flag_changes > flag_checks, "no flag changed while watched");
+    sweep_columns(0);
+    report_phase("flags after zero writes");
+
     // reset in the middle of a pass and updates, then requests in the first cycle after it
     fill_slot(0, 0);
     run_pass(0, 0, random_missing(3));
@@ -639,6 +938,8 @@ module tb;
 
     $display("csyn: %0d passes, %0d updates, %0d verdicts, %0d jobs checked", pass_done_count,
              updates_accepted, clears_sent, jobs_checked);
+    $display("csyn: %0d staging reads, %0d copy writes, %0d row write-backs", stage_reads,
+             copies_done, backs_taken);
     $display("csyn: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "csyn: %0d checks failed", failed);
