@@ -145,6 +145,12 @@ Memories
    * - Working row table
      - 256 x 16 bits
      - flops
+   * - Staging store
+     - 64 x 176 bytes
+     - four 256 x 128 macros, 16 entries each, 11 of 16 words used
+   * - Re-pass row syndromes
+     - 256 x 16 bits
+     - flops
 
 Every array over 4,096 bits sits behind the RAM wrapper, sam_ram_sp, which
 maps it to an ASAP7 fakeram macro. The simulation models of the macros in

@@ -292,6 +292,17 @@ that finds the store full are discarded. Every late row is counted in
 CNT_LATE, and each staged row also in CNT_STAGED. HOLD = 0 disables staging
 and holding, and late rows are then only discarded.
 
+A late row takes a staging entry at its first beat, when the window of its
+block is open. Should two open windows carry the same block number, the
+lower-numbered slot is taken. The row is staged once its syndromes are known,
+three cycles after its last beat, and only if the window of its slot stayed
+open from the first beat to that point, with no flush and no release of the
+slot in between. The store is full when every entry holds a staged row or a
+late row still in flight, and this is judged at the first beat, so a row that
+finds the store full stays discarded even if an entry is freed before its last
+beat. A second copy of a staged row is judged against the rows staged when the
+second copy ends.
+
 A block whose decode ends failed (not early) is held in its slot until its
 staging window closes. The drain does not take it, and blocks behind it wait
 in their slots, because descriptors leave in block order. Blocks behind it are
@@ -310,6 +321,17 @@ ended. Otherwise the block is decoded again:
    masked tracks and the missing rows that are left.
 3. A fresh decode runs, with every anchor clear and h counting from 0,
    exactly as a first decode of that content with that E.
+
+The syndrome pass of a re-decode starts only after every correction of the
+first decode has been written to the buffer, because it reads the slot, and
+the staging window of the block must stay closed until the pass has ended.
+The copy takes the staged rows of the slot in staging-entry order. When no
+row is replaced, the pass ends at once and leaves the syndrome bank, its
+nonzero-column map and the row status table as they were. Otherwise the pass
+ends after every column syndrome is in the bank and the recomputed S1 and S2
+of all 256 rows are in the row status table, where the row unit loads them at
+decode start. The row status table takes ingest's own writes first, then reads
+for the row unit, then these write-backs.
 
 The descriptor of a re-decoded block sets REDECODED, gives the number of
 replaced rows, and reports the fresh decode (h, flags and maps). A block is
@@ -574,6 +596,14 @@ idle: no block open in ingest and no row in flight, no partial block in the
 encoder, an empty rewrite queue and no written block held. Until then the old
 mode goes on, and every hold of a read block ends (see Rewritten rows). To
 leave read mode with a block still open, write CTRL.FLUSH.
+
+Ingest handles each read beat in the mode in force in the cycle after the
+beat arrives, and it is idle only when no beat is on the port, no row has
+started without its TLAST (a discarded row counts too) and no block is open
+or still being closed. A mode change therefore falls between rows, and a row
+is never split across the modes. CNT_RD_DISCARD counts every beat discarded in
+write mode, malformed rows included. Discarded beats are not counted as late,
+duplicate or malformed rows and do not reach the dead-track detector.
 
 .. list-table:: Ports in each mode
    :header-rows: 1

@@ -199,7 +199,11 @@ Unit tests
    * - ing
      - Framing rules, two open blocks, late and reposition edges, wrap, flush
        in mid-row and with a first beat, drops, bursts of one-beat rows, reset
-       in mid-row
+       in mid-row, staging of late rows (commit, not exact, sync loss,
+       malformed, duplicate, full store, window closed and release in mid-row,
+       flush in mid-row, reads held off by row writes), newest block, write
+       mode discards and idle, syndrome write-backs beside table writes and
+       reads
    * - dtd
      - Windows of 1 and 4,096 rows, hysteresis, restart, detection time,
        reset
@@ -209,7 +213,11 @@ Unit tests
        after it
    * - csyn
      - Pass timing, missing rows, updates and clears in the same cycle,
-       back-pressure, reset in mid-pass
+       back-pressure, reset in mid-pass, re-pass (copy order, replaced map,
+       exact rows kept, zeroed missing rows, column syndromes and every row's
+       S1 and S2 against the content, with back-pressure on staging reads,
+       buffer and write-backs), re-pass with nothing to replace, nonzero flags
+       against the syndromes after a zero write
    * - kes
      - Both solvers against the model over erasure sweeps and random columns
    * - chf
@@ -379,10 +387,11 @@ Not covered
        ``wr_tvalid`` stay low. No transfer is offered on ``vfy`` and ``hin``
        after reset, because a source could never drop it.
    * - Rewritten rows on read
-     - Not built, so not tested. The planned test (design review R3) writes a
-       block whose rows on five tracks fail, sends their exact copies after the
-       block has closed, and expects the block to decode clean after its
-       second syndrome pass.
+     - Staging in ingest and the re-pass in the syndrome store are tested at
+       unit level only, against stand-ins of the sequencer. The planned
+       top-level test (design review R3) writes a block whose rows on five
+       tracks fail, sends their exact copies after the block has closed, and
+       expects the block to decode clean after its second syndrome pass.
    * - Moment of an early end
      - The testbench takes PREEMPT and DEADLINE from the descriptor and checks
        the block at the reported h. It does not predict the pass boundary at

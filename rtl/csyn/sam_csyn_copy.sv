@@ -46,7 +46,7 @@ module sam_csyn_copy
 
   logic       [STAGE_RD_LAT-1:0]       flight_valid;
   place_t                              flight_place [STAGE_RD_LAT];
-  logic       [$clog2(STAGE_RD_LAT+1):0] flight_count;
+  logic       [FIFO_W:0]               flight_count;
 
   item_t                               fifo         [FIFO_DEPTH];
   logic       [FIFO_W-1:0]             fifo_head;
@@ -62,8 +62,8 @@ module sam_csyn_copy
 
   // Reads go out only while the words in flight and queued fit the queue, so a stalled
   // buffer port never loses a response.
-  assign flight_count = ($clog2(STAGE_RD_LAT + 1) + 1)'($countones(flight_valid));
-  assign credit_ok = fifo_count + (FIFO_W + 1)'(flight_count) < (FIFO_W + 1)'(FIFO_DEPTH);
+  assign flight_count = (FIFO_W + 1)'($countones(flight_valid));
+  assign credit_ok = fifo_count + flight_count < (FIFO_W + 1)'(FIFO_DEPTH);
 
   assign stage.rd_valid = active && !scan_end && qualify && credit_ok;
   assign stage.rd_index = scan_index;

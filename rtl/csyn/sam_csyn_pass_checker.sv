@@ -9,7 +9,13 @@ module sam_csyn_pass_checker
     input logic drain_active,
     input logic drain_last,
     input logic busy,
-    input logic done
+    input logic done,
+    input logic copy_phase,
+    input logic buf_valid,
+    input logic buf_write,
+    input logic done_redo,
+    input logic replaced_any,
+    input logic rows_done
 );
 
   // a slice never reaches the shadow before the previous one is written
@@ -23,6 +29,15 @@ module sam_csyn_pass_checker
   a_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);
 
+  // the copy only writes
+  a_copy_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_phase && buf_valid |-> buf_write);
+
+  // a re-pass that replaced rows ends after every row syndrome is written back
+  a_done_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) done && done_redo && replaced_any |->
+      rows_done);
+
 endmodule
 
 bind sam_csyn_pass sam_csyn_pass_checker u_checker (
@@ -32,5 +47,11 @@ bind sam_csyn_pass sam_csyn_pass_checker u_checker (
     .drain_active(drain_active),
     .drain_last(drain_last),
     .busy(busy),
-    .done(done)
+    .done(done),
+    .copy_phase(phase == PHASE_COPY),
+    .buf_valid(buf_port.req_valid),
+    .buf_write(buf_port.req_write),
+    .done_redo(done_redo),
+    .replaced_any(done_replaced != '0),
+    .rows_done(rows_done)
 );

@@ -20,6 +20,8 @@
 ../../../rtl/csyn/sam_csyn.sv
 ../../../rtl/csyn/sam_csyn_checker.sv
 ../../../rtl/csyn/sam_csyn_pass_checker.sv
+../../../rtl/csyn/sam_csyn_copy_checker.sv
+../../../rtl/csyn/sam_csyn_rowsyn_checker.sv
 ../../../rtl/csyn/sam_csyn_upd_checker.sv
 ../../../rtl/csyn/sam_csyn_job_checker.sv
 tb.sv
