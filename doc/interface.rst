@@ -295,9 +295,9 @@ and holding, and late rows are then only discarded.
 A late row takes a staging entry at its first beat, when the window of its
 block is open. Should two open windows carry the same block number, the
 lower-numbered slot is taken. The row is staged once its syndromes are known,
-three cycles after its last beat, and only if the window of its slot stayed
-open from the first beat to that point, with no flush and no release of the
-slot in between. The store is full when every entry holds a staged row or a
+and only if the window of its slot stayed open from its first beat up to and
+including the fourth rising edge after its last beat, with no flush and no
+release of the slot in that time. The store is full when every entry holds a staged row or a
 late row still in flight, and this is judged at the first beat, so a row that
 finds the store full stays discarded even if an entry is freed before its last
 beat. A second copy of a staged row is judged against the rows staged when the

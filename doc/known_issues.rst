@@ -54,7 +54,10 @@ Features not built
        MODE = write accepts no host data. Design review DR6 and DR11 are
        open with it.
    * - Rewritten rows on read (interface specification, Rewritten rows)
-     - Not built. Late rows are discarded. Design review R3.
+     - Partly built. Ingest stages late rows and the syndrome store runs the
+       re-pass, both tested at unit level. The sequencer's hold and windows,
+       and the wiring of the staging and write-back ports in the top level,
+       are not in yet, so no top-level test covers them. Design review R3.
 
 Weaknesses
 ----------
@@ -72,6 +75,16 @@ Weaknesses
        shows this for about 6% of blocks and ``make test-top-throughput``
        saw 7 of 64. This is a limit of the code, stated in the algorithm
        specification, and the RTL matches the model block for block.
+   * - Re-pass preconditions not checked
+     - The syndrome store copies and reads the slot as it finds it. It does
+       not check that every correction of the first decode has been written
+       to the buffer, or that the block's staging window stays closed during
+       the copy. Both are the sequencer's to ensure (interface specification,
+       Rewritten rows).
+   * - Staging store size
+     - The 64 rows of 11 words sit in four 256 x 128 macros, one 16-word
+       block per row, so 5 of every 16 words are unused. The fixed macro
+       shapes offer no closer fit.
 
 Checks outside CI or incomplete
 -------------------------------
@@ -97,8 +110,10 @@ Checks outside CI or incomplete
    * - Mutants
      - A run outside CI killed 27 of the 30 rows. Survivors: M12 (register
        read of an unmapped address is not checked), M17 (buffer drain word
-       default, probably equivalent), M19 (syndrome store update flag,
-       needs a test).
+       default, probably equivalent). M19 (syndrome store update flag) is
+       now killed by ``make test-unit-csyn``, whose flag check fails when a
+       nonzero column's flag drops after a zero write
+       (``scripts/mutants.py run M19``).
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their

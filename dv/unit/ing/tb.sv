@@ -25,6 +25,8 @@ module tb;
   localparam int HOOK_CLOSE = 1;
   localparam int HOOK_RELEASE = 2;
   localparam int STAGE_GAP = 6;
+  // the window must still be open at the fourth rising edge after the last beat's transfer
+  localparam int DECIDE_EDGES = 4;
 
   typedef enum int {
     ROW_WELL,
@@ -1523,6 +1525,23 @@ module tb;
       idle(STAGE_GAP);
       window(0, 1'b1, 3000);
       send_late(3000, 54);
+      check_stage();
+
+      // a window that closes around the staging decision of a row
+      for (int d = 1; d <= 6; d++) begin
+        send_row(3000, 140 + d, ROW_WELL, 0);
+        idle(d - 1);
+        window(0, 1'b0, 3000);
+        if (d <= DECIDE_EDGES) begin
+          int where;
+          where = m_stage_find(0, 140 + d);
+          check(where >= 0, "model did not stage the row");
+          m_staged.delete(where);
+          m_stage_commits--;
+        end
+        idle(STAGE_GAP);
+        window(0, 1'b1, 3000);
+      end
       check_stage();
 
       // release in mid-row drops the slot's rows and the row in flight
