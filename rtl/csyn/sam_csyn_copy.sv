@@ -20,6 +20,8 @@ module sam_csyn_copy
 
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_W = $clog2(FIFO_DEPTH);
+  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam slice_t LAST_SLICE = slice_t'(NUM_SLICES - 1);
   localparam stage_idx_t LAST_ENTRY = stage_idx_t'(STAGE_ROWS - 1);
 
@@ -33,54 +35,62 @@ module sam_csyn_copy
     word_t  data;
   } item_t;
 
-  logic                                active;
-  logic                                scan_end;
-  slot_t                               slot;
-  row_map_t                            exact;
-  stage_idx_t                          scan_index;
-  slice_t                              scan_slice;
-  row_t                                scan_row;
-  logic                                qualify;
-  logic                                read_fire;
-  logic                                credit_ok;
+  typedef struct packed {
+    stage_idx_t index;
+    row_t       row;
+  } entry_t;
 
-  logic       [STAGE_RD_LAT-1:0]       flight_valid;
-  place_t                              flight_place [STAGE_RD_LAT];
-  logic       [FIFO_W:0]               flight_count;
+  logic                          active;
+  slot_t                         slot;
+  row_map_t                      exact;
 
-  item_t                               fifo         [FIFO_DEPTH];
-  logic       [FIFO_W-1:0]             fifo_head;
-  logic       [FIFO_W-1:0]             fifo_tail;
-  logic       [FIFO_W:0]               fifo_count;
-  logic                                push;
-  logic                                pop;
+  logic                          scan_going;
+  logic                          scan_step;
+  stage_idx_t                    scan_index;
+  logic                          look_valid;
+  logic                          look_match;
+  entry_t                        look;
+  logic                          qualify;
 
-  // a staged row of this slot replaces its stored row unless that was exact at arrival
-  assign scan_row = stage.tag_row[scan_index];
-  assign qualify = stage.tag_valid[scan_index] && stage.tag_slot[scan_index] == slot &&
-      !exact[scan_row];
+  entry_t                        queue        [QUEUE_DEPTH];
+  logic       [QUEUE_W-1:0]      queue_head;
+  logic       [QUEUE_W-1:0]      queue_tail;
+  logic       [QUEUE_W:0]        queue_count;
+  logic                          queue_pop;
+  entry_t                        current;
+  slice_t                        read_slice;
+  logic                          read_fire;
+  logic                          credit_ok;
 
-  // Reads go out only while the words in flight and queued fit the queue, so a stalled
-  // buffer port never loses a response.
-  assign flight_count = (FIFO_W + 1)'($countones(flight_valid));
-  assign credit_ok = fifo_count + flight_count < (FIFO_W + 1)'(FIFO_DEPTH);
+  logic       [STAGE_RD_LAT-1:0] flight_valid;
+  place_t                        flight_place [STAGE_RD_LAT];
+  logic       [FIFO_W:0]         flight_count;
 
-  assign stage.rd_valid = active && !scan_end && qualify && credit_ok;
-  assign stage.rd_index = scan_index;
-  assign stage.rd_slice = scan_slice;
-  assign read_fire = stage.rd_valid && stage.rd_ready;
+  item_t                         fifo         [FIFO_DEPTH];
+  logic       [FIFO_W-1:0]       fifo_head;
+  logic       [FIFO_W-1:0]       fifo_tail;
+  logic       [FIFO_W:0]         fifo_count;
+  logic                          push;
+  logic                          pop;
 
-  // walk the entries, eleven reads for each one that qualifies
+  // Scan one entry per cycle in two steps, the tag first and the exact map next. An entry
+  // enters the scan only when the row queue has room for it whatever it turns out to be.
+  assign scan_step = active && scan_going &&
+      queue_count + (QUEUE_W + 1)'(look_valid) < (QUEUE_W + 1)'(QUEUE_DEPTH);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active   <= 1'b0;
-      scan_end <= 1'b0;
+      active     <= 1'b0;
+      scan_going <= 1'b0;
+      look_valid <= 1'b0;
     end else if (start) begin
-      active   <= 1'b1;
-      scan_end <= 1'b0;
-    end else if (active) begin
-      if (!scan_end && (!qualify || (read_fire && scan_slice == LAST_SLICE))) begin
-        scan_end <= scan_index == LAST_ENTRY;
+      active     <= 1'b1;
+      scan_going <= 1'b1;
+      look_valid <= 1'b0;
+    end else begin
+      look_valid <= scan_step;
+      if (scan_step && scan_index == LAST_ENTRY) begin
+        scan_going <= 1'b0;
       end
       if (done) begin
         active <= 1'b0;
@@ -93,18 +103,68 @@ module sam_csyn_copy
       slot       <= start_slot;
       exact      <= start_exact;
       scan_index <= '0;
-      scan_slice <= '0;
-      replaced   <= '0;
-    end else if (active && !scan_end) begin
-      if (!qualify) begin
-        scan_index <= scan_index + 1'b1;
-      end else if (read_fire) begin
-        scan_slice <= (scan_slice == LAST_SLICE) ? '0 : scan_slice + 1'b1;
-        if (scan_slice == LAST_SLICE) begin
-          scan_index <= scan_index + 1'b1;
-          replaced[scan_row] <= 1'b1;
-        end
+    end else if (scan_step) begin
+      scan_index <= scan_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_step) begin
+      look_match <= stage.tag_valid[scan_index] && stage.tag_slot[scan_index] == slot;
+      look       <= '{index: scan_index, row: stage.tag_row[scan_index]};
+    end
+  end
+
+  // a staged row of this slot replaces its stored row unless that was exact at arrival
+  assign qualify = look_valid && look_match && !exact[look.row];
+
+  always_ff @(posedge clk) begin
+    if (qualify) begin
+      queue[queue_tail] <= look;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+    end else begin
+      if (qualify) begin
+        queue_tail <= queue_tail + 1'b1;
       end
+      if (queue_pop) begin
+        queue_head <= queue_head + 1'b1;
+      end
+      queue_count <= queue_count + (QUEUE_W + 1)'(qualify) - (QUEUE_W + 1)'(queue_pop);
+    end
+  end
+
+  // Eleven reads per queued row. Reads go out only while the words in flight and queued fit
+  // the word queue, so a stalled buffer port never loses a response.
+  assign current = queue[queue_head];
+  assign flight_count = (FIFO_W + 1)'($countones(flight_valid));
+  assign credit_ok = fifo_count + flight_count < (FIFO_W + 1)'(FIFO_DEPTH);
+
+  assign stage.rd_valid = rst_n && queue_count != '0 && credit_ok;
+  assign stage.rd_index = current.index;
+  assign stage.rd_slice = read_slice;
+  assign read_fire = stage.rd_valid && stage.rd_ready;
+  assign queue_pop = read_fire && read_slice == LAST_SLICE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      read_slice <= '0;
+    end else if (read_fire) begin
+      read_slice <= queue_pop ? '0 : read_slice + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      replaced <= '0;
+    end else if (queue_pop) begin
+      replaced[current.row] <= 1'b1;
     end
   end
 
@@ -118,7 +178,7 @@ module sam_csyn_copy
   end
 
   always_ff @(posedge clk) begin
-    flight_place[0] <= '{slice: scan_slice, row: scan_row};
+    flight_place[0] <= '{slice: read_slice, row: current.row};
     for (int i = 1; i < STAGE_RD_LAT; i++) begin
       flight_place[i] <= flight_place[i-1];
     end
@@ -150,7 +210,7 @@ module sam_csyn_copy
     end
   end
 
-  assign write_valid = fifo_count != '0;
+  assign write_valid = rst_n && fifo_count != '0;
   assign write_slice = fifo[fifo_head].place.slice;
   assign write_row   = fifo[fifo_head].place.row;
   assign write_data  = fifo[fifo_head].data;
@@ -160,7 +220,8 @@ module sam_csyn_copy
     if (!rst_n) begin
       done <= 1'b0;
     end else begin
-      done <= active && !done && scan_end && flight_valid == '0 && fifo_count == '0 && !push;
+      done <= active && !done && !scan_going && !look_valid && queue_count == '0 &&
+          flight_valid == '0 && fifo_count == '0 && !push;
     end
   end
 

@@ -17,10 +17,14 @@ module sam_csyn_copy_checker
     input logic                    write_valid,
     input row_t                    write_row,
     input row_map_t                exact,
-    input logic                    done
+    input logic                    done,
+    input logic                    qualify,
+    input logic                    queue_pop,
+    input logic [2:0]              queue_count
 );
 
   localparam int FIFO_DEPTH = 4;
+  localparam int QUEUE_DEPTH = 4;
 
   // staging reads hold until taken
   a_read_hold :
@@ -39,6 +43,10 @@ module sam_csyn_copy_checker
   a_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> fifo_count < 3'(FIFO_DEPTH) || pop);
 
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) qualify |->
+      queue_count < 3'(QUEUE_DEPTH) || queue_pop);
+
   // a row exact at arrival is never overwritten
   a_keep_exact :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !exact[write_row]);
@@ -46,7 +54,7 @@ module sam_csyn_copy_checker
   // the copy ends with nothing in flight
   a_done_empty :
   assert property (@(posedge clk) disable iff (!rst_n) done |->
-      fifo_count == '0 && flight_valid == '0);
+      fifo_count == '0 && flight_valid == '0 && queue_count == '0);
 
 endmodule
 
@@ -65,5 +73,8 @@ bind sam_csyn_copy sam_csyn_copy_checker u_checker (
     .write_valid(write_valid),
     .write_row(write_row),
     .exact(exact),
-    .done(done)
+    .done(done),
+    .qualify(qualify),
+    .queue_pop(queue_pop),
+    .queue_count(queue_count)
 );

@@ -26,6 +26,10 @@ module sam_csyn_rowsyn
 
   typedef logic [COUNT_W-1:0] count_t;
 
+  logic           held_valid;
+  slice_t         held_slice;
+  row_t           held_row;
+  word_t          held_data;
   logic           part_valid;
   logic           part_first;
   logic           part_last;
@@ -44,29 +48,40 @@ module sam_csyn_rowsyn
   count_t         final_count;
   count_t         back_row;
 
-  // weigh the 16 bytes of a word
-  always_comb begin
-    part1_next = '0;
-    part2_next = '0;
-    for (int k = 0; k < SLICE_COLS; k++) begin
-      part1_next ^= gf_mul(word_data[8*k+:8], gf_pow(SLICE_COLS - 1 - k));
-      part2_next ^= gf_mul(word_data[8*k+:8], gf_pow(2 * (SLICE_COLS - 1 - k)));
-    end
-  end
-
+  // take the word off the buffer's read path first
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
+      held_valid <= 1'b0;
       part_valid <= 1'b0;
     end else begin
-      part_valid <= word_valid;
+      held_valid <= word_valid;
+      part_valid <= held_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (word_valid) begin
-      part_first <= word_slice == '0;
-      part_last  <= word_slice == LAST_SLICE;
-      part_row   <= word_row;
+      held_slice <= word_slice;
+      held_row   <= word_row;
+      held_data  <= word_data;
+    end
+  end
+
+  // weigh the 16 bytes of a word
+  always_comb begin
+    part1_next = '0;
+    part2_next = '0;
+    for (int k = 0; k < SLICE_COLS; k++) begin
+      part1_next ^= gf_mul(held_data[8*k+:8], gf_pow(SLICE_COLS - 1 - k));
+      part2_next ^= gf_mul(held_data[8*k+:8], gf_pow(2 * (SLICE_COLS - 1 - k)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_valid) begin
+      part_first <= held_slice == '0;
+      part_last  <= held_slice == LAST_SLICE;
+      part_row   <= held_row;
       part1      <= part1_next;
       part2      <= part2_next;
     end

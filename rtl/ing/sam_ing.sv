@@ -450,7 +450,9 @@ module sam_ing
   end
 
   always_ff @(posedge clk) begin
-    if (beat_take || stage_beat) begin
+    // Load on every handled beat to keep the late-row decision off this wide enable. Each
+    // user of the word qualifies it with its own valid.
+    if (in_valid) begin
       s1_first <= beat == '0;
       s1_data  <= (beat == LAST_BEAT) ? in_data & LAST_BEAT_BYTES_MASK : in_data;
     end

@@ -61,9 +61,11 @@ module sam_ing_stage
   entry_map_t                commit_mask;
   entry_map_t                valid_next;
   entry_map_t                reserved_next;
-  entry_map_t                free_next;
+  entry_map_t                free_now;
   stage_idx_t                first_free;
+  stage_idx_t                other_free;
   logic                      any_free;
+  logic                      any_other;
 
   logic                      read_fire;
   logic                      read_pending;
@@ -102,7 +104,6 @@ module sam_ing_stage
 
   assign valid_next = (valid & ~released) | commit_mask;
   assign reserved_next = (reserved & ~end_mask & ~abort_mask) | claim_mask;
-  assign free_next = ~(valid_next | reserved_next);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -125,28 +126,46 @@ module sam_ing_stage
     end
   end
 
-  // lowest free entry for the next claim
-  always_comb begin
-    any_free   = 1'b0;
-    first_free = '0;
-    for (int e = STAGE_ROWS - 1; e >= 0; e--) begin
-      if (free_next[e]) begin
-        any_free   = 1'b1;
-        first_free = stage_idx_t'(e);
+  // lowest set bit, eight groups of eight
+  function automatic logic [$bits(stage_idx_t):0] lowest(input entry_map_t map);
+    localparam int GROUPS = STAGE_ROWS / 8;
+    logic [GROUPS-1:0] group_any;
+    logic [2:0] group_low[GROUPS];
+    logic [$bits(stage_idx_t):0] result;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g] = map[8*g+:8] != '0;
+      group_low[g] = '0;
+      for (int b = 7; b >= 0; b--) begin
+        if (map[8*g+b]) begin
+          group_low[g] = 3'(b);
+        end
       end
     end
-  end
+    result = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        result = {1'b1, 3'(g), group_low[g]};
+      end
+    end
+    return result;
+  endfunction
+
+  // Next claim from the registered state only, so that a claim costs one select. An entry
+  // freed in a cycle can be claimed from the second cycle after.
+  assign free_now = ~(valid | reserved);
+  assign {any_free, first_free} = lowest(free_now);
+  assign {any_other, other_free} = lowest(free_now & ~(entry_map_t'(1) << claim_index));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       claim_ok <= 1'b0;
     end else begin
-      claim_ok <= any_free;
+      claim_ok <= claim_taken ? any_other : any_free;
     end
   end
 
   always_ff @(posedge clk) begin
-    claim_index <= first_free;
+    claim_index <= claim_taken ? other_free : first_free;
   end
 
   // tags to the syndrome pass
