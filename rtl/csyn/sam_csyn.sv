@@ -39,8 +39,8 @@ module sam_csyn
   logic      pass_clear;
   bank_t     pass_clear_bank;
 
-  csyn_vec_t rdata          [NUM_BANKS];
-  col_map_t  col_nz         [NUM_BANKS];
+  csyn_vec_t rdata           [NUM_BANKS];
+  col_map_t  col_nz          [NUM_BANKS];
 
   // syndrome pass
   sam_csyn_pass u_pass (

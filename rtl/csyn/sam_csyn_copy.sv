@@ -52,10 +52,10 @@ module sam_csyn_copy
   entry_t                        look;
   logic                          qualify;
 
-  entry_t                        queue        [QUEUE_DEPTH];
-  logic       [QUEUE_W-1:0]      queue_head;
-  logic       [QUEUE_W-1:0]      queue_tail;
-  logic       [QUEUE_W:0]        queue_count;
+  entry_t                        queue        [ QUEUE_DEPTH];
+  logic       [     QUEUE_W-1:0] queue_head;
+  logic       [     QUEUE_W-1:0] queue_tail;
+  logic       [       QUEUE_W:0] queue_count;
   logic                          queue_pop;
   entry_t                        current;
   slice_t                        read_slice;
@@ -64,12 +64,12 @@ module sam_csyn_copy
 
   logic       [STAGE_RD_LAT-1:0] flight_valid;
   place_t                        flight_place [STAGE_RD_LAT];
-  logic       [FIFO_W:0]         flight_count;
+  logic       [        FIFO_W:0] flight_count;
 
-  item_t                         fifo         [FIFO_DEPTH];
-  logic       [FIFO_W-1:0]       fifo_head;
-  logic       [FIFO_W-1:0]       fifo_tail;
-  logic       [FIFO_W:0]         fifo_count;
+  item_t                         fifo         [  FIFO_DEPTH];
+  logic       [      FIFO_W-1:0] fifo_head;
+  logic       [      FIFO_W-1:0] fifo_tail;
+  logic       [        FIFO_W:0] fifo_count;
   logic                          push;
   logic                          pop;
 

@@ -3,24 +3,24 @@
 module sam_csyn_copy_checker
   import sam_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    rd_valid,
-    input logic                    rd_ready,
-    input stage_idx_t              rd_index,
-    input slice_t                  rd_slice,
-    input logic                    rsp_valid,
-    input logic [STAGE_RD_LAT-1:0] flight_valid,
-    input logic                    push,
-    input logic                    pop,
-    input logic [2:0]              fifo_count,
-    input logic                    write_valid,
-    input row_t                    write_row,
-    input row_map_t                exact,
-    input logic                    done,
-    input logic                    qualify,
-    input logic                    queue_pop,
-    input logic [2:0]              queue_count
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          rd_valid,
+    input logic                          rd_ready,
+    input stage_idx_t                    rd_index,
+    input slice_t                        rd_slice,
+    input logic                          rsp_valid,
+    input logic       [STAGE_RD_LAT-1:0] flight_valid,
+    input logic                          push,
+    input logic                          pop,
+    input logic       [             2:0] fifo_count,
+    input logic                          write_valid,
+    input row_t                          write_row,
+    input row_map_t                      exact,
+    input logic                          done,
+    input logic                          qualify,
+    input logic                          queue_pop,
+    input logic       [             2:0] queue_count
 );
 
   localparam int FIFO_DEPTH = 4;

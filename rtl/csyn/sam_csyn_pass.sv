@@ -125,7 +125,7 @@ module sam_csyn_pass
 
   // the bank's flags clear when its reads begin
   assign clear_valid = read_start;
-  assign clear_bank = start_fire ? start_bank : write_bank;
+  assign clear_bank  = start_fire ? start_bank : write_bank;
 
   // requests, copy writes first, then slice-major reads with zero writes for missing rows
   always_comb begin
@@ -150,14 +150,14 @@ module sam_csyn_pass
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      issue_done <= 1'b0;
+      issue_done  <= 1'b0;
       issue_slice <= '0;
-      issue_row <= '0;
+      issue_row   <= '0;
     end else begin
       if (read_start) begin
-        issue_done <= 1'b0;
+        issue_done  <= 1'b0;
         issue_slice <= '0;
-        issue_row <= '0;
+        issue_row   <= '0;
       end else if (request_fire) begin
         issue_row <= next_row;
         if (issue_row == row_t'(EXT_ROW)) begin

@@ -26,27 +26,27 @@ module sam_csyn_rowsyn
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  logic           held_valid;
-  slice_t         held_slice;
-  row_t           held_row;
-  word_t          held_data;
-  logic           part_valid;
-  logic           part_first;
-  logic           part_last;
-  row_t           part_row;
-  gf_t            part1;
-  gf_t            part2;
-  gf_t            part1_next;
-  gf_t            part2_next;
+  logic   held_valid;
+  slice_t held_slice;
+  row_t   held_row;
+  word_t  held_data;
+  logic   part_valid;
+  logic   part_first;
+  logic   part_last;
+  row_t   part_row;
+  gf_t    part1;
+  gf_t    part2;
+  gf_t    part1_next;
+  gf_t    part2_next;
 
-  gf_t            acc1       [NUM_ROWS];
-  gf_t            acc2       [NUM_ROWS];
-  gf_t            base1;
-  gf_t            base2;
+  gf_t    acc1        [NUM_ROWS];
+  gf_t    acc2        [NUM_ROWS];
+  gf_t    base1;
+  gf_t    base2;
 
-  slot_t          slot;
-  count_t         final_count;
-  count_t         back_row;
+  slot_t  slot;
+  count_t final_count;
+  count_t back_row;
 
   // take the word off the buffer's read path first
   always_ff @(posedge clk) begin

@@ -3,19 +3,19 @@
 module sam_csyn_rowsyn_checker
   import sam_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       req_valid,
-    input logic       req_ready,
-    input slot_t      req_slot,
-    input row_t       req_row,
-    input gf_t        req_s1,
-    input gf_t        req_s2,
-    input logic       part_valid,
-    input logic       part_last,
-    input row_t       part_row,
-    input logic [8:0] final_count,
-    input logic [8:0] back_row
+    input logic        clk,
+    input logic        rst_n,
+    input logic        req_valid,
+    input logic        req_ready,
+    input slot_t       req_slot,
+    input row_t        req_row,
+    input gf_t         req_s1,
+    input gf_t         req_s2,
+    input logic        part_valid,
+    input logic        part_last,
+    input row_t        part_row,
+    input logic  [8:0] final_count,
+    input logic  [8:0] back_row
 );
 
   // write-backs hold until taken

@@ -39,141 +39,141 @@ module sam_ing
   typedef logic [COUNT_W-1:0] count_t;
 
   typedef struct packed {
-    logic   row_end;
-    logic   well_formed;
-    logic   flag;
-    logic   store;
-    logic   tracked;
+    logic row_end;
+    logic well_formed;
+    logic flag;
+    logic store;
+    logic tracked;
     entry_t entry;
-    slot_t  slot;
-    row_t   row;
+    slot_t slot;
+    row_t row;
     track_t track;
-    logic   close_a;
+    logic close_a;
     entry_t entry_a;
-    logic   close_b;
+    logic close_b;
     entry_t entry_b;
-    logic   stage_end;
+    logic stage_end;
     stage_idx_t stage_entry;
   } event_t;
 
   // input register
-  logic                   in_beat;
-  logic                   in_valid;
-  logic                   discard;
-  word_t                  in_data;
-  logic     [       15:0] in_keep;
-  logic                   in_last;
-  logic     [TUSER_W-1:0] in_user;
-  logic                   flush_pending;
-  track_t                 in_track;
-  row_t                   in_row;
-  blk_t                   in_block;
+  logic                     in_beat;
+  logic                     in_valid;
+  logic                     discard;
+  word_t                    in_data;
+  logic       [       15:0] in_keep;
+  logic                     in_last;
+  logic       [TUSER_W-1:0] in_user;
+  logic                     flush_pending;
+  track_t                   in_track;
+  row_t                     in_row;
+  blk_t                     in_block;
 
   // open blocks, two positions
-  logic     [        1:0] open_valid;
-  logic     [        1:0] open_valid_next;
-  blk_t                   open_block      [2];
-  row_map_t               open_seen       [2];
-  count_t                 open_count      [2];
-  logic     [        1:0] open_store;
-  slot_t                  open_slot       [2];
-  logic     [        1:0] open_tracked;
-  entry_t                 open_entry      [2];
-  logic                   older_pos;
-  logic                   newest_valid;
-  blk_t                   newest_block;
+  logic       [        1:0] open_valid;
+  logic       [        1:0] open_valid_next;
+  blk_t                     open_block        [2];
+  row_map_t                 open_seen         [2];
+  count_t                   open_count        [2];
+  logic       [        1:0] open_store;
+  slot_t                    open_slot         [2];
+  logic       [        1:0] open_tracked;
+  entry_t                   open_entry        [2];
+  logic                     older_pos;
+  logic                     newest_valid;
+  blk_t                     newest_block;
 
   // row in progress
-  logic                   row_active;
-  beat_t                  row_beat;
-  logic     [TUSER_W-1:0] row_user;
-  logic                   row_bad;
-  logic                   row_take;
-  logic                   row_pos;
-  logic                   row_completes;
-  logic                   row_stage;
-  stage_idx_t             row_stage_entry;
+  logic                     row_active;
+  beat_t                    row_beat;
+  logic       [TUSER_W-1:0] row_user;
+  logic                     row_bad;
+  logic                     row_take;
+  logic                     row_pos;
+  logic                     row_completes;
+  logic                     row_stage;
+  stage_idx_t               row_stage_entry;
 
   // decision
-  logic     [        1:0] open_live;
-  logic                   newest_live;
-  logic                   first_beat;
-  beat_t                  beat;
-  logic     [        1:0] hit;
-  logic                   head_hit;
-  logic                   hit_pos;
-  blk_t                   gap             [2];
-  logic     [        1:0] gap_close;
-  blk_t                   distance;
-  logic                   advance;
-  logic                   late_window;
-  logic                   head_open;
-  logic                   head_late;
-  logic     [        1:0] head_close;
-  logic     [        1:0] pre_close;
-  logic                   new_pos;
-  logic                   new_tracked;
-  logic                   new_store;
-  logic                   open_event;
-  logic                   take_beat;
-  logic                   cur_pos;
-  logic                   cur_store;
-  slot_t                  cur_slot;
-  logic                   cur_tracked;
-  entry_t                 cur_entry;
-  row_t                   cur_row;
-  logic                   seen_hit;
-  logic                   completes_now;
-  logic                   keep_ok;
-  logic                   last_ok;
-  logic                   user_ok;
-  logic                   row_bad_now;
-  logic                   row_end;
-  logic                   post_close;
-  logic                   first_close_pos;
+  logic       [        1:0] open_live;
+  logic                     newest_live;
+  logic                     first_beat;
+  beat_t                    beat;
+  logic       [        1:0] hit;
+  logic                     head_hit;
+  logic                     hit_pos;
+  blk_t                     gap               [2];
+  logic       [        1:0] gap_close;
+  blk_t                     distance;
+  logic                     advance;
+  logic                     late_window;
+  logic                     head_open;
+  logic                     head_late;
+  logic       [        1:0] head_close;
+  logic       [        1:0] pre_close;
+  logic                     new_pos;
+  logic                     new_tracked;
+  logic                     new_store;
+  logic                     open_event;
+  logic                     take_beat;
+  logic                     cur_pos;
+  logic                     cur_store;
+  slot_t                    cur_slot;
+  logic                     cur_tracked;
+  entry_t                   cur_entry;
+  row_t                     cur_row;
+  logic                     seen_hit;
+  logic                     completes_now;
+  logic                     keep_ok;
+  logic                     last_ok;
+  logic                     user_ok;
+  logic                     row_bad_now;
+  logic                     row_end;
+  logic                     post_close;
+  logic                     first_close_pos;
 
   // staging
-  logic                   stage_hit;
-  slot_t                  stage_slot;
-  logic                   stage_claim;
-  logic                   claim_taken;
-  stage_idx_t             claim_index;
-  logic                   stage_now;
-  stage_idx_t             stage_entry;
-  logic                   stage_beat;
-  logic                   stage_write;
-  stage_idx_t             stage_write_entry;
-  slice_t                 stage_write_slice;
-  logic                   stage_commit;
-  logic                   stage_busy;
-  logic                   walk_busy;
-  logic                   idle_now;
+  logic                     stage_hit;
+  slot_t                    stage_slot;
+  logic                     stage_claim;
+  logic                     claim_taken;
+  stage_idx_t               claim_index;
+  logic                     stage_now;
+  stage_idx_t               stage_entry;
+  logic                     stage_beat;
+  logic                     stage_write;
+  stage_idx_t               stage_write_entry;
+  slice_t                   stage_write_slice;
+  logic                     stage_commit;
+  logic                     stage_busy;
+  logic                     walk_busy;
+  logic                     idle_now;
 
   // pipeline
-  event_t                 ev_next;
-  event_t                 ev1;
-  event_t                 ev2;
-  event_t                 ev3;
-  logic                   beat_take;
-  logic                   s1_beat;
-  logic                   s1_first;
-  word_t                  s1_data;
-  gf_t                    syn1;
-  gf_t                    syn2;
-  logic                   syn_zero;
-  logic                   report;
+  event_t                   ev_next;
+  event_t                   ev1;
+  event_t                   ev2;
+  event_t                   ev3;
+  logic                     beat_take;
+  logic                     s1_beat;
+  logic                     s1_first;
+  word_t                    s1_data;
+  gf_t                      syn1;
+  gf_t                      syn2;
+  logic                     syn_zero;
+  logic                     report;
 
   // block records
-  logic                   free_any;
-  entry_t                 free_index;
-  entry_t                 read_index;
-  row_map_t               read_arrived;
-  row_map_t               read_exact;
-  blk_t                   read_block;
-  slot_t                  read_slot;
-  logic                   read_store;
-  logic                   release_valid;
-  entry_t                 release_index;
+  logic                     free_any;
+  entry_t                   free_index;
+  entry_t                   read_index;
+  row_map_t                 read_arrived;
+  row_map_t                 read_exact;
+  blk_t                     read_block;
+  slot_t                    read_slot;
+  logic                     read_store;
+  logic                     release_valid;
+  entry_t                   release_index;
 
   // capture beats, the port is never back-pressured
   assign rd_tready = rst_n;
@@ -457,9 +457,9 @@ module sam_ing
       s1_data  <= (beat == LAST_BEAT) ? in_data & LAST_BEAT_BYTES_MASK : in_data;
     end
     if (beat_take) begin
-      buf_port.req_slot <= cur_slot;
+      buf_port.req_slot  <= cur_slot;
       buf_port.req_slice <= slice_t'(beat);
-      buf_port.req_row <= cur_row;
+      buf_port.req_row   <= cur_row;
     end
   end
 
@@ -576,9 +576,9 @@ module sam_ing
   end
 
   assign stage_claim = in_valid && first_beat && head_late && stage_hit;
-  assign stage_now = first_beat ? claim_taken : (row_stage && !flush_pending);
+  assign stage_now   = first_beat ? claim_taken : (row_stage && !flush_pending);
   assign stage_entry = first_beat ? claim_index : row_stage_entry;
-  assign stage_beat = in_valid && stage_now && beat <= LAST_BEAT;
+  assign stage_beat  = in_valid && stage_now && beat <= LAST_BEAT;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -75,8 +75,9 @@ module sam_ing_checker
   assert property (@(posedge clk) disable iff (!rst_n) mode_write |-> !alloc && !drop);
 
   a_write_no_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_write && $past(mode_write) |->
-      !buf_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) mode_write && $past(
+      mode_write
+  ) |-> !buf_valid);
 
   a_discard_mode :
   assert property (@(posedge clk) disable iff (!rst_n) rd_discard |-> $past(mode_write));

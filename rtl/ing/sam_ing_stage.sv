@@ -42,41 +42,40 @@ module sam_ing_stage
   typedef logic [MACRO_W-1:0] macro_t;
   typedef logic [STAGE_ROWS-1:0] entry_map_t;
 
-  logic                      claim_ok;
-  entry_map_t                valid;
-  entry_map_t                reserved;
-  entry_map_t                lost;
-  slot_t                     tag_slot      [STAGE_ROWS];
-  row_t                      tag_row       [STAGE_ROWS];
+  logic                        claim_ok;
+  entry_map_t                  valid;
+  entry_map_t                  reserved;
+  entry_map_t                  lost;
+  slot_t                       tag_slot      [STAGE_ROWS];
+  row_t                        tag_row       [STAGE_ROWS];
 
-  logic      [SLOT_CODES-1:0] closing;
-  entry_map_t                entry_closing;
-  entry_map_t                released;
-  entry_map_t                same_row;
-  logic                      end_live;
-  logic                      duplicate;
-  entry_map_t                claim_mask;
-  entry_map_t                end_mask;
-  entry_map_t                abort_mask;
-  entry_map_t                commit_mask;
-  entry_map_t                valid_next;
-  entry_map_t                reserved_next;
-  entry_map_t                free_now;
-  stage_idx_t                first_free;
-  stage_idx_t                other_free;
-  logic                      any_free;
-  logic                      any_other;
+  logic       [SLOT_CODES-1:0] closing;
+  entry_map_t                  entry_closing;
+  entry_map_t                  released;
+  entry_map_t                  same_row;
+  logic                        end_live;
+  logic                        duplicate;
+  entry_map_t                  claim_mask;
+  entry_map_t                  end_mask;
+  entry_map_t                  abort_mask;
+  entry_map_t                  commit_mask;
+  entry_map_t                  valid_next;
+  entry_map_t                  reserved_next;
+  entry_map_t                  free_now;
+  stage_idx_t                  first_free;
+  stage_idx_t                  other_free;
+  logic                        any_free;
+  logic                        any_other;
 
-  logic                      read_fire;
-  logic                      read_pending;
-  macro_t                    read_macro;
-  word_t                     macro_rdata   [NUM_MACROS];
+  logic                        read_fire;
+  logic                        read_pending;
+  macro_t                      read_macro;
+  word_t                       macro_rdata   [NUM_MACROS];
 
   // a window closes on its own fall, a release of its slot or a flush
   for (genvar s = 0; s < SLOT_CODES; s++) begin : g_closing
     if (s < NUM_SLOTS) begin : g_slot
-      assign closing[s] = !window_open[s] || (release_valid && release_slot == slot_t'(s)) ||
-          flush;
+      assign closing[s] = !window_open[s] || (release_valid && release_slot == slot_t'(s)) || flush;
     end else begin : g_none
       assign closing[s] = 1'b1;
     end
@@ -92,8 +91,7 @@ module sam_ing_stage
   // decide the end of a row
   assign end_live = end_valid && reserved[end_index];
   assign duplicate = |same_row;
-  assign commit = end_live && end_ok && !lost[end_index] && !entry_closing[end_index] &&
-      !duplicate;
+  assign commit = end_live && end_ok && !lost[end_index] && !entry_closing[end_index] && !duplicate;
 
   // a claim needs a free entry and a window that stays open in its cycle
   assign claim_taken = claim_valid && claim_ok && !closing[claim_slot];

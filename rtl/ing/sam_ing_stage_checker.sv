@@ -3,27 +3,27 @@
 module sam_ing_stage_checker
   import sam_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [STAGE_ROWS-1:0] valid,
-    input logic [STAGE_ROWS-1:0] reserved,
-    input slot_t                 tag_slot     [STAGE_ROWS],
-    input row_t                  tag_row      [STAGE_ROWS],
-    input logic                  claim_taken,
-    input stage_idx_t            claim_index,
-    input logic                  write_valid,
-    input stage_idx_t            write_index,
-    input slice_t                write_slice,
-    input logic                  end_valid,
-    input stage_idx_t            end_index,
-    input logic                  abort_valid,
-    input stage_idx_t            abort_index,
-    input logic                  release_valid,
-    input slot_t                 release_slot,
-    input logic                  rd_valid,
-    input logic                  rd_ready,
-    input slice_t                rd_slice,
-    input logic                  rsp_valid
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic       [STAGE_ROWS-1:0] valid,
+    input logic       [STAGE_ROWS-1:0] reserved,
+    input slot_t                       tag_slot     [STAGE_ROWS],
+    input row_t                        tag_row      [STAGE_ROWS],
+    input logic                        claim_taken,
+    input stage_idx_t                  claim_index,
+    input logic                        write_valid,
+    input stage_idx_t                  write_index,
+    input slice_t                      write_slice,
+    input logic                        end_valid,
+    input stage_idx_t                  end_index,
+    input logic                        abort_valid,
+    input stage_idx_t                  abort_index,
+    input logic                        release_valid,
+    input slot_t                       release_slot,
+    input logic                        rd_valid,
+    input logic                        rd_ready,
+    input slice_t                      rd_slice,
+    input logic                        rsp_valid
 );
 
   localparam int MAX_IN_FLIGHT = 4;

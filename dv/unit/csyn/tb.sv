@@ -229,8 +229,10 @@ module tb;
     update_fire = row_corr.valid && row_corr.ready;
 
     if (!rst_n) begin
-      check(!pass.start_ready && !req.ready && !row_corr.ready && !buf_port.req_valid && !job.valid &&
-            !stage.rd_valid && !rst_wr.req_valid, "a port is active during reset");
+      check(
+          !pass.start_ready && !req.ready && !row_corr.ready && !buf_port.req_valid && !job.valid &&
+            !stage.rd_valid && !rst_wr.req_valid,
+          "a port is active during reset");
       stage_responses.delete();
       responses.delete();
       job_expect.delete();
@@ -245,11 +247,17 @@ module tb;
       // pass requests arrive slice-major with zero writes for missing rows
       if (buf_fire && copy_expect.size() != 0) begin
         automatic copy_t expected = copy_expect.pop_front();
-        check(buf_port.req_write && buf_port.req_slot == pass_slot &&
+        check(
+            buf_port.req_write && buf_port.req_slot == pass_slot &&
               buf_port.req_slice == expected.slice && buf_port.req_row == expected.row &&
-              buf_port.req_wdata == expected.data, $sformatf(
-              "copy write to slice %0d row %0d, expected slice %0d row %0d",
-              buf_port.req_slice, buf_port.req_row, expected.slice, expected.row));
+              buf_port.req_wdata == expected.data,
+            $sformatf(
+            "copy write to slice %0d row %0d, expected slice %0d row %0d",
+            buf_port.req_slice,
+            buf_port.req_row,
+            expected.slice,
+            expected.row
+            ));
         bufmem[buf_port.req_slot][buf_port.req_slice][buf_port.req_row] = buf_port.req_wdata;
         copies_done++;
       end else if (buf_fire) begin
@@ -287,16 +295,23 @@ module tb;
         check(pass.done_bank == pass_bank, "done names the wrong bank");
         check(pass.done_redo == pass_redo, "done_redo wrong");
         check(pass.done_replaced == (pass_redo ? replaced_expect : '0), $sformatf(
-              "replaced map has %0d rows, expected %0d", $countones(pass.done_replaced),
-              $countones(replaced_expect)));
+              "replaced map has %0d rows, expected %0d",
+              $countones(
+                  pass.done_replaced
+              ),
+              $countones(
+                  replaced_expect
+              )
+              ));
         if (pass_redo && !empty_redo) begin
-          check(backs_seen == '1, $sformatf("done after %0d of 256 row write-backs",
-                                            $countones(backs_seen)));
+          check(backs_seen == '1, $sformatf(
+                "done after %0d of 256 row write-backs", $countones(backs_seen)));
         end
         pass_cycles = cycle - pass_start_cycle;
         if (!empty_redo) begin
           for (int row = 0; row < NUM_ROWS; row++) begin
-            for (int col = 0; col < NUM_COLS; col++) held[pass_bank][row][col] = pass_block[row][col];
+            for (int col = 0; col < NUM_COLS; col++)
+            held[pass_bank][row][col] = pass_block[row][col];
           end
         end
         pass_running = 1'b0;
@@ -324,8 +339,15 @@ module tb;
           backs_seen[row] = 1'b1;
           if (block_ready) begin
             check({rst_wr.req_s2, rst_wr.req_s1} == row_syndromes(row), $sformatf(
-                  "row %0d syndromes %h, expected %h", row, {rst_wr.req_s2, rst_wr.req_s1},
-                  row_syndromes(row)));
+                  "row %0d syndromes %h, expected %h",
+                  row,
+                  {
+                    rst_wr.req_s2, rst_wr.req_s1
+                  },
+                  row_syndromes(
+                      row
+                  )
+                  ));
           end
           backs_taken++;
         end else begin
@@ -338,9 +360,11 @@ module tb;
         for (int col = 0; col < NUM_COLS; col++) begin
           if (pass.col_nz[ctx.bank][col] != flags_before[col]) begin
             flag_changes++;
-            check(pass.col_nz[ctx.bank][col] == (column_syndromes(ctx.bank, col) != '0),
-                  $sformatf("column %0d flag moved to %0b against its syndromes", col,
-                            pass.col_nz[ctx.bank][col]));
+            check(pass.col_nz[ctx.bank][col] == (column_syndromes(ctx.bank, col) != '0), $sformatf(
+                  "column %0d flag moved to %0b against its syndromes",
+                  col,
+                  pass.col_nz[ctx.bank][col]
+                  ));
           end
         end
       end
@@ -498,13 +522,13 @@ module tb;
             buf_port.req_slice), "buffer request dropped or changed");
     end
     if (rst_n && $past(rst_n) && $past(stage.rd_valid && !stage.rd_ready)) begin
-      check(stage.rd_valid && stage.rd_index == $past(stage.rd_index) &&
-            stage.rd_slice == $past(stage.rd_slice), "staging read dropped or changed");
+      check(stage.rd_valid && stage.rd_index == $past(stage.rd_index) && stage.rd_slice == $past(
+            stage.rd_slice), "staging read dropped or changed");
     end
     if (rst_n && $past(rst_n) && $past(rst_wr.req_valid && !rst_wr.req_ready)) begin
-      check(rst_wr.req_valid && rst_wr.req_row == $past(rst_wr.req_row) &&
-            rst_wr.req_slot == $past(rst_wr.req_slot) && rst_wr.req_s1 == $past(rst_wr.req_s1) &&
-            rst_wr.req_s2 == $past(rst_wr.req_s2), "write-back dropped or changed");
+      check(rst_wr.req_valid && rst_wr.req_row == $past(rst_wr.req_row) && rst_wr.req_slot == $past(
+            rst_wr.req_slot) && rst_wr.req_s1 == $past(rst_wr.req_s1) && rst_wr.req_s2 == $past(
+            rst_wr.req_s2), "write-back dropped or changed");
     end
     if (rst_n && $past(rst_n) && $past(job.valid && !job.ready)) begin
       check(job.valid && job.col == $past(job.col) && job.syn == $past(job.syn),
@@ -553,7 +577,7 @@ module tb;
     @(posedge clk);
     while (!(pass.start_valid && pass.start_ready)) @(posedge clk);
     pass.start_valid <= 1'b0;
-    pass.start_redo <= $urandom_range(1);
+    pass.start_redo  <= $urandom_range(1);
     pass.start_exact <= {8{$urandom()}};
   endtask
 
@@ -669,8 +693,8 @@ module tb;
     pass.start_exact = '0;
     for (int e = 0; e < STAGE_ROWS; e++) begin
       stage.tag_valid[e] = 1'b0;
-      stage.tag_slot[e] = '0;
-      stage.tag_row[e] = '0;
+      stage.tag_slot[e]  = '0;
+      stage.tag_row[e]   = '0;
     end
     stage.rd_ready = 1'b0;
     stage.rsp_valid = 1'b0;
@@ -815,37 +839,38 @@ module tb;
 
     // re-pass: staged rows copied, missing rows zero, row and column syndromes from the content
     stage_ready_rate = 50;
-    back_ready_rate = 30;
-    buf_ready_rate = 70;
+    back_ready_rate  = 30;
+    buf_ready_rate   = 70;
     fill_slot(3, 0);
     fill_stage(3, 14, 12);
     missing = random_missing(20) | (staged_rows(3) & random_missing(128));
-    exact = ~missing & (random_missing(120) | (staged_rows(3) & random_missing(80)));
+    exact   = ~missing & (random_missing(120) | (staged_rows(3) & random_missing(80)));
     run_pass(3, 1, missing, 1'b1, exact);
     wait_pass();
     check(copies_done == NUM_SLICES * $countones(replaced_expect), "copy count");
     check_buffer_zeroed(3, pass_missing);
     sweep_columns(1);
-    $display("csyn: re-pass replaced %0d rows, %0d staged rows of the slot exact, %0d missing left",
-             $countones(replaced_expect), $countones(staged_rows(3) & exact),
-             $countones(pass_missing));
+    $display(
+        "csyn: re-pass replaced %0d rows, %0d staged rows of the slot exact, %0d missing left",
+        $countones(replaced_expect), $countones(staged_rows(3) & exact), $countones(pass_missing));
     $display("csyn: re-pass held off %0d staging reads and %0d write-backs", stage_stalls,
              back_stalls);
-    check(stage_stalls > 0 && back_stalls > 0, "no back-pressure on the staging reads or write-backs");
+    check(stage_stalls > 0 && back_stalls > 0,
+          "no back-pressure on the staging reads or write-backs");
     report_phase("re-pass under back-pressure");
 
     // full-rate re-pass, timed
     stage_ready_rate = 100;
-    back_ready_rate = 100;
-    buf_ready_rate = 100;
+    back_ready_rate  = 100;
+    buf_ready_rate   = 100;
     fill_slot(4, 0);
     fill_stage(4, 8, 4);
     run_pass(4, 0, random_missing(6), 1'b1, '0);
     wait_pass();
     sweep_columns(0);
     $display("csyn: re-pass cycles %0d with 8 rows copied and every port ready", pass_cycles);
-    check(pass_cycles <= BLOCK_WORDS + NUM_SLICES * 8 + STAGE_ROWS + 2 * PASS_TAIL,
-          $sformatf("re-pass took %0d cycles", pass_cycles));
+    check(pass_cycles <= BLOCK_WORDS + NUM_SLICES * 8 + STAGE_ROWS + 2 * PASS_TAIL, $sformatf(
+          "re-pass took %0d cycles", pass_cycles));
     report_phase("full-rate re-pass");
 
     // no row to replace: the slot's staged rows were all exact, or none is staged
@@ -854,8 +879,8 @@ module tb;
     flags_snapshot = pass.col_nz[1];
     run_pass(2, 1, random_missing(4) & ~exact, 1'b1, exact);
     wait_pass();
-    check(pass_cycles < STAGE_ROWS + PASS_TAIL, $sformatf("empty re-pass took %0d cycles",
-                                                          pass_cycles));
+    check(pass_cycles < STAGE_ROWS + PASS_TAIL, $sformatf(
+          "empty re-pass took %0d cycles", pass_cycles));
     check(pass.col_nz[1] == flags_snapshot, "empty re-pass changed the bank's flags");
     fill_stage(2, 0, 20);
     run_pass(2, 1, '0, 1'b1, '0);
@@ -875,12 +900,14 @@ module tb;
     // updates, so that the next update of another column comes right after a zero write.
     ctx.bank <= bank_t'(0);
     wait_cycles(2);
-    flag_watch = 1'b1;
+    flag_watch  = 1'b1;
     flag_checks = flag_changes;
     for (int round = 0; round < 24; round++) begin
       automatic col_t first = col_t'($urandom_range(NUM_COLS - 1));
       automatic col_t second = col_t'((int'(first) + 1 + $urandom_range(NUM_COLS - 2)) % NUM_COLS);
-      automatic update_t update = '{row_t'($urandom_range(255)), first, gf_t'($urandom_range(255, 1))};
+      automatic
+      update_t
+      update = '{row_t'($urandom_range(255)), first, gf_t'($urandom_range(255, 1))};
       clear_queue.push_back(first);
       wait_cycles(12);
       update_queue.push_back(update);

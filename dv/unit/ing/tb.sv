@@ -288,8 +288,9 @@ module tb;
       int syndromes;
       syndromes = row_syndromes(m_bytes);
       m_stage_cand = 1'b0;
-      if (m_bad || syndromes != 0 || m_user[TU_FLAG_BIT] || m_stage_lost ||
-          m_stage_find(m_stage_slot, row) >= 0) begin
+      if (m_bad || syndromes != 0 || m_user[TU_FLAG_BIT] || m_stage_lost || m_stage_find(
+              m_stage_slot, row
+          ) >= 0) begin
         return;
       end
       entry = new();
@@ -313,7 +314,7 @@ module tb;
 
     function void release_stage(input int slot_index);
       StageRow kept[$];
-      release_pending = 1'b1;
+      release_pending   = 1'b1;
       slot.release_slot = slot_t'(slot_index);
       foreach (m_staged[i]) begin
         if (m_staged[i].slot != slot_index) begin
@@ -410,7 +411,7 @@ module tb;
       ModelBlock hit_block;
       ModelBlock closing[$];
       int distance;
-      hit_block   = null;
+      hit_block = null;
       m_completes = 1'b0;
       m_stage_cand = 1'b0;
       foreach (m_open[i]) begin
@@ -977,11 +978,11 @@ module tb;
     function void apply(input bit valid, input word_t data, input bit [15:0] keep, input bit last,
                         input bit [TUSER_W-1:0] user, input bit flush);
       port.tvalid = valid;
-      port.tdata  = data;
-      port.tkeep  = keep;
-      port.tlast  = last;
-      port.tuser  = user;
-      cfg.flush   = flush;
+      port.tdata = data;
+      port.tkeep = keep;
+      port.tlast = last;
+      port.tuser = user;
+      cfg.flush = flush;
       slot.release_valid = release_pending;
       release_pending = 1'b0;
       if (flush) begin
@@ -1045,8 +1046,8 @@ module tb;
     // one row on the read port, in any of its malformed forms
     task send_row(input int number, input int row, input row_kind_e kind = ROW_WELL,
                   input int errors = 0, input bit flag = 1'b0, input int gap_percent = 0,
-                  input int short_beats = 0, input int flush_beat = -1,
-                  input int hook_beat = -1, input int hook_kind = 0, input int hook_slot = 0);
+                  input int short_beats = 0, input int flush_beat = -1, input int hook_beat = -1,
+                  input int hook_kind = 0, input int hook_slot = 0);
       int bytes[NUM_COLS];
       word_t beats[$];
       bit [15:0] keeps[$];
@@ -1156,14 +1157,16 @@ module tb;
       check(count_discard == m_discard, $sformatf(
             "discarded beats %0d, expected %0d", count_discard, m_discard));
       if (strict) begin
-        check(slot.newest_valid == m_ref_valid &&
-              (!m_ref_valid || int'(slot.newest_block) == m_ref_block), $sformatf(
-              "newest block %0d valid %0d, expected %0d valid %0d",
-              slot.newest_block,
-              slot.newest_valid,
-              m_ref_block,
-              m_ref_valid
-              ));
+        check(
+            slot.newest_valid == m_ref_valid &&
+              (!m_ref_valid || int'(slot.newest_block) == m_ref_block),
+            $sformatf(
+            "newest block %0d valid %0d, expected %0d valid %0d",
+            slot.newest_block,
+            slot.newest_valid,
+            m_ref_block,
+            m_ref_valid
+            ));
         check(stat.rd_idle == (m_open.size() == 0), $sformatf(
               "rd_idle %0d with %0d blocks open", stat.rd_idle, m_open.size()));
       end
@@ -1473,8 +1476,12 @@ module tb;
           found++;
           where = m_stage_find(int'(stage.tag_slot[e]), int'(stage.tag_row[e]));
           if (where < 0) begin
-            check(1'b0, $sformatf("entry %0d holds slot %0d row %0d, which the model never staged",
-                                  e, stage.tag_slot[e], stage.tag_row[e]));
+            check(1'b0, $sformatf(
+                  "entry %0d holds slot %0d row %0d, which the model never staged",
+                  e,
+                  stage.tag_slot[e],
+                  stage.tag_row[e]
+                  ));
           end else begin
             for (int k = 0; k < NUM_SLICES; k++) begin
               stage_reads.push_back('{e, k, m_staged[where].words[k]});
