@@ -297,11 +297,12 @@ block is open. Should two open windows carry the same block number, the
 lower-numbered slot is taken. The row is staged once its syndromes are known,
 and only if the window of its slot stayed open from its first beat up to and
 including the fourth rising edge after its last beat, with no flush and no
-release of the slot in that time. The store is full when every entry holds a staged row or a
-late row still in flight, and this is judged at the first beat, so a row that
-finds the store full stays discarded even if an entry is freed before its last
-beat. A second copy of a staged row is judged against the rows staged when the
-second copy ends.
+release of the slot in that time. The store is full when every entry holds a
+staged row or a late row still in flight. This is judged at the first beat,
+and an entry freed by a release or a discarded row can be taken from the
+second cycle after, so a row that finds the store full stays discarded even if
+an entry is freed before its last beat. A second copy of a staged row is
+judged against the rows staged when the second copy ends.
 
 A block whose decode ends failed (not early) is held in its slot until its
 staging window closes. The drain does not take it, and blocks behind it wait
