@@ -217,6 +217,11 @@ Memories
      - 704 words of 128 bits in 256 x 128 macros, tags in flops
    * - Rewrite queue
      - 64 x 27 bits (slot, block, row)
+   * - Staging store
+     - 64 x 176 bytes
+     - four 256 x 128 macros, 16 entries each, 11 of 16 words used
+   * - Re-pass row syndromes
+     - 256 x 16 bits
      - flops
 
 Every array over 4,096 bits sits behind the RAM wrapper, sam_ram_sp, which

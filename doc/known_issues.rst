@@ -56,7 +56,10 @@ Features not built
        ports are held idle and MODE = write accepts no host data. Design
        review DR11 is open with it.
    * - Rewritten rows on read (interface specification, Rewritten rows)
-     - Not built. Late rows are discarded. Design review R3.
+     - Partly built. Ingest stages late rows and the syndrome store runs the
+       re-pass, both tested at unit level. The sequencer's hold and windows,
+       and the wiring of the staging and write-back ports in the top level,
+       are not in yet, so no top-level test covers them. Design review R3.
 
 Weaknesses
 ----------
@@ -101,6 +104,16 @@ Weaknesses
        the row has been sent. An exact copy of a row of the block being
        written, arriving before the row itself is sent, would mark it
        verified. A real verify head cannot return a row before it is written.
+   * - Re-pass preconditions not checked
+     - The syndrome store copies and reads the slot as it finds it. It does
+       not check that every correction of the first decode has been written
+       to the buffer, or that the block's staging window stays closed during
+       the copy. Both are the sequencer's to ensure (interface specification,
+       Rewritten rows).
+   * - Staging store size
+     - The 64 rows of 11 words sit in four 256 x 128 macros, one 16-word
+       block per row, so 5 of every 16 words are unused. The fixed macro
+       shapes offer no closer fit.
 
 Checks outside CI or incomplete
 -------------------------------
@@ -124,12 +137,13 @@ Checks outside CI or incomplete
        Nothing lost in the syndrome updates and progress within a bound have
        no proof yet.
    * - Mutants
-     - A run outside CI killed 27 of the 30 rows. Survivors: M17 (buffer
-       drain word default, probably equivalent), M19 (syndrome store update
-       flag, needs a test). M12 (register read default) is now killed by the
-       register unit test's read of BSQ_POP. The line of M10 (counter read
-       decode) is gone since the register map grew, so the row must be
-       pruned and the register unit drawn again.
+     - A run outside CI killed 27 of the 30 rows. Survivors then: M12, M17
+       and M19. M12 (register read default) is now killed by the register
+       unit test's read of BSQ_POP, and M19 (syndrome store update flag) by
+       the syndrome store unit test's flag check. M17 (buffer drain word
+       default) is thought equivalent. The line of M10 (counter read decode)
+       is gone since the register map grew, so the register unit is drawn
+       again.
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their

@@ -25,6 +25,7 @@ rtl/ing/sam_ing_pool.sv
 rtl/ing/sam_ing_rst.sv
 rtl/ing/sam_ing_syn.sv
 rtl/ing/sam_ing_walk.sv
+rtl/ing/sam_ing_stage.sv
 rtl/ing/sam_ing.sv
 rtl/dtd/sam_dtd.sv
 rtl/buf/sam_buf_bank.sv
@@ -32,6 +33,8 @@ rtl/buf/sam_buf_corr.sv
 rtl/buf/sam_buf.sv
 rtl/csyn/sam_csyn_horner.sv
 rtl/csyn/sam_csyn_job.sv
+rtl/csyn/sam_csyn_copy.sv
+rtl/csyn/sam_csyn_rowsyn.sv
 rtl/csyn/sam_csyn_pass.sv
 rtl/csyn/sam_csyn_upd.sv
 rtl/csyn/sam_csyn.sv
