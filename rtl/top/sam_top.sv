@@ -108,7 +108,9 @@ module sam_top
       .slot(slot_bus.ingest),
       .dtd(dtd.ingest),
       .cfg(cfg.sink),
-      .stat(stat.ingest)
+      .stat(stat.ingest),
+      .stage(stage.server),
+      .rst_wr(rst_wr.server)
   );
 
   sam_dtd u_dtd (
@@ -139,7 +141,9 @@ module sam_top
       .req(colreq.sink),
       .job(coljob.source),
       .verdict(verdict.sink),
-      .row_corr(row_corr_syn.sink)
+      .row_corr(row_corr_syn.sink),
+      .stage(stage.client),
+      .rst_wr(rst_wr.client)
   );
 
   // column decoder
