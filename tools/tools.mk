@@ -25,7 +25,7 @@ SLOW_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
 MACRO_LIBS = $(foreach macro,$(RAM_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-.PHONY: elab synth pnr tools-check
+.PHONY: elab synth pnr tools-check gl-test gl-xreset
 
 # whole-design lint for latches, loops and bad drivers
 elab:
@@ -56,5 +56,31 @@ pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
 pnr-unit-%: synth-unit-%
 	@bash tools/pnr.sh $* sam_$* $(SYNTH_DIR)/$* $(PNR_DIR)/$* $(LAYOUT_CONFIG) $(JOBS) \
 	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" $(EQ_BUDGET_S) $(RTL_F)
+
+# Gate-level runs of the whole-design netlist, outside CI
+GL_DIR := $(BUILD)/gl
+GL_NETLIST := $(SYNTH_DIR)/$(TOP).v
+GL_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_WRAPPER := dv/gl/sam_top.sv
+GL_TEST ?= clean
+GL_BLOCKS ?= 2
+GL_SEED ?= 1
+GL_XRESET_ARGS ?= +seed=5 +blocks=0 +regs +hout_ready=100 +sts_ready=100
+GL_LISTS = $(GL_WRAPPER) $(RTL_F) $(MODELS_F) rtl/sam_checkers.f dv/tb/tb.f dv/model $(GL_SEED)
+
+# netlist again only when the design or the synthesis settings change
+$(GL_NETLIST): $(filter %.sv %.v,$(shell cat $(RTL_F) 2>/dev/null)) $(RTL_F) $(SDC) tools/synth.sh tools/synth.tcl
+	@$(MAKE) --no-print-directory synth
+
+# one top-level test on the netlist, with a short block count
+gl-test: $(GL_NETLIST)
+	@test -f dv/tests/$(GL_TEST).test || { echo "gl-test: no test dv/tests/$(GL_TEST).test"; exit 1; }
+	@bash tools/gl.sh gl-test $(GL_NETLIST) $(GL_DIR)/test "$(GL_CELL_DIR)" $(TOP) $(GL_LISTS) \
+	  +test=gl-$(GL_TEST) $$(sed 's/+blocks=[0-9]*//' dv/tests/$(GL_TEST).test) +blocks=$(GL_BLOCKS)
+
+# the netlist from unknown registers through reset, with the register checks and no traffic
+gl-xreset: $(GL_NETLIST)
+	@bash tools/gl.sh gl-xreset $(GL_NETLIST) $(GL_DIR)/xreset "$(GL_CELL_DIR)" $(TOP) $(GL_LISTS) \
+	  +test=gl-xreset $(GL_XRESET_ARGS)
 
 -include formal/formal.mk
