@@ -915,3 +915,8 @@ rewrites and staged rows are lost without a descriptor.
 No port accepts a transfer while ``rst_n`` is low: rd_tready, vfy_tready,
 hin_tready and pready are low, and hout_tvalid, sts_tvalid and wr_tvalid are
 low. Every port accepts a transfer in the first cycle after reset ends.
+
+Because the reset is synchronous, these values hold from the first rising
+edge of ``clk`` with ``rst_n`` low, even when every register starts unknown.
+From that edge on, every TVALID, TREADY and TLAST, pready, pslverr and irq is
+0 or 1 in every cycle, in reset and after it.

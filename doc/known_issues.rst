@@ -113,6 +113,13 @@ Checks outside CI or incomplete
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their
-       RTL. No layout of the whole design, and no gate-level run of the
-       synthesized netlist from X, has been done.
+       RTL. No layout of the whole design has been done.
+   * - Gate level
+     - ``make gl-test`` and ``make gl-xreset`` run the whole-design netlist
+       from unknown registers, outside CI. Both passed on the read path: the
+       clean channel over two blocks (40,584 cycles, no difference from the
+       RTL copy), and the reset, register and error-response checks with
+       every control output known from the first reset edge. Internal
+       events are checked on an RTL copy only, and no cell timing is
+       simulated.
 

@@ -91,6 +91,14 @@ Running the tests
    * - ``make model-check``
      - Model self-test, and the encoders and column decoder against galois
        and reedsolo
+   * - ``make gl-test``
+     - Outside CI. The clean-channel test with two blocks on the synthesized
+       netlist in the simulator, from unknown registers, each output compared
+       with an RTL copy in every cycle
+   * - ``make gl-xreset``
+     - Outside CI. The synthesized netlist from unknown registers through a
+       10-cycle reset, the register reset values and error responses, with
+       every control output known from the first reset edge
 
 A top-level test is a line of plusargs in ``dv/tests/NAME.test``, with its own
 fixed seed. The build goes to ``build/tb``, and you can move it with
@@ -402,6 +410,11 @@ Not covered
      - Unit test ``csr`` only.
    * - MODE change with slots busy
      - Only the change while idle is tested.
+   * - Gate level
+     - The netlist is checked at its ports only, against the model, against
+       an RTL copy in every cycle and for unknown control outputs. The probe
+       and every bound checker watch the RTL copy. No cell timing is
+       simulated (``tools/README.rst``).
    * - Host data right after reset
      - ``hout`` and ``sts`` are ready in the first cycle, but no block has
        drained yet, so no beat is transferred.

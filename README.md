@@ -63,6 +63,8 @@ make test        # model cross-check, unit tests and short top-level tests
 make lint        # Verilator -Wall and slang on the design
 make elab        # synthesis lint: no latch, loop, undriven or multiply driven net
 make test-top-long   # 64-block streams and target measurements
+make gl-test     # clean-channel test on the synthesized netlist, outside CI
+make gl-xreset   # synthesized netlist from unknown registers through reset
 ```
 
 ## Measured results
