@@ -75,15 +75,17 @@ expand_list() {
 }
 
 # Rename the RTL top, and point its bindings at the renamed copy
+copies=0
 retarget() {
   local source=$1
   local copy
+  copies=$((copies + 1))
   if grep -q "^[[:space:]]*module[[:space:]]\+${top}\b" "$source"; then
-    copy="$work/$(basename "${source%.*}")_rtl.sv"
+    copy="$work/${top}_rtl.sv"
     sed "s/^\([[:space:]]*module[[:space:]]\+\)${top}\b/\1${top}_rtl/" "$source" >"$copy"
     echo "$copy"
   elif grep -q "^[[:space:]]*bind[[:space:]]\+${top}\b" "$source"; then
-    copy="$work/$(basename "${source%.*}")_rtl.sv"
+    copy="$work/bind_${copies}_$(basename "${source%.*}").sv"
     sed "s/^\([[:space:]]*bind[[:space:]]\+\)${top}\b/\1${top}_rtl/" "$source" >"$copy"
     echo "$copy"
   else
