@@ -83,6 +83,14 @@ Weaknesses
        high, and the registers change the mode on ``stat.idle`` alone. Until
        the registers drive ``mode_pending`` and wait for ``stat.enc_idle``, a
        mode change can cut a block in the encoder.
+   * - Detector checker after a one-cycle reset from unknown state
+     - In a four-state run that starts unknown and holds ``rst_n`` low for
+       one cycle (``+short_reset``), ``a_change_on_row`` of the detector
+       checker fails for all 32 tracks at the edge that ends reset. The dead
+       states go from unknown to 0 there, and ``disable iff (!rst_n)`` no
+       longer holds because the testbench raises ``rst_n`` at that edge. The
+       design is not at fault (the netlist's outputs match the RTL). The
+       gate-level runs use the 10-cycle reset.
 
 Checks outside CI or incomplete
 -------------------------------
