@@ -125,9 +125,12 @@ Checks outside CI or incomplete
    * - Gate level
      - ``make gl-test`` and ``make gl-xreset`` run the whole-design netlist
        from unknown registers, outside CI. Both passed on the read path: the
-       clean channel over two blocks (40,584 cycles, no difference from the
-       RTL copy), and the reset, register and error-response checks with
-       every control output known from the first reset edge. Internal
+       clean channel over two blocks (40,584 cycles) and over the six blocks
+       of ``clean.test`` (110,408 cycles), the ``corrections`` channel over
+       two blocks (194 row and 238 column corrections), each with no
+       difference from the RTL copy, and the reset, register and
+       error-response checks with every control output known from the first
+       reset edge. No write-path traffic has run on the netlist, internal
        events are checked on an RTL copy only, and no cell timing is
        simulated.
 
