@@ -114,6 +114,14 @@ Weaknesses
      - The 64 rows of 11 words sit in four 256 x 128 macros, one 16-word
        block per row, so 5 of every 16 words are unused. The fixed macro
        shapes offer no closer fit.
+   * - Detector checker after a one-cycle reset from unknown state
+     - In a four-state run that starts unknown and holds ``rst_n`` low for
+       one cycle (``+short_reset``), ``a_change_on_row`` of the detector
+       checker fails for all 32 tracks at the edge that ends reset. The dead
+       states go from unknown to 0 there, and ``disable iff (!rst_n)`` no
+       longer holds because the testbench raises ``rst_n`` at that edge. The
+       design is not at fault (the netlist's outputs match the RTL). The
+       gate-level runs use the 10-cycle reset.
 
 Checks outside CI or incomplete
 -------------------------------
@@ -147,6 +155,16 @@ Checks outside CI or incomplete
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their
-       RTL. No layout of the whole design, and no gate-level run of the
-       synthesized netlist from X, has been done.
+       RTL. No layout of the whole design has been done.
+   * - Gate level
+     - ``make gl-test`` and ``make gl-xreset`` run the whole-design netlist
+       from unknown registers, outside CI. Both passed on the read path: the
+       clean channel over two blocks (40,584 cycles) and over the six blocks
+       of ``clean.test`` (110,408 cycles), the ``corrections`` channel over
+       two blocks (194 row and 238 column corrections), each with no
+       difference from the RTL copy, and the reset, register and
+       error-response checks with every control output known from the first
+       reset edge. No write-path traffic has run on the netlist, internal
+       events are checked on an RTL copy only, and no cell timing is
+       simulated.
 
