@@ -142,6 +142,9 @@ Memories
    * - Descriptor queue
      - 16 x 1,024 bits
      - one 64 x 256 macro
+   * - Finished descriptors, one per slot
+     - 6 x 1,024 bits
+     - one 64 x 256 macro in the sequencer
    * - Working row table
      - 256 x 16 bits
      - flops

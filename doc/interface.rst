@@ -259,6 +259,24 @@ syndrome banks.
      - Discarded and counted (late row), whether or not the block still holds a
        slot
 
+The sequencer keeps blocks in open order in a queue of 16 entries, one for
+each slot-holding block and one for each drop record, from the opening until
+the descriptor is handed to the drain. The queue can fill only while the host
+stalls with all six slots held and flushes split the drops into separate
+records. While it is full, a block that opens is dropped even when a slot is
+free, and a drop that cannot join the open drop record starts a spill record
+outside the queue. Every later drop joins the spill record, across flushes,
+and no block is given a slot until the record has entered the queue at the
+first free entry. It is then sent in order like any other drop record, with
+the number of its first block and its count, so every block is still
+accounted for in order. The count of a drop record saturates at 65,535, and
+CNT_DROPPED still counts every dropped block.
+
+Preemption takes the block in the decoder only when no block that opened
+before it still holds a slot. A block that decodes behind a held block (see
+Rewritten rows) is therefore never preempted, and a re-decode of the oldest
+block can be.
+
 An early end is taken only at a pass boundary, before post-processing could
 start. The ended block's content equals the reference state after its h
 half-iterations. A block ended with all syndromes zero is still reported clean.
@@ -316,6 +334,23 @@ replaced rows, and reports the fresh decode (h, flags and maps). A block is
 decoded again at most once. The staging rows of a block are released when its
 window closes without a re-decode, or when its re-decode's syndrome pass has
 copied them.
+
+The following rules complete the ones above.
+
+* No window opens for a block that was filling when a flush was written (its
+  close follows the flush), for a block that closes while a mode change is
+  pending, or with HOLD = 0.
+* A window that closes before the decode ends does not hold the block. When
+  that decode ends failed and not early, its re-pass is requested at once,
+  because rows may have been staged before the close.
+* A re-pass takes the next free syndrome bank and the pass engine ahead of
+  the in-order syndrome pass, and a re-decode takes the decoder ahead of the
+  next in-order block. Neither interrupts a pass or a decode that has
+  started.
+* A held block whose re-pass replaced no row sends the descriptor of its
+  first decode, with REDECODED clear and a replaced count of 0.
+* CNT_REDECODED and IRQ REDECODED count a block when its second decode
+  starts.
 
 Drain and descriptors
 ~~~~~~~~~~~~~~~~~~~~~

@@ -221,7 +221,11 @@ Unit tests
        rate, reset
    * - seq
      - Passes, erasures, post-processing, cap, deadline, preemption, stream,
-       reset, throughput
+       reset, throughput, a full order queue with its spill record, holds of
+       failed blocks (window closed by a newer block, a flush, a mode change,
+       the HOLD bound and full slots), re-passes with and without replaced
+       rows, re-decodes and their descriptors, blocks decoded behind a held
+       block, HOLD = 0, and a stream with holds
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr

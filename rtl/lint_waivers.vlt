@@ -3,3 +3,6 @@
 // package constants are shared by all units and not every unit uses each
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/sam_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/sam_gf_tables_pkg.sv"
+// slot and release flags read only by the bound sequencer checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sam_seq_slots.sv" -match "*redo_state*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sam_seq_hold.sv" -match "*release_wait*"

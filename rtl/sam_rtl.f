@@ -50,6 +50,8 @@ rtl/seq/sam_seq_ffs.sv
 rtl/seq/sam_seq_pass.sv
 rtl/seq/sam_seq_post.sv
 rtl/seq/sam_seq_slots.sv
+rtl/seq/sam_seq_hold.sv
+rtl/seq/sam_seq_store.sv
 rtl/seq/sam_seq.sv
 rtl/out/sam_out_pack.sv
 rtl/out/sam_out_queue.sv

@@ -28,12 +28,26 @@ module sam_seq
   logic                  dec_take;
   logic                  dec_end;
   logic                  dec_finish;
+  logic                  dec_redo;
+  logic                  finishing;
   logic                  preempt_req;
   row_map_t              slot_missing;
   track_map_t            slot_mask;
   logic                  slot_erase_off;
   blk_t                  slot_block;
   row_map_t              slot_exact;
+  logic                  slot_redecoded;
+  logic        [    6:0] slot_replaced;
+
+  // staging windows and holds
+  logic                  window         [NUM_SLOTS];
+  logic                  eligible       [NUM_SLOTS];
+  logic                  held           [NUM_SLOTS];
+  logic                  filling        [NUM_SLOTS];
+  logic                  redo_done;
+  slot_t                 redo_slot;
+  logic                  fin_failed;
+  logic                  fin_early;
 
   // drain head
   logic                  head_valid;
@@ -41,6 +55,7 @@ module sam_seq
   slot_t                 head_slot;
   blk_t                  head_block;
   blk_t                  head_count;
+  logic                  head_ended;
   logic                  hand;
 
   // erased rows
@@ -81,10 +96,12 @@ module sam_seq
   logic                  end_deadline;
   col_map_t              bank_col_nz;
 
-  // finished descriptor
-  logic                  done_valid_q;
-  slot_t                 done_slot_q;
-  desc_t                 done_desc_q;
+  // finished descriptors
+  logic                  write_done;
+  logic                  out_valid;
+  logic                  out_drop;
+  slot_t                 out_slot;
+  desc_t                 out_desc;
   desc_t                 block_desc;
   desc_t                 drop_desc;
   logic                  desc_fire;
@@ -98,6 +115,7 @@ module sam_seq
   logic                  preempt_q;
   logic                  deadline_q;
   logic                  erase_off_q;
+  logic                  redecoded_q;
 
   sam_seq_slots u_slots (
       .clk(clk),
@@ -115,20 +133,33 @@ module sam_seq
       .close_exact(slot.close_exact),
       .close_mask(slot.close_mask),
       .close_erase_off(slot.close_erase_off),
+      .window(window),
+      .eligible(eligible),
+      .held(held),
+      .filling(filling),
+      .redo_done(redo_done),
+      .redo_slot(redo_slot),
       .start_valid(pass.start_valid),
       .start_slot(pass.start_slot),
       .start_bank(pass.start_bank),
       .start_missing(pass.start_missing),
+      .start_redo(pass.start_redo),
+      .start_exact(pass.start_exact),
       .start_ready(pass.start_ready),
       .pass_done(pass.done),
       .pass_done_bank(pass.done_bank),
+      .pass_done_redo(pass.done_redo),
+      .pass_done_replaced(pass.done_replaced),
       .bank_done(bank_done),
       .dec_avail(dec_avail),
       .dec_slot(dec_slot),
       .dec_bank(dec_bank),
+      .dec_redo(dec_redo),
       .dec_take(dec_take),
       .dec_end(dec_end),
       .dec_finish(dec_finish),
+      .fin_failed(fin_failed),
+      .fin_early(fin_early),
       .ctx_slot(ctx_slot),
       .ctx_bank(ctx_bank),
       .ctx_missing(slot_missing),
@@ -136,17 +167,50 @@ module sam_seq
       .ctx_erase_off(slot_erase_off),
       .ctx_block(slot_block),
       .ctx_exact(slot_exact),
+      .ctx_redecoded(slot_redecoded),
       .preempt_req(preempt_req),
       .head_valid(head_valid),
       .head_drop(head_drop),
       .head_slot(head_slot),
       .head_block(head_block),
       .head_count(head_count),
+      .head_ended(head_ended),
       .hand(hand),
       .free_valid(desc.free_valid),
       .free_slot_ret(desc.free_slot),
       .free_slots(stat.free_slots),
       .idle(stat.idle)
+  );
+
+  sam_seq_hold u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_cycles(cfg.hold_cycles),
+      .flush(cfg.flush),
+      .mode_pending(cfg.mode_pending),
+      .newest_valid(slot.newest_valid),
+      .newest_block(slot.newest_block),
+      .close_valid(slot.close_valid),
+      .close_slot(slot.close_slot),
+      .close_block(slot.close_block),
+      .stage_open(slot.stage_open),
+      .stage_block(slot.stage_block),
+      .release_valid(slot.release_valid),
+      .release_slot(slot.release_slot),
+      .held(held),
+      .filling(filling),
+      .free_count(stat.free_slots),
+      .window(window),
+      .eligible(eligible),
+      .dec_finish(dec_finish),
+      .ctx_slot(ctx_slot),
+      .fin_failed(fin_failed),
+      .fin_early(fin_early),
+      .ctx_redecoded(slot_redecoded),
+      .redo_done(redo_done),
+      .redo_slot(redo_slot),
+      .redo_replaced(pass.done_replaced),
+      .ctx_replaced(slot_replaced)
   );
 
   sam_seq_ctx u_ctx (
@@ -177,7 +241,8 @@ module sam_seq
       .dec_take(dec_take),
       .dec_end(dec_end),
       .dec_finish(dec_finish),
-      .desc_free(!done_valid_q),
+      .finishing(finishing),
+      .desc_free(write_done),
       .preempt_req(preempt_req),
       .ctx_start(ctx_start),
       .ctx_done(ctx_done),
@@ -262,11 +327,13 @@ module sam_seq
     block_desc[DB_REREAD] = flag_preempt || flag_deadline || flag_undecoded;
     block_desc[DB_ERASE_OFF] = slot_erase_off;
     block_desc[DB_UNDECODED] = flag_undecoded;
+    block_desc[DB_REDECODED] = slot_redecoded;
     block_desc[DB_H_LSB+:HW] = h;
     block_desc[DB_PP_LSB+:PPW] = pp_rounds;
     block_desc[DB_MASK_LSB+:NUM_TRACKS] = slot_mask;
     block_desc[DB_EPS_LSB+:EPS_W] = eps;
     block_desc[DB_MISSING_LSB+:EPS_W] = missing_count;
+    block_desc[DB_REPLACED_LSB+:7] = slot_replaced;
     block_desc[DB_ROW_FAIL_LSB+:NUM_ROWS] = rowres.row_nz;
     block_desc[DB_COL_FAIL_LSB+:NUM_COLS] = bank_col_nz;
     block_desc[DB_COL_ANCHOR_LSB+:NUM_COLS] = anchor;
@@ -282,27 +349,33 @@ module sam_seq
     drop_desc[DB_COUNT_LSB+:16] = head_count;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      done_valid_q <= 1'b0;
-      done_slot_q  <= '0;
-      done_desc_q  <= '0;
-    end else begin
-      if (dec_finish) begin
-        done_valid_q <= 1'b1;
-        done_slot_q  <= ctx_slot;
-        done_desc_q  <= block_desc;
-      end else if (desc_fire && !head_drop) begin
-        done_valid_q <= 1'b0;
-      end
-    end
-  end
+  assign fin_failed = block_desc[DB_FAILED];
+  assign fin_early  = flag_preempt || flag_deadline;
 
-  // hand entries to the drain in block order
-  assign desc.valid = head_valid && (head_drop || (done_valid_q && (done_slot_q == head_slot)));
-  assign desc.is_drop = head_drop;
-  assign desc.slot = head_drop ? slot_t'(0) : head_slot;
-  assign desc.desc = head_drop ? drop_desc : done_desc_q;
+  sam_seq_store u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_active(finishing),
+      .write_slot(ctx_slot),
+      .write_desc(block_desc),
+      .write_done(write_done),
+      .load_request(head_valid && (head_drop || head_ended)),
+      .load_drop(head_drop),
+      .load_slot(head_slot),
+      .drop_desc(drop_desc),
+      .taken(desc_fire),
+      .out_valid(out_valid),
+      .out_drop(out_drop),
+      .out_slot(out_slot),
+      .out_desc(out_desc)
+  );
+
+  // Hand entries to the drain in block order, from registers so that the ready of the drain
+  // meets no wide select.
+  assign desc.valid = out_valid;
+  assign desc.is_drop = out_drop;
+  assign desc.slot = out_slot;
+  assign desc.desc = out_desc;
   assign desc_fire = desc.valid && desc.ready;
   assign hand = desc_fire;
 
@@ -317,17 +390,19 @@ module sam_seq
       preempt_q <= 1'b0;
       deadline_q <= 1'b0;
       erase_off_q <= 1'b0;
+      redecoded_q <= 1'b0;
     end else begin
+      // The record follows the head every cycle and counts only with its valid, which keeps
+      // the hand-off handshake off 128 enables.
       rec_valid_q <= desc_fire;
-      if (desc_fire) begin
-        rec_q <= desc.desc[127:0];
-      end
+      rec_q <= out_desc[127:0];
       row_corr_num_q <= 2'(row_corr.valid && row_corr.ready);
       col_corr_num_q <= (verdict.valid && verdict.ok) ? verdict.num_corr : '0;
       drop_block_q <= slot.drop;
       preempt_q <= end_preempt;
       deadline_q <= end_deadline;
       erase_off_q <= slot.close_valid && slot.close_erase_off;
+      redecoded_q <= dec_take && dec_redo;
     end
   end
 
@@ -339,10 +414,12 @@ module sam_seq
   assign stat.preempt = preempt_q;
   assign stat.deadline = deadline_q;
   assign stat.erase_off = erase_off_q;
+  assign stat.redecoded = redecoded_q;
 
   // inputs the sequencer does not use
   logic unused;
-  assign unused = ^{slot.alloc_block, cfg.mode_write, cfg.dtd_window, cfg.dtd_dead_thr,
+  assign unused = ^{slot.alloc_block, cfg.mode_write, cfg.wr_block, cfg.wr_block_we,
+                    cfg.retry_limit, cfg.vfy_timeout, cfg.dtd_window, cfg.dtd_dead_thr,
                     cfg.dtd_live_thr, cfg.dtd_restart, col_corr.slot, col_corr.col,
                     col_corr.value, row_corr.slot, row_corr.row, row_corr.value, rowres.row,
                     rowres.failing};

@@ -15,6 +15,23 @@ module sam_seq_checker
     input slot_t             start_slot,
     input bank_t             start_bank,
     input row_map_t          start_missing,
+    input logic              start_redo,
+    input row_map_t          start_exact,
+    input logic              done,
+    input logic              done_redo,
+    input row_map_t          done_replaced,
+    // staging windows
+    input logic              stage_open      [NUM_SLOTS],
+    input logic              release_valid,
+    input slot_t             release_slot,
+    input logic [DEADLINE_W-1:0] hold_cycles,
+    input logic              held_slot       [NUM_SLOTS],
+    input logic              redo_slot       [NUM_SLOTS],
+    input logic              redecoded_slot  [NUM_SLOTS],
+    input logic              head_ended,
+    input logic              free_valid,
+    input slot_t             free_slot,
+    input logic              release_wait    [NUM_SLOTS],
     // context
     input logic              ctx_active,
     input slot_t             ctx_slot,
@@ -49,6 +66,9 @@ module sam_seq_checker
     input slot_t             desc_slot,
     input desc_t             desc_desc,
     input logic        [4:0] queue_level,
+    input logic              queue_push,
+    input logic              queue_pop,
+    input logic              spill_valid,
     input hcount_t           h,
     input hcount_t           cap
 );
@@ -71,7 +91,19 @@ module sam_seq_checker
       start_bank
   ) && $stable(
       start_missing
+  ) && $stable(
+      start_redo
+  ) && $stable(
+      start_exact
   ));
+
+  // a re-pass answer comes with a pass end, and replaces only rows not exact at arrival
+  a_done_redo :
+  assert property (done_redo |-> done);
+  a_done_replaced :
+  assert property (!done_redo |-> (done_replaced == '0));
+  a_redo_once :
+  assert property (start_valid && start_redo |-> !redecoded_slot[start_slot]);
   a_colreq_hold :
   assert property (colreq_valid && !colreq_ready |=> colreq_valid && $stable(colreq_col));
   a_rowjob_hold :
@@ -139,9 +171,29 @@ module sam_seq_checker
   a_rowres_job :
   assert property (rowres_valid |-> (rows_out != '0));
 
-  // order queue bound: six slots and a drop record around each
+  // Order queue: never past its 16 entries, no push when full, and no block offered a slot
+  // while the queue or the spill record leaves it no room.
   a_queue_bound :
-  assert property (queue_level <= 5'd13);
+  assert property (queue_level <= 5'd16);
+  a_queue_no_push_full :
+  assert property ((queue_level == 5'd16) && !queue_pop |-> !queue_push);
+  a_queue_free_room :
+  assert property (free_ok |-> (queue_level < 5'd16) && !spill_valid);
+
+  // staging windows stay shut with HOLD = 0, and a held block is never handed
+  a_stage_off :
+  assert property ((hold_cycles == '0) |-> !(stage_open[0] || stage_open[1] || stage_open[2] ||
+                                              stage_open[3] || stage_open[4] || stage_open[5]));
+  a_desc_ended :
+  assert property (desc_valid && !desc_is_drop |-> head_ended);
+  a_held_not_handed :
+  assert property (desc_valid && !desc_is_drop |-> !held_slot[desc_slot] && !redo_slot[desc_slot]);
+  a_release_slot :
+  assert property (release_valid |-> (release_slot < slot_t'(NUM_SLOTS)));
+
+  // staged rows are given back before their slot is freed
+  a_release_before_free :
+  assert property (free_valid |-> !release_wait[free_slot]);
 
   // the half-iteration count never passes a fixed cap
   a_cap :

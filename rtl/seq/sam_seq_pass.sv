@@ -15,6 +15,7 @@ module sam_seq_pass
     output logic                                 dec_take,
     output logic                                 dec_end,
     output logic                                 dec_finish,
+    output logic                                 finishing,
     input  logic                                 desc_free,
     input  logic                                 preempt_req,
     // erased rows
@@ -517,6 +518,7 @@ module sam_seq_pass
   assign dec_take = (state_q == DEC_IDLE) && dec_avail;
   assign dec_end = (action == ACT_END);
   assign dec_finish = (state_q == DEC_HAND) && desc_free;
+  assign finishing = (state_q == DEC_HAND);
   assign ctx_start = ctx_start_q;
   assign ctx_active = ctx_active_q;
   assign ctx_slot = ctx_slot_q;

@@ -19,22 +19,36 @@ module sam_seq_slots
     input  row_map_t         close_exact,
     input  track_map_t       close_mask,
     input  logic             close_erase_off,
+    // staging windows
+    input  logic             window         [NUM_SLOTS],
+    input  logic             eligible       [NUM_SLOTS],
+    output logic             held           [NUM_SLOTS],
+    output logic             filling        [NUM_SLOTS],
+    output logic             redo_done,
+    output slot_t            redo_slot,
     // syndrome pass
     output logic             start_valid,
     output slot_t            start_slot,
     output bank_t            start_bank,
     output row_map_t         start_missing,
+    output logic             start_redo,
+    output row_map_t         start_exact,
     input  logic             start_ready,
     input  logic             pass_done,
     input  bank_t            pass_done_bank,
+    input  logic             pass_done_redo,
+    input  row_map_t         pass_done_replaced,
     output logic             bank_done      [NUM_BANKS],
     // decoder
     output logic             dec_avail,
     output slot_t            dec_slot,
     output bank_t            dec_bank,
+    output logic             dec_redo,
     input  logic             dec_take,
     input  logic             dec_end,
     input  logic             dec_finish,
+    input  logic             fin_failed,
+    input  logic             fin_early,
     input  slot_t            ctx_slot,
     input  bank_t            ctx_bank,
     output row_map_t         ctx_missing,
@@ -42,6 +56,7 @@ module sam_seq_slots
     output logic             ctx_erase_off,
     output blk_t             ctx_block,
     output row_map_t         ctx_exact,
+    output logic             ctx_redecoded,
     output logic             preempt_req,
     // drain
     output logic             head_valid,
@@ -49,6 +64,7 @@ module sam_seq_slots
     output slot_t            head_slot,
     output blk_t             head_block,
     output blk_t             head_count,
+    output logic             head_ended,
     input  logic             hand,
     input  logic             free_valid,
     input  slot_t            free_slot_ret,
@@ -60,15 +76,20 @@ module sam_seq_slots
   localparam int QUEUE_DEPTH = 16;
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
 
-  typedef enum logic [2:0] {
-    SLOT_FREE,
-    SLOT_FILL,
-    SLOT_CLOSED,
-    SLOT_PASS,
-    SLOT_WAIT,
-    SLOT_DECODE,
-    SLOT_END,
-    SLOT_HANDED
+  typedef enum logic [3:0] {
+    SLOT_FREE   = 4'd0,
+    SLOT_FILL   = 4'd1,
+    SLOT_CLOSED = 4'd2,
+    SLOT_PASS   = 4'd3,
+    SLOT_WAIT   = 4'd4,
+    SLOT_DECODE = 4'd5,
+    SLOT_ENDING = 4'd6,
+    SLOT_HANDED = 4'd7,
+    SLOT_END    = 4'd8,
+    SLOT_HELD   = 4'd9,
+    SLOT_REDO   = 4'd10,
+    SLOT_REPASS = 4'd11,
+    SLOT_REWAIT = 4'd12
   } slot_state_e;
 
   typedef logic [PTR_W:0] ptr_t;
@@ -82,6 +103,8 @@ module sam_seq_slots
   logic                        erase_off_q   [  NUM_SLOTS];
   blk_t                        block_q       [  NUM_SLOTS];
   bank_t                       bank_q        [  NUM_SLOTS];
+  ptr_t                        pos_q         [  NUM_SLOTS];
+  logic                        redecoded_q   [  NUM_SLOTS];
   logic                        free_ok_q;
   slot_t                       free_slot_q;
 
@@ -99,37 +122,79 @@ module sam_seq_slots
   ptr_t                        pass_ptr_q;
   ptr_t                        tail_q;
   logic                        drop_open_q;
+  blk_t                        last_count_q;
+
+  // drop record waiting for room in the queue
+  logic                        spill_valid_q;
+  logic                        spill_open_q;
+  blk_t                        spill_block_q;
+  blk_t                        spill_count_q;
 
   // syndrome pass request
   logic                        start_valid_q;
   slot_t                       start_slot_q;
   bank_t                       start_bank_q;
+  logic                        start_redo_q;
 
   logic        [NUM_SLOTS-1:0] free_now;
   logic        [NUM_SLOTS-1:0] free_next;
   logic        [          2:0] free_count;
   logic                        any_decode;
-  logic                        any_after;
+  logic                        older_busy;
+  ptr_t                        decode_offset;
   ptr_t                        last_ptr;
+  ptr_t                        level;
+  ptr_t                        level_next;
+  logic                        queue_full;
   logic        [    PTR_W-1:0] head_index;
   logic        [    PTR_W-1:0] dec_index;
   logic        [    PTR_W-1:0] pass_index;
   logic        [    PTR_W-1:0] tail_index;
   logic        [    PTR_W-1:0] last_index;
   logic                        merge_drop;
+  logic                        drop_merge;
+  logic                        drop_new;
+  logic                        drop_spill;
+  logic                        spill_push;
+  logic                        spill_next;
+  logic                        push;
   logic                        pass_skip;
   logic                        pass_request;
   logic                        pass_closed;
+  logic                        redo_any;
+  slot_t                       redo_pick;
+  logic                        redo_request;
+  logic                        rewait_any;
+  slot_t                       rewait_pick;
   logic                        dec_skip;
+  logic                        order_avail;
   logic                        start_fire;
   logic                        bank_free;
   bank_t                       bank_pick;
+  logic                        replaced_any;
+  logic                        redo_match    [  NUM_SLOTS];
+  logic                        redo_state    [  NUM_SLOTS];
+  logic                        hold_fin;
 
   assign head_index = head_q[PTR_W-1:0];
   assign dec_index  = dec_ptr_q[PTR_W-1:0];
   assign pass_index = pass_ptr_q[PTR_W-1:0];
   assign tail_index = tail_q[PTR_W-1:0];
   assign last_index = last_ptr[PTR_W-1:0];
+
+  assign replaced_any = (pass_done_replaced != '0);
+
+  // A failed decode that did not end early is held when rows may be staged for it, unless it is
+  // already a second decode.
+  assign hold_fin = fin_failed && !fin_early;
+
+  // match the re-pass that finished
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      redo_match[s] = pass_done && pass_done_redo && (state_q[s] == SLOT_REPASS) &&
+          (bank_q[s] == pass_done_bank);
+    end
+  end
 
   // slot state transitions
   always_comb begin
@@ -138,16 +203,33 @@ module sam_seq_slots
       case (state_q[s])
         SLOT_FREE: if (alloc && (free_slot_q == slot_t'(s))) state_d[s] = SLOT_FILL;
         SLOT_FILL: if (close_valid && (close_slot == slot_t'(s))) state_d[s] = SLOT_CLOSED;
-        SLOT_CLOSED: if (start_fire && (start_slot_q == slot_t'(s))) state_d[s] = SLOT_PASS;
+        SLOT_CLOSED: begin
+          if (start_fire && !start_redo_q && (start_slot_q == slot_t'(s))) state_d[s] = SLOT_PASS;
+        end
         SLOT_PASS: begin
-          if (dec_take && (dec_slot == slot_t'(s))) begin
+          if (dec_take && !dec_redo && (dec_slot == slot_t'(s))) begin
             state_d[s] = SLOT_DECODE;
-          end else if (pass_done && (pass_done_bank == bank_q[s])) begin
+          end else if (pass_done && !pass_done_redo && (pass_done_bank == bank_q[s])) begin
             state_d[s] = SLOT_WAIT;
           end
         end
-        SLOT_WAIT: if (dec_take && (dec_slot == slot_t'(s))) state_d[s] = SLOT_DECODE;
-        SLOT_DECODE: if (dec_end && (ctx_slot == slot_t'(s))) state_d[s] = SLOT_END;
+        SLOT_WAIT: if (dec_take && !dec_redo && (dec_slot == slot_t'(s))) state_d[s] = SLOT_DECODE;
+        SLOT_DECODE: if (dec_end && (ctx_slot == slot_t'(s))) state_d[s] = SLOT_ENDING;
+        SLOT_ENDING: begin
+          if (dec_finish && (ctx_slot == slot_t'(s))) begin
+            if (hold_fin && eligible[s] && !redecoded_q[s]) begin
+              state_d[s] = window[s] ? SLOT_HELD : SLOT_REDO;
+            end else begin
+              state_d[s] = SLOT_END;
+            end
+          end
+        end
+        SLOT_HELD: if (!window[s]) state_d[s] = SLOT_REDO;
+        SLOT_REDO: begin
+          if (start_fire && start_redo_q && (start_slot_q == slot_t'(s))) state_d[s] = SLOT_REPASS;
+        end
+        SLOT_REPASS: if (redo_match[s]) state_d[s] = replaced_any ? SLOT_REWAIT : SLOT_END;
+        SLOT_REWAIT: if (dec_take && dec_redo && (dec_slot == slot_t'(s))) state_d[s] = SLOT_DECODE;
         SLOT_END: if (hand && !head_drop && (head_slot == slot_t'(s))) state_d[s] = SLOT_HANDED;
         SLOT_HANDED: if (free_valid && (free_slot_ret == slot_t'(s))) state_d[s] = SLOT_FREE;
         default: state_d[s] = SLOT_FREE;
@@ -158,12 +240,18 @@ module sam_seq_slots
   // free slots, lowest first
   always_comb begin
     any_decode = 1'b0;
-    any_after  = 1'b0;
+    decode_offset = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       free_now[s] = (state_q[s] == SLOT_FREE);
       free_next[s] = (state_d[s] == SLOT_FREE);
-      any_decode = any_decode || (state_q[s] == SLOT_DECODE);
-      any_after = any_after || (state_q[s] == SLOT_END) || (state_q[s] == SLOT_HANDED);
+      held[s] = (state_q[s] == SLOT_HELD);
+      redo_state[s] = (state_q[s] == SLOT_REDO) || (state_q[s] == SLOT_REPASS) ||
+          (state_q[s] == SLOT_REWAIT);
+      filling[s] = (state_q[s] == SLOT_FILL);
+      if (state_q[s] == SLOT_DECODE) begin
+        any_decode = 1'b1;
+        decode_offset = pos_q[s] - head_q;
+      end
     end
     free_count = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -171,16 +259,45 @@ module sam_seq_slots
     end
   end
 
+  // A slot whose block opened before the decoding one and still waits for the drain, or a slot
+  // about to be freed, makes preemption pointless.
+  always_comb begin
+    older_busy = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      case (state_q[s])
+        SLOT_HANDED: older_busy = 1'b1;
+        SLOT_ENDING, SLOT_END, SLOT_HELD, SLOT_REDO, SLOT_REPASS, SLOT_REWAIT: begin
+          if ((pos_q[s] - head_q) < decode_offset) begin
+            older_busy = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
   // Preempt only when the block in the decoder is the oldest one holding a slot, so that
   // ending it frees a slot once it drains.
-  assign preempt_req = alloc && (free_count == 3'd1) && any_decode && !any_after;
+  assign preempt_req = alloc && (free_count == 3'd1) && any_decode && !older_busy;
 
   // A drop record stays open for merging, and is not handed on, until a block opens with a
   // slot or a flush closes every open block.
   assign last_ptr = tail_q - ptr_t'(1);
-  assign merge_drop = drop_open_q && (entry_count_q[last_index] != '1);
+  assign merge_drop = drop_open_q && (last_count_q != '1);
+  assign level = tail_q - head_q;
+  assign queue_full = (level == ptr_t'(QUEUE_DEPTH));
 
-  // syndrome pass pointer
+  // A drop that finds the queue full starts the spill record, which takes every later drop and
+  // enters the queue at the first free entry.
+  assign drop_merge = drop && !spill_valid_q && merge_drop && !flush;
+  assign drop_spill = drop && !drop_merge && (spill_valid_q || queue_full);
+  assign drop_new = drop && !drop_merge && !drop_spill;
+  assign spill_push = spill_valid_q && !queue_full;
+  assign spill_next = drop_spill || (spill_valid_q && !spill_push);
+  assign push = alloc || drop_new || spill_push;
+  assign level_next = level + ptr_t'(push) - ptr_t'(hand);
+
+  // bank for the next pass
   always_comb begin
     bank_free = 1'b0;
     bank_pick = '0;
@@ -192,15 +309,37 @@ module sam_seq_slots
     end
   end
 
+  // held blocks that wait for a re-pass or a re-decode, lowest slot first
+  always_comb begin
+    redo_any = 1'b0;
+    redo_pick = '0;
+    rewait_any = 1'b0;
+    rewait_pick = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (state_q[s] == SLOT_REDO) begin
+        redo_any  = 1'b1;
+        redo_pick = slot_t'(s);
+      end
+      if (state_q[s] == SLOT_REWAIT) begin
+        rewait_any  = 1'b1;
+        rewait_pick = slot_t'(s);
+      end
+    end
+  end
+
+  // A re-pass goes ahead of the in-order pass pointer for the bank and the pass engine.
+  assign redo_request = redo_any && !start_valid_q && bank_free;
   assign pass_skip = (pass_ptr_q != tail_q) && entry_drop_q[pass_index];
   assign pass_request = (pass_ptr_q != tail_q) && !entry_drop_q[pass_index] && pass_closed &&
-      !start_valid_q && bank_free;
+      !start_valid_q && bank_free && !redo_any;
   assign start_fire = start_valid_q && start_ready;
 
-  // decoder pointer
+  // A re-decode goes ahead of the in-order decoder pointer.
   assign dec_skip = (dec_ptr_q != pass_ptr_q) && entry_drop_q[dec_index];
-  assign dec_avail = (dec_ptr_q != pass_ptr_q) && !entry_drop_q[dec_index];
-  assign dec_slot = entry_slot_q[dec_index];
+  assign order_avail = (dec_ptr_q != pass_ptr_q) && !entry_drop_q[dec_index];
+  assign dec_avail = rewait_any || order_avail;
+  assign dec_redo = rewait_any;
+  assign dec_slot = rewait_any ? rewait_pick : entry_slot_q[dec_index];
 
   // drain head
   assign head_valid = (head_q != dec_ptr_q) && !(drop_open_q && (head_q == last_ptr));
@@ -219,6 +358,8 @@ module sam_seq_slots
         erase_off_q[s] <= 1'b0;
         block_q[s] <= '0;
         bank_q[s] <= '0;
+        pos_q[s] <= '0;
+        redecoded_q[s] <= 1'b0;
       end
       free_ok_q   <= 1'b1;
       free_slot_q <= '0;
@@ -237,16 +378,22 @@ module sam_seq_slots
       pass_ptr_q <= '0;
       tail_q <= '0;
       drop_open_q <= 1'b0;
+      last_count_q <= '0;
+      spill_valid_q <= 1'b0;
+      spill_open_q <= 1'b0;
+      spill_block_q <= '0;
+      spill_count_q <= '0;
       start_valid_q <= 1'b0;
       start_slot_q <= '0;
       start_bank_q <= '0;
+      start_redo_q <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         state_q[s] <= state_d[s];
       end
 
-      // next free slot for ingest
-      free_ok_q   <= |free_next;
+      // next free slot for ingest, none while the queue has no room for the block
+      free_ok_q   <= (|free_next) && (level_next != ptr_t'(QUEUE_DEPTH)) && !spill_next;
       free_slot_q <= '0;
       for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
         if (free_next[s]) begin
@@ -272,28 +419,69 @@ module sam_seq_slots
         entry_slot_q[tail_index] <= free_slot_q;
         entry_block_q[tail_index] <= '0;
         entry_count_q[tail_index] <= '0;
+        last_count_q <= '0;
+        pos_q[free_slot_q] <= tail_q;
+        redecoded_q[free_slot_q] <= 1'b0;
         tail_q <= tail_q + ptr_t'(1);
-      end else if (drop && merge_drop && !flush) begin
-        entry_count_q[last_index] <= entry_count_q[last_index] + blk_t'(1);
-      end else if (drop) begin
+      end else if (drop_merge) begin
+        entry_count_q[last_index] <= last_count_q + blk_t'(1);
+        last_count_q <= last_count_q + blk_t'(1);
+      end else if (drop_new) begin
         drop_open_q <= 1'b1;
         entry_drop_q[tail_index] <= 1'b1;
         entry_slot_q[tail_index] <= '0;
         entry_block_q[tail_index] <= drop_block;
         entry_count_q[tail_index] <= blk_t'(1);
+        last_count_q <= blk_t'(1);
+        tail_q <= tail_q + ptr_t'(1);
+      end else if (spill_push) begin
+        drop_open_q <= drop || (spill_open_q && !flush);
+        entry_drop_q[tail_index] <= 1'b1;
+        entry_slot_q[tail_index] <= '0;
+        entry_block_q[tail_index] <= spill_block_q;
+        entry_count_q[tail_index] <= spill_count_q + blk_t'(drop && (spill_count_q != '1));
+        last_count_q <= spill_count_q + blk_t'(drop && (spill_count_q != '1));
         tail_q <= tail_q + ptr_t'(1);
       end
 
-      // start syndrome passes in order
+      // The spill record saturates at 65,535 blocks. A flush completes it and a later drop
+      // opens it again.
+      if (spill_push) begin
+        spill_valid_q <= 1'b0;
+        spill_open_q  <= 1'b0;
+      end else if (drop_spill && !spill_valid_q) begin
+        spill_valid_q <= 1'b1;
+        spill_open_q  <= 1'b1;
+        spill_block_q <= drop_block;
+        spill_count_q <= blk_t'(1);
+      end else if (drop_spill) begin
+        spill_open_q <= 1'b1;
+        if (spill_count_q != '1) begin
+          spill_count_q <= spill_count_q + blk_t'(1);
+        end
+      end else if (flush) begin
+        spill_open_q <= 1'b0;
+      end
+
+      // start re-passes first, then syndrome passes in order
       if (pass_skip) begin
         pass_ptr_q <= pass_ptr_q + ptr_t'(1);
-      end else if (pass_request) begin
+      end
+      if (redo_request) begin
+        start_valid_q <= 1'b1;
+        start_slot_q  <= redo_pick;
+        start_bank_q  <= bank_pick;
+        start_redo_q  <= 1'b1;
+      end else if (pass_request && !pass_skip) begin
         start_valid_q <= 1'b1;
         start_slot_q  <= entry_slot_q[pass_index];
         start_bank_q  <= bank_pick;
+        start_redo_q  <= 1'b0;
       end else if (start_fire) begin
         start_valid_q <= 1'b0;
-        pass_ptr_q <= pass_ptr_q + ptr_t'(1);
+        if (!start_redo_q) begin
+          pass_ptr_q <= pass_ptr_q + ptr_t'(1);
+        end
         bank_busy_q[start_bank_q] <= 1'b1;
         bank_done_q[start_bank_q] <= 1'b0;
         bank_q[start_slot_q] <= start_bank_q;
@@ -303,14 +491,28 @@ module sam_seq_slots
         bank_done_q[pass_done_bank] <= 1'b1;
       end
 
+      // apply the rows that the re-pass replaced
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (redo_match[s]) begin
+          missing_q[s] <= missing_q[s] & ~pass_done_replaced;
+          exact_q[s] <= exact_q[s] | pass_done_replaced;
+          if (replaced_any) begin
+            redecoded_q[s] <= 1'b1;
+          end
+        end
+      end
+
       // hand blocks to the decoder in order
-      if (dec_skip || dec_take) begin
+      if (dec_skip || (dec_take && !dec_redo)) begin
         dec_ptr_q <= dec_ptr_q + ptr_t'(1);
       end
 
-      // release the bank of a finished block
+      // release the bank of a finished block, or of a re-pass that replaced nothing
       if (dec_finish) begin
         bank_busy_q[ctx_bank] <= 1'b0;
+      end
+      if (pass_done && pass_done_redo && !replaced_any) begin
+        bank_busy_q[pass_done_bank] <= 1'b0;
       end
 
       // hand entries to the drain in order
@@ -326,6 +528,9 @@ module sam_seq_slots
   assign start_valid = start_valid_q;
   assign start_slot = start_slot_q;
   assign start_bank = start_bank_q;
+  assign start_redo = start_redo_q;
+
+  assign redo_done = pass_done && pass_done_redo;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -339,11 +544,15 @@ module sam_seq_slots
     pass_closed = 1'b0;
     dec_bank = '0;
     start_missing = '0;
+    start_exact = '0;
     ctx_missing = '0;
     ctx_mask = '0;
     ctx_erase_off = 1'b0;
     ctx_block = '0;
     ctx_exact = '0;
+    ctx_redecoded = 1'b0;
+    head_ended = 1'b0;
+    redo_slot = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (entry_slot_q[pass_index] == slot_t'(s)) begin
         pass_closed = (state_q[s] == SLOT_CLOSED);
@@ -353,6 +562,7 @@ module sam_seq_slots
       end
       if (start_slot_q == slot_t'(s)) begin
         start_missing = missing_q[s];
+        start_exact = exact_q[s];
       end
       if (ctx_slot == slot_t'(s)) begin
         ctx_missing = missing_q[s];
@@ -360,6 +570,13 @@ module sam_seq_slots
         ctx_erase_off = erase_off_q[s];
         ctx_block = block_q[s];
         ctx_exact = exact_q[s];
+        ctx_redecoded = redecoded_q[s];
+      end
+      if (head_slot == slot_t'(s)) begin
+        head_ended = (state_q[s] == SLOT_END);
+      end
+      if (redo_match[s]) begin
+        redo_slot = slot_t'(s);
       end
     end
   end

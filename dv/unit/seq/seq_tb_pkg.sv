@@ -587,6 +587,17 @@ package seq_tb_pkg;
     longint first_col_cycle;
     longint last_col_cycle;
     longint buf_done_cycle;
+    // staging and holds
+    bit eligible;
+    bit flushed;
+    bit released;
+    bit ended;
+    longint fin_cycle;
+    bit redecoded;
+    int replaced_count;
+    rmap_t staged;
+    bit must_hold;
+    bit window_closed;
 
     function new(int number);
       this.number = number;
@@ -607,6 +618,67 @@ package seq_tb_pkg;
       first_col_cycle = -1;
       last_col_cycle = -1;
       buf_done_cycle = 0;
+      eligible = 0;
+      flushed = 0;
+      released = 0;
+      ended = 0;
+      fin_cycle = -1;
+      redecoded = 0;
+      replaced_count = 0;
+      staged = '0;
+      must_hold = 0;
+      window_closed = 0;
+    endfunction
+
+    // the first decode ends failed and not early, so the block may be held
+    function bit holdable();
+      return !redecoded && !(m.early && !undecoded) && (undecoded || !m.clean);
+    endfunction
+
+    // Put good copies of the replaced rows in place, zero the missing rows that are left, and
+    // set up a fresh decode of that content.
+    function void redecode(rmap_t replaced);
+      world nw;
+      rmap_t missing;
+      rmap_t emap;
+      u8 want;
+      nw = w.copy();
+      for (int r = 0; r < ROWS; r++) begin
+        for (int c = 0; c < COLS; c++) begin
+          if (replaced[r]) begin
+            if (nw.err[r*COLS+c] != 0) nw.apply(r, c, nw.err[r*COLS+c]);
+          end else if (!arrived[r]) begin
+            want = w0.err[r*COLS+c];
+            if (nw.err[r*COLS+c] != want) nw.apply(r, c, nw.err[r*COLS+c] ^ want);
+          end
+        end
+      end
+      arrived |= replaced;
+      exact |= replaced;
+      missing = ~arrived;
+      emap = missing;
+      if (!erase_off) begin
+        for (int r = 0; r < ROWS; r++) if (mask[r%32]) emap[r] = 1;
+      end
+      this.emap = emap;
+      eps = $countones(emap);
+      missing_count = $countones(missing);
+      undecoded = (eps > MAX_ERASED);
+      nw.set_erasures(emap);
+      w = nw;
+      w0 = nw.copy();
+      redecoded = 1;
+      replaced_count = $countones(replaced);
+      early_from = 0;
+      early_preempt = 0;
+      early_deadline = 0;
+      jobs_seen = 0;
+      results_seen = 0;
+      loaded = 0;
+      row2_end_cycle = -1;
+      first_col_cycle = -1;
+      last_col_cycle = -1;
+      expect_run();
     endfunction
 
     function void expect_run();
@@ -894,6 +966,8 @@ package seq_tb_pkg;
         d[DB_COL_ANCHOR_LSB+:NUM_COLS] = b.m.anchor;
       end
       d[DB_ERASE_OFF] = b.erase_off;
+      d[DB_REDECODED] = b.redecoded;
+      d[DB_REPLACED_LSB+:7] = 7'(b.replaced_count);
       d[DB_MASK_LSB+:NUM_TRACKS] = b.mask;
       d[DB_EPS_LSB+:EPS_W] = EPS_W'(b.eps);
       d[DB_MISSING_LSB+:EPS_W] = EPS_W'(b.missing_count);

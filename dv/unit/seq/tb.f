@@ -12,10 +12,17 @@
 ../../../rtl/if/sam_stat_if.sv
 ../../../rtl/if/sam_synpass_if.sv
 ../../../rtl/if/sam_verdict_if.sv
+../../../rtl/ram/sam_ram_sp.sv
+../../../rtl/ram/models/fakeram_256x128.sv
+../../../rtl/ram/models/fakeram7_256x256.sv
+../../../rtl/ram/models/fakeram7_64x256.sv
+../../../rtl/ram/models/fakeram7_2048x39.sv
 ../../../rtl/seq/sam_seq_ffs.sv
 ../../../rtl/seq/sam_seq_ctx.sv
 ../../../rtl/seq/sam_seq_post.sv
 ../../../rtl/seq/sam_seq_slots.sv
+../../../rtl/seq/sam_seq_hold.sv
+../../../rtl/seq/sam_seq_store.sv
 ../../../rtl/seq/sam_seq_pass.sv
 ../../../rtl/seq/sam_seq.sv
 ../../../rtl/seq/sam_seq_checker.sv

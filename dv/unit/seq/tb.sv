@@ -6,6 +6,7 @@ module tb;
 
   localparam longint WATCHDOG_CYCLES = 20_000_000;
   localparam int PRINT_LIMIT = 20;
+  localparam int QUEUE_ENTRIES = 16;
 
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
@@ -132,12 +133,24 @@ module tb;
           if (lowest < 0) lowest = s;
         end
       end
-      check(slot.free_ok == (count != 0), "free_ok");
+      if (count == 0) check(!slot.free_ok, "free_ok with no free slot");
       if (count != 0) check(int'(slot.free_slot) == lowest, "free_slot is not the lowest free");
       check(int'(stat.free_slots) == count, "stat free_slots");
       check(stat.idle == (count == NUM_SLOTS), "stat idle");
       if (slot.alloc) vis_free[slot.free_slot] = 0;
       if (desc.free_valid) vis_free[desc.free_slot] = 1;
+    end
+  end
+
+  // a free slot is offered only while the order queue has room, checked after each edge
+  always @(negedge clk) begin
+    int count;
+    if (rst_n) begin
+      count = 0;
+      for (int s = 0; s < NUM_SLOTS; s++) count += vis_free[s];
+      check(slot.free_ok == ((count != 0) && (exp_q.size() < QUEUE_ENTRIES)), $sformatf(
+            "free_ok %0d with %0d free slots and %0d queued entries", slot.free_ok, count,
+            exp_q.size()));
     end
   end
 
@@ -149,12 +162,19 @@ module tb;
 
   int open_count = 0;
   bit drop_open = 0;
+  bit spill_pending = 0;
+  bit spill_open = 0;
 
   // flush: every open block closes, and so does an open drop record
   task automatic do_flush();
     @(negedge clk);
     cfg.flush = 1'b1;
     drop_open = 0;
+    spill_open = 0;
+    slot.newest_valid = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_blk[s] != null && !slot_blk[s].closed) slot_blk[s].flushed = 1;
+    end
     @(negedge clk);
     cfg.flush = 1'b0;
   endtask
@@ -174,12 +194,27 @@ module tb;
       drop_open = 0;
       slot.alloc = 1'b1;
       slot.alloc_block = 16'(b.number);
+      slot.newest_valid = 1'b1;
+      slot.newest_block = 16'(b.number);
       if (verbose > 0) $display("[%0d] open block %0d slot %0d", cycle, b.number, b.slot);
     end else begin
       b.dropped = 1;
       tb_drops++;
-      if (exp_q.size() != 0 && exp_q[$].drop && drop_open && exp_q[$].numbers.size() < 65535) begin
+      // A drop joins the open record, or the spill record while the queue is full.
+      if (!spill_pending && exp_q.size() != 0 && exp_q[$].drop && drop_open &&
+          exp_q[$].numbers.size() < 65535) begin
         exp_q[$].numbers.push_back(b.number);
+      end else if (spill_pending) begin
+        if (exp_q[$].numbers.size() < 65535) exp_q[$].numbers.push_back(b.number);
+        spill_open = 1;
+      end else if (exp_q.size() >= QUEUE_ENTRIES) begin
+        e = new();
+        e.drop = 1;
+        e.numbers.push_back(b.number);
+        exp_q.push_back(e);
+        spill_pending = 1;
+        spill_open = 1;
+        if (verbose > 0) $display("[%0d] spill record from block %0d", cycle, b.number);
       end else begin
         e = new();
         e.drop = 1;
@@ -189,6 +224,8 @@ module tb;
       end
       slot.drop = 1'b1;
       slot.drop_block = 16'(b.number);
+      slot.newest_valid = 1'b1;
+      slot.newest_block = 16'(b.number);
       if (verbose > 0) $display("[%0d] drop block %0d", cycle, b.number);
     end
     @(negedge clk);
@@ -204,6 +241,7 @@ module tb;
     b.expect_run();
     b.closed = 1;
     b.close_cycle = cycle;
+    b.eligible = (cfg.hold_cycles != 0) && !b.flushed && !cfg.mode_pending && !cfg.flush;
     if (b.erase_off) tb_erase_off++;
     if (verbose > 0) $display("[%0d] close %s", cycle, b.summary());
     slot.close_valid = 1'b1;
@@ -273,6 +311,9 @@ module tb;
 
   cmap_t nz_tb[NUM_BANKS];
   bit pass_busy;
+  bit pass_redo;
+  int redo_passes = 0;
+  int redecodes = 0;
   int pass_count;
   int pass_bank;
   tblock pass_blk;
@@ -289,6 +330,8 @@ module tb;
       pass.start_ready <= 1'b0;
       pass.done <= 1'b0;
       pass.done_bank <= '0;
+      pass.done_redo <= 1'b0;
+      pass.done_replaced <= '0;
       pass.upd_busy <= 1'b0;
       row_corr.ready <= 1'b0;
       nz_tb[0] <= '0;
@@ -299,9 +342,16 @@ module tb;
       upd_due.delete();
     end else begin
       pass.done <= 1'b0;
+      pass.done_redo <= 1'b0;
+      pass.done_replaced <= '0;
       if (pass.start_valid && pass.start_ready) begin
         b = slot_blk[pass.start_slot];
         check(b != null && b.closed, "syndrome pass for a slot without a closed block");
+        if (b != null && pass.start_redo) begin
+          check(b.ended && b.eligible && b.holdable() && !b.received, $sformatf(
+                "block %0d: re-pass of a block that may not be held", b.number));
+          check(pass.start_exact == b.exact, "re-pass exact map");
+        end
         if (b != null) begin
           check(pass.start_missing == ~b.arrived, "syndrome pass missing map");
           check(!(ctx.active && ctx.bank == pass.start_bank), "syndrome pass into the decode bank");
@@ -309,14 +359,28 @@ module tb;
           pass_blk = b;
         end
         pass_busy  = 1;
+        pass_redo  = pass.start_redo;
         pass_count = pass_lat;
         pass_bank  = pass.start_bank;
+        if (verbose > 0 && pass_redo) $display("[%0d] re-pass slot %0d", cycle, pass.start_slot);
       end else if (pass_busy) begin
         pass_count--;
         if (pass_count <= 0) begin
           pass.done <= 1'b1;
           pass.done_bank <= bank_t'(pass_bank);
-          if (pass_blk != null) begin
+          if (pass_blk != null && pass_redo) begin
+            rmap_t replaced;
+            replaced = pass_blk.staged & ~pass_blk.exact;
+            pass.done_redo <= 1'b1;
+            pass.done_replaced <= replaced;
+            redo_passes++;
+            if (replaced != '0) begin
+              pass_blk.redecode(replaced);
+              nz_tb[pass_bank] <= pass_blk.w.col_nz_map();
+              redecodes++;
+            end
+            pass_blk.pass_done = 1;
+          end else if (pass_blk != null) begin
             nz_tb[pass_bank] <= pass_blk.w.col_nz_map();
             pass_blk.pass_done = 1;
           end
@@ -619,6 +683,50 @@ module tb;
     end
   end
 
+
+  // ------------------------------------------------------------------ staging windows
+
+  int releases = 0;
+  int redecoded_events = 0;
+  bit ctx_active_last = 0;
+
+  always @(posedge clk) begin
+    tblock b;
+    if (!rst_n) begin
+      ctx_active_last = 0;
+    end else begin
+      // decode end of the block in the decoder
+      if (ctx_active_last && !ctx.active && dec_blk != null) begin
+        dec_blk.ended = 1;
+        dec_blk.fin_cycle = cycle;
+      end
+      ctx_active_last = ctx.active;
+
+      // staged rows are given back once per eligible block
+      if (slot.release_valid) begin
+        b = slot_blk[slot.release_slot];
+        check(b != null && b.eligible && !b.released && b.ended, $sformatf(
+              "release of slot %0d", slot.release_slot));
+        if (b != null) b.released = 1;
+        releases++;
+      end
+      redecoded_events += stat.redecoded;
+
+      // windows open only for eligible blocks, and never with HOLD = 0
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slot.stage_open[s]) begin
+          b = slot_blk[s];
+          check(cfg.hold_cycles != 0, "staging window with HOLD = 0");
+          check(b != null && b.closed && b.eligible && !b.released, $sformatf(
+                "staging window of slot %0d", s));
+          if (b != null) begin
+            check(int'(slot.stage_block[s]) == b.number, "staging window block number");
+          end
+        end
+      end
+    end
+  end
+
   // ------------------------------------------------------------------ drain
 
   function automatic void compare_desc(string who, desc_t got, desc_t want);
@@ -670,6 +778,9 @@ module tb;
             "block %0d: handed before corrections drained", b.number));
       want = maker::expected_desc(b);
       compare_desc($sformatf("block %0d", b.number), d, want);
+      check(!b.eligible || b.released, $sformatf("block %0d: staged rows never released",
+                                                  b.number));
+      check(!b.must_hold || b.window_closed, $sformatf("block %0d: handed while held", b.number));
       if (!b.undecoded) begin
         check(b.jobs_seen == b.exp_kind.size(), $sformatf(
               "block %0d: %0d jobs, expected %0d", b.number, b.jobs_seen, b.exp_kind.size()));
@@ -710,8 +821,16 @@ module tb;
       end
       handed_last = 0;
 
+      // the spill record enters the queue at the first free entry
+      if (spill_pending && exp_q.size() - 1 < QUEUE_ENTRIES) begin
+        spill_pending = 0;
+        drop_open = spill_open;
+        if (verbose > 0) $display("[%0d] spill record queued", cycle);
+      end
+
       if (desc.valid && desc.is_drop) begin
-        check(!(exp_q.size() == 1 && exp_q[0].drop && drop_open), "open drop record handed on");
+        check(!(exp_q.size() == 1 && exp_q[0].drop && (drop_open || spill_pending)),
+              "open drop record handed on");
       end
       if (desc.valid && desc.ready) begin
         if (desc_allow > 0) desc_allow--;
@@ -757,6 +876,8 @@ module tb;
     last_job_pass = -1;
     exp_q.delete();
     drop_open = 0;
+    spill_pending = 0;
+    spill_open = 0;
     pass_blk  = null;
   endtask
 
@@ -766,6 +887,7 @@ module tb;
     slot.alloc = 1'b0;
     slot.drop = 1'b0;
     slot.close_valid = 1'b0;
+    slot.newest_valid = 1'b0;
     clear_tb();
     repeat (cycles) @(negedge clk);
     clear_tb();
@@ -805,6 +927,8 @@ module tb;
     cfg.cap = 10'(CAP_DEFAULT);
     cfg.vote_thr = 9'(VOTE_DEFAULT);
     cfg.deadline = '0;
+    cfg.hold_cycles = '0;
+    cfg.mode_pending = 1'b0;
   endtask
 
   task automatic random_knobs();
@@ -1349,6 +1473,8 @@ module tb;
     end_test(start_errors);
   endtask
 
+  bit hold_stream = 0;
+
   // a stream of blocks with random content and timing
   task automatic stream(int num_blocks, bit allow_preempt);
     tblock open_list[$];
@@ -1410,6 +1536,11 @@ module tb;
           end
         end
         @(negedge clk);
+      end
+      if (hold_stream && chance(60)) begin
+        rmap_t rows = ~b.exact;
+        for (int r = 0; r < ROWS; r++) if (rows[r] && chance(50)) rows[r] = 0;
+        b.staged = rows;
       end
       open_blk(b);
       open_list.push_back(b);
@@ -1521,6 +1652,326 @@ module tb;
     end_test(start_errors);
   endtask
 
+
+  // ------------------------------------------------------------------ holds and re-decodes
+
+  // a decodable block whose decode ends failed, with good copies of its live failing rows
+  function automatic tblock make_failed(int number);
+    tblock b;
+    bit [31:0] dead;
+    for (int attempt = 0; attempt < 400; attempt++) begin
+      dead = maker::random_tracks(4);
+      b = maker::make_block(number, dead, dead, 0, 24, 0);
+      b.cap = int'(cfg.cap);
+      b.vote_thr = int'(cfg.vote_thr);
+      b.expect_run();
+      if (!b.m.clean) begin
+        b.staged = ~b.exact & ~maker::track_rows(dead);
+        return b;
+      end
+    end
+    check(0, "no failing pattern found");
+    return b;
+  endfunction
+
+  // a block with too many missing rows, some of which come back
+  function automatic tblock make_undecoded(int number, int missing, int back);
+    tblock b;
+    rmap_t rows;
+    b = maker::make_block(number, '0, '0, missing, 4, 1);
+    rows = '0;
+    for (int r = 0; r < ROWS && $countones(rows) < back; r++) if (!b.arrived[r]) rows[r] = 1;
+    b.staged = rows;
+    return b;
+  endfunction
+
+  task automatic wait_ended(tblock b, int limit);
+    longint start = cycle;
+    while (!b.ended) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        check(0, $sformatf("block %0d: decode never ended", b.number));
+        return;
+      end
+    end
+  endtask
+
+  // the held block stays at the head and keeps its window
+  task automatic check_held(tblock a, string what);
+    repeat (40) @(negedge clk);
+    check(exp_q.size() != 0 && !exp_q[0].drop && exp_q[0].b == a && !a.received,
+          $sformatf("%s: block %0d not held at the head", what, a.number));
+    check(slot.stage_open[a.slot], $sformatf("%s: window of block %0d closed", what, a.number));
+    check(!a.released, $sformatf("%s: staged rows of block %0d released", what, a.number));
+  endtask
+
+  task automatic test_hold_newest();
+    int start_errors = errors;
+    int n;
+    tblock a;
+    tblock b[$];
+    begin_test("hold_window_newest");
+    default_knobs();
+    cfg.hold_cycles = 24'd1000000;
+    n = maker::next_number();
+    a = make_failed(n);
+    a.must_hold = 1;
+    run_block(a, 3);
+    repeat (4) @(negedge clk);
+    check(slot.stage_open[a.slot] && slot.stage_block[a.slot] == 16'(n), "window open at close");
+
+    // blocks behind the held block get their pass and decode
+    b.push_back(maker::make_block(n + 1, '0, '0, 0, 8, 1));
+    b.push_back(maker::make_block(n + 3, maker::random_tracks(2), '0, 0, 8, 1));
+    foreach (b[i]) run_block(b[i], 3);
+    wait_ended(a, 400000);
+    foreach (b[i]) wait_ended(b[i], 400000);
+    check_held(a, "three numbers ahead");
+    foreach (b[i]) check(!b[i].received, "block behind the held block drained first");
+
+    // a block four numbers ahead closes the window
+    b.push_back(maker::make_block(n + 4, '0, '0, 0, 4, 1));
+    a.window_closed = 1;
+    run_block(b[$], 3);
+    repeat (4) @(negedge clk);
+    check(!slot.stage_open[a.slot], "window open four numbers ahead");
+    wait_drained(800000);
+    check(a.redecoded && a.replaced_count > 0, "block not decoded again");
+    $display("  held block %0d: replaced %0d rows, %s", a.number, a.replaced_count, a.summary());
+    end_test(start_errors);
+  endtask
+
+  task automatic test_hold_flush();
+    int start_errors = errors;
+    int n;
+    tblock a;
+    tblock b;
+    tblock c;
+    begin_test("hold_window_flush");
+    default_knobs();
+    cfg.hold_cycles = 24'd1000000;
+    n = maker::next_number();
+    a = make_undecoded(n, 40, 12);
+    a.must_hold = 1;
+    run_block(a, 3);
+    b = maker::make_block(n + 1, '0, '0, 0, 12, 1);
+    run_block(b, 3);
+    wait_ended(a, 400000);
+    wait_ended(b, 400000);
+    check_held(a, "before the flush");
+
+    // a block still filling at the flush never opens a window, and is not held
+    c = make_undecoded(n + 2, 36, 4);
+    open_blk(c);
+    a.window_closed = 1;
+    do_flush();
+    repeat (3) @(negedge clk);
+    check(!slot.stage_open[a.slot], "window open after a flush");
+    close_blk(c);
+    check(!c.eligible, "flushed block eligible");
+    wait_drained(800000);
+    check(a.redecoded && a.eps == 28 && !a.undecoded, "undecoded block not decoded again");
+    check(!c.redecoded, "flushed block decoded again");
+    $display("  held block %0d: replaced %0d rows, %s", a.number, a.replaced_count, a.summary());
+    end_test(start_errors);
+  endtask
+
+  task automatic test_hold_mode();
+    int start_errors = errors;
+    int n;
+    int passes;
+    tblock a;
+    tblock b;
+    tblock c;
+    begin_test("hold_window_mode_change");
+    default_knobs();
+    cfg.hold_cycles = 24'd1000000;
+    n = maker::next_number();
+    a = make_failed(n);
+    a.staged = '0;
+    a.must_hold = 1;
+    run_block(a, 3);
+    b = maker::make_block(n + 1, '0, '0, 0, 6, 1);
+    run_block(b, 3);
+    wait_ended(a, 400000);
+    check_held(a, "before the mode change");
+
+    // a pending mode change closes the window, and a block closing meanwhile opens none
+    c = maker::make_block(n + 2, '0, '0, 0, 6, 1);
+    open_blk(c);
+    passes = redo_passes;
+    a.window_closed = 1;
+    @(negedge clk);
+    cfg.mode_pending = 1'b1;
+    close_blk(c);
+    repeat (10) @(negedge clk);
+    cfg.mode_pending = 1'b0;
+    check(!c.eligible, "block closed during a mode change eligible");
+    wait_drained(800000);
+    check(redo_passes == passes + 1 && !a.redecoded && a.released,
+          "re-pass with nothing replaced");
+    end_test(start_errors);
+  endtask
+
+  task automatic test_hold_timer();
+    int start_errors = errors;
+    int n;
+    longint span;
+    tblock a;
+    begin_test("hold_cycles_bound");
+    default_knobs();
+    cfg.hold_cycles = 24'd3000;
+    n = maker::next_number();
+    a = make_undecoded(n, 60, 5);
+    a.must_hold = 1;
+    run_block(a, 3);
+    wait_ended(a, 400000);
+    while (slot.stage_open[a.slot] && !a.received) @(negedge clk);
+    a.window_closed = 1;
+    span = cycle - a.fin_cycle;
+    $display("  window closed %0d cycles after the decode ended, HOLD 3000", span);
+    check(span >= 3000 && span <= 3010, "hold time");
+    wait_drained(400000);
+    check(a.redecoded && a.undecoded, "undecoded block decoded again once");
+    end_test(start_errors);
+  endtask
+
+  task automatic test_hold_slots();
+    int start_errors = errors;
+    int n;
+    tblock a;
+    tblock b[$];
+    begin_test("hold_window_full_slots");
+    default_knobs();
+    cfg.hold_cycles = 24'd1000000;
+    n = maker::next_number();
+    a = make_failed(n);
+    a.must_hold = 1;
+    run_block(a, 3);
+    for (int i = 1; i <= 3; i++) begin
+      b.push_back(maker::make_block(n + i, '0, '0, 0, 6, 1));
+      run_block(b[$], 3);
+    end
+    wait_ended(a, 400000);
+    check_held(a, "two slots free");
+
+    // the fifth busy slot leaves one free and ends the hold
+    b.push_back(maker::make_block(n + 3, '0, '0, 0, 6, 1));
+    a.window_closed = 1;
+    run_block(b[$], 3);
+    repeat (4) @(negedge clk);
+    check(!slot.stage_open[a.slot], "window open with one slot free");
+    wait_drained(800000);
+    check(a.redecoded, "block not decoded again");
+    end_test(start_errors);
+  endtask
+
+  // HOLD = 0 holds nothing, and clean or early ends give staged rows back at once
+  task automatic test_hold_off();
+    int start_errors = errors;
+    int passes;
+    int released_before;
+    tblock a;
+    bit [31:0] dead;
+    begin_test("hold_off_clean_early");
+    default_knobs();
+    passes = redo_passes;
+    a = make_failed(maker::next_number());
+    run_block(a, 3);
+    wait_drained(400000);
+    check(redo_passes == passes && !a.eligible, "HOLD = 0 held a block");
+
+    cfg.hold_cycles = 24'd1000000;
+    released_before = releases;
+    a = maker::make_block(maker::next_number(), '0, '0, 0, 6, 1);
+    run_block(a, 3);
+    repeat (4) @(negedge clk);
+    check(slot.stage_open[a.slot], "window closed before the decode ended");
+    wait_drained(400000);
+    check(releases == released_before + 1 && a.m.clean, "clean block released once");
+
+    dead = maker::random_tracks(4);
+    a = maker::make_block(maker::next_number(), dead, dead, 0, 0, 1);
+    cfg.deadline = 24'd400;
+    a.early_deadline = 1;
+    a.early_from = 1;
+    run_block(a, 3);
+    wait_drained(400000);
+    cfg.deadline = '0;
+    check(redo_passes == passes && a.released, "early block held");
+    end_test(start_errors);
+  endtask
+
+  // a stream with holds, staged rows and random window closes
+  task automatic test_hold_stream();
+    int start_errors = errors;
+    begin_test("hold_stream");
+    for (int segment = 0; segment < 4; segment++) begin
+      default_knobs();
+      random_knobs();
+      cfg.hold_cycles = 24'($urandom_range(20000, 500));
+      hold_stream = 1;
+      stream(10, segment >= 2);
+      hold_stream = 0;
+      wait_drained(4000000);
+    end
+    $display("  %0d re-passes, %0d re-decodes, %0d redecoded events, %0d releases", redo_passes,
+             redecodes, redecoded_events, releases);
+    check(redecoded_events == redecodes, "redecoded events");
+    end_test(start_errors);
+  endtask
+
+  // drop records after flushes with every slot held fill the order queue
+  task automatic test_queue_full();
+    int start_errors = errors;
+    tblock b;
+    tblock held[$];
+    begin_test("order_queue_full");
+    default_knobs();
+    desc_allow = 0;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      b = maker::make_block(maker::next_number(), '0, '0, 0, 4, 1);
+      held.push_back(b);
+      run_block(b, 2);
+      wait_ended(b, 400000);
+    end
+
+    // ten flush-separated drop records fill the queue, later drops share the spill record
+    for (int i = 0; i < 13; i++) begin
+      do_flush();
+      b = maker::make_block(maker::next_number(), '0, '0, 0, 0, 1);
+      open_blk(b);
+      check(b.dropped, "block with every slot held not dropped");
+    end
+    check(exp_q.size() == QUEUE_ENTRIES + 1 && exp_q[$].numbers.size() == 3 && spill_pending,
+          "three drops in the spill record");
+
+    // one hand frees a slot, but the queue stays full, so the next block is dropped
+    desc_allow = 1;
+    while (free_count() == 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    check(!slot.free_ok, "free slot offered with the queue full");
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 0, 1);
+    open_blk(b);
+    check(b.dropped && !spill_pending && exp_q[$].numbers.size() == 4,
+          "drop joins the queued spill record");
+    do_flush();
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 0, 1);
+    open_blk(b);
+    check(b.dropped && spill_pending, "drop after a flush starts a new spill record");
+
+    // the drain catches up, and the next block with a slot completes the last record
+    desc_allow = -1;
+    while (!(exp_q.size() == 1 && free_count() >= 2)) @(negedge clk);
+    repeat (30) @(negedge clk);
+    check(exp_q.size() == 1 && !desc.valid, "open drop record handed on");
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 4, 1);
+    run_block(b, 2);
+    wait_drained(400000);
+    check(!b.dropped, "block after recovery dropped");
+    end_test(start_errors);
+  endtask
+
   // ------------------------------------------------------------------ main
 
   initial begin
@@ -1547,6 +1998,10 @@ module tb;
     cfg.dtd_live_thr = 13'(DTD_LIVE_DEFAULT);
     cfg.flush = 1'b0;
     cfg.dtd_restart = 1'b0;
+    cfg.mode_pending = 1'b0;
+    cfg.hold_cycles = '0;
+    slot.newest_valid = 1'b0;
+    slot.newest_block = '0;
     default_knobs();
     clear_tb();
     repeat (4) @(negedge clk);
@@ -1567,6 +2022,14 @@ module tb;
     test_throughput();
     test_stream();
     test_reset();
+    test_queue_full();
+    test_hold_newest();
+    test_hold_flush();
+    test_hold_mode();
+    test_hold_timer();
+    test_hold_slots();
+    test_hold_off();
+    test_hold_stream();
 
     $display("seq: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "seq: %0d tests failed", tests_failed);
