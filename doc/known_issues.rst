@@ -34,11 +34,12 @@ Missed targets
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
 
    * - Clock of 450 MHz after synthesis of the whole design
-     - Worst setup slack -183 ps before buffering (``make synth``), the
-       synthesis tool's layout estimate meets 2,222 ps with 2 ps to spare
-     - The worst path is a high-fan-out net in the sequencer's status
-       hand-off, which buffering in layout is expected to repair. No layout
-       of the whole design has been run, so this is not yet shown.
+     - Worst setup slack -142 ps before buffering (``make synth``), the
+       synthesis tool's layout estimate meets 2,222 ps with 7 ps to spare
+     - The worst path runs from the row unit's correction fork to the Chien
+       activity counter of the registers (CNT_CHIEN). The sequencer's status
+       hand-off, the worst path before, now leaves registers. No layout of
+       the whole design has been run, so closure is not yet shown.
 
 Features not built
 ------------------

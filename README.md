@@ -85,10 +85,10 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.8% of lines, 99.0% of branches, 16 waived points | 90% | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps): 334,397 cells and 147,185 um2 of cells, macros excluded. The worst setup
-slack before buffering is -183 ps, on a high-fan-out path in the sequencer's
-status hand-off, and the synthesis tool's estimate of the layout meets the
-clock with 2 ps to spare. No layout of the whole design has been run. The
+ps): 336,424 cells and 149,056 um2 of cells, macros excluded. The worst setup
+slack before buffering is -142 ps, on a path from the row unit's correction
+fork to the Chien activity counter of the registers, and the synthesis tool's
+estimate of the layout meets the clock with 7 ps to spare. No layout of the whole design has been run. The
 layout runs unit by unit from one config and SDC (`make pnr`, outside CI): all
 ten units routed with no DRC error, positive setup slack at the slow corner
 and positive hold slack at the fast corner, and each routed netlist was proved
