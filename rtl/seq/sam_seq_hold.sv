@@ -135,10 +135,10 @@ module sam_seq_hold
       for (int s = 0; s < NUM_SLOTS; s++) begin
         // A flush closes every filling block in ingest, whose close is reported later, so
         // its window never opens.
-        if (flush && filling[s]) begin
-          flushed_q[s] <= 1'b1;
-        end else if (close_valid && (close_slot == slot_t'(s))) begin
+        if (close_valid && (close_slot == slot_t'(s))) begin
           flushed_q[s] <= 1'b0;
+        end else if (flush && filling[s]) begin
+          flushed_q[s] <= 1'b1;
         end
 
         // open at close, close at the first event
@@ -161,7 +161,12 @@ module sam_seq_hold
         end
       end
 
-      // give staged rows back at the decode end or at the re-pass
+      // give staged rows back at the decode end or at the re-pass, one slot per cycle
+      release_q <= pick_valid;
+      release_slot_q <= pick_slot;
+      if (pick_valid) begin
+        pending_q[pick_slot] <= 1'b0;
+      end
       if (fin_release) begin
         window_q[ctx_slot] <= 1'b0;
         eligible_q[ctx_slot] <= 1'b0;
@@ -170,11 +175,6 @@ module sam_seq_hold
       if (redo_done) begin
         eligible_q[redo_slot] <= 1'b0;
         pending_q[redo_slot]  <= 1'b1;
-      end
-      release_q <= pick_valid;
-      release_slot_q <= pick_slot;
-      if (pick_valid) begin
-        pending_q[pick_slot] <= 1'b0;
       end
 
       // count the replaced rows
