@@ -23,34 +23,49 @@ module sam_seq_slots_formal
     input logic       finish_try,
     input logic       hand_try,
     input logic       free_try,
-    input slot_t      free_slot_ret
+    input slot_t      free_slot_ret,
+    input logic [5:0] window_in,
+    input logic [5:0] eligible_in,
+    input logic       fin_failed,
+    input logic       fin_early,
+    input logic       replaced_in
 );
 
   localparam int QUEUE_DEPTH = 16;
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
 
   // Slot states, as the unit numbers them
-  localparam logic [2:0] FREE = 3'd0;
-  localparam logic [2:0] FILL = 3'd1;
-  localparam logic [2:0] DECODE = 3'd5;
-  localparam logic [2:0] HANDED = 3'd7;
+  localparam logic [3:0] FREE = 4'd0;
+  localparam logic [3:0] FILL = 4'd1;
+  localparam logic [3:0] HANDED = 4'd7;
 
   logic             free_ok;
   slot_t            free_slot;
   logic             alloc;
   logic             drop;
   logic             close_valid;
+  logic             window         [NUM_SLOTS];
+  logic             eligible       [NUM_SLOTS];
+  logic             held           [NUM_SLOTS];
+  logic             filling        [NUM_SLOTS];
+  logic             redo_done;
+  slot_t            redo_slot;
   logic             start_valid;
   slot_t            start_slot;
   bank_t            start_bank;
   row_map_t         start_missing;
+  logic             start_redo;
+  row_map_t         start_exact;
   logic             start_ready;
   logic             pass_done;
   bank_t            pass_done_bank;
+  logic             pass_done_redo;
+  row_map_t         pass_done_replaced;
   logic             bank_done      [NUM_BANKS];
   logic             dec_avail;
   slot_t            dec_slot;
   bank_t            dec_bank;
+  logic             dec_redo;
   logic             dec_take;
   logic             dec_end;
   logic             dec_finish;
@@ -61,12 +76,14 @@ module sam_seq_slots_formal
   logic             ctx_erase_off;
   blk_t             ctx_block;
   row_map_t         ctx_exact;
+  logic             ctx_redecoded;
   logic             preempt_req;
   logic             head_valid;
   logic             head_drop;
   slot_t            head_slot;
   blk_t             head_block;
   blk_t             head_count;
+  logic             head_ended;
   logic             hand;
   logic             free_valid;
   logic       [2:0] free_slots;
@@ -88,20 +105,33 @@ module sam_seq_slots_formal
       .close_exact(close_exact),
       .close_mask(close_mask),
       .close_erase_off(close_erase_off),
+      .window(window),
+      .eligible(eligible),
+      .held(held),
+      .filling(filling),
+      .redo_done(redo_done),
+      .redo_slot(redo_slot),
       .start_valid(start_valid),
       .start_slot(start_slot),
       .start_bank(start_bank),
       .start_missing(start_missing),
+      .start_redo(start_redo),
+      .start_exact(start_exact),
       .start_ready(start_ready),
       .pass_done(pass_done),
       .pass_done_bank(pass_done_bank),
+      .pass_done_redo(pass_done_redo),
+      .pass_done_replaced(pass_done_replaced),
       .bank_done(bank_done),
       .dec_avail(dec_avail),
       .dec_slot(dec_slot),
       .dec_bank(dec_bank),
+      .dec_redo(dec_redo),
       .dec_take(dec_take),
       .dec_end(dec_end),
       .dec_finish(dec_finish),
+      .fin_failed(fin_failed),
+      .fin_early(fin_early),
       .ctx_slot(ctx_slot),
       .ctx_bank(ctx_bank),
       .ctx_missing(ctx_missing),
@@ -109,12 +139,14 @@ module sam_seq_slots_formal
       .ctx_erase_off(ctx_erase_off),
       .ctx_block(ctx_block),
       .ctx_exact(ctx_exact),
+      .ctx_redecoded(ctx_redecoded),
       .preempt_req(preempt_req),
       .head_valid(head_valid),
       .head_drop(head_drop),
       .head_slot(head_slot),
       .head_block(head_block),
       .head_count(head_count),
+      .head_ended(head_ended),
       .hand(hand),
       .free_valid(free_valid),
       .free_slot_ret(free_slot_ret),
@@ -135,13 +167,24 @@ module sam_seq_slots_formal
   assign drop = rst_n && drop_try && !alloc_try && !free_ok;
   assign close_valid = rst_n && close_try && u_slots.state_q[close_slot] == FILL;
 
-  // One syndrome pass at a time
+  // staging windows as the hold unit would give them
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      window[s]   = window_in[s];
+      eligible[s] = eligible_in[s];
+    end
+  end
+
+  // One syndrome pass at a time, a re-pass answering with its replaced rows
   logic  pass_running;
+  logic  pass_redo;
   bank_t pass_bank;
 
   assign start_ready = rst_n && start_try && !pass_running;
   assign pass_done = rst_n && done_try && pass_running;
   assign pass_done_bank = pass_bank;
+  assign pass_done_redo = pass_done && pass_redo;
+  assign pass_done_replaced = row_map_t'(pass_done_redo && replaced_in);
 
   // One block in the decoder at a time
   logic  [1:0] decoder;
@@ -154,31 +197,22 @@ module sam_seq_slots_formal
   assign ctx_slot = taken_slot;
   assign ctx_bank = taken_bank;
 
-  // The drain takes the head once its block has finished, and later frees a handed slot
-  logic  finished;
-  slot_t finished_slot;
-
-  assign hand = rst_n && hand_try && head_valid && (head_drop || (finished && finished_slot == head_slot));
+  // The drain takes the head once its block has ended, and later frees a handed slot
+  assign hand = rst_n && hand_try && head_valid && (head_drop || head_ended);
   assign free_valid = rst_n && free_try && u_slots.state_q[free_slot_ret] == HANDED;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pass_running <= 1'b0;
+      pass_redo <= 1'b0;
       pass_bank <= '0;
       decoder <= 2'd0;
       taken_slot <= '0;
       taken_bank <= '0;
-      finished <= 1'b0;
-      finished_slot <= '0;
     end else begin
-      if (dec_finish) begin
-        finished <= 1'b1;
-        finished_slot <= taken_slot;
-      end else if (hand && !head_drop) begin
-        finished <= 1'b0;
-      end
       if (start_valid && start_ready) begin
         pass_running <= 1'b1;
+        pass_redo <= start_redo;
         pass_bank <= start_bank;
       end else if (pass_done) begin
         pass_running <= 1'b0;
@@ -230,10 +264,42 @@ module sam_seq_slots_formal
     end
   end
 
+  // Every dropped block is counted once: handed on, in a queued drop record, or in the spill.
+  // Counts are compared modulo 32, which the depth of the proof cannot wrap.
+  typedef logic [4:0] tally_t;
+  tally_t dropped;
+  tally_t reported;
+  tally_t queued;
+  logic [PTR_W-1:0] drop_offset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped  <= '0;
+      reported <= '0;
+    end else begin
+      dropped <= dropped + tally_t'(drop);
+      if (hand && head_drop) begin
+        reported <= reported + tally_t'(head_count);
+      end
+    end
+  end
+
+  always_comb begin
+    queued = u_slots.spill_valid_q ? tally_t'(u_slots.spill_count_q) : '0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      drop_offset = PTR_W'(e) - u_slots.head_q[PTR_W-1:0];
+      if ({1'b0, drop_offset} < used && u_slots.entry_drop_q[e]) begin
+        queued = queued + tally_t'(u_slots.entry_count_q[e]);
+      end
+    end
+  end
+
   // Pointers keep their order, and a slot belongs to exactly one queued block until it is handed
   always_comb begin
     if (cycle != 2'd0) begin
       assert (used <= (PTR_W + 1)'(QUEUE_DEPTH));
+      assert (dropped == reported + queued);
+      assert (!free_ok || (used < (PTR_W + 1)'(QUEUE_DEPTH) && !u_slots.spill_valid_q));
       assert (to_dec <= to_pass && to_pass <= used);
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (u_slots.state_q[s] == FREE || u_slots.state_q[s] == HANDED) begin

@@ -1,4 +1,5 @@
-# Sequencer slots: one queued block per held slot and ordered pointers, bounded at 20 cycles
+# Sequencer slots: one queued block per held slot, ordered pointers, a bounded queue and every
+# dropped block counted once, bounded at 20 cycles
 
 [options]
 mode bmc
