@@ -13,11 +13,11 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``formal/seq_slots``
-     - The sequencer's 16-entry order queue has no full check. With all six
-       slots held and the drain stalled, each dropped block after a flush
-       adds a record, and ten such records overwrite the oldest entry. The
-       bounded proof (20 cycles) finds it. Not yet fixed in the RTL.
+   * - ``top/queuefull``
+     - The top-level scoreboard rejects drop records split by a flush
+       ("blocks dropped back to back are split"), although a flush completes
+       a record (Slots and order), so 15 of its checks fail. Every dropped
+       block is still accounted for in order.
 
 Missed targets
 --------------
@@ -91,8 +91,12 @@ Checks outside CI or incomplete
      - ``make formal`` runs in CI with three SymbiYosys proofs: every
        correction of the buffer's correction engine lands exactly once
        (bounded, depth 12 cycles), the solver handshake (unbounded, by
-       induction) and the sequencer's order queue (bounded, 20 cycles, fails,
-       listed above). Induction did not close for the two bounded proofs.
+       induction) and the sequencer's order queue (bounded, 20 cycles: every
+       held slot owned by exactly one queued block, pointers in order, at
+       most 16 entries, no slot offered without room in the queue, and every
+       dropped block counted once). The queue fills at step 17 of that proof,
+       so the spill record is reached but not a long run of it. Induction did
+       not close for the two bounded proofs.
        Nothing lost in the syndrome updates and progress within a bound have
        no proof yet.
    * - Mutants
@@ -103,6 +107,8 @@ Checks outside CI or incomplete
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their
-       RTL. No layout of the whole design, and no gate-level run of the
-       synthesized netlist from X, has been done.
+       RTL. The sequencer has since gained the finished-descriptor macro and
+       the hold logic and has not been laid out again. No layout of the whole
+       design, and no gate-level run of the synthesized netlist from X, has
+       been done.
 
