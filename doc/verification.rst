@@ -383,10 +383,12 @@ Not covered
        ``wr_tvalid`` stay low. No transfer is offered on ``vfy`` and ``hin``
        after reset, because a source could never drop it.
    * - Rewritten rows on read
-     - Not built, so not tested. The planned test (design review R3) writes a
-       block whose rows on five tracks fail, sends their exact copies after the
-       block has closed, and expects the block to decode clean after its
-       second syndrome pass.
+     - The sequencer's holds, re-passes and re-decodes are tested in unit
+       test seq only, against a testbench model of ingest and the syndrome
+       store. No top-level test yet. The planned test (design review R3)
+       writes a block whose rows on five tracks fail, sends their exact
+       copies after the block has closed, and expects the block to decode
+       clean after its second syndrome pass.
    * - Moment of an early end
      - The testbench takes PREEMPT and DEADLINE from the descriptor and checks
        the block at the reported h. It does not predict the pass boundary at
