@@ -13,11 +13,11 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``formal/seq_slots``
-     - The sequencer's 16-entry order queue has no full check. With all six
-       slots held and the drain stalled, each dropped block after a flush
-       adds a record, and ten such records overwrite the oldest entry. The
-       bounded proof (20 cycles) finds it. Not yet fixed in the RTL.
+   * - ``top/queuefull``
+     - The top-level scoreboard rejects drop records split by a flush
+       ("blocks dropped back to back are split"), although a flush completes
+       a record (Slots and order), so 15 of its checks fail. Every dropped
+       block is still accounted for in order.
 
 Missed targets
 --------------
@@ -34,11 +34,12 @@ Missed targets
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
 
    * - Clock of 450 MHz after synthesis of the whole design
-     - Worst setup slack -183 ps before buffering (``make synth``), the
-       synthesis tool's layout estimate meets 2,222 ps with 2 ps to spare
-     - The worst path is a high-fan-out net in the sequencer's status
-       hand-off, which buffering in layout is expected to repair. No layout
-       of the whole design has been run, so this is not yet shown.
+     - Worst setup slack -142 ps before buffering (``make synth``), the
+       synthesis tool's layout estimate meets 2,222 ps with 7 ps to spare
+     - The worst path runs from the row unit's correction fork to the Chien
+       activity counter of the registers (CNT_CHIEN). The sequencer's status
+       hand-off, the worst path before, now leaves registers. No layout of
+       the whole design has been run, so closure is not yet shown.
 
 Features not built
 ------------------
@@ -140,8 +141,12 @@ Checks outside CI or incomplete
      - ``make formal`` runs in CI with three SymbiYosys proofs: every
        correction of the buffer's correction engine lands exactly once
        (bounded, depth 12 cycles), the solver handshake (unbounded, by
-       induction) and the sequencer's order queue (bounded, 20 cycles, fails,
-       listed above). Induction did not close for the two bounded proofs.
+       induction) and the sequencer's order queue (bounded, 20 cycles: every
+       held slot owned by exactly one queued block, pointers in order, at
+       most 16 entries, no slot offered without room in the queue, and every
+       dropped block counted once). The queue fills at step 17 of that proof,
+       so the spill record is reached but not a long run of it. Induction did
+       not close for the two bounded proofs.
        Nothing lost in the syndrome updates and progress within a bound have
        no proof yet.
    * - Mutants
@@ -155,7 +160,9 @@ Checks outside CI or incomplete
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their
-       RTL. No layout of the whole design has been done.
+       RTL. The sequencer has since gained the finished-descriptor macro and
+       the hold logic and has not been laid out again. No layout of the whole
+       design has been done.
    * - Gate level
      - ``make gl-test`` and ``make gl-xreset`` run the whole-design netlist
        from unknown registers, outside CI. Both passed on the read path: the

@@ -237,7 +237,11 @@ Unit tests
        rate, reset
    * - seq
      - Passes, erasures, post-processing, cap, deadline, preemption, stream,
-       reset, throughput
+       reset, throughput, a full order queue with its spill record, holds of
+       failed blocks (window closed by a newer block, a flush, a mode change,
+       the HOLD bound and full slots), re-passes with and without replaced
+       rows, re-decodes and their descriptors, blocks decoded behind a held
+       block, HOLD = 0, and a stream with holds
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr
@@ -415,6 +419,12 @@ Not covered
        top-level test (design review R3) writes a block whose rows on five
        tracks fail, sends their exact copies after the block has closed, and
        expects the block to decode clean after its second syndrome pass.
+     - The sequencer's holds, re-passes and re-decodes are tested in unit
+       test seq only, against a testbench model of ingest and the syndrome
+       store. No top-level test yet. The planned test (design review R3)
+       writes a block whose rows on five tracks fail, sends their exact
+       copies after the block has closed, and expects the block to decode
+       clean after its second syndrome pass.
    * - Moment of an early end
      - The testbench takes PREEMPT and DEADLINE from the descriptor and checks
        the block at the reported h. It does not predict the pass boundary at
