@@ -808,7 +808,7 @@ registers are ignored.
      - STATUS
      - RO
      - 0x0000_000E
-     - [2:0] free slots, [3] IDLE (every slot free), [4] MODE_ACTIVE,
+     - [2:0] free slots, [3] IDLE (every slot free and no descriptor waiting for the drain), [4] MODE_ACTIVE,
        [12:8] queue level 0 to 16. Free slots and IDLE are those of the mode
        in force
    * - 0x028

@@ -84,14 +84,6 @@ Weaknesses
        take 32 macros of 64 x 256 (524,288 bits) for 44,800 bits of state,
        with 6 of 64 words used. The macros are 48,557 um2 of the encoder's
        54,712 um2 after synthesis.
-   * - Mode change with a drop record waiting
-     - The registers leave read mode once every slot is free and ingest is
-       idle. A drop record holds no slot, so after a flush with ``sts``
-       stalled it can still wait for the drain when the mode changes. It then
-       waits until read mode returns, and the descriptor mux's bound
-       assertion fails. The sequencer's idle flag should also cover its
-       order queue. Found by reasoning, no test yet.
-
    * - Purged rewrite entries hold their queue places
      - A purge marks the entries of the ended block dead, and the head skips
        one dead entry per cycle, or all of them when none is live. Dead

@@ -582,6 +582,8 @@ module sam_seq_slots
   end
 
   assign free_slots = free_count;
-  assign idle = &free_now;
+  // A drop record holds no slot, so idle also waits for the order queue to empty. Otherwise a
+  // mode change could strand the record behind the descriptor mux.
+  assign idle = &free_now && (head_q == tail_q) && !spill_valid_q;
 
 endmodule
