@@ -14,7 +14,7 @@ formal:
 	    grep -a -E "DONE|summary: engine" $(FORMAL_DIR)/$$proof.log | sed 's/^/  /'; \
 	  else \
 	    grep -a -E "DONE|failed assertion|summary: engine" $(FORMAL_DIR)/$$proof.log | sed 's/^/  /'; \
-	    if grep -qF "\`\`formal/$$proof\`\`" doc/known_issues.rst; then \
+	    if python3 scripts/known_issues.py --has formal/$$proof; then \
 	      echo "formal: $$proof FAILED (listed known issue)"; \
 	    else \
 	      failed=$$((failed + 1)); \

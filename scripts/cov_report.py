@@ -9,6 +9,8 @@ import re
 import subprocess
 import sys
 
+import known_issues
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 POINT = re.compile(r"C '(.*)' (\d+)$")
 
@@ -98,11 +100,7 @@ def collect_runs(options, errors, notes):
     os.makedirs(merge_dir, exist_ok=True)
     for stale in os.listdir(merge_dir):
         os.remove(os.path.join(merge_dir, stale))
-    try:
-        with open(options.known, encoding="utf-8") as listing:
-            known = set(re.findall(r"``((?:units|top)/[\w.-]+)``", listing.read()))
-    except OSError:
-        known = set()
+    known = known_issues.entries(options.known)
 
     merged = []
     for run in options.runs:

@@ -4,7 +4,6 @@ set -u
 kind=$1
 shift
 root=$(cd "$(dirname "$0")/.." && pwd)
-known="$root/doc/known_issues.rst"
 passed=0
 failed=0
 xfailed=0
@@ -14,7 +13,7 @@ for name in "$@"; do
   if make -C "$root" --no-print-directory "$target"; then
     passed=$((passed + 1))
     echo "== $kind/$name: PASS"
-  elif grep -qF "\`\`$kind/$name\`\`" "$known" 2>/dev/null; then
+  elif python3 "$root/scripts/known_issues.py" --has "$kind/$name"; then
     xfailed=$((xfailed + 1))
     echo "== $kind/$name: FAIL (listed known issue)"
   else
