@@ -13,8 +13,9 @@ TOP := sam_top
 VERILATOR ?= verilator
 SLANG ?= slang
 
+# The macro models share one module, which unit lists find by library search.
 VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
-  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+  -y $(ROOT)/rtl/ram/models -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --x-assign unique --x-initial unique -O2 \
   -CFLAGS "-O2 -std=gnu++17 -I$(ROOT)/dv/model"
 VL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)

@@ -9,7 +9,7 @@ COV_WAIVERS := dv/coverage_waivers.txt
 # Compile the one-time setup code at -O0, because its one function registers thousands
 # of cover points; this halves the build and costs no run time.
 COV_VL_FLAGS := --cc --exe --main --timing --assert -j $(JOBS) \
-  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+  -y $(ROOT)/rtl/ram/models -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --x-assign unique --x-initial unique -O2 \
   -CFLAGS "-std=gnu++17 -I$(ROOT)/dv/model" \
   --coverage-line --coverage-user

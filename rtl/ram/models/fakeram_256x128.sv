@@ -1,26 +1,24 @@
 // Simulation model of the fakeram_256x128 macro
 
 module fakeram_256x128 (
-    input  logic          clk,
-    input  logic          ce_in,
-    input  logic          we_in,
-    input  logic [7:0] addr_in,
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
     input  logic [127:0] wd_in,
     output logic [127:0] rd_out
 );
 
-  logic [127:0] mem[256];
-
-  // read data is defined only in the cycle after a read
-  always_ff @(posedge clk) begin
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= 'x;
-    end
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-  end
+  sam_ram_macro_model #(
+      .WORDS(256),
+      .BITS (128)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
 
 endmodule
