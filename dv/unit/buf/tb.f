@@ -4,6 +4,7 @@
 ../../../rtl/if/sam_corr_if.sv
 ../../../rtl/if/sam_bufstat_if.sv
 ../../../rtl/if/sam_stat_if.sv
+../../../rtl/ram/models/sam_ram_macro_model.sv
 ../../../rtl/ram/models/fakeram_256x128.sv
 ../../../rtl/ram/sam_ram_sp.sv
 ../../../rtl/buf/sam_buf_corr.sv
@@ -12,4 +13,5 @@
 ../../../rtl/buf/sam_buf_checker.sv
 ../../../rtl/buf/sam_buf_bank_checker.sv
 ../../../rtl/buf/sam_buf_corr_checker.sv
+../sam_unit_pkg.sv
 tb.sv

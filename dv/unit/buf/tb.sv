@@ -2,6 +2,7 @@
 
 module tb;
   import sam_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 1_500_000;
   localparam int CORR_SLOT_FIRST = 4;
@@ -69,9 +70,6 @@ module tb;
   expect_t syn_expect[$];
   expect_t drain_expect[$];
 
-  int cycle = 0;
-  int passed = 0;
-  int failed = 0;
   int ing_rate = 0;
   int syn_rate = 0;
   int drain_rate = 0;
@@ -83,7 +81,6 @@ module tb;
   int col_accepted = 0;
   int row_accepted = 0;
   int owed[NUM_SLICES];
-  int seed = 1;
   int reset_left = 0;
   logic first_cycle = 1'b0;
   request_t first_ing;
@@ -91,18 +88,8 @@ module tb;
   request_t first_drain;
   correction_t first_col;
 
-  // record a check
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) $display("buf: ERROR cycle %0d: %s", cycle, what);
-    end
-  endfunction
-
   function automatic word_t random_word();
-    return {$urandom(), $urandom(), $urandom(), $urandom()};
+    return word_t'(random_bits($bits(word_t)));
   endfunction
 
   // port traffic keeps off the correction rows of slots 4 and 5
@@ -410,7 +397,7 @@ module tb;
   // watchdog
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) begin
-      $fatal(1, "buf: watchdog expired at cycle %0d", cycle);
+      watchdog_expired();
     end
   end
 
@@ -526,18 +513,13 @@ module tb;
     wait_quiet();
   endtask
 
-  task automatic report_phase(input string name);
-    $display("buf: cycle %0d, %0d checks passed, %0d failed: %s", cycle, passed, failed, name);
-  endtask
-
   int accepted_before;
   int col_before;
   int row_before;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unit_start("buf");
     void'($urandom(seed));
-    $display("buf: seed %0d", seed);
     ing_port.req_valid = 1'b0;
     ing_port.req_write = 1'b1;
     ing_port.req_slot = '0;
@@ -574,20 +556,20 @@ module tb;
     fill_all();
     read_back_all();
     check_read_count();
-    report_phase("fill and read back");
+    report("fill and read back");
 
     // random traffic on all ports
     random_traffic(20_000, 0);
     wait_corr_idle();
     read_back_all();
-    report_phase("random traffic");
+    report("random traffic");
 
     // random traffic with bursts to one word and one bank
     random_traffic(30_000, 1);
     wait_corr_idle();
     read_back_all();
     check_read_count();
-    report_phase("bursts to one word and one bank");
+    report("bursts to one word and one bank");
 
     // corr_idle drops while a correction is pending
     col_queue.push_back('{slot_t'(4), row_t'(5), col_t'(33), 8'h5a});
@@ -596,7 +578,7 @@ module tb;
     @(posedge clk);
     check(!bufstat.corr_idle, "corr_idle high with a correction queued");
     wait_corr_idle();
-    report_phase("corr_idle");
+    report("corr_idle");
 
     // queue depth: ingest holds the macro, so exactly one queue fills
     accepted_before = corr_accepted;
@@ -615,7 +597,7 @@ module tb;
     wait_corr_idle();
     check(corr_accepted - accepted_before == 40, "queued corrections lost");
     read_back_all();
-    report_phase("queue depth and back-pressure");
+    report("queue depth and back-pressure");
 
     // both correction streams on one bank share it
     col_before = col_accepted;
@@ -633,7 +615,7 @@ module tb;
     wait_quiet();
     wait_corr_idle();
     read_back_all();
-    report_phase("column and row streams on one bank");
+    report("column and row streams on one bank");
 
     // reset in mid-traffic, then a request on every port in the first cycle after it
     for (int round = 0; round < 3; round++) begin
@@ -662,7 +644,7 @@ module tb;
       fill_correction_rows();
       read_back_all();
       check_read_count();
-      report_phase($sformatf("reset in mid-traffic, round %0d", round));
+      report($sformatf("reset in mid-traffic, round %0d", round));
     end
 
     // traffic after the resets
@@ -670,13 +652,9 @@ module tb;
     wait_corr_idle();
     read_back_all();
     check_read_count();
-    report_phase("random traffic after reset");
+    report("random traffic after reset");
 
-    $display("buf: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "buf: %0d checks failed", failed);
-    end
-    $finish;
+    unit_finish();
   end
 
 endmodule

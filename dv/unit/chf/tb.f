@@ -9,5 +9,6 @@
 ../../../rtl/chf/sam_chf.sv
 ../../../rtl/chf/sam_chf_checker.sv
 ../coldec/sam_coldec_tb_pkg.sv
+../sam_unit_pkg.sv
 tb.sv
 ../coldec/sam_coldec_ref.c

@@ -3,6 +3,7 @@
 module tb;
   import sam_pkg::*;
   import sam_coldec_tb_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int CycleLimit = 600000;
   localparam int ChienBudget = 16;
@@ -43,10 +44,6 @@ module tb;
       .stat(stat.chien)
   );
 
-  int unsigned cycle;
-  int passed;
-  int failed;
-  int seed;
   int next_col;
   int key_rate;
   int buf_rate;
@@ -69,11 +66,6 @@ module tb;
   int verdict_count;
   int corr_count;
   int last_verdict_cycle;
-
-  function automatic void fail(input string text);
-    failed++;
-    $display("[%0d] ERROR %s", cycle, text);
-  endfunction
 
   task automatic present(input column_case_t c);
     presented = c;
@@ -265,21 +257,15 @@ module tb;
 
   always @(posedge clk) begin
     if (cycle > CycleLimit) begin
-      $display("chf: watchdog at cycle %0d", cycle);
-      $display("chf: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "chf: watchdog");
+      watchdog_expired();
     end
   end
 
   initial begin
     int start;
     int pass_cycles;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unit_start("chf");
     cd_seed(seed);
-    $display("chf: seed %0d", seed);
-    cycle = 0;
-    passed = 0;
-    failed = 0;
     next_col = 0;
     key_rate = 100;
     buf_rate = 100;
@@ -309,7 +295,7 @@ module tb;
     reset_request = 1'b1;
     wait (rst_n === 1'b1);
     drain();
-    $display("chf: first key after reset done, %0d passed", passed);
+    report("first key after reset");
 
     // erasure sweep
     for (int eps = 0; eps <= 32; eps++) begin
@@ -320,7 +306,7 @@ module tb;
       queue_columns(20, -1);
       drain();
     end
-    $display("chf: erasure sweep done, %0d passed, %0d failed", passed, failed);
+    report("erasure sweep");
 
     // random blocks, independent back-pressure on the two streams
     for (int b = 0; b < 50; b++) begin
@@ -331,7 +317,7 @@ module tb;
       queue_columns(40, -1);
       drain();
     end
-    $display("chf: random blocks done, %0d passed, %0d failed", passed, failed);
+    report("random blocks");
 
     // reset in mid-traffic
     for (int r = 0; r < 6; r++) begin
@@ -346,7 +332,7 @@ module tb;
       wait (rst_n === 1'b1);
       drain();
     end
-    $display("chf: mid-traffic resets done, %0d passed, %0d failed", passed, failed);
+    report("mid-traffic resets");
 
     // column pass with four dead tracks, 32 corrections per column
     set_block(BLOCK_TRACKS, 0);
@@ -373,9 +359,7 @@ module tb;
              chien_columns > 0 ? real'(chien_sum) / chien_columns : 0.0, chien_columns);
     if (chien_max > ChienBudget) fail("Chien search over 16 cycles per column");
 
-    $display("chf: %0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "chf: failures");
-    $finish;
+    unit_finish();
   end
 
 endmodule

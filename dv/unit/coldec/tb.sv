@@ -3,6 +3,7 @@
 module tb;
   import sam_pkg::*;
   import sam_coldec_tb_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int NumCores = 2;
   localparam int CycleLimit = 1500000;
@@ -48,10 +49,6 @@ module tb;
       .stat(stat.chien)
   );
 
-  int unsigned cycle;
-  int passed;
-  int failed;
-  int seed;
   int next_col;
   int job_rate;
   int buf_rate;
@@ -86,11 +83,6 @@ module tb;
   int fail_count;
   int ext_erased_count;
   int ext_corr_count;
-
-  function automatic void fail(input string text);
-    failed++;
-    $display("[%0d] ERROR %s", cycle, text);
-  endfunction
 
   task automatic present(input column_case_t c);
     job.valid <= 1'b1;
@@ -329,9 +321,7 @@ module tb;
 
   always @(posedge clk) begin
     if (cycle > CycleLimit) begin
-      $display("coldec: watchdog at cycle %0d", cycle);
-      $display("coldec: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "coldec: watchdog");
+      watchdog_expired();
     end
   end
 
@@ -339,12 +329,8 @@ module tb;
     int pass_cycles;
     longint kes_before;
     longint chf_before;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unit_start("coldec");
     cd_seed(seed);
-    $display("coldec: seed %0d", seed);
-    cycle = 0;
-    passed = 0;
-    failed = 0;
     next_col = 0;
     job_rate = 100;
     buf_rate = 100;
@@ -372,7 +358,7 @@ module tb;
     reset_request = 1'b1;
     wait (rst_n === 1'b1);
     drain();
-    $display("coldec: first job after reset done, %0d passed", passed);
+    report("first job after reset");
 
     // erasure sweep, eps 0..32
     for (int eps = 0; eps <= 32; eps++) begin
@@ -383,7 +369,7 @@ module tb;
       queue_columns(40, -1);
       drain();
     end
-    $display("coldec: erasure sweep done, %0d passed, %0d failed", passed, failed);
+    report("erasure sweep");
 
     // random blocks with back-pressure
     for (int b = 0; b < 80; b++) begin
@@ -394,7 +380,7 @@ module tb;
       queue_columns(50, -1);
       drain();
     end
-    $display("coldec: random blocks done, %0d passed, %0d failed", passed, failed);
+    report("random blocks");
 
     // reset in mid-traffic
     for (int r = 0; r < 8; r++) begin
@@ -409,7 +395,7 @@ module tb;
       wait (rst_n === 1'b1);
       drain();
     end
-    $display("coldec: mid-traffic resets done, %0d passed, %0d failed", passed, failed);
+    report("mid-traffic resets");
 
     // column pass with four dead tracks, 32 corrections per column
     set_block(BLOCK_TRACKS, 0);
@@ -454,9 +440,7 @@ module tb;
              ext_erased_count, ext_corr_count);
     if (ext_erased_count == 0 || ext_corr_count == 0) fail("row 255 never exercised");
 
-    $display("coldec: %0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "coldec: failures");
-    $finish;
+    unit_finish();
   end
 
 endmodule

@@ -4,4 +4,5 @@
 ../../../rtl/if/sam_cfg_if.sv
 ../../../rtl/dtd/sam_dtd.sv
 ../../../rtl/dtd/sam_dtd_checker.sv
+../sam_unit_pkg.sv
 tb.sv

@@ -2,6 +2,7 @@
 
 module tb;
   import sam_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 8_000_000;
   localparam int LIVE_RUN_ROWS = 65536;
@@ -9,9 +10,6 @@ module tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  longint unsigned cycle = 0;
-  int passed = 0;
-  int failed = 0;
 
   sam_dtd_if dtd ();
   sam_cfg_if cfg ();
@@ -57,8 +55,7 @@ module tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
-      $display("dtd: watchdog expired at cycle %0d", cycle);
-      $fatal(1, "dtd: watchdog");
+      watchdog_expired();
     end
     if (!rst_n) begin
       ref_reset();
@@ -96,15 +93,6 @@ module tb;
       end
     end
   end
-
-  task automatic check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("dtd: FAIL %s", what);
-    end
-  endtask
 
   task automatic check_map(input string what);
     check(mismatches == 0, $sformatf("%s: %0d cycles with a wrong map", what, mismatches));
@@ -384,12 +372,8 @@ module tb;
   endtask
 
   initial begin
-    int  seed;
     real live_probability;
-    seed = 1;
-    if ($value$plusargs("seed=%d", seed)) begin
-      $display("dtd: seed %0d", seed);
-    end
+    unit_start("dtd");
     void'($urandom(seed));
     live_probability = (1.0 - 1.0 / 1400.0) ** 1400.0;
     live_permille_exact = int'(live_probability * 1000.0);
@@ -418,11 +402,7 @@ module tb;
     test_detection(96);
     test_live_run(LIVE_RUN_ROWS);
 
-    $display("dtd: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "dtd: failures");
-    end
-    $finish;
+    unit_finish();
   end
 
 endmodule

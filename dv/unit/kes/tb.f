@@ -8,5 +8,6 @@
 ../../../rtl/kes/sam_kes.sv
 ../../../rtl/kes/sam_kes_checker.sv
 ../coldec/sam_coldec_tb_pkg.sv
+../sam_unit_pkg.sv
 tb.sv
 ../coldec/sam_coldec_ref.c

@@ -3,6 +3,7 @@
 module tb;
   import sam_pkg::*;
   import sam_coldec_tb_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int NumCores = 2;
   localparam int CycleLimit = 400000;
@@ -27,10 +28,6 @@ module tb;
   );
 
   // test state
-  int unsigned cycle;
-  int passed;
-  int failed;
-  int seed;
   int next_col;
   int job_rate;
   int ready_rate;
@@ -52,11 +49,6 @@ module tb;
   int latency_max;
   longint latency_sum;
   int latency_count;
-
-  function automatic void fail(input string text);
-    failed++;
-    $display("[%0d] ERROR %s", cycle, text);
-  endfunction
 
   // present the next job
   task automatic present(input column_case_t c);
@@ -247,20 +239,14 @@ module tb;
   // watchdog
   always @(posedge clk) begin
     if (cycle > CycleLimit) begin
-      $display("kes: watchdog at cycle %0d", cycle);
-      $display("kes: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "kes: watchdog");
+      watchdog_expired();
     end
   end
 
   initial begin
     int blocks;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unit_start("kes");
     cd_seed(seed);
-    $display("kes: seed %0d", seed);
-    cycle = 0;
-    passed = 0;
-    failed = 0;
     next_col = 0;
     job_rate = 100;
     ready_rate = 100;
@@ -284,7 +270,7 @@ module tb;
     reset_request = 1'b1;
     wait (rst_n === 1'b1);
     drain();
-    $display("kes: first job after reset done, %0d passed", passed);
+    report("first job after reset");
 
     // erasure sweep, eps 0..32 with row 255 in some sets
     for (int eps = 0; eps <= 32; eps++) begin
@@ -296,7 +282,7 @@ module tb;
       drain();
     end
     measure_latency = 1'b0;
-    $display("kes: erasure sweep done, %0d passed, %0d failed", passed, failed);
+    report("erasure sweep");
 
     // random blocks with back-pressure on both sides
     blocks = 60;
@@ -307,7 +293,7 @@ module tb;
       queue_columns(40, -1);
       drain();
     end
-    $display("kes: random blocks done, %0d passed, %0d failed", passed, failed);
+    report("random blocks");
 
     // reset in mid-traffic
     for (int r = 0; r < 6; r++) begin
@@ -321,7 +307,7 @@ module tb;
       wait (rst_n === 1'b1);
       drain();
     end
-    $display("kes: mid-traffic resets done, %0d passed, %0d failed", passed, failed);
+    report("mid-traffic resets");
 
     // full rate with no back-pressure
     set_block(BLOCK_TRACKS, 0);
@@ -344,9 +330,7 @@ module tb;
              latency_count);
     if (latency_max > BudgetCycles) fail("latency over the cycle budget");
 
-    $display("kes: %0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "kes: failures");
-    $finish;
+    unit_finish();
   end
 
 endmodule

@@ -1,4 +1,5 @@
 ../../model/sam_model_pkg.sv
+../sam_unit_pkg.sv
 tb.sv
 ../../model/sam_gf.c
 ../../model/sam_codec.c

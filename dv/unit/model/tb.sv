@@ -2,18 +2,7 @@
 
 module tb;
   import sam_model_pkg::*;
-
-  int passed = 0;
-  int failed = 0;
-
-  function automatic void check(input bit condition, input string name);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("model: FAIL %s", name);
-    end
-  endfunction
+  import sam_unit_pkg::*;
 
   // encode and check every codeword through the syndrome helpers
   task automatic test_encoder(input int block_no);
@@ -134,21 +123,18 @@ module tb;
   endtask
 
   initial begin
-    int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unit_start("model");
     void'($urandom(seed));
     sm_init(seed);
-    $display("model: encoder");
     test_encoder(1);
     test_encoder(2);
-    $display("model: column decoder");
+    report("encoder");
     test_column(2000);
-    $display("model: block decode");
+    report("column decoder");
     test_decode();
-    $display("model: dead-track detector");
+    report("block decode");
     test_detector();
-    $display("model: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "model: failed");
-    $finish;
+    report("dead-track detector");
+    unit_finish();
   end
 endmodule

@@ -2,6 +2,7 @@
 
 module tb;
   import sam_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
 
@@ -70,12 +71,6 @@ module tb;
   );
 
   // scoreboard state
-  int errors = 0;
-  int passed = 0;
-  int failed = 0;
-  int cycle = 0;
-  int case_errors;
-  string case_name;
 
   int slot_generation[NUM_SLOTS];
   bit slot_busy[NUM_SLOTS];
@@ -95,32 +90,10 @@ module tb;
   int sts_ready_pct = 100;
   bit monitors_on = 1'b1;
 
-  task automatic fail(string message);
-    errors++;
-    if (errors < 40) $display("[%0d] ERROR %s: %s", cycle, case_name, message);
-  endtask
-
-  task automatic begin_case(string name);
-    case_name   = name;
-    case_errors = errors;
-    $display("[%0d] case %s", cycle, name);
-  endtask
-
-  task automatic end_case();
-    if (errors == case_errors) begin
-      passed++;
-      $display("[%0d] case %s passed", cycle, case_name);
-    end else begin
-      failed++;
-      $display("[%0d] case %s FAILED (%0d errors)", cycle, case_name, errors - case_errors);
-    end
-  endtask
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
-      $display("out: watchdog expired at cycle %0d", cycle);
-      $fatal(1, "out: %0d passed, %0d failed", passed, failed + 1);
+      watchdog_expired();
     end
   end
 
@@ -351,12 +324,9 @@ module tb;
     for (int s = 0; s < NUM_SLOTS; s++) slot_busy[s] = 1'b0;
   endtask
 
-  int seed;
-
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unit_start("out");
     void'($urandom(seed));
-    $display("out: seed %0d", seed);
     desc.valid = 1'b0;
     desc.is_drop = 1'b0;
     desc.slot = '0;
@@ -371,31 +341,31 @@ module tb;
     @(negedge clk);
 
     // one block at full rate, then one drop record
-    begin_case("single block");
+    case_begin("single block");
     send_desc(1'b0, 0);
     wait_drained();
-    $display("[%0d] %0d beats in %0d cycles", cycle, HOST_BEATS,
+    $display("out: cycle %0d, %0d beats in %0d cycles", cycle, HOST_BEATS,
              last_beat_cycle - first_beat_cycle + 1);
     if (last_beat_cycle - first_beat_cycle + 1 > NUM_DATA_ROWS * NUM_SLICES + 8) begin
       fail("drain slower than one buffer read per cycle");
     end
     send_desc(1'b1, 0);
     wait_drained();
-    end_case();
+    case_end();
 
     // mixed blocks and drops with back-pressure everywhere
     for (int iteration = 0; iteration < 4; iteration++) begin
-      begin_case($sformatf("random stream %0d", iteration));
+      case_begin($sformatf("random stream %0d", iteration));
       buffer_ready_pct = 100 - 20 * iteration;
       hout_ready_pct = 100 - 22 * iteration;
       sts_ready_pct = 100 - 25 * iteration;
       for (int n = 0; n < 8; n++) send_desc($urandom_range(3) == 0, 30);
       wait_drained();
-      end_case();
+      case_end();
     end
 
     // a full queue stops the hand-off
-    begin_case("queue full");
+    case_begin("queue full");
     buffer_ready_pct = 100;
     hout_ready_pct = 0;
     sts_ready_pct = 0;
@@ -408,10 +378,10 @@ module tb;
       send_desc(1'b1, 0);
     join
     wait_drained();
-    end_case();
+    case_end();
 
     // reset in mid-drain, then a descriptor in the first cycle after reset
-    begin_case("reset in drain");
+    case_begin("reset in drain");
     hout_ready_pct = 80;
     sts_ready_pct = 80;
     buffer_ready_pct = 80;
@@ -447,23 +417,19 @@ module tb;
       desc.valid = 1'b0;
     end
     wait_drained();
-    end_case();
+    case_end();
 
     // long random run
-    begin_case("long run");
+    case_begin("long run");
     buffer_ready_pct = 60;
     hout_ready_pct = 75;
     sts_ready_pct = 50;
     for (int n = 0; n < 24; n++) send_desc($urandom_range(4) == 0, 50);
     wait_drained();
-    $display("[%0d] %0d host beats checked", cycle, beats_seen);
-    end_case();
+    $display("out: cycle %0d, %0d host beats checked", cycle, beats_seen);
+    case_end();
 
-    if (errors != 0 || failed != 0) begin
-      $fatal(1, "out: %0d passed, %0d failed", passed, failed);
-    end
-    $display("out: %0d passed, %0d failed", passed, failed);
-    $finish;
+    unit_finish();
   end
 
 endmodule
