@@ -13,11 +13,15 @@ TOP := sam_top
 VERILATOR ?= verilator
 SLANG ?= slang
 
+# C++ optimization of the simulators. The mutant runner lowers it, because each of its runs
+# builds a testbench for a few seconds of simulation.
+SIM_CXX_OPT ?= -O2
+
 # The macro models share one module, which unit lists find by library search.
 VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
   -y $(ROOT)/rtl/ram/models -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --x-assign unique --x-initial unique -O2 \
-  -CFLAGS "-O2 -std=gnu++17 -I$(ROOT)/dv/model"
+  -CFLAGS "$(SIM_CXX_OPT) -std=gnu++17 -I$(ROOT)/dv/model"
 VL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))

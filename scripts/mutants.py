@@ -19,8 +19,12 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 READY = ROOT / "dv" / "mutants" / "ready.txt"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "kind", "operator", "file", "line", "old", "new", "test", "waiver"]
+MAX_WAIVERS = 2
+WATCHDOG = re.compile(r"\bwatchdog\b", re.IGNORECASE)
+CHECK_FAILED = re.compile(r"\bERROR\b|\bFAIL(ED)?\b|%Error|Assertion failed")
 
-# Share of the 30 faults per unit, as (control, datapath)
+# Share of the faults per unit, as (control, datapath). The read path holds the
+# first 30 rows; the write-path units add three each once their tests pass.
 SHARES = {
     "ing": (2, 1),
     "dtd": (2, 1),
@@ -32,6 +36,8 @@ SHARES = {
     "seq": (2, 1),
     "out": (2, 1),
     "csr": (2, 1),
+    "enc": (1, 2),
+    "fmt": (2, 1),
 }
 MIN_LOGIC_LINES = 50
 
@@ -467,9 +473,9 @@ def draw(arguments):
                 log(f"draw: {row['id']} {unit} {kind} {operator} {relative}:{number}")
         header.append(f"# draw seed {arguments.seed}: {unit}, shuf --random-source from the seed")
 
-    if added:
+    if added and not arguments.dry_run:
         write_table(header, rows)
-    log(f"draw: {len(added)} rows added, {len(rows)} in the table")
+    log(f"draw: {len(added)} rows {'would be ' if arguments.dry_run else ''}added, {len(rows)} in the table")
 
 
 # Running
@@ -499,30 +505,52 @@ def copy_tree(target):
     )
 
 
-def run_test(tree, test, jobs, timeout):
-    """Run one test in a tree; returns built, passed, timed out, seconds, output tail."""
+def build_env():
+    """Share compiled objects between the trees when ccache is installed."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env["CCACHE_DIR"] = str(WORK / "ccache")
+        env["CCACHE_BASEDIR"] = str(WORK)
+        env["CCACHE_NOHASHDIR"] = "1"
+        env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    return env
+
+
+def run_test(tree, test, jobs, timeout, cxx_opt):
+    """Run one test in a tree; returns a verdict, seconds and the output tail."""
     start = time.time()
     unit_dir = tree / "build" / "unit" / test.removeprefix("test-unit-")
     # Run in a session of its own, so that a time-out ends the simulator too
     process = subprocess.Popen(
-        ["make", "-C", str(tree), "--no-print-directory", test, f"JOBS={jobs}", "SEED=1"],
+        ["make", "-C", str(tree), "--no-print-directory", test, f"JOBS={jobs}", "SEED=1",
+         f"SIM_CXX_OPT={cxx_opt}"],
         stdout=subprocess.PIPE,
         stderr=subprocess.STDOUT,
         text=True,
         start_new_session=True,
+        env=build_env(),
     )
     try:
         output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.communicate()
-        return (unit_dir / "Vtb").exists(), False, True, time.time() - start, ""
-    built = (unit_dir / "Vtb").exists()
+        return "timed-out", time.time() - start, ""
+    seconds = time.time() - start
     tail = "\n".join(output.splitlines()[-6:])
-    return built, process.returncode == 0, False, time.time() - start, tail
+    if not (unit_dir / "Vtb").exists():
+        return "no-build", seconds, tail
+    if process.returncode == 0:
+        return "passed", seconds, tail
+    # A hang caught only by the watchdog is no kill, a check that failed before it is one
+    hang = WATCHDOG.search(output)
+    if hang and not CHECK_FAILED.search(output, 0, hang.start()):
+        return "watchdog", seconds, tail
+    return "failed", seconds, tail
 
 
-def run_mutant(row, jobs, timeout, keep):
+def run_mutant(row, jobs, timeout, keep, cxx_opt):
     tree = WORK / row["id"]
     copy_tree(tree)
     lines, index = locate(row, tree)
@@ -534,25 +562,43 @@ def run_mutant(row, jobs, timeout, keep):
     ending = "\n" if original.endswith("\n") else ""
     lines[index] = indent + row["new"] + ending
     (tree / row["file"]).write_text("".join(lines))
-    built, passed, timed_out, seconds, tail = run_test(tree, row["test"], jobs, timeout)
+    outcome, seconds, tail = run_test(tree, row["test"], jobs, timeout, cxx_opt)
     if not keep:
         shutil.rmtree(tree)
-    if timed_out:
-        return row, "timed-out", seconds, tail
-    if not built:
-        return row, "no-build", seconds, tail
-    return row, ("survived" if passed else "killed"), seconds, tail
+    verdict = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
+    return row, verdict, seconds, tail
 
 
-def run_baseline(test, jobs, timeout):
+def run_baseline(test, jobs, timeout, cxx_opt):
     tree = WORK / f"baseline-{test}"
     copy_tree(tree)
-    built, passed, timed_out, seconds, tail = run_test(tree, test, jobs, timeout)
+    outcome, seconds, tail = run_test(tree, test, jobs, timeout, cxx_opt)
     shutil.rmtree(tree)
-    return test, built and passed and not timed_out, seconds, tail
+    return test, outcome, seconds, tail
+
+
+def judge(rows, selected, results, failing_tests):
+    """Return the reasons that fail the run."""
+    problems = []
+    unwaived = [row["id"] for row in selected if not row["waiver"] and results[row["id"]] != "killed"]
+    if unwaived:
+        problems.append("not killed and not waived: " + " ".join(unwaived))
+    stale = [row["id"] for row in selected if row["waiver"] and results[row["id"]] != "survived"]
+    if stale:
+        problems.append("waived but not a plain survivor, check the waiver: " + " ".join(stale))
+    waivers = [row["id"] for row in rows if row["waiver"]]
+    if len(waivers) > MAX_WAIVERS:
+        problems.append(f"{len(waivers)} waivers, at most {MAX_WAIVERS}: " + " ".join(waivers))
+    broken = [row["id"] for row in selected if results[row["id"]] in ("no-build", "gone")]
+    if broken:
+        problems.append("rows that do not build or whose line is gone (prune them): " + " ".join(broken))
+    if failing_tests:
+        problems.append("tests failing without a mutant: " + " ".join(sorted(failing_tests)))
+    return problems
 
 
 def run(arguments):
+    started = time.time()
     _, rows = read_table()
     ready = ready_units()
     selected = [row for row in rows if row["unit"] in ready]
@@ -564,28 +610,37 @@ def run(arguments):
     WORK.mkdir(parents=True, exist_ok=True)
     parallel = max(1, arguments.parallel)
     jobs = max(1, (os.cpu_count() or 2) // parallel)
+    busy = 0.0
 
-    # Each test must pass on the unchanged tree first
+    # Each test must pass on the unchanged tree first, and its time sets the limit of its mutants
     tests = sorted({row["test"] for row in selected})
     failing_tests = set()
+    limits = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-        for test, good, seconds, tail in pool.map(lambda name: run_baseline(name, jobs, arguments.timeout), tests):
-            log(f"mutants: baseline {test}: {'passed' if good else 'FAILED'} ({seconds:.0f} s)")
-            if not good:
+        runs = pool.map(lambda name: run_baseline(name, jobs, arguments.timeout, arguments.cxx_opt), tests)
+        for test, outcome, seconds, tail in runs:
+            busy += seconds
+            log(f"mutants: baseline {test}: {outcome} ({seconds:.0f} s)")
+            if outcome != "passed":
                 failing_tests.add(test)
                 log(tail)
+            limits[test] = min(arguments.timeout, max(arguments.min_timeout, arguments.timeout_factor * seconds))
 
+    # Start the longest tests first so that the workers end together
     results = {}
     runnable = [row for row in selected if row["test"] not in failing_tests]
+    runnable.sort(key=lambda row: -limits[row["test"]])
     with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-        futures = [pool.submit(run_mutant, row, jobs, arguments.timeout, arguments.keep) for row in runnable]
+        futures = [pool.submit(run_mutant, row, jobs, limits[row["test"]], arguments.keep, arguments.cxx_opt)
+                   for row in runnable]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, seconds, tail = future.result()
+            busy += seconds
             results[row["id"]] = verdict
             waiver = f" (waived: {row['waiver']})" if row["waiver"] and verdict != "killed" else ""
             log(f"mutant {row['id']} {row['unit']} {row['operator']} {row['file']}:{row['line']}: "
                 f"{verdict} ({seconds:.0f} s){waiver}")
-            if verdict == "no-build" and arguments.verbose:
+            if verdict in ("no-build", "watchdog") and arguments.verbose:
                 log(tail)
     for row in selected:
         if row["test"] in failing_tests:
@@ -599,20 +654,12 @@ def run(arguments):
     counts = {}
     for verdict in results.values():
         counts[verdict] = counts.get(verdict, 0) + 1
-    waived = [row for row in selected if row["waiver"] and results[row["id"]] in ("survived", "timed-out")]
-    unwaived = [row for row in selected if not row["waiver"] and results[row["id"]] in ("survived", "timed-out")]
     summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
+    waived = [row["id"] for row in selected if row["waiver"] and results[row["id"]] == "survived"]
     log(f"mutants: {summary} of {len(selected)}; {len(waived)} survivors waived")
-    problems = []
-    if unwaived:
-        problems.append("survivors without a waiver: " + " ".join(row["id"] for row in unwaived))
-    if len([row for row in rows if row["waiver"]]) > 2:
-        problems.append("more than two waivers")
-    broken = [row["id"] for row in selected if results[row["id"]] in ("no-build", "gone")]
-    if broken:
-        problems.append("rows that do not build or whose line is gone (prune them): " + " ".join(broken))
-    if failing_tests:
-        problems.append("tests failing without a mutant: " + " ".join(sorted(failing_tests)))
+    log(f"mutants: {time.time() - started:.0f} s wall clock, {busy:.0f} s of test time "
+        f"on {parallel} workers of {jobs} jobs")
+    problems = judge(rows, selected, results, failing_tests)
     for problem in problems:
         log(f"mutants: {problem}")
     log("mutants: " + ("FAILED" if problems else "passed"))
@@ -662,10 +709,15 @@ def main():
     draw_parser.add_argument("units", nargs="*")
     draw_parser.add_argument("--seed", type=int, default=20)
     draw_parser.add_argument("--again", action="store_true", help="draw a unit that already has rows")
+    draw_parser.add_argument("--dry-run", action="store_true", help="print the draw, leave the table")
     run_parser = commands.add_parser("run", help="run the rows of the ready units")
     run_parser.add_argument("ids", nargs="*")
-    run_parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
+    run_parser.add_argument("--parallel", type=int, default=os.cpu_count() or 2, help="mutants at once")
+    run_parser.add_argument("--timeout", type=float, default=1200, help="most wall-clock seconds per test")
+    run_parser.add_argument("--min-timeout", type=float, default=300, help="least wall-clock seconds per test")
+    run_parser.add_argument("--timeout-factor", type=float, default=4,
+                            help="limit of a mutant's test as a multiple of its baseline time")
+    run_parser.add_argument("--cxx-opt", default="-O1", help="C++ optimization of the test builds")
     run_parser.add_argument("--keep", action="store_true", help="keep the mutated trees")
     run_parser.add_argument("--verbose", action="store_true")
     commands.add_parser("prune", help="drop rows that do not build or whose line is gone")
