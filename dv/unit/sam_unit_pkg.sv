@@ -4,15 +4,15 @@ package sam_unit_pkg;
 
   localparam int RANDOM_BITS = 1024;
 
-  string       unit_name = "unit";
+  string unit_name = "unit";
   int unsigned cycle = 0;
-  int          passed = 0;
-  int          failed = 0;
-  int          seed = 1;
-  int          error_limit = 20;
+  int passed = 0;
+  int failed = 0;
+  int seed = 1;
+  int error_limit = 20;
 
-  string       case_name = "";
-  int          case_failed = 0;
+  string case_name = "";
+  int case_failed = 0;
 
   // name the test and read its seed
   // The seed is only read here. A testbench seeds its own generators with it, so that each
