@@ -148,5 +148,7 @@ Memories
 
 Every array over 4,096 bits sits behind the RAM wrapper, sam_ram_sp, which
 maps it to an ASAP7 fakeram macro. The simulation models of the macros in
-rtl/ram/models are the project's own. Their read data is defined only in the
-cycle after a read.
+rtl/ram/models are the project's own: one parameterized model
+(sam_ram_macro_model) behind a thin wrapper per macro, which keeps the macro's
+name and pins for the layout. Their read data is defined only in the cycle
+after a read.
