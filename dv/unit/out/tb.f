@@ -9,5 +9,6 @@
 ../../../rtl/out/sam_out_pack.sv
 ../../../rtl/out/sam_out.sv
 ../../../rtl/out/sam_out_checker.sv
+../../../rtl/out/sam_out_queue_checker.sv
 ../sam_unit_pkg.sv
 tb.sv
