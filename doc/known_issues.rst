@@ -82,23 +82,32 @@ Checks outside CI or incomplete
    * - Check
      - State
    * - Mutants
-     - The table of 30 deliberate one-line test bugs is drawn and committed
-       (``dv/mutants/mutants.tsv``, run by ``scripts/mutants.py run``). No
-       unit is marked ready in ``dv/mutants/ready.txt`` yet, so CI runs none
-       of them and no kill figure is claimed.
+     - ``make mutants`` runs in CI over the ten read-path units and fails
+       today. The last run killed 27 of the 30 rows. M12 (register read of an
+       unmapped address) and M19 (syndrome store update flag) survive until
+       the register and syndrome unit tests check those cases. M17 (buffer
+       drain word default) survives because it is unreachable: the drain
+       reads only slots 0 to 5 and slices 0 to 10, which the buffer checker
+       asserts, so no legal test can kill it. A proof of its equivalence
+       under those port rules is not done, so it carries no waiver.
+   * - Mutant run time
+     - The run above took 633 s on 8 workers and 34 minutes of CPU time,
+       on a machine that other builds loaded to a load average near 40.
+       From the CPU time, an idle machine should take about 5 minutes on 8
+       cores and about 17 on 2.
    * - Formal
-     - ``make formal`` runs in CI with three SymbiYosys proofs: every
-       correction of the buffer's correction engine lands exactly once
-       (bounded, depth 12 cycles), the solver handshake (unbounded, by
-       induction) and the sequencer's order queue (bounded, 20 cycles, fails,
-       listed above). Induction did not close for the two bounded proofs.
-       Nothing lost in the syndrome updates and progress within a bound have
-       no proof yet.
-   * - Mutants
-     - A run outside CI killed 27 of the 30 rows. Survivors: M12 (register
-       read of an unmapped address is not checked), M17 (buffer drain word
-       default, probably equivalent), M19 (syndrome store update flag,
-       needs a test).
+     - ``make formal`` runs five proofs. Only the solver handshake is
+       unbounded. Induction and PDR did not close for the syndrome update
+       and descriptor queue proofs within 5 minutes, so they are bounded at 9
+       and 24 cycles, and the queue bound does not reach a full queue or the
+       pointer wrap. The simulation form of the syndrome update property
+       (``formal/sam_csyn_flow_checker.sv``) is in no file list yet.
+       Progress within a bound has no proof.
+   * - Formal run time
+     - ``make formal`` took 7 min 49 s with the proofs side by side on the
+       loaded machine, over the 5 minutes aimed at. The buffer correction
+       proof (bounded at 12 cycles) takes almost all of it, the two new
+       proofs under a minute together.
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their

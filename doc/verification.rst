@@ -358,13 +358,96 @@ It fails below 90% of the RTL's lines or branches, on a failing run that is
 not a listed known issue, and on a waiver whose line no longer matches. The
 waivers are in ``dv/coverage_waivers.txt``, each with its reason.
 
-``make formal`` runs the SymbiYosys proofs in ``formal/``. Each property is an
-immediate assertion in a small harness around one unit. A bounded proof gives
-its depth in its ``.sby`` file.
+``make formal`` runs every SymbiYosys file in ``formal/``, side by side, one
+per core, and judges them when all have ended. Each property is an
+immediate assertion in a small harness around one unit, and a bounded proof
+gives its depth in the first line of its ``.sby`` file. The newer files also
+run a cover task, which must reach the cases that matter (back-to-back updates
+of one column, a clear while busy, a read of a later descriptor), so that a
+proof cannot pass on assumptions that exclude them. A proof that fails, ends
+in an error or stays undecided fails the target, unless it is listed in
+``doc/known_issues.rst``.
 
-``scripts/mutants.py`` draws one-line faults across the units and runs each on
-a copy of the tree against the unit test named in ``dv/mutants/mutants.tsv``.
-Only units listed in ``dv/mutants/ready.txt`` run.
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Kind
+   * - ``buf_corr``
+     - Every correction of the buffer's correction engine lands exactly once
+     - Bounded, 12 cycles
+   * - ``kes_handshake``
+     - A solver result is held, unchanged, until taken
+     - Unbounded, induction
+   * - ``seq_slots``
+     - One queued block per held slot, ordered pointers
+     - Bounded, 20 cycles (fails, listed)
+   * - ``csyn_upd``
+     - Every column-syndrome update lands exactly once in its own column,
+       unless a clear of that column follows it
+     - Bounded, 9 cycles
+   * - ``out_queue``
+     - Descriptors leave the drain's queue in push order, with their own
+       slot, drop flag and words, and the queue never overflows
+     - Bounded, 24 cycles
+
+The update proof watches syndrome 0 of one column chosen by the solver, with
+one marked update of value 1 among zero-valued ones. The path is linear and
+its control ignores the values, so this covers every value, and syndrome 0
+sums the row values, so a lost, duplicated or misdirected update shows there.
+The queue proof writes the push number and word index into the low byte of
+every descriptor word. Its bound covers about five descriptors, so a full
+queue and the pointer wrap are checked only in simulation. The same properties
+run in simulation as concurrent assertions: ``sam_out_queue_checker`` in
+``rtl/out`` is bound in ``make test-unit-out`` and the top-level tests.
+``formal/sam_csyn_flow_checker.sv`` binds into ``sam_csyn`` and passes the
+syndrome unit test, but no file list names it yet (see
+``doc/known_issues.rst``).
+
+``make mutants`` runs ``scripts/mutants.py run``. It plants each row of
+``dv/mutants/mutants.tsv`` whose unit is listed in ``dv/mutants/ready.txt`` in
+its own copy of the tree and runs the unit test named in the row. First every
+named test must pass on an unchanged copy, and its time sets the wall-clock
+limit of its mutants (four times as long, at least 300 and at most 1,200
+seconds). The runs share the cores, one test build per core, with the C++
+compiled at ``-O1`` and shared objects cached by ccache when it is installed.
+Each row ends in one of these verdicts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - The test failed a check
+   * - survived
+     - The test passed
+   * - watchdog
+     - The test hung and only its cycle watchdog stopped it, which is no kill
+   * - timed-out
+     - The wall-clock limit ended the test, which is no kill
+   * - no-build
+     - The mutant does not build, so the row must be pruned
+
+The target fails when a row is neither killed nor waived, when the table
+holds more than two waivers, when a waived row is killed or hangs, when a row
+does not build or its line is gone, and when a test fails on the unchanged
+tree. A waiver is written in the row's last column with its reason, and only
+for a mutant proved equivalent. ``build/mutants/results.tsv`` keeps the
+verdicts of the last run.
+
+The table is drawn once per unit with a seeded shuffle. When the tests of the
+write path pass, ``scripts/mutants.py draw enc fmt`` adds three rows for each
+(one control and two datapath lines of ``sam_enc``, two control and one
+datapath line of ``sam_fmt``) without touching the existing rows, and
+``--dry-run`` shows the draw first. A row leaves the table only if its mutant
+does not build or its line is gone (``scripts/mutants.py prune``).
+
+The unit testbenches of buf, chf, coldec, dtd, kes, out and model share the
+package ``dv/unit/sam_unit_pkg.sv`` for their seed, checks, progress lines,
+watchdog and final verdict. A failed check prints ``NAME: ERROR``, a hang
+prints ``watchdog``, and the last line is ``NAME: N passed, N failed``.
 
 Not covered
 -----------

@@ -1,25 +1,39 @@
-# Formal proofs, one SymbiYosys file each
+# Formal proofs, one SymbiYosys file each, run side by side
 
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
+FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 
-.PHONY: formal
+.PHONY: formal formal-force
 
+# Run every proof, then judge them all. A proof without a result failed to run.
 formal:
 	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(JOBS) $(FORMAL_RESULTS) \
+	  || echo "formal: a proof did not run"
 	@failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  echo "formal: $$proof"; \
-	  if (cd formal && sby -f --prefix $(FORMAL_DIR)/$$proof $$proof.sby > $(FORMAL_DIR)/$$proof.log 2>&1); then \
-	    grep -a -E "DONE|summary: engine" $(FORMAL_DIR)/$$proof.log | sed 's/^/  /'; \
+	  grep -a -E "DONE|failed assertion|summary: engine" $(FORMAL_DIR)/$$proof.log 2>/dev/null | sed 's/^/  /'; \
+	  if [ "$$(cat $(FORMAL_DIR)/$$proof.result 2>/dev/null)" = pass ]; then \
+	    continue; \
+	  elif python3 scripts/known_issues.py --has formal/$$proof; then \
+	    echo "formal: $$proof FAILED (listed known issue)"; \
 	  else \
-	    grep -a -E "DONE|failed assertion|summary: engine" $(FORMAL_DIR)/$$proof.log | sed 's/^/  /'; \
-	    if python3 scripts/known_issues.py --has formal/$$proof; then \
-	      echo "formal: $$proof FAILED (listed known issue)"; \
-	    else \
-	      failed=$$((failed + 1)); \
-	    fi; \
+	    echo "formal: $$proof FAILED"; \
+	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	echo "formal: $$failed of $(words $(FORMAL_PROOFS)) proofs failed"; \
 	test $$failed -eq 0
+
+formal-force:
+
+$(FORMAL_DIR)/%.result: formal-force
+	@echo "formal: $* running"
+	@if (cd formal && sby -f --prefix $(FORMAL_DIR)/$* $*.sby > $(FORMAL_DIR)/$*.log 2>&1); then \
+	  echo pass > $@; \
+	else \
+	  echo fail > $@; \
+	fi
