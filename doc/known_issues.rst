@@ -86,10 +86,9 @@ Checks outside CI or incomplete
        today. The last run killed 27 of the 30 rows. M12 (register read of an
        unmapped address) and M19 (syndrome store update flag) survive until
        the register and syndrome unit tests check those cases. M17 (buffer
-       drain word default) survives because it is unreachable: the drain
-       reads only slots 0 to 5 and slices 0 to 10, which the buffer checker
-       asserts, so no legal test can kill it. A proof of its equivalence
-       under those port rules is not done, so it carries no waiver.
+       drain word default) survives and is waived, because no legal request
+       reaches the default: ``make mutant-equiv-M17`` proves the mutant
+       equal to the product for requests that keep the buffer's port rules.
    * - Mutant run time
      - The run above took 633 s on 8 workers and 34 minutes of CPU time,
        on a machine that other builds loaded to a load average near 40.
@@ -107,7 +106,7 @@ Checks outside CI or incomplete
      - ``make formal`` took 7 min 49 s with the proofs side by side on the
        loaded machine, over the 5 minutes aimed at. The buffer correction
        proof (bounded at 12 cycles) takes almost all of it, the two new
-       proofs under a minute together.
+       proofs under a minute together, and the M17 equivalence about 15 s.
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their

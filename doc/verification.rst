@@ -434,8 +434,14 @@ The target fails when a row is neither killed nor waived, when the table
 holds more than two waivers, when a waived row is killed or hangs, when a row
 does not build or its line is gone, and when a test fails on the unchanged
 tree. A waiver is written in the row's last column with its reason, and only
-for a mutant proved equivalent. ``build/mutants/results.tsv`` keeps the
-verdicts of the last run.
+for a mutant proved equivalent. M17, the default of the buffer's drain word
+select, is the one waiver. ``make mutant-equiv-M17`` reads the buffer and the
+mutant, each in a wrapper that drops requests outside the buffer's port rules
+(slot below 6, slice below 11, column below 175), with the slice banks as
+black boxes, and proves every register and output equal with Yosys's
+equivalence passes. ``make formal`` runs it again, and the same check fails on
+M16, a real fault. ``build/mutants/results.tsv`` keeps the verdicts of the
+last run.
 
 The table is drawn once per unit with a seeded shuffle. When the tests of the
 write path pass, ``scripts/mutants.py draw enc fmt`` adds three rows for each

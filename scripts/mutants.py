@@ -666,6 +666,27 @@ def run(arguments):
     return 1 if problems else 0
 
 
+def apply(arguments):
+    """Write one row's mutated file, for a proof of equivalence beside the product."""
+    _, rows = read_table()
+    row = next((row for row in rows if row["id"] == arguments.id), None)
+    if row is None:
+        log(f"apply: no row {arguments.id}")
+        return 1
+    lines, index = locate(row, ROOT)
+    if index is None:
+        log(f"apply: {row['id']} line gone from {row['file']}")
+        return 1
+    original = lines[index]
+    indent = original[: len(original) - len(original.lstrip())]
+    lines[index] = indent + row["new"] + ("\n" if original.endswith("\n") else "")
+    out = Path(arguments.out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text("".join(lines))
+    log(f"apply: {row['id']} {row['file']}:{index + 1} written to {out}")
+    return 0
+
+
 def prune(arguments):
     """Drop rows whose line is gone, and rows that the last run found not to build."""
     header, rows = read_table()
@@ -720,10 +741,13 @@ def main():
     run_parser.add_argument("--cxx-opt", default="-O1", help="C++ optimization of the test builds")
     run_parser.add_argument("--keep", action="store_true", help="keep the mutated trees")
     run_parser.add_argument("--verbose", action="store_true")
+    apply_parser = commands.add_parser("apply", help="write one row's mutated file")
+    apply_parser.add_argument("id")
+    apply_parser.add_argument("out")
     commands.add_parser("prune", help="drop rows that do not build or whose line is gone")
     commands.add_parser("show", help="list the rows and where their lines are")
     arguments = parser.parse_args()
-    handlers = {"draw": draw, "run": run, "prune": prune, "show": show}
+    handlers = {"draw": draw, "run": run, "apply": apply, "prune": prune, "show": show}
     sys.exit(handlers[arguments.command](arguments) or 0)
 
 
