@@ -107,6 +107,11 @@ Checks outside CI or incomplete
        loaded machine, over the 5 minutes aimed at. The buffer correction
        proof (bounded at 12 cycles) takes almost all of it, the two new
        proofs under a minute together, and the M17 equivalence about 15 s.
+   * - Lint
+     - ``make lint`` fails on 32 unused-signal warnings of Verilator, all on
+       members of ``rtl/if`` that only the write path and the re-decode will
+       drive (``sam_cfg_if``, ``sam_slot_if``, ``sam_stat_if``,
+       ``sam_synpass_if``). slang passes.
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their
