@@ -90,10 +90,11 @@ Checks outside CI or incomplete
        reaches the default: ``make mutant-equiv-M17`` proves the mutant
        equal to the product for requests that keep the buffer's port rules.
    * - Mutant run time
-     - The run above took 633 s on 8 workers and 34 minutes of CPU time,
-       on a machine that other builds loaded to a load average near 40.
-       From the CPU time, an idle machine should take about 5 minutes on 8
-       cores and about 17 on 2.
+     - The last run, with an empty compiler cache, took 478 s on 8 workers
+       and 30 minutes of CPU time, on a machine that other builds loaded to
+       a load average near 25. From the CPU time, an idle machine should
+       take about 4 to 5 minutes on 8 cores and about 15 on 2. This is an
+       estimate, not a measurement on an idle machine.
    * - Formal
      - ``make formal`` runs five proofs. Only the solver handshake is
        unbounded. Induction and PDR did not close for the syndrome update
@@ -103,8 +104,9 @@ Checks outside CI or incomplete
        (``formal/sam_csyn_flow_checker.sv``) is in no file list yet.
        Progress within a bound has no proof.
    * - Formal run time
-     - ``make formal`` took 7 min 49 s with the proofs side by side on the
-       loaded machine, over the 5 minutes aimed at. The buffer correction
+     - ``make formal`` took 7 min 49 s and 13 min 56 s in two runs with the
+       proofs side by side on the loaded machine, over the 5 minutes aimed
+       at. The buffer correction
        proof (bounded at 12 cycles) takes almost all of it, the two new
        proofs under a minute together, and the M17 equivalence about 15 s.
    * - Lint
