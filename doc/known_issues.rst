@@ -125,30 +125,34 @@ Checks outside CI or incomplete
    * - Check
      - State
    * - Mutants
-     - The table of 30 deliberate one-line test bugs is drawn and committed
-       (``dv/mutants/mutants.tsv``, run by ``scripts/mutants.py run``). No
-       unit is marked ready in ``dv/mutants/ready.txt`` yet, so CI runs none
-       of them and no kill figure is claimed.
+     - ``make mutants`` runs in CI over the ten read-path units and fails
+       today. The last run killed 27 of the 30 rows. M12 (register read of an
+       unmapped address) and M19 (syndrome store update flag) survive until
+       the register and syndrome unit tests check those cases. M17 (buffer
+       drain word default) survives and is waived, because no legal request
+       reaches the default: ``make mutant-equiv-M17`` proves the mutant
+       equal to the product for requests that keep the buffer's port rules.
+   * - Mutant run time
+     - The last run, with an empty compiler cache, took 478 s on 8 workers
+       and 30 minutes of CPU time, on a machine that other builds loaded to
+       a load average near 25. From the CPU time, an idle machine should
+       take about 4 to 5 minutes on 8 cores and about 15 on 2. This is an
+       estimate, not a measurement on an idle machine.
    * - Formal
-     - ``make formal`` runs in CI with three SymbiYosys proofs: every
-       correction of the buffer's correction engine lands exactly once
-       (bounded, depth 12 cycles), the solver handshake (unbounded, by
-       induction) and the sequencer's order queue (bounded, 20 cycles: every
-       held slot owned by exactly one queued block, pointers in order, at
-       most 16 entries, no slot offered without room in the queue, and every
-       dropped block counted once). The queue fills at step 17 of that proof,
-       so the spill record is reached but not a long run of it. Induction did
-       not close for the two bounded proofs.
-       Nothing lost in the syndrome updates and progress within a bound have
-       no proof yet.
-   * - Mutants
-     - A run outside CI killed 27 of the 30 rows. Survivors then: M12, M17
-       and M19. M12 (register read default) is now killed by the register
-       unit test's read of BSQ_POP, and M19 (syndrome store update flag) by
-       the syndrome store unit test's flag check. M17 (buffer drain word
-       default) is thought equivalent. The line of M10 (counter read decode)
-       is gone since the register map grew, so the register unit is drawn
-       again.
+     - ``make formal`` runs six proofs in CI. The solver handshake is proved
+       by induction. The others are bounded, because induction and PDR did
+       not close: the buffer correction engine (12 cycles), the sequencer's
+       order queue (20 cycles, every held slot owned by exactly one queued
+       block, pointers in order, at most 16 entries, no slot offered without
+       room, every dropped block counted once; the queue fills at step 17,
+       so a long run of the spill record is not reached), the syndrome
+       update path (9 cycles) and the drain's descriptor queue (24 cycles,
+       which reaches neither a full queue nor the pointer wrap). Progress
+       within a bound has no proof.
+   * - Formal run time
+     - ``make formal`` took 7 min 49 s and 13 min 56 s in two runs with the
+       proofs side by side on the loaded machine, over the 5 minutes aimed
+       at. The buffer correction proof takes almost all of it.
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their
