@@ -436,7 +436,7 @@ every descriptor word. Its bound covers about five descriptors, so a full
 queue and the pointer wrap are checked only in simulation. The same properties
 run in simulation as concurrent assertions: ``sam_out_queue_checker`` in
 ``rtl/out`` is bound in ``make test-unit-out`` and the top-level tests.
-``formal/sam_csyn_flow_checker.sv`` binds into ``sam_csyn`` and passes the
+``rtl/csyn/sam_csyn_flow_checker.sv`` binds into ``sam_csyn`` and passes the
 syndrome unit test, but no file list names it yet (see
 ``doc/known_issues.rst``).
 
