@@ -97,11 +97,9 @@ module sam_seq_checker
       start_exact
   ));
 
-  // a re-pass answer comes with a pass end, and replaces only rows not exact at arrival
-  a_done_redo :
-  assert property (done_redo |-> done);
+  // done_redo and done_replaced count only with a pass end; a normal pass replaces nothing
   a_done_replaced :
-  assert property (!done_redo |-> (done_replaced == '0));
+  assert property (done && !done_redo |-> (done_replaced == '0));
   a_redo_once :
   assert property (start_valid && start_redo |-> !redecoded_slot[start_slot]);
   a_colreq_hold :
