@@ -84,20 +84,20 @@ module sam_fmt_rwq_formal
   assign pop_second = taken && head_block == second_block_in && head_row == second_row_in;
 
   // Follow each tracked entry from its push to its pop or purge
-  logic            first_seen;
-  logic            first_pending;
-  logic            first_popped;
-  logic            first_purged;
-  logic   [PW:0]   first_ptr;
-  slot_t           first_slot;
-  retry_t          first_count;
-  logic            second_seen;
-  logic            second_pending;
-  logic            second_popped;
-  logic            second_purged;
-  logic   [PW:0]   second_ptr;
-  slot_t           second_slot;
-  retry_t          second_count;
+  logic          first_seen;
+  logic          first_pending;
+  logic          first_popped;
+  logic          first_purged;
+  logic   [PW:0] first_ptr;
+  slot_t         first_slot;
+  retry_t        first_count;
+  logic          second_seen;
+  logic          second_pending;
+  logic          second_popped;
+  logic          second_purged;
+  logic   [PW:0] second_ptr;
+  slot_t         second_slot;
+  retry_t        second_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,7 +151,7 @@ module sam_fmt_rwq_formal
   logic [PW:0] places;
   logic [PW:0] first_offset;
   logic [PW:0] second_offset;
-  logic [PW:0] entry_offset[RWQ_DEPTH];
+  logic [PW:0] entry_offset  [RWQ_DEPTH];
 
   assign places = u_rwq.write_ptr - u_rwq.read_ptr;
   assign first_offset = first_ptr - u_rwq.read_ptr;

@@ -42,9 +42,9 @@ module sam_port_owner_formal
 
   sam_bufport_mux u_bufport_mux (
       .select_write(select_write),
-      .read_client(read_client.buffer),
+      .read_client (read_client.buffer),
       .write_client(write_client.buffer),
-      .buffer_port(buffer_port.client)
+      .buffer_port (buffer_port.client)
   );
 
   sam_desc_mux u_desc_mux (
