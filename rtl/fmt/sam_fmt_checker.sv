@@ -2,7 +2,9 @@
 
 module sam_fmt_checker
   import sam_pkg::*;
-(
+#(
+    parameter int RWQ_PTR_W = $clog2(RWQ_DEPTH)
+) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   mode_write,
@@ -34,7 +36,13 @@ module sam_fmt_checker
     input logic                   alloc,
     input slot_t                  alloc_slot,
     input logic                   push,
+    input slot_t                  push_slot,
     input logic                   rwq_full,
+    input logic                   rwq_empty,
+    input logic   [NUM_SLOTS-1:0] purge,
+    input logic   [  RWQ_PTR_W:0] rwq_write_ptr,
+    input logic   [  RWQ_PTR_W:0] rwq_read_ptr,
+    input logic   [RWQ_DEPTH-1:0] rwq_live,
     input logic                   pop,
     input logic                   pop_allow,
     input logic                   head_valid,
@@ -152,6 +160,78 @@ module sam_fmt_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       pop |-> held[head_slot] && block_of[head_slot] == head_block);
 
+  // rewrite queue reference: each accepted push gets the next sequence number and stays
+  // pending until it is popped or its slot is purged
+  logic                  rwq_accept;
+  logic                  rwq_taken;
+  logic  [RWQ_PTR_W-1:0] rwq_read_index;
+  logic  [RWQ_PTR_W-1:0] rwq_write_index;
+  logic  [RWQ_DEPTH-1:0] ref_pending;
+  slot_t                 ref_slot        [RWQ_DEPTH];
+  logic  [         31:0] ref_seq         [RWQ_DEPTH];
+  logic  [         31:0] next_seq;
+  logic  [         31:0] oldest_seq;
+  logic                  refused;
+  logic  [  RWQ_PTR_W:0] refused_ptr;
+
+  assign rwq_accept = push && !rwq_full;
+  assign rwq_taken = pop && head_valid;
+  assign rwq_read_index = rwq_read_ptr[RWQ_PTR_W-1:0];
+  assign rwq_write_index = rwq_write_ptr[RWQ_PTR_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_pending <= '0;
+      next_seq <= '0;
+      refused <= 1'b0;
+    end else begin
+      for (int index = 0; index < RWQ_DEPTH; index++) begin
+        if (purge[ref_slot[index]]) begin
+          ref_pending[index] <= 1'b0;
+        end
+      end
+      if (rwq_taken) begin
+        ref_pending[rwq_read_index] <= 1'b0;
+      end
+      if (rwq_accept) begin
+        ref_pending[rwq_write_index] <= !purge[push_slot];
+        ref_slot[rwq_write_index] <= push_slot;
+        ref_seq[rwq_write_index] <= next_seq;
+        next_seq <= next_seq + 1'b1;
+      end
+      refused <= push && rwq_full;
+    end
+    refused_ptr <= rwq_write_ptr;
+  end
+
+  always_comb begin
+    oldest_seq = '1;
+    for (int index = 0; index < RWQ_DEPTH; index++) begin
+      if (ref_pending[index] && ref_seq[index] < oldest_seq) begin
+        oldest_seq = ref_seq[index];
+      end
+    end
+  end
+
+  // a push is never taken while the queue reports full
+  a_rwq_full_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) refused |-> rwq_write_ptr == refused_ptr);
+
+  // live entries are exactly the pushes not yet popped or purged
+  a_rwq_live :
+  assert property (@(posedge clk) disable iff (!rst_n) rwq_live == ref_pending);
+
+  a_rwq_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) rwq_empty |-> ref_pending == '0);
+
+  // a pop takes a pending entry, the oldest one
+  a_rwq_pop_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) rwq_taken |-> ref_pending[rwq_read_index]);
+
+  a_rwq_pop_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rwq_taken |-> ref_seq[rwq_read_index] == oldest_seq);
+
   // output queue of the distributor and hand-off order
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= 3'd4 && reserved <= 3'd4);
@@ -203,7 +283,13 @@ bind sam_fmt sam_fmt_checker u_checker (
     .alloc(alloc),
     .alloc_slot(alloc_slot),
     .push(push),
+    .push_slot(push_slot),
     .rwq_full(rwq_full),
+    .rwq_empty(rwq_empty),
+    .purge(purge),
+    .rwq_write_ptr(u_rwq.write_ptr),
+    .rwq_read_ptr(u_rwq.read_ptr),
+    .rwq_live(u_rwq.live),
     .pop(pop),
     .pop_allow(pop_allow),
     .head_valid(head_valid),
