@@ -535,10 +535,11 @@ rewrite with the reason RETRY.
 A row is rewritten only when its queue entry reaches the head, so the number
 of times it has been queued equals the number of times it has been rewritten
 whenever it is not in the queue. An entry removed by a purge keeps its place
-until the head passes it. The head skips one such entry per cycle, and all of
-them at once when no live entry is left. Until then it still counts toward
-RWQ_DEPTH, so a row can find the queue full while fewer than 64 entries are
-live.
+until the head passes it. A row pushed in the cycle its slot is purged takes
+a place and is removed at once. The head skips one such entry per cycle, and
+all of them at once when no live entry is left. Until then it still counts
+toward RWQ_DEPTH, so a row can find the queue full while fewer than 64 entries
+are live.
 
 Block end
 ~~~~~~~~~
@@ -620,6 +621,12 @@ idle: no block open in ingest and no row in flight, no partial block in the
 encoder, an empty rewrite queue and no written block held. Until then the old
 mode goes on, and every hold of a read block ends (see Rewritten rows). To
 leave read mode with a block still open, write CTRL.FLUSH.
+
+The buffer's ingest and drain ports and the drain's descriptor input belong to
+the path of the mode in force. The other path sees no grant, read response,
+descriptor hand-off or slot release, and its requests are not passed on.
+Because the mode changes only when both paths are idle, no read response or
+held slot crosses a mode change.
 
 .. list-table:: Ports in each mode
    :header-rows: 1

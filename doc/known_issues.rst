@@ -123,6 +123,19 @@ Checks outside CI or incomplete
        listed above). Induction did not close for the two bounded proofs.
        Nothing lost in the syndrome updates and progress within a bound have
        no proof yet.
+   * - Formal proofs of the write path
+     - ``port_owner`` is proved by induction. ``fmt_rwq`` is bounded at 10
+       cycles because induction over the 64 entries did not close in 6
+       minutes, so it never fills the queue (64 pushes) and the refused push
+       at ``full`` is checked only by the formatter's bound checker in the
+       unit test. The queue's fairness (that a pending entry reaches the head
+       within a bound) is shown only in the safety form that it stays live
+       between head and tail.
+   * - Port owner assertions in write mode
+     - The top-level checkers of the buffer port and descriptor muxes run in
+       every top-level test, but no top-level test runs write mode or changes
+       mode yet, so their write-side and mode-change cases are not exercised
+       in simulation.
    * - Mutants
      - A run outside CI killed 27 of the 30 rows. Survivors: M17 (buffer
        drain word default, probably equivalent), M19 (syndrome store update

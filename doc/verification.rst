@@ -377,6 +377,36 @@ waivers are in ``dv/coverage_waivers.txt``, each with its reason.
 immediate assertion in a small harness around one unit. A bounded proof gives
 its depth in its ``.sby`` file.
 
+.. list-table:: Proofs of the write path and the port owners
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Depth and result
+   * - ``fmt_rwq``
+     - Rewrite queue: two tracked pushes, named by a block and row that no
+       other push carries, are each popped at most once, only while pending
+       and never after their slot's purge, the later one never ahead of the
+       earlier. A pending entry stays live in its place between head and tail,
+       a stale entry never returns, and a push is never taken while ``full``
+       is reported.
+     - Bounded, 10 cycles, passes in about a minute. Induction did not close
+       in 6 minutes. The queue cannot fill within the bound, so the full case
+       is checked by the bound checker in ``make test-unit-fmt`` (case queue
+       overflow).
+   * - ``port_owner``
+     - Buffer port and descriptor muxes: the unselected path sees no grant,
+       response, hand-off or slot release, a read response goes to the client
+       that issued the read, and a slot release goes to the source that handed
+       the slot. The owner is assumed to change only as the mode change rule
+       allows (no read response due, no descriptor waiting, no slot held by
+       the drain), which the top-level checkers assert.
+     - Induction at depth 4, passes in about 30 seconds.
+
+The same properties are concurrent assertions in the bound checkers of the
+formatter and the top level, against a reference of the queue that numbers
+every push, and run in the unit and top-level tests.
+
 ``scripts/mutants.py`` draws one-line faults across the units and runs each on
 a copy of the tree against the unit test named in ``dv/mutants/mutants.tsv``.
 Only units listed in ``dv/mutants/ready.txt`` run.
