@@ -153,6 +153,14 @@ Checks outside CI or incomplete
      - ``make formal`` took 7 min 49 s and 13 min 56 s in two runs with the
        proofs side by side on the loaded machine, over the 5 minutes aimed
        at. The buffer correction proof takes almost all of it.
+   * - Formal proofs of the write path
+     - ``port_owner`` is proved by induction. ``fmt_rwq`` is bounded at 10
+       cycles because induction over the 64 entries did not close in 6
+       minutes, so it never fills the queue (64 pushes) and the refused push
+       at ``full`` is checked only by the formatter's bound checker in the
+       unit test. The queue's fairness (that a pending entry reaches the head
+       within a bound) is shown only in the safety form that it stays live
+       between head and tail.
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their

@@ -417,7 +417,7 @@ in an error or stays undecided fails the target, unless it is listed in
      - Unbounded, induction
    * - ``seq_slots``
      - One queued block per held slot, ordered pointers
-     - Bounded, 20 cycles (fails, listed)
+     - Bounded, 20 cycles
    * - ``csyn_upd``
      - Every column-syndrome update lands exactly once in its own column,
        unless a clear of that column follows it
@@ -436,9 +436,38 @@ every descriptor word. Its bound covers about five descriptors, so a full
 queue and the pointer wrap are checked only in simulation. The same properties
 run in simulation as concurrent assertions: ``sam_out_queue_checker`` in
 ``rtl/out`` is bound in ``make test-unit-out`` and the top-level tests.
-``rtl/csyn/sam_csyn_flow_checker.sv`` binds into ``sam_csyn`` and passes the
-syndrome unit test, but no file list names it yet (see
-``doc/known_issues.rst``).
+``sam_csyn_flow_checker`` in ``rtl/csyn`` is bound in ``make test-unit-csyn``
+and the top-level tests.
+
+.. list-table:: Proofs of the write path and the port owners
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Depth and result
+   * - ``fmt_rwq``
+     - Rewrite queue: two tracked pushes, named by a block and row that no
+       other push carries, are each popped at most once, only while pending
+       and never after their slot's purge, the later one never ahead of the
+       earlier. A pending entry stays live in its place between head and tail,
+       a stale entry never returns, and a push is never taken while ``full``
+       is reported.
+     - Bounded, 10 cycles, passes in about a minute. Induction did not close
+       in 6 minutes. The queue cannot fill within the bound, so the full case
+       is checked by the bound checker in ``make test-unit-fmt`` (case queue
+       overflow).
+   * - ``port_owner``
+     - Buffer port and descriptor muxes: the unselected path sees no grant,
+       response, hand-off or slot release, a read response goes to the client
+       that issued the read, and a slot release goes to the source that handed
+       the slot. The owner is assumed to change only as the mode change rule
+       allows (no read response due, no descriptor waiting, no slot held by
+       the drain), which the top-level checkers assert.
+     - Induction at depth 4, passes in about 30 seconds.
+
+The same properties are concurrent assertions in the bound checkers of the
+formatter and the top level, against a reference of the queue that numbers
+every push, and run in the unit and top-level tests.
 
 ``make mutants`` runs ``scripts/mutants.py run``. It plants each row of
 ``dv/mutants/mutants.tsv`` whose unit is listed in ``dv/mutants/ready.txt`` in
