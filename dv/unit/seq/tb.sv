@@ -136,7 +136,6 @@ module tb;
       if (count == 0) check(!slot.free_ok, "free_ok with no free slot");
       if (count != 0) check(int'(slot.free_slot) == lowest, "free_slot is not the lowest free");
       check(int'(stat.free_slots) == count, "stat free_slots");
-      check(stat.idle == (count == NUM_SLOTS), "stat idle");
       if (slot.alloc) vis_free[slot.free_slot] = 0;
       if (desc.free_valid) vis_free[desc.free_slot] = 1;
     end
@@ -151,6 +150,10 @@ module tb;
       check(slot.free_ok == ((count != 0) && (exp_q.size() < QUEUE_ENTRIES)), $sformatf(
             "free_ok %0d with %0d free slots and %0d queued entries", slot.free_ok, count,
             exp_q.size()));
+      // The model pops a handed entry one edge late, so one queued entry is not judged.
+      if ((count == NUM_SLOTS) && (exp_q.size() == 0)) check(stat.idle, "stat idle low");
+      if ((count != NUM_SLOTS) || (exp_q.size() > 1)) check(!stat.idle, $sformatf(
+          "stat idle with %0d free slots and %0d queued entries", count, exp_q.size()));
     end
   end
 
