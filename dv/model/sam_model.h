@@ -112,6 +112,55 @@ int sm_dtd_mask(void);                                       // dead tracks, bit
 int sm_dtd_exact(int track);                                 // exact rows in the open window of a track
 int sm_dtd_seen(int track);                                  // rows in the open window of a track
 
+
+// write path: host framing, verify and rewrite rules (sam_write.c)
+#define SM_WR_HOST_SHORT 1
+#define SM_WR_HOST_LONG 2
+#define SM_WR_HOST_KEEP 4
+#define SM_WR_OVERFLOW 1
+#define SM_WR_RETRY 2
+#define SM_WR_DEADLINE 4
+#define SM_WR_CNT_BLOCKS 0
+#define SM_WR_CNT_REWRITES 1
+#define SM_WR_CNT_VFY_BAD 2
+#define SM_WR_CNT_RWQ_OVF 3
+#define SM_WR_CNT_FULL 4
+#define SM_WR_CNT_DISCARD 5
+#define SM_WR_CNT_HOST_ERR 6
+#define SM_WR_CNT_DONE 7
+#define SM_WR_CNT_RETRY_FLAGS 8
+#define SM_WR_CNT_DEADLINE_FLAGS 9
+#define SM_WR_CNT_OVF_FLAGS 10
+#define SM_WR_CNT_REQUEUED 11
+#define SM_WR_CNT_MAYBE 12
+#define SM_WR_CNT_QUEUE 13
+
+void sm_wr_host_reset(void);                                 // drop the open host block
+int sm_wr_host_beat(const unsigned int *data, int keep, int last); // one host beat taken (4-word data); handle of the block it ends, else -1
+int sm_wr_host_beats(void);                                  // beats in the open host block
+int sm_wr_host_flags(int handle);                            // SM_WR_HOST_* of a framed block
+void sm_wr_reset(int retry, int timeout, int deadline, int margin); // forget every written block; margin is the timing slack in cycles
+void sm_wr_config(int retry, int timeout, int deadline, int margin); // register values from now on
+int sm_wr_block_start(int number, int handle);               // block seen at its row 0, handle from sm_wr_host_beat or -1; returns its index
+void sm_wr_set_handle(int index, int handle);                // handle of a block framed after its row 0
+int sm_wr_handle(int index);                                 // handle of a written block
+int sm_wr_blocks(void);                                      // blocks started since reset
+int sm_wr_pending(void);                                     // blocks awaiting a descriptor
+int sm_wr_find(int number);                                  // newest block with this number, -1 when none
+int sm_wr_row_sent(int number, int row, int rewrite, long long t_first); // first beat of a row on wr
+void sm_wr_row_end(int number, long long t_last);            // last beat of that row
+void sm_wr_vfy_first(int number, long long t_first);         // first beat of a verify row, closes windows two blocks behind
+int sm_wr_vfy_row(int number, int row, int kind, long long t_first, long long t_last); // kind 0 exact, 1 bad, 2 malformed; 1 held, 0 discarded, 2 either
+void sm_wr_advance(long long t);                             // timeouts and deadlines up to cycle t
+int sm_wr_quiet(int number, long long t);                    // 1 when a verify row ending at t is clear of the block's timer edges
+int sm_wr_descriptor(const unsigned int *words, long long t); // write descriptor (32 words) checked; block index
+int sm_wr_block_info(int index, int which);                  // 0 number, 1 ended, 2 reasons, 3 rewrites, 4 and 5 VFY_BAD bounds, 6 described, 7 loose, 8 next row
+long long sm_wr_block_time(int index, int which);            // 0 row 255 sent, 1 end, 2 descriptor, 3 deadline
+long long sm_wr_count(int which, int hi);                    // SM_WR_CNT_*, lower bound or upper bound
+int sm_wr_messages(void);                                    // check failures waiting
+const char *sm_wr_message(void);                             // next check failure
+long long sm_wr_checks(void);                                // checks made
+
 #ifdef __cplusplus
 }
 #endif

@@ -101,4 +101,52 @@ package sam_model_pkg;
   import "DPI-C" function int sm_dtd_exact(input int track);
   import "DPI-C" function int sm_dtd_seen(input int track);
 
+  // write path
+  localparam int SM_WR_HOST_SHORT = 1;
+  localparam int SM_WR_HOST_LONG = 2;
+  localparam int SM_WR_HOST_KEEP = 4;
+  localparam int SM_WR_OVERFLOW = 1;
+  localparam int SM_WR_RETRY = 2;
+  localparam int SM_WR_DEADLINE = 4;
+  localparam int SM_WR_CNT_BLOCKS = 0;
+  localparam int SM_WR_CNT_REWRITES = 1;
+  localparam int SM_WR_CNT_VFY_BAD = 2;
+  localparam int SM_WR_CNT_RWQ_OVF = 3;
+  localparam int SM_WR_CNT_FULL = 4;
+  localparam int SM_WR_CNT_DISCARD = 5;
+  localparam int SM_WR_CNT_HOST_ERR = 6;
+  localparam int SM_WR_CNT_DONE = 7;
+  localparam int SM_WR_CNT_RETRY_FLAGS = 8;
+  localparam int SM_WR_CNT_DEADLINE_FLAGS = 9;
+  localparam int SM_WR_CNT_OVF_FLAGS = 10;
+  localparam int SM_WR_CNT_REQUEUED = 11;
+  localparam int SM_WR_CNT_MAYBE = 12;
+  localparam int SM_WR_CNT_QUEUE = 13;
+  import "DPI-C" function void sm_wr_host_reset();
+  import "DPI-C" function int sm_wr_host_beat(input bit [127:0] data, input int keep, input int last);
+  import "DPI-C" function int sm_wr_host_beats();
+  import "DPI-C" function int sm_wr_host_flags(input int handle);
+  import "DPI-C" function void sm_wr_reset(input int retry, input int timeout, input int deadline, input int margin);
+  import "DPI-C" function void sm_wr_config(input int retry, input int timeout, input int deadline, input int margin);
+  import "DPI-C" function int sm_wr_block_start(input int number, input int handle);
+  import "DPI-C" function void sm_wr_set_handle(input int index, input int handle);
+  import "DPI-C" function int sm_wr_handle(input int index);
+  import "DPI-C" function int sm_wr_blocks();
+  import "DPI-C" function int sm_wr_pending();
+  import "DPI-C" function int sm_wr_find(input int number);
+  import "DPI-C" function int sm_wr_row_sent(input int number, input int row, input int rewrite, input longint t_first);
+  import "DPI-C" function void sm_wr_row_end(input int number, input longint t_last);
+  import "DPI-C" function void sm_wr_vfy_first(input int number, input longint t_first);
+  import "DPI-C" function int sm_wr_vfy_row(input int number, input int row, input int kind, input longint t_first,
+                                            input longint t_last);
+  import "DPI-C" function void sm_wr_advance(input longint t);
+  import "DPI-C" function int sm_wr_quiet(input int number, input longint t);
+  import "DPI-C" function int sm_wr_descriptor(input bit [1023:0] words, input longint t);
+  import "DPI-C" function int sm_wr_block_info(input int index, input int which);
+  import "DPI-C" function longint sm_wr_block_time(input int index, input int which);
+  import "DPI-C" function longint sm_wr_count(input int which, input int hi);
+  import "DPI-C" function int sm_wr_messages();
+  import "DPI-C" function string sm_wr_message();
+  import "DPI-C" function longint sm_wr_checks();
+
 endpackage
