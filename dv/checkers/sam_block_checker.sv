@@ -50,7 +50,8 @@ module sam_block_checker
   hcount_t       beat0_h;
 
   assign sts_transfer = sts_tvalid && sts_tready;
-  assign beat0 = sts_transfer && sts_beat == 4'd0;
+  // write descriptors share the stream but not these fields
+  assign beat0 = sts_transfer && sts_beat == 4'd0 && !sts_tdata[DB_WRITE];
   assign beat0_drop = sts_tdata[DB_DROPPED];
   assign beat0_clean = sts_tdata[DB_CLEAN];
   assign beat0_failed = sts_tdata[DB_FAILED];
@@ -64,8 +65,8 @@ module sam_block_checker
     end else if (sts_transfer) begin
       sts_beat <= sts_tlast ? 4'd0 : sts_beat + 4'd1;
       if (sts_beat == 4'd0) begin
-        desc_clean <= beat0_clean;
-        desc_drop  <= beat0_drop;
+        desc_clean <= beat0_clean && !sts_tdata[DB_WRITE];
+        desc_drop  <= beat0_drop && !sts_tdata[DB_WRITE];
       end
     end
   end

@@ -807,6 +807,11 @@ class sam_env extends sam_marker_sink;
 
   // whole test
   task run();
+    if ($test$plusargs("write")) begin
+      sam_wr_env write_env = new(cfg, vif, apb);
+      write_env.run();
+      return;
+    end
     cfg.show();
     quiet_ports();
     host.hold = 1'b1;

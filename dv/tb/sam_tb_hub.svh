@@ -74,6 +74,7 @@ class sam_probe_hub;
   longint unsigned irq_masked_cycles;
   longint unsigned irq_high_cycles;
   int irq_en_writes;
+  bit regs_unchecked;
 
   // buffer words seen by the syndrome pass and the drain
   word_t syn_word[NUM_SLOTS][NUM_ROWS][NUM_SLICES];
@@ -254,6 +255,7 @@ class sam_probe_hub;
     logic [6:0] set;
     logic [6:0] clear;
     bit pop;
+    if (regs_unchecked) return;
 
     // reads see the state before this edge
     if (irq != |(irq_status & irq_en)) begin

@@ -16,5 +16,8 @@ package sam_tb_pkg;
   `include "sam_tb_apb.svh"
   `include "sam_tb_host.svh"
   `include "sam_tb_scoreboard.svh"
+  `include "sam_tb_wr_cfg.svh"
+  `include "sam_tb_wr_agents.svh"
+  `include "sam_tb_wr_env.svh"
   `include "sam_tb_env.svh"
 endpackage
