@@ -517,6 +517,11 @@ again. Blocks end in any order, but their descriptors leave in block order, and
 each slot is freed when its descriptor is handed to the drain. Verify rows of
 a block whose slot was freed are discarded and counted.
 
+A block can be flagged before all its rows have left (a row on a dead track
+reaches RETRY early in the block). Its remaining new rows are still encoded
+and sent, because the host stream carries them, and its descriptor is handed
+to the drain only after its row 255 has been sent.
+
 .. list-table:: Write descriptor, 16 beats of 64 bits, TLAST on beat 15
    :header-rows: 1
 
@@ -804,7 +809,8 @@ registers are ignored.
      - RW
      - 0
      - [15:0] number of the next block the encoder starts. Reads give the
-       number in force
+       number in force, which is the number of the next block while the
+       encoder is idle
    * - 0x07C
      - RETRY
      - RW
@@ -893,4 +899,5 @@ does not clear SRAM contents. Blocks in flight, written blocks, queued
 rewrites and staged rows are lost without a descriptor.
 No port accepts a transfer while ``rst_n`` is low: rd_tready, vfy_tready,
 hin_tready and pready are low, and hout_tvalid, sts_tvalid and wr_tvalid are
-low. Every port accepts a transfer in the first cycle after reset ends.
+low. Every port accepts a transfer in the first cycle after reset ends, except
+``hin`` and ``vfy``, which are held off because reset selects read mode.

@@ -186,6 +186,119 @@ Top-level tests
    * - livetrack
      - Long. 64 blocks at one flipped bit per row on every track
 
+Write-path testbench
+--------------------
+
+A test whose plusargs carry ``+write`` runs the write-path environment
+(``dv/tb/sam_tb_wr_*.svh``) in place of the read stream. It drives ``hin``
+with random user data, idle cycles between beats and framing errors on demand,
+paces ``wr_tready`` (never stalled, random stalls, or the tape rate of 44,800
+bytes per 17,440 cycles as a byte credit), plays every written row back on
+``vfy`` after a delay with a fixed skew per track, and writes CTRL, WR_BLOCK,
+RETRY, VFY_TIMEOUT and DEADLINE over APB.
+
+The reference is the write model in ``dv/model/sam_write.c``. Its framing part
+turns the host beats that were taken into the user bytes and framing flags of
+each block and encodes the block with the model encoder. Its transaction part
+follows the Verify, Rewrite queue and Block end rules from the events the
+testbench sees: each row's first and last beat on ``wr``, each verify row with
+its fault, and each descriptor. It keeps every written block's verified map,
+queued rows, rewrite counts and end, and a mirror of the rewrite queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Reference
+   * - Every row on ``wr``: 11 beats, TKEEP, TLAST, TUSER constant, track
+     - Row beat format
+   * - Every row's 175 bytes, new rows and rewrites
+     - Model encoder on the framed host bytes
+   * - New rows in row order, block numbers from WR_BLOCK and their wrap
+     - WR_BLOCK written by the test
+   * - Each rewrite serves a queued row of a block that is not flagged, in
+       queue order, and no new row leaves while a queued row has waited more
+       than 96 cycles
+     - Queue mirror
+   * - Write descriptor, all 16 beats
+     - Block state: DONE or FULL_REWRITE and reasons, framing flags,
+       REWRITES, VFY_BAD and the verified map
+   * - Descriptor order, none before row 255 of its block, and none later
+       than 1,000 cycles after its block ended once the blocks before it have
+       left (so a late deadline or a late timeout shows)
+     - Blocks in written order
+   * - CNT_WR_BLOCKS to CNT_HOST_ERR, IRQ_STATUS, ``irq``, the head record
+     - Model counts
+   * - Decoded data of the written blocks read back on ``rd`` through the
+       channel model
+     - Framed host bytes
+
+Where an outcome depends on timing, the model checks the rule's bounds. A
+window close or a deadline is placed at the row times seen on ``wr``, and a
+verify row is not played within 48 cycles (plus the length of the row that
+armed the timer) of its block's timeout or deadline. A rewrite sent within 48
+cycles of a window close of its block may or may not have been queued again,
+so such a row, and a queued row that later verifies exact, makes an uncertain
+entry that may or may not be sent. Verify rows of a block that has ended but
+whose descriptor has not yet been seen may be counted or discarded. These
+cases widen VFY_BAD, CNT_VFY_BAD and CNT_VFY_DISCARD to a range, and each
+test prints how many uncertain entries it made.
+
+.. list-table:: Write-path tests
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - wenc
+     - Encoded rows against the model, host idle cycles, random ``wr`` stalls
+   * - wcycles
+     - Cycles per block with ``wr`` never stalled and no host gaps
+   * - wloop, wloopdead
+     - Write, then read the blocks back on ``rd`` with bit flips, and with a
+       dead track
+   * - wrewrite
+     - Flipped, sync-loss and malformed verify rows, rewrites, every block done
+   * - wovf
+     - 65 bad rows of one block while ``wr`` is held, OVERFLOW, purge, slot
+       reused by later blocks with no old row sent (design review DR6)
+   * - wdeadline
+     - Verify rows of a block held back past DEADLINE = 2,000
+   * - wdiscard
+     - Verify rows of a freed block and of a block never written
+   * - wlost0, wlost
+     - Lost and malformed verify rows, the last block's lost row closed by
+       VFY_TIMEOUT with DEADLINE = 0 (rewrite, done) and with the default
+       (full rewrite at the deadline)
+   * - wdead
+     - Dead write track, every block flagged at the retry limit
+   * - whost
+     - Short block, long block, TKEEP hole, HOST_ERR
+   * - wmode
+     - MODE = write with a read block half in, ``hin`` and ``vfy`` held off,
+       MODE = read during the last host block with ``rd`` beats discarded and
+       counted
+   * - wreset
+     - Reset in mid-write, then a transfer offered on every port in the first
+       cycle after it
+   * - wwrap
+     - WR_BLOCK from 65532, written between blocks, wrap to 0
+   * - wrate, wratedead
+     - Long. Host rate at the tape rate with rewrites from flipped rows and
+       from a dead track
+
+.. list-table:: Write-path targets
+   :header-rows: 1
+
+   * - Target
+     - Figure
+     - Command
+   * - 3,072 cycles per block with ``wr`` never stalled
+     - Encoder cycles per block
+     - ``make test-top-wcycles``
+   * - Host rate of 1,000 x 256 / (256 + k) MB/s at the tape rate
+     - Host rate and rewrites per block
+     - ``make test-top-wrate``, ``make test-top-wratedead``
+
 Unit tests
 ----------
 
@@ -374,10 +487,19 @@ Not covered
 
    * - Area
      - State
-   * - Write path (encoder, track distributor, verify checker, rewrite queue)
-     - Not built. The tests check only that ``vfy_tready``, ``hin_tready`` and
-       ``wr_tvalid`` stay low. No transfer is offered on ``vfy`` and ``hin``
-       after reset, because a source could never drop it.
+   * - Write path inside the read-stream tests
+     - The read-stream tests check only that ``vfy_tready``, ``hin_tready`` and
+       ``wr_tvalid`` stay low. The write path is tested by the ``w`` tests
+       above.
+   * - Write descriptors in the register shadow
+     - The probe's shadow of IRQ_STATUS and the block-status queue knows the
+       read records only, so the write tests switch it off and check IRQ bits
+       RECORD, FULL_REWRITE and HOST_ERR, ``irq`` and the head record at the
+       end of the test instead of cycle by cycle.
+   * - Slot reuse after a full rewrite
+     - A slot is not visible at the ports. ``wovf`` shows that no row of the
+       flagged block is sent after its flag and that every later row carries
+       its own block's bytes, not which slot the next block took.
    * - Rewritten rows on read
      - Not built, so not tested. The planned test (design review R3) writes a
        block whose rows on five tracks fail, sends their exact copies after the
