@@ -217,14 +217,14 @@ queued rows, rewrite counts and end, and a mirror of the rewrite queue.
    * - New rows in row order, block numbers from WR_BLOCK and their wrap
      - WR_BLOCK written by the test
    * - Each rewrite serves a queued row of a block that is not flagged, in
-       queue order, and no new row leaves while a queued row has waited more
-       than 96 cycles
+       queue order, and no new row starts more than 32 cycles after a row was
+       queued while that row still waits
      - Queue mirror
    * - Write descriptor, all 16 beats
      - Block state: DONE or FULL_REWRITE and reasons, framing flags,
        REWRITES, VFY_BAD and the verified map
    * - Descriptor order, none before row 255 of its block, and none later
-       than 1,000 cycles after its block ended once the blocks before it have
+       than 200 cycles after its block ended once the blocks before it have
        left (so a late deadline or a late timeout shows)
      - Blocks in written order
    * - CNT_WR_BLOCKS to CNT_HOST_ERR, IRQ_STATUS, ``irq``, the head record

@@ -10,7 +10,8 @@
 #define WR_QUEUE_MAX 4096
 #define WR_MESSAGES 64
 #define WR_SATURATE 1023
-#define WR_DESC_LATENCY 1000
+#define WR_DESC_LATENCY 200
+#define WR_QUEUE_SLACK 32
 
 // ---------------------------------------------------------------------------------------------
 // Host framing
@@ -491,7 +492,7 @@ int sm_wr_row_sent(int number, int row, int rewrite, long long t_first) {
   if (!rewrite) {
     // queued rewrites go ahead of new rows
     for (i = 0; i < queue_len; i++) {
-      if (!queue[i].maybe && queue[i].t + 2 * cfg_margin < t_first) {
+      if (!queue[i].maybe && queue[i].t + WR_QUEUE_SLACK < t_first) {
         complain("block %d: new row %d sent while block %d row %d has waited in the queue since %lld", number, row,
                  wblocks[queue[i].block].number, queue[i].row, queue[i].t);
         queue[i].maybe = 1;

@@ -1,24 +1,24 @@
 // Write-path test knobs from plusargs
 
 // write-path registers
-localparam logic [11:0] REG_WR_BLOCK = 12'h078;
-localparam logic [11:0] REG_RETRY = 12'h07C;
-localparam logic [11:0] REG_VFY_TIMEOUT = 12'h080;
-localparam logic [11:0] REG_HOLD = 12'h084;
-localparam logic [11:0] REG_CNT_WR_BLOCKS = 12'h088;
-localparam logic [11:0] REG_CNT_REWRITES = 12'h08C;
-localparam logic [11:0] REG_CNT_VFY_BAD = 12'h090;
-localparam logic [11:0] REG_CNT_RWQ_OVF = 12'h094;
-localparam logic [11:0] REG_CNT_FULL_REWRITE = 12'h098;
-localparam logic [11:0] REG_CNT_VFY_DISCARD = 12'h09C;
-localparam logic [11:0] REG_CNT_RD_DISCARD = 12'h0A0;
-localparam logic [11:0] REG_CNT_HOST_ERR = 12'h0A4;
-localparam logic [11:0] REG_CNT_STAGED = 12'h0A8;
-localparam logic [11:0] REG_CNT_REDECODED = 12'h0AC;
-localparam logic [11:0] REG_WR_END = 12'h0B0;
+localparam logic [11:0] WREG_WR_BLOCK = 12'h078;
+localparam logic [11:0] WREG_RETRY = 12'h07C;
+localparam logic [11:0] WREG_VFY_TIMEOUT = 12'h080;
+localparam logic [11:0] WREG_HOLD = 12'h084;
+localparam logic [11:0] WREG_CNT_WR_BLOCKS = 12'h088;
+localparam logic [11:0] WREG_CNT_REWRITES = 12'h08C;
+localparam logic [11:0] WREG_CNT_VFY_BAD = 12'h090;
+localparam logic [11:0] WREG_CNT_RWQ_OVF = 12'h094;
+localparam logic [11:0] WREG_CNT_FULL_REWRITE = 12'h098;
+localparam logic [11:0] WREG_CNT_VFY_DISCARD = 12'h09C;
+localparam logic [11:0] WREG_CNT_RD_DISCARD = 12'h0A0;
+localparam logic [11:0] WREG_CNT_HOST_ERR = 12'h0A4;
+localparam logic [11:0] WREG_CNT_STAGED = 12'h0A8;
+localparam logic [11:0] WREG_CNT_REDECODED = 12'h0AC;
+localparam logic [11:0] WREG_WR_END = 12'h0B0;
 
-localparam int IRQ_FULL_REWRITE = 7;
-localparam int IRQ_HOST_ERR = 8;
+localparam int WIRQ_FULL_REWRITE = 7;
+localparam int WIRQ_HOST_ERR = 8;
 
 // tape rate of the write channel: 44,800 bytes per 17,440 cycles
 localparam longint TAPE_BYTES = 44800;

@@ -338,45 +338,45 @@ class sam_wr_env;
     logic [31:0] value;
     logic [31:0] want[logic [11:0]];
     bit error;
-    want[REG_WR_BLOCK] = 0;
-    want[REG_RETRY] = RETRY_DEFAULT;
-    want[REG_VFY_TIMEOUT] = VFY_TIMEOUT_DEFAULT;
-    want[REG_HOLD] = HOLD_DEFAULT;
-    for (logic [11:0] addr = REG_CNT_WR_BLOCKS; addr < REG_WR_END; addr += 4) want[addr] = 0;
+    want[WREG_WR_BLOCK] = 0;
+    want[WREG_RETRY] = RETRY_DEFAULT;
+    want[WREG_VFY_TIMEOUT] = VFY_TIMEOUT_DEFAULT;
+    want[WREG_HOLD] = HOLD_DEFAULT;
+    for (logic [11:0] addr = WREG_CNT_WR_BLOCKS; addr < WREG_WR_END; addr += 4) want[addr] = 0;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
                         "register %03h resets to %0d, reads %0d", addr, want[addr], value));
     end
-    apb.access(1'b0, REG_WR_END, 0, 0, value, error);
+    apb.access(1'b0, WREG_WR_END, 0, 0, value, error);
     sam_report::check(error, "PSLVERR for a read at 0x0B0");
-    apb.write(REG_RETRY, 0);
-    apb.read(REG_RETRY, value);
+    apb.write(WREG_RETRY, 0);
+    apb.read(WREG_RETRY, value);
     sam_report::check(value == 1, $sformatf("RETRY write of 0 stores 1, reads %0d", value));
-    apb.write(REG_VFY_TIMEOUT, 100);
-    apb.read(REG_VFY_TIMEOUT, value);
+    apb.write(WREG_VFY_TIMEOUT, 100);
+    apb.read(WREG_VFY_TIMEOUT, value);
     sam_report::check(value == VFY_TIMEOUT_MIN, $sformatf(
                       "VFY_TIMEOUT write of 100 stores 4096, reads %0d", value));
-    apb.write(REG_RETRY, RETRY_DEFAULT);
-    apb.write(REG_VFY_TIMEOUT, VFY_TIMEOUT_DEFAULT);
+    apb.write(WREG_RETRY, RETRY_DEFAULT);
+    apb.write(WREG_VFY_TIMEOUT, VFY_TIMEOUT_DEFAULT);
   endtask
 
   task configure();
-    if (wcfg.retry >= 0) apb.write(REG_RETRY, wcfg.retry);
-    if (wcfg.vfy_timeout >= 0) apb.write(REG_VFY_TIMEOUT, wcfg.vfy_timeout);
+    if (wcfg.retry >= 0) apb.write(WREG_RETRY, wcfg.retry);
+    if (wcfg.vfy_timeout >= 0) apb.write(WREG_VFY_TIMEOUT, wcfg.vfy_timeout);
     if (wcfg.deadline >= 0) apb.write(REG_DEADLINE, wcfg.deadline);
     if (wcfg.wr_block >= 0) write_wr_block(wcfg.wr_block);
-    apb.write(REG_IRQ_EN, (1 << IRQ_RECORD) | (1 << IRQ_FULL_REWRITE) | (1 << IRQ_HOST_ERR));
+    apb.write(REG_IRQ_EN, (1 << IRQ_RECORD) | (1 << WIRQ_FULL_REWRITE) | (1 << WIRQ_HOST_ERR));
     sm_wr_config(wcfg.retry_value(), wcfg.timeout_value(), wcfg.deadline_value(), wcfg.margin);
   endtask
 
   // the next block takes this number; written while the encoder is idle
   task write_wr_block(int number);
     logic [31:0] value;
-    apb.write(REG_WR_BLOCK, number);
+    apb.write(WREG_WR_BLOCK, number);
     next_number = number;
     number_known = 1'b1;
-    apb.read(REG_WR_BLOCK, value);
+    apb.read(WREG_WR_BLOCK, value);
     sam_report::check(value[15:0] == 16'(number), $sformatf("WR_BLOCK reads %0d after a write of %0d",
                                                              value[15:0], number));
   endtask
@@ -700,27 +700,27 @@ class sam_wr_env;
     sam_report::check(waiting.size() == 0, $sformatf("%0d rows never matched a framed block", waiting.size()));
     sam_report::check(framed.size() == sm_wr_blocks(), $sformatf(
                       "%0d blocks framed from the host, %0d written", framed.size(), sm_wr_blocks()));
-    check_range(REG_CNT_WR_BLOCKS, "CNT_WR_BLOCKS", sm_wr_count(SM_WR_CNT_BLOCKS, 0), sm_wr_count(SM_WR_CNT_BLOCKS, 0));
-    check_range(REG_CNT_REWRITES, "CNT_REWRITES", sm_wr_count(SM_WR_CNT_REWRITES, 0),
+    check_range(WREG_CNT_WR_BLOCKS, "CNT_WR_BLOCKS", sm_wr_count(SM_WR_CNT_BLOCKS, 0), sm_wr_count(SM_WR_CNT_BLOCKS, 0));
+    check_range(WREG_CNT_REWRITES, "CNT_REWRITES", sm_wr_count(SM_WR_CNT_REWRITES, 0),
                 sm_wr_count(SM_WR_CNT_REWRITES, 0));
-    check_range(REG_CNT_VFY_BAD, "CNT_VFY_BAD", sm_wr_count(SM_WR_CNT_VFY_BAD, 0), sm_wr_count(SM_WR_CNT_VFY_BAD, 1));
-    check_range(REG_CNT_RWQ_OVF, "CNT_RWQ_OVF", sm_wr_count(SM_WR_CNT_RWQ_OVF, 0), sm_wr_count(SM_WR_CNT_RWQ_OVF, 1));
-    check_range(REG_CNT_FULL_REWRITE, "CNT_FULL_REWRITE", sm_wr_count(SM_WR_CNT_FULL, 0),
+    check_range(WREG_CNT_VFY_BAD, "CNT_VFY_BAD", sm_wr_count(SM_WR_CNT_VFY_BAD, 0), sm_wr_count(SM_WR_CNT_VFY_BAD, 1));
+    check_range(WREG_CNT_RWQ_OVF, "CNT_RWQ_OVF", sm_wr_count(SM_WR_CNT_RWQ_OVF, 0), sm_wr_count(SM_WR_CNT_RWQ_OVF, 1));
+    check_range(WREG_CNT_FULL_REWRITE, "CNT_FULL_REWRITE", sm_wr_count(SM_WR_CNT_FULL, 0),
                 sm_wr_count(SM_WR_CNT_FULL, 0));
-    check_range(REG_CNT_VFY_DISCARD, "CNT_VFY_DISCARD", sm_wr_count(SM_WR_CNT_DISCARD, 0),
+    check_range(WREG_CNT_VFY_DISCARD, "CNT_VFY_DISCARD", sm_wr_count(SM_WR_CNT_DISCARD, 0),
                 sm_wr_count(SM_WR_CNT_DISCARD, 1));
-    check_range(REG_CNT_HOST_ERR, "CNT_HOST_ERR", sm_wr_count(SM_WR_CNT_HOST_ERR, 0),
+    check_range(WREG_CNT_HOST_ERR, "CNT_HOST_ERR", sm_wr_count(SM_WR_CNT_HOST_ERR, 0),
                 sm_wr_count(SM_WR_CNT_HOST_ERR, 0));
-    check_range(REG_CNT_RD_DISCARD, "CNT_RD_DISCARD", longint'(rd_beats_write_mode), longint'(rd_beats_write_mode));
+    check_range(WREG_CNT_RD_DISCARD, "CNT_RD_DISCARD", longint'(rd_beats_write_mode), longint'(rd_beats_write_mode));
 
     // interrupt state and the head of the block-status queue
     apb.read(REG_IRQ_STATUS, value);
     full = int'(sm_wr_count(SM_WR_CNT_FULL, 0));
-    sam_report::check(value[IRQ_RECORD] == (records > 0) && value[IRQ_FULL_REWRITE] == (full > 0)
-                      && value[IRQ_HOST_ERR] == (sm_wr_count(SM_WR_CNT_HOST_ERR, 0) > 0), $sformatf(
+    sam_report::check(value[IRQ_RECORD] == (records > 0) && value[WIRQ_FULL_REWRITE] == (full > 0)
+                      && value[WIRQ_HOST_ERR] == (sm_wr_count(SM_WR_CNT_HOST_ERR, 0) > 0), $sformatf(
                       "IRQ_STATUS %03h after %0d records, %0d full rewrites, %0d host errors", value, records,
                       full, sm_wr_count(SM_WR_CNT_HOST_ERR, 0)));
-    sam_report::check(vif.irq == |(value & ((1 << IRQ_RECORD) | (1 << IRQ_FULL_REWRITE) | (1 << IRQ_HOST_ERR))),
+    sam_report::check(vif.irq == |(value & ((1 << IRQ_RECORD) | (1 << WIRQ_FULL_REWRITE) | (1 << WIRQ_HOST_ERR))),
                       $sformatf("irq %0d with IRQ_STATUS %03h", vif.irq, value));
     if (records > 0) begin
       logic [31:0] words[4];
@@ -733,7 +733,7 @@ class sam_wr_env;
                         "queue level %0d after %0d records", value[12:8], records));
     end
     if (number_known && sm_wr_blocks() > 0) begin
-      apb.read(REG_WR_BLOCK, value);
+      apb.read(WREG_WR_BLOCK, value);
       sam_report::check(value[15:0] == 16'(next_number), $sformatf(
                         "WR_BLOCK reads %0d when idle, next block %0d", value[15:0], next_number));
     end
@@ -742,7 +742,7 @@ class sam_wr_env;
   task stats_clear();
     logic [31:0] value;
     apb.write(REG_CTRL, {22'h0, 1'b1, 8'h0, expect_write_mode});
-    for (logic [11:0] addr = REG_CNT_WR_BLOCKS; addr < REG_WR_END; addr += 4) begin
+    for (logic [11:0] addr = WREG_CNT_WR_BLOCKS; addr < WREG_WR_END; addr += 4) begin
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("STATS_CLR clears counter %03h, reads %0d", addr, value));
     end
