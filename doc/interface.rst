@@ -517,11 +517,6 @@ again. Blocks end in any order, but their descriptors leave in block order, and
 each slot is freed when its descriptor is handed to the drain. Verify rows of
 a block whose slot was freed are discarded and counted.
 
-A block can be flagged before all its rows have left (a row on a dead track
-reaches RETRY early in the block). Its remaining new rows are still encoded
-and sent, because the host stream carries them, and its descriptor is handed
-to the drain only after its row 255 has been sent.
-
 .. list-table:: Write descriptor, 16 beats of 64 bits, TLAST on beat 15
    :header-rows: 1
 

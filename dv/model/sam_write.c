@@ -124,6 +124,7 @@ typedef struct {
   int row;
   long long t;
   int maybe;
+  int ghost;             // purged, still in place until the head passes it
 } wr_entry;
 
 static wr_block wblocks[WR_MAX_BLOCKS];
@@ -197,7 +198,7 @@ static int blk_delta(int a, int b) {
 static int row_queued(int block, int row, int certain_only) {
   int i;
   for (i = 0; i < queue_len; i++) {
-    if (queue[i].block == block && queue[i].row == row && (!certain_only || !queue[i].maybe)) {
+    if (queue[i].block == block && queue[i].row == row && !queue[i].ghost && (!certain_only || !queue[i].maybe)) {
       return 1;
     }
   }
@@ -208,7 +209,7 @@ static int queue_certain(void) {
   int i;
   int count = 0;
   for (i = 0; i < queue_len; i++) {
-    count += !queue[i].maybe;
+    count += !queue[i].maybe && !queue[i].ghost;
   }
   return count;
 }
@@ -237,10 +238,10 @@ static void flag_block(int index, int reason, long long t) {
   if (reason & SM_WR_RETRY) cnt_retry_flags++;
   if (reason & SM_WR_DEADLINE) cnt_deadline_flags++;
 
-  // purge its entries
-  for (i = queue_len - 1; i >= 0; i--) {
+  // purge its entries, which keep their place until the head passes them
+  for (i = 0; i < queue_len; i++) {
     if (queue[i].block == index) {
-      queue_remove(i);
+      queue[i].ghost = 1;
     }
   }
 }
@@ -261,6 +262,11 @@ static void check_done(int index, long long t) {
   b->t_end = t;
   memcpy(b->verified_hi, b->verified, sizeof(b->verified));
   cnt_done++;
+  for (row = 0; row < queue_len; row++) {
+    if (queue[row].block == index) {
+      queue[row].ghost = 1;
+    }
+  }
 }
 
 // A row that must go into the queue. Returns 0 once the block is flagged.
@@ -295,6 +301,7 @@ static int enqueue(int index, int row, long long t, int maybe) {
     queue[queue_len].row = row;
     queue[queue_len].t = t;
     queue[queue_len].maybe = maybe;
+    queue[queue_len].ghost = 0;
     queue_len++;
   }
   if (maybe) cnt_maybe++;
@@ -312,7 +319,7 @@ static void close_window(int index, long long t, int by_timeout) {
   // a timer expiring while the block has entries can race with their sends
   pending = 0;
   for (i = 0; i < queue_len; i++) {
-    pending |= queue[i].block == index;
+    pending |= queue[i].block == index && !queue[i].ghost;
   }
   b->last_close = t;
   for (row = 0; row < SM_ROWS; row++) {
@@ -350,6 +357,10 @@ static void close_window(int index, long long t, int by_timeout) {
 // timeouts and deadlines up to cycle t
 void sm_wr_advance(long long t) {
   int i;
+
+  while (queue_len > 0 && queue[0].ghost) {
+    queue_remove(0);
+  }
 
   for (i = wblock_first; i < wblock_count; i++) {
     wr_block *b = &wblocks[i];
@@ -492,7 +503,7 @@ int sm_wr_row_sent(int number, int row, int rewrite, long long t_first) {
   if (!rewrite) {
     // queued rewrites go ahead of new rows
     for (i = 0; i < queue_len; i++) {
-      if (!queue[i].maybe && queue[i].t + WR_QUEUE_SLACK < t_first) {
+      if (!queue[i].maybe && !queue[i].ghost && queue[i].t + WR_QUEUE_SLACK < t_first) {
         complain("block %d: new row %d sent while block %d row %d has waited in the queue since %lld", number, row,
                  wblocks[queue[i].block].number, queue[i].row, queue[i].t);
         queue[i].maybe = 1;
@@ -507,9 +518,6 @@ int sm_wr_row_sent(int number, int row, int rewrite, long long t_first) {
       b->sent255 = 1;
       b->row255_first = t_first;
       b->row255_last = t_first;
-      if (cfg_deadline > 0) {
-        b->deadline_at = t_first + cfg_deadline;
-      }
     }
   } else {
     if (b->ended == 2 && t_first > b->t_end + b->end_slack) {
@@ -520,9 +528,12 @@ int sm_wr_row_sent(int number, int row, int rewrite, long long t_first) {
     // the entry it serves, certain entries first
     found = -1;
     for (i = 0; i < queue_len && found < 0; i++) {
-      if (queue[i].block == index && queue[i].row == row && !queue[i].maybe) found = i;
+      if (queue[i].block == index && queue[i].row == row && !queue[i].maybe && !queue[i].ghost) found = i;
     }
     for (i = 0; i < queue_len && found < 0; i++) {
+      if (queue[i].block == index && queue[i].row == row && !queue[i].ghost) found = i;
+    }
+    for (i = 0; i < queue_len && found < 0 && b->ended == 1; i++) {
       if (queue[i].block == index && queue[i].row == row) found = i;
     }
     if (found < 0 && b->ended != 2 && !b->loose) {
@@ -531,9 +542,9 @@ int sm_wr_row_sent(int number, int row, int rewrite, long long t_first) {
     served_at = found >= 0 ? queue[found].t : -1;
     if (found >= 0) {
       // first in, first out among entries that are certain
-      if (!queue[found].maybe) {
+      if (!queue[found].maybe && !queue[found].ghost) {
         for (i = 0; i < found; i++) {
-          if (!queue[i].maybe && queue[i].t + cfg_margin < queue[found].t) {
+          if (!queue[i].maybe && !queue[i].ghost && queue[i].t + cfg_margin < queue[found].t) {
             complain("block %d: rewrite of row %d queued at %lld went ahead of block %d row %d queued at %lld",
                      number, row, queue[found].t, wblocks[queue[i].block].number, queue[i].row, queue[i].t);
             break;
@@ -579,9 +590,13 @@ void sm_wr_row_end(int number, long long t_last) {
   }
   if (b->next_row == SM_ROWS && b->row255_last == b->row255_first && b->send_first == b->row255_first) {
     b->row255_last = t_last;
-    b->end_slack = cfg_margin + (t_last - b->row255_first);
+    if (cfg_deadline > 0) {
+      b->deadline_at = t_last + cfg_deadline;
+    }
   }
-  if (!b->ended) {
+
+  // the timeout runs from row 255 on
+  if (!b->ended && b->sent255) {
     b->timeout_at = t_last + cfg_timeout;
   }
 }
@@ -591,6 +606,9 @@ void sm_wr_vfy_first(int number, long long t_first) {
   int i;
 
   sm_wr_advance(t_first);
+  if (find_held(number) < 0) {
+    return;
+  }
   for (i = wblock_first; i < wblock_count; i++) {
     wr_block *other = &wblocks[i];
     if (other->described || other->ended || other->closed_by_next) continue;
@@ -622,15 +640,11 @@ int sm_wr_vfy_row(int number, int row, int kind, long long t_first, long long t)
   }
 
   // an ended block may already have left its slot
+  // an ended block may already have left its slot, and its counts stay
   if (b->ended) {
     cnt_discard_hi++;
-    if (b->ended == 2 && !b->verified[row]) {
-      if (kind == 0) {
-        b->verified_hi[row] = 1;
-      } else {
-        b->vfy_bad_hi++;
-        cnt_vfy_bad_hi++;
-      }
+    if (kind != 0) {
+      cnt_vfy_bad_hi++;
     }
     return 2;
   }
