@@ -157,6 +157,7 @@ int sm_wr_descriptor(const unsigned int *words, long long t); // write descripto
 int sm_wr_block_info(int index, int which);                  // 0 number, 1 ended, 2 reasons, 3 rewrites, 4 and 5 VFY_BAD bounds, 6 described, 7 loose, 8 next row
 long long sm_wr_block_time(int index, int which);            // 0 row 255 sent, 1 end, 2 descriptor, 3 deadline
 long long sm_wr_count(int which, int hi);                    // SM_WR_CNT_*, lower bound or upper bound
+void sm_wr_trace(int level);                                 // 1 prints the model's write-path events
 int sm_wr_messages(void);                                    // check failures waiting
 const char *sm_wr_message(void);                             // next check failure
 long long sm_wr_checks(void);                                // checks made

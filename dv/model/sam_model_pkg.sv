@@ -145,6 +145,7 @@ package sam_model_pkg;
   import "DPI-C" function int sm_wr_block_info(input int index, input int which);
   import "DPI-C" function longint sm_wr_block_time(input int index, input int which);
   import "DPI-C" function longint sm_wr_count(input int which, input int hi);
+  import "DPI-C" function void sm_wr_trace(input int level);
   import "DPI-C" function int sm_wr_messages();
   import "DPI-C" function string sm_wr_message();
   import "DPI-C" function longint sm_wr_checks();

@@ -138,6 +138,7 @@ static long long cfg_timeout = 34880;
 static long long cfg_deadline = 34880;
 static long long cfg_margin = 48;
 static int cfg_depth = 64;
+static int trace;
 
 static long long cnt_rewrites;
 static long long cnt_vfy_bad_lo, cnt_vfy_bad_hi;
@@ -185,6 +186,10 @@ const char *sm_wr_message(void) {
   message_head = (message_head + 1) % WR_MESSAGES;
   message_count--;
   return message_out;
+}
+
+void sm_wr_trace(int level) {
+  trace = level;
 }
 
 long long sm_wr_checks(void) {
@@ -340,6 +345,10 @@ static void close_window(int index, long long t, int by_timeout) {
 
     // a send close to the close may have come either side of it
     maybe = row_queued(index, row, 0) || b->sent_first[row] + cfg_margin >= t || (by_timeout && pending);
+    if (trace) {
+      printf("[%lld] model: block %d row %d queued at a %s close%s\n", t, b->number, row,
+             by_timeout ? "timeout" : "stream", maybe ? ", uncertain" : "");
+    }
     if (maybe) {
       b->vfy_bad_hi++;
       cnt_vfy_bad_hi++;
@@ -561,6 +570,9 @@ int sm_wr_row_sent(int number, int row, int rewrite, long long t_first) {
       b->vfy_bad_hi++;
       cnt_vfy_bad_hi++;
     }
+    if (trace) {
+      printf("[%lld] model: block %d row %d rewrite %d starts\n", t_first, number, row, b->rewrites[row] + 1);
+    }
     if (b->rewrites[row] < 255) b->rewrites[row]++;
     b->rewrites_done++;
     b->rewrites_open++;
@@ -613,6 +625,9 @@ void sm_wr_vfy_first(int number, long long t_first) {
     wr_block *other = &wblocks[i];
     if (other->described || other->ended || other->closed_by_next) continue;
     if (blk_delta(number, other->number) >= 2) {
+      if (trace) {
+        printf("[%lld] model: verify row of block %d closes the window of block %d\n", t_first, number, other->number);
+      }
       other->closed_by_next = 1;
       close_window(i, t_first, 0);
     }
@@ -662,6 +677,9 @@ int sm_wr_vfy_row(int number, int row, int kind, long long t_first, long long t)
     }
     check_done(index, t);
     return 1;
+  }
+  if (trace) {
+    printf("[%lld] model: block %d row %d verified bad (kind %d)\n", t, b->number, row, kind);
   }
   b->vfy_bad_lo++;
   b->vfy_bad_hi++;

@@ -313,7 +313,7 @@ class sam_wr_channel;
   task verify_head();
     forever begin
       @(posedge vif.clk);
-      if (abort || pending.size() == 0 || pending[0].due > cycle_now) continue;
+      if (abort || busy || pending.size() == 0 || pending[0].due > cycle_now) continue;
       if (!sm_wr_quiet(pending[0].number, longint'(cycle_now + 2 * BEATS_PER_ROW))) begin
         rows_deferred++;
         continue;

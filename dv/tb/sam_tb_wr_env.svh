@@ -464,7 +464,9 @@ class sam_wr_env;
     stray.fault = VFY_EXACT;
     junk = sm_block_new(40000);
     for (int c = 0; c < NUM_COLS; c++) stray.bytes[c] = 8'(sm_sent_byte(junk, 3, c));
-    channel.insert(stray);
+    fork
+      channel.play(stray);
+    join_none
     fork
       apb.access(1'b0, REG_ID, 32'h0, 4'h0, rdata, error, 1'b1);
       rd_row(junk, 40001, 0);
@@ -555,6 +557,7 @@ class sam_wr_env;
       end
     end while (!status[4] && cycle_now - read_last < 100000);
     expect_write_mode = status[4];
+    repeat (50) @(posedge vif.clk);
     sam_report::check(hin_ready_first > read_last - 4 && vfy_ready_first > read_last - 4, $sformatf(
                       "hin ready first at %0d, vfy at %0d, read mode last seen at %0d",
                       hin_ready_first, vfy_ready_first, read_last));
@@ -565,14 +568,26 @@ class sam_wr_env;
   task write_to_read();
     logic [31:0] status;
     int handle;
-    wait (host.block_now == wcfg.blocks - 1 && host.beat_now > 200);
-    apb.write(REG_CTRL, 32'h0);
-    sam_report::note("MODE = read written while the host is in its last block");
     handle = sm_block_new(60);
+
+    // rd beats in write mode, first with no change pending
+    wait (host.block_now == wcfg.blocks - 1 && host.beat_now > 100);
     count_rd_discard = 1'b1;
     for (int r = 0; r < 4; r++) rd_row(handle, 60, r);
     repeat (2) @(posedge vif.clk);
     count_rd_discard = 1'b0;
+    sam_report::note($sformatf("%0d rd beats sent in write mode", rd_beats_write_mode));
+    wait (host.block_now == wcfg.blocks - 1 && host.beat_now > 400);
+    apb.write(REG_CTRL, 32'h0);
+    sam_report::note("MODE = read written while the host is in its last block");
+    if (wcfg.rd_during_change) begin
+      count_rd_discard = 1'b1;
+      for (int r = 4; r < 8; r++) rd_row(handle, 60, r);
+      repeat (2) @(posedge vif.clk);
+      count_rd_discard = 1'b0;
+      sam_report::note($sformatf("%0d rd beats sent in write mode, the last 44 with the change pending",
+                                 rd_beats_write_mode));
+    end
     apb.read(REG_STATUS, status);
     sam_report::check(status[4], $sformatf("write path busy: mode stays write (STATUS %08h)", status));
     sm_block_free(handle);
@@ -901,6 +916,7 @@ class sam_wr_env;
   task run();
     cfg.show();
     wcfg.show();
+    sm_wr_trace(cfg.verbose > 1);
     if (cfg.timeout_cycles < 3000000) cfg.timeout_cycles = 3000000;
     hub.regs_unchecked = 1'b1;
     apb.idle();
