@@ -275,8 +275,10 @@ test prints how many uncertain entries it made.
      - Short block, long block, TKEEP hole, HOST_ERR
    * - wmode
      - MODE = write with a read block half in, ``hin`` and ``vfy`` held off,
-       MODE = read during the last host block with ``rd`` beats discarded and
-       counted
+       ``rd`` beats in write mode discarded and counted, MODE = read during
+       the last host block, then the written blocks read back
+   * - wmodepend
+     - As wmode, with ``rd`` beats also sent while MODE = read is pending
    * - wreset
      - Reset in mid-write, then a transfer offered on every port in the first
        cycle after it
