@@ -217,6 +217,15 @@ only missing rows are in E, and the descriptor flags ERASE_OFF. When eps is
 above 32 the block is not decoded: h = 0, the descriptor flags UNDECODED,
 FAILED and REREAD, and the data leaves as received with missing rows zero.
 
+A block decoded at eps = 32 has no column check left. Its columns are filled
+from the other 224 rows, so a live row with two or more errors that the row
+code miscorrects past the two-bit filter is copied into the erased rows, and
+the block can then be reported CLEAN with wrong bytes. The descriptor's eps
+field tells you that a block was decoded at this limit, and such a block
+should be trusted only as far as its rows were. With eps below 32 the column
+code keeps at least one check, and a clean block has every row and column
+syndrome zero.
+
 Slots and order
 ~~~~~~~~~~~~~~~
 
@@ -292,6 +301,18 @@ that finds the store full are discarded. Every late row is counted in
 CNT_LATE, and each staged row also in CNT_STAGED. HOLD = 0 disables staging
 and holding, and late rows are then only discarded.
 
+A late row takes a staging entry at its first beat, when the window of its
+block is open. Should two open windows carry the same block number, the
+lower-numbered slot is taken. The row is staged once its syndromes are known,
+and only if the window of its slot stayed open from its first beat up to and
+including the fourth rising edge after its last beat, with no flush and no
+release of the slot in that time. The store is full when every entry holds a
+staged row or a late row still in flight. This is judged at the first beat,
+and an entry freed by a release or a discarded row can be taken from the
+second cycle after, so a row that finds the store full stays discarded even if
+an entry is freed before its last beat. A second copy of a staged row is
+judged against the rows staged when the second copy ends.
+
 A block whose decode ends failed (not early) is held in its slot until its
 staging window closes. The drain does not take it, and blocks behind it wait
 in their slots, because descriptors leave in block order. Blocks behind it are
@@ -310,6 +331,17 @@ ended. Otherwise the block is decoded again:
    masked tracks and the missing rows that are left.
 3. A fresh decode runs, with every anchor clear and h counting from 0,
    exactly as a first decode of that content with that E.
+
+The syndrome pass of a re-decode starts only after every correction of the
+first decode has been written to the buffer, because it reads the slot, and
+the staging window of the block must stay closed until the pass has ended.
+The copy takes the staged rows of the slot in staging-entry order. When no
+row is replaced, the pass ends at once and leaves the syndrome bank, its
+nonzero-column map and the row status table as they were. Otherwise the pass
+ends after every column syndrome is in the bank and the recomputed S1 and S2
+of all 256 rows are in the row status table, where the row unit loads them at
+decode start. The row status table takes ingest's own writes first, then reads
+for the row unit, then these write-backs.
 
 The descriptor of a re-decoded block sets REDECODED, gives the number of
 replaced rows, and reports the fresh decode (h, flags and maps). A block is
@@ -448,7 +480,19 @@ block once and IRQ HOST_ERR is raised.
 The encoder takes one cycle per row beat and one bubble cycle per row, so a
 block leaves in 256 x 12 = 3,072 cycles when ``wr`` never stalls, and the host
 can then send one beat in most cycles. ``hin_tready`` is low while the encoder
-waits for the write channel or for a free slot.
+waits for the write channel or for a free slot. The encoder buffers at most
+three host beats, so with ``wr`` never stalled and a host beat offered in every
+cycle, ``hin_tready`` is low in exactly 650 of the 3,072 cycles of a block,
+most of them while the parity rows leave.
+
+CNT_HOST_ERR counts a block with a framing error, and IRQ HOST_ERR is raised,
+when the block's last row beat leaves the encoder. A beat can set more than one
+flag, for example TLAST early with TKEEP not 0xFFFF.
+
+While a mode change is pending (CTRL.MODE differs from STATUS.MODE_ACTIVE),
+``hin_tready`` stays low at the start of a block, so the first beat of a new
+block is not taken. A block already started is taken and encoded to its end,
+because the change waits for the encoder to be idle.
 
 Write channel
 ~~~~~~~~~~~~~
@@ -492,6 +536,13 @@ is queued and counted as verified bad. A lost verify row is therefore
 rewritten rather than waited for, and DEADLINE = 0 cannot hang the write
 path.
 
+A row counts as sent when its last beat is taken on ``wr``. The timeout of a
+block starts when its row 255 is first sent and restarts at each later send of
+one of its rows, so it never queues a row that the encoder has not yet
+delivered. A close by stream needs a verify row of a held block, so a row
+with a stray block number closes nothing. A malformed row is judged with the
+row and block number of its first beat, at its TLAST or at its 12th beat.
+
 Rewrite queue
 ~~~~~~~~~~~~~
 
@@ -503,6 +554,14 @@ counted in CNT_REWRITES and in the block's REWRITES count, and it is verified
 again like any other row. A row that must be queued after it has already been
 rewritten RETRY times is not queued, and its block is flagged for full
 rewrite with the reason RETRY.
+
+A row is rewritten only when its queue entry reaches the head, so the number
+of times it has been queued equals the number of times it has been rewritten
+whenever it is not in the queue. An entry removed by a purge keeps its place
+until the head passes it. The head skips one such entry per cycle, and all of
+them at once when no live entry is left. Until then it still counts toward
+RWQ_DEPTH, so a row can find the queue full while fewer than 64 entries are
+live.
 
 Block end
 ~~~~~~~~~
@@ -516,6 +575,16 @@ freed, and it takes no further rewrites. The host should then write the block
 again. Blocks end in any order, but their descriptors leave in block order, and
 each slot is freed when its descriptor is handed to the drain. Verify rows of
 a block whose slot was freed are discarded and counted.
+
+A block ends when it is done or flagged, and its descriptor gives its state at
+that moment. The queue entries of a done block are removed as for a flagged
+block. A flagged block is never reported DONE, even if its remaining rows
+verify exact later. Verify rows of an ended block that still holds its slot
+are still checked, and a bad one is counted in CNT_VFY_BAD, but they change
+neither the block's counts nor its verified map. The encoder still delivers
+every row of a block flagged while it is being written, and the descriptor
+waits until row 255 has been sent and no rewrite of the block is being read
+from the slot.
 
 .. list-table:: Write descriptor, 16 beats of 64 bits, TLAST on beat 15
    :header-rows: 1
@@ -574,6 +643,14 @@ idle: no block open in ingest and no row in flight, no partial block in the
 encoder, an empty rewrite queue and no written block held. Until then the old
 mode goes on, and every hold of a read block ends (see Rewritten rows). To
 leave read mode with a block still open, write CTRL.FLUSH.
+
+Ingest handles each read beat in the mode in force in the cycle after the
+beat arrives, and it is idle only when no beat is on the port, no row has
+started without its TLAST (a discarded row counts too) and no block is open
+or still being closed. A mode change therefore falls between rows, and a row
+is never split across the modes. CNT_RD_DISCARD counts every beat discarded in
+write mode, malformed rows included. Discarded beats are not counted as late,
+duplicate or malformed rows and do not reach the dead-track detector.
 
 .. list-table:: Ports in each mode
    :header-rows: 1
@@ -723,7 +800,7 @@ registers are ignored.
      - BSQ_POP
      - WO
      - 
-     - Any write removes the head record. No effect when empty
+     - Any write removes the head record. No effect when empty. Reads 0
    * - 0x03C
      - DEAD_TRACKS
      - RO
@@ -815,7 +892,7 @@ registers are ignored.
    * - 0x080
      - VFY_TIMEOUT
      - RW
-     - 34,880
+     - 8,720
      - [23:0] verify window timeout in cycles. A write below 4,096 stores
        4,096
    * - 0x084
@@ -878,12 +955,14 @@ registers are ignored.
 Counters are 32 bits and saturate. The block-status queue holds 16 records.
 A record is pushed when a descriptor is handed to the drain, so records are in
 block order. When the queue is full the new record is discarded, QUEUE_OVF is
-set and CNT_QUEUE_OVF counts it one cycle later. ``irq`` is high while any bit of
-IRQ_STATUS AND IRQ_EN is set. A register write and a hardware event that set
-and clear one IRQ_STATUS bit in the same cycle leave it set. A BSQ_POP and a
+set and CNT_QUEUE_OVF counts it. Every counter counts its events one cycle
+later, so an event in the cycle before a STATS_CLR is not counted. ``irq`` is high while any bit of
+IRQ_STATUS AND IRQ_EN is set. A write to IRQ_STATUS clears the bits written
+as 1 in the bytes that PSTRB selects. A register write and a hardware event
+that set and clear one IRQ_STATUS bit in the same cycle leave it set. A BSQ_POP and a
 push in the same cycle are both carried out. MODE takes effect as described
 in Modes. A write to WR_BLOCK in the cycle in which a block starts applies to
-the next block.
+the next block, and its bytes with PSTRB low keep the number in force.
 
 Reset
 -----

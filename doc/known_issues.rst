@@ -48,13 +48,18 @@ Features not built
 
    * - Feature
      - State
-   * - Write path: encoder (sam_enc), track distributor and verify checker
-       (sam_fmt), rewrite queue
-     - Not built. The ``vfy``, ``hin`` and ``wr`` ports are held idle and
-       MODE = write accepts no host data. Design review DR6 and DR11 are
-       open with it.
+   * - Write path: encoder (sam_enc), and the formatter (sam_fmt) at the top
+       level
+     - The formatter (track distributor, verify checker, rewrite queue) is
+       built and passes unit test ``fmt``, but it is not yet connected in
+       ``sam_top``. The encoder is not built. The ``vfy``, ``hin`` and ``wr``
+       ports are held idle and MODE = write accepts no host data. Design
+       review DR11 is open with it.
    * - Rewritten rows on read (interface specification, Rewritten rows)
-     - Not built. Late rows are discarded. Design review R3.
+     - Partly built. Ingest stages late rows and the syndrome store runs the
+       re-pass, both tested at unit level. The sequencer's hold and windows,
+       and the wiring of the staging and write-back ports in the top level,
+       are not in yet, so no top-level test covers them. Design review R3.
 
 Weaknesses
 ----------
@@ -72,6 +77,43 @@ Weaknesses
        shows this for about 6% of blocks and ``make test-top-throughput``
        saw 7 of 64. This is a limit of the code, stated in the algorithm
        specification, and the RTL matches the model block for block.
+   * - Encoder column-state area
+     - The encoder reads and writes one slice of column state (4,096 bits) in
+       every cycle, and the narrowest macro is 256 bits wide, so its two banks
+       take 32 macros of 64 x 256 (524,288 bits) for 44,800 bits of state,
+       with 6 of 64 words used. The macros are 48,557 um2 of the encoder's
+       54,712 um2 after synthesis.
+   * - Mode change with a drop record waiting
+     - The registers leave read mode once every slot is free and ingest is
+       idle. A drop record holds no slot, so after a flush with ``sts``
+       stalled it can still wait for the drain when the mode changes. It then
+       waits until read mode returns, and the descriptor mux's bound
+       assertion fails. The sequencer's idle flag should also cover its
+       order queue. Found by reasoning, no test yet.
+
+   * - Purged rewrite entries hold their queue places
+     - A purge marks the entries of the ended block dead, and the head skips
+       one dead entry per cycle, or all of them when none is live. Dead
+       entries behind live ones hold their
+       places until the head reaches them, so a row of another block can find
+       the queue full and flag its block OVERFLOW with fewer than 64 live
+       entries. The rule is stated in the interface specification (Rewrite
+       queue).
+   * - Verify row of a row not yet sent
+     - The verify checker takes a row of a held block without checking that
+       the row has been sent. An exact copy of a row of the block being
+       written, arriving before the row itself is sent, would mark it
+       verified. A real verify head cannot return a row before it is written.
+   * - Re-pass preconditions not checked
+     - The syndrome store copies and reads the slot as it finds it. It does
+       not check that every correction of the first decode has been written
+       to the buffer, or that the block's staging window stays closed during
+       the copy. Both are the sequencer's to ensure (interface specification,
+       Rewritten rows).
+   * - Staging store size
+     - The 64 rows of 11 words sit in four 256 x 128 macros, one 16-word
+       block per row, so 5 of every 16 words are unused. The fixed macro
+       shapes offer no closer fit.
 
 Checks outside CI or incomplete
 -------------------------------
@@ -95,10 +137,13 @@ Checks outside CI or incomplete
        Nothing lost in the syndrome updates and progress within a bound have
        no proof yet.
    * - Mutants
-     - A run outside CI killed 27 of the 30 rows. Survivors: M12 (register
-       read of an unmapped address is not checked), M17 (buffer drain word
-       default, probably equivalent), M19 (syndrome store update flag,
-       needs a test).
+     - A run outside CI killed 27 of the 30 rows. Survivors then: M12, M17
+       and M19. M12 (register read default) is now killed by the register
+       unit test's read of BSQ_POP, and M19 (syndrome store update flag) by
+       the syndrome store unit test's flag check. M17 (buffer drain word
+       default) is thought equivalent. The line of M10 (counter read decode)
+       is gone since the register map grew, so the register unit is drawn
+       again.
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their

@@ -314,7 +314,11 @@ Unit tests
    * - ing
      - Framing rules, two open blocks, late and reposition edges, wrap, flush
        in mid-row and with a first beat, drops, bursts of one-beat rows, reset
-       in mid-row
+       in mid-row, staging of late rows (commit, not exact, sync loss,
+       malformed, duplicate, full store, window closed and release in mid-row,
+       flush in mid-row, reads held off by row writes), newest block, write
+       mode discards and idle, syndrome write-backs beside table writes and
+       reads
    * - dtd
      - Windows of 1 and 4,096 rows, hysteresis, restart, detection time,
        reset
@@ -324,7 +328,11 @@ Unit tests
        after it
    * - csyn
      - Pass timing, missing rows, updates and clears in the same cycle,
-       back-pressure, reset in mid-pass
+       back-pressure, reset in mid-pass, re-pass (copy order, replaced map,
+       exact rows kept, zeroed missing rows, column syndromes and every row's
+       S1 and S2 against the content, with back-pressure on staging reads,
+       buffer and write-backs), re-pass with nothing to replace, nonzero flags
+       against the syndromes after a zero write
    * - kes
      - Both solvers against the model over erasure sweeps and random columns
    * - chf
@@ -342,6 +350,21 @@ Unit tests
    * - csr
      - Register map, strobes, errors, queue, counters and saturation,
        interrupt, first access after reset
+   * - enc
+     - Encoded rows against the model over back-to-back blocks, host gaps,
+       random and long write stalls, each framing error, intake in read mode
+       and with a mode change pending, reset in mid-block and the first host
+       beat after reset. At full rate it measures the block time (3,072
+       cycles), the host wait cycles (650 per block) and the row bubbles (one
+       per row)
+   * - fmt
+     - Formatter with the real buffer and a descriptor sink, encoded rows from
+       the model and a verify loopback with faults: clean blocks, bad and
+       malformed verify rows, stalls on every port, lost rows closed by stream
+       and by timeout with DEADLINE = 0 and the defaults, a dead track at the
+       retry limit, deadline, out-of-order ends, queue overflow with purge and
+       slot refill, discards, WR_BLOCK writes, a burst of one-beat rows,
+       reset in mid-traffic and a first row in the first cycle after reset
 
 Cover points
 ------------
@@ -503,10 +526,11 @@ Not covered
        flagged block is sent after its flag and that every later row carries
        its own block's bytes, not which slot the next block took.
    * - Rewritten rows on read
-     - Not built, so not tested. The planned test (design review R3) writes a
-       block whose rows on five tracks fail, sends their exact copies after the
-       block has closed, and expects the block to decode clean after its
-       second syndrome pass.
+     - Staging in ingest and the re-pass in the syndrome store are tested at
+       unit level only, against stand-ins of the sequencer. The planned
+       top-level test (design review R3) writes a block whose rows on five
+       tracks fail, sends their exact copies after the block has closed, and
+       expects the block to decode clean after its second syndrome pass.
    * - Moment of an early end
      - The testbench takes PREEMPT and DEADLINE from the descriptor and checks
        the block at the reported h. It does not predict the pass boundary at

@@ -25,6 +25,7 @@ rtl/ing/sam_ing_pool.sv
 rtl/ing/sam_ing_rst.sv
 rtl/ing/sam_ing_syn.sv
 rtl/ing/sam_ing_walk.sv
+rtl/ing/sam_ing_stage.sv
 rtl/ing/sam_ing.sv
 rtl/dtd/sam_dtd.sv
 rtl/buf/sam_buf_bank.sv
@@ -32,6 +33,8 @@ rtl/buf/sam_buf_corr.sv
 rtl/buf/sam_buf.sv
 rtl/csyn/sam_csyn_horner.sv
 rtl/csyn/sam_csyn_job.sv
+rtl/csyn/sam_csyn_copy.sv
+rtl/csyn/sam_csyn_rowsyn.sv
 rtl/csyn/sam_csyn_pass.sv
 rtl/csyn/sam_csyn_upd.sv
 rtl/csyn/sam_csyn.sv
@@ -55,6 +58,17 @@ rtl/out/sam_out_pack.sv
 rtl/out/sam_out_queue.sv
 rtl/out/sam_out.sv
 rtl/csr/sam_csr.sv
+rtl/enc/sam_enc_pack.sv
+rtl/enc/sam_enc_c1.sv
+rtl/enc/sam_enc_c2.sv
+rtl/enc/sam_enc_state.sv
+rtl/enc/sam_enc_queue.sv
 rtl/enc/sam_enc.sv
+rtl/fmt/sam_fmt_vfy.sv
+rtl/fmt/sam_fmt_send.sv
+rtl/fmt/sam_fmt_rwq.sv
+rtl/fmt/sam_fmt_table.sv
 rtl/fmt/sam_fmt.sv
+rtl/top/sam_bufport_mux.sv
+rtl/top/sam_desc_mux.sv
 rtl/top/sam_top.sv
