@@ -18,6 +18,15 @@ Failing tests
        slots held and the drain stalled, each dropped block after a flush
        adds a record, and ten such records overwrite the oldest entry. The
        bounded proof (20 cycles) finds it. Not yet fixed in the RTL.
+   * - ``top/wwrap``
+     - WR_BLOCK jumps from 65533 to 65535. The first verify row of 65535 must
+       close the verify window of 65533 (two numbers above), which queues its
+       row 253, rewritten but not yet verified. The design does not close it
+       (VFY_BAD 2 and CNT_VFY_BAD 10, model 3 and 11) and appears to close by
+       written order. Written order is the better rule, because after a jump
+       the next block's rows reach the verify head while the skewed rows of
+       the block before it still arrive, so the specification should say
+       which is meant.
 
 Missed targets
 --------------
@@ -91,6 +100,13 @@ Weaknesses
        assertion fails. The sequencer's idle flag should also cover its
        order queue. Found by reasoning, no test yet.
 
+   * - Dead write track
+     - Every row of a dead track fails verification, so every block reaches
+       RETRY and is flagged for full rewrite, and a full rewrite fails the
+       same way. Nothing in the write path writes around a dead track.
+       ``make test-top-wdead`` flags 3 of 3 blocks, and the long
+       ``wratedead`` reports 988 MB/s with 3 rewrites per block while no
+       block is ever done.
    * - Purged rewrite entries hold their queue places
      - A purge marks the entries of the ended block dead, and the head skips
        one dead entry per cycle, or all of them when none is live. Dead

@@ -266,9 +266,8 @@ test prints how many uncertain entries it made.
    * - wdiscard
      - Verify rows of a freed block and of a block never written
    * - wlost0, wlost
-     - Lost and malformed verify rows, the last block's lost row closed by
-       VFY_TIMEOUT with DEADLINE = 0 (rewrite, done) and with the default
-       (full rewrite at the deadline)
+     - Lost and malformed verify rows, the last blocks' lost rows queued by
+       VFY_TIMEOUT and rewritten, with DEADLINE = 0 and with the defaults
    * - wdead
      - Dead write track, every block flagged at the retry limit
    * - whost
