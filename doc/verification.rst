@@ -237,8 +237,10 @@ Where an outcome depends on timing, the model checks the rule's bounds. A
 window close or a deadline is placed at the row times seen on ``wr``, and a
 verify row is not played within 48 cycles (plus the length of the row that
 armed the timer) of its block's timeout or deadline. A rewrite sent within 48
-cycles of a window close of its block may or may not have been queued again,
-so such a row, and a queued row that later verifies exact, makes an uncertain
+cycles of a window close of its block, or of a bad verify row of the same
+row, may or may not have been queued again, so such a row, a bad verify row
+that arrives just after a rewrite of its row started, and a queued row that
+later verifies exact, make an uncertain
 entry that may or may not be sent. Verify rows of a block that has ended but
 whose descriptor has not yet been seen may be counted or discarded. These
 cases widen VFY_BAD, CNT_VFY_BAD and CNT_VFY_DISCARD to a range, and each
@@ -283,6 +285,9 @@ test prints how many uncertain entries it made.
        cycle after it
    * - wwrap
      - WR_BLOCK from 65532, written between blocks, wrap to 0
+   * - wskew
+     - Verify skew larger than a block, so a stream close finds rows of its
+       block still on their way
    * - wrate, wratedead
      - Long. Host rate at the tape rate with rewrites from flipped rows and
        from a dead track

@@ -105,6 +105,7 @@ typedef struct {
   uint8_t verified_hi[SM_ROWS];
   uint8_t rewrites[SM_ROWS];
   long long sent_first[SM_ROWS];
+  long long bad_at[SM_ROWS];
   int rewrites_done;
   int rewrites_open;     // rewrite presented, last beat not yet seen
   int sending_rewrite;
@@ -448,6 +449,7 @@ int sm_wr_block_start(int number, int handle) {
   b->end_slack = cfg_margin;
   for (row = 0; row < SM_ROWS; row++) {
     b->sent_first[row] = -1000000;
+    b->bad_at[row] = -1000000;
   }
   return wblock_count++;
 }
@@ -563,9 +565,10 @@ int sm_wr_row_sent(int number, int row, int rewrite, long long t_first) {
       queue_remove(found);
     }
 
-    // a close just before may also have queued it again
-    if (b->last_close > 0 && t_first <= b->last_close + cfg_margin && served_at < b->last_close && !b->verified[row] &&
-        !b->ended) {
+    // a close or a bad verify just before may also have queued it again
+    if (((b->last_close > 0 && t_first <= b->last_close + cfg_margin && served_at < b->last_close) ||
+         (t_first <= b->bad_at[row] + cfg_margin && served_at < b->bad_at[row])) &&
+        !b->verified[row] && !b->ended) {
       enqueue(index, row, t_first, 1);
       b->vfy_bad_hi++;
       cnt_vfy_bad_hi++;
@@ -641,8 +644,10 @@ int sm_wr_vfy_row(int number, int row, int kind, long long t_first, long long t)
   int i;
   wr_block *b;
 
-  (void)t_first;
   sm_wr_advance(t);
+  if (trace > 1) {
+    printf("[%lld] model: verify row of block %d row %d kind %d, first beat at %lld\n", t, number, row, kind, t_first);
+  }
   index = find_held(number);
   if (index < 0) {
     cnt_discard_lo++;
@@ -685,8 +690,10 @@ int sm_wr_vfy_row(int number, int row, int kind, long long t_first, long long t)
   b->vfy_bad_hi++;
   cnt_vfy_bad_lo++;
   cnt_vfy_bad_hi++;
+  b->bad_at[row] = t;
   if (!row_queued(index, row, 1)) {
-    int maybe = row_queued(index, row, 0);
+    // a rewrite that started just before may have left the queue after this row was judged
+    int maybe = row_queued(index, row, 0) || (b->rewrites[row] > 0 && b->sent_first[row] + cfg_margin >= t);
     enqueue(index, row, t, maybe);
   }
   return 1;

@@ -916,7 +916,7 @@ class sam_wr_env;
   task run();
     cfg.show();
     wcfg.show();
-    sm_wr_trace(cfg.verbose > 1);
+    sm_wr_trace(cfg.verbose > 1 ? cfg.verbose - 1 : 0);
     if (cfg.timeout_cycles < 3000000) cfg.timeout_cycles = 3000000;
     hub.regs_unchecked = 1'b1;
     apb.idle();
