@@ -13,11 +13,11 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``formal/seq_slots``
-     - The sequencer's 16-entry order queue has no full check. With all six
-       slots held and the drain stalled, each dropped block after a flush
-       adds a record, and ten such records overwrite the oldest entry. The
-       bounded proof (20 cycles) finds it. Not yet fixed in the RTL.
+   * - ``top/queuefull``
+     - The top-level scoreboard rejects drop records split by a flush
+       ("blocks dropped back to back are split"), although a flush completes
+       a record (Slots and order), so 15 of its checks fail. Every dropped
+       block is still accounted for in order.
    * - ``top/wwrap``
      - WR_BLOCK jumps from 65533 to 65535. The first verify row of 65535 must
        close the verify window of 65533 (two numbers above), which queues its
@@ -53,11 +53,12 @@ Missed targets
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
 
    * - Clock of 450 MHz after synthesis of the whole design
-     - Worst setup slack -183 ps before buffering (``make synth``), the
-       synthesis tool's layout estimate meets 2,222 ps with 2 ps to spare
-     - The worst path is a high-fan-out net in the sequencer's status
-       hand-off, which buffering in layout is expected to repair. No layout
-       of the whole design has been run, so this is not yet shown.
+     - Worst setup slack -142 ps before buffering (``make synth``), the
+       synthesis tool's layout estimate meets 2,222 ps with 7 ps to spare
+     - The worst path runs from the row unit's correction fork to the Chien
+       activity counter of the registers (CNT_CHIEN). The sequencer's status
+       hand-off, the worst path before, now leaves registers. No layout of
+       the whole design has been run, so closure is not yet shown.
 
 Features not built
 ------------------
@@ -102,14 +103,6 @@ Weaknesses
        take 32 macros of 64 x 256 (524,288 bits) for 44,800 bits of state,
        with 6 of 64 words used. The macros are 48,557 um2 of the encoder's
        54,712 um2 after synthesis.
-   * - Mode change with a drop record waiting
-     - The registers leave read mode once every slot is free and ingest is
-       idle. A drop record holds no slot, so after a flush with ``sts``
-       stalled it can still wait for the drain when the mode changes. It then
-       waits until read mode returns, and the descriptor mux's bound
-       assertion fails. The sequencer's idle flag should also cover its
-       order queue. Found by reasoning, no test yet.
-
    * - Dead write track
      - Every row of a dead track fails verification, so every block reaches
        RETRY and is flagged for full rewrite, and a full rewrite fails the
@@ -140,6 +133,14 @@ Weaknesses
      - The 64 rows of 11 words sit in four 256 x 128 macros, one 16-word
        block per row, so 5 of every 16 words are unused. The fixed macro
        shapes offer no closer fit.
+   * - Detector checker after a one-cycle reset from unknown state
+     - In a four-state run that starts unknown and holds ``rst_n`` low for
+       one cycle (``+short_reset``), ``a_change_on_row`` of the detector
+       checker fails for all 32 tracks at the edge that ends reset. The dead
+       states go from unknown to 0 there, and ``disable iff (!rst_n)`` no
+       longer holds because the testbench raises ``rst_n`` at that edge. The
+       design is not at fault (the netlist's outputs match the RTL). The
+       gate-level runs use the 10-cycle reset.
 
 Checks outside CI or incomplete
 -------------------------------
@@ -158,8 +159,12 @@ Checks outside CI or incomplete
      - ``make formal`` runs in CI with three SymbiYosys proofs: every
        correction of the buffer's correction engine lands exactly once
        (bounded, depth 12 cycles), the solver handshake (unbounded, by
-       induction) and the sequencer's order queue (bounded, 20 cycles, fails,
-       listed above). Induction did not close for the two bounded proofs.
+       induction) and the sequencer's order queue (bounded, 20 cycles: every
+       held slot owned by exactly one queued block, pointers in order, at
+       most 16 entries, no slot offered without room in the queue, and every
+       dropped block counted once). The queue fills at step 17 of that proof,
+       so the spill record is reached but not a long run of it. Induction did
+       not close for the two bounded proofs.
        Nothing lost in the syndrome updates and progress within a bound have
        no proof yet.
    * - Mutants
@@ -173,6 +178,18 @@ Checks outside CI or incomplete
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their
-       RTL. No layout of the whole design, and no gate-level run of the
-       synthesized netlist from X, has been done.
+       RTL. The sequencer has since gained the finished-descriptor macro and
+       the hold logic and has not been laid out again. No layout of the whole
+       design has been done.
+   * - Gate level
+     - ``make gl-test`` and ``make gl-xreset`` run the whole-design netlist
+       from unknown registers, outside CI. Both passed on the read path: the
+       clean channel over two blocks (40,584 cycles) and over the six blocks
+       of ``clean.test`` (110,408 cycles), the ``corrections`` channel over
+       two blocks (194 row and 238 column corrections), each with no
+       difference from the RTL copy, and the reset, register and
+       error-response checks with every control output known from the first
+       reset edge. No write-path traffic has run on the netlist, internal
+       events are checked on an RTL copy only, and no cell timing is
+       simulated.
 
