@@ -923,7 +923,8 @@ registers are ignored.
      - RW
      - 0
      - [15:0] number of the next block the encoder starts. Reads give the
-       number in force
+       number in force, which is the number of the next block while the
+       encoder is idle
    * - 0x07C
      - RETRY
      - RW
@@ -1014,7 +1015,8 @@ does not clear SRAM contents. Blocks in flight, written blocks, queued
 rewrites and staged rows are lost without a descriptor.
 No port accepts a transfer while ``rst_n`` is low: rd_tready, vfy_tready,
 hin_tready and pready are low, and hout_tvalid, sts_tvalid and wr_tvalid are
-low. Every port accepts a transfer in the first cycle after reset ends.
+low. Every port accepts a transfer in the first cycle after reset ends, except
+``hin`` and ``vfy``, which are held off because reset selects read mode.
 
 Because the reset is synchronous, these values hold from the first rising
 edge of ``clk`` with ``rst_n`` low, even when every register starts unknown.

@@ -18,6 +18,25 @@ Failing tests
        ("blocks dropped back to back are split"), although a flush completes
        a record (Slots and order), so 15 of its checks fail. Every dropped
        block is still accounted for in order.
+   * - ``top/wwrap``
+     - WR_BLOCK jumps from 65533 to 65535. The first verify row of 65535 must
+       close the verify window of 65533 (two numbers above), which queues its
+       row 253, rewritten but not yet verified. The design does not close it
+       (VFY_BAD 2 and CNT_VFY_BAD 10, model 3 and 11) and appears to close by
+       written order. Written order is the better rule, because after a jump
+       the next block's rows reach the verify head while the skewed rows of
+       the block before it still arrive, so the specification should say
+       which is meant.
+   * - ``top/wskew``
+     - Verify skew of up to 5,000 cycles, more than a block, so rows of block
+       N still arrive after the first verify row of block N + 2. That row
+       closes the window of block 2 at cycle 13,592, when its row 213 is
+       neither verified nor queued, so the row must be queued and counted.
+       The row's exact copy arrives at 13,626, and the design neither
+       rewrites nor counts it (VFY_BAD 31 and 29 for blocks 2 and 3, model
+       32 and 30). The close appears to reach the rows over many cycles
+       rather than at once. Fewer rewrites are harmless, but the counts
+       differ from the specification.
 
 Missed targets
 --------------
@@ -84,6 +103,13 @@ Weaknesses
        take 32 macros of 64 x 256 (524,288 bits) for 44,800 bits of state,
        with 6 of 64 words used. The macros are 48,557 um2 of the encoder's
        54,712 um2 after synthesis.
+   * - Dead write track
+     - Every row of a dead track fails verification, so every block reaches
+       RETRY and is flagged for full rewrite, and a full rewrite fails the
+       same way. Nothing in the write path writes around a dead track.
+       ``make test-top-wdead`` flags 3 of 3 blocks, and the long
+       ``wratedead`` reports 988 MB/s with 3 rewrites per block while no
+       block is ever done.
    * - Purged rewrite entries hold their queue places
      - A purge marks the entries of the ended block dead, and the head skips
        one dead entry per cycle, or all of them when none is live. Dead
