@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. A second review of the plan added
-cases R1 to R3. Each row gives the failing case, its severity, the fix taken
+cases R1 to R3, and a review of the write path and of the re-decode of
+rewritten rows added cases W1 to W5. Each row gives the failing case, its severity, the fix taken
 into the specification, and the test or run that covers it. Tests are run by
 ``make test-top-NAME`` (top level) or ``make test-unit-NAME`` (unit).
 
@@ -58,7 +59,7 @@ into the specification, and the test or run that covers it. Tests are run by
      - Data corruption on the medium
      - Queue entries carry slot and block number and are purged before the
        slot is freed.
-     - unit ``fmt`` (queue overflow, discard)
+     - unit ``fmt`` (queue overflow, discard), top ``wovf``, ``wdiscard``
    * - DR7
      - Cap, post-processing and early ends overlapped, so a pass could start
        beyond the cap.
@@ -95,7 +96,8 @@ into the specification, and the test or run that covers it. Tests are run by
        Built as two banks (even and odd slices) with each write three cycles
        after its read, and a slice is not issued while its bank is written,
        which gives one bubble per row.
-     - unit ``enc`` (3,072 cycles per block, 650 host wait cycles per block)
+     - unit ``enc`` (3,072 cycles per block, 650 host wait cycles per block),
+       top ``wcycles``
    * - R1
      - Missing rows written as zeros are valid codewords. With four dead
        tracks and a malformed live row, or a block flushed after 16 rows,
@@ -116,7 +118,50 @@ into the specification, and the test or run that covers it. Tests are run by
      - Rewritten rows arrive after their block has closed and are discarded,
        so a block verified as written can be unreadable.
      - Data loss
-     - Specified in the interface specification (Rewritten rows): a failed
-       block is held while slots allow and its non-exact rows are replaced
-       by later exact copies before a second decode.
-     - Not built: the rewrite hold is not built yet
+     - A failed block is held while slots allow, and its rows that were not
+       exact at arrival are replaced by later exact copies before a second
+       decode (interface specification, Rewritten rows).
+     - units ``ing``, ``csyn``, ``seq``, top ``rewrite``, ``rowfix``,
+       ``holdend``, ``holdflush``, ``holdslots``, ``hold0``, ``stagedclean``
+   * - W1
+     - A rewrite reaches the read detector while its block is still in its
+       syndrome pass or first decode, so it was discarded as late, or would
+       make the result depend on decode timing if written at once.
+     - Data loss, model and RTL disagree
+     - Exact late rows are staged outside the slot from close on, and used
+       only after the decode ended failed. Which rows count is decided in
+       stream terms.
+     - top ``rewrite`` (rewrites during the syndrome pass, the first decode
+       and after the failed end), unit ``ing``
+   * - W2
+     - A re-decode loaded the arrival syndromes, so rows that the first
+       decode had corrected looked failing again, and an anchored column got
+       enough votes to be released and corrupted.
+     - Data corruption
+     - The re-pass recomputes the row and column syndromes from the content
+       after the first decode, and anchors start clear.
+     - top ``rowfix`` (40 rows corrected in one column before the re-decode),
+       unit ``csyn``, syndrome invariant check in every top-level test
+   * - W3
+     - The last block of a stream ends failed with slots free and no later
+       block arrives, so its hold never ends and it never drains.
+     - Hang
+     - The hold is bounded in cycles (HOLD), and FLUSH and a pending mode
+       change end every hold.
+     - top ``holdend``, ``holdflush``, ``holdslots``, unit ``seq``
+   * - W4
+     - A lost or malformed verify row was neither verified nor queued, so
+       its block waited for the deadline, and with DEADLINE = 0 forever.
+     - Hang, needless full rewrite
+     - Verify windows close in stream terms or on VFY_TIMEOUT, which cannot
+       be disabled, and every row without an exact verify is then queued.
+     - top ``wlost``, ``wlost0``, unit ``fmt``
+   * - W5
+     - At the tape rate every rewrite costs host throughput, and a dead write
+       head retried its rows ahead of new data until the deadline.
+     - Missed target, starvation
+     - The specification states the host rate net of rewrites and the
+       encoder's own rate. Each row has a retry limit, after which its block
+       is flagged for full rewrite.
+     - top ``wrate``, ``wratedead`` (long), ``wdead``, ``wcycles``, unit
+       ``fmt``
