@@ -58,6 +58,7 @@ module sam_ing
 
   // input register
   logic                     in_beat;
+  logic                     in_write_mode;
   logic                     in_valid;
   logic                     discard;
   word_t                    in_data;
@@ -178,20 +179,24 @@ module sam_ing
   // capture beats, the port is never back-pressured
   assign rd_tready = rst_n;
 
+  // Capture the mode with each beat, to keep the mode register's fan-out off the block-open
+  // path. The mode changes only while ingest reports idle, which needs a cycle with no beat on
+  // the port, so the captured mode is the one in force when the beat is handled.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_beat       <= 1'b0;
+      in_write_mode <= 1'b0;
       flush_pending <= 1'b0;
     end else begin
       in_beat       <= rd_tvalid;
+      in_write_mode <= cfg.mode_write;
       flush_pending <= cfg.flush;
     end
   end
 
-  // Write mode discards each beat in the cycle it is handled. The mode changes only while
-  // ingest reports idle, which covers a beat already captured, so no row is split.
-  assign in_valid = in_beat && !cfg.mode_write;
-  assign discard  = in_beat && cfg.mode_write;
+  // Write mode discards each beat in the cycle it is handled
+  assign in_valid = in_beat && !in_write_mode;
+  assign discard  = in_beat && in_write_mode;
 
   always_ff @(posedge clk) begin
     if (rd_tvalid) begin
