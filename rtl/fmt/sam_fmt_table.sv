@@ -53,6 +53,12 @@ module sam_fmt_table
     output logic                         walk_busy
 );
 
+  // A slot number can name an entry past the sixth, so clamp it before it indexes a slot table.
+  // The slot range assertion of the checker shows that the clamp never acts.
+  function automatic slot_t slot_index(input slot_t slot);
+    return (slot < slot_t'(NUM_SLOTS)) ? slot : slot_t'(0);
+  endfunction
+
   localparam int GROUP = 16;
   localparam int GROUPS = NUM_ROWS / GROUP;
   localparam int GW = $clog2(GROUPS);
@@ -244,8 +250,11 @@ module sam_fmt_table
 
   assign load_slot = walk_active ? walk_slot : walk_pick;
   assign walk_load_group = walk_active ? walk_group + 1'b1 : '0;
-  assign walk_load = ~(verified[load_slot][GROUP*walk_load_group+:GROUP] |
-                       queued[load_slot][GROUP*walk_load_group+:GROUP]);
+  assign walk_load = ~(verified[slot_index(
+      load_slot
+  )][GROUP*walk_load_group+:GROUP] | queued[slot_index(
+      load_slot
+  )][GROUP*walk_load_group+:GROUP]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -260,7 +269,7 @@ module sam_fmt_table
         walk_group  <= '0;
         walk_bits   <= walk_load;
       end
-    end else if (!held[walk_slot] || closed[walk_slot]) begin
+    end else if (!held[slot_index(walk_slot)] || closed[slot_index(walk_slot)]) begin
       walk_active <= 1'b0;
     end else if (walk_bits != '0) begin
       if (walk_take) begin
@@ -279,16 +288,20 @@ module sam_fmt_table
   assign req_vfy = look_valid;
   assign req_slot = look_valid ? look_slot : walk_slot;
   assign req_row = look_valid ? look_row : {walk_group, walk_lane};
-  assign req_held = look_valid ? (look_hit && held[look_slot]) : held[walk_slot];
-  assign req_verified = verified[req_slot][req_row];
-  assign req_queued = queued[req_slot][req_row];
-  assign req_ended = closed[req_slot];
+  assign req_held = look_valid ? (look_hit && held[slot_index(
+      look_slot
+  )]) : held[slot_index(
+      walk_slot
+  )];
+  assign req_verified = verified[slot_index(req_slot)][req_row];
+  assign req_queued = queued[slot_index(req_slot)][req_row];
+  assign req_ended = closed[slot_index(req_slot)];
 
   assign vfy_discard = look_valid && !req_held;
   assign set_verified = req_vfy && req_held && !req_verified && look_exact && !req_ended;
   assign req_bad = req_valid && req_held && !req_verified && (req_vfy ? !look_exact : !req_queued);
   assign req_queue = req_bad && !req_queued && !req_ended;
-  assign done_set = set_verified && verified_rows[req_slot] == vcount_t'(NUM_ROWS - 1);
+  assign done_set = set_verified && verified_rows[slot_index(req_slot)] == vcount_t'(NUM_ROWS - 1);
   assign vfy_bad = req_bad && (req_vfy || !req_ended);
 
   // retry count of the row, read while its queue decision waits
@@ -305,7 +318,7 @@ module sam_fmt_table
   always_ff @(posedge clk) begin
     s1_slot <= req_slot;
     s1_row <= req_row;
-    s1_block <= block_of[req_slot];
+    s1_block <= block_of[slot_index(req_slot)];
     s2_slot <= s1_slot;
     s2_row <= s1_row;
     s2_block <= s1_block;
@@ -432,7 +445,7 @@ module sam_fmt_table
       ended  <= closed;
       purged <= ended;
       if (!walk_active && close_pending != '0) begin
-        close_pending[walk_pick] <= 1'b0;
+        close_pending[slot_index(walk_pick)] <= 1'b0;
       end
 
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -499,46 +512,52 @@ module sam_fmt_table
 
       // verify outcome and window rows
       if (set_verified) begin
-        verified[req_slot][req_row] <= 1'b1;
-        verified_rows[req_slot] <= verified_rows[req_slot] + 1'b1;
+        verified[slot_index(req_slot)][req_row] <= 1'b1;
+        verified_rows[slot_index(req_slot)] <= verified_rows[slot_index(req_slot)] + 1'b1;
       end
       if (done_set) begin
-        done[req_slot] <= 1'b1;
+        done[slot_index(req_slot)] <= 1'b1;
       end
-      if (req_bad && !req_ended && bad_rows[req_slot] != '1) begin
-        bad_rows[req_slot] <= bad_rows[req_slot] + 1'b1;
+      if (req_bad && !req_ended && bad_rows[slot_index(req_slot)] != '1) begin
+        bad_rows[slot_index(req_slot)] <= bad_rows[slot_index(req_slot)] + 1'b1;
       end
       if (req_queue) begin
-        queued[req_slot][req_row] <= 1'b1;
+        queued[slot_index(req_slot)][req_row] <= 1'b1;
       end
 
       // rewrite sent from the queue head
       if (pop) begin
-        queued[pop_slot][pop_row] <= 1'b0;
-        rewritten[pop_slot][pop_row] <= 1'b1;
-        if (!closed[pop_slot] && rewrites[pop_slot] != '1) begin
-          rewrites[pop_slot] <= rewrites[pop_slot] + 1'b1;
+        queued[slot_index(pop_slot)][pop_row] <= 1'b0;
+        rewritten[slot_index(pop_slot)][pop_row] <= 1'b1;
+        if (!closed[slot_index(pop_slot)] && rewrites[slot_index(pop_slot)] != '1) begin
+          rewrites[slot_index(pop_slot)] <= rewrites[slot_index(pop_slot)] + 1'b1;
         end
       end
 
       // full rewrite, the first reason or both of one cycle
       if (flag_now) begin
-        flagged[flag_slot] <= 1'b1;
-        reason[flag_slot]  <= flag_reason;
+        flagged[slot_index(flag_slot)] <= 1'b1;
+        reason[slot_index(flag_slot)]  <= flag_reason;
       end
 
       // slot freed at hand-off
       if (desc_fire) begin
-        held[desc_slot] <= 1'b0;
+        held[slot_index(desc_slot)] <= 1'b0;
       end
     end
   end
 
   // hand-off in block order
-  assign order_head = order[order_read];
-  assign head_ready = order_count != '0 && held[order_head] && purged[order_head] &&
-      all_sent[order_head] && !reading[order_head] &&
-      !(s1_valid && s1_slot == order_head) && !(s2_valid && s2_slot == order_head) &&
+  assign order_head = order[slot_index(slot_t'(order_read))];
+  assign head_ready = order_count != '0 && held[slot_index(
+      order_head
+  )] && purged[slot_index(
+      order_head
+  )] && all_sent[slot_index(
+      order_head
+  )] && !reading[slot_index(
+      order_head
+  )] && !(s1_valid && s1_slot == order_head) && !(s2_valid && s2_slot == order_head) &&
       !(walk_active && walk_slot == order_head);
   assign desc_fire = desc_valid && desc_ready;
 
@@ -575,19 +594,19 @@ module sam_fmt_table
   // descriptor of the block being handed, its state is frozen since it ended
   always_comb begin
     desc_data = '0;
-    desc_data[DB_BLOCK_LSB+:16] = block_of[desc_slot];
-    desc_data[WB_DONE] = done[desc_slot];
-    desc_data[WB_FULL_REWRITE] = flagged[desc_slot];
-    desc_data[WB_OVERFLOW] = reason[desc_slot].overflow;
-    desc_data[WB_RETRY] = reason[desc_slot].retry;
-    desc_data[WB_DEADLINE] = reason[desc_slot].deadline;
-    desc_data[WB_HOST_SHORT] = host_flags[desc_slot].short_block;
-    desc_data[WB_HOST_LONG] = host_flags[desc_slot].long_block;
-    desc_data[WB_HOST_KEEP] = host_flags[desc_slot].keep;
+    desc_data[DB_BLOCK_LSB+:16] = block_of[slot_index(desc_slot)];
+    desc_data[WB_DONE] = done[slot_index(desc_slot)];
+    desc_data[WB_FULL_REWRITE] = flagged[slot_index(desc_slot)];
+    desc_data[WB_OVERFLOW] = reason[slot_index(desc_slot)].overflow;
+    desc_data[WB_RETRY] = reason[slot_index(desc_slot)].retry;
+    desc_data[WB_DEADLINE] = reason[slot_index(desc_slot)].deadline;
+    desc_data[WB_HOST_SHORT] = host_flags[slot_index(desc_slot)].short_block;
+    desc_data[WB_HOST_LONG] = host_flags[slot_index(desc_slot)].long_block;
+    desc_data[WB_HOST_KEEP] = host_flags[slot_index(desc_slot)].keep;
     desc_data[DB_WRITE] = 1'b1;
-    desc_data[WB_REWRITES_LSB+:WCOUNT_W] = rewrites[desc_slot];
-    desc_data[WB_VFY_BAD_LSB+:WCOUNT_W] = bad_rows[desc_slot];
-    desc_data[WB_VERIFIED_LSB+:NUM_ROWS] = verified[desc_slot];
+    desc_data[WB_REWRITES_LSB+:WCOUNT_W] = rewrites[slot_index(desc_slot)];
+    desc_data[WB_VFY_BAD_LSB+:WCOUNT_W] = bad_rows[slot_index(desc_slot)];
+    desc_data[WB_VERIFIED_LSB+:NUM_ROWS] = verified[slot_index(desc_slot)];
   end
 
   // block-status record
