@@ -11,7 +11,7 @@ SDC := $(ROOT)/syn/constraints.sdc
 LAYOUT_CONFIG := $(ROOT)/syn/config.mk
 
 RAM_MACROS := fakeram_256x128 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39
-PNR_UNITS ?= ing dtd buf csyn kes chf row seq out csr enc
+PNR_UNITS ?= ing dtd buf csyn kes chf row seq out csr enc fmt
 EQ_BUDGET_S ?= 3600
 
 # Slow-corner cells, then the macros, whose Liberty files are in ns
