@@ -33,8 +33,9 @@ export TNS_END_PERCENT = 100
 # Expected clock insertion delay, which the port delays follow
 export IO_CLOCK_LATENCY ?= 150
 
-# The row status macro of ingest is 167 um tall, so that unit gets a tall core
-ifeq ($(UNIT),ing)
+# The 2048 x 39 macros of ingest (row status) and the formatter (retry table) are
+# 167 um tall, so those units get a tall core
+ifneq ($(filter $(UNIT),ing fmt),)
 export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 2
 endif
