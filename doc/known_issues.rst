@@ -13,11 +13,11 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``formal/seq_slots``
-     - The sequencer's 16-entry order queue has no full check. With all six
-       slots held and the drain stalled, each dropped block after a flush
-       adds a record, and ten such records overwrite the oldest entry. The
-       bounded proof (20 cycles) finds it. Not yet fixed in the RTL.
+   * - ``top/queuefull``
+     - The top-level scoreboard rejects drop records split by a flush
+       ("blocks dropped back to back are split"), although a flush completes
+       a record (Slots and order), so 15 of its checks fail. Every dropped
+       block is still accounted for in order.
 
 Missed targets
 --------------
@@ -34,11 +34,12 @@ Missed targets
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
 
    * - Clock of 450 MHz after synthesis of the whole design
-     - Worst setup slack -183 ps before buffering (``make synth``), the
-       synthesis tool's layout estimate meets 2,222 ps with 2 ps to spare
-     - The worst path is a high-fan-out net in the sequencer's status
-       hand-off, which buffering in layout is expected to repair. No layout
-       of the whole design has been run, so this is not yet shown.
+     - Worst setup slack -142 ps before buffering (``make synth``), the
+       synthesis tool's layout estimate meets 2,222 ps with 7 ps to spare
+     - The worst path runs from the row unit's correction fork to the Chien
+       activity counter of the registers (CNT_CHIEN). The sequencer's status
+       hand-off, the worst path before, now leaves registers. No layout of
+       the whole design has been run, so closure is not yet shown.
 
 Features not built
 ------------------
@@ -83,14 +84,6 @@ Weaknesses
        take 32 macros of 64 x 256 (524,288 bits) for 44,800 bits of state,
        with 6 of 64 words used. The macros are 48,557 um2 of the encoder's
        54,712 um2 after synthesis.
-   * - Mode change with a drop record waiting
-     - The registers leave read mode once every slot is free and ingest is
-       idle. A drop record holds no slot, so after a flush with ``sts``
-       stalled it can still wait for the drain when the mode changes. It then
-       waits until read mode returns, and the descriptor mux's bound
-       assertion fails. The sequencer's idle flag should also cover its
-       order queue. Found by reasoning, no test yet.
-
    * - Purged rewrite entries hold their queue places
      - A purge marks the entries of the ended block dead, and the head skips
        one dead entry per cycle, or all of them when none is live. Dead
@@ -132,30 +125,40 @@ Checks outside CI or incomplete
    * - Check
      - State
    * - Mutants
-     - The table of 30 deliberate one-line test bugs is drawn and committed
-       (``dv/mutants/mutants.tsv``, run by ``scripts/mutants.py run``). No
-       unit is marked ready in ``dv/mutants/ready.txt`` yet, so CI runs none
-       of them and no kill figure is claimed.
+     - ``make mutants`` runs in CI over the ten read-path units and fails
+       today. The last run killed 27 of the 30 rows. M12 (register read of an
+       unmapped address) and M19 (syndrome store update flag) survive until
+       the register and syndrome unit tests check those cases. M17 (buffer
+       drain word default) survives and is waived, because no legal request
+       reaches the default: ``make mutant-equiv-M17`` proves the mutant
+       equal to the product for requests that keep the buffer's port rules.
+   * - Mutant run time
+     - The last run, with an empty compiler cache, took 478 s on 8 workers
+       and 30 minutes of CPU time, on a machine that other builds loaded to
+       a load average near 25. From the CPU time, an idle machine should
+       take about 4 to 5 minutes on 8 cores and about 15 on 2. This is an
+       estimate, not a measurement on an idle machine.
    * - Formal
-     - ``make formal`` runs in CI with three SymbiYosys proofs: every
-       correction of the buffer's correction engine lands exactly once
-       (bounded, depth 12 cycles), the solver handshake (unbounded, by
-       induction) and the sequencer's order queue (bounded, 20 cycles, fails,
-       listed above). Induction did not close for the two bounded proofs.
-       Nothing lost in the syndrome updates and progress within a bound have
-       no proof yet.
-   * - Mutants
-     - A run outside CI killed 27 of the 30 rows. Survivors then: M12, M17
-       and M19. M12 (register read default) is now killed by the register
-       unit test's read of BSQ_POP, and M19 (syndrome store update flag) by
-       the syndrome store unit test's flag check. M17 (buffer drain word
-       default) is thought equivalent. The line of M10 (counter read decode)
-       is gone since the register map grew, so the register unit is drawn
-       again.
+     - ``make formal`` runs six proofs in CI. The solver handshake is proved
+       by induction. The others are bounded, because induction and PDR did
+       not close: the buffer correction engine (12 cycles), the sequencer's
+       order queue (20 cycles, every held slot owned by exactly one queued
+       block, pointers in order, at most 16 entries, no slot offered without
+       room, every dropped block counted once; the queue fills at step 17,
+       so a long run of the spill record is not reached), the syndrome
+       update path (9 cycles) and the drain's descriptor queue (24 cycles,
+       which reaches neither a full queue nor the pointer wrap). Progress
+       within a bound has no proof.
+   * - Formal run time
+     - ``make formal`` took 7 min 49 s and 13 min 56 s in two runs with the
+       proofs side by side on the loaded machine, over the 5 minutes aimed
+       at. The buffer correction proof takes almost all of it.
    * - Layout and equivalence
      - ``make pnr`` lays out each unit from one config and SDC, outside CI.
        All ten units routed with no DRC error and were proved equal to their
-       RTL. No layout of the whole design has been done.
+       RTL. The sequencer has since gained the finished-descriptor macro and
+       the hold logic and has not been laid out again. No layout of the whole
+       design has been done.
    * - Gate level
      - ``make gl-test`` and ``make gl-xreset`` run the whole-design netlist
        from unknown registers, outside CI. Both passed on the read path: the

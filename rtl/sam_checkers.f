@@ -18,8 +18,10 @@ rtl/row/sam_row_checker.sv
 rtl/seq/sam_seq_bind.sv
 rtl/seq/sam_seq_checker.sv
 rtl/out/sam_out_checker.sv
+rtl/out/sam_out_queue_checker.sv
 rtl/csr/sam_csr_checker.sv
 rtl/enc/sam_enc_checker.sv
 rtl/top/sam_bufport_mux_checker.sv
 rtl/top/sam_desc_mux_checker.sv
 rtl/fmt/sam_fmt_checker.sv
+rtl/csyn/sam_csyn_flow_checker.sv
