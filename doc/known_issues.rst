@@ -34,12 +34,14 @@ Missed targets
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
 
    * - Clock of 450 MHz after synthesis of the whole design
-     - Worst setup slack -142 ps before buffering (``make synth``), the
-       synthesis tool's layout estimate meets 2,222 ps with 7 ps to spare
-     - The worst path runs from the row unit's correction fork to the Chien
-       activity counter of the registers (CNT_CHIEN). The sequencer's status
-       hand-off, the worst path before, now leaves registers. No layout of
-       the whole design has been run, so closure is not yet shown.
+     - Worst setup slack -190 ps before buffering (``make synth``, 467,639
+       cells), the synthesis tool's layout estimate meets 2,222 ps with
+       10 ps to spare
+     - The worst path runs from the mode register of the registers unit
+       (``u_csr.mode_active``, with fan-outs of 88 to 109 on its first three
+       gates) through 19 gates to the entry counts of the sequencer's order
+       queue (``u_seq.u_slots.entry_count_q``). No layout of the whole
+       design has been run, so closure is not yet shown.
 
 Features not built
 ------------------
@@ -92,6 +94,14 @@ Weaknesses
        the queue full and flag its block OVERFLOW with fewer than 64 live
        entries. The rule is stated in the interface specification (Rewrite
        queue).
+   * - Formatter slot table reads past its six entries
+     - The slot table of the formatter reads its six-entry arrays
+       (``block_of``, ``done``, ``flagged``, ``rewritten`` and 14 more) with
+       a three-bit slot index. Synthesis warns that such a read gives an
+       unknown value in simulation and any value in the netlist, and the
+       equivalence check of the routed formatter found no answer in 35
+       minutes. Arrays of eight entries or a clamped index would remove the
+       unknown.
    * - Verify row of a row not yet sent
      - The verify checker takes a row of a held block without checking that
        the row has been sent. An exact copy of a row of the block being
@@ -154,11 +164,19 @@ Checks outside CI or incomplete
        proofs side by side on the loaded machine, over the 5 minutes aimed
        at. The buffer correction proof takes almost all of it.
    * - Layout and equivalence
-     - ``make pnr`` lays out each unit from one config and SDC, outside CI.
-       All ten units routed with no DRC error and were proved equal to their
-       RTL. The sequencer has since gained the finished-descriptor macro and
-       the hold logic and has not been laid out again. No layout of the whole
-       design has been done.
+     - ``make pnr`` lays out each of the twelve units from one config and
+       SDC, outside CI. The units changed last (``csr``, ``ing``, ``csyn``,
+       ``seq`` with the hold logic and its macro, and the new ``fmt``) were
+       laid out again, and the other seven are unchanged since their last
+       passing layout. Every unit routed with no DRC error and no unrouted
+       net, with positive setup slack at the slow corner and positive hold
+       slack at the fast corner (fast-corner hold 6.4 ps on ``fmt``, 8.0 ps
+       on ``csyn``, 11.3 ps on ``ing``, 12.1 ps on ``seq``, 19.3 ps on
+       ``csr``). Eleven routed netlists were proved equal to their RTL. The
+       formatter's check ended without an answer after 35 minutes, so
+       ``make pnr-unit-fmt`` fails (see the formatter's slot table reads
+       below). Cross-unit paths are timed only against the port budgets of
+       the SDC, because no layout of the whole design has been done.
    * - Gate level
      - ``make gl-test`` and ``make gl-xreset`` run the whole-design netlist
        from unknown registers, outside CI. Both passed on the read path: the
