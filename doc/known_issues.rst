@@ -100,8 +100,10 @@ Weaknesses
        a three-bit slot index. Synthesis warns that such a read gives an
        unknown value in simulation and any value in the netlist, and the
        equivalence check of the routed formatter found no answer in 35
-       minutes. Arrays of eight entries or a clamped index would remove the
-       unknown.
+       minutes. When those unknown reads may take any value, the same check
+       proves the unit equal in under five minutes, but that claim is too
+       weak to count. Arrays of eight entries or a clamped index would
+       remove the unknown.
    * - Verify row of a row not yet sent
      - The verify checker takes a row of a held block without checking that
        the row has been sent. An exact copy of a row of the block being
