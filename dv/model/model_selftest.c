@@ -684,6 +684,173 @@ static void test_corrections(void) {
   sm_block_free(handle);
 }
 
+// Stage exact copies of rows and re-decode the failed block.
+static int five_track_rows(int *rows) {
+  static const int tracks[5] = {2, 9, 13, 20, 27};
+  int count = 0;
+  int t;
+  int k;
+  for (t = 0; t < 5; t++) {
+    for (k = 0; k < 8; k++) {
+      rows[count++] = tracks[t] + 32 * k;
+    }
+  }
+  return count;
+}
+
+static void stage_sent(int handle, int row) {
+  unsigned char bytes[175];
+  int col;
+  for (col = 0; col < 175; col++) {
+    bytes[col] = (unsigned char)sm_sent_byte(handle, row, col);
+  }
+  sm_stage_row(handle, row, bytes);
+}
+
+static void test_redecode(void) {
+  unsigned char bytes[175];
+  unsigned int map[8];
+  int rows[40];
+  int count = five_track_rows(rows);
+  int handle;
+  int copy;
+  int anchored_before;
+  int exact;
+  int same;
+  int k;
+  int col;
+
+  printf("selftest: rewritten rows and re-decode\n");
+
+  // 40 rows of five tracks written over a defect
+  handle = sm_block_new(900);
+  for (k = 0; k < count; k++) {
+    for (col = 0; col < 175; col++) {
+      sm_set_byte(handle, rows[k], col, rand() & 0xff);
+    }
+  }
+  sm_decode_mask(handle, 0, 350, 33, 0);
+  check(sm_clean(handle) == 0 && sm_redecoded(handle) == 0, "40 bad rows fail the first decode");
+  check(sm_redecode(handle, 0, 350, 33, 0) == -1 && sm_replaced(handle) == 0, "no staged row, no re-decode");
+  for (col = 0; col < 175; col++) {
+    bytes[col] = (unsigned char)sm_sent_byte(handle, rows[0], col);
+  }
+  bytes[7] ^= 1;
+  check(sm_stage_row(handle, rows[0], bytes) == 0 && sm_staged(handle, rows[0]) == 0, "inexact copy not staged");
+  for (k = 0; k < count; k++) {
+    stage_sent(handle, rows[k]);
+  }
+  stage_sent(handle, 0);
+  check(sm_staged(handle, rows[5]) == 1, "exact copy staged");
+  for (col = 0; col < 175; col++) {
+    bytes[col] = (unsigned char)sm_sent_byte(handle, rows[1], col);
+  }
+  check(sm_stage_row(handle, rows[1], bytes) == 0, "second copy not staged");
+  sm_redecode(handle, 0, 350, 33, 0);
+  exact = sm_row_exact_map(handle, map);
+  check(sm_redecoded(handle) == 1 && sm_replaced(handle) == 40 && sm_replaced_row(handle, 0) == 0,
+        "rows exact at arrival keep their copy");
+  check(sm_clean(handle) == 1 && sm_bytes_wrong(handle) == 0 && sm_h(handle) == 2 && exact == 256,
+        "re-decode with the rewritten rows is clean");
+  sm_block_free(handle);
+
+  // missing rows, eps 40 left undecoded, half of them rewritten
+  handle = sm_block_new(901);
+  for (k = 0; k < count; k++) {
+    sm_ch_row_state(handle, rows[k], k % 2 ? SM_ROW_MALFORMED : SM_ROW_MISSING);
+  }
+  sm_decode_mask(handle, 0, 350, 33, 0);
+  check(sm_undecoded(handle) == 1 && sm_eps(handle) == 40, "40 missing rows undecoded");
+  for (k = 0; k < count; k += 2) {
+    stage_sent(handle, rows[k]);
+  }
+  sm_redecode(handle, 0, 350, 33, 0);
+  check(sm_replaced(handle) == 20 && sm_eps(handle) == 20 && sm_missing_count(handle) == 20,
+        "replaced rows leave the missing set");
+  check(sm_clean(handle) == 1 && sm_bytes_wrong(handle) == 0, "20 missing rows filled by columns");
+  sm_block_free(handle);
+
+  // 40 rows fixed by rows in one column first, the bad rows elsewhere, 30 of them rewritten
+  handle = sm_block_new(902);
+  for (k = 0; k < count; k++) {
+    for (col = 0; col < 175; col++) {
+      if (col != 60) {
+        sm_set_byte(handle, rows[k], col, rand() & 0xff);
+      }
+    }
+  }
+  for (k = 0; k < 40; k++) {
+    sm_ch_flip_bit(handle, 6 * k + 1, 60, k % 8);
+  }
+  sm_decode_mask(handle, 0, 350, 33, 0);
+  anchored_before = sm_col_anchor(handle, 60);
+  printf("selftest: first decode clean %d h %d, column 60 anchored %d, %d row corrections\n", sm_clean(handle),
+         sm_h(handle), anchored_before, sm_row_corrections(handle));
+  check(sm_clean(handle) == 0 && sm_row_corrections(handle) >= 40, "first decode corrects rows and fails");
+  for (k = 0; k < 30; k++) {
+    stage_sent(handle, rows[k]);
+  }
+  copy = sm_block_copy(handle);
+  sm_redecode(handle, 0, 350, 33, 0);
+  check(sm_clean(handle) == 1 && sm_bytes_wrong(handle) == 0 && sm_replaced(handle) == 30,
+        "re-decode clears the rows left over by columns");
+
+  // the re-decode equals a first decode of the same content
+  for (k = 0; k < 256; k++) {
+    for (col = 0; col < 175; col++) {
+      sm_set_byte(copy, k, col, sm_staged(copy, k) ? sm_sent_byte(copy, k, col) : sm_out_byte(copy, k, col));
+    }
+  }
+  sm_decode_mask(copy, 0, 350, 33, 0);
+  same = sm_h(copy) == sm_h(handle) && sm_pp_rounds(copy) == sm_pp_rounds(handle) &&
+         sm_row_corrections(copy) == sm_row_corrections(handle) &&
+         sm_col_corrections(copy) == sm_col_corrections(handle) && sm_clean(copy) == sm_clean(handle);
+  for (col = 0; col < 175; col++) {
+    same &= sm_col_anchor(copy, col) == sm_col_anchor(handle, col);
+  }
+  check(same, "re-decode is a fresh decode of its content");
+  sm_block_free(copy);
+  sm_block_free(handle);
+}
+
+// Held syndromes of a decoded block against its content.
+static void test_syn_compare(void) {
+  static unsigned char content[256 * 175];
+  static unsigned char col_syn[175 * 32];
+  static unsigned char row_syn[512];
+  int handle;
+  int row;
+  int col;
+  int j;
+  int first_col;
+  int first_row;
+  int nonzero;
+
+  printf("selftest: syndrome comparison\n");
+  handle = sm_block_new(910);
+  sm_ch_bsc(handle, 1.0, -1, 0, 255);
+  sm_decode_mask(handle, 0, 2, 33, 0);
+  for (row = 0; row < 256; row++) {
+    for (col = 0; col < 175; col++) {
+      content[row * 175 + col] = (unsigned char)sm_out_byte(handle, row, col);
+    }
+    row_syn[2 * row] = (unsigned char)sm_out_row_syn(handle, row, 1);
+    row_syn[2 * row + 1] = (unsigned char)sm_out_row_syn(handle, row, 2);
+  }
+  for (col = 0; col < 175; col++) {
+    for (j = 0; j < 32; j++) {
+      col_syn[col * 32 + j] = (unsigned char)sm_out_col_syn(handle, col, j);
+    }
+  }
+  check(sm_syn_compare(content, col_syn, row_syn, &first_col, &first_row, &nonzero) == 0,
+        "decoded content matches its held syndromes");
+  content[17 * 175 + 99] ^= 0x40;
+  check(sm_syn_compare(content, col_syn, row_syn, &first_col, &first_row, &nonzero) == 2 && first_col == 99 &&
+            first_row == 17,
+        "one changed byte shows in its row and column");
+  sm_block_free(handle);
+}
+
 int main(int argc, char **argv) {
   int seed = argc > 1 ? atoi(argv[1]) : 1;
 
@@ -704,6 +871,8 @@ int main(int argc, char **argv) {
   test_four_track_rule();
   test_detector();
   test_corrections();
+  test_redecode();
+  test_syn_compare();
   printf("model-selftest: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

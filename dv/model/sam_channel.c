@@ -47,6 +47,10 @@ static void channel_reset(sm_block *block) {
   memset(block->sync, 0, sizeof(block->sync));
   block->miscorrect_count = 0;
   block->decoded = 0;
+  memset(block->staged, 0, sizeof(block->staged));
+  memset(block->replaced, 0, sizeof(block->replaced));
+  block->replaced_count = 0;
+  block->redecoded = 0;
 }
 
 int sm_block_new(int block_no) {

@@ -261,16 +261,12 @@ static void finish(sm_block *block) {
   }
 }
 
-int sm_decode(int handle, const unsigned int *erase_map, int cap, int vote_thr, int stop_h) {
+// Decode from the loaded state: out, syndromes and exact flags set, anchors clear.
+static int decode_loaded(sm_block *block, const unsigned int *erase_map, int cap, int vote_thr, int stop_h) {
   decode_state state;
-  sm_block *block = sm_block_get(handle);
   int next = PASS_COLUMN;
   int row;
 
-  if (block == NULL) {
-    return -1;
-  }
-  sm_field_setup();
   memset(&state, 0, sizeof(state));
   state.block = block;
 
@@ -284,7 +280,6 @@ int sm_decode(int handle, const unsigned int *erase_map, int cap, int vote_thr, 
   block->cap_hit = 0;
   block->early_end = 0;
   block->undecoded = 0;
-  load_received(block);
 
   // erased rows in ascending order
   for (row = 0; row < SM_ROWS; row++) {
@@ -345,6 +340,179 @@ int sm_decode(int handle, const unsigned int *erase_map, int cap, int vote_thr, 
   }
   finish(block);
   return block->h;
+}
+
+int sm_decode(int handle, const unsigned int *erase_map, int cap, int vote_thr, int stop_h) {
+  sm_block *block = sm_block_get(handle);
+
+  if (block == NULL) {
+    return -1;
+  }
+  sm_field_setup();
+  block->redecoded = 0;
+  block->replaced_count = 0;
+  memset(block->replaced, 0, sizeof(block->replaced));
+  load_received(block);
+  return decode_loaded(block, erase_map, cap, vote_thr, stop_h);
+}
+
+int sm_stage_row(int handle, int row, const unsigned char *bytes) {
+  sm_block *block = sm_block_get(handle);
+  uint8_t s1;
+  uint8_t s2;
+
+  if (block == NULL || row < 0 || row >= SM_ROWS || block->staged[row]) {
+    return 0;
+  }
+  sm_field_setup();
+  sm_row_syndromes(bytes, &s1, &s2);
+  if (s1 != 0 || s2 != 0) {
+    return 0;
+  }
+  memcpy(block->staged_bytes[row], bytes, SM_COLS);
+  block->staged[row] = 1;
+  return 1;
+}
+
+int sm_staged(int handle, int row) {
+  sm_block *block = sm_block_get(handle);
+  if (block == NULL || row < 0 || row >= SM_ROWS) {
+    return -1;
+  }
+  return block->staged[row];
+}
+
+// Content after the first decode with the staged rows in place of the rows that were not exact at
+// arrival. Rows still missing are zeroed again, the exact flags of arrival are kept, and the replaced
+// rows count as exact. The erasures come from the frozen mask and the rows still missing.
+int sm_redecode(int handle, int dead_mask, int cap, int vote_thr, int stop_h) {
+  sm_block *block = sm_block_get(handle);
+  unsigned int erase_map[8];
+  uint8_t exact[SM_ROWS];
+  uint32_t tracks = (uint32_t)dead_mask;
+  int dead = 0;
+  int count = 0;
+  int track;
+  int row;
+  int h;
+
+  if (block == NULL || !block->decoded) {
+    return -1;
+  }
+  sm_field_setup();
+  memset(block->replaced, 0, sizeof(block->replaced));
+  for (row = 0; row < SM_ROWS; row++) {
+    if (block->staged[row] && !block->exact[row]) {
+      block->replaced[row] = 1;
+      count++;
+    }
+  }
+  block->replaced_count = count;
+  if (count == 0) {
+    return -1;
+  }
+
+  // new content and arrival state
+  memcpy(exact, block->exact, sizeof(exact));
+  for (row = 0; row < SM_ROWS; row++) {
+    if (block->replaced[row]) {
+      memcpy(block->rx[row], block->staged_bytes[row], SM_COLS);
+      block->state[row] = SM_ROW_OK;
+      block->sync[row] = 0;
+      exact[row] = 1;
+    } else {
+      memcpy(block->rx[row], block->out[row], SM_COLS);
+    }
+  }
+  load_received(block);
+  memcpy(block->exact, exact, sizeof(exact));
+  sm_erase_rows(handle, dead_mask, erase_map);
+  h = decode_loaded(block, erase_map, cap, vote_thr, stop_h);
+  for (track = 0; track < SM_TRACKS; track++) {
+    dead += (int)(tracks >> track & 1U);
+  }
+  block->erase_off = dead > 4;
+  block->redecoded = 1;
+  return h;
+}
+
+int sm_replaced(int handle) {
+  sm_block *block = sm_block_get(handle);
+  return block == NULL ? -1 : block->replaced_count;
+}
+
+int sm_replaced_row(int handle, int row) {
+  sm_block *block = sm_block_get(handle);
+  if (block == NULL || row < 0 || row >= SM_ROWS) {
+    return -1;
+  }
+  return block->replaced[row];
+}
+
+int sm_redecoded(int handle) {
+  sm_block *block = sm_block_get(handle);
+  return block == NULL ? -1 : block->redecoded;
+}
+
+int sm_missing_count(int handle) {
+  sm_block *block = sm_block_get(handle);
+  int count = 0;
+  int row;
+  if (block == NULL) {
+    return -1;
+  }
+  for (row = 0; row < SM_ROWS; row++) {
+    count += block->state[row] != SM_ROW_OK;
+  }
+  return count;
+}
+
+// Syndromes recomputed from a block image against the held ones
+int sm_syn_compare(const unsigned char *content, const unsigned char *col_syn, const unsigned char *row_syn,
+                   int *first_col, int *first_row, int *nonzero) {
+  uint8_t column[SM_ROWS];
+  uint8_t syn[SM_CSYN];
+  int mismatches = 0;
+  int row;
+  int col;
+
+  sm_field_setup();
+  *first_col = -1;
+  *first_row = -1;
+  *nonzero = 0;
+  for (col = 0; col < SM_COLS; col++) {
+    for (row = 0; row < SM_ROWS; row++) {
+      column[row] = content[row * SM_COLS + col];
+    }
+    sm_syndromes_col(column, syn);
+    if (memcmp(syn, &col_syn[col * SM_CSYN], SM_CSYN) != 0) {
+      mismatches++;
+      if (*first_col < 0) {
+        *first_col = col;
+      }
+    }
+    for (row = 0; row < SM_CSYN; row++) {
+      if (syn[row] != 0) {
+        (*nonzero)++;
+        break;
+      }
+    }
+  }
+  for (row = 0; row < SM_ROWS; row++) {
+    uint8_t s1;
+    uint8_t s2;
+    sm_row_syndromes(&content[row * SM_COLS], &s1, &s2);
+    if (s1 != row_syn[2 * row] || s2 != row_syn[2 * row + 1]) {
+      mismatches++;
+      if (*first_row < 0) {
+        *first_row = row;
+      }
+    }
+    if (s1 != 0 || s2 != 0) {
+      (*nonzero)++;
+    }
+  }
+  return mismatches;
 }
 
 int sm_decode_mask(int handle, int dead_mask, int cap, int vote_thr, int stop_h) {

@@ -88,6 +88,19 @@ int sm_out_col_syn(int handle, int col, int j);              // decoded-state co
 int sm_bytes_changed(int handle);                            // decoded bytes that differ from the received ones
 int sm_bytes_wrong(int handle);                              // decoded bytes that differ from the sent ones
 
+// rewritten rows and the re-decode of a failed block
+int sm_stage_row(int handle, int row, const unsigned char *bytes); // keep an exact late copy of a row; 0 when the row is already staged or not exact
+int sm_staged(int handle, int row);                          // 1 when the row has a staged copy
+int sm_redecode(int handle, int dead_mask, int cap, int vote_thr, int stop_h); // after a decode: staged rows replace the non-exact rows, then a fresh decode; h, or -1 when no row was replaced
+int sm_replaced(int handle);                                 // rows replaced by the last sm_redecode
+int sm_replaced_row(int handle, int row);                    // 1 when the row was replaced
+int sm_redecoded(int handle);                                // 1 after a re-decode with replaced rows
+int sm_missing_count(int handle);                            // rows missing or malformed in the current content
+
+// buffer content against held syndromes
+int sm_syn_compare(const unsigned char *content, const unsigned char *col_syn, const unsigned char *row_syn,
+                   int *first_col, int *first_row, int *nonzero); // content[256*175] by rows, held col_syn[175*32] and row_syn[256*2]; mismatching codewords (columns plus rows), first of each or -1, nonzero recomputed codewords
+
 // syndromes
 void sm_syndromes_row(const unsigned char *row, unsigned char *syn);   // 175 bytes in, S1 and S2 out
 void sm_syndromes_col(const unsigned char *col, unsigned char *syn);   // 256 bytes in, S_0..S_31 out

@@ -90,6 +90,13 @@ typedef struct sm_block {
   int eps;
   int four_track;
   int erase_off;
+
+  // rewritten rows staged for a re-decode
+  uint8_t staged[SM_ROWS];
+  uint8_t staged_bytes[SM_ROWS][SM_COLS];
+  uint8_t replaced[SM_ROWS];
+  int replaced_count;
+  int redecoded;
 } sm_block;
 
 sm_block *sm_block_get(int handle);

@@ -75,6 +75,21 @@ package sam_model_pkg;
   import "DPI-C" function int sm_bytes_changed(input int handle);
   import "DPI-C" function int sm_bytes_wrong(input int handle);
 
+  // rewritten rows and the re-decode
+  import "DPI-C" function int sm_stage_row(input int handle, input int row, input byte unsigned bytes[175]);
+  import "DPI-C" function int sm_staged(input int handle, input int row);
+  import "DPI-C" function int sm_redecode(input int handle, input int dead_mask, input int cap, input int vote_thr,
+                                          input int stop_h);
+  import "DPI-C" function int sm_replaced(input int handle);
+  import "DPI-C" function int sm_replaced_row(input int handle, input int row);
+  import "DPI-C" function int sm_redecoded(input int handle);
+  import "DPI-C" function int sm_missing_count(input int handle);
+
+  // buffer content against held syndromes
+  import "DPI-C" function int sm_syn_compare(input byte unsigned content[44800], input byte unsigned col_syn[5600],
+                                             input byte unsigned row_syn[512], output int first_col,
+                                             output int first_row, output int nonzero);
+
   // syndromes and solvers
   import "DPI-C" function void sm_syndromes_row(input byte unsigned row[175], output byte unsigned syn[2]);
   import "DPI-C" function void sm_syndromes_col(input byte unsigned col[256], output byte unsigned syn[32]);
