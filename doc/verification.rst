@@ -53,6 +53,10 @@ was ended early. It then compares the following.
      - Descriptor beats 0 and 1
    * - Open order and slot or drop outcome inside ingest
      - Ingest reference
+   * - Late rows staged, rows replaced, re-decode and its descriptor
+     - Staging rule replayed on the late rows, model re-decode (``sm_redecode``)
+   * - Held column and row syndromes at every pass start and decode end
+     - Syndromes recomputed from the buffer macros
 
 A passive probe bound into ``sam_top`` (``sam_tb_probe``) watches the internal
 interfaces that these checks need. It also keeps a cycle-by-cycle shadow of
@@ -62,6 +66,29 @@ BSQ_DATA0 to BSQ_DATA3 and CNT_QUEUE_OVF is compared with the shadow, and so is
 ``irq`` in every cycle. At the end of a test the counters, DEAD_TRACKS, STATUS,
 IRQ_STATUS and the queue are read and checked, and STATS_CLR must clear every
 counter.
+
+Late rows are kept with their block. When a block is scored, the
+scoreboard replays the staging rule of the interface specification on them:
+the window ends at the ingest, flush and mode events of the ingest reference,
+at the first decode's end when it was clean or early, and otherwise at HOLD
+cycles after that end or when fewer than two slots are free, whichever comes
+first. The rows staged in time go into the model, which then decodes the block
+again from its first-decode content with the non-exact rows replaced. The
+decode ends and free slots come from the probe, so a row that arrives within a
+few cycles of the window's end can be judged either way, and the tests keep
+their rows clear of it. The staging store's 64 rows are counted over the
+blocks already scored.
+
+The syndrome invariant is checked in every top-level test. At the first job
+of each pass and at each decode end the probe copies the held syndromes of the
+decoding block: the 175 column entries of its syndrome bank (zero where the
+bank's nonzero flag is clear) and the 256 entries of the row unit's working
+table. Once the buffer's correction queues have stayed empty for three
+cycles, it reads the slot from the buffer macros, takes out the corrections
+of the pass that followed the copy, recomputes every row and column syndrome
+in the model (``sm_syn_compare``) and compares them. The syndromes recomputed
+at the decode end also decide whether a block reported clean has every
+syndrome zero. ``+no_syn_check`` turns the check off, to measure its cost.
 
 Bound checkers run in every top-level test. ``dv/checkers`` holds the
 AXI4-Stream rules on all six streams, the APB4 rules and the block invariants
@@ -179,8 +206,32 @@ Top-level tests
      - Resets during the syndrome pass, the decode and the drain
    * - randinit
      - One-cycle reset from a random initial state
+   * - rewrite
+     - 40 bad rows on five tracks in three blocks, their exact copies sent
+       during the syndrome pass, during the first decode and after it ended
+       failed. Each block is decoded again and ends clean
+   * - rowfix
+     - First decode corrects 40 rows in one column, anchors it and fails on 40
+       bad rows. 30 of them are rewritten, and the re-decode ends clean
+   * - holdend
+     - Failed last block with no traffic after it, held until HOLD, then
+       decoded again. A failed block without rewritten rows held as long
+   * - holdflush
+     - Hold ended by a flush, and by a write of MODE, which takes effect once
+       the held block has drained
+   * - holdslots
+     - Host stalled, hold ended by fewer than two free slots
+   * - hold0
+     - HOLD = 0, late copies only counted and discarded
+   * - stagedclean
+     - Rows staged for blocks that end clean, no re-decode
+   * - linerate8
+     - Eight blocks of the line-rate correction run
    * - throughput
      - Long. 64 blocks, four dead tracks, one flipped bit per eight live rows
+   * - linerate
+     - Long. 64 blocks at line rate, four dead tracks and one flipped bit in
+       each of 28 live rows, every block clean with the data written
    * - activity
      - Long. 64 blocks at one flipped bit per 20 rows
    * - livetrack
@@ -348,6 +399,10 @@ fails when the target is missed.
    * - Live track at one flipped bit per row never declared dead
      - Tracks ever dead
      - ``make test-top-livetrack``
+   * - Line rate with four dead tracks and one flipped bit in each of 28 live
+       rows, every block clean with the data written
+     - Clean blocks, block close to end of half-iteration 2, decoder cycles
+     - ``make test-top-linerate``
 
 Coverage, proofs and mutants
 ----------------------------
@@ -378,11 +433,6 @@ Not covered
      - Not built. The tests check only that ``vfy_tready``, ``hin_tready`` and
        ``wr_tvalid`` stay low. No transfer is offered on ``vfy`` and ``hin``
        after reset, because a source could never drop it.
-   * - Rewritten rows on read
-     - Not built, so not tested. The planned test (design review R3) writes a
-       block whose rows on five tracks fail, sends their exact copies after the
-       block has closed, and expects the block to decode clean after its
-       second syndrome pass.
    * - Moment of an early end
      - The testbench takes PREEMPT and DEADLINE from the descriptor and checks
        the block at the reported h. It does not predict the pass boundary at

@@ -71,6 +71,18 @@ class sam_tb_cfg;
   bit irq_storm;
   int storm_pop_descriptors = 12;
 
+  // rewritten rows: bad rows of whole tracks in chosen blocks, their exact copies sent late
+  int hold = -1;
+  int bad_blocks[$];
+  int bad_tracks;
+  int bad_keep_col = -1;
+  int rowfix_col = -1;
+  int rowfix_rows = 40;
+  int rewrite_at[$];
+  int mode_block = -1;
+  int live_flips;
+  bit end_flush = 1'b1;
+
   // run limits
   longint unsigned timeout_cycles = 0;
   int idle_limit = 200000;
@@ -152,6 +164,17 @@ class sam_tb_cfg;
     irq_storm = $test$plusargs("irq_storm");
     void'($value$plusargs("storm_pop=%d", storm_pop_descriptors));
 
+    void'($value$plusargs("hold=%d", hold));
+    if ($value$plusargs("bad_blocks=%s", text)) parse_list(text, bad_blocks);
+    if ($value$plusargs("bad_tracks=%h", value)) bad_tracks = value;
+    void'($value$plusargs("bad_keep_col=%d", bad_keep_col));
+    void'($value$plusargs("rowfix_col=%d", rowfix_col));
+    void'($value$plusargs("rowfix_rows=%d", rowfix_rows));
+    if ($value$plusargs("rewrite=%s", text)) parse_list(text, rewrite_at);
+    void'($value$plusargs("mode_block=%d", mode_block));
+    void'($value$plusargs("live_flips=%d", live_flips));
+    end_flush = !$test$plusargs("no_end_flush");
+
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = longint'(value);
     void'($value$plusargs("idle_limit=%d", idle_limit));
     void'($value$plusargs("verbose=%d", verbose));
@@ -193,6 +216,24 @@ class sam_tb_cfg;
         start = i + 1;
       end
     end
+  endfunction
+
+  function bit bad_block(int index);
+    foreach (bad_blocks[i]) if (bad_blocks[i] == index) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // rewrite of a block: moment (0 after its last row, 1 syndrome pass, 2 first decode, 3 decode
+  // ended) and the number of bad rows rewritten, or -1 when none
+  function int rewrite_moment(int index, output int count);
+    for (int i = 0; i + 2 < rewrite_at.size(); i += 3) begin
+      if (rewrite_at[i] == index) begin
+        count = rewrite_at[i+2];
+        return rewrite_at[i+1];
+      end
+    end
+    count = 0;
+    return -1;
   endfunction
 
   // reset points whose block comes before the block of this index

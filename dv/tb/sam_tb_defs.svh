@@ -28,7 +28,15 @@ localparam logic [11:0] REG_CNT_BUF_READS = 12'h068;
 localparam logic [11:0] REG_CNT_SOLVER = 12'h06C;
 localparam logic [11:0] REG_CNT_CHIEN = 12'h070;
 localparam logic [11:0] REG_CNT_QUEUE_OVF = 12'h074;
-localparam logic [11:0] REG_END = 12'h078;
+localparam logic [11:0] REG_WR_BLOCK = 12'h078;
+localparam logic [11:0] REG_RETRY = 12'h07C;
+localparam logic [11:0] REG_VFY_TIMEOUT = 12'h080;
+localparam logic [11:0] REG_HOLD = 12'h084;
+localparam logic [11:0] REG_CNT_WR_BLOCKS = 12'h088;
+localparam logic [11:0] REG_CNT_RD_DISCARD = 12'h0A0;
+localparam logic [11:0] REG_CNT_STAGED = 12'h0A8;
+localparam logic [11:0] REG_CNT_REDECODED = 12'h0AC;
+localparam logic [11:0] REG_END = 12'h0B0;
 
 localparam logic [31:0] ID_VALUE = 32'h5341_4D01;
 localparam int BSQ_DEPTH = 16;
@@ -41,6 +49,15 @@ localparam int IRQ_PREEMPT = 3;
 localparam int IRQ_DEADLINE = 4;
 localparam int IRQ_ERASE_OFF = 5;
 localparam int IRQ_FAILED = 6;
+localparam int IRQ_FULL_REWRITE = 7;
+localparam int IRQ_HOST_ERR = 8;
+localparam int IRQ_REDECODED = 9;
+localparam int IRQ_BITS = 10;
+
+// moments of the syndrome invariant check
+localparam int SYN_CHECK_COLUMN = 0;
+localparam int SYN_CHECK_ROW = 1;
+localparam int SYN_CHECK_END = 2;
 
 // buffer words of a block
 localparam int DRAIN_WORDS = NUM_DATA_ROWS * NUM_SLICES;

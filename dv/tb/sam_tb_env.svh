@@ -20,6 +20,9 @@ class sam_env extends sam_marker_sink;
   int resets_in_drain;
   int dtd_writes;
   int flush_kinds[2][3];
+  longint unsigned rewrite_start[int unsigned];
+  int rewrites_inside;
+  int mode_changes;
   bit stream_done;
   longint unsigned last_progress;
   int records_before_reset;
@@ -91,6 +94,7 @@ class sam_env extends sam_marker_sink;
       ingest.vote = cfg.vote == 0 ? 1 : cfg.vote;
     end
     if (cfg.deadline >= 0) apb.write(REG_DEADLINE, cfg.deadline);
+    if (cfg.hold >= 0) apb.write(REG_HOLD, cfg.hold);
     if (before_traffic) begin
       if (cfg.dtd_window >= 0) apb.write(REG_DTD_WINDOW, cfg.dtd_window);
       if (cfg.dtd_dead >= 0 || cfg.dtd_live >= 0) begin
@@ -98,7 +102,7 @@ class sam_env extends sam_marker_sink;
       end
       ingest.dtd_config(window, dead_thr, live_thr);
     end
-    apb.write(REG_IRQ_EN, 32'h7F);
+    apb.write(REG_IRQ_EN, (1 << IRQ_BITS) - 1);
   endtask
 
   // stream markers, called by the driver between rows
@@ -127,12 +131,95 @@ class sam_env extends sam_marker_sink;
         host.hold_until = cycle_now + longint'(entry.value);
         sam_report::note($sformatf("host stalls for %0d cycles", entry.value));
       end
+      MARK_WAIT_EVENT: wait_block_event(entry.value, entry.values[0]);
+      MARK_REWRITE_SENT: rewrites_sent(entry.value, entry.values[0]);
+      MARK_MODE: mode_round_trip(entry.value);
       MARK_BLOCK_START: begin
         if (cfg.verbose > 0 || entry.value % 8 == 0)
           sam_report::note($sformatf("stream: block %0d of %0d starts", entry.value, cfg.blocks));
       end
       default: ;
     endcase
+  endtask
+
+  // Wait for a moment of a block inside sam_top: 0 at once, 1 its syndrome pass started, 2 its
+  // first decode started, 3 its first decode ended.
+  task wait_block_event(int index, int moment);
+    int unsigned number;
+    longint unsigned since;
+    string names[4] = '{"its close", "its syndrome pass", "its first decode", "the end of its first decode"};
+    number = stimulus.number_of(index);
+    since = cycle_now;
+    while (moment > 0) begin
+      if (hub.events.exists(number)) begin
+        if (moment == 1 && hub.events[number].pass_started) break;
+        if (moment == 2 && hub.events[number].decode_started) break;
+        if (moment == 3 && hub.events[number].decode_ended) break;
+      end
+      if (cycle_now - since > longint'(cfg.idle_limit)) begin
+        sam_report::fail($sformatf("block %0d: %s not seen within %0d cycles", number, names[moment],
+                                   cfg.idle_limit));
+        break;
+      end
+      @(posedge vif.clk);
+    end
+    sam_report::note($sformatf("block %0d: rewritten rows start after %s", number, names[moment]));
+    rewrite_start[number] = cycle_now;
+  endtask
+
+  // the rewritten rows arrived within the moment they were aimed at
+  function void rewrites_sent(int index, int moment);
+    int unsigned number;
+    bit aimed;
+    sam_block_events item;
+    number = stimulus.number_of(index);
+    if (!hub.events.exists(number)) begin
+      sam_report::fail($sformatf("block %0d: rewritten rows sent before the block closed", number));
+      return;
+    end
+    item = hub.events[number];
+    case (moment)
+      1: aimed = item.pass_started && item.t_pass_done == 0;
+      2: aimed = item.decode_started && !item.decode_ended;
+      3: aimed = item.decode_ended && !item.end_clean;
+      default: aimed = 1'b1;
+    endcase
+    rewrites_inside += int'(aimed);
+    sam_report::check(aimed, $sformatf(
+                      "block %0d: rewritten rows sent from %0d to %0d, inside the aimed moment %0d",
+                      number,
+                      rewrite_start[number],
+                      cycle_now,
+                      moment
+                      ));
+  endfunction
+
+  // Write mode asked for while a block may be held, back to read mode once it took effect
+  task mode_round_trip(int index);
+    logic [31:0] status;
+    longint unsigned since;
+    repeat (20) @(posedge vif.clk);
+    apb.write(REG_CTRL, 32'h0000_0001);
+    ingest.end_windows(0, 1'b1);
+    sam_report::note("mode: write mode asked for");
+    since = cycle_now;
+    do begin
+      repeat (50) @(posedge vif.clk);
+      apb.read(REG_STATUS, status);
+    end while (!status[4] && cycle_now - since < longint'(cfg.idle_limit));
+    sam_report::check(status[4], $sformatf(
+                      "write mode took effect %0d cycles after it was asked for (STATUS %08h)",
+                      cycle_now - since,
+                      status
+                      ));
+    mode_changes++;
+    apb.write(REG_CTRL, 32'h0000_0000);
+    since = cycle_now;
+    do begin
+      repeat (10) @(posedge vif.clk);
+      apb.read(REG_STATUS, status);
+    end while (status[4] && cycle_now - since < 10000);
+    sam_report::check(!status[4], $sformatf("read mode back (STATUS %08h)", status));
   endtask
 
   task flush();
@@ -249,6 +336,9 @@ class sam_env extends sam_marker_sink;
     want[REG_STATUS] = 32'h0000_000E;
     for (logic [11:0] addr = REG_BSQ_DATA0; addr < REG_BSQ_POP; addr += 4) want[addr] = 0;
     for (logic [11:0] addr = REG_DEAD_TRACKS; addr < REG_END; addr += 4) want[addr] = 0;
+    want[REG_RETRY] = RETRY_DEFAULT;
+    want[REG_VFY_TIMEOUT] = VFY_TIMEOUT_DEFAULT;
+    want[REG_HOLD] = HOLD_DEFAULT;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
@@ -364,6 +454,8 @@ class sam_env extends sam_marker_sink;
     check_counter(REG_CNT_LATE, "CNT_LATE", ingest.late_rows);
     check_counter(REG_CNT_DUP, "CNT_DUP", ingest.dup_rows);
     check_counter(REG_CNT_MALFORMED, "CNT_MALFORMED", ingest.malformed_rows);
+    check_counter(REG_CNT_STAGED, "CNT_STAGED", board.reg_staged);
+    check_counter(REG_CNT_REDECODED, "CNT_REDECODED", board.reg_redecoded);
     check_counter(REG_CNT_BUF_READS, "CNT_BUF_READS",
                   int'(hub.syn_read_total + hub.drain_read_total));
     sam_report::note($sformatf(
@@ -417,12 +509,13 @@ class sam_env extends sam_marker_sink;
     irq_want[IRQ_DEADLINE] = board.reg_deadline > 0;
     irq_want[IRQ_ERASE_OFF] = board.reg_erase_off > 0;
     irq_want[IRQ_FAILED] = board.reg_failed > 0;
+    irq_want[IRQ_REDECODED] = board.reg_redecoded > 0;
     if (cfg.irq_storm) irq_want = 32'(hub.irq_status);
-    apb.write(REG_IRQ_EN, 32'h7F);
+    apb.write(REG_IRQ_EN, (1 << IRQ_BITS) - 1);
     apb.read(REG_IRQ_STATUS, value);
     sam_report::check(value == irq_want, $sformatf("IRQ_STATUS %08h, expected %08h", value, irq_want
                       ));
-    sam_report::check(vif.irq == (value[6:0] != 0), $sformatf(
+    sam_report::check(vif.irq == (value[IRQ_BITS-1:0] != 0), $sformatf(
                       "irq %0d with IRQ_STATUS %08h enabled", vif.irq, value));
     apb.write(REG_IRQ_STATUS, value);
     apb.read(REG_IRQ_STATUS, value);
@@ -466,6 +559,7 @@ class sam_env extends sam_marker_sink;
     apb.read(REG_CTRL, value);
     sam_report::check(value == 0, $sformatf("CTRL reads %08h after STATS_CLR", value));
     for (logic [11:0] addr = REG_CNT_BLOCKS; addr < REG_END; addr += 4) begin
+      if (addr >= REG_WR_BLOCK && addr < REG_CNT_WR_BLOCKS) continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("counter %03h reads %0d after STATS_CLR", addr, value
                         ));
@@ -550,6 +644,27 @@ class sam_env extends sam_marker_sink;
                        resets_in_decode,
                        resets_in_drain
                        ));
+    sam_report::figure($sformatf(
+                       "syndrome invariant: %0d checks at column pass starts, %0d at row pass starts, %0d at decode ends, %0d failed, %0d corrections taken out, %0d checks spanning a later boundary",
+                       hub.syn_checks[SYN_CHECK_COLUMN],
+                       hub.syn_checks[SYN_CHECK_ROW],
+                       hub.syn_checks[SYN_CHECK_END],
+                       hub.syn_check_failures,
+                       hub.syn_check_corrections,
+                       hub.syn_checks_deferred
+                       ));
+    if (ingest.late_rows > 0 || board.redecoded_blocks > 0 || board.held_blocks > 0) begin
+      sam_report::figure($sformatf(
+                         "rewritten rows: %0d late rows, %0d staged, %0d discarded, %0d found the store full, %0d blocks re-decoded (%0d clean), %0d failed blocks held without a re-decode",
+                         ingest.late_rows,
+                         board.staged_rows,
+                         board.late_discarded,
+                         board.store_full_rows,
+                         board.redecoded_blocks,
+                         board.redecoded_clean,
+                         board.held_blocks
+                         ));
+    end
     foreach (driver.forms_sent[form]) begin
       if (form != FORM_WELL)
         sam_report::figure($sformatf("%0d rows sent as %s", driver.forms_sent[form], form.name()));
@@ -785,6 +900,48 @@ class sam_env extends sam_marker_sink;
                           hub.irq_masked_cycles
                           ));
       end
+      "rewrite": begin
+        int count;
+        int wanted;
+        wanted = 0;
+        for (int i = 0; i < cfg.blocks; i++) if (cfg.rewrite_moment(i, count) >= 0) wanted++;
+        sam_report::check(board.redecoded_clean == wanted && rewrites_inside == wanted, $sformatf(
+                          "%0d of %0d blocks with rewritten rows re-decoded clean, %0d sent inside their moment",
+                          board.redecoded_clean,
+                          wanted,
+                          rewrites_inside
+                          ));
+      end
+      "no_redecode":
+      sam_report::check(
+          board.redecoded_blocks == 0 && ingest.late_rows > 0
+          && (board.hold == 0 ? board.staged_rows == 0 : board.staged_rows > 0),
+          $sformatf(
+          "%0d late rows, %0d staged with HOLD %0d, %0d blocks re-decoded",
+          ingest.late_rows,
+          board.staged_rows,
+          board.hold,
+          board.redecoded_blocks
+          ));
+      "staged":
+      sam_report::check(board.staged_rows > 0, $sformatf("%0d late rows staged", board.staged_rows));
+      "mode":
+      sam_report::check(mode_changes > 0, $sformatf("%0d mode round trips", mode_changes));
+      "exact_clean": begin
+        sam_report::figure($sformatf(
+                           "line-rate correction run (make test-top-%s): %0d of %0d blocks clean with the data written, close to end of h 2 highest %0d and mean %.0f cycles, decoder cycles per block highest %0d and mean %.0f",
+                           cfg.name,
+                           board.exact_clean_blocks,
+                           board.data_blocks,
+                           board.h2_latency_max,
+                           board.h2_count > 0 ? real'(board.h2_latency_sum) / real'(board.h2_count) : 0.0,
+                           board.decode_max,
+                           board.decode_count > 0 ? real'(board.decode_sum) / real'(board.decode_count) : 0.0
+                           ));
+        sam_report::check(board.exact_clean_blocks == board.data_blocks && board.data_blocks == cfg.blocks,
+                          $sformatf("%0d of %0d blocks clean with the data written", board.exact_clean_blocks,
+                                    cfg.blocks));
+      end
       "clean", "stall_clears", "stall_fails", "vote", "eps32": ;
       default: $fatal(1, "unknown expectation '%s'", name);
     endcase
@@ -838,7 +995,7 @@ class sam_env extends sam_marker_sink;
     sam_report::note($sformatf(
                      "stream sent: %0d rows, %0d beats", driver.rows_sent, driver.beats_sent));
     repeat (50) @(posedge vif.clk);
-    flush();
+    if (cfg.end_flush) flush();
     wait_drained();
     repeat (200) @(posedge vif.clk);
     sam_report::note("stream drained, reading the registers");

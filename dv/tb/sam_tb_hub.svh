@@ -18,6 +18,55 @@ class sam_decode_info;
   int row_corr;
   int col_corr;
   bit pushed;
+  bit redo;
+  bit early;
+  int syn_checks;
+  int syn_check_bad;
+  bit end_checked;
+  int end_nonzero;
+endclass
+
+// held syndromes of the decoding block at one moment, compared once the buffer has settled
+class sam_syn_check;
+  int kind;
+  int types;
+  bit later_boundary;
+  int slot;
+  int unsigned number;
+  int h;
+  longint unsigned t_snap;
+  sam_decode_info decode;
+  byte unsigned col_syn[NUM_COLS*NUM_CSYN];
+  byte unsigned row_syn[2*NUM_ROWS];
+  int corr_row[$];
+  int corr_col[$];
+  byte unsigned corr_value[$];
+
+  function void add(int row, int col, byte unsigned value);
+    corr_row.push_back(row);
+    corr_col.push_back(col);
+    corr_value.push_back(value);
+  endfunction
+endclass
+
+// syndrome passes and decode ends of one block, as seen inside sam_top
+class sam_block_events;
+  int slot;
+  longint unsigned t_close;
+  longint unsigned t_pass_start;
+  longint unsigned t_pass_done;
+  longint unsigned t_decode_start;
+  longint unsigned t_decode_end;
+  bit pass_started;
+  bit decode_started;
+  bit decode_ended;
+  bit end_clean;
+  int decodes;
+  bit redo_started;
+  bit redo_done;
+  longint unsigned t_redo_start;
+  longint unsigned t_redo_done;
+  logic [255:0] replaced;
 endclass
 
 class sam_close_info;
@@ -56,15 +105,29 @@ class sam_probe_hub;
   // records pushed into the block-status queue
   logic [127:0] rec_pushes[$];
 
+  // syndrome passes, free slots and the syndrome invariant
+  sam_block_events events[int unsigned];
+  int pass_slots[$];
+  int free_slots = NUM_SLOTS;
+  longint unsigned free_change_time[$];
+  int free_change_value[$];
+  int staged_events;
+  int redecoded_events;
+  bit syn_check_on = !$test$plusargs("no_syn_check");
+  int syn_checks[3];
+  int syn_check_failures;
+  int syn_checks_deferred;
+  longint unsigned syn_check_corrections;
+
   // register shadow of IRQ_STATUS, IRQ_EN and the block-status queue
-  logic [6:0] irq_status;
-  logic [6:0] irq_en;
+  logic [IRQ_BITS-1:0] irq_status;
+  logic [IRQ_BITS-1:0] irq_en;
   logic [127:0] bsq[$];
   int queue_ovf_count;
   int shadow_reads;
-  int w1c_collisions[7];
+  int w1c_collisions[IRQ_BITS];
   int w1c_verified;
-  logic [6:0] w1c_pending;
+  logic [IRQ_BITS-1:0] w1c_pending;
   longint unsigned push_latency;
   int pop_push_same_cycle;
   int pop_push_verified;
@@ -118,6 +181,110 @@ class sam_probe_hub;
     syn_read_total = 0;
     drain_read_total = 0;
     buf_rd_events = 0;
+    events.delete();
+    pass_slots.delete();
+    free_slots = NUM_SLOTS;
+    free_change_time.delete();
+    free_change_value.delete();
+    staged_events = 0;
+    redecoded_events = 0;
+  endfunction
+
+  function sam_block_events events_of(int unsigned number);
+    if (!events.exists(number)) events[number] = new();
+    return events[number];
+  endfunction
+
+  // syndrome passes, a re-decode pass starts the block's buffer word counts afresh
+  function void on_pass_start(int slot, bit redo);
+    sam_block_events item;
+    pass_slots.push_back(slot);
+    if (!slot_known[slot]) return;
+    item = events_of(slot_block[slot]);
+    if (redo) begin
+      item.redo_started = 1'b1;
+      item.t_redo_start = cycle_now;
+      clear_syn(slot);
+    end else begin
+      item.pass_started = 1'b1;
+      item.t_pass_start = cycle_now;
+    end
+  endfunction
+
+  function void on_pass_done(bit redo, logic [255:0] replaced);
+    sam_block_events item;
+    int slot;
+    if (pass_slots.size() == 0) return;
+    slot = pass_slots.pop_front();
+    if (!slot_known[slot]) return;
+    item = events_of(slot_block[slot]);
+    if (redo) begin
+      item.redo_done = 1'b1;
+      item.t_redo_done = cycle_now;
+      item.replaced = replaced;
+    end else begin
+      item.t_pass_done = cycle_now;
+    end
+  endfunction
+
+  // an early end belongs to the decode in progress or the one that just ended
+  function void on_early();
+    if (last_decode != null) last_decode.early = 1'b1;
+  endfunction
+
+  function void on_free_slots(int count);
+    if (count == free_slots) return;
+    free_slots = count;
+    free_change_time.push_back(cycle_now);
+    free_change_value.push_back(count);
+  endfunction
+
+  // first cycle at or after a time with fewer than two free slots, 0 when none
+  function longint unsigned slots_short_after(longint unsigned since);
+    int level;
+    level = NUM_SLOTS;
+    foreach (free_change_time[i]) begin
+      if (free_change_time[i] <= since) level = free_change_value[i];
+    end
+    if (level < 2) return since;
+    foreach (free_change_time[i]) begin
+      if (free_change_time[i] > since && free_change_value[i] < 2) return free_change_time[i];
+    end
+    return 0;
+  endfunction
+
+  // outcome of one syndrome invariant check
+  function void on_syn_check(sam_syn_check check, int mismatches, int first_col, int first_row,
+                             int nonzero);
+    string names[3] = '{"column pass start", "row pass start", "decode end"};
+    syn_checks[check.kind]++;
+    syn_check_corrections += longint'(check.corr_row.size());
+    if (check.later_boundary) syn_checks_deferred++;
+    if (check.decode != null) begin
+      check.decode.syn_checks++;
+      if (mismatches > 0) check.decode.syn_check_bad++;
+      if (check.kind == SYN_CHECK_END) begin
+        check.decode.end_checked = 1'b1;
+        check.decode.end_nonzero = nonzero;
+      end
+    end
+    if (mismatches > 0) begin
+      syn_check_failures++;
+      sam_report::fail($sformatf(
+                       "block %0d slot %0d at the %s (h %0d, cycle %0d): %0d codewords whose held syndromes differ from the buffer (first column %0d, first row %0d, %0d corrections taken out)",
+                       check.number,
+                       check.slot,
+                       names[check.kind],
+                       check.h,
+                       check.t_snap,
+                       mismatches,
+                       first_col,
+                       first_row,
+                       check.corr_row.size()
+                       ));
+    end else begin
+      sam_report::pass("syndrome invariant");
+    end
   endfunction
 
   function void clear_syn(int slot);
@@ -164,6 +331,9 @@ class sam_probe_hub;
     slot_block[slot] = number;
     slot_known[slot] = 1'b1;
     clear_syn(slot);
+    events[number] = new();
+    events[number].slot = slot;
+    events[number].t_close = cycle_now;
   endfunction
 
   // decoder activity
@@ -173,8 +343,19 @@ class sam_probe_hub;
     current.eps = eps;
     current.number = slot_known[slot] ? slot_block[slot] : 32'hFFFF_FFFF;
     current.t_start = cycle_now;
+    current.end_nonzero = -1;
     decodes[current.number].push_back(current);
     last_decode = current;
+    if (slot_known[slot]) begin
+      sam_block_events item;
+      item = events_of(current.number);
+      current.redo = item.decodes > 0;
+      item.decodes++;
+      if (!item.decode_started) begin
+        item.decode_started = 1'b1;
+        item.t_decode_start = cycle_now;
+      end
+    end
   endfunction
 
   // bytes corrected in a cycle, for the block in the decoder
@@ -193,6 +374,11 @@ class sam_probe_hub;
     current.col_nz_end = col_nz;
     current.row_nz_end = row_nz;
     if (!current.h2_seen) current.t_h2 = cycle_now;
+    if (events.exists(current.number) && !events[current.number].decode_ended) begin
+      events[current.number].decode_ended = 1'b1;
+      events[current.number].t_decode_end = cycle_now;
+      events[current.number].end_clean = col_nz == '0 && row_nz == '0;
+    end
     current = null;
   endfunction
 
@@ -250,9 +436,9 @@ class sam_probe_hub;
   // kept cycle by cycle, so a read, the irq pin and every same-cycle collision are checked.
   function void on_regs_cycle(logic done, logic write, logic [11:0] addr, logic [31:0] wdata,
                               logic [3:0] strb, logic [31:0] rdata, logic irq, logic rec_valid,
-                              logic [127:0] rec, logic [6:0] events, logic stats_clear);
-    logic [6:0] set;
-    logic [6:0] clear;
+                              logic [127:0] rec, logic [IRQ_BITS-1:0] status_events, logic stats_clear);
+    logic [IRQ_BITS-1:0] set;
+    logic [IRQ_BITS-1:0] clear;
     bit pop;
 
     // reads see the state before this edge
@@ -283,7 +469,7 @@ class sam_probe_hub;
         pop_push_pending = 1'b0;
       end
       if (addr == REG_IRQ_STATUS) begin
-        for (int b = 0; b < 7; b++) if (w1c_pending[b] && rdata[b]) w1c_verified++;
+        for (int b = 0; b < IRQ_BITS; b++) if (w1c_pending[b] && rdata[b]) w1c_verified++;
         w1c_pending = '0;
       end
       if (known) begin
@@ -294,7 +480,8 @@ class sam_probe_hub;
     end
 
     // queue push and pop, both carried out in one cycle
-    set = events;
+    set = status_events;
+    if (status_events[IRQ_REDECODED]) redecoded_events++;
     pop = done && write && addr == REG_BSQ_POP;
     if (pop && rec_valid) begin
       pop_push_same_cycle++;
@@ -322,8 +509,11 @@ class sam_probe_hub;
 
     // write one to clear, a set in the same cycle wins
     clear = '0;
-    if (done && write && addr == REG_IRQ_STATUS && strb[0]) clear = wdata[6:0];
-    for (int b = 0; b < 7; b++) begin
+    if (done && write && addr == REG_IRQ_STATUS) begin
+      if (strb[0]) clear[7:0] = wdata[7:0];
+      if (strb[1]) clear[IRQ_BITS-1:8] = wdata[IRQ_BITS-1:8];
+    end
+    for (int b = 0; b < IRQ_BITS; b++) begin
       if (clear[b] && set[b]) begin
         w1c_collisions[b]++;
         w1c_pending[b] = 1'b1;
@@ -332,8 +522,9 @@ class sam_probe_hub;
       end
     end
     irq_status = (irq_status & ~clear) | set;
-    if (done && write && addr == REG_IRQ_EN && strb[0]) begin
-      irq_en = wdata[6:0];
+    if (done && write && addr == REG_IRQ_EN) begin
+      if (strb[0]) irq_en[7:0] = wdata[7:0];
+      if (strb[1]) irq_en[IRQ_BITS-1:8] = wdata[IRQ_BITS-1:8];
       irq_en_writes++;
     end
   endfunction

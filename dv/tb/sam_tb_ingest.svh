@@ -58,8 +58,18 @@ class sam_ingest_model;
     end
   endfunction
 
+  // staging windows of closed blocks end once a block LATE_WINDOW numbers above opens
+  function void end_windows(int unsigned above, bit all_blocks);
+    foreach (opened[i]) begin
+      if (!opened[i].closed || opened[i].t_window_end != 0) continue;
+      if (all_blocks || signed_delta(above, opened[i].number) >= LATE_WINDOW)
+        opened[i].t_window_end = cycle_now;
+    end
+  endfunction
+
   function void open_block(int unsigned number);
     sam_block_rec rec;
+    end_windows(number, 1'b0);
     rec = new(number);
     rec.open_index = open_count++;
     rec.cap = cap;
@@ -135,6 +145,7 @@ class sam_ingest_model;
     flushes++;
     if (open_blocks.size() == 2) flushes_two_open++;
     close_all();
+    end_windows(0, 1'b1);
     newest_valid = 1'b0;
   endfunction
 
@@ -161,6 +172,25 @@ class sam_ingest_model;
     newest_number = number;
     newest_valid  = 1'b1;
     return open_blocks[open_blocks.size()-1];
+  endfunction
+
+  // late row, kept with the newest closed block of its number for the staging rule
+  function void late_row(int unsigned number, int row, bit flag, bit well_formed,
+                         ref byte unsigned bytes[NUM_COLS]);
+    sam_late_row item;
+    late_rows++;
+    for (int i = opened.size() - 1; i >= 0; i--) begin
+      if (opened[i].number != number) continue;
+      if (!opened[i].closed) break;
+      item = new();
+      item.row = row;
+      item.flag = flag;
+      item.well_formed = well_formed;
+      item.t_arrive = cycle_now;
+      for (int col = 0; col < NUM_COLS; col++) item.data[col] = bytes[col];
+      opened[i].late.push_back(item);
+      break;
+    end
   endfunction
 
   // end of a row that was not late

@@ -31,6 +31,15 @@ class sam_row_item;
   endfunction
 endclass
 
+// a row of a closed block, kept until its block is scored
+class sam_late_row;
+  int row;
+  bit well_formed;
+  bit flag;
+  byte unsigned data[NUM_COLS];
+  longint unsigned t_arrive;
+endclass
+
 class sam_block_rec;
   int unsigned number;
   int open_index;
@@ -50,6 +59,10 @@ class sam_block_rec;
   longint unsigned t_open;
   longint unsigned t_close;
   longint unsigned t_last_row;
+
+  // late rows and the end of the staging window by ingest, flush or mode change (0 while open)
+  sam_late_row late[$];
+  longint unsigned t_window_end;
 
   function new(int unsigned number);
     this.number = number;

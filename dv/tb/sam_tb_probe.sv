@@ -24,6 +24,32 @@ module sam_tb_probe
     input row_map_t rowres_row_nz,
     input col_map_t col_nz_bank0,
     input col_map_t col_nz_bank1,
+    input hcount_t h,
+
+    // syndrome pass control
+    input logic synpass_start_valid,
+    input logic synpass_start_ready,
+    input slot_t synpass_start_slot,
+    input logic synpass_start_redo,
+    input logic synpass_done,
+    input logic synpass_done_redo,
+    input row_map_t synpass_done_replaced,
+    input logic synpass_upd_busy,
+
+    // corrections into the buffer
+    input logic buf_corr_idle,
+    input logic col_corr_valid,
+    input logic col_corr_ready,
+    input slot_t col_corr_slot,
+    input row_t col_corr_row,
+    input col_t col_corr_col,
+    input gf_t col_corr_value,
+    input logic row_corr_valid,
+    input logic row_corr_ready,
+    input slot_t row_corr_slot,
+    input row_t row_corr_row,
+    input col_t row_corr_col,
+    input gf_t row_corr_value,
 
     // row status table reads
     input logic  rstrd_req_valid,
@@ -85,6 +111,12 @@ module sam_tb_probe
     input logic         stat_deadline,
     input logic         stat_erase_off,
     input logic         stat_buf_rd,
+    input logic [  2:0] stat_free_slots,
+    input logic         stat_staged,
+    input logic         stat_redecoded,
+    input logic         stat_full_rewrite,
+    input logic         stat_host_err,
+    input logic         mode_write,
 
     // register port
     input logic [11:0] paddr,
@@ -98,6 +130,7 @@ module sam_tb_probe
     input logic        irq
 );
   import sam_tb_pkg::*;
+  import sam_model_pkg::*;
 
   typedef struct packed {
     slot_t  slot;
@@ -114,8 +147,14 @@ module sam_tb_probe
   word_addr_t drain_pending[$];
   row_addr_t row_pending[$];
   logic active_before;
-  logic [6:0] regs_events;
+  hcount_t h_before;
+  logic [IRQ_BITS-1:0] regs_events;
   logic regs_stats_clear;
+
+  // syndrome checks waiting for the buffer to settle
+  sam_syn_check checks_open[$];
+  bit syn_check_armed;
+  int corr_idle_cycles;
 
   always_comb begin
     regs_events = '0;
@@ -123,8 +162,91 @@ module sam_tb_probe
     regs_events[IRQ_PREEMPT] = stat_preempt;
     regs_events[IRQ_DEADLINE] = stat_deadline;
     regs_events[IRQ_ERASE_OFF] = stat_erase_off;
+    regs_events[IRQ_FULL_REWRITE] = mode_write && stat_full_rewrite;
+    regs_events[IRQ_HOST_ERR] = mode_write && stat_host_err;
+    regs_events[IRQ_REDECODED] = stat_redecoded;
     regs_stats_clear = psel && penable && pready && pwrite && paddr == REG_CTRL && pstrb[1] && pwdata[9];
   end
+
+  // buffer words of a slot, one function per slice
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+    function automatic word_t word(int slot, int row);
+      case (slot)
+        0: return u_buf.g_bank[slice].u_bank.g_slot[0].u_ram.g_256x128.u_macro.mem[row];
+        1: return u_buf.g_bank[slice].u_bank.g_slot[1].u_ram.g_256x128.u_macro.mem[row];
+        2: return u_buf.g_bank[slice].u_bank.g_slot[2].u_ram.g_256x128.u_macro.mem[row];
+        3: return u_buf.g_bank[slice].u_bank.g_slot[3].u_ram.g_256x128.u_macro.mem[row];
+        4: return u_buf.g_bank[slice].u_bank.g_slot[4].u_ram.g_256x128.u_macro.mem[row];
+        default: return u_buf.g_bank[slice].u_bank.g_slot[5].u_ram.g_256x128.u_macro.mem[row];
+      endcase
+    endfunction
+  end
+
+  function automatic word_t buffer_word(int slot, int slice, int row);
+    case (slice)
+      0: return g_slice[0].word(slot, row);
+      1: return g_slice[1].word(slot, row);
+      2: return g_slice[2].word(slot, row);
+      3: return g_slice[3].word(slot, row);
+      4: return g_slice[4].word(slot, row);
+      5: return g_slice[5].word(slot, row);
+      6: return g_slice[6].word(slot, row);
+      7: return g_slice[7].word(slot, row);
+      8: return g_slice[8].word(slot, row);
+      9: return g_slice[9].word(slot, row);
+      default: return g_slice[10].word(slot, row);
+    endcase
+  endfunction
+
+  // Held syndromes: a column bank entry counts only while its nonzero flag is set, because the
+  // flag alone may carry a clear.
+  function automatic sam_syn_check held_syndromes(int kind, int types);
+    sam_syn_check check;
+    csyn_vec_t entry;
+    col_map_t flags;
+    check = new();
+    check.kind = kind;
+    check.types = types;
+    check.slot = int'(ctx_slot);
+    check.number = hub.slot_known[ctx_slot] ? hub.slot_block[ctx_slot] : 32'hFFFF_FFFF;
+    check.h = int'(h);
+    check.t_snap = cycle_now;
+    check.decode = hub.last_decode;
+    flags = ctx_bank ? col_nz_bank1 : col_nz_bank0;
+    for (int col = 0; col < NUM_COLS; col++) begin
+      entry = ctx_bank ? u_csyn.g_bank[1].u_ram.g_256x256.u_macro.mem[col] :
+          u_csyn.g_bank[0].u_ram.g_256x256.u_macro.mem[col];
+      for (int j = 0; j < NUM_CSYN; j++) check.col_syn[col*NUM_CSYN+j] = flags[col] ? entry[j] : 8'h00;
+    end
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      check.row_syn[2*row] = u_row.u_table.s1[row];
+      check.row_syn[2*row+1] = u_row.u_table.s2[row];
+    end
+    return check;
+  endfunction
+
+  // Buffer image of the slot, with the corrections that the held syndromes do not include taken out
+  function automatic void finish_check(sam_syn_check check);
+    byte unsigned content[NUM_ROWS*NUM_COLS];
+    word_t word;
+    int first_col;
+    int first_row;
+    int nonzero;
+    int mismatches;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        word = buffer_word(check.slot, slice, row);
+        for (int k = 0; k < SLICE_COLS; k++) begin
+          if (slice * SLICE_COLS + k < NUM_COLS) content[row*NUM_COLS+slice*SLICE_COLS+k] = word[8*k+:8];
+        end
+      end
+    end
+    foreach (check.corr_row[i]) begin
+      content[check.corr_row[i]*NUM_COLS+check.corr_col[i]] ^= check.corr_value[i];
+    end
+    mismatches = sm_syn_compare(content, check.col_syn, check.row_syn, first_col, first_row, nonzero);
+    hub.on_syn_check(check, mismatches, first_col, first_row, nonzero);
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -132,7 +254,20 @@ module sam_tb_probe
       drain_pending.delete();
       row_pending.delete();
       active_before <= 1'b0;
+      checks_open.delete();
+      syn_check_armed = 1'b0;
+      corr_idle_cycles = 0;
     end else begin
+      h_before <= h;
+
+      // syndrome pass starts and ends
+      if (synpass_start_valid && synpass_start_ready)
+        hub.on_pass_start(int'(synpass_start_slot), synpass_start_redo);
+      if (synpass_done) hub.on_pass_done(synpass_done_redo, synpass_done_replaced);
+      hub.on_free_slots(int'(stat_free_slots));
+      if (stat_staged) hub.staged_events++;
+      if (stat_preempt || stat_deadline) hub.on_early();
+
       // slot events
       if (slot_alloc) hub.on_alloc(int'(slot_alloc_block));
       if (slot_drop) hub.on_drop(int'(slot_drop_block));
@@ -150,6 +285,44 @@ module sam_tb_probe
       if (!ctx_active && active_before)
         hub.on_decode_end(ctx_bank ? col_nz_bank1 : col_nz_bank0, rowres_row_nz);
       active_before <= ctx_active;
+
+      // syndrome invariant: held syndromes at each pass start and at the decode end
+      if (hub.syn_check_on) begin
+        if (ctx_active && (!active_before || h != h_before)) begin
+          syn_check_armed = 1'b1;
+          foreach (checks_open[i]) checks_open[i].later_boundary = 1'b1;
+        end
+        if (ctx_active && syn_check_armed && (colreq_valid || rowjob_valid)) begin
+          foreach (checks_open[i]) begin
+            if (checks_open[i].later_boundary) checks_open[i].types |= colreq_valid ? 1 : 2;
+          end
+          checks_open.push_back(held_syndromes(colreq_valid ? SYN_CHECK_COLUMN : SYN_CHECK_ROW,
+                                               colreq_valid ? 1 : 2));
+          syn_check_armed = 1'b0;
+        end
+        if (!ctx_active && active_before) begin
+          checks_open.push_back(held_syndromes(SYN_CHECK_END, 0));
+          syn_check_armed = 1'b0;
+        end
+
+        // corrections the held syndromes of an open check do not yet include
+        foreach (checks_open[i]) begin
+          if (col_corr_valid && col_corr_ready && col_corr_slot == slot_t'(checks_open[i].slot)
+              && checks_open[i].types[0])
+            checks_open[i].add(int'(col_corr_row), int'(col_corr_col), col_corr_value);
+          if (row_corr_valid && row_corr_ready && row_corr_slot == slot_t'(checks_open[i].slot)
+              && checks_open[i].types[1])
+            checks_open[i].add(int'(row_corr_row), int'(row_corr_col), row_corr_value);
+        end
+
+        // the buffer has settled once its queues stayed empty for a few cycles
+        if (buf_corr_idle && !col_corr_valid && !row_corr_valid && !synpass_upd_busy) corr_idle_cycles++;
+        else corr_idle_cycles = 0;
+        if (corr_idle_cycles >= 3) begin
+          foreach (checks_open[i]) finish_check(checks_open[i]);
+          checks_open.delete();
+        end
+      end
 
       // row syndromes loaded from the row status table
       if (rstrd_rsp_valid && row_pending.size() > 0) begin

@@ -52,7 +52,9 @@ class sam_rd_monitor;
       row   = int'(first_user[TU_ROW_LSB+:8]);
       track = int'(first_user[TU_TRACK_LSB+:5]);
       if (beat_index != BEATS_PER_ROW - 1 || track != row % NUM_TRACKS) row_ok = 1'b0;
-      ingest.row_end(rec, row, track, first_user[TU_FLAG_BIT], row_ok, bytes);
+      if (rec == null)
+        ingest.late_row(int'(first_user[TU_BLOCK_LSB+:16]), row, first_user[TU_FLAG_BIT], row_ok, bytes);
+      else ingest.row_end(rec, row, track, first_user[TU_FLAG_BIT], row_ok, bytes);
       rows_seen++;
       in_row = 1'b0;
     end else begin

@@ -22,6 +22,18 @@ class sam_scoreboard;
   int erase_off_blocks;
   int undecoded_blocks;
   int wrong_clean_blocks;
+  int redecoded_blocks;
+  int redecoded_clean;
+  int held_blocks;
+  int staged_rows;
+  int store_full_rows;
+  int late_discarded;
+  int exact_clean_blocks;
+  int hold;
+
+  // staging store occupancy of scored blocks, from the row's arrival to its release
+  longint unsigned stage_start[$];
+  longint unsigned stage_end[$];
 
   // counts since the last reset, as the registers hold them
   int reg_blocks;
@@ -32,6 +44,8 @@ class sam_scoreboard;
   int reg_deadline;
   int reg_dropped;
   int reg_erase_off;
+  int reg_staged;
+  int reg_redecoded;
   longint reg_row_corr;
   longint reg_col_corr;
   int corr_blocks_checked;
@@ -55,6 +69,7 @@ class sam_scoreboard;
     this.cfg = cfg;
     this.ingest = ingest;
     this.host = host;
+    hold = cfg.hold >= 0 ? cfg.hold : HOLD_DEFAULT;
   endfunction
 
   // drop everything in flight, as a reset does
@@ -71,6 +86,10 @@ class sam_scoreboard;
     reg_deadline = 0;
     reg_dropped = 0;
     reg_erase_off = 0;
+    reg_staged = 0;
+    reg_redecoded = 0;
+    stage_start.delete();
+    stage_end.delete();
     reg_row_corr = 0;
     reg_col_corr = 0;
   endfunction
@@ -98,6 +117,8 @@ class sam_scoreboard;
     names[DB_DROPPED] = "DROPPED";
     names[DB_ERASE_OFF] = "ERASE_OFF";
     names[DB_UNDECODED] = "UNDECODED";
+    names[DB_REDECODED] = "REDECODED";
+    names[DB_WRITE] = "WRITE";
     text = "";
     g0 = beat_of(got, 0);
     w0 = beat_of(want, 0);
@@ -106,7 +127,7 @@ class sam_scoreboard;
       if (g0[bit_index] != w0[bit_index])
         text = {text, $sformatf(" %s %0d/%0d", names[bit_index], g0[bit_index], w0[bit_index])};
     end
-    if (g0[31:25] != w0[31:25]) text = {text, " beat0 unused bits"};
+    if (g0[31:27] != w0[31:27]) text = {text, " beat0 unused bits"};
     if (g0[41:32] != w0[41:32]) text = {text, $sformatf(" h %0d/%0d", g0[41:32], w0[41:32])};
     if (g0[47:42] != w0[47:42]) text = {text, $sformatf(" pp %0d/%0d", g0[47:42], w0[47:42])};
     if (g0[63:48] != w0[63:48]) text = {text, $sformatf(" count %0d/%0d", g0[63:48], w0[63:48])};
@@ -119,8 +140,12 @@ class sam_scoreboard;
     if (got[DB_MISSING_LSB+:9] != want[DB_MISSING_LSB+:9]) begin
       text = {text, $sformatf(" missing %0d/%0d", got[DB_MISSING_LSB+:9], want[DB_MISSING_LSB+:9])};
     end
-    if ({got[127:121], got[111:105]} != {want[127:121], want[111:105]})
-      text = {text, " beat1 unused bits"};
+    if (got[DB_REPLACED_LSB+:7] != want[DB_REPLACED_LSB+:7]) begin
+      text = {
+        text, $sformatf(" replaced %0d/%0d", got[DB_REPLACED_LSB+:7], want[DB_REPLACED_LSB+:7])
+      };
+    end
+    if (got[111:105] != want[111:105]) text = {text, " beat1 unused bits"};
     text = {
       text, map_diff("row failing", got[DB_ROW_FAIL_LSB+:256], want[DB_ROW_FAIL_LSB+:256], 256)
     };
@@ -180,7 +205,9 @@ class sam_scoreboard;
     want[DB_PP_LSB+:PPW] = PPW'(sm_pp_rounds(handle));
     want[DB_MASK_LSB+:32] = rec.mask;
     want[DB_EPS_LSB+:EPS_W] = EPS_W'(sm_eps(handle));
-    want[DB_MISSING_LSB+:9] = 9'(popcount256(rec.missing));
+    want[DB_MISSING_LSB+:9] = 9'(sm_missing_count(handle));
+    want[DB_REDECODED] = sm_redecoded(handle) == 1;
+    if (sm_redecoded(handle) == 1) want[DB_REPLACED_LSB+:7] = 7'(sm_replaced(handle));
     void'(sm_row_fail_map(handle, map));
     want[DB_ROW_FAIL_LSB+:256] = map;
     void'(sm_col_fail_map(handle, col_map));
@@ -228,7 +255,7 @@ class sam_scoreboard;
     end
 
     if (beat0[DB_DROPPED]) take_drop(got);
-    else take_block(got, handoff == null ? -1 : handoff.slot, t_desc);
+    else take_block(got, handoff == null ? -1 : handoff.slot, t_desc, handoff == null ? 0 : handoff.t_handoff);
   endfunction
 
   function void take_drop(desc_t got);
@@ -295,11 +322,17 @@ class sam_scoreboard;
                       ));
   endfunction
 
-  function void take_block(desc_t got, int slot, longint unsigned t_desc);
+  function void take_block(desc_t got, int slot, longint unsigned t_desc,
+                            longint unsigned t_handoff);
     sam_block_rec rec;
+    sam_decode_info first;
+    sam_decode_info final_info;
     desc_t want;
     int unsigned number;
     int stop_h;
+    bit early;
+    bit redo;
+    longint unsigned window_end;
     string diff;
     number = got[15:0];
 
@@ -330,39 +363,85 @@ class sam_scoreboard;
       return;
     end
 
-    // reference decode, stopped where the block was ended early
-    stop_h = (got[DB_PREEMPT] || got[DB_DEADLINE]) ? int'(got[DB_H_LSB+:HW]) : 0;
+    // First decode in the model, stopped where the block was ended early. A re-decoded block's
+    // early flags belong to its second decode.
+    early = got[DB_PREEMPT] || got[DB_DEADLINE];
+    stop_h = early && !got[DB_REDECODED] ? int'(got[DB_H_LSB+:HW]) : 0;
     void'(sm_decode_mask(rec.handle, int'(rec.mask), rec.cap, rec.vote, stop_h));
+    first = next_decode(rec);
+    if (first != null) check_decode(rec, first, 1'b1);
+    check_first_expectation(rec);
+    reg_row_corr += longint'(sm_row_corrections(rec.handle));
+    reg_col_corr += longint'(sm_col_corrections(rec.handle));
+    final_info = first;
+
+    // staged rewritten rows and the re-decode they call for
+    redo = stage_rows(rec, first, window_end);
+    if (redo) begin
+      stop_h = early ? int'(got[DB_H_LSB+:HW]) : 0;
+      void'(sm_redecode(rec.handle, int'(rec.mask), rec.cap, rec.vote, stop_h));
+      final_info = next_decode(rec);
+      if (final_info != null) check_decode(rec, final_info, 1'b0);
+      else sam_report::fail($sformatf("block %0d: no second decode seen", number));
+      reg_row_corr += longint'(sm_row_corrections(rec.handle));
+      reg_col_corr += longint'(sm_col_corrections(rec.handle));
+      check_redo(rec, window_end);
+    end else if (sm_clean(rec.handle) == 0 && !early && hold > 0) begin
+      // a failed block is held until its window closes, even without staged rows
+      held_blocks++;
+      sam_report::check(t_handoff + 4 >= window_end || window_end == 0, $sformatf(
+                        "block %0d: handed to the drain at %0d, its staging window closes at %0d",
+                        number,
+                        t_handoff,
+                        window_end
+                        ));
+    end
+
     want = expected_desc(rec, got);
     diff = desc_diff(got, want);
     sam_report::check(got === want, $sformatf("block %0d descriptor (DUT/model):%s", number, diff));
-    if (stop_h > 0 && sm_early_end(rec.handle) == 0) begin
-      sam_report::fail(
-          $sformatf("block %0d ended early at h %0d, the model ends there by itself", number, stop_h
-          ));
+    if (early && sm_early_end(rec.handle) == 0) begin
+      sam_report::fail($sformatf(
+                       "block %0d ended early at h %0d, the model ends there by itself",
+                       number,
+                       got[DB_H_LSB+:HW]
+                       ));
+    end
+
+    // a block reported clean has every syndrome of its buffer content zero
+    if (got[DB_CLEAN] && final_info != null && final_info.end_checked) begin
+      sam_report::check(final_info.end_nonzero == 0, $sformatf(
+                        "block %0d reported clean, %0d codewords of its buffer have nonzero syndromes",
+                        number,
+                        final_info.end_nonzero
+                        ));
     end
 
     // outcome counts
     reg_blocks++;
     if (got[DB_CLEAN]) reg_clean++;
     if (got[DB_FAILED]) reg_failed++;
-    if (got[DB_PREEMPT] || got[DB_DEADLINE]) reg_early++;
+    if (early) reg_early++;
     if (got[DB_PREEMPT]) reg_preempt++;
     if (got[DB_DEADLINE]) reg_deadline++;
     if (got[DB_ERASE_OFF]) reg_erase_off++;
-    reg_row_corr += longint'(sm_row_corrections(rec.handle));
-    reg_col_corr += longint'(sm_col_corrections(rec.handle));
+    if (got[DB_REDECODED]) reg_redecoded++;
     if (got[DB_CLEAN]) clean_blocks++;
     if (got[DB_FAILED]) failed_blocks++;
     if (got[DB_PREEMPT]) preempt_blocks++;
     if (got[DB_DEADLINE]) deadline_blocks++;
-    if (got[DB_PREEMPT] || got[DB_DEADLINE]) early_blocks++;
+    if (early) early_blocks++;
     if (got[DB_DEADLINE] && int'(got[DB_H_LSB+:HW]) > max_early_h)
       max_early_h = int'(got[DB_H_LSB+:HW]);
     if (got[DB_CAP]) cap_blocks++;
     if (got[DB_PP_LSB+:PPW] != 0) pp_blocks++;
     if (got[DB_ERASE_OFF]) erase_off_blocks++;
     if (got[DB_UNDECODED]) undecoded_blocks++;
+    if (sm_redecoded(rec.handle) == 1) begin
+      redecoded_blocks++;
+      if (sm_clean(rec.handle) == 1 && sm_bytes_wrong(rec.handle) == 0) redecoded_clean++;
+    end
+    if (sm_clean(rec.handle) == 1 && sm_bytes_wrong(rec.handle) == 0) exact_clean_blocks++;
     if (sm_clean(rec.handle) != 0 && sm_bytes_wrong(rec.handle) != 0) begin
       wrong_clean_blocks++;
       note_wrong_bytes(rec);
@@ -383,21 +462,123 @@ class sam_scoreboard;
       end
       check_drain_words(rec, slot);
     end
-    check_timing(rec);
     check_expectation(rec);
 
     sam_report::note($sformatf(
-                     "block %0d: %s h %0d pp %0d eps %0d mask %08h%s",
+                     "block %0d: %s h %0d pp %0d eps %0d mask %08h%s%s",
                      number,
                      got[DB_CLEAN] ? string'("clean") : string'("failed"),
                      got[DB_H_LSB+:HW],
                      got[DB_PP_LSB+:PPW],
                      got[DB_EPS_LSB+:EPS_W],
                      rec.mask,
-                     stop_h > 0 ? string'(" ended early") : string'("")
+                     early ? string'(" ended early") : string'(""),
+                     got[DB_REDECODED] ? $sformatf(
+                         ", re-decoded with %0d rewritten rows", got[DB_REPLACED_LSB+:7]) : string'("")
                      ));
     sm_block_free(rec.handle);
     rec.handle = -1;
+  endfunction
+
+  // next decode of the block seen in the decoder, null when none
+  function sam_decode_info next_decode(sam_block_rec rec);
+    sam_decode_info info;
+    sam_decode_info list[$];
+    if (!hub.decodes.exists(rec.number) || hub.decodes[rec.number].size() == 0) begin
+      if (sm_undecoded(rec.handle) == 0)
+        sam_report::note($sformatf("block %0d: no decode seen", rec.number));
+      return null;
+    end
+    list = hub.decodes[rec.number];
+    info = list.pop_front();
+    hub.decodes[rec.number] = list;
+    if (hub.decodes[rec.number].size() == 0) hub.decodes.delete(rec.number);
+    return info;
+  endfunction
+
+  // occupancy of the staging store at a time, by the rows of blocks already scored
+  function int store_rows_at(longint unsigned when);
+    int count;
+    count = 0;
+    foreach (stage_start[i]) if (stage_start[i] <= when && when < stage_end[i]) count++;
+    return count;
+  endfunction
+
+  // Late rows of the block that the staging rule keeps, put into the model. Returns 1 when the
+  // block is to be decoded again. The window is closed by ingest, flush or mode change (from the
+  // ingest reference), by the first decode's end when clean or early, and otherwise by HOLD or by
+  // fewer than two free slots after it ended failed.
+  function bit stage_rows(sam_block_rec rec, sam_decode_info first, output longint unsigned window_end);
+    sam_block_events item;
+    longint unsigned t_end;
+    longint unsigned short_time;
+    longint unsigned window;
+    longint unsigned release_time;
+    bit failed;
+    bit early_first;
+    int staged;
+    int first_index;
+    bit redo;
+    byte unsigned bytes[NUM_COLS];
+    window_end = 0;
+    item = hub.events.exists(rec.number) ? hub.events[rec.number] : null;
+    t_end = 0;
+    if (item != null) t_end = item.decode_ended ? item.t_decode_end : item.t_pass_done;
+    failed = sm_clean(rec.handle) == 0;
+    early_first = first != null && first.early;
+    window = rec.t_window_end != 0 ? rec.t_window_end : 64'h7FFF_FFFF_FFFF_FFFF;
+    if (t_end > 0) begin
+      if (!failed || early_first) begin
+        if (t_end < window) window = t_end;
+      end else begin
+        if (hold > 0 && t_end + longint'(hold) < window) window = t_end + longint'(hold);
+        short_time = hub.slots_short_after(t_end);
+        if (short_time > 0 && short_time < window) window = short_time;
+      end
+    end
+    window_end = window == 64'h7FFF_FFFF_FFFF_FFFF ? 0 : window;
+    if (hold == 0 || rec.late.size() == 0) return 1'b0;
+
+    staged = 0;
+    first_index = stage_start.size();
+    foreach (rec.late[i]) begin
+      sam_late_row late;
+      late = rec.late[i];
+      if (late.t_arrive >= window) begin
+        late_discarded++;
+        continue;
+      end
+      if (!late.well_formed || late.flag || sm_staged(rec.handle, late.row) == 1) begin
+        late_discarded++;
+        continue;
+      end
+      if (store_rows_at(late.t_arrive) + staged >= STAGE_ROWS) begin
+        store_full_rows++;
+        continue;
+      end
+      foreach (bytes[c]) bytes[c] = late.data[c];
+      if (sm_stage_row(rec.handle, late.row, bytes) == 0) begin
+        late_discarded++;
+        continue;
+      end
+      staged++;
+      stage_start.push_back(late.t_arrive);
+      stage_end.push_back(0);
+    end
+    staged_rows += staged;
+    reg_staged += staged;
+
+    // rows leave the store when the re-decode pass has copied them, or when the window closes
+    redo = 1'b0;
+    if (failed && !early_first && staged > 0) begin
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        if (sm_staged(rec.handle, row) == 1 && sm_row_exact(rec.handle, row) == 0) redo = 1'b1;
+      end
+    end
+    release_time = t_end > window ? t_end : window;
+    if (redo && item != null && item.redo_done) release_time = item.t_redo_done;
+    for (int i = first_index; i < stage_start.size(); i++) stage_end[i] = release_time;
+    return redo;
   endfunction
 
   // where a block that ends clean differs from what was sent
@@ -496,54 +677,74 @@ class sam_scoreboard;
     if (hub.closes[rec.number].size() == 0) hub.closes.delete(rec.number);
   endfunction
 
-  // syndrome pass reads the received words once and zeroes missing rows
+  // The syndrome pass reads each present row once and zeroes each missing row once. A re-decode
+  // pass also writes each replaced row once, and may read it back.
   function void check_syn_words(sam_block_rec rec, int slot);
     int bad_count;
     int bad_data;
+    int nonzero_fills;
+    bit redo;
     string first;
     bad_count = 0;
     bad_data = 0;
+    nonzero_fills = 0;
     first = "";
+    redo = sm_redecoded(rec.handle) == 1;
     for (int row = 0; row < NUM_ROWS; row++) begin
+      bit present;
+      bit replaced;
+      present  = sm_row_state(rec.handle, row) == SM_ROW_OK;
+      replaced = redo && sm_replaced_row(rec.handle, row) == 1;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        if (rec.arrived[row]) begin
-          if (hub.syn_reads[slot][row][slice] != 1 || hub.syn_writes[slot][row][slice] != 0)
+        word_t want;
+        want = '0;
+        for (int k = 0; k < SLICE_COLS; k++) begin
+          if (present && slice * SLICE_COLS + k < NUM_COLS)
+            want[8*k+:8] = 8'(sm_get_byte(rec.handle, row, slice * SLICE_COLS + k));
+        end
+        if (replaced) begin
+          if (want != '0) nonzero_fills++;
+          if (hub.syn_writes[slot][row][slice] != 1 || hub.syn_reads[slot][row][slice] > 1) begin
             bad_count++;
-          else begin
-            word_t want;
-            want = '0;
-            for (int k = 0; k < SLICE_COLS; k++) begin
-              if (slice * SLICE_COLS + k < NUM_COLS)
-                want[8*k+:8] = rec.recv[row][slice*SLICE_COLS+k];
-            end
-            if (hub.syn_word[slot][row][slice] !== want) begin
-              if (bad_data == 0) begin
-                first = $sformatf(
-                    " (first row %0d slice %0d: %032h, expected %032h)",
-                    row,
-                    slice,
-                    hub.syn_word[slot][row][slice],
-                    want
-                );
-              end
-              bad_data++;
-            end
+            continue;
           end
-        end else if (hub.syn_reads[slot][row][slice] != 0 || hub.syn_writes[slot][row][slice] != 1) begin
-          bad_count++;
+          if (hub.syn_reads[slot][row][slice] == 0) continue;
+        end else if (present) begin
+          if (hub.syn_reads[slot][row][slice] != 1 || hub.syn_writes[slot][row][slice] != 0) begin
+            bad_count++;
+            continue;
+          end
+        end else begin
+          if (hub.syn_reads[slot][row][slice] != 0 || hub.syn_writes[slot][row][slice] != 1)
+            bad_count++;
+          continue;
+        end
+        if (hub.syn_word[slot][row][slice] !== want) begin
+          if (bad_data == 0) begin
+            first = $sformatf(
+                " (first row %0d slice %0d: %032h, expected %032h)",
+                row,
+                slice,
+                hub.syn_word[slot][row][slice],
+                want
+            );
+          end
+          bad_data++;
         end
       end
     end
     sam_report::check(bad_count == 0, $sformatf(
-                      "block %0d: %0d buffer words not read exactly once (arrived rows) or zeroed once (missing rows) by the syndrome pass",
+                      "block %0d: %0d buffer words not read exactly once (present rows), zeroed once (missing rows) or written once (replaced rows) by the syndrome pass%s",
                       rec.number,
-                      bad_count
+                      bad_count,
+                      redo ? string'(" of the re-decode") : string'("")
                       ));
-    sam_report::check(bad_data == 0 && hub.syn_nonzero_writes[slot] == 0, $sformatf(
-                      "block %0d: %0d syndrome pass words differ from the received rows, %0d nonzero fills%s",
+    sam_report::check(bad_data == 0 && hub.syn_nonzero_writes[slot] == nonzero_fills, $sformatf(
+                      "block %0d: %0d syndrome pass words differ from the block content, %0d nonzero writes (expected %0d)%s",
                       rec.number,
                       bad_data,
                       hub.syn_nonzero_writes[slot],
+                      nonzero_fills,
                       first
                       ));
   endfunction
@@ -608,7 +809,7 @@ class sam_scoreboard;
       if (hub.row_loads[slot][row] == 0) continue;
 
       // a missing row is masked by the missing map in the decoder
-      if (!rec.arrived[row]) begin
+      if (sm_row_state(rec.handle, row) != SM_ROW_OK) begin
         if (hub.row_s1[slot][row] != 0 || hub.row_s2[slot][row] != 0) stale++;
         continue;
       end
@@ -630,7 +831,7 @@ class sam_scoreboard;
       end
     end
     sam_report::check(bad == 0, $sformatf(
-                      "block %0d: %0d of %0d loaded row syndromes differ from the received rows%s",
+                      "block %0d: %0d of %0d loaded row syndromes differ from the block content%s",
                       rec.number,
                       bad,
                       loaded,
@@ -678,29 +879,22 @@ class sam_scoreboard;
                       ));
   endfunction
 
-  // held syndromes at the end against the model, and pass timing
-  function void check_timing(sam_block_rec rec);
-    sam_decode_info info;
-    sam_decode_info list[$];
+  // One decode seen in the decoder against the model's decode of the same content: first-pass
+  // syndromes, corrections, held syndromes at the end, invariant checks and pass timing.
+  function void check_decode(sam_block_rec rec, sam_decode_info info, bit first);
     logic [NUM_COLS-1:0] col_map;
     logic [NUM_ROWS-1:0] row_map;
     longint unsigned latency;
-    if (!hub.decodes.exists(rec.number) || hub.decodes[rec.number].size() == 0) begin
-      if (sm_undecoded(rec.handle) == 0)
-        sam_report::note($sformatf("block %0d: no decode seen", rec.number));
-      return;
-    end
-    list = hub.decodes[rec.number];
-    info = list.pop_front();
-    hub.decodes[rec.number] = list;
-    if (hub.decodes[rec.number].size() == 0) hub.decodes.delete(rec.number);
+    string which;
+    which = first ? "" : " (re-decode)";
     check_first_syndromes(rec, info);
 
     // bytes corrected by rows and by columns, counted by the sequencer
     sam_report::check(info.row_corr == sm_row_corrections(rec.handle
                       ) && info.col_corr == sm_col_corrections(rec.handle), $sformatf(
-                      "block %0d: %0d row and %0d column corrections counted, model %0d and %0d",
+                      "block %0d%s: %0d row and %0d column corrections counted, model %0d and %0d",
                       rec.number,
+                      which,
                       info.row_corr,
                       info.col_corr,
                       sm_row_corrections(
@@ -712,37 +906,138 @@ class sam_scoreboard;
                       ));
     corr_blocks_checked++;
     if (!info.ended) return;
+    if (hub.syn_check_on) begin
+      sam_report::check(info.end_checked, $sformatf(
+                        "block %0d%s: the syndrome invariant was not checked at the decode end",
+                        rec.number,
+                        which
+                        ));
+    end
     void'(sm_col_fail_map(rec.handle, col_map));
     sam_report::check(info.col_nz_end == col_map, $sformatf(
-                      "block %0d: held column syndromes at the end%s",
+                      "block %0d%s: held column syndromes at the end%s",
                       rec.number,
+                      which,
                       map_diff(
                           " nonzero", 256'(info.col_nz_end), 256'(col_map), NUM_COLS
                       )
                       ));
     void'(sm_row_fail_map(rec.handle, row_map));
     sam_report::check(info.row_nz_end == row_map, $sformatf(
-                      "block %0d: held row syndromes at the end%s",
+                      "block %0d%s: held row syndromes at the end%s",
                       rec.number,
+                      which,
                       map_diff(
                           " nonzero", info.row_nz_end, row_map, NUM_ROWS
                       )
                       ));
-    latency = info.t_h2 > rec.t_close ? info.t_h2 - rec.t_close : 0;
-    h2_latency_sum += latency;
-    h2_count++;
-    if (latency > h2_latency_max) h2_latency_max = latency;
-    if (latency > 10000) h2_over++;
+    if (first) begin
+      latency = info.t_h2 > rec.t_close ? info.t_h2 - rec.t_close : 0;
+      h2_latency_sum += latency;
+      h2_count++;
+      if (latency > h2_latency_max) h2_latency_max = latency;
+      if (latency > 10000) h2_over++;
+    end
     decode_sum += info.t_end - info.t_start;
     decode_count++;
     if (info.t_end - info.t_start > decode_max) decode_max = info.t_end - info.t_start;
   endfunction
 
+  // the re-decode pass: rows it replaced, and its start against the close of the window
+  function void check_redo(sam_block_rec rec, longint unsigned window_end);
+    sam_block_events item;
+    logic [255:0] want;
+    longint unsigned latest;
+    want = '0;
+    for (int row = 0; row < NUM_ROWS; row++) want[row] = sm_replaced_row(rec.handle, row) == 1;
+    if (!hub.events.exists(rec.number) || !hub.events[rec.number].redo_started) begin
+      sam_report::fail($sformatf("block %0d: no re-decode syndrome pass seen", rec.number));
+      return;
+    end
+    item = hub.events[rec.number];
+    sam_report::check(item.redo_done && item.replaced == want, $sformatf(
+                      "block %0d: re-decode pass replaced rows%s",
+                      rec.number,
+                      map_diff(
+                          "", item.replaced, want, 256
+                      )
+                      ));
+    latest = window_end > item.t_decode_end ? window_end : item.t_decode_end;
+    sam_report::check(
+        window_end == 0 || (item.t_redo_start + 4 >= window_end && item.t_redo_start <= latest + 4000),
+        $sformatf(
+        "block %0d: re-decode pass at %0d, staging window closes at %0d, first decode ended at %0d",
+        rec.number,
+        item.t_redo_start,
+        window_end,
+        item.t_decode_end
+        ));
+    sam_report::note($sformatf(
+                     "block %0d: first decode ended at %0d, window closed at %0d, re-decode pass %0d to %0d",
+                     rec.number,
+                     item.t_decode_end,
+                     window_end,
+                     item.t_redo_start,
+                     item.t_redo_done
+                     ));
+  endfunction
+
+  // the first decode of a block with rows fixed in one column: anchored, then failed elsewhere
+  function void check_first_expectation(sam_block_rec rec);
+    if (cfg.rowfix_col < 0 || !cfg.bad_block(rec.open_index)) return;
+    sam_report::check(
+        sm_clean(rec.handle) == 0 && sm_col_anchor(rec.handle, cfg.rowfix_col) == 1
+        && sm_row_corrections(rec.handle) >= cfg.rowfix_rows, $sformatf(
+        "block %0d: first decode fails with column %0d anchored after %0d row corrections (model)",
+        rec.number,
+        cfg.rowfix_col,
+        sm_row_corrections(
+            rec.handle
+        )
+        ));
+  endfunction
+
   // what the scenario was built to show
   function void check_expectation(sam_block_rec rec);
     int handle;
+    int count;
     handle = rec.handle;
     case (cfg.expect_kind)
+      "rewrite": begin
+        if (cfg.rewrite_moment(rec.open_index, count) >= 0) begin
+          sam_report::check(
+              sm_redecoded(handle) == 1 && sm_clean(handle) == 1 && sm_bytes_wrong(handle) == 0,
+              $sformatf(
+              "block %0d: re-decoded with rewritten rows and clean (model re-decoded %0d, clean %0d, %0d wrong bytes)",
+              rec.number,
+              sm_redecoded(
+                  handle
+              ),
+              sm_clean(
+                  handle
+              ),
+              sm_bytes_wrong(
+                  handle
+              )
+              ));
+        end
+      end
+      "no_redecode": begin
+        sam_report::check(sm_redecoded(handle) != 1, $sformatf(
+                          "block %0d: not re-decoded", rec.number));
+      end
+      "exact_clean": begin
+        sam_report::check(sm_clean(handle) == 1 && sm_bytes_wrong(handle) == 0, $sformatf(
+                          "block %0d: clean with the data written (model clean %0d, %0d wrong bytes)",
+                          rec.number,
+                          sm_clean(
+                              handle
+                          ),
+                          sm_bytes_wrong(
+                              handle
+                          )
+                          ));
+      end
       "clean": begin
         sam_report::check(
             sm_clean(handle) != 0 && sm_h(handle) == 2 && sm_pp_rounds(handle) == 0, $sformatf(

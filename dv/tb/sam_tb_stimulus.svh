@@ -8,6 +8,9 @@ typedef enum int {
   MARK_HOST_STALL,
   MARK_BLOCK_START,
   MARK_DTD,
+  MARK_WAIT_EVENT,
+  MARK_REWRITE_SENT,
+  MARK_MODE,
   MARK_END
 } marker_e;
 
@@ -99,6 +102,28 @@ class sam_stimulus;
 
     // random bit flips on live tracks
     if (cfg.bsc > 0.0) void'(sm_ch_bsc(handle, cfg.bsc, live_tracks, 0, NUM_ROWS - 1));
+
+    // exactly one flipped bit in each of a number of live rows
+    if (cfg.live_flips > 0) begin
+      sam_rand::pick_rows(cfg.live_flips, 0, NUM_ROWS - 1, ~live_tracks, rows);
+      foreach (rows[k]) begin
+        sm_ch_flip_bit(handle, rows[k], sam_rand::range(0, NUM_COLS - 1), sam_rand::range(0, 7));
+      end
+    end
+
+    // rows of whole tracks written over a defect, and single-bit rows in one column elsewhere
+    if (cfg.bad_block(index)) begin
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        if (!cfg.bad_tracks[row%NUM_TRACKS]) continue;
+        for (int c = 0; c < NUM_COLS; c++) begin
+          if (c != cfg.bad_keep_col) sm_set_byte(handle, row, c, sam_rand::range(0, 255));
+        end
+      end
+      if (cfg.rowfix_col >= 0) begin
+        sam_rand::pick_rows(cfg.rowfix_rows, 0, EXT_ROW - 1, cfg.bad_tracks | ~live_tracks, rows);
+        foreach (rows[k]) sm_ch_flip_bit(handle, rows[k], cfg.rowfix_col, sam_rand::range(0, 7));
+      end
+    end
 
     // errors spread over a few columns
     for (int i = 0; i < cfg.colerr_cols; i++) begin
@@ -364,6 +389,48 @@ class sam_stimulus;
     return entry;
   endfunction
 
+  // Exact copies of the bad rows of a block, sent after its close at the chosen moment, and the
+  // mode change that follows when asked for
+  function void add_rewrites(int index);
+    int count;
+    int moment;
+    int rows[$];
+    sam_stream_entry entry;
+    sam_row_item item;
+    int handle;
+    moment = cfg.rewrite_moment(index, count);
+    if (moment >= 0 && sent_handle.exists(number_of(index))) begin
+      handle = sent_handle[number_of(index)];
+      for (int row = 0; row < NUM_ROWS; row++) if (cfg.bad_tracks[row%NUM_TRACKS]) rows.push_back(row);
+      for (int i = rows.size() - 1; i > 0; i--) begin
+        int other;
+        int keep;
+        other = sam_rand::range(0, i);
+        keep = rows[i];
+        rows[i] = rows[other];
+        rows[other] = keep;
+      end
+      entry = new();
+      entry.marker = MARK_WAIT_EVENT;
+      entry.value = index;
+      entry.values.push_back(moment);
+      queue.push_back(entry);
+      for (int i = 0; i < count && i < rows.size(); i++) begin
+        item = new(number_of(index), rows[i]);
+        item.block_index = index;
+        for (int c = 0; c < NUM_COLS; c++) item.data[c] = 8'(sm_sent_byte(handle, rows[i], c));
+        item.packed_beats = 1'b1;
+        queue.push_back(entry_of(item));
+      end
+      entry = new();
+      entry.marker = MARK_REWRITE_SENT;
+      entry.value = index;
+      entry.values.push_back(moment);
+      queue.push_back(entry);
+    end
+    if (index == cfg.mode_block) add_marker(MARK_MODE, index);
+  endfunction
+
   // whole stream, a block ahead of the driver
   task run();
     for (int index = 0; index < cfg.blocks; index++) begin
@@ -384,6 +451,7 @@ class sam_stimulus;
       schedule_block(index);
       release_rows(longint'(index + 1) * NUM_ROWS, index);
       if (index == cfg.tail_late_block) add_tail_late_rows(index);
+      add_rewrites(index);
     end
     release_rows(RELEASE_ALL, -1);
     add_marker(MARK_END, 0);
