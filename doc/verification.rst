@@ -366,6 +366,35 @@ stall0, stall24). The other points follow from how the stimulus is built.
    * - Row beat, APB setup and host TREADY in the first cycle after reset
      - First-cycle check, stream checkers
      - reset, resets
+   * - Late rows staged during the syndrome pass, during the first decode and
+       after it ended failed, each block decoded again
+     - Probe events at the moment of sending, descriptor REDECODED
+     - rewrite
+   * - Hold ended by HOLD, by a flush, by a MODE write and by free slots,
+       and HOLD = 0
+     - Re-decode pass against the window's close, hand-off time
+     - holdend, holdflush, holdslots, hold0
+   * - Rows staged for a block that ends clean
+     - CNT_STAGED, no re-decode
+     - stagedclean
+
+Every top-level test also samples the cover points below in covergroups of
+the probe, which ``make coverage`` records with Verilator's
+``--coverage-user``. Each test prints their hits in its figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+   * - ``cg_block``
+     - eps 0, 1 to 31, 32 and above 32. End converged, at the cap, by
+       preemption, by the deadline, undecoded, and dropped (one per drop
+       record). Extension row in error, and erased. Held block re-decoded
+   * - ``cg_open``
+     - Two blocks open in ingest at once
+   * - ``cg_vote``, ``cg_stall``
+     - Vote release and stall solve on one and on two columns
 
 Target measurements
 -------------------

@@ -16,6 +16,8 @@ bind sam_top sam_tb_probe u_tb_probe (
     .rowjob_valid(rowjob.valid),
     .rowjob_ready(rowjob.ready),
     .rowjob_mode(rowjob.mode),
+    .rowjob_judged(rowjob.judged),
+    .rowjob_stall_num(rowjob.stall_num),
     .rowres_valid(rowres.valid),
     .rowres_row_nz(rowres.row_nz),
     .col_nz_bank0(synpass.col_nz[0]),

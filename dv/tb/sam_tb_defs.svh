@@ -54,6 +54,14 @@ localparam int IRQ_HOST_ERR = 8;
 localparam int IRQ_REDECODED = 9;
 localparam int IRQ_BITS = 10;
 
+// how a block ended, for the cover points
+localparam int END_CONVERGED = 0;
+localparam int END_CAP = 1;
+localparam int END_PREEMPT = 2;
+localparam int END_DEADLINE = 3;
+localparam int END_UNDECODED = 4;
+localparam int END_DROPPED = 5;
+
 // moments of the syndrome invariant check
 localparam int SYN_CHECK_COLUMN = 0;
 localparam int SYN_CHECK_ROW = 1;

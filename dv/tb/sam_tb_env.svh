@@ -653,6 +653,7 @@ class sam_env extends sam_marker_sink;
                        hub.syn_check_corrections,
                        hub.syn_checks_deferred
                        ));
+    sam_report::figure({"cover points: ", hub.cover_summary()});
     if (ingest.late_rows > 0 || board.redecoded_blocks > 0 || board.held_blocks > 0) begin
       sam_report::figure($sformatf(
                          "rewritten rows: %0d late rows, %0d staged, %0d discarded, %0d found the store full, %0d blocks re-decoded (%0d clean), %0d failed blocks held without a re-decode",

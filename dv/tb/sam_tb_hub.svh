@@ -26,6 +26,15 @@ class sam_decode_info;
   int end_nonzero;
 endclass
 
+// one scored block for the cover points
+class sam_cover_item;
+  int eps;
+  int ending;
+  bit redecoded;
+  bit ext_error;
+  bit ext_erased;
+endclass
+
 // held syndromes of the decoding block at one moment, compared once the buffer has settled
 class sam_syn_check;
   int kind;
@@ -119,6 +128,17 @@ class sam_probe_hub;
   int syn_checks_deferred;
   longint unsigned syn_check_corrections;
 
+  // cover points waiting for the probe's covergroups, and their hits
+  sam_cover_item cover_items[$];
+  int cover_open[$];
+  int hits_eps[4];
+  int hits_end[6];
+  int hits_vote[3];
+  int hits_stall[3];
+  int hits_ext[2];
+  int hits_two_open;
+  int hits_redecoded;
+
   // register shadow of IRQ_STATUS, IRQ_EN and the block-status queue
   logic [IRQ_BITS-1:0] irq_status;
   logic [IRQ_BITS-1:0] irq_en;
@@ -188,6 +208,29 @@ class sam_probe_hub;
     free_change_value.delete();
     staged_events = 0;
     redecoded_events = 0;
+  endfunction
+
+  // cover point hits as the covergroups see them
+  function void cover_block(sam_cover_item item);
+    cover_items.push_back(item);
+    hits_eps[item.eps == 0 ? 0 : (item.eps < MAX_ERASURES ? 1 : (item.eps == MAX_ERASURES ? 2 : 3))]++;
+    hits_end[item.ending]++;
+    if (item.ext_error) hits_ext[0]++;
+    if (item.ext_erased) hits_ext[1]++;
+    if (item.redecoded) hits_redecoded++;
+  endfunction
+
+  function void cover_opened(int open_count);
+    cover_open.push_back(open_count);
+    if (open_count == 2) hits_two_open++;
+  endfunction
+
+  function string cover_summary();
+    return $sformatf(
+        "eps 0/1-31/32/above %0d/%0d/%0d/%0d, ends converged/cap/preempt/deadline/undecoded/dropped %0d/%0d/%0d/%0d/%0d/%0d, vote release on 1/2 columns %0d/%0d, stall solve on 1/2 columns %0d/%0d, extension row in error/erased %0d/%0d, two open blocks %0d, held blocks re-decoded %0d",
+        hits_eps[0], hits_eps[1], hits_eps[2], hits_eps[3], hits_end[0], hits_end[1], hits_end[2],
+        hits_end[3], hits_end[4], hits_end[5], hits_vote[1], hits_vote[2], hits_stall[1],
+        hits_stall[2], hits_ext[0], hits_ext[1], hits_two_open, hits_redecoded);
   endfunction
 
   function sam_block_events events_of(int unsigned number);

@@ -77,6 +77,7 @@ class sam_ingest_model;
     rec.t_open = cycle_now;
     open_blocks.push_back(rec);
     opened.push_back(rec);
+    hub.cover_opened(open_blocks.size());
     if (cfg.verbose > 0) sam_report::note($sformatf("ingest: block %0d opens", number));
   endfunction
 

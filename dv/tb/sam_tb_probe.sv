@@ -20,6 +20,8 @@ module sam_tb_probe
     input logic rowjob_valid,
     input logic rowjob_ready,
     input row_mode_e rowjob_mode,
+    input col_map_t rowjob_judged,
+    input logic [1:0] rowjob_stall_num,
     input logic rowres_valid,
     input row_map_t rowres_row_nz,
     input col_map_t col_nz_bank0,
@@ -148,6 +150,7 @@ module sam_tb_probe
   row_addr_t row_pending[$];
   logic active_before;
   hcount_t h_before;
+  row_mode_e rowjob_mode_before;
   logic [IRQ_BITS-1:0] regs_events;
   logic regs_stats_clear;
 
@@ -167,6 +170,48 @@ module sam_tb_probe
     regs_events[IRQ_REDECODED] = stat_redecoded;
     regs_stats_clear = psel && penable && pready && pwrite && paddr == REG_CTRL && pstrb[1] && pwdata[9];
   end
+
+  // cover points of the verification plan
+  sam_cover_item cover_item;
+  int cover_open_count;
+  int cover_columns;
+
+  covergroup cg_block;
+    eps: coverpoint cover_item.eps {
+      bins zero = {0};
+      bins some = {[1 : MAX_ERASURES - 1]};
+      bins all = {MAX_ERASURES};
+      bins above = {[MAX_ERASURES + 1 : NUM_ROWS]};
+    }
+    ending: coverpoint cover_item.ending {
+      bins converged = {END_CONVERGED};
+      bins cap = {END_CAP};
+      bins preempt = {END_PREEMPT};
+      bins deadline = {END_DEADLINE};
+      bins undecoded = {END_UNDECODED};
+      bins dropped = {END_DROPPED};
+    }
+    ext_error: coverpoint cover_item.ext_error {bins hit = {1};}
+    ext_erased: coverpoint cover_item.ext_erased {bins hit = {1};}
+    redecoded: coverpoint cover_item.redecoded {bins hit = {1};}
+  endgroup
+
+  covergroup cg_open;
+    open: coverpoint cover_open_count {bins two = {2};}
+  endgroup
+
+  covergroup cg_vote;
+    columns: coverpoint cover_columns {bins one = {1}; bins two = {2};}
+  endgroup
+
+  covergroup cg_stall;
+    columns: coverpoint cover_columns {bins one = {1}; bins two = {2};}
+  endgroup
+
+  cg_block cover_blocks = new();
+  cg_open cover_opens = new();
+  cg_vote cover_votes = new();
+  cg_stall cover_stalls = new();
 
   // buffer words of a slot, one function per slice
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
@@ -281,6 +326,29 @@ module sam_tb_probe
       if (colreq_valid && colreq_ready) hub.on_colreq();
       if (coljob_valid && coljob_ready) hub.on_coljob(int'(coljob_col), coljob_syn);
       if (rowjob_valid && rowjob_ready) hub.on_rowjob(rowjob_mode);
+
+      // vote releases and stall solves, once per post-processing step
+      if (rowjob_valid && rowjob_ready && rowjob_mode != rowjob_mode_before) begin
+        if (rowjob_mode == ROW_FORCE) begin
+          cover_columns = $countones(rowjob_judged);
+          cover_votes.sample();
+          if (cover_columns < 3) hub.hits_vote[cover_columns]++;
+        end
+        if (rowjob_mode == ROW_STALL) begin
+          cover_columns = int'(rowjob_stall_num);
+          cover_stalls.sample();
+          if (cover_columns < 3) hub.hits_stall[cover_columns]++;
+        end
+      end
+      if (rowjob_valid && rowjob_ready) rowjob_mode_before <= rowjob_mode;
+      while (hub.cover_items.size() > 0) begin
+        cover_item = hub.cover_items.pop_front();
+        cover_blocks.sample();
+      end
+      while (hub.cover_open.size() > 0) begin
+        cover_open_count = hub.cover_open.pop_front();
+        cover_opens.sample();
+      end
       if (rowres_valid) hub.on_rowres();
       if (!ctx_active && active_before)
         hub.on_decode_end(ctx_bank ? col_nz_bank1 : col_nz_bank0, rowres_row_nz);

@@ -289,6 +289,13 @@ class sam_scoreboard;
                          ));
       end
       check_open_order(rec, 1'b1);
+      if (i == 0) begin
+        sam_cover_item item;
+        item = new();
+        item.eps = 0;
+        item.ending = END_DROPPED;
+        hub.cover_block(item);
+      end
       rec.dropped   = 1'b1;
       rec.accounted = 1'b1;
       dropped_blocks++;
@@ -453,6 +460,7 @@ class sam_scoreboard;
     end
     last_desc_time = t_desc;
 
+    cover(rec, got);
     check_data(rec);
     check_close(rec);
     if (slot >= 0 && slot < NUM_SLOTS) begin
@@ -478,6 +486,26 @@ class sam_scoreboard;
                      ));
     sm_block_free(rec.handle);
     rec.handle = -1;
+  endfunction
+
+  // cover points of a scored block, from its descriptor and the model
+  function void cover(sam_block_rec rec, desc_t got);
+    sam_cover_item item;
+    logic [255:0] erased;
+    item = new();
+    item.eps = int'(got[DB_EPS_LSB+:EPS_W]);
+    item.ending = got[DB_UNDECODED] ? END_UNDECODED : got[DB_PREEMPT] ? END_PREEMPT :
+        got[DB_DEADLINE] ? END_DEADLINE : got[DB_CAP] ? END_CAP : END_CONVERGED;
+    item.redecoded = got[DB_REDECODED];
+    void'(sm_erase_rows(rec.handle, int'(rec.mask), erased));
+    item.ext_erased = erased[EXT_ROW];
+    if (!erased[EXT_ROW]) begin
+      for (int col = 0; col < NUM_COLS; col++) begin
+        if (sm_get_byte(rec.handle, EXT_ROW, col) != sm_sent_byte(rec.handle, EXT_ROW, col))
+          item.ext_error = 1'b1;
+      end
+    end
+    hub.cover_block(item);
   endfunction
 
   // next decode of the block seen in the decoder, null when none
