@@ -460,7 +460,7 @@ class sam_scoreboard;
     end
     last_desc_time = t_desc;
 
-    cover(rec, got);
+    record_cover(rec, got);
     check_data(rec);
     check_close(rec);
     if (slot >= 0 && slot < NUM_SLOTS) begin
@@ -489,7 +489,7 @@ class sam_scoreboard;
   endfunction
 
   // cover points of a scored block, from its descriptor and the model
-  function void cover(sam_block_rec rec, desc_t got);
+  function void record_cover(sam_block_rec rec, desc_t got);
     sam_cover_item item;
     logic [255:0] erased;
     item = new();
