@@ -62,4 +62,6 @@ rtl/enc/sam_enc_state.sv
 rtl/enc/sam_enc_queue.sv
 rtl/enc/sam_enc.sv
 rtl/fmt/sam_fmt.sv
+rtl/top/sam_bufport_mux.sv
+rtl/top/sam_desc_mux.sv
 rtl/top/sam_top.sv
