@@ -285,6 +285,14 @@ Unit tests
        beat after reset. At full rate it measures the block time (3,072
        cycles), the host wait cycles (650 per block) and the row bubbles (one
        per row)
+   * - fmt
+     - Formatter with the real buffer and a descriptor sink, encoded rows from
+       the model and a verify loopback with faults: clean blocks, bad and
+       malformed verify rows, stalls on every port, lost rows closed by stream
+       and by timeout with DEADLINE = 0 and the defaults, a dead track at the
+       retry limit, deadline, out-of-order ends, queue overflow with purge and
+       slot refill, discards, WR_BLOCK writes, a burst of one-beat rows,
+       reset in mid-traffic and a first row in the first cycle after reset
 
 Cover points
 ------------

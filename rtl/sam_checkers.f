@@ -19,3 +19,4 @@ rtl/csr/sam_csr_checker.sv
 rtl/enc/sam_enc_checker.sv
 rtl/top/sam_bufport_mux_checker.sv
 rtl/top/sam_desc_mux_checker.sv
+rtl/fmt/sam_fmt_checker.sv

@@ -61,6 +61,10 @@ rtl/enc/sam_enc_c2.sv
 rtl/enc/sam_enc_state.sv
 rtl/enc/sam_enc_queue.sv
 rtl/enc/sam_enc.sv
+rtl/fmt/sam_fmt_vfy.sv
+rtl/fmt/sam_fmt_send.sv
+rtl/fmt/sam_fmt_rwq.sv
+rtl/fmt/sam_fmt_table.sv
 rtl/fmt/sam_fmt.sv
 rtl/top/sam_bufport_mux.sv
 rtl/top/sam_desc_mux.sv
