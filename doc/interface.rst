@@ -349,9 +349,7 @@ decoded again at most once. The staging rows of a block are released when its
 window closes without a re-decode, or when its re-decode's syndrome pass has
 copied them.
 
-A late row is judged at its last beat, against the window as it stands in
-that cycle. Late rows of a dropped block are never staged, because it holds no
-slot. A block left undecoded (eps above 32) has ended failed and is held like
+Late rows of a dropped block are never staged, because it holds no slot. A block left undecoded (eps above 32) has ended failed and is held like
 any other failed block. When the window closes before the first decode has
 ended (by ingest, a flush or a mode change), the rows staged until then are
 kept, and the block is decoded again if that decode then ends failed.

@@ -117,6 +117,7 @@ class sam_probe_hub;
   // syndrome passes, free slots and the syndrome invariant
   sam_block_events events[int unsigned];
   int pass_slots[$];
+  bit redo_fresh[NUM_SLOTS];
   int free_slots = NUM_SLOTS;
   longint unsigned free_change_time[$];
   int free_change_value[$];
@@ -203,6 +204,7 @@ class sam_probe_hub;
     buf_rd_events = 0;
     events.delete();
     pass_slots.delete();
+    foreach (redo_fresh[s]) redo_fresh[s] = 1'b0;
     free_slots = NUM_SLOTS;
     free_change_time.delete();
     free_change_value.delete();
@@ -247,7 +249,7 @@ class sam_probe_hub;
     if (redo) begin
       item.redo_started = 1'b1;
       item.t_redo_start = cycle_now;
-      clear_syn(slot);
+      redo_fresh[slot] = 1'b1;
     end else begin
       item.pass_started = 1'b1;
       item.t_pass_start = cycle_now;
@@ -330,6 +332,13 @@ class sam_probe_hub;
     end
   endfunction
 
+  // a re-decode pass that touches the slot starts its word counts afresh
+  function void redo_touch(int slot);
+    if (!redo_fresh[slot]) return;
+    redo_fresh[slot] = 1'b0;
+    clear_syn(slot);
+  endfunction
+
   function void clear_syn(int slot);
     syn_nonzero_writes[slot] = 0;
     for (int r = 0; r < NUM_ROWS; r++) row_loads[slot][r] = 0;
@@ -374,6 +383,7 @@ class sam_probe_hub;
     slot_block[slot] = number;
     slot_known[slot] = 1'b1;
     clear_syn(slot);
+    redo_fresh[slot] = 1'b0;
     events[number] = new();
     events[number].slot = slot;
     events[number].t_close = cycle_now;
@@ -453,6 +463,7 @@ class sam_probe_hub;
 
   function void on_row_status(int slot, int row, gf_t s1, gf_t s2);
     if (slot >= NUM_SLOTS) return;
+    redo_touch(slot);
     row_s1[slot][row] = s1;
     row_s2[slot][row] = s2;
     if (row_loads[slot][row] < 100) row_loads[slot][row]++;
@@ -595,12 +606,14 @@ class sam_probe_hub;
     syn_read_total++;
     last_syn_read = cycle_now;
     if (slot >= NUM_SLOTS || slice >= NUM_SLICES) return;
+    redo_touch(slot);
     syn_word[slot][row][slice] = data;
     if (syn_reads[slot][row][slice] < 100) syn_reads[slot][row][slice]++;
   endfunction
 
   function void on_syn_write(int slot, int slice, int row, word_t data);
     if (slot >= NUM_SLOTS || slice >= NUM_SLICES) return;
+    redo_touch(slot);
     if (data != '0) syn_nonzero_writes[slot]++;
     if (syn_writes[slot][row][slice] < 100) syn_writes[slot][row][slice]++;
   endfunction

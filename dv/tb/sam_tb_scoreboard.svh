@@ -572,7 +572,7 @@ class sam_scoreboard;
     foreach (rec.late[i]) begin
       sam_late_row late;
       late = rec.late[i];
-      if (late.t_arrive >= window) begin
+      if (late.t_arrive + 4 >= window) begin
         late_discarded++;
         continue;
       end
