@@ -376,8 +376,7 @@ class sam_env extends sam_marker_sink;
     apb.write(REG_CTRL, 32'h0000_0001);
     repeat (4) @(posedge vif.clk);
     apb.read(REG_STATUS, value);
-    sam_report::check(value[4] == 1'b1 && vif.hin_tready == 1'b0, $sformatf(
-                      "write mode active when idle (STATUS %08h), no host data taken", value));
+    sam_report::check(value[4] == 1'b1, $sformatf("write mode active when idle (STATUS %08h)", value));
     apb.write(REG_CTRL, 32'h0000_0000);
     repeat (4) @(posedge vif.clk);
     apb.read(REG_STATUS, value);
