@@ -268,6 +268,24 @@ syndrome banks.
      - Discarded and counted (late row), whether or not the block still holds a
        slot
 
+The sequencer keeps blocks in open order in a queue of 16 entries, one for
+each slot-holding block and one for each drop record, from the opening until
+the descriptor is handed to the drain. The queue can fill only while the host
+stalls with all six slots held and flushes split the drops into separate
+records. While it is full, a block that opens is dropped even when a slot is
+free, and a drop that cannot join the open drop record starts a spill record
+outside the queue. Every later drop joins the spill record, across flushes,
+and no block is given a slot until the record has entered the queue at the
+first free entry. It is then sent in order like any other drop record, with
+the number of its first block and its count, so every block is still
+accounted for in order. The count of a drop record saturates at 65,535, and
+CNT_DROPPED still counts every dropped block.
+
+Preemption takes the block in the decoder only when no block that opened
+before it still holds a slot. A block that decodes behind a held block (see
+Rewritten rows) is therefore never preempted, and a re-decode of the oldest
+block can be.
+
 An early end is taken only at a pass boundary, before post-processing could
 start. The ended block's content equals the reference state after its h
 half-iterations. A block ended with all syndromes zero is still reported clean.
@@ -349,10 +367,26 @@ decoded again at most once. The staging rows of a block are released when its
 window closes without a re-decode, or when its re-decode's syndrome pass has
 copied them.
 
-Late rows of a dropped block are never staged, because it holds no slot. A block left undecoded (eps above 32) has ended failed and is held like
-any other failed block. When the window closes before the first decode has
-ended (by ingest, a flush or a mode change), the rows staged until then are
-kept, and the block is decoded again if that decode then ends failed.
+The following rules complete the ones above.
+
+* No window opens for a block that was filling when a flush was written (its
+  close follows the flush), for a block that closes while a mode change is
+  pending, or with HOLD = 0.
+* A window that closes before the decode ends does not hold the block. When
+  that decode ends failed and not early, its re-pass is requested at once,
+  because rows may have been staged before the close.
+* A re-pass takes the next free syndrome bank and the pass engine ahead of
+  the in-order syndrome pass, and a re-decode takes the decoder ahead of the
+  next in-order block. Neither interrupts a pass or a decode that has
+  started.
+* A held block whose re-pass replaced no row sends the descriptor of its
+  first decode, with REDECODED clear and a replaced count of 0.
+* CNT_REDECODED and IRQ REDECODED count a block when its second decode
+  starts.
+
+Late rows of a dropped block are never staged, because it holds no slot. A
+block left undecoded (eps above 32) has ended failed and is held like any
+other failed block.
 
 CNT_CLEAN, CNT_FAILED and CNT_EARLY count each block once, by the outcome in
 its descriptor, so a re-decoded block counts by its second decode.
@@ -782,7 +816,7 @@ registers are ignored.
      - STATUS
      - RO
      - 0x0000_000E
-     - [2:0] free slots, [3] IDLE (every slot free), [4] MODE_ACTIVE,
+     - [2:0] free slots, [3] IDLE (every slot free and no descriptor waiting for the drain), [4] MODE_ACTIVE,
        [12:8] queue level 0 to 16. Free slots and IDLE are those of the mode
        in force
    * - 0x028
@@ -982,3 +1016,8 @@ rewrites and staged rows are lost without a descriptor.
 No port accepts a transfer while ``rst_n`` is low: rd_tready, vfy_tready,
 hin_tready and pready are low, and hout_tvalid, sts_tvalid and wr_tvalid are
 low. Every port accepts a transfer in the first cycle after reset ends.
+
+Because the reset is synchronous, these values hold from the first rising
+edge of ``clk`` with ``rst_n`` low, even when every register starts unknown.
+From that edge on, every TVALID, TREADY and TLAST, pready, pslverr and irq is
+0 or 1 in every cycle, in reset and after it.
