@@ -13,11 +13,74 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/queuefull``
-     - The top-level scoreboard rejects drop records split by a flush
-       ("blocks dropped back to back are split"), although a flush completes
-       a record (Slots and order), so 15 of its checks fail. Every dropped
-       block is still accounted for in order.
+   * - ``top/cap2``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/cap3``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/dead4``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/dead5``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/dr1``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/eps33``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/flush``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/holdend``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/holdflush``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/holdslots``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/irqstorm``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/missing``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/preempt``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/rewrite``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/rowfix``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
+   * - ``top/throughput``
+     - Long. The same ``a_done_redo`` failure at its first failed block. With
+       it let through, every check passes: 48 failed blocks held, decoder
+       9,701 cycles per block at most.
+   * - ``top/stall32``
+     - The sequencer checker's ``a_done_redo`` fails at the first failed
+       block: the syndrome store keeps ``done_redo`` high in cycles without
+       ``done``. With that assertion let through, every check passes.
 
 Missed targets
 --------------
@@ -56,11 +119,6 @@ Features not built
        ``sam_top``. The encoder is not built. The ``vfy``, ``hin`` and ``wr``
        ports are held idle and MODE = write accepts no host data. Design
        review DR11 is open with it.
-   * - Rewritten rows on read (interface specification, Rewritten rows)
-     - Partly built. Ingest stages late rows and the syndrome store runs the
-       re-pass, both tested at unit level. The sequencer's hold and windows,
-       and the wiring of the staging and write-back ports in the top level,
-       are not in yet, so no top-level test covers them. Design review R3.
 
 Weaknesses
 ----------
@@ -103,6 +161,24 @@ Weaknesses
        to the buffer, or that the block's staging window stays closed during
        the copy. Both are the sequencer's to ensure (interface specification,
        Rewritten rows).
+   * - Staging prediction by observed times
+     - The top-level scoreboard closes a block's staging window at the
+       decode end and free-slot changes seen inside ``sam_top``, so a late
+       row within a few cycles of the close can be judged either way. The
+       tests keep their rows clear of it. The store's 64 rows are counted
+       over blocks already scored, and no top-level test fills the store.
+   * - Syndrome invariant moments
+     - The held syndromes are copied at the first job of each pass and at
+       the decode end, so a pass without jobs has no check of its own (the
+       next copy covers it). Corrections of the pass after a copy are told
+       from late ones of the pass before by kind (row or column), which
+       assumes a buffer correction never trails by a whole pass of its
+       kind. For a re-decoded block only the re-decode's syndrome pass words
+       are checked.
+   * - Cover points not hit
+     - No short test releases two columns in one vote step or stall-solves
+       on one column. Row pass starts are not checked in a clean block,
+       which has no row job.
    * - Staging store size
      - The 64 rows of 11 words sit in four 256 x 128 macros, one 16-word
        block per row, so 5 of every 16 words are unused. The fixed macro

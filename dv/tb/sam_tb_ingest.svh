@@ -72,6 +72,7 @@ class sam_ingest_model;
     end_windows(number, 1'b0);
     rec = new(number);
     rec.open_index = open_count++;
+    rec.flush_epoch = flushes;
     rec.cap = cap;
     rec.vote = vote;
     rec.t_open = cycle_now;

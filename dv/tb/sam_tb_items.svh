@@ -43,6 +43,7 @@ endclass
 class sam_block_rec;
   int unsigned number;
   int open_index;
+  int flush_epoch;
   int handle = -1;
   bit closed;
   bit dropped;

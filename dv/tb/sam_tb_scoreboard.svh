@@ -64,6 +64,7 @@ class sam_scoreboard;
   longint unsigned first_desc_time;
   longint unsigned last_desc_time;
   int drop_run_end = -1;
+  int drop_run_epoch;
 
   function new(sam_tb_cfg cfg, sam_ingest_model ingest, sam_host_sink host);
     this.cfg = cfg;
@@ -282,7 +283,8 @@ class sam_scoreboard;
         break;
       end
       rec = ingest.opened[next_open++];
-      if (i == 0 && rec.open_index == drop_run_end) begin
+      // a flush completes a drop record, so the next drop starts a record of its own
+      if (i == 0 && rec.open_index == drop_run_end && rec.flush_epoch == drop_run_epoch) begin
         sam_report::fail($sformatf(
                          "blocks dropped back to back are split over drop records (record of block %0d follows the previous one)",
                          first
@@ -307,6 +309,7 @@ class sam_scoreboard;
       end
     end
     drop_run_end = next_open > 0 ? ingest.opened[next_open-1].open_index + 1 : -1;
+    drop_run_epoch = next_open > 0 ? ingest.opened[next_open-1].flush_epoch : 0;
     sam_report::note($sformatf("drop record: %0d blocks from %0d", count, first));
   endfunction
 
