@@ -24,4 +24,5 @@
 ../../../rtl/csyn/sam_csyn_rowsyn_checker.sv
 ../../../rtl/csyn/sam_csyn_upd_checker.sv
 ../../../rtl/csyn/sam_csyn_job_checker.sv
+../../../rtl/csyn/sam_csyn_flow_checker.sv
 tb.sv
