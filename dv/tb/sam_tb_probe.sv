@@ -217,12 +217,12 @@ module sam_tb_probe
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
     function automatic word_t word(int slot, int row);
       case (slot)
-        0: return u_buf.g_bank[slice].u_bank.g_slot[0].u_ram.g_256x128.u_macro.mem[row];
-        1: return u_buf.g_bank[slice].u_bank.g_slot[1].u_ram.g_256x128.u_macro.mem[row];
-        2: return u_buf.g_bank[slice].u_bank.g_slot[2].u_ram.g_256x128.u_macro.mem[row];
-        3: return u_buf.g_bank[slice].u_bank.g_slot[3].u_ram.g_256x128.u_macro.mem[row];
-        4: return u_buf.g_bank[slice].u_bank.g_slot[4].u_ram.g_256x128.u_macro.mem[row];
-        default: return u_buf.g_bank[slice].u_bank.g_slot[5].u_ram.g_256x128.u_macro.mem[row];
+        0: return u_buf.g_bank[slice].u_bank.g_slot[0].u_ram.g_256x128.u_macro.u_model.mem[row];
+        1: return u_buf.g_bank[slice].u_bank.g_slot[1].u_ram.g_256x128.u_macro.u_model.mem[row];
+        2: return u_buf.g_bank[slice].u_bank.g_slot[2].u_ram.g_256x128.u_macro.u_model.mem[row];
+        3: return u_buf.g_bank[slice].u_bank.g_slot[3].u_ram.g_256x128.u_macro.u_model.mem[row];
+        4: return u_buf.g_bank[slice].u_bank.g_slot[4].u_ram.g_256x128.u_macro.u_model.mem[row];
+        default: return u_buf.g_bank[slice].u_bank.g_slot[5].u_ram.g_256x128.u_macro.u_model.mem[row];
       endcase
     endfunction
   end
@@ -259,8 +259,8 @@ module sam_tb_probe
     check.decode = hub.last_decode;
     flags = ctx_bank ? col_nz_bank1 : col_nz_bank0;
     for (int col = 0; col < NUM_COLS; col++) begin
-      entry = ctx_bank ? u_csyn.g_bank[1].u_ram.g_256x256.u_macro.mem[col] :
-          u_csyn.g_bank[0].u_ram.g_256x256.u_macro.mem[col];
+      entry = ctx_bank ? u_csyn.g_bank[1].u_ram.g_256x256.u_macro.u_model.mem[col] :
+          u_csyn.g_bank[0].u_ram.g_256x256.u_macro.u_model.mem[col];
       for (int j = 0; j < NUM_CSYN; j++) check.col_syn[col*NUM_CSYN+j] = flags[col] ? entry[j] : 8'h00;
     end
     for (int row = 0; row < NUM_ROWS; row++) begin
