@@ -8,79 +8,7 @@ runs in ``make test``, and its failure is reported but does not fail the run.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``top/cap2``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/cap3``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/dead4``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/dead5``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/dr1``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/eps33``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/flush``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/holdend``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/holdflush``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/holdslots``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/irqstorm``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/missing``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/preempt``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/rewrite``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/rowfix``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
-   * - ``top/throughput``
-     - Long. The same ``a_done_redo`` failure at its first failed block. With
-       it let through, every check passes: 48 failed blocks held, decoder
-       9,701 cycles per block at most.
-   * - ``top/stall32``
-     - The sequencer checker's ``a_done_redo`` fails at the first failed
-       block: the syndrome store keeps ``done_redo`` high in cycles without
-       ``done``. With that assertion let through, every check passes.
+No test is known to fail.
 
 Missed targets
 --------------
