@@ -384,6 +384,14 @@ The following rules complete the ones above.
 * CNT_REDECODED and IRQ REDECODED count a block when its second decode
   starts.
 
+Late rows of a dropped block are never staged, because it holds no slot. A
+block left undecoded (eps above 32) has ended failed and is held like any
+other failed block.
+
+CNT_CLEAN, CNT_FAILED and CNT_EARLY count each block once, by the outcome in
+its descriptor, so a re-decoded block counts by its second decode.
+CNT_ROW_CORR and CNT_COL_CORR count the bytes corrected by both decodes.
+
 Drain and descriptors
 ~~~~~~~~~~~~~~~~~~~~~
 

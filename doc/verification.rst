@@ -53,6 +53,10 @@ was ended early. It then compares the following.
      - Descriptor beats 0 and 1
    * - Open order and slot or drop outcome inside ingest
      - Ingest reference
+   * - Late rows staged, rows replaced, re-decode and its descriptor
+     - Staging rule replayed on the late rows, model re-decode (``sm_redecode``)
+   * - Held column and row syndromes at every pass start and decode end
+     - Syndromes recomputed from the buffer macros
 
 A passive probe bound into ``sam_top`` (``sam_tb_probe``) watches the internal
 interfaces that these checks need. It also keeps a cycle-by-cycle shadow of
@@ -62,6 +66,29 @@ BSQ_DATA0 to BSQ_DATA3 and CNT_QUEUE_OVF is compared with the shadow, and so is
 ``irq`` in every cycle. At the end of a test the counters, DEAD_TRACKS, STATUS,
 IRQ_STATUS and the queue are read and checked, and STATS_CLR must clear every
 counter.
+
+Late rows are kept with their block. When a block is scored, the
+scoreboard replays the staging rule of the interface specification on them:
+the window ends at the ingest, flush and mode events of the ingest reference,
+at the first decode's end when it was clean or early, and otherwise at HOLD
+cycles after that end or when fewer than two slots are free, whichever comes
+first. The rows staged in time go into the model, which then decodes the block
+again from its first-decode content with the non-exact rows replaced. The
+decode ends and free slots come from the probe, so a row that arrives within a
+few cycles of the window's end can be judged either way, and the tests keep
+their rows clear of it. The staging store's 64 rows are counted over the
+blocks already scored.
+
+The syndrome invariant is checked in every top-level test. At the first job
+of each pass and at each decode end the probe copies the held syndromes of the
+decoding block: the 175 column entries of its syndrome bank (zero where the
+bank's nonzero flag is clear) and the 256 entries of the row unit's working
+table. Once the buffer's correction queues have stayed empty for three
+cycles, it reads the slot from the buffer macros, takes out the corrections
+of the pass that followed the copy, recomputes every row and column syndrome
+in the model (``sm_syn_compare``) and compares them. The syndromes recomputed
+at the decode end also decide whether a block reported clean has every
+syndrome zero. ``+no_syn_check`` turns the check off, to measure its cost.
 
 Bound checkers run in every top-level test. ``dv/checkers`` holds the
 AXI4-Stream rules on all six streams, the APB4 rules and the block invariants
@@ -187,8 +214,32 @@ Top-level tests
      - Resets during the syndrome pass, the decode and the drain
    * - randinit
      - One-cycle reset from a random initial state
+   * - rewrite
+     - 40 bad rows on five tracks in three blocks, their exact copies sent
+       during the syndrome pass, during the first decode and after it ended
+       failed. Each block is decoded again and ends clean
+   * - rowfix
+     - First decode corrects 40 rows in one column, anchors it and fails on 40
+       bad rows. 30 of them are rewritten, and the re-decode ends clean
+   * - holdend
+     - Failed last block with no traffic after it, held until HOLD, then
+       decoded again. A failed block without rewritten rows held as long
+   * - holdflush
+     - Hold ended by a flush, and by a write of MODE, which takes effect once
+       the held block has drained
+   * - holdslots
+     - Host stalled, hold ended by fewer than two free slots
+   * - hold0
+     - HOLD = 0, late copies only counted and discarded
+   * - stagedclean
+     - Rows staged for blocks that end clean, no re-decode
+   * - linerate8
+     - Eight blocks of the line-rate correction run
    * - throughput
      - Long. 64 blocks, four dead tracks, one flipped bit per eight live rows
+   * - linerate
+     - Long. 64 blocks at line rate, four dead tracks and one flipped bit in
+       each of 28 live rows, every block clean with the data written
    * - activity
      - Long. 64 blocks at one flipped bit per 20 rows
    * - livetrack
@@ -469,6 +520,35 @@ stall0, stall24). The other points follow from how the stimulus is built.
    * - Row beat, APB setup and host TREADY in the first cycle after reset
      - First-cycle check, stream checkers
      - reset, resets
+   * - Late rows staged during the syndrome pass, during the first decode and
+       after it ended failed, each block decoded again
+     - Probe events at the moment of sending, descriptor REDECODED
+     - rewrite
+   * - Hold ended by HOLD, by a flush, by a MODE write and by free slots,
+       and HOLD = 0
+     - Re-decode pass against the window's close, hand-off time
+     - holdend, holdflush, holdslots, hold0
+   * - Rows staged for a block that ends clean
+     - CNT_STAGED, no re-decode
+     - stagedclean
+
+Every top-level test also samples the cover points below in covergroups of
+the probe, which ``make coverage`` records with Verilator's
+``--coverage-user``. Each test prints their hits in its figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+   * - ``cg_block``
+     - eps 0, 1 to 31, 32 and above 32. End converged, at the cap, by
+       preemption, by the deadline, undecoded, and dropped (one per drop
+       record). Extension row in error, and erased. Held block re-decoded
+   * - ``cg_open``
+     - Two blocks open in ingest at once
+   * - ``cg_vote``, ``cg_stall``
+     - Vote release and stall solve on one and on two columns
 
 Target measurements
 -------------------
@@ -502,6 +582,10 @@ fails when the target is missed.
    * - Live track at one flipped bit per row never declared dead
      - Tracks ever dead
      - ``make test-top-livetrack``
+   * - Line rate with four dead tracks and one flipped bit in each of 28 live
+       rows, every block clean with the data written
+     - Clean blocks, block close to end of half-iteration 2, decoder cycles
+     - ``make test-top-linerate``
 
 Coverage, proofs and mutants
 ----------------------------
@@ -659,18 +743,6 @@ Not covered
      - A slot is not visible at the ports. ``wovf`` shows that no row of the
        flagged block is sent after its flag and that every later row carries
        its own block's bytes, not which slot the next block took.
-   * - Rewritten rows on read
-     - Staging in ingest and the re-pass in the syndrome store are tested at
-       unit level only, against stand-ins of the sequencer. The planned
-       top-level test (design review R3) writes a block whose rows on five
-       tracks fail, sends their exact copies after the block has closed, and
-       expects the block to decode clean after its second syndrome pass.
-     - The sequencer's holds, re-passes and re-decodes are tested in unit
-       test seq only, against a testbench model of ingest and the syndrome
-       store. No top-level test yet. The planned test (design review R3)
-       writes a block whose rows on five tracks fail, sends their exact
-       copies after the block has closed, and expects the block to decode
-       clean after its second syndrome pass.
    * - Moment of an early end
      - The testbench takes PREEMPT and DEADLINE from the descriptor and checks
        the block at the reported h. It does not predict the pass boundary at

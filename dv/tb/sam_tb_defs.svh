@@ -33,6 +33,9 @@ localparam logic [11:0] REG_RETRY = 12'h07C;
 localparam logic [11:0] REG_VFY_TIMEOUT = 12'h080;
 localparam logic [11:0] REG_HOLD = 12'h084;
 localparam logic [11:0] REG_CNT_WR_BLOCKS = 12'h088;
+localparam logic [11:0] REG_CNT_RD_DISCARD = 12'h0A0;
+localparam logic [11:0] REG_CNT_STAGED = 12'h0A8;
+localparam logic [11:0] REG_CNT_REDECODED = 12'h0AC;
 localparam logic [11:0] REG_END = 12'h0B0;
 
 localparam logic [31:0] ID_VALUE = 32'h5341_4D01;
@@ -46,6 +49,23 @@ localparam int IRQ_PREEMPT = 3;
 localparam int IRQ_DEADLINE = 4;
 localparam int IRQ_ERASE_OFF = 5;
 localparam int IRQ_FAILED = 6;
+localparam int IRQ_FULL_REWRITE = 7;
+localparam int IRQ_HOST_ERR = 8;
+localparam int IRQ_REDECODED = 9;
+localparam int IRQ_BITS = 10;
+
+// how a block ended, for the cover points
+localparam int END_CONVERGED = 0;
+localparam int END_CAP = 1;
+localparam int END_PREEMPT = 2;
+localparam int END_DEADLINE = 3;
+localparam int END_UNDECODED = 4;
+localparam int END_DROPPED = 5;
+
+// moments of the syndrome invariant check
+localparam int SYN_CHECK_COLUMN = 0;
+localparam int SYN_CHECK_ROW = 1;
+localparam int SYN_CHECK_END = 2;
 
 // buffer words of a block
 localparam int DRAIN_WORDS = NUM_DATA_ROWS * NUM_SLICES;
