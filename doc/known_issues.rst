@@ -48,30 +48,24 @@ Missed targets
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
 
    * - Clock of 450 MHz after synthesis of the whole design
-     - Worst setup slack -190 ps before buffering (``make synth``, 467,639
-       cells), the synthesis tool's layout estimate meets 2,222 ps with
-       10 ps to spare
-     - The worst path runs from the mode register of the registers unit
-       (``u_csr.mode_active``, with fan-outs of 88 to 109 on its first three
-       gates) through 19 gates to the entry counts of the sequencer's order
-       queue (``u_seq.u_slots.entry_count_q``). No layout of the whole
-       design has been run, so closure is not yet shown.
+     - Worst setup slack before buffering -284 ps (``make synth``, 464,435
+       cells), and the synthesis tool's estimate of the layout meets 2,222 ps
+       with 0 ps to spare. Earlier runs this session gave -142 ps and -190 ps
+     - The worst path of the last run is inside the Chien unit, from
+       ``u_chf.out_col`` (an unbuffered fan-out of 38) to ``u_chf.out_value``.
+       The same unit alone has +327 ps, so the figure is dominated by the
+       fan-out estimate before repair. The sequencer's status hand-off
+       (-183 ps before this session) was moved onto registers and the mode
+       register's fan-out was taken off the block-open path of ingest. No
+       layout of the whole design has been run, so closure is not shown.
 
 Features not built
 ------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - State
-   * - Write path: encoder (sam_enc), and the formatter (sam_fmt) at the top
-       level
-     - The formatter (track distributor, verify checker, rewrite queue) is
-       built and passes unit test ``fmt``, but it is not yet connected in
-       ``sam_top``. The encoder is not built. The ``vfy``, ``hin`` and ``wr``
-       ports are held idle and MODE = write accepts no host data. Design
-       review DR11 is open with it.
+Every unit and feature of the requirements is built and tested at the top
+level. The later work the requirements name (per-byte reliability erasures,
+combining two reads, two blocks decoded at once, C2 syndromes at ingest and
+error histograms) is not started.
 
 Weaknesses
 ----------

@@ -146,6 +146,9 @@ module sam_fmt_table
   blk_t                           s1_block;
   logic                           s2_valid;
   slot_t                          s2_slot;
+  logic                           s2_held;
+  logic                           s2_same_block;
+  logic                           s2_closed;
   row_t                           s2_row;
   blk_t                           s2_block;
   logic                           s2_forward;
@@ -324,7 +327,7 @@ module sam_fmt_table
     s2_block <= s1_block;
     s2_forward <= pend_valid && pend_slot == s1_slot && pend_row == s1_row;
     s2_forward_count <= pend_count;
-    s2_rewritten <= rewritten[s1_slot][s1_row];
+    s2_rewritten <= rewritten[slot_index(s1_slot)][s1_row];
   end
 
   // The count of a sent rewrite is written when no decision reads the RAM.
@@ -366,7 +369,10 @@ module sam_fmt_table
   end
 
   assign s2_count = s2_forward ? s2_forward_count : (s2_rewritten ? ram_rdata : '0);
-  assign s2_live = s2_valid && held[s2_slot] && block_of[s2_slot] == s2_block && !closed[s2_slot];
+  assign s2_held = held[slot_index(s2_slot)];
+  assign s2_same_block = block_of[slot_index(s2_slot)] == s2_block;
+  assign s2_closed = closed[slot_index(s2_slot)];
+  assign s2_live = s2_valid && s2_held && s2_same_block && !s2_closed;
   assign s2_retry = s2_live && s2_count >= cfg_retry_limit;
   assign s2_overflow = s2_live && !s2_retry && rwq_full;
 
@@ -402,7 +408,7 @@ module sam_fmt_table
       flag_slot = s2_slot;
       flag_reason.retry = s2_retry;
       flag_reason.overflow = s2_overflow;
-      flag_reason.deadline = expired_any && expired[s2_slot];
+      flag_reason.deadline = expired_any && expired[slot_index(s2_slot)];
     end else if (expired_any) begin
       flag_now = 1'b1;
       flag_slot = expired_slot;
