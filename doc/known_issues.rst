@@ -104,16 +104,14 @@ Weaknesses
        the queue full and flag its block OVERFLOW with fewer than 64 live
        entries. The rule is stated in the interface specification (Rewrite
        queue).
-   * - Formatter slot table reads past its six entries
-     - The slot table of the formatter reads its six-entry arrays
-       (``block_of``, ``done``, ``flagged``, ``rewritten`` and 14 more) with
-       a three-bit slot index. Synthesis warns that such a read gives an
-       unknown value in simulation and any value in the netlist, and the
+   * - Equivalence of the routed formatter
+     - The formatter's slot tables were read with a three-bit slot index into
+       six entries, which gives an unknown value in simulation, and the
        equivalence check of the routed formatter found no answer in 35
-       minutes. When those unknown reads may take any value, the same check
-       proves the unit equal in under five minutes, but that claim is too
-       weak to count. Arrays of eight entries or a clamped index would
-       remove the unknown.
+       minutes. Every such read now uses a clamped index, and the synthesis
+       lint reports no such read. The layout and equivalence of the formatter
+       were not run again after the change, unless the layout row below says
+       so.
    * - Verify row of a row not yet sent
      - The verify checker takes a row of a held block without checking that
        the row has been sent. An exact copy of a row of the block being
