@@ -19,7 +19,7 @@ COV_TB_MODEL_C := $(filter-out %_selftest.c,$(wildcard $(ROOT)/dv/model/*.c))
 
 # short top-level tests and every unit test, top level first since it builds longest
 COV_UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
-COV_TOP_TESTS := $(sort $(basename $(notdir $(shell grep -L -e '+long' dv/tests/*.test 2>/dev/null))))
+COV_TOP_TESTS := $(sort $(basename $(notdir $(shell grep -L -w -e '+long' dv/tests/*.test 2>/dev/null))))
 COV_RUNS := $(addprefix top-,$(COV_TOP_TESTS)) $(addprefix unit-,$(COV_UNIT_TESTS))
 
 .PHONY: coverage coverage-runs coverage-force

@@ -12,7 +12,7 @@ TB_LIBS := $(addprefix -y ,$(filter-out rtl/pkg/ rtl/if/ rtl/top/,$(sort $(dir $
 TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # tests whose plusargs carry +long run only with LONG=1 or through test-top-long
-TOP_TESTS_LONG := $(sort $(basename $(notdir $(shell grep -l -e '+long' dv/tests/*.test 2>/dev/null))))
+TOP_TESTS_LONG := $(sort $(basename $(notdir $(shell grep -l -w -e '+long' dv/tests/*.test 2>/dev/null))))
 ifneq ($(LONG),1)
 TOP_TESTS := $(filter-out $(TOP_TESTS_LONG),$(TOP_TESTS))
 endif
