@@ -4,13 +4,47 @@ set -u
 kind=$1
 shift
 root=$(cd "$(dirname "$0")/.." && pwd)
+jobs=${JOBS:-$(nproc)}
+logs=$(mktemp -d)
+trap 'rm -rf "$logs"' EXIT
+
+# run one test into its own log, and leave its verdict beside it
+run_one() {
+  local name=$1 target
+  if [ "$kind" = units ]; then target="test-unit-$name"; else target="test-top-$name"; fi
+  if make -C "$root" --no-print-directory "$target" > "$logs/$name.log" 2>&1; then
+    echo pass > "$logs/$name.verdict"
+  else
+    echo fail > "$logs/$name.verdict"
+  fi
+}
+
+# Top-level tests share one testbench build, so build it once and run the tests side by side.
+# Unit tests each build their own testbench with every core, so they run one at a time.
+if [ "$kind" = top ] && [ "$#" -gt 0 ]; then
+  echo "== $kind: building the testbench"
+  make -C "$root" --no-print-directory tb-build || { echo "$kind: 0 passed, $# failed"; exit 1; }
+  echo "== $kind: running $# tests, $jobs at a time"
+  running=0
+  for name in "$@"; do
+    run_one "$name" &
+    running=$((running + 1))
+    if [ "$running" -ge "$jobs" ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+  done
+  wait
+fi
+
 passed=0
 failed=0
 xfailed=0
 for name in "$@"; do
-  if [ "$kind" = units ]; then target="test-unit-$name"; else target="test-top-$name"; fi
   echo "== $kind/$name"
-  if make -C "$root" --no-print-directory "$target"; then
+  [ "$kind" = top ] || run_one "$name"
+  cat "$logs/$name.log"
+  if [ "$(cat "$logs/$name.verdict")" = pass ]; then
     passed=$((passed + 1))
     echo "== $kind/$name: PASS"
   elif python3 "$root/scripts/known_issues.py" --has "$kind/$name"; then

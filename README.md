@@ -8,8 +8,12 @@ changes, the binary-image filter, post-processing for miscorrections and stall
 patterns, and a dead-track detector. The RTL is hand-written SystemVerilog.
 
 ```
+ hin ──► sam_enc ──rows──► sam_fmt ◄── vfy
+                            │  ▲ │
+                 row copies │  │ └──► wr, write descriptors to sam_out
+                            ▼  │ rewrite reads
  rd ──► sam_ing ──rows──► sam_buf (6 slots x 11 banks) ◄──────corrections──────┐
-          │   │               │    ▲                                          │
+          │   │   staged rows │    ▲                                          │
           │   └─row status─┐  │    └─reads── sam_out ──► hout, sts            │
           ▼                │  ▼                                               │
        sam_dtd             │ sam_csyn ──column jobs──► sam_kes (2 solvers)    │
@@ -18,7 +22,7 @@ patterns, and a dead-track detector. The RTL is hand-written SystemVerilog.
                       │  ▲         │                   sam_chf ──────────────┤
                       ▼  │         │                       │                  │
                      sam_row ──────┴───────────────────────┘──────────────────┘
- APB ──► sam_csr (configuration, block-status queue, counters, irq)
+ APB ──► sam_csr (configuration, modes, block-status queue, counters, irq)
 ```
 
 ## Features on main
@@ -34,12 +38,17 @@ patterns, and a dead-track detector. The RTL is hand-written SystemVerilog.
   descriptor per block.
 - Dead-track detection with hysteresis, and erasure decoding of dead tracks
   and missing rows.
+- Write path: the encoder (C1 parity on the fly, C2 parity from 175 column
+  states in banked macros, host framing checks), the track distributor on
+  the write channel, the read-while-write verify checker, the 64-row rewrite
+  queue with retry limits, verify windows and timeouts, full-rewrite flags
+  and a write descriptor per block. Read and write modes change only when
+  both paths are idle.
+- Rewritten rows on read: exact late rows of a closed block are staged
+  outside its slot, and a block that ends failed is held and decoded again
+  from its corrected content with the rewritten rows in place.
 - APB4 registers with a 16-entry block-status queue, counters and an
   interrupt. The register header is `include/sam_regs.h`.
-
-Not built yet: the write path (encoder, track distributor, read-while-write
-verifier and rewrite queue). Its ports (`vfy_*`, `hin_*`, `wr_*`) are held
-idle, with TREADY and TVALID low. See `doc/known_issues.rst`.
 
 ## Layout
 
