@@ -104,14 +104,6 @@ Weaknesses
        the queue full and flag its block OVERFLOW with fewer than 64 live
        entries. The rule is stated in the interface specification (Rewrite
        queue).
-   * - Equivalence of the routed formatter
-     - The formatter's slot tables were read with a three-bit slot index into
-       six entries, which gives an unknown value in simulation, and the
-       equivalence check of the routed formatter found no answer in 35
-       minutes. Every such read now uses a clamped index, and the synthesis
-       lint reports no such read. The layout and equivalence of the formatter
-       were not run again after the change, unless the layout row below says
-       so.
    * - Verify row of a row not yet sent
      - The verify checker takes a row of a held block without checking that
        the row has been sent. An exact copy of a row of the block being
@@ -208,10 +200,11 @@ Checks outside CI or incomplete
        net, with positive setup slack at the slow corner and positive hold
        slack at the fast corner (fast-corner hold 6.4 ps on ``fmt``, 8.0 ps
        on ``csyn``, 11.3 ps on ``ing``, 12.1 ps on ``seq``, 19.3 ps on
-       ``csr``). Eleven routed netlists were proved equal to their RTL. The
-       formatter's check ended without an answer after 35 minutes, so
-       ``make pnr-unit-fmt`` fails (see the formatter's slot table reads
-       below). Cross-unit paths are timed only against the port budgets of
+       ``csr``). All twelve routed netlists were proved equal to their RTL.
+       The formatter's first check ended without an answer after 35 minutes,
+       and after its slot indexes were clamped ``make pnr-unit-fmt`` passed
+       (50,833 cells, setup +610.5 ps at the slow corner, hold +6.4 ps at
+       the fast corner, equivalence proved). Cross-unit paths are timed only against the port budgets of
        the SDC, because no layout of the whole design has been done.
    * - Gate level
      - ``make gl-test`` and ``make gl-xreset`` run the whole-design netlist

@@ -97,18 +97,16 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.8% of lines, 99.0% of branches, 16 waived points | 90% | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps): 467,639 cells, with 64,747 um2 of standard cells and 160,119 um2 in 108
-RAM macros. The worst setup slack before buffering is -190 ps, on a path from
-the mode register of the registers unit to the entry counts of the
-sequencer's order queue, and the synthesis tool's estimate of the layout meets
-the clock with 10 ps to spare. No layout of the whole design has been run.
-The layout runs unit by unit from one config and SDC (`make pnr`, outside
-CI): all twelve units routed with no DRC error, positive setup slack at the
-slow corner and positive hold slack at the fast corner, and eleven routed
-netlists were proved equal to their RTL. The seven units unchanged since
-their last layout were not run again. The formatter's equivalence check
-found no answer, as `doc/known_issues.rst` describes. See `tools/README.rst`
-for the tools behind each target.
+ps): 464,435 cells, 224,579 um2 with the 108 RAM macros. The worst setup slack
+before buffering is -284 ps, inside the Chien unit on an unbuffered fan-out of
+38, and the synthesis tool's estimate of the layout meets the clock with 0 ps
+to spare. This misses the requirement of no negative slack, and no layout of
+the whole design has been run (`doc/known_issues.rst`). The layout runs unit
+by unit from one config and SDC (`make pnr`, outside CI), because the whole
+design is far past 40,000 cells: all twelve units routed with no DRC error,
+positive setup slack at the slow corner and positive hold slack at the fast
+corner, and every routed netlist was proved equal to its RTL. See
+`tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
 failed and some end clean with wrong bytes, because live rows with two flipped
