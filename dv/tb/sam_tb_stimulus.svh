@@ -175,6 +175,15 @@ class sam_stimulus;
       void'(sm_ch_miscorrect(handle, col, ~live_tracks, 0, index % 2));
     end
 
+    // two planted miscorrections on disjoint track halves, so no row carries both
+    if (cfg.miscorrect_two) begin
+      col   = sam_rand::range(0, NUM_COLS - 1);
+      other = (col + sam_rand::range(1, NUM_COLS - 1)) % NUM_COLS;
+      if (sm_ch_miscorrect(handle, col, ~live_tracks | 32'hffff_0000, 0, 0) == 0 ||
+          sm_ch_miscorrect(handle, other, ~live_tracks | 32'h0000_ffff, 0, 0) == 0)
+        $fatal(1, "miscorrection refused");
+    end
+
     // live row with two errors
     if (cfg.dr1) begin
       sam_rand::pick_rows(1, 0, EXT_ROW - 1, ~live_tracks, rows);
