@@ -130,8 +130,7 @@ Weaknesses
        kind. For a re-decoded block only the re-decode's syndrome pass words
        are checked.
    * - Cover points not hit
-     - No short test releases two columns in one vote step or stall-solves
-       on one column. Row pass starts are not checked in a clean block,
+     - No short test stall-solves on one column. Row pass starts are not checked in a clean block,
        which has no row job.
    * - Staging store size
      - The 64 rows of 11 words sit in four 256 x 128 macros, one 16-word

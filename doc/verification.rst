@@ -163,6 +163,9 @@ Top-level tests
      - 2 x 2 pattern at eps 32 ends failed
    * - miscorrect
      - Planted C2 miscorrection undone by the vote
+   * - vote2
+     - Two planted C2 miscorrections, on disjoint halves of the tracks, both
+       released in one vote step
    * - cap2, cap3
      - Decode stopped at a cap of 2 and 3
    * - dead4
@@ -495,7 +498,7 @@ stall0, stall24). The other points follow from how the stimulus is built.
      - row255
    * - Vote step and stall step
      - Descriptor post-processing rounds
-     - miscorrect, stall0, stall24
+     - miscorrect, vote2, stall0, stall24
    * - CAP, DEADLINE and PREEMPT ends
      - Descriptor, model decode with ``stop_h``
      - cap2, deadline, preempt
