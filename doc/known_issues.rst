@@ -154,19 +154,17 @@ Checks outside CI or incomplete
    * - Check
      - State
    * - Mutants
-     - ``make mutants`` runs in CI over the ten read-path units and fails
-       today. The last run killed 27 of the 30 rows. M12 (register read of an
-       unmapped address) and M19 (syndrome store update flag) survive until
-       the register and syndrome unit tests check those cases. M17 (buffer
-       drain word default) survives and is waived, because no legal request
-       reaches the default: ``make mutant-equiv-M17`` proves the mutant
-       equal to the product for requests that keep the buffer's port rules.
+     - ``make mutants`` runs in CI over the twelve units and their 34 rows.
+       The last run killed 33. M17 (buffer drain word default) survives and
+       is waived, because no legal request reaches the default:
+       ``make mutant-equiv-M17`` proves the mutant equal to the product for
+       requests that keep the buffer's port rules. M10 and M36 left the table
+       because their lines are gone, so the registers and the formatter have
+       two rows each.
    * - Mutant run time
-     - The last run, with an empty compiler cache, took 478 s on 8 workers
-       and 30 minutes of CPU time, on a machine that other builds loaded to
-       a load average near 25. From the CPU time, an idle machine should
-       take about 4 to 5 minutes on 8 cores and about 15 on 2. This is an
-       estimate, not a measurement on an idle machine.
+     - The last full run took 550 s on 3 workers while coverage and the
+       proofs ran beside it. An earlier run of 30 rows took 478 s on 8
+       workers on a loaded machine.
    * - Formal
      - ``make formal`` runs six proofs in CI. The solver handshake is proved
        by induction. The others are bounded, because induction and PDR did
