@@ -129,9 +129,14 @@ Weaknesses
        assumes a buffer correction never trails by a whole pass of its
        kind. For a re-decoded block only the re-decode's syndrome pass words
        are checked.
-   * - Cover points not hit
-     - No short test stall-solves on one column. Row pass starts are not checked in a clean block,
-       which has no row job.
+   * - Cover points
+     - ``make coverage`` reports the probe's covergroups (eps of each block,
+       end reasons, vote and stall on one and two columns, extension row in
+       error and erased, two open blocks, a held block re-decoded), and every
+       bin is hit. The write path's points (rewrite queue empty, full and
+       overflowing, a mode change with traffic) and the interrupt causes are
+       checked by the tests' own expectations, not yet as covergroups. Row
+       pass starts are not checked in a clean block, which has no row job.
    * - Staging store size
      - The 64 rows of 11 words sit in four 256 x 128 macros, one 16-word
        block per row, so 5 of every 16 words are unused. The fixed macro
