@@ -171,8 +171,9 @@ Checks outside CI or incomplete
        proofs ran beside it. An earlier run of 30 rows took 478 s on 8
        workers on a loaded machine.
    * - Formal
-     - ``make formal`` runs six proofs in CI. The solver handshake is proved
-       by induction. The others are bounded, because induction and PDR did
+     - ``make formal`` runs seven proofs and the M17 equivalence in CI, and
+       all passed in the last run. The solver handshake and the port owners
+       are proved by induction. The others are bounded, because induction and PDR did
        not close: the buffer correction engine (12 cycles), the sequencer's
        order queue (20 cycles, every held slot owned by exactly one queued
        block, pointers in order, at most 16 entries, no slot offered without
@@ -182,9 +183,10 @@ Checks outside CI or incomplete
        which reaches neither a full queue nor the pointer wrap). Progress
        within a bound has no proof.
    * - Formal run time
-     - ``make formal`` took 7 min 49 s and 13 min 56 s in two runs with the
-       proofs side by side on the loaded machine, over the 5 minutes aimed
-       at. The buffer correction proof takes almost all of it.
+     - The last ``make formal`` took 17 min 30 s with the proofs side by side
+       on a machine loaded by coverage and mutant runs, over the 5 minutes
+       aimed at. The sequencer's order-queue proof (depth 20) and the buffer
+       correction proof take almost all of it.
    * - Formal proofs of the write path
      - ``port_owner`` is proved by induction. ``fmt_rwq`` is bounded at 10
        cycles because induction over the 64 entries did not close in 6
