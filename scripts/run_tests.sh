@@ -19,6 +19,13 @@ run_one() {
   fi
 }
 
+# run one test in the foreground, its progress shown as it runs
+run_shown() {
+  local name=$1
+  make -C "$root" --no-print-directory "test-unit-$name" 2>&1 | tee "$logs/$name.log"
+  if [ "${PIPESTATUS[0]}" -eq 0 ]; then echo pass; else echo fail; fi > "$logs/$name.verdict"
+}
+
 # Top-level tests share one testbench build, so build it once and run the tests side by side.
 # Unit tests each build their own testbench with every core, so they run one at a time.
 if [ "$kind" = top ] && [ "$#" -gt 0 ]; then
@@ -42,8 +49,7 @@ failed=0
 xfailed=0
 for name in "$@"; do
   echo "== $kind/$name"
-  [ "$kind" = top ] || run_one "$name"
-  cat "$logs/$name.log"
+  if [ "$kind" = top ]; then cat "$logs/$name.log"; else run_shown "$name"; fi
   if [ "$(cat "$logs/$name.verdict")" = pass ]; then
     passed=$((passed + 1))
     echo "== $kind/$name: PASS"
