@@ -571,11 +571,15 @@ and counted in CNT_VFY_DISCARD. Otherwise the outcome is:
      - Counted in CNT_VFY_BAD and the block's VFY_BAD count. The row is
        queued for rewrite unless it is already queued
 
-The verify window of a written block closes when the first verify row of a
-block at least two numbers above it is seen, and again each time VFY_TIMEOUT
-cycles pass after the last row of the block was sent (new or rewritten). At
-each close, every row of the block that is neither verified exact nor queued
-is queued and counted as verified bad. A lost verify row is therefore
+The verify window of a written block closes when the first verify row is
+seen of a block written at least two blocks after it, and again each time
+VFY_TIMEOUT cycles pass after the last row of the block was sent (new or
+rewritten). Blocks are counted in the order in which the encoder started them,
+whatever their numbers, so a write to WR_BLOCK that skips numbers does not
+close a window early. At each close, every row of the block that is neither
+verified exact nor queued at that cycle is queued and counted as verified bad.
+The queue entries of one close may enter the queue over later cycles, but a
+verify row of such a row that arrives after the close finds it queued. A lost verify row is therefore
 rewritten rather than waited for, and DEADLINE = 0 cannot hang the write
 path.
 
