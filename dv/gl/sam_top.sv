@@ -200,8 +200,27 @@ module sam_top
       "irq"
   };
 
+  // compared payloads
+  typedef enum int {
+    PORT_CONTROLS,
+    PORT_WR,
+    PORT_HOUT,
+    PORT_STS,
+    PORT_APB,
+    NUM_PORTS
+  } port_e;
+
+  localparam string PORT_NAMES[NUM_PORTS] = '{
+      "control outputs",
+      "wr payload",
+      "hout payload",
+      "sts_tdata",
+      "prdata"
+  };
+
   control_vec_t gate_controls;
   control_vec_t rtl_controls;
+  control_vec_t unknown_last = '0;
   int reset_edges = 0;
   longint unsigned cycles_compared;
   longint unsigned cycles_checked;
@@ -210,6 +229,11 @@ module sam_top
   int unknown_cycles;
   int unknown_in_reset;
   int not_low_in_reset;
+  longint unsigned unknown_count[NUM_CONTROLS];
+  longint unsigned unknown_first[NUM_CONTROLS];
+  longint unsigned port_compared[NUM_PORTS];
+  longint unsigned port_mismatches[NUM_PORTS];
+  longint unsigned port_first_mismatch[NUM_PORTS];
 
   assign gate_controls = {
     irq,
@@ -251,21 +275,49 @@ module sam_top
     return count;
   endfunction
 
-  function automatic string unknown_names(control_vec_t controls, control_vec_t select);
+  function automatic control_vec_t unknown_bits(control_vec_t controls);
+    control_vec_t bits;
+    for (int i = 0; i < NUM_CONTROLS; i++) bits[i] = $isunknown(controls[i]);
+    return bits;
+  endfunction
+
+  function automatic string control_names(control_vec_t select);
     string text;
     text = "";
     for (int i = 0; i < NUM_CONTROLS; i++) begin
-      if (select[i] && $isunknown(controls[i])) text = {text, " ", CONTROL_NAMES[i]};
+      if (select[i]) text = {text, " ", CONTROL_NAMES[i]};
     end
     return text;
   endfunction
 
-  function automatic void compare(string name, logic [255:0] gates, logic [255:0] rtl, int width);
+  function automatic void compare(port_e port, logic [255:0] gates, logic [255:0] rtl, int width);
     logic [255:0] mask;
+    port_compared[port]++;
     if (differing(gates, rtl, width) == 0) return;
     mismatches++;
+    if (port_mismatches[port] == 0) port_first_mismatch[port] = cycles_compared;
+    port_mismatches[port]++;
     mask = (256'(1) << width) - 256'(1);
-    fail($sformatf("gates: %s is %0h, the RTL gives %0h", name, gates & mask, rtl & mask));
+    gates &= mask;
+    rtl &= mask;
+    fail($sformatf("gates: %s is %0h, the RTL gives %0h", PORT_NAMES[port], gates, rtl));
+  endfunction
+
+  // Count every cycle with an unknown control output, but report only a change of the unknown
+  // set. A control that stays unknown would otherwise fill the failure print limit by itself.
+  function automatic void check_known(string phase);
+    control_vec_t unknown;
+    unknown = unknown_bits(gate_controls);
+    for (int i = 0; i < NUM_CONTROLS; i++) begin
+      if (unknown[i]) begin
+        if (unknown_count[i] == 0) unknown_first[i] = cycles_compared;
+        unknown_count[i]++;
+      end
+    end
+    if (unknown != '0 && unknown != unknown_last) begin
+      fail($sformatf("gates: unknown %s:%s", phase, control_names(unknown)));
+    end
+    unknown_last = unknown;
   endfunction
 
   // count reset edges, which the checks below wait for
@@ -278,9 +330,9 @@ module sam_top
   always @(negedge clk) begin
     if (reset_edges > 0 && rst_n === 1'b0) begin
       reset_cycles_checked++;
+      check_known("in reset");
       if ($isunknown(gate_controls)) begin
         unknown_in_reset++;
-        fail($sformatf("gates: unknown in reset:%s", unknown_names(gate_controls, '1)));
       end else if ((gate_controls & LOW_IN_RESET) != '0) begin
         not_low_in_reset++;
         fail($sformatf(
@@ -288,26 +340,23 @@ module sam_top
       end
     end else if (reset_edges > 0 && rst_n === 1'b1) begin
       cycles_checked++;
-      if ($isunknown(gate_controls)) begin
-        unknown_cycles++;
-        fail($sformatf("gates: unknown out of reset:%s", unknown_names(gate_controls, '1)));
-      end
+      check_known("out of reset");
+      if ($isunknown(gate_controls)) unknown_cycles++;
     end
 
     // every output against the RTL copy, payloads while their valid is high
     if (reset_edges > 0) begin
-      cycles_compared++;
-      compare("control outputs", 256'(gate_controls), 256'(rtl_controls), NUM_CONTROLS);
+      compare(PORT_CONTROLS, 256'(gate_controls), 256'(rtl_controls), NUM_CONTROLS);
       if (rtl_wr_tvalid === 1'b1) begin
-        compare("wr payload", {wr_tuser, wr_tkeep, wr_tdata}, {
-                rtl_wr_tuser, rtl_wr_tkeep, rtl_wr_tdata}, TUSER_W + 16 + 128);
+        compare(PORT_WR, {wr_tuser, wr_tkeep, wr_tdata}, {rtl_wr_tuser, rtl_wr_tkeep, rtl_wr_tdata},
+                TUSER_W + 16 + 128);
       end
       if (rtl_hout_tvalid === 1'b1) begin
-        compare("hout payload", {hout_tkeep, hout_tdata}, {rtl_hout_tkeep, rtl_hout_tdata},
-                16 + 128);
+        compare(PORT_HOUT, {hout_tkeep, hout_tdata}, {rtl_hout_tkeep, rtl_hout_tdata}, 16 + 128);
       end
-      if (rtl_sts_tvalid === 1'b1) compare("sts_tdata", 256'(sts_tdata), 256'(rtl_sts_tdata), 64);
-      if (psel === 1'b1 && penable === 1'b1) compare("prdata", 256'(prdata), 256'(rtl_prdata), 32);
+      if (rtl_sts_tvalid === 1'b1) compare(PORT_STS, 256'(sts_tdata), 256'(rtl_sts_tdata), 64);
+      if (psel === 1'b1 && penable === 1'b1) compare(PORT_APB, 256'(prdata), 256'(rtl_prdata), 32);
+      cycles_compared++;
     end
   end
 
@@ -315,6 +364,19 @@ module sam_top
     $display(
         "gates: %0d reset cycles and %0d cycles out of reset checked, %0d with an unknown control output, %0d in reset not low",
         reset_cycles_checked, cycles_checked, unknown_in_reset + unknown_cycles, not_low_in_reset);
+    for (int i = 0; i < NUM_CONTROLS; i++) begin
+      if (unknown_count[i] != 0) begin
+        $display("gates: %s unknown in %0d cycles, first in cycle %0d after the first reset edge",
+                 CONTROL_NAMES[i], unknown_count[i], unknown_first[i]);
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      string first;
+      first = port_mismatches[port] == 0 ? "" :
+          $sformatf(", first in cycle %0d", port_first_mismatch[port]);
+      $display("gates: %s compared in %0d cycles, %0d differ%s", PORT_NAMES[port],
+               port_compared[port], port_mismatches[port], first);
+    end
     $display("gates: %0d cycles compared with the RTL, %0d mismatches", cycles_compared,
              mismatches);
   end
