@@ -25,7 +25,7 @@ SLOW_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
 MACRO_LIBS = $(foreach macro,$(RAM_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-.PHONY: elab synth pnr tools-check gl-test gl-xreset
+.PHONY: elab synth pnr tools-check gl-test gl-xreset gl-test-write gl-test-mode
 
 # whole-design lint for latches, loops and bad drivers
 elab:
@@ -66,6 +66,10 @@ GL_TEST ?= clean
 GL_BLOCKS ?= 2
 GL_SEED ?= 1
 GL_XRESET_ARGS ?= +seed=5 +blocks=0 +regs +hout_ready=100 +sts_ready=100
+GL_WRITE_TEST ?= wrewrite
+GL_WRITE_BLOCKS ?= 2
+GL_MODE_TEST ?= wmode
+GL_MODE_BLOCKS ?= 2
 GL_LISTS = $(GL_WRAPPER) $(RTL_F) $(MODELS_F) rtl/sam_checkers.f dv/tb/tb.f dv/model $(GL_SEED)
 
 # netlist again only when the design or the synthesis settings change
@@ -77,6 +81,18 @@ gl-test: $(GL_NETLIST)
 	@test -f dv/tests/$(GL_TEST).test || { echo "gl-test: no test dv/tests/$(GL_TEST).test"; exit 1; }
 	@bash tools/gl.sh gl-test $(GL_NETLIST) $(GL_DIR)/test "$(GL_CELL_DIR)" $(TOP) $(GL_LISTS) \
 	  +test=gl-$(GL_TEST) $$(sed 's/+blocks=[0-9]*//' dv/tests/$(GL_TEST).test) +blocks=$(GL_BLOCKS)
+
+# write mode: encoder, formatter, verify checker and rewrites
+gl-test-write: $(GL_NETLIST)
+	@test -f dv/tests/$(GL_WRITE_TEST).test || { echo "gl-test-write: no test dv/tests/$(GL_WRITE_TEST).test"; exit 1; }
+	@bash tools/gl.sh gl-test-write $(GL_NETLIST) $(GL_DIR)/$(GL_WRITE_TEST) "$(GL_CELL_DIR)" $(TOP) $(GL_LISTS) \
+	  +test=gl-$(GL_WRITE_TEST) $$(sed 's/+blocks=[0-9]*//' dv/tests/$(GL_WRITE_TEST).test) +blocks=$(GL_WRITE_BLOCKS)
+
+# read, write and read again, with the written blocks read back
+gl-test-mode: $(GL_NETLIST)
+	@test -f dv/tests/$(GL_MODE_TEST).test || { echo "gl-test-mode: no test dv/tests/$(GL_MODE_TEST).test"; exit 1; }
+	@bash tools/gl.sh gl-test-mode $(GL_NETLIST) $(GL_DIR)/$(GL_MODE_TEST) "$(GL_CELL_DIR)" $(TOP) $(GL_LISTS) \
+	  +test=gl-$(GL_MODE_TEST) $$(sed 's/+blocks=[0-9]*//' dv/tests/$(GL_MODE_TEST).test) +blocks=$(GL_MODE_BLOCKS)
 
 # the netlist from unknown registers through reset, with the register checks and no traffic
 gl-xreset: $(GL_NETLIST)
