@@ -32,6 +32,16 @@ Failing tests
        32 and 30). The close appears to reach the rows over many cycles
        rather than at once. Fewer rewrites are harmless, but the counts
        differ from the specification.
+   * - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
+       ``make gl-test-mode`` (outside CI)
+     - ``wr_tlast`` is unknown from the first reset edge until the
+       formatter has written the output queue entry under its read pointer,
+       in the RTL and the netlist alike: in every cycle until the first
+       write beat, which is every cycle of a read-only run and 89 cycles in
+       a run that starts in write mode. The Reset section of the
+       interface specification requires every TLAST to be 0 or 1 in every
+       cycle. The queue entries are not reset and ``wr_tlast`` is not
+       qualified by ``wr_tvalid``. Every other check of these runs passes.
 
 Missed targets
 --------------
@@ -211,14 +221,23 @@ Checks outside CI or incomplete
        the fast corner, equivalence proved). Cross-unit paths are timed only against the port budgets of
        the SDC, because no layout of the whole design has been done.
    * - Gate level
-     - ``make gl-test`` and ``make gl-xreset`` run the whole-design netlist
-       from unknown registers, outside CI. Both passed on the read path: the
-       clean channel over two blocks (40,584 cycles) and over the six blocks
-       of ``clean.test`` (110,408 cycles), the ``corrections`` channel over
-       two blocks (194 row and 238 column corrections), each with no
-       difference from the RTL copy, and the reset, register and
-       error-response checks with every control output known from the first
-       reset edge. No write-path traffic has run on the netlist, internal
-       events are checked on an RTL copy only, and no cell timing is
-       simulated.
+     - ``make gl-test``, ``make gl-test-write``, ``make gl-test-mode`` and
+       ``make gl-xreset`` run the whole-design netlist from unknown
+       registers, outside CI. On the last netlist (461,363 cells) all four
+       fail on the unknown ``wr_tlast`` listed under failing tests. Apart
+       from it, the netlist matched the RTL copy and the model in every run,
+       with no difference on any port. The write path has now run on the
+       netlist: ``wrewrite`` over two and five blocks (20,873 cycles, 1,330
+       rows checked against the encoder, 50 rewrites), ``wcycles`` over two
+       blocks (3,072 cycles per block), ``wreset`` with a reset in
+       mid-write, ``wloop`` with three written blocks read back, and
+       ``wmode`` over two blocks (27,128 cycles: a read block, two written
+       blocks, read mode again and both written blocks read back clean). The
+       read path ran the clean channel over two blocks (40,629 cycles). The
+       six blocks of ``clean.test`` and two blocks of ``corrections`` passed
+       on an earlier netlist and were not run again. An
+       inverted ``wr_tdata`` bit planted in a copy of the netlist was
+       reported in every compared beat. Internal events are checked on an
+       RTL copy only, and no cell timing is simulated. The Gate-level runs
+       section of the Tools document gives every run's figures.
 

@@ -122,6 +122,13 @@ Running the tests
      - Outside CI. The clean-channel test with two blocks on the synthesized
        netlist in the simulator, from unknown registers, each output compared
        with an RTL copy in every cycle
+   * - ``make gl-test-write``
+     - Outside CI. The write test ``wrewrite`` with two blocks on the
+       synthesized netlist, with rewrites, compared in the same way
+   * - ``make gl-test-mode``
+     - Outside CI. The mode test ``wmode`` with two blocks on the synthesized
+       netlist: a read block, two written blocks and the written blocks read
+       back
    * - ``make gl-xreset``
      - Outside CI. The synthesized netlist from unknown registers through a
        10-cycle reset, the register reset values and error responses, with

@@ -74,6 +74,8 @@ make elab        # synthesis lint: no latch, loop, undriven or multiply driven n
 make test-top-long   # 64-block streams and target measurements
 make gl-test     # clean-channel test on the synthesized netlist, outside CI
 make gl-xreset   # synthesized netlist from unknown registers through reset
+make gl-test-write   # write mode with rewrites on the synthesized netlist
+make gl-test-mode    # read, write and read again on the synthesized netlist
 ```
 
 ## Measured results
