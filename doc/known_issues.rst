@@ -41,7 +41,9 @@ Failing tests
        a run that starts in write mode. The Reset section of the
        interface specification requires every TLAST to be 0 or 1 in every
        cycle. The queue entries are not reset and ``wr_tlast`` is not
-       qualified by ``wr_tvalid``. Every other check of these runs passes.
+       qualified by ``wr_tvalid``. Every other check of these runs passes,
+       and with ``wr_tlast`` qualified in copies of the formatter and the
+       netlist the reset, ``wrewrite`` and ``wmode`` runs passed.
 
 Missed targets
 --------------
