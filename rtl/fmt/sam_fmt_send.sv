@@ -295,8 +295,9 @@ module sam_fmt_send
 
   assign wr_tvalid = rst_n && out_count != '0;
   assign wr_tdata = out_queue[out_read].data;
-  assign wr_tlast = out_queue[out_read].last;
-  assign wr_tkeep = out_queue[out_read].last ? KEEP_LAST : 16'hffff;
+  // Qualify TLAST with TVALID, because the queue entries are not reset.
+  assign wr_tlast = wr_tvalid && out_queue[out_read].last;
+  assign wr_tkeep = wr_tlast ? KEEP_LAST : 16'hffff;
   assign wr_tuser = out_queue[out_read].user;
 
   // row sent, at its last beat
