@@ -1,4 +1,6 @@
 ../../model/sam_model_pkg.sv
+../../../rtl/pkg/sam_gf_tables_pkg.sv
+../../../rtl/pkg/sam_pkg.sv
 ../sam_unit_pkg.sv
 tb.sv
 ../../model/sam_gf.c
