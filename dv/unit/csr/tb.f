@@ -5,4 +5,5 @@
 ../../../rtl/if/sam_dtd_if.sv
 ../../../rtl/csr/sam_csr.sv
 ../../../rtl/csr/sam_csr_checker.sv
+../sam_unit_pkg.sv
 tb.sv

@@ -2,6 +2,7 @@
 
 module tb;
   import sam_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int SHORT_W = 8;
@@ -112,14 +113,6 @@ module tb;
     else if (cfg.wr_block_we) stat.wr_next_block <= cfg.wr_block;
   end
 
-  // scoreboard state
-  int errors = 0;
-  int passed = 0;
-  int failed = 0;
-  int cycle = 0;
-  int case_errors;
-  string case_name;
-
   // reference register model
   logic [31:0] model_reg[NUM_REGS];
   longint model_count[NUM_COUNTERS];
@@ -151,33 +144,9 @@ module tb;
         addr == 12'h03C || is_counter(addr);
   endfunction
 
-  task automatic fail(string message);
-    errors++;
-    if (errors < 60) $display("[%0d] ERROR %s: %s", cycle, case_name, message);
-  endtask
-
-  task automatic begin_case(string name);
-    case_name   = name;
-    case_errors = errors;
-    $display("[%0d] case %s", cycle, name);
-  endtask
-
-  task automatic end_case();
-    if (errors == case_errors) begin
-      passed++;
-      $display("[%0d] case %s passed", cycle, case_name);
-    end else begin
-      failed++;
-      $display("[%0d] case %s FAILED (%0d errors)", cycle, case_name, errors - case_errors);
-    end
-  endtask
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("csr: watchdog expired at cycle %0d", cycle);
-      $fatal(1, "csr: %0d passed, %0d failed", passed, failed + 1);
-    end
+    if (cycle > WATCHDOG_CYCLES) watchdog_expired();
   end
 
   // count command pulses
@@ -376,7 +345,7 @@ module tb;
 
   function automatic logic [127:0] random_write_record();
     logic [127:0] r;
-    r = {$urandom, $urandom, $urandom, $urandom};
+    r = random_word();
     r[DB_WRITE] = 1'b1;
     return r;
   endfunction
@@ -405,7 +374,7 @@ module tb;
 
   function automatic logic [127:0] random_record(bit allow_drop);
     logic [127:0] r;
-    r = {$urandom, $urandom, $urandom, $urandom};
+    r = random_word();
     r[DB_DROPPED] = allow_drop && ($urandom_range(3) == 0);
     if (r[DB_DROPPED]) r[DB_FAILED] = 1'b0;
     return r;
@@ -482,7 +451,6 @@ module tb;
     idle_stat();
   endtask
 
-  int seed;
   logic [31:0] value;
   bit error;
   logic [11:0] bad_addresses[10] = '{
@@ -529,9 +497,8 @@ module tb;
   endtask
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unit_start("csr");
     void'($urandom(seed));
-    $display("csr: seed %0d", seed);
     psel = 1'b0;
     psel_short = 1'b0;
     penable = 1'b0;
@@ -552,16 +519,16 @@ module tb;
     model_reset();
     @(negedge clk);
 
-    begin_case("reset values");
+    case_begin("reset values");
     check_all("reset");
     check_reg(12'h024, 32'h0000000E, "STATUS");
     check_cfg();
     if (cfg.mode_write || cfg.mode_pending || cfg.flush || cfg.dtd_restart || cfg.wr_block_we)
       fail("cfg pulses or mode at reset");
     if (cfg.wr_block !== '0) fail($sformatf("cfg.wr_block %04x at reset", cfg.wr_block));
-    end_case();
+    case_end();
 
-    begin_case("read write");
+    case_begin("read write");
     for (int n = 0; n < 300; n++) begin
       logic [11:0] addr;
       logic [31:0] data;
@@ -592,9 +559,9 @@ module tb;
     check_reg(12'h010, 1);
     write_reg(12'h004, 32'h0);
     check_cfg();
-    end_case();
+    case_end();
 
-    begin_case("byte strobes");
+    case_begin("byte strobes");
     for (int n = 0; n < 400; n++) begin
       logic [11:0] addr;
       addr = random_rw_addr();
@@ -603,9 +570,9 @@ module tb;
     end
     write_reg(12'h004, 32'h0);
     check_cfg();
-    end_case();
+    case_end();
 
-    begin_case("write-path registers");
+    case_begin("write-path registers");
     write_reg(A_RETRY, 0);
     check_reg(A_RETRY, 1, "RETRY write of 0");
     write_reg(A_RETRY, 32'h10);
@@ -647,9 +614,9 @@ module tb;
     check_reg(A_WR_BLOCK, 32'h4355, "WR_BLOCK merged with the number in force");
     write_reg(A_WR_BLOCK, 0);
     check_all("write-path registers");
-    end_case();
+    case_end();
 
-    begin_case("read-only registers");
+    case_begin("read-only registers");
     dtd.dead = $urandom;
     for (int i = 0; i < NUM_REGS; i++) begin
       logic [11:0] addr;
@@ -661,18 +628,18 @@ module tb;
     check_all("after writes to read-only registers");
     dtd.dead = $urandom;
     check_reg(12'h03C, dtd.dead, "DEAD_TRACKS");
-    end_case();
+    case_end();
 
-    begin_case("slave errors");
+    case_begin("slave errors");
     foreach (bad_addresses[i]) begin
       write_reg(bad_addresses[i], 32'hffffffff, 4'hf, 1'b1);
       read_reg(bad_addresses[i], value, 1'b1);
       if (value != 0) fail($sformatf("read of %03x returned %08x", bad_addresses[i], value));
     end
     check_all("after bad accesses");
-    end_case();
+    case_end();
 
-    begin_case("write-only and unmapped reads");
+    case_begin("write-only and unmapped reads");
     // every offset of the map answers without PSLVERR, the write-only BSQ_POP reads zero even
     // with records queued
     stat.rec_valid = 1'b1;
@@ -693,9 +660,9 @@ module tb;
     end
     write_reg(A_BSQ_POP, 0);
     check_all("after reads of every offset");
-    end_case();
+    case_end();
 
-    begin_case("flush and restart pulses");
+    case_begin("flush and restart pulses");
     flush_pulses   = 0;
     restart_pulses = 0;
     write_reg(12'h004, 32'h100);
@@ -711,9 +678,9 @@ module tb;
     if (restart_pulses != 2) fail($sformatf("%0d restart pulses, expected 2", restart_pulses));
     expect_mode(1'b0, 4, "after CTRL writes");
     check_cfg();
-    end_case();
+    case_end();
 
-    begin_case("mode change");
+    case_begin("mode change");
     stat.free_slots = 3'd2;
     stat.wr_free_slots = 3'd5;
     // read to write waits for both the slots and ingest
@@ -748,9 +715,9 @@ module tb;
     if (cfg.mode_write) fail("a withdrawn mode took effect");
     stat.free_slots = 3'd6;
     check_all("after mode changes");
-    end_case();
+    case_end();
 
-    begin_case("write records and events");
+    case_begin("write records and events");
     write_reg(A_IRQ_STATUS, IRQ_ALL);
     write_reg(A_CTRL, 32'h200);
     for (int n = 0; n < 12; n++) begin
@@ -797,9 +764,9 @@ module tb;
     model_reg[8][9] = 1'b1;
     check_all("after single events");
     write_reg(A_IRQ_STATUS, IRQ_ALL);
-    end_case();
+    case_end();
 
-    begin_case("status queue");
+    case_begin("status queue");
     write_reg(12'h020, IRQ_ALL);
     for (int n = 0; n < 20; n++) begin
       stat.rec_valid = 1'b1;
@@ -856,9 +823,9 @@ module tb;
     if (push_record[DB_FAILED]) model_reg[8][6] = 1'b1;
     if (push_record[DB_PREEMPT] || push_record[DB_DEADLINE]) model_count[3]++;
     check_all("push into empty queue with pop");
-    end_case();
+    case_end();
 
-    begin_case("counters");
+    case_begin("counters");
     write_reg(12'h004, 32'h200);
     check_all("after STATS_CLR");
     drive_events(3000, 30);
@@ -897,9 +864,9 @@ module tb;
     model_count[C_STAGED] = 1;
     model_count[8] = 1;
     check_all("events around STATS_CLR");
-    end_case();
+    case_end();
 
-    begin_case("counter saturation");
+    case_begin("counter saturation");
     use_short = 1'b1;
     write_reg(12'h004, 32'h200);
     for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = 0;
@@ -915,9 +882,9 @@ module tb;
     if (value != 32'hff) fail($sformatf("CNT_REWRITES %08x, not saturated", value));
     use_short = 1'b0;
     write_reg(12'h020, IRQ_ALL);
-    end_case();
+    case_end();
 
-    begin_case("interrupt");
+    case_begin("interrupt");
     write_reg(12'h020, IRQ_ALL);
     write_reg(12'h01C, 32'h0);
     drive_events(40, 50);
@@ -993,9 +960,9 @@ module tb;
     while (model_queue.size() != 0) write_reg(12'h038, 0);
     write_reg(12'h020, IRQ_ALL);
     write_reg(12'h01C, 32'h0);
-    end_case();
+    case_end();
 
-    begin_case("reset then first-cycle access");
+    case_begin("reset then first-cycle access");
     write_reg(12'h008, 77);
     drive_events(50, 50);
     // setup phase in the last reset cycle, access phase in the first cycle after it
@@ -1036,14 +1003,10 @@ module tb;
     model_reset();
     model_reg[4] = 99;
     check_all("write in the first cycle after reset");
-    end_case();
+    case_end();
 
     repeat (4) @(negedge clk);
-    if (errors != 0 || failed != 0) begin
-      $fatal(1, "csr: %0d passed, %0d failed", passed, failed);
-    end
-    $display("csr: %0d passed, %0d failed", passed, failed);
-    $finish;
+    unit_finish();
   end
 
 endmodule
