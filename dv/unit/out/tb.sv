@@ -151,7 +151,7 @@ module tb;
             read_slice[BUF_RD_LAT-2]
         );
       end else begin
-        buf_port.rsp_rdata <= {$urandom, $urandom, $urandom, $urandom};
+        buf_port.rsp_rdata <= random_word();
       end
     end
   end
