@@ -12,4 +12,5 @@
 ../../../rtl/row/sam_row_fork.sv
 ../../../rtl/row/sam_row.sv
 ../../../rtl/row/sam_row_checker.sv
+../sam_unit_pkg.sv
 tb.sv

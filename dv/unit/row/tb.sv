@@ -2,6 +2,7 @@
 
 module tb;
   import sam_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
 
@@ -80,55 +81,7 @@ module tb;
       .syn_value(corr_syn.value)
   );
 
-  // field arithmetic, written apart from the design
-  int exp_table[255];
-  int log_table[256];
-
-  function automatic int tb_mul(int a, int b);
-    int product;
-    product = 0;
-    for (int i = 0; i < 8; i++) begin
-      if (b & 1) product ^= a;
-      b = b >> 1;
-      a = a << 1;
-      if (a & 'h100) a ^= 'h11d;
-    end
-    return product;
-  endfunction
-
-  function automatic int tb_pow(int power);
-    power = power % 255;
-    if (power < 0) power += 255;
-    return exp_table[power];
-  endfunction
-
-  function automatic int tb_inv(int a);
-    return (a == 0) ? 0 : exp_table[(255-log_table[a])%255];
-  endfunction
-
-  function automatic int tb_div(int a, int b);
-    return tb_mul(a, tb_inv(b));
-  endfunction
-
-  function automatic int col_x(int col);
-    return tb_pow(174 - col);
-  endfunction
-
-  function automatic int bits_set(int value);
-    int n;
-    n = 0;
-    for (int i = 0; i < 8; i++) n += (value >> i) & 1;
-    return n;
-  endfunction
-
   // scoreboard state
-  int errors = 0;
-  int passed = 0;
-  int failed = 0;
-  int cycle = 0;
-  int case_errors;
-  string case_name;
-
   int server_s1[NUM_SLOTS][NUM_ROWS];
   int server_s2[NUM_SLOTS][NUM_ROWS];
   int ref_s1[NUM_ROWS];
@@ -146,34 +99,9 @@ module tb;
   bit abort = 1'b0;
   int busy_cycles;
 
-  task automatic fail(string message);
-    errors++;
-    $display("[%0d] ERROR %s: %s", cycle, case_name, message);
-  endtask
-
-  task automatic begin_case(string name);
-    case_name   = name;
-    case_errors = errors;
-    $display("[%0d] case %s", cycle, name);
-  endtask
-
-  task automatic end_case();
-    if (errors == case_errors) begin
-      passed++;
-      $display("[%0d] case %s passed", cycle, case_name);
-    end else begin
-      failed++;
-      $display("[%0d] case %s FAILED (%0d errors)", cycle, case_name, errors - case_errors);
-    end
-  endtask
-
-  // watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("row: watchdog expired at cycle %0d", cycle);
-      $fatal(1, "row: %0d passed, %0d failed", passed, failed + 1);
-    end
+    if (cycle > WATCHDOG_CYCLES) watchdog_expired();
   end
 
   // row status server with random stalls and a fixed read latency
@@ -290,17 +218,17 @@ module tb;
     e.num = 0;
     value = 0;
     if (s1 != 0 && s2 != 0 && !excluded) begin
-      k = (log_table[s2] - log_table[s1] + 255) % 255;
+      k = (field_logarithm(s2) - field_logarithm(s1) + 255) % 255;
       if (k <= 174) begin
         e.located = 1'b1;
         e.col = 174 - k;
-        value = tb_div(tb_mul(s1, s1), s2);
+        value = field_divide(field_multiply(s1, s1), s2);
       end
     end
 
     case (mode)
       ROW_SOLVE: begin
-        if (e.located && !job.anchor[e.col] && bits_set(value) <= 2) begin
+        if (e.located && !job.anchor[e.col] && bit_weight(value) <= 2) begin
           e.cols[0] = e.col;
           e.values[0] = value;
           e.num = 1;
@@ -318,11 +246,11 @@ module tb;
         int x2;
         int e1;
         int e2;
-        x1 = col_x(int'(job.stall_col0));
-        x2 = col_x(int'(job.stall_col1));
+        x1 = column_locator(int'(job.stall_col0));
+        x2 = column_locator(int'(job.stall_col1));
         if (!excluded && job.stall_num == 2) begin
-          e1 = tb_div(s2 ^ tb_mul(s1, x2), tb_mul(x1, x1 ^ x2));
-          e2 = tb_div(s2 ^ tb_mul(s1, x1), tb_mul(x2, x1 ^ x2));
+          e1 = field_divide(s2 ^ field_multiply(s1, x2), field_multiply(x1, x1 ^ x2));
+          e2 = field_divide(s2 ^ field_multiply(s1, x1), field_multiply(x2, x1 ^ x2));
           if (e1 != 0) begin
             e.cols[e.num]   = int'(job.stall_col0);
             e.values[e.num] = e1;
@@ -334,8 +262,8 @@ module tb;
             e.num++;
           end
         end else if (!excluded && job.stall_num == 1) begin
-          e1 = tb_div(s1, x1);
-          if (e1 != 0 && s2 == tb_mul(e1, tb_mul(x1, x1))) begin
+          e1 = field_divide(s1, x1);
+          if (e1 != 0 && s2 == field_multiply(e1, field_multiply(x1, x1))) begin
             e.cols[0] = int'(job.stall_col0);
             e.values[0] = e1;
             e.num = 1;
@@ -350,8 +278,9 @@ module tb;
 
   // row contents by construction
   task automatic build_single(int slot, int row, int col, int value);
-    server_s1[slot][row] = tb_mul(value, col_x(col));
-    server_s2[slot][row] = tb_mul(value, tb_mul(col_x(col), col_x(col)));
+    server_s1[slot][row] = field_multiply(value, column_locator(col));
+    server_s2[slot][row] =
+        field_multiply(value, field_multiply(column_locator(col), column_locator(col)));
     built_col[row] = col;
     built_value[row] = value;
   endtask
@@ -359,10 +288,11 @@ module tb;
   task automatic build_double(int slot, int row, int col0, int value0, int col1, int value1);
     int x0;
     int x1;
-    x0 = col_x(col0);
-    x1 = col_x(col1);
-    server_s1[slot][row] = tb_mul(value0, x0) ^ tb_mul(value1, x1);
-    server_s2[slot][row] = tb_mul(value0, tb_mul(x0, x0)) ^ tb_mul(value1, tb_mul(x1, x1));
+    x0 = column_locator(col0);
+    x1 = column_locator(col1);
+    server_s1[slot][row] = field_multiply(value0, x0) ^ field_multiply(value1, x1);
+    server_s2[slot][row] = field_multiply(value0, field_multiply(x0, x0)) ^
+        field_multiply(value1, field_multiply(x1, x1));
     built_col[row] = -1;
   endtask
 
@@ -523,7 +453,7 @@ module tb;
       // the model must find every row built with a single error
       if (built_col[rows[i]] >= 0 && !(ctx.four_track && ctx.erase_map[rows[i]])) begin
         int value;
-        value = tb_div(tb_mul(ref_s1[rows[i]], ref_s1[rows[i]]), ref_s2[rows[i]]);
+        value = field_divide(field_multiply(ref_s1[rows[i]], ref_s1[rows[i]]), ref_s2[rows[i]]);
         if (!e.located || e.col != built_col[rows[i]] || value != built_value[rows[i]]) begin
           fail($sformatf("model misses built row %0d col %0d", rows[i], built_col[rows[i]]));
         end
@@ -580,9 +510,9 @@ module tb;
   // column corrections, one per cycle
   task automatic send_col(int row, int col, int value);
     int x;
-    x = col_x(col);
-    ref_s1[row] ^= tb_mul(value, x);
-    ref_s2[row] ^= tb_mul(value, tb_mul(x, x));
+    x = column_locator(col);
+    ref_s1[row] ^= field_multiply(value, x);
+    ref_s2[row] ^= field_multiply(value, field_multiply(x, x));
     built_col[row] = -1;
     col_corr.valid = 1'b1;
     col_corr.slot  = ctx.slot;
@@ -634,17 +564,11 @@ module tb;
     col_corr.value = '0;
   endtask
 
-  int seed;
-  int rows [$];
+  int rows[$];
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unit_start("row");
     void'($urandom(seed));
-    exp_table[0] = 1;
-    for (int i = 1; i < 255; i++) exp_table[i] = tb_mul(exp_table[i-1], 2);
-    log_table[0] = 0;
-    for (int i = 0; i < 255; i++) log_table[exp_table[i]] = i;
-    $display("row: seed %0d", seed);
 
     idle_inputs();
     ctx.active = 1'b0;
@@ -661,7 +585,7 @@ module tb;
     wait_cycles(2);
 
     // load and vote over a mixed table
-    begin_case("load and vote");
+    case_begin("load and vote");
     fill_slot(2, 0, 0, 0);
     fill_slot(3, 20, 40, 20);
     set_context(3, 10, 1'b0);
@@ -669,11 +593,11 @@ module tb;
     random_maps(0, 0);
     all_rows(rows, 1'b1);
     run_pass(ROW_VOTE, rows, 10);
-    end_case();
+    case_end();
 
     // single errors with anchors and the two-bit filter
     for (int iteration = 0; iteration < 4; iteration++) begin
-      begin_case($sformatf("solve %0d", iteration));
+      case_begin($sformatf("solve %0d", iteration));
       buf_ready_pct = 100 - 20 * iteration;
       syn_ready_pct = 100 - 25 * iteration;
       fill_slot(iteration, 15, 60, 10);
@@ -682,13 +606,13 @@ module tb;
       random_maps(30, 0);
       all_rows(rows, 1'b1);
       run_pass(ROW_SOLVE, rows, 20 * (iteration % 2), 40);
-      end_case();
+      case_end();
     end
     buf_ready_pct = 100;
     syn_ready_pct = 100;
 
     // column updates, then a vote pass reads back
-    begin_case("column updates");
+    case_begin("column updates");
     fill_slot(4, 50, 30, 0);
     set_context(4, 0, 1'b0);
     load_slot(4);
@@ -709,10 +633,10 @@ module tb;
     rows.push_front(79);
     send_col(79, 44, 1);
     run_pass(ROW_VOTE, rows, 0);
-    end_case();
+    case_end();
 
     // updates on zero rows give exact single errors
-    begin_case("updates then solve");
+    case_begin("updates then solve");
     for (int r = 0; r < NUM_ROWS; r++) begin
       server_s1[5][r] = 0;
       server_s2[5][r] = 0;
@@ -732,11 +656,11 @@ module tb;
     random_maps(0, 0);
     all_rows(rows, 1'b1);
     run_pass(ROW_SOLVE, rows, 0, 128);
-    end_case();
+    case_end();
 
     // judged columns forced without filter or anchor
     for (int iteration = 0; iteration < 2; iteration++) begin
-      begin_case($sformatf("force %0d", iteration));
+      case_begin($sformatf("force %0d", iteration));
       fill_slot(1, 10, 70, 10);
       set_context(1, 5, 1'b0);
       load_slot(1);
@@ -746,7 +670,7 @@ module tb;
       syn_ready_pct = 90 - 60 * iteration;
       run_pass(ROW_VOTE, rows, 0);
       run_pass(ROW_FORCE, rows, 10, 20);
-      end_case();
+      case_end();
     end
     buf_ready_pct = 100;
     syn_ready_pct = 100;
@@ -755,7 +679,7 @@ module tb;
     for (int iteration = 0; iteration < 3; iteration++) begin
       int col0;
       int col1;
-      begin_case($sformatf("stall two %0d", iteration));
+      case_begin($sformatf("stall two %0d", iteration));
       col0 = $urandom_range(174);
       col1 = (col0 + $urandom_range(174, 1)) % 175;
       fill_slot(2, 30, 0, 0);
@@ -774,7 +698,7 @@ module tb;
       syn_ready_pct = 40 + 30 * iteration;
       all_rows(rows, 1'b1);
       run_pass(ROW_STALL, rows, 0, 60);
-      end_case();
+      case_end();
     end
     buf_ready_pct = 100;
     syn_ready_pct = 100;
@@ -782,7 +706,7 @@ module tb;
     // one-column stall, only rows that match S2 = e1 X1^2
     for (int iteration = 0; iteration < 2; iteration++) begin
       int col0;
-      begin_case($sformatf("stall one %0d", iteration));
+      case_begin($sformatf("stall one %0d", iteration));
       col0 = (iteration == 0) ? 174 : $urandom_range(173);
       fill_slot(0, 30, 0, 0);
       for (int r = 0; r < NUM_ROWS; r++) begin
@@ -793,11 +717,11 @@ module tb;
       set_stall(1, col0, 0);
       all_rows(rows, 1'b1);
       run_pass(ROW_STALL, rows, 5, 40);
-      end_case();
+      case_end();
     end
 
     // four dead tracks, rows of E excluded in every mode
-    begin_case("four track");
+    case_begin("four track");
     fill_slot(3, 10, 60, 10);
     set_context(3, 0, 1'b1);
     load_slot(3);
@@ -816,10 +740,10 @@ module tb;
         fail($sformatf("erased row %0d was corrected", r));
       end
     end
-    end_case();
+    case_end();
 
     // sustained rate, one job per cycle with free outputs
-    begin_case("job rate");
+    case_begin("job rate");
     fill_slot(4, 20, 60, 0);
     set_context(4, 0, 1'b0);
     load_slot(4);
@@ -840,12 +764,12 @@ module tb;
     join
     $display("[%0d] 256 jobs with %0d stalled cycles", cycle, busy_cycles);
     if (busy_cycles > 2) fail($sformatf("%0d stalled cycles at full rate", busy_cycles));
-    end_case();
+    case_end();
 
     // random passes of every mode with random back-pressure
     for (int iteration = 0; iteration < 6; iteration++) begin
       row_mode_e mode;
-      begin_case($sformatf("random %0d", iteration));
+      case_begin($sformatf("random %0d", iteration));
       fill_slot(iteration % NUM_SLOTS, 20, 50, 15);
       set_context(iteration % NUM_SLOTS, 10, iteration % 3 == 2);
       load_slot(iteration % NUM_SLOTS);
@@ -860,13 +784,13 @@ module tb;
         for (int n = 0; n < 20; n++)
         send_col($urandom_range(255), $urandom_range(174), $urandom_range(255, 1));
       end
-      end_case();
+      case_end();
     end
     buf_ready_pct = 100;
     syn_ready_pct = 100;
 
     // reset in mid-pass, then a load in the first cycle after reset
-    begin_case("reset in traffic");
+    case_begin("reset in traffic");
     fill_slot(5, 0, 100, 0);
     set_context(5, 0, 1'b0);
     load_slot(5);
@@ -901,14 +825,10 @@ module tb;
     random_maps(10, 0);
     all_rows(rows, 1'b1);
     run_pass(ROW_SOLVE, rows, 0, 40);
-    end_case();
+    case_end();
 
     wait_cycles(10);
-    if (errors != 0 || failed != 0) begin
-      $fatal(1, "row: %0d passed, %0d failed", passed, failed);
-    end
-    $display("row: %0d passed, %0d failed", passed, failed);
-    $finish;
+    unit_finish();
   end
 
 endmodule
