@@ -2,6 +2,7 @@
 
 package seq_tb_pkg;
   import sam_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int ROWS = 256;
   localparam int COLS = 175;
@@ -25,56 +26,6 @@ package seq_tb_pkg;
     K_FORCE,
     K_STALL
   } kind_e;
-
-  // field arithmetic from the polynomial, independent of the design tables
-  u8 exp_table[510];
-  int log_table[256];
-  bit field_ready = 0;
-
-  function automatic void field_setup();
-    int value;
-    value = 1;
-    for (int i = 0; i < 255; i++) begin
-      exp_table[i] = u8'(value);
-      exp_table[i+255] = u8'(value);
-      log_table[value] = i;
-      value = value << 1;
-      if (value & 'h100) value = value ^ 'h11d;
-    end
-    log_table[0] = -1;
-    field_ready  = 1;
-  endfunction
-
-  function automatic u8 mul(u8 a, u8 b);
-    if (a == 0 || b == 0) return 0;
-    return exp_table[log_table[a]+log_table[b]];
-  endfunction
-
-  function automatic u8 div(u8 a, u8 b);
-    if (a == 0) return 0;
-    return exp_table[(log_table[a]-log_table[b]+255)%255];
-  endfunction
-
-  function automatic u8 alpha(int power);
-    int reduced;
-    reduced = power % 255;
-    if (reduced < 0) reduced += 255;
-    return exp_table[reduced];
-  endfunction
-
-  function automatic int weight8(u8 value);
-    int ones = 0;
-    for (int i = 0; i < 8; i++) ones += value[i];
-    return ones;
-  endfunction
-
-  function automatic u8 col_loc(int col);
-    return alpha(174 - col);
-  endfunction
-
-  function automatic u8 row_loc(int row);
-    return (row == 255) ? u8'(0) : alpha(254 - row);
-  endfunction
 
   // columns in slice-interleaved visit order
   function automatic void visit_order(ref int order[$]);
@@ -160,14 +111,14 @@ package seq_tb_pkg;
       u8 term;
       if (value == 0) return;
       err[row*COLS+col] ^= value;
-      xc = col_loc(col);
-      rsyn1[row] ^= mul(value, xc);
-      rsyn2[row] ^= mul(value, mul(xc, xc));
+      xc = column_locator(col);
+      rsyn1[row] ^= field_multiply(value, xc);
+      rsyn2[row] ^= field_multiply(value, field_multiply(xc, xc));
       csyn[col*CSYN] ^= value;
-      xr   = row_loc(row);
+      xr   = row_locator(row);
       term = value;
       for (int j = 1; j < CSYN; j++) begin
-        term = mul(term, xr);
+        term = field_multiply(term, xr);
         csyn[col*CSYN+j] ^= term;
       end
     endfunction
@@ -247,16 +198,16 @@ package seq_tb_pkg;
       applied = 0;
       value = 0;
       if (!excluded && s1 != 0 && s2 != 0) begin
-        k = (log_table[s2] - log_table[s1] + 255) % 255;
+        k = (field_logarithm(s2) - field_logarithm(s1) + 255) % 255;
         if (k <= 174) begin
           located = 1;
           col = 174 - k;
-          value = div(mul(s1, s1), s2);
+          value = field_divide(field_multiply(s1, s1), s2);
         end
       end
       case (mode)
         MODE_SOLVE: begin
-          if (located && !anchor[col] && weight8(value) <= 2) begin
+          if (located && !anchor[col] && bit_weight(value) <= 2) begin
             corr_cols.push_back(col);
             corr_values.push_back(value);
           end
@@ -275,11 +226,11 @@ package seq_tb_pkg;
             u8 x2;
             u8 e1;
             u8 e2;
-            x1 = col_loc(stall_col0);
+            x1 = column_locator(stall_col0);
             if (stall_num == 2) begin
-              x2 = col_loc(stall_col1);
-              e1 = div(s2 ^ mul(s1, x2), mul(x1, x1 ^ x2));
-              e2 = div(s2 ^ mul(s1, x1), mul(x2, x1 ^ x2));
+              x2 = column_locator(stall_col1);
+              e1 = field_divide(s2 ^ field_multiply(s1, x2), field_multiply(x1, x1 ^ x2));
+              e2 = field_divide(s2 ^ field_multiply(s1, x1), field_multiply(x2, x1 ^ x2));
               if (e1 != 0) begin
                 corr_cols.push_back(stall_col0);
                 corr_values.push_back(e1);
@@ -289,8 +240,8 @@ package seq_tb_pkg;
                 corr_values.push_back(e2);
               end
             end else begin
-              e1 = div(s1, x1);
-              if (s2 == mul(e1, mul(x1, x1)) && e1 != 0) begin
+              e1 = field_divide(s1, x1);
+              if (s2 == field_multiply(e1, field_multiply(x1, x1)) && e1 != 0) begin
                 corr_cols.push_back(stall_col0);
                 corr_values.push_back(e1);
               end
@@ -524,29 +475,12 @@ package seq_tb_pkg;
     for (int i = 1; i < 33; i++) poly[i] = 0;
     for (int j = 0; j < 32; j++) begin
       u8 root;
-      root = alpha(j);
-      for (int i = j + 1; i > 0; i--) poly[i] = poly[i-1] ^ mul(poly[i], root);
-      poly[0] = mul(poly[0], root);
+      root = field_power(j);
+      for (int i = j + 1; i > 0; i--) poly[i] = poly[i-1] ^ field_multiply(poly[i], root);
+      poly[0] = field_multiply(poly[0], root);
     end
     for (int r = 0; r < ROWS; r++) word[r] = 0;
     for (int i = 0; i < 33; i++) word[254-i-shift] = poly[i];
-  endfunction
-
-  // random C1 codeword, the error of a zeroed row whose sent bytes were random
-  function automatic void c1_codeword(ref u8 row_bytes[COLS]);
-    u8 d1;
-    u8 d2;
-    u8 p173;
-    d1 = 0;
-    d2 = 0;
-    for (int c = 0; c < 173; c++) begin
-      row_bytes[c] = u8'($urandom);
-      d1 ^= mul(row_bytes[c], col_loc(c));
-      d2 ^= mul(row_bytes[c], mul(col_loc(c), col_loc(c)));
-    end
-    p173 = div(d1 ^ d2, alpha(1) ^ alpha(2));
-    row_bytes[173] = p173;
-    row_bytes[174] = d1 ^ mul(p173, alpha(1));
   endfunction
 
   class tblock;
@@ -792,12 +726,13 @@ package seq_tb_pkg;
       world w = new();
       rmap_t missing;
       rmap_t avoid;
-      u8 bytes[COLS];
+      row_bytes_t bytes;
       int r;
       missing = random_rows(missing_rows, '0);
       for (int row = 0; row < ROWS; row++) begin
         if (missing[row]) begin
-          c1_codeword(bytes);
+          // the error of a zeroed row whose sent bytes were random
+          bytes = random_c1_row();
           for (int c = 0; c < COLS; c++) w.apply(row, c, bytes[c]);
         end else if (dead[row%32]) begin
           for (int c = 0; c < COLS; c++) w.apply(row, c, u8'($urandom));
@@ -861,7 +796,7 @@ package seq_tb_pkg;
           if (k < light_rows) begin
             value = u8'(1 << $urandom_range(7));
           end else begin
-            do value = u8'($urandom_range(255, 1)); while (weight8(value) <= 2);
+            do value = u8'($urandom_range(255, 1)); while (bit_weight(value) <= 2);
           end
           w.apply(r, col, value);
           k++;

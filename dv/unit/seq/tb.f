@@ -27,5 +27,6 @@
 ../../../rtl/seq/sam_seq.sv
 ../../../rtl/seq/sam_seq_checker.sv
 ../../../rtl/seq/sam_seq_bind.sv
+../sam_unit_pkg.sv
 seq_tb_pkg.sv
 tb.sv

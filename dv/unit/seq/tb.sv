@@ -3,14 +3,13 @@
 module tb;
   import sam_pkg::*;
   import seq_tb_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam longint WATCHDOG_CYCLES = 20_000_000;
-  localparam int PRINT_LIMIT = 20;
   localparam int QUEUE_ENTRIES = 16;
 
-  logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
-  longint cycle = 0;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
 
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -67,28 +66,6 @@ module tb;
   bit host_hold = 0;
   int desc_allow = -1;
   int verbose = 0;
-
-  function automatic bit chance(int percent);
-    return ($urandom_range(99) < percent);
-  endfunction
-
-  // ------------------------------------------------------------------ checks
-
-  int errors = 0;
-  int printed = 0;
-  string test_name = "";
-  int tests_passed = 0;
-  int tests_failed = 0;
-
-  function automatic void check(bit ok, string what);
-    if (!ok) begin
-      errors++;
-      if (printed < PRINT_LIMIT) begin
-        $display("[%0d] ERROR %s: %s", cycle, test_name, what);
-        printed++;
-      end
-    end
-  endfunction
 
   // ------------------------------------------------------------------ blocks
 
@@ -953,8 +930,6 @@ module tb;
   endtask
 
   task automatic begin_test(string name);
-    test_name = name;
-    printed = 0;
     tb_row_corr = 0;
     tb_col_corr = 0;
     tb_drops = 0;
@@ -967,30 +942,19 @@ module tb;
     st_preempt = 0;
     st_deadline = 0;
     st_erase_off = 0;
-    $display("seq: test %s", name);
+    case_begin(name);
   endtask
 
-  task automatic end_test(int errors_before);
-    check(st_row_corr == tb_row_corr, $sformatf(
-          "row correction count %0d, expected %0d", st_row_corr, tb_row_corr));
-    check(st_col_corr == tb_col_corr, $sformatf(
-          "column correction count %0d, expected %0d", st_col_corr, tb_col_corr));
-    check(st_drops == tb_drops, $sformatf("drop events %0d, expected %0d", st_drops, tb_drops));
-    check(st_preempt == tb_preempt, $sformatf(
-          "preempt events %0d, expected %0d", st_preempt, tb_preempt));
-    check(st_deadline == tb_deadline, $sformatf(
-          "deadline events %0d, expected %0d", st_deadline, tb_deadline));
-    check(st_erase_off == tb_erase_off, $sformatf(
-          "erase_off events %0d, expected %0d", st_erase_off, tb_erase_off));
+  task automatic end_test();
+    check_value(st_row_corr, tb_row_corr, "row correction count");
+    check_value(st_col_corr, tb_col_corr, "column correction count");
+    check_value(st_drops, tb_drops, "drop events");
+    check_value(st_preempt, tb_preempt, "preempt events");
+    check_value(st_deadline, tb_deadline, "deadline events");
+    check_value(st_erase_off, tb_erase_off, "erase_off events");
     $display("  events: %0d row corrections, %0d column corrections", st_row_corr, st_col_corr);
     $display("  events: %0d drops, %0d preempts, %0d deadlines", st_drops, st_preempt, st_deadline);
-    if (errors == errors_before) begin
-      tests_passed++;
-      $display("seq: test %s passed", test_name);
-    end else begin
-      tests_failed++;
-      $display("seq: test %s FAILED with %0d errors", test_name, errors - errors_before);
-    end
+    case_end();
   endtask
 
   // wait until every expected descriptor left and every slot is free again
@@ -1071,7 +1035,6 @@ module tb;
   // ------------------------------------------------------------------ tests
 
   task automatic test_clean();
-    int start_errors = errors;
     tblock b;
     begin_test("clean_block");
     default_knobs();
@@ -1079,11 +1042,10 @@ module tb;
     run_block(b, 5);
     wait_drained(100000);
     check(b.m.h == 2 && b.m.clean && b.exp_kind.size() == 0, "model: clean block not h 2");
-    end_test(start_errors);
+    end_test();
   endtask
 
   task automatic test_errors();
-    int start_errors = errors;
     tblock b;
     begin_test("random_errors");
     for (int i = 0; i < 6; i++) begin
@@ -1093,11 +1055,10 @@ module tb;
       run_block(b, $urandom_range(20));
       wait_drained(400000);
     end
-    end_test(start_errors);
+    end_test();
   endtask
 
   task automatic test_erasures();
-    int start_errors = errors;
     tblock b;
     bit [31:0] dead;
     begin_test("erased_rows");
@@ -1132,11 +1093,10 @@ module tb;
     while (b.eps != MAX_ERASED) b = maker::make_block(maker::next_number(), dead, dead, 8, 20, 1);
     run_block(b, 3);
     wait_drained(400000);
-    end_test(start_errors);
+    end_test();
   endtask
 
   task automatic test_undecoded();
-    int start_errors = errors;
     tblock b;
     bit [31:0] dead;
     begin_test("undecoded_and_erase_off");
@@ -1158,11 +1118,10 @@ module tb;
     b = maker::make_block(maker::next_number(), '0, maker::random_tracks(6), 4, 5, 1);
     run_block(b, 3);
     wait_drained(400000);
-    end_test(start_errors);
+    end_test();
   endtask
 
   task automatic test_post();
-    int start_errors = errors;
     tblock b;
     begin_test("post_processing");
     default_knobs();
@@ -1215,12 +1174,11 @@ module tb;
     run_block(b, 3);
     wait_drained(400000);
     $display("  vote threshold 12: %s", b.summary());
-    end_test(start_errors);
+    end_test();
   endtask
 
   // long decodes whose later passes work from the lists
   task automatic test_deep();
-    int start_errors = errors;
     tblock b;
     begin_test("list_passes");
     for (int i = 0; i < 6; i++) begin
@@ -1231,12 +1189,11 @@ module tb;
       wait_drained(800000);
       $display("  %s", b.summary());
     end
-    end_test(start_errors);
+    end_test();
   endtask
 
   // DR3: post-processing after a column pass that converged is followed by a column pass
   task automatic test_dr3();
-    int start_errors = errors;
     tblock b;
     begin_test("dr3_next_pass_after_post");
     default_knobs();
@@ -1244,12 +1201,11 @@ module tb;
     run_block(b, 3);
     wait_drained(400000);
     $display("  %s", b.summary());
-    end_test(start_errors);
+    end_test();
   endtask
 
   // DR7: cap 2 and 3 with a vote pending at h = 2
   task automatic test_dr7_cap();
-    int start_errors = errors;
     tblock b;
     tblock twin;
     begin_test("dr7_cap_with_pending_vote");
@@ -1264,7 +1220,7 @@ module tb;
       $display("  cap %0d: %s", cap, b.summary());
     end
     cfg.cap = 10'(CAP_DEFAULT);
-    end_test(start_errors);
+    end_test();
   endtask
 
   // early end by preemption or deadline while a pass of each kind runs
@@ -1326,7 +1282,6 @@ module tb;
 
   // The last two cases meet the cap at the pass that takes the early end (DR7).
   task automatic test_early();
-    int start_errors = errors;
     kind_e kinds[13] = '{
         K_COL,
         K_COL,
@@ -1346,12 +1301,11 @@ module tb;
     int caps[13] = '{350, 350, 350, 350, 350, 350, 350, 350, 350, 350, 350, 2, 3};
     begin_test("early_end_per_pass_type");
     foreach (kinds[i]) early_case(kinds[i], preempt[i], i == 0, caps[i]);
-    end_test(start_errors);
+    end_test();
   endtask
 
   // a deadline set before decode start ends a long first column pass
   task automatic test_deadline();
-    int start_errors = errors;
     tblock b;
     bit [31:0] dead;
     begin_test("deadline_counter");
@@ -1371,12 +1325,11 @@ module tb;
     run_block(b, 3);
     wait_drained(400000);
     cfg.deadline = '0;
-    end_test(start_errors);
+    end_test();
   endtask
 
   // DR8: host stalled, the oldest block is decoded, slots run out and drops merge
   task automatic test_dr8();
-    int start_errors = errors;
     tblock blocks[$];
     tblock b;
     begin_test("dr8_host_stall_and_drops");
@@ -1435,12 +1388,11 @@ module tb;
     run_block(b, 2);
     wait_drained(400000);
     check(st_preempt == 0, "dr8: nothing preempted");
-    end_test(start_errors);
+    end_test();
   endtask
 
   // preemption when the decoding block is the oldest
   task automatic test_preempt_pipeline();
-    int start_errors = errors;
     tblock blocks[$];
     tblock b;
     int pass_index;
@@ -1473,7 +1425,7 @@ module tb;
     b = maker::make_block(maker::next_number(), '0, '0, 0, 6, 1);
     run_block(b, 2);
     wait_drained(800000);
-    end_test(start_errors);
+    end_test();
   endtask
 
   bit hold_stream = 0;
@@ -1570,7 +1522,6 @@ module tb;
   endfunction
 
   task automatic test_stream();
-    int start_errors = errors;
     begin_test("random_stream");
     for (int segment = 0; segment < 6; segment++) begin
       default_knobs();
@@ -1580,12 +1531,11 @@ module tb;
       stream(8, segment >= 2);
       wait_drained(2000000);
     end
-    end_test(start_errors);
+    end_test();
   endtask
 
   // reset in mid-traffic, then a block opens in the first cycle after reset
   task automatic test_reset();
-    int start_errors = errors;
     tblock b;
     begin_test("reset_mid_traffic");
     default_knobs();
@@ -1619,12 +1569,11 @@ module tb;
     b = maker::make_block(maker::next_number(), maker::random_tracks(2), '0, 0, 12, 1);
     run_block(b, 2);
     wait_drained(400000);
-    end_test(start_errors);
+    end_test();
   endtask
 
   // first two half-iterations of a four-dead-track block within 10,000 cycles of its last row
   task automatic test_throughput();
-    int start_errors = errors;
     tblock b;
     bit [31:0] dead;
     longint span;
@@ -1652,7 +1601,7 @@ module tb;
             "column requests not issued one per cycle");
     end
     cfg.deadline = '0;
-    end_test(start_errors);
+    end_test();
   endtask
 
 
@@ -1709,7 +1658,6 @@ module tb;
   endtask
 
   task automatic test_hold_newest();
-    int start_errors = errors;
     int n;
     tblock a;
     tblock b[$];
@@ -1741,11 +1689,10 @@ module tb;
     wait_drained(800000);
     check(a.redecoded && a.replaced_count > 0, "block not decoded again");
     $display("  held block %0d: replaced %0d rows, %s", a.number, a.replaced_count, a.summary());
-    end_test(start_errors);
+    end_test();
   endtask
 
   task automatic test_hold_flush();
-    int start_errors = errors;
     int n;
     tblock a;
     tblock b;
@@ -1776,11 +1723,10 @@ module tb;
     check(a.redecoded && a.eps == 28 && !a.undecoded, "undecoded block not decoded again");
     check(!c.redecoded, "flushed block decoded again");
     $display("  held block %0d: replaced %0d rows, %s", a.number, a.replaced_count, a.summary());
-    end_test(start_errors);
+    end_test();
   endtask
 
   task automatic test_hold_mode();
-    int start_errors = errors;
     int n;
     int passes;
     tblock a;
@@ -1813,11 +1759,10 @@ module tb;
     wait_drained(800000);
     check(redo_passes == passes + 1 && !a.redecoded && a.released,
           "re-pass with nothing replaced");
-    end_test(start_errors);
+    end_test();
   endtask
 
   task automatic test_hold_timer();
-    int start_errors = errors;
     int n;
     longint span;
     tblock a;
@@ -1836,11 +1781,10 @@ module tb;
     check(span >= 3000 && span <= 3010, "hold time");
     wait_drained(400000);
     check(a.redecoded && a.undecoded, "undecoded block decoded again once");
-    end_test(start_errors);
+    end_test();
   endtask
 
   task automatic test_hold_slots();
-    int start_errors = errors;
     int n;
     tblock a;
     tblock b[$];
@@ -1866,12 +1810,11 @@ module tb;
     check(!slot.stage_open[a.slot], "window open with one slot free");
     wait_drained(800000);
     check(a.redecoded, "block not decoded again");
-    end_test(start_errors);
+    end_test();
   endtask
 
   // HOLD = 0 holds nothing, and clean or early ends give staged rows back at once
   task automatic test_hold_off();
-    int start_errors = errors;
     int passes;
     int released_before;
     tblock a;
@@ -1902,12 +1845,11 @@ module tb;
     wait_drained(400000);
     cfg.deadline = '0;
     check(redo_passes == passes && a.released, "early block held");
-    end_test(start_errors);
+    end_test();
   endtask
 
   // a stream with holds, staged rows and random window closes
   task automatic test_hold_stream();
-    int start_errors = errors;
     begin_test("hold_stream");
     for (int segment = 0; segment < 4; segment++) begin
       default_knobs();
@@ -1921,12 +1863,11 @@ module tb;
     $display("  %0d re-passes, %0d re-decodes, %0d redecoded events, %0d releases", redo_passes,
              redecodes, redecoded_events, releases);
     check(redecoded_events == redecodes, "redecoded events");
-    end_test(start_errors);
+    end_test();
   endtask
 
   // drop records after flushes with every slot held fill the order queue
   task automatic test_queue_full();
-    int start_errors = errors;
     tblock b;
     tblock held[$];
     begin_test("order_queue_full");
@@ -1972,18 +1913,15 @@ module tb;
     run_block(b, 2);
     wait_drained(400000);
     check(!b.dropped, "block after recovery dropped");
-    end_test(start_errors);
+    end_test();
   endtask
 
   // ------------------------------------------------------------------ main
 
   initial begin
-    int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unit_start("seq");
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     void'($urandom(seed));
-    field_setup();
-    $display("seq: seed %0d", seed);
     slot.alloc = 1'b0;
     slot.alloc_block = '0;
     slot.drop = 1'b0;
@@ -2034,14 +1972,12 @@ module tb;
     test_hold_off();
     test_hold_stream();
 
-    $display("seq: %0d passed, %0d failed", tests_passed, tests_failed);
-    if (tests_failed != 0) $fatal(1, "seq: %0d tests failed", tests_failed);
-    $finish;
+    unit_finish();
   end
 
   // cycle watchdog
   always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "seq: watchdog expired at cycle %0d", cycle);
+    if (cycle > WATCHDOG_CYCLES) watchdog_expired();
   end
 
 endmodule
