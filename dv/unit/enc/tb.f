@@ -18,4 +18,5 @@
 ../../../rtl/enc/sam_enc_queue.sv
 ../../../rtl/enc/sam_enc.sv
 ../../../rtl/enc/sam_enc_checker.sv
+../sam_unit_pkg.sv
 tb.sv

@@ -3,6 +3,7 @@
 module tb;
   import sam_pkg::*;
   import sam_model_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int ROW_CYCLES = NUM_SLICES + 1;
@@ -58,13 +59,6 @@ module tb;
   );
 
   // scoreboard state
-  int errors = 0;
-  int passed = 0;
-  int failed = 0;
-  int cycle = 0;
-  int case_errors;
-  string case_name;
-
   host_beat_t host_q[$];
   block_t expect_q[$];
   int next_number = 1;
@@ -86,33 +80,9 @@ module tb;
   int reset_release_cycle = -1;
   bit first_access_seen = 1'b0;
 
-  task automatic fail(string message);
-    errors++;
-    if (errors < 40) $display("[%0d] ERROR %s: %s", cycle, case_name, message);
-  endtask
-
-  task automatic begin_case(string name);
-    case_name   = name;
-    case_errors = errors;
-    $display("[%0d] case %s", cycle, name);
-  endtask
-
-  task automatic end_case();
-    if (errors == case_errors) begin
-      passed++;
-      $display("[%0d] case %s passed", cycle, case_name);
-    end else begin
-      failed++;
-      $display("[%0d] case %s FAILED (%0d errors)", cycle, case_name, errors - case_errors);
-    end
-  endtask
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("enc: watchdog expired at cycle %0d", cycle);
-      $fatal(1, "enc: %0d passed, %0d failed", passed, failed + 1);
-    end
+    if (cycle > WATCHDOG_CYCLES) watchdog_expired();
   end
 
   // host source, holds a beat until it is taken
@@ -133,7 +103,7 @@ module tb;
       hin_tlast  <= host_q[0].last;
     end else begin
       hin_tvalid <= 1'b0;
-      hin_tdata  <= {$urandom, $urandom, $urandom, $urandom};
+      hin_tdata  <= random_word();
       hin_tkeep  <= 16'($urandom);
       hin_tlast  <= 1'($urandom);
     end
@@ -198,7 +168,7 @@ module tb;
           if (done.flags != '0) flagged_blocks++;
           $display(
               "[%0d] block %0d: 256 rows checked against the model, flags %03b, %0d errors so far",
-              cycle, done.number, done.flags, errors);
+              cycle, done.number, done.flags, failed);
           sm_block_free(done.handle);
         end
       end
@@ -297,13 +267,10 @@ module tb;
     end
   endtask
 
-  int seed;
-
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unit_start("enc");
     void'($urandom(seed));
     sm_init(seed);
-    $display("enc: seed %0d", seed);
     cfg.mode_write = 1'b1;
     cfg.mode_pending = 1'b0;
     cfg.cap = '0;
@@ -321,7 +288,7 @@ module tb;
     cfg.hold_cycles = '0;
 
     // a beat offered through reset is taken in the first cycle after it
-    begin_case("reset and first access");
+    case_begin("reset and first access");
     queue_block(KIND_NORMAL);
     repeat (6) @(negedge clk);
     if (hin_tready || wrow.valid || stat.host_err) fail("ports active in reset");
@@ -330,10 +297,10 @@ module tb;
     rst_n = 1'b1;
     wait_done();
     if (!first_access_seen) fail("beat not taken in the first cycle after reset");
-    end_case();
+    case_end();
 
     // back to back at one host beat per cycle and no stall from the write side
-    begin_case("full rate");
+    case_begin("full rate");
     for (int n = 0; n < 5; n++) queue_block(KIND_NORMAL);
     first_cycles.delete();
     begin
@@ -371,23 +338,23 @@ module tb;
       if (wrow_idle - idle_start != 3 * NUM_ROWS) fail("more than one bubble per row");
     end
     wait_done();
-    end_case();
+    case_end();
 
-    begin_case("host gaps");
+    case_begin("host gaps");
     host_valid_pct = 55;
     for (int n = 0; n < 3; n++) queue_block(KIND_NORMAL);
     wait_done();
-    end_case();
+    case_end();
 
-    begin_case("write stalls");
+    case_begin("write stalls");
     host_valid_pct = 90;
     wrow_ready_pct = 40;
     for (int n = 0; n < 3; n++) queue_block(KIND_NORMAL);
     wait_done(400000);
-    end_case();
+    case_end();
 
     // long stalls, the host must be held back and nothing lost
-    begin_case("long write stalls");
+    case_begin("long write stalls");
     host_valid_pct = 100;
     wrow_ready_pct = 100;
     for (int n = 0; n < 2; n++) queue_block(KIND_NORMAL);
@@ -406,9 +373,9 @@ module tb;
       end
       wait_done(400000);
     join
-    end_case();
+    case_end();
 
-    begin_case("framing");
+    case_begin("framing");
     host_valid_pct  = 85;
     wrow_ready_pct  = 80;
     flagged_blocks  = 0;
@@ -422,10 +389,10 @@ module tb;
     wait_done(400000);
     repeat (4) @(negedge clk);
     check_host_err();
-    end_case();
+    case_end();
 
     // no intake in read mode, and no new block while a mode change is pending
-    begin_case("mode");
+    case_begin("mode");
     host_valid_pct = 100;
     wrow_ready_pct = 100;
     cfg.mode_write = 1'b0;
@@ -450,10 +417,10 @@ module tb;
     if (!stat.enc_idle) fail("not idle after the block with a mode change pending");
     cfg.mode_pending = 1'b0;
     wait_done();
-    end_case();
+    case_end();
 
     // reset with a block half sent, then a beat in the first cycle after reset
-    begin_case("reset in mid-block");
+    case_begin("reset in mid-block");
     host_valid_pct = 90;
     wrow_ready_pct = 70;
     queue_block(KIND_NORMAL);
@@ -477,9 +444,9 @@ module tb;
     host_valid_pct = 90;
     wait_done(400000);
     if (!first_access_seen) fail("beat not taken in the first cycle after reset");
-    end_case();
+    case_end();
 
-    begin_case("random run");
+    case_begin("random run");
     flagged_blocks  = 0;
     host_err_pulses = 0;
     for (int n = 0; n < 6; n++) begin
@@ -499,14 +466,10 @@ module tb;
     join
     repeat (4) @(negedge clk);
     check_host_err();
-    end_case();
+    case_end();
 
     $display("enc: %0d blocks checked", blocks_checked);
-    if (errors != 0 || failed != 0) begin
-      $fatal(1, "enc: %0d passed, %0d failed", passed, failed);
-    end
-    $display("enc: %0d passed, %0d failed", passed, failed);
-    $finish;
+    unit_finish();
   end
 
 endmodule
