@@ -25,4 +25,5 @@
 ../../../rtl/csyn/sam_csyn_upd_checker.sv
 ../../../rtl/csyn/sam_csyn_job_checker.sv
 ../../../rtl/csyn/sam_csyn_flow_checker.sv
+../sam_unit_pkg.sv
 tb.sv

@@ -2,6 +2,7 @@
 
 module tb;
   import sam_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int PASS_TAIL = 40;
@@ -72,34 +73,14 @@ module tb;
   block_t held[NUM_BANKS];
   block_t pass_block;
 
-  // GF(2^8) written out from the field polynomial
-  function automatic gf_t mul(input gf_t a, input gf_t b);
-    gf_t product = 8'h00;
-    gf_t shifted = a;
-    for (int i = 0; i < 8; i++) begin
-      if (b[i]) product ^= shifted;
-      shifted = shifted[7] ? ((shifted << 1) ^ 8'h1d) : (shifted << 1);
-    end
-    return product;
-  endfunction
-
   // X_r^j, with X_255 = 0 and 0^0 = 1
   gf_t locator_power[NUM_ROWS][NUM_CSYN];
-  gf_t column_power[NUM_COLS][2];
 
   function automatic void build_locator_powers();
-    gf_t alpha_power[255];
-    alpha_power[0] = 8'h01;
-    for (int i = 1; i < 255; i++) alpha_power[i] = mul(alpha_power[i-1], 8'h02);
-    for (int col = 0; col < NUM_COLS; col++) begin
-      column_power[col][0] = alpha_power[NUM_COLS-1-col];
-      column_power[col][1] = alpha_power[(2*(NUM_COLS-1-col))%255];
-    end
     for (int row = 0; row < NUM_ROWS; row++) begin
-      gf_t locator = (row == NUM_ROWS - 1) ? 8'h00 : alpha_power[254-row];
       locator_power[row][0] = 8'h01;
       for (int j = 1; j < NUM_CSYN; j++) begin
-        locator_power[row][j] = mul(locator_power[row][j-1], locator);
+        locator_power[row][j] = field_multiply(locator_power[row][j-1], row_locator(row));
       end
     end
   endfunction
@@ -111,22 +92,11 @@ module tb;
       gf_t symbol = held[bank][row][col];
       if (symbol != 8'h00) begin
         for (int j = 0; j < NUM_CSYN; j++) begin
-          syn[j] ^= mul(symbol, locator_power[row][j]);
+          syn[j] ^= field_multiply(symbol, locator_power[row][j]);
         end
       end
     end
     return syn;
-  endfunction
-
-  // S1 and S2 of a row of the pass content, from the definition
-  function automatic logic [15:0] row_syndromes(input int row);
-    gf_t s1 = 8'h00;
-    gf_t s2 = 8'h00;
-    for (int col = 0; col < NUM_COLS; col++) begin
-      s1 ^= mul(pass_block[row][col], column_power[col][0]);
-      s2 ^= mul(pass_block[row][col], column_power[col][1]);
-    end
-    return {s2, s1};
   endfunction
 
   // the content the pass reads: the buffer with copies in place and missing rows zero
@@ -146,10 +116,6 @@ module tb;
   update_t update_queue[$];
   col_t clear_queue[$];
 
-  int cycle = 0;
-  int passed = 0;
-  int failed = 0;
-  int seed = 1;
   int buf_ready_rate = 100;
   int job_ready_rate = 100;
   int req_rate = 0;
@@ -198,15 +164,6 @@ module tb;
   int pass_start_cycle = 0;
   int pass_cycles = 0;
   int pass_done_count = 0;
-
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) $display("csyn: ERROR cycle %0d: %s", cycle, what);
-    end
-  endfunction
 
   function automatic col_t pick_column();
     if (hot_columns != 0) return hot[$urandom_range(2)];
@@ -338,16 +295,8 @@ module tb;
           check(!backs_seen[row], $sformatf("row %0d written back twice", row));
           backs_seen[row] = 1'b1;
           if (block_ready) begin
-            check({rst_wr.req_s2, rst_wr.req_s1} == row_syndromes(row), $sformatf(
-                  "row %0d syndromes %h, expected %h",
-                  row,
-                  {
-                    rst_wr.req_s2, rst_wr.req_s1
-                  },
-                  row_syndromes(
-                      row
-                  )
-                  ));
+            check_value({rst_wr.req_s2, rst_wr.req_s1}, c1_syndromes(pass_block[row]), $sformatf(
+                        "row %0d syndromes", row));
           end
           backs_taken++;
         end else begin
@@ -537,7 +486,7 @@ module tb;
   end
 
   always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "csyn: watchdog expired at cycle %0d", cycle);
+    if (cycle > WATCHDOG_CYCLES) watchdog_expired();
   end
 
   task automatic wait_cycles(input int count);
@@ -548,7 +497,7 @@ module tb;
   task automatic fill_slot(input int slot, input int sparse);
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       for (int row = 0; row < NUM_ROWS; row++) begin
-        word_t word = {$urandom(), $urandom(), $urandom(), $urandom()};
+        word_t word = random_word();
         if (sparse != 0) begin
           for (int lane = 0; lane < SLICE_COLS; lane++) begin
             if ($urandom_range(99) < sparse) word[8*lane+:8] = 8'h00;
@@ -600,7 +549,7 @@ module tb;
       end
       stage.tag_row[e] = row_t'(row);
       for (int k = 0; k < NUM_SLICES; k++) begin
-        stage_mem[e][k] = {$urandom(), $urandom(), $urandom(), $urandom()};
+        stage_mem[e][k] = random_word();
         if (k == NUM_SLICES - 1) stage_mem[e][k][127:120] = 8'h00;
       end
     end
@@ -664,10 +613,6 @@ module tb;
     end
   endtask
 
-  task automatic report_phase(input string name);
-    $display("csyn: cycle %0d, %0d checks passed, %0d failed: %s", cycle, passed, failed, name);
-  endtask
-
   task automatic stop_random();
     req_rate = 0;
     update_rate = 0;
@@ -681,9 +626,8 @@ module tb;
   int flag_checks;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unit_start("csyn");
     void'($urandom(seed));
-    $display("csyn: seed %0d", seed);
     build_locator_powers();
     pass.start_valid = 1'b0;
     pass.start_slot = '0;
@@ -736,7 +680,7 @@ module tb;
     check(pass_cycles <= BLOCK_WORDS + PASS_TAIL, $sformatf("pass took %0d cycles", pass_cycles));
     check_buffer_zeroed(2, missing);
     sweep_columns(0);
-    report_phase("full-rate pass");
+    report("full-rate pass");
 
     // back-pressure from the buffer and the solvers, extension row missing
     buf_ready_rate = 60;
@@ -748,7 +692,7 @@ module tb;
     wait_pass();
     check_buffer_zeroed(5, missing);
     sweep_columns(1);
-    report_phase("pass under back-pressure");
+    report("pass under back-pressure");
 
     // sparse block with many zero columns, no missing rows
     buf_ready_rate = 80;
@@ -759,7 +703,7 @@ module tb;
     run_pass(1, 0, '0);
     wait_pass();
     sweep_columns(0);
-    report_phase("sparse block");
+    report("sparse block");
 
     // every row missing
     fill_slot(3, 0);
@@ -767,7 +711,7 @@ module tb;
     wait_pass();
     check_buffer_zeroed(3, '1);
     sweep_columns(1);
-    report_phase("every row missing");
+    report("every row missing");
 
     // updates and clears in bank 0 while a pass fills bank 1
     fill_slot(2, 0);
@@ -787,7 +731,7 @@ module tb;
     wait_pass();
     sweep_columns(0);
     sweep_columns(1);
-    report_phase("updates beside a pass");
+    report("updates beside a pass");
 
     // hot columns: back-to-back updates, clears and jobs on one column
     ctx.bank <= bank_t'(1);
@@ -804,7 +748,7 @@ module tb;
       sweep_columns(1);
     end
     hot_columns = 0;
-    report_phase("hot columns");
+    report("hot columns");
 
     // a clear in the cycle an update of its column is taken, and clears of pending updates
     ctx.bank <= bank_t'(1);
@@ -835,7 +779,7 @@ module tb;
       req_queue.push_back(second);
       wait_jobs();
     end
-    report_phase("clears meeting updates");
+    report("clears meeting updates");
 
     // re-pass: staged rows copied, missing rows zero, row and column syndromes from the content
     stage_ready_rate = 50;
@@ -857,7 +801,7 @@ module tb;
              back_stalls);
     check(stage_stalls > 0 && back_stalls > 0,
           "no back-pressure on the staging reads or write-backs");
-    report_phase("re-pass under back-pressure");
+    report("re-pass under back-pressure");
 
     // full-rate re-pass, timed
     stage_ready_rate = 100;
@@ -871,7 +815,7 @@ module tb;
     $display("csyn: re-pass cycles %0d with 8 rows copied and every port ready", pass_cycles);
     check(pass_cycles <= BLOCK_WORDS + NUM_SLICES * 8 + STAGE_ROWS + 2 * PASS_TAIL, $sformatf(
           "re-pass took %0d cycles", pass_cycles));
-    report_phase("full-rate re-pass");
+    report("full-rate re-pass");
 
     // no row to replace: the slot's staged rows were all exact, or none is staged
     fill_stage(2, 6, 10);
@@ -887,14 +831,14 @@ module tb;
     wait_pass();
     check(pass.col_nz[1] == flags_snapshot, "re-pass with nothing staged changed the bank");
     sweep_columns(1);
-    report_phase("re-pass with nothing to replace");
+    report("re-pass with nothing to replace");
 
     // a normal pass after re-passes
     fill_slot(5, 0);
     run_pass(5, 1, random_missing(7));
     wait_pass();
     sweep_columns(1);
-    report_phase("normal pass after re-passes");
+    report("normal pass after re-passes");
 
     // Flags follow their syndromes. Each round zeroes one column by a clear and two equal
     // updates, so that the next update of another column comes right after a zero write.
@@ -922,7 +866,7 @@ module tb;
     $display("csyn: %0d flag changes checked against the syndromes", flag_changes - flag_checks);
     check(flag_changes > flag_checks, "no flag changed while watched");
     sweep_columns(0);
-    report_phase("flags after zero writes");
+    report("flags after zero writes");
 
     // reset in the middle of a pass and updates, then requests in the first cycle after it
     fill_slot(0, 0);
@@ -949,7 +893,7 @@ module tb;
     wait_pass();
     sweep_columns(0);
     sweep_columns(1);
-    report_phase("reset in mid-traffic");
+    report("reset in mid-traffic");
 
     // decode after the reset
     ctx.bank <= bank_t'(0);
@@ -961,17 +905,13 @@ module tb;
     wait_updates();
     wait_jobs();
     sweep_columns(0);
-    report_phase("updates after reset");
+    report("updates after reset");
 
     $display("csyn: %0d passes, %0d updates, %0d verdicts, %0d jobs checked", pass_done_count,
              updates_accepted, clears_sent, jobs_checked);
     $display("csyn: %0d staging reads, %0d copy writes, %0d row write-backs", stage_reads,
              copies_done, backs_taken);
-    $display("csyn: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "csyn: %0d checks failed", failed);
-    end
-    $finish;
+    unit_finish();
   end
 
 endmodule
