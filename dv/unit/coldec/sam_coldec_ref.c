@@ -103,16 +103,6 @@ int cd_rand(int n) {
   return n <= 0 ? 0 : rnd(n);
 }
 
-int cd_gf_mul(int a, int b) {
-  if (!ready) gf_init();
-  return gmul((uint8_t)a, (uint8_t)b);
-}
-
-int cd_gf_inv(int a) {
-  if (!ready) gf_init();
-  return ginv((uint8_t)a);
-}
-
 // systematic encoder, row r carries the coefficient of x^(254-r)
 static void encode(uint8_t *col) {
   uint8_t gen[32];

@@ -4,11 +4,6 @@ package sam_coldec_tb_pkg;
 
   import "DPI-C" function void cd_seed(input int seed);
   import "DPI-C" function int cd_rand(input int n);
-  import "DPI-C" function int cd_gf_mul(
-    input int a,
-    input int b
-  );
-  import "DPI-C" function int cd_gf_inv(input int a);
   import "DPI-C" function int cd_new_block(
     input int mode,
     input int arg

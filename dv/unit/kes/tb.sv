@@ -143,7 +143,7 @@ module tb;
   task automatic check_key();
     column_case_t c;
     int col;
-    int scale;
+    gf_t scale;
     int core;
     bit bad;
     col = int'(key.col);
@@ -170,12 +170,12 @@ module tb;
       fail($sformatf("lambda_0 is zero, %s", case_text(c)));
       return;
     end
-    scale = cd_gf_inv(int'(key.lambda[0]));
+    scale = field_divide(1, key.lambda[0]);
     for (int k = 0; k <= 32; k++) begin
-      if (cd_gf_mul(int'(key.lambda[k]), scale) != int'(c.lambda[k])) bad = 1'b1;
+      if (field_multiply(key.lambda[k], scale) != c.lambda[k]) bad = 1'b1;
     end
     for (int k = 0; k < 32; k++) begin
-      if (cd_gf_mul(int'(key.omega[k]), scale) != int'(c.omega[k])) bad = 1'b1;
+      if (field_multiply(key.omega[k], scale) != c.omega[k]) bad = 1'b1;
     end
     if (int'(key.len) != c.len || key.s0 != c.syn[0]) bad = 1'b1;
     if (bad) begin
