@@ -720,10 +720,14 @@ datapath line of ``sam_fmt``) without touching the existing rows, and
 ``--dry-run`` shows the draw first. A row leaves the table only if its mutant
 does not build or its line is gone (``scripts/mutants.py prune``).
 
-The unit testbenches of buf, chf, coldec, dtd, kes, out and model share the
-package ``dv/unit/sam_unit_pkg.sv`` for their seed, checks, progress lines,
-watchdog and final verdict. A failed check prints ``NAME: ERROR``, a hang
-prints ``watchdog``, and the last line is ``NAME: N passed, N failed``.
+Every unit testbench except fmt uses the package ``dv/unit/sam_unit_pkg.sv``
+for its seed, checks, cases, progress lines, watchdog and final verdict, and
+for the stimulus and reference helpers that more than one testbench needs:
+random words, field arithmetic built from the polynomial apart from the design
+tables, the row and column locators, and the C1 syndromes and parity of a row.
+A failed check prints ``NAME: ERROR``, a hang prints ``watchdog``, and the last
+line is ``NAME: N passed, N failed``. The first figure counts the passed checks
+and cases, the second the failed checks.
 
 Not covered
 -----------
