@@ -23,4 +23,5 @@
 ../../../rtl/ing/sam_ing_pool_checker.sv
 ../../../rtl/ing/sam_ing_walk_checker.sv
 ../../../rtl/ing/sam_ing_stage_checker.sv
+../sam_unit_pkg.sv
 tb.sv

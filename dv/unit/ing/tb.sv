@@ -16,12 +16,12 @@ endinterface
 
 module tb;
   import sam_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int CLOSE_SPACING = 48;
   localparam int SETTLE_CYCLES = 48;
   localparam int DTD_SEED = 32'h1234_5678;
-  localparam int MAX_MESSAGES = 40;
   localparam int HOOK_CLOSE = 1;
   localparam int HOOK_RELEASE = 2;
   localparam int STAGE_GAP = 6;
@@ -124,7 +124,6 @@ module tb;
     virtual sam_stat_if stat;
     virtual sam_stage_if stage;
     virtual sam_rstwr_if rst_wr;
-    longint cycle = 0;
     int queue_peak = 0;
 
     function new(virtual sam_ing_tb_port_if port, virtual sam_bufport_if buf_port,
@@ -139,74 +138,7 @@ module tb;
       this.stat = stat;
     endfunction
 
-    int passed = 0;
-    int failed = 0;
     bit strict = 1'b1;
-
-    function void check(input bit ok, input string what);
-      if (ok) begin
-        passed++;
-      end else begin
-        failed++;
-        if (failed <= MAX_MESSAGES) begin
-          $display("ing: FAIL at cycle %0d: %s", cycle, what);
-        end
-      end
-    endfunction
-
-    // field arithmetic, built here from the polynomial
-    int gf_exp_table[510];
-    int gf_log_table[256];
-
-    function void gf_setup();
-      int x;
-      x = 1;
-      for (int i = 0; i < 255; i++) begin
-        gf_exp_table[i] = x;
-        gf_exp_table[i+255] = x;
-        gf_log_table[x] = i;
-        x = x << 1;
-        if ((x & 256) != 0) begin
-          x = x ^ 'h11d;
-        end
-      end
-    endfunction
-
-    function int gmul(input int a, input int b);
-      if (a == 0 || b == 0) begin
-        return 0;
-      end
-      return gf_exp_table[gf_log_table[a]+gf_log_table[b]];
-    endfunction
-
-    function int gpow(input int power);
-      int reduced;
-      reduced = power % 255;
-      if (reduced < 0) begin
-        reduced += 255;
-      end
-      return gf_exp_table[reduced];
-    endfunction
-
-    function int gdiv(input int a, input int b);
-      if (a == 0) begin
-        return 0;
-      end
-      return gf_exp_table[(gf_log_table[a]-gf_log_table[b]+255)%255];
-    endfunction
-
-    // S1 and S2 straight from the definition
-    function int row_syndromes(input int bytes[NUM_COLS]);
-      int s1;
-      int s2;
-      s1 = 0;
-      s2 = 0;
-      for (int c = 0; c < NUM_COLS; c++) begin
-        s1 ^= gmul(bytes[c], gpow(174 - c));
-        s2 ^= gmul(bytes[c], gpow(2 * (174 - c)));
-      end
-      return (s2 << 8) | s1;
-    endfunction
 
     function int signed16(input int value);
       int low;
@@ -239,7 +171,7 @@ module tb;
     bit m_take;
     bit m_completes;
     ModelBlock m_target;
-    int m_bytes[NUM_COLS];
+    row_bytes_t m_bytes;
     bit [NUM_SLOTS-1:0] m_free;
     bit [NUM_SLOTS-1:0] m_closed;
     int m_reports;
@@ -286,7 +218,7 @@ module tb;
     function void m_stage_end(input int row);
       StageRow entry;
       int syndromes;
-      syndromes = row_syndromes(m_bytes);
+      syndromes = c1_syndromes(m_bytes);
       m_stage_cand = 1'b0;
       if (m_bad || syndromes != 0 || m_user[TU_FLAG_BIT] || m_stage_lost || m_stage_find(
               m_stage_slot, row
@@ -516,7 +448,7 @@ module tb;
         end else begin
           report_t report;
           int syndromes;
-          syndromes = row_syndromes(m_bytes);
+          syndromes = c1_syndromes(m_bytes);
           report.miss = 1'b0;
           report.track = row % NUM_TRACKS;
           report.exact = syndromes == 0 && !m_user[TU_FLAG_BIT];
@@ -907,10 +839,7 @@ module tb;
     // every monitor samples at the rising edge, close before writes
 
     function void sample ();
-      if (cycle > WATCHDOG_CYCLES) begin
-        $display("ing: watchdog expired");
-        $fatal(1, "ing: watchdog");
-      end
+      if (cycle > WATCHDOG_CYCLES) watchdog_expired();
       if (!port.rst_n) begin
         check(port.tready == 1'b0, "rd_tready low in reset");
         for (int i = 0; i < NUM_SLOTS; i++) begin
@@ -971,10 +900,6 @@ module tb;
     // stimulus, applied after the falling edge
     longint last_close_cycle = 0;
 
-    function word_t random_word();
-      return {$urandom, $urandom, $urandom, $urandom};
-    endfunction
-
     function void apply(input bit valid, input word_t data, input bit [15:0] keep, input bit last,
                         input bit [TUSER_W-1:0] user, input bit flush);
       port.tvalid = valid;
@@ -1024,20 +949,8 @@ module tb;
     endfunction
 
     // a C1 codeword with the given number of byte errors
-    function void make_row(output int bytes[NUM_COLS], input int errors);
-      int d1;
-      int d2;
-      int p173;
-      d1 = 0;
-      d2 = 0;
-      for (int c = 0; c < NUM_DATA_COLS; c++) begin
-        bytes[c] = int'($urandom % 256);
-        d1 ^= gmul(bytes[c], gpow(174 - c));
-        d2 ^= gmul(bytes[c], gpow(2 * (174 - c)));
-      end
-      p173 = gdiv(d1 ^ d2, gpow(1) ^ gpow(2));
-      bytes[173] = p173;
-      bytes[174] = d1 ^ gmul(p173, gpow(1));
+    function void make_row(output row_bytes_t bytes, input int errors);
+      bytes = random_c1_row();
       for (int e = 0; e < errors; e++) begin
         bytes[$urandom%NUM_COLS] ^= 1 + int'($urandom % 255);
       end
@@ -1048,7 +961,7 @@ module tb;
                   input int errors = 0, input bit flag = 1'b0, input int gap_percent = 0,
                   input int short_beats = 0, input int flush_beat = -1, input int hook_beat = -1,
                   input int hook_kind = 0, input int hook_slot = 0);
-      int bytes[NUM_COLS];
+      row_bytes_t bytes;
       word_t beats[$];
       bit [15:0] keeps[$];
       bit lasts[$];
@@ -1148,14 +1061,11 @@ module tb;
         check(exp_slot_events.size() == 0, $sformatf(
               "%0d allocs or drops never came", exp_slot_events.size()));
       end
-      check(count_late == m_late, $sformatf("late rows %0d, expected %0d", count_late, m_late));
-      check(count_dup == m_dup, $sformatf("duplicate rows %0d, expected %0d", count_dup, m_dup));
-      check(count_malformed == m_malformed, $sformatf(
-            "malformed rows %0d, expected %0d", count_malformed, m_malformed));
-      check(count_staged == m_stage_commits, $sformatf(
-            "staged rows %0d, expected %0d", count_staged, m_stage_commits));
-      check(count_discard == m_discard, $sformatf(
-            "discarded beats %0d, expected %0d", count_discard, m_discard));
+      check_value(count_late, m_late, "late rows");
+      check_value(count_dup, m_dup, "duplicate rows");
+      check_value(count_malformed, m_malformed, "malformed rows");
+      check_value(count_staged, m_stage_commits, "staged rows");
+      check_value(count_discard, m_discard, "discarded beats");
       if (strict) begin
         check(
             slot.newest_valid == m_ref_valid &&
@@ -1202,7 +1112,7 @@ module tb;
       port.rst_n  = 1'b1;
       port.tvalid = 1'b0;
       if (beat_after) begin
-        int bytes[NUM_COLS];
+        row_bytes_t bytes;
         word_t word;
         make_row(bytes, 0);
         word = random_word();
@@ -1234,7 +1144,7 @@ module tb;
 
     // two whole blocks in row order, then a partial one closed by a jump of two
     task test_basic();
-      $display("ing: whole blocks, back-to-back beats");
+      report("whole blocks, back-to-back beats");
       for (int b = 0; b < 2; b++) begin
         for (int r = 0; r < NUM_ROWS; r++) begin
           send_row(100 + b, r, ROW_WELL, ($urandom % 3 == 0) ? 0 : 1 + int'($urandom % 2), 1'b0,
@@ -1254,7 +1164,7 @@ module tb;
     // every malformed form, duplicates both ways and sync loss
     task test_malformed();
       int order[NUM_ROWS];
-      $display("ing: malformed rows, duplicates and sync loss");
+      report("malformed rows, duplicates and sync loss");
       for (int r = 0; r < NUM_ROWS; r++) begin
         order[r] = r;
       end
@@ -1294,7 +1204,7 @@ module tb;
     // design review case DR4: skewed adjacent blocks, a late row, a jump back and the wrap
     task test_dr4();
       int numbers[4];
-      $display("ing: interleaved blocks, late row, reposition and block-number wrap");
+      report("interleaved blocks, late row, reposition and block-number wrap");
       numbers = '{65534, 65535, 0, 1};
       for (int r = 0; r < NUM_ROWS - 24; r++) begin
         send_spaced(numbers[0], r, ROW_WELL, int'($urandom % 2));
@@ -1326,7 +1236,7 @@ module tb;
 
     // half the number range apart, two open blocks need not be adjacent
     task test_half_range();
-      $display("ing: open blocks half the number range apart");
+      report("open blocks half the number range apart");
       for (int r = 0; r < 3; r++) begin
         send_spaced(10, r, ROW_WELL, 0);
         send_spaced(11, r, ROW_WELL, 1);
@@ -1342,7 +1252,7 @@ module tb;
 
     // edges of the late window and of the advance range
     task test_boundaries();
-      $display("ing: late window and advance range edges");
+      report("late window and advance range edges");
       send_spaced(2000, 0, ROW_WELL, 0);
       send_spaced(1997, 1, ROW_WELL, 0);
       send_spaced(2000, 1, ROW_WELL, 1);
@@ -1357,7 +1267,7 @@ module tb;
 
     // more blocks than slots while nothing drains
     task test_exhaustion();
-      $display("ing: slot exhaustion and drops");
+      report("slot exhaustion and drops");
       for (int b = 0; b < NUM_SLOTS + 3; b++) begin
         for (int r = 0; r < 12; r++) begin
           if (r != 5) begin
@@ -1377,7 +1287,7 @@ module tb;
     endtask
 
     task test_flush();
-      $display("ing: flush between rows, in mid-row and with a first beat");
+      report("flush between rows, in mid-row and with a first beat");
       for (int r = 0; r < 10; r++) begin
         send_row(700, r, ROW_WELL, int'($urandom % 2));
       end
@@ -1405,7 +1315,7 @@ module tb;
 
     // short malformed rows open blocks in consecutive cycles
     task test_consecutive_opens();
-      $display("ing: blocks opened in consecutive cycles");
+      report("blocks opened in consecutive cycles");
       for (int b = 0; b < 4; b++) begin
         send_row(800 + b, b, ROW_SHORT, 0, 1'b0, 0, 1);
       end
@@ -1418,7 +1328,7 @@ module tb;
     endtask
 
     task test_reset();
-      $display("ing: reset in mid-row and a beat in the first cycle after reset");
+      report("reset in mid-row and a beat in the first cycle after reset");
       for (int r = 0; r < 8; r++) begin
         send_row(900, r, ROW_WELL, int'($urandom % 2));
       end
@@ -1503,7 +1413,7 @@ module tb;
     task test_staging();
       int reads_before;
       int stalls_before;
-      $display("ing: staging of late rows");
+      report("staging of late rows");
       for (int r = 0; r < 40; r++) begin
         send_spaced(3000, r, ROW_WELL, r % 2);
       end
@@ -1616,7 +1526,7 @@ module tb;
     // write mode: every beat discarded and counted, nothing opened
     task test_write_mode();
       bit [TUSER_W-1:0] user;
-      $display("ing: write mode discards read beats");
+      report("write mode discards read beats");
       idle(4);
       check(stat.rd_idle, "not idle before the mode change");
       set_mode(1'b1);
@@ -1653,7 +1563,7 @@ module tb;
     task test_write_back();
       ReadJob job;
       int guard;
-      $display("ing: syndrome write-back");
+      report("syndrome write-back");
       job = new();
       job.slot = 4;
       job.check = '1;
@@ -1761,7 +1671,7 @@ module tb;
 
     // a storm of one-beat rows, each of a new block, outruns the close walks
     task test_storm();
-      $display("ing: storm of one-beat rows");
+      report("storm of one-beat rows");
       strict = 1'b0;
       for (int b = 0; b < 120; b++) begin
         send_row(1000 + b, b % NUM_ROWS, ROW_SHORT, 0, 1'b0, 0, 1);
@@ -1789,7 +1699,6 @@ module tb;
     endtask
 
     task run();
-      gf_setup();
       port.tvalid = 1'b0;
       port.tdata = '0;
       port.tkeep = '0;
@@ -1849,10 +1758,6 @@ module tb;
       $display("ing: report queue peaked at %0d items", queue_peak);
       $display("ing: %0d rows staged, %0d staged words read, %0d beats discarded in write mode",
                count_staged, count_stage_reads, count_discard);
-      $display("ing: %0d passed, %0d failed", passed, failed);
-      if (failed != 0) begin
-        $fatal(1, "ing: failures");
-      end
     endtask
 
   endclass
@@ -1908,18 +1813,14 @@ module tb;
   end
 
   initial begin
-    int seed;
-    seed = 1;
-    if ($value$plusargs("seed=%d", seed)) begin
-      $display("ing: seed %0d", seed);
-    end
+    unit_start("ing");
     void'($urandom(seed));
     port.rst_n = 1'b0;
     env = new(port, buf_port, rst_rd, slot, dtd, cfg, stat);
     env.stage = stage;
     env.rst_wr = rst_wr;
     env.run();
-    $finish;
+    unit_finish();
   end
 
 endmodule
