@@ -69,6 +69,7 @@ rtl/enc/sam_enc.sv
 rtl/fmt/sam_fmt_vfy.sv
 rtl/fmt/sam_fmt_send.sv
 rtl/fmt/sam_fmt_rwq.sv
+rtl/fmt/sam_fmt_close.sv
 rtl/fmt/sam_fmt_table.sv
 rtl/fmt/sam_fmt.sv
 rtl/top/sam_bufport_mux.sv

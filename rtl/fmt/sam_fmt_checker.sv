@@ -5,55 +5,58 @@ module sam_fmt_checker
 #(
     parameter int RWQ_PTR_W = $clog2(RWQ_DEPTH)
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   mode_write,
-    input logic                   wrow_valid,
-    input logic                   wrow_ready,
-    input logic                   wr_tvalid,
-    input logic                   wr_tready,
-    input word_t                  wr_tdata,
-    input logic   [         15:0] wr_tkeep,
-    input logic                   wr_tlast,
-    input logic   [  TUSER_W-1:0] wr_tuser,
-    input logic                   vfy_tready,
-    input logic                   buf_wr_valid,
-    input logic                   buf_wr_ready,
-    input logic                   buf_wr_write,
-    input logic                   buf_rd_valid,
-    input logic                   buf_rd_ready,
-    input logic                   buf_rd_write,
-    input slot_t                  buf_rd_slot,
-    input slice_t                 buf_rd_slice,
-    input row_t                   buf_rd_row,
-    input logic                   buf_rd_rsp_valid,
-    input logic                   desc_valid,
-    input logic                   desc_ready,
-    input logic                   desc_is_drop,
-    input slot_t                  desc_slot,
-    input desc_t                  desc_desc,
-    input logic   [NUM_SLOTS-1:0] free_map,
-    input logic                   alloc,
-    input slot_t                  alloc_slot,
-    input logic                   push,
-    input slot_t                  push_slot,
-    input logic                   rwq_full,
-    input logic                   rwq_empty,
-    input logic   [NUM_SLOTS-1:0] purge,
-    input logic   [  RWQ_PTR_W:0] rwq_write_ptr,
-    input logic   [  RWQ_PTR_W:0] rwq_read_ptr,
-    input logic   [RWQ_DEPTH-1:0] rwq_live,
-    input logic                   pop,
-    input logic                   pop_allow,
-    input logic                   head_valid,
-    input slot_t                  head_slot,
-    input blk_t                   head_block,
-    input logic   [NUM_SLOTS-1:0] held,
-    input blk_t                   block_of        [NUM_SLOTS],
-    input logic                   wr_idle,
-    input logic   [          2:0] out_count,
-    input logic   [          2:0] reserved,
-    input logic   [          3:0] order_count
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     mode_write,
+    input logic                     wrow_valid,
+    input logic                     wrow_ready,
+    input logic                     wr_tvalid,
+    input logic                     wr_tready,
+    input word_t                    wr_tdata,
+    input logic     [         15:0] wr_tkeep,
+    input logic                     wr_tlast,
+    input logic     [  TUSER_W-1:0] wr_tuser,
+    input logic                     vfy_tready,
+    input logic                     buf_wr_valid,
+    input logic                     buf_wr_ready,
+    input logic                     buf_wr_write,
+    input logic                     buf_rd_valid,
+    input logic                     buf_rd_ready,
+    input logic                     buf_rd_write,
+    input slot_t                    buf_rd_slot,
+    input slice_t                   buf_rd_slice,
+    input row_t                     buf_rd_row,
+    input logic                     buf_rd_rsp_valid,
+    input logic                     desc_valid,
+    input logic                     desc_ready,
+    input logic                     desc_is_drop,
+    input slot_t                    desc_slot,
+    input desc_t                    desc_desc,
+    input logic     [NUM_SLOTS-1:0] free_map,
+    input logic                     alloc,
+    input slot_t                    alloc_slot,
+    input logic                     push,
+    input slot_t                    push_slot,
+    input logic                     rwq_full,
+    input logic                     rwq_empty,
+    input logic     [NUM_SLOTS-1:0] purge,
+    input logic     [  RWQ_PTR_W:0] rwq_write_ptr,
+    input logic     [  RWQ_PTR_W:0] rwq_read_ptr,
+    input logic     [RWQ_DEPTH-1:0] rwq_live,
+    input logic                     pop,
+    input logic                     pop_allow,
+    input logic                     head_valid,
+    input slot_t                    head_slot,
+    input blk_t                     head_block,
+    input logic     [NUM_SLOTS-1:0] held,
+    input blk_t                     block_of        [NUM_SLOTS],
+    input logic                     wr_idle,
+    input logic     [          2:0] out_count,
+    input logic     [          2:0] reserved,
+    input logic     [          3:0] order_count,
+    input logic     [NUM_SLOTS-1:0] close_busy,
+    input row_map_t                 close_pending   [NUM_SLOTS],
+    input row_map_t                 queued          [NUM_SLOTS]
 );
 
   logic [BUF_RD_LAT-1:0] read_delay;
@@ -245,6 +248,23 @@ module sam_fmt_checker
   a_order_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> order_count < 4'(NUM_SLOTS));
 
+  // rows of a close are queued from the close cycle until their entries are pushed
+  logic pending_unqueued;
+
+  always_comb begin
+    pending_unqueued = 1'b0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      pending_unqueued |= (close_pending[slot] & ~queued[slot]) != '0;
+    end
+  end
+
+  a_close_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) !pending_unqueued);
+
+  // a descriptor leaves only once every row of its closes is counted
+  a_desc_close :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> !close_busy[desc_slot]);
+
   // encoder beats are taken only in write mode
   a_wrow_mode :
   assert property (@(posedge clk) disable iff (!rst_n) wrow_valid && wrow_ready |-> mode_write);
@@ -300,5 +320,8 @@ bind sam_fmt sam_fmt_checker u_checker (
     .wr_idle(stat.wr_idle),
     .out_count(u_send.out_count),
     .reserved(u_send.reserved),
-    .order_count(u_table.order_count)
+    .order_count(u_table.order_count),
+    .close_busy(u_table.close_busy),
+    .close_pending(u_table.u_close.pending),
+    .queued(u_table.queued)
 );

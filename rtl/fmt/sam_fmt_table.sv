@@ -59,15 +59,15 @@ module sam_fmt_table
     return (slot < slot_t'(NUM_SLOTS)) ? slot : slot_t'(0);
   endfunction
 
-  localparam int GROUP = 16;
-  localparam int GROUPS = NUM_ROWS / GROUP;
-  localparam int GW = $clog2(GROUPS);
+  // Held blocks started within six of each other, so four bits tell ahead from behind.
+  localparam int START_W = 4;
   localparam int VCOUNT_W = $clog2(NUM_ROWS + 1);
   localparam int RETRY_ADDR_W = $clog2(2048);
   localparam int ORDER_W = $clog2(NUM_SLOTS);
 
   typedef logic [DEADLINE_W-1:0] timer_t;
   typedef logic [VCOUNT_W-1:0] vcount_t;
+  typedef logic [START_W-1:0] start_t;
 
   typedef struct packed {
     logic overflow;
@@ -88,7 +88,12 @@ module sam_fmt_table
   host_flags_t                    host_flags       [NUM_SLOTS];
   logic        [   NUM_SLOTS-1:0] all_sent;
   logic        [   NUM_SLOTS-1:0] stream_closed;
-  logic        [   NUM_SLOTS-1:0] close_pending;
+  logic        [   NUM_SLOTS-1:0] timeout_close;
+  logic        [   NUM_SLOTS-1:0] close_now;
+  row_map_t                       close_rows       [NUM_SLOTS];
+  row_map_t                       judged;
+  start_t                         start_of         [NUM_SLOTS];
+  start_t                         start_next;
   logic        [   NUM_SLOTS-1:0] deadline_run;
   timer_t                         deadline_count   [NUM_SLOTS];
   logic        [   NUM_SLOTS-1:0] timeout_armed;
@@ -107,26 +112,18 @@ module sam_fmt_table
   logic                           look_hit;
   slot_t                          look_slot;
   row_t                           look_row;
-  blk_t                           look_block;
   logic                           look_exact;
+  start_t                         look_start;
   logic                           hit_now;
   slot_t                          hit_slot;
 
-  // window walk
-  logic                           walk_active;
-  slot_t                          walk_slot;
-  logic        [          GW-1:0] walk_group;
-  logic        [       GROUP-1:0] walk_bits;
-  logic                           walk_valid;
+  // rows of closed windows on their way to the queue
   logic                           walk_take;
-  logic        [             3:0] walk_lane;
-  slot_t                          walk_pick;
-  logic        [       GROUP-1:0] walk_load;
-  logic        [          GW-1:0] walk_load_group;
-  slot_t                          load_slot;
+  slot_t                          walk_slot;
+  row_t                           walk_row;
+  logic        [   NUM_SLOTS-1:0] close_busy;
 
   // request stage
-  logic                           req_valid;
   logic                           req_vfy;
   slot_t                          req_slot;
   row_t                           req_row;
@@ -190,13 +187,32 @@ module sam_fmt_table
   assign closed = done | flagged;
   assign purge = closed;
 
-  // stream close, a verify row of a held block two or more numbers ahead
+  // stream close, a verify row of a held block started two or more blocks later
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      blk_t ahead;
-      ahead = look_block - block_of[slot];
+      start_t ahead;
+      ahead = look_start - start_of[slot];
       stream_close[slot] = look_valid && req_held && held[slot] && all_sent[slot] &&
-          !stream_closed[slot] && !closed[slot] && ahead >= 16'd2 && !ahead[15];
+          !stream_closed[slot] && !closed[slot] && ahead >= start_t'(2) && !ahead[START_W-1];
+    end
+  end
+
+  // timeout close
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      timeout_close[slot] = timeout_armed[slot] && !closed[slot] &&
+          timeout_count[slot] >= cfg_vfy_timeout;
+    end
+  end
+
+  // A verify row judged in the close cycle keeps its own outcome, so the close leaves its row out.
+  always_comb begin
+    judged = '0;
+    judged[look_row] = look_valid && look_hit;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      close_now[slot] = stream_close[slot] || timeout_close[slot];
+      close_rows[slot] = ~(verified[slot] | queued[slot] |
+                           (look_slot == slot_t'(slot) ? judged : '0));
     end
   end
 
@@ -224,73 +240,34 @@ module sam_fmt_table
     look_hit   <= hit_now;
     look_slot  <= hit_slot;
     look_row   <= end_row;
-    look_block <= end_block;
     look_exact <= end_exact;
+    look_start <= start_of[slot_index(hit_slot)];
   end
 
-  // walk rows neither verified nor queued, one per cycle, verify rows first
-  always_comb begin
-    walk_lane = '0;
-    for (int lane = GROUP - 1; lane >= 0; lane--) begin
-      if (walk_bits[lane]) begin
-        walk_lane = 4'(lane);
-      end
-    end
-  end
-
-  always_comb begin
-    walk_pick = '0;
-    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
-      if (close_pending[slot]) begin
-        walk_pick = slot_t'(slot);
-      end
-    end
-  end
-
-  assign walk_valid = walk_active && walk_bits != '0;
-  assign walk_take = walk_valid && !look_valid;
-  assign walk_busy = walk_active;
-
-  assign load_slot = walk_active ? walk_slot : walk_pick;
-  assign walk_load_group = walk_active ? walk_group + 1'b1 : '0;
-  assign walk_load = ~(verified[slot_index(
-      load_slot
-  )][GROUP*walk_load_group+:GROUP] | queued[slot_index(
-      load_slot
-  )][GROUP*walk_load_group+:GROUP]);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_active <= 1'b0;
-      walk_slot   <= '0;
-      walk_group  <= '0;
-      walk_bits   <= '0;
-    end else if (!walk_active) begin
-      if (close_pending != '0) begin
-        walk_active <= 1'b1;
-        walk_slot   <= walk_pick;
-        walk_group  <= '0;
-        walk_bits   <= walk_load;
-      end
-    end else if (!held[slot_index(walk_slot)] || closed[slot_index(walk_slot)]) begin
-      walk_active <= 1'b0;
-    end else if (walk_bits != '0) begin
-      if (walk_take) begin
-        walk_bits <= walk_bits & (walk_bits - 1'b1);
-      end
-    end else if (walk_group == GW'(GROUPS - 1)) begin
-      walk_active <= 1'b0;
-    end else begin
-      walk_group <= walk_load_group;
-      walk_bits  <= walk_load;
-    end
-  end
+  // rows of closed windows, one per cycle in which no verify row is judged
+  sam_fmt_close #(
+      .START_W(START_W)
+  ) u_close (
+      .clk(clk),
+      .rst_n(rst_n),
+      .close(close_now),
+      .select(close_rows),
+      .alloc(alloc),
+      .alloc_slot(alloc_slot),
+      .start_of(start_of),
+      .start_next(start_next),
+      .yield(look_valid),
+      .take(walk_take),
+      .take_slot(walk_slot),
+      .take_row(walk_row),
+      .busy(close_busy),
+      .active(walk_busy)
+  );
 
   // request stage: a verify row, or a row of a closed window
-  assign req_valid = look_valid || walk_take;
   assign req_vfy = look_valid;
   assign req_slot = look_valid ? look_slot : walk_slot;
-  assign req_row = look_valid ? look_row : {walk_group, walk_lane};
+  assign req_row = look_valid ? look_row : walk_row;
   assign req_held = look_valid ? (look_hit && held[slot_index(
       look_slot
   )]) : held[slot_index(
@@ -300,12 +277,14 @@ module sam_fmt_table
   assign req_queued = queued[slot_index(req_slot)][req_row];
   assign req_ended = closed[slot_index(req_slot)];
 
+  // The rows of a close were marked queued in the close cycle. Each is counted and pushed here,
+  // even when its exact copy or the block end came in between.
   assign vfy_discard = look_valid && !req_held;
   assign set_verified = req_vfy && req_held && !req_verified && look_exact && !req_ended;
-  assign req_bad = req_valid && req_held && !req_verified && (req_vfy ? !look_exact : !req_queued);
-  assign req_queue = req_bad && !req_queued && !req_ended;
+  assign req_bad = req_vfy ? (req_held && !req_verified && !look_exact) : walk_take;
+  assign req_queue = req_vfy ? (req_bad && !req_queued && !req_ended) : (walk_take && !req_ended);
   assign done_set = set_verified && verified_rows[slot_index(req_slot)] == vcount_t'(NUM_ROWS - 1);
-  assign vfy_bad = req_bad && (req_vfy || !req_ended);
+  assign vfy_bad = req_bad;
 
   // retry count of the row, read while its queue decision waits
   always_ff @(posedge clk) begin
@@ -431,11 +410,12 @@ module sam_fmt_table
       purged <= '0;
       all_sent <= '0;
       stream_closed <= '0;
-      close_pending <= '0;
       deadline_run <= '0;
+      start_next <= '0;
       timeout_armed <= '0;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         block_of[slot] <= '0;
+        start_of[slot] <= '0;
         reason[slot] <= '0;
         host_flags[slot] <= '0;
         deadline_count[slot] <= '0;
@@ -450,8 +430,8 @@ module sam_fmt_table
     end else begin
       ended  <= closed;
       purged <= ended;
-      if (!walk_active && close_pending != '0) begin
-        close_pending[slot_index(walk_pick)] <= 1'b0;
+      if (alloc) begin
+        start_next <= start_next + 1'b1;
       end
 
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -462,9 +442,8 @@ module sam_fmt_table
         if (timeout_armed[slot]) begin
           if (closed[slot]) begin
             timeout_armed[slot] <= 1'b0;
-          end else if (timeout_count[slot] >= cfg_vfy_timeout) begin
+          end else if (timeout_close[slot]) begin
             timeout_armed[slot] <= 1'b0;
-            close_pending[slot] <= 1'b1;
           end else begin
             timeout_count[slot] <= timeout_count[slot] + 1'b1;
           end
@@ -472,7 +451,9 @@ module sam_fmt_table
 
         if (stream_close[slot]) begin
           stream_closed[slot] <= 1'b1;
-          close_pending[slot] <= 1'b1;
+        end
+        if (close_now[slot]) begin
+          queued[slot] <= queued[slot] | close_rows[slot];
         end
 
         // rows sent on the write channel
@@ -496,6 +477,7 @@ module sam_fmt_table
         if (alloc && alloc_slot == slot_t'(slot)) begin
           held[slot] <= 1'b1;
           block_of[slot] <= alloc_block;
+          start_of[slot] <= start_next;
           done[slot] <= 1'b0;
           flagged[slot] <= 1'b0;
           ended[slot] <= 1'b0;
@@ -504,7 +486,6 @@ module sam_fmt_table
           host_flags[slot] <= '0;
           all_sent[slot] <= 1'b0;
           stream_closed[slot] <= 1'b0;
-          close_pending[slot] <= 1'b0;
           deadline_run[slot] <= 1'b0;
           timeout_armed[slot] <= 1'b0;
           rewrites[slot] <= '0;
@@ -524,7 +505,7 @@ module sam_fmt_table
       if (done_set) begin
         done[slot_index(req_slot)] <= 1'b1;
       end
-      if (req_bad && !req_ended && bad_rows[slot_index(req_slot)] != '1) begin
+      if (req_bad && (!req_vfy || !req_ended) && bad_rows[slot_index(req_slot)] != '1) begin
         bad_rows[slot_index(req_slot)] <= bad_rows[slot_index(req_slot)] + 1'b1;
       end
       if (req_queue) begin
@@ -564,7 +545,9 @@ module sam_fmt_table
   )] && !reading[slot_index(
       order_head
   )] && !(s1_valid && s1_slot == order_head) && !(s2_valid && s2_slot == order_head) &&
-      !(walk_active && walk_slot == order_head);
+      !close_busy[slot_index(
+      order_head
+  )];
   assign desc_fire = desc_valid && desc_ready;
 
   always_ff @(posedge clk) begin

@@ -20,10 +20,12 @@
 ../../../rtl/fmt/sam_fmt_vfy.sv
 ../../../rtl/fmt/sam_fmt_send.sv
 ../../../rtl/fmt/sam_fmt_rwq.sv
+../../../rtl/fmt/sam_fmt_close.sv
 ../../../rtl/fmt/sam_fmt_table.sv
 ../../../rtl/fmt/sam_fmt.sv
 ../../../rtl/fmt/sam_fmt_checker.sv
 ../../model/sam_model_pkg.sv
+../sam_unit_pkg.sv
 tb.sv
 ../../model/sam_gf.c
 ../../model/sam_codec.c
