@@ -142,9 +142,13 @@ while no slot is free. Verify rows are framed and checked like read rows. An
 exact row is marked in the slot's verified map, and a bad row enters the
 rewrite queue. At each row boundary the head of the queue goes out ahead of
 the next new row, read back from the slot through the drain port and flagged
-as a rewrite. A verify window closes on a verify row of a block two or more numbers
-above and on VFY_TIMEOUT, and each close queues every row that is neither verified nor
-queued, so a lost verify row is rewritten rather than waited for. A block is
+as a rewrite. A verify window closes on a verify row of a block started two or
+more blocks later and on VFY_TIMEOUT. Each slot keeps a four-bit start count
+for the first of these, because block numbers can jump at a write to WR_BLOCK.
+A close marks every row that is neither verified nor queued as queued in one
+cycle and copies those rows into the slot's pending map. A walk of 16 rows a
+step then counts and pushes them, one per cycle in which no verify row is
+judged, so a lost verify row is rewritten rather than waited for. A block is
 done when all 256 rows are verified. It is flagged for full rewrite on a full
 queue, at a row's retry limit or at DEADLINE, and its queue entries are then
 purged. Descriptors go to the drain in block order with no data, and each

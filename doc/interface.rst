@@ -577,11 +577,27 @@ VFY_TIMEOUT cycles pass after the last row of the block was sent (new or
 rewritten). Blocks are counted in the order in which the encoder started them,
 whatever their numbers, so a write to WR_BLOCK that skips numbers does not
 close a window early. At each close, every row of the block that is neither
-verified exact nor queued at that cycle is queued and counted as verified bad.
-The queue entries of one close may enter the queue over later cycles, but a
-verify row of such a row that arrives after the close finds it queued. A lost verify row is therefore
-rewritten rather than waited for, and DEADLINE = 0 cannot hang the write
-path.
+verified exact nor queued in that cycle is queued and counted as verified bad.
+A verify row judged in the close cycle is taken first, so its own row keeps
+the outcome of the table above. A lost verify row is therefore rewritten
+rather than waited for, and DEADLINE = 0 cannot hang the write path.
+
+The rows chosen by a close count as queued from the close cycle on, so a
+verify row of one of them that arrives later finds it queued. An exact copy
+marks the row verified exact but leaves its entry in place, and the row is
+still rewritten. The entries themselves are pushed afterwards, one per cycle
+in row order, in the cycles in which no verify row is judged. A verify row
+judged bad during these cycles therefore enters the queue ahead of the
+remaining rows of the close. When closes of several blocks are waiting, the
+block started first is pushed first. Each row of a close is counted in
+CNT_VFY_BAD and in the block's VFY_BAD at its turn, and every row is counted,
+also when the block has ended before its turn. Because the counts follow one
+row per cycle, they can trail the close by a few hundred cycles, and the
+block's descriptor waits until the last row of its closes has been counted.
+
+A row of a close that finds the queue full flags its block OVERFLOW, as any
+other row does. The block's entries already in the queue are then removed,
+and the rows of the close not yet pushed are counted but not queued.
 
 A row counts as sent when its last beat is taken on ``wr``. The timeout of a
 block starts when its row 255 is first sent and restarts at each later send of
@@ -594,13 +610,14 @@ Rewrite queue
 ~~~~~~~~~~~~~
 
 The rewrite queue holds RWQ_DEPTH (64) entries of slot, block and row, in
-first-in first-out order. At each row boundary the formatter sends the head
-of the queue ahead of the next new row. A rewrite reads the row back from the
-slot and sends it on the row's own track with the rewrite flag set. It is
-counted in CNT_REWRITES and in the block's REWRITES count, and it is verified
-again like any other row. A row that must be queued after it has already been
-rewritten RETRY times is not queued, and its block is flagged for full
-rewrite with the reason RETRY.
+first-in first-out order. At most one entry enters per cycle, either a verify
+row judged bad or a row of a window close (see Verify). At each row boundary
+the formatter sends the head of the queue ahead of the next new row. A rewrite
+reads the row back from the slot and sends it on the row's own track with the
+rewrite flag set. It is counted in CNT_REWRITES and in the block's REWRITES
+count, and it is verified again like any other row. A row that must be queued
+after it has already been rewritten RETRY times is not queued, and its block
+is flagged for full rewrite with the reason RETRY.
 
 A row is rewritten only when its queue entry reaches the head, so the number
 of times it has been queued equals the number of times it has been rewritten
@@ -625,7 +642,8 @@ each slot is freed when its descriptor is handed to the drain. Verify rows of
 a block whose slot was freed are discarded and counted.
 
 A block ends when it is done or flagged, and its descriptor gives its state at
-that moment. The queue entries of a done block are removed as for a flagged
+that moment, with the rows of its last window close counted in VFY_BAD even
+when their turn came after the end. The queue entries of a done block are removed as for a flagged
 block. A flagged block is never reported DONE, even if its remaining rows
 verify exact later. Verify rows of an ended block that still holds its slot
 are still checked, and a bad one is counted in CNT_VFY_BAD, but they change
