@@ -3,6 +3,7 @@
 module tb;
   import sam_pkg::*;
   import sam_model_pkg::*;
+  import sam_unit_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int LOOP_DELAY = 60;
@@ -195,13 +196,6 @@ module tb;
   end
 
   // scoreboard state
-  int errors = 0;
-  int passed = 0;
-  int failed = 0;
-  int cycle = 0;
-  int case_errors;
-  string case_name;
-
   tb_block blocks[int];
   tb_block write_q[$];
   int order_q[$];
@@ -233,11 +227,6 @@ module tb;
   int n_wrec;
   int n_desc;
 
-  function automatic void fail(string message);
-    errors++;
-    if (errors < 60) $display("[%0d] ERROR %s: %s", cycle, case_name, message);
-  endfunction
-
   function automatic void clear_counts();
     n_rewrite_sent = 0;
     n_vfy_bad = 0;
@@ -248,36 +237,18 @@ module tb;
     n_desc = 0;
   endfunction
 
-  task automatic begin_case(string name);
-    case_name = name;
-    case_errors = errors;
-    n_rewrite_sent = 0;
-    n_vfy_bad = 0;
-    n_rwq_ovf = 0;
-    n_full_rewrite = 0;
-    n_vfy_discard = 0;
-    n_wrec = 0;
-    n_desc = 0;
+  // start a case with its own event counts
+  function automatic void open_case(input string name);
+    clear_counts();
     case_numbers.delete();
     vrow_log.delete();
-    $display("[%0d] case %s", cycle, name);
-  endtask
-
-  task automatic end_case();
-    if (errors == case_errors) begin
-      passed++;
-      $display("[%0d] case %s passed", cycle, case_name);
-    end else begin
-      failed++;
-      $display("[%0d] case %s FAILED (%0d errors)", cycle, case_name, errors - case_errors);
-    end
-  endtask
+    case_begin(name);
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
-      $display("fmt: watchdog expired at cycle %0d", cycle);
-      $fatal(1, "fmt: %0d passed, %0d failed", passed, failed + 1);
+      watchdog_expired();
     end
   end
 
@@ -772,15 +743,50 @@ module tb;
     foreach (held_q[k]) held_q[k].due = cycle;
   endfunction
 
-  int seed;
-  int next_number;
+  // wait until a block has sent its row 0
+  task automatic wait_started(input int number, input int limit);
+    int start;
+    start = cycle;
+    while (blocks[number].started < 0) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("block %0d did not start in %0d cycles", number, limit));
+        return;
+      end
+    end
+  endtask
+
+  // wait until a block is sent and every verify row due so far is back
+  task automatic wait_rows_back(input int number, input int limit);
+    int start;
+    start = cycle;
+    while (blocks[number].next_row != NUM_ROWS || loop_q.size() != 0 || vbeat_q.size() != 0) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("verify rows of block %0d not back in %0d cycles", number, limit));
+        return;
+      end
+    end
+  endtask
+
+  // wait for the first bad verify event of the case
+  task automatic wait_first_bad(input int limit);
+    int start;
+    start = cycle;
+    while (n_vfy_bad == 0) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("no bad verify event in %0d cycles", limit));
+        return;
+      end
+    end
+  endtask
 
   initial begin
     tb_block b;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unit_start("fmt");
     void'($urandom(seed));
     sm_init(seed);
-    $display("fmt: seed %0d", seed);
     wrow.valid = 1'b0;
     wr_tready  = 1'b0;
     vfy_tvalid = 1'b0;
@@ -789,7 +795,7 @@ module tb;
     reset_release();
 
     // clean blocks at full rate, first number from WR_BLOCK
-    begin_case("clean");
+    open_case("clean");
     set_wr_block(100);
     for (int n = 0; n < 3; n++) begin
       b = add_block(100 + n);
@@ -806,10 +812,10 @@ module tb;
     end
     mark_good();
     check_counts(0, 0);
-    end_case();
+    case_end();
 
     // bad verify rows of every kind are rewritten once
-    begin_case("bad rows");
+    open_case("bad rows");
     b = add_block(103);
     b.plan[5][0] = A_CORRUPT;
     b.plan[6][0] = A_SYNC;
@@ -828,10 +834,10 @@ module tb;
     wait_idle(40000);
     mark_good();
     check_counts(9, 0);
-    end_case();
+    case_end();
 
     // back-pressure on every port
-    begin_case("stalls");
+    open_case("stalls");
     wr_ready_pct = 45;
     enc_gap_pct = 30;
     vfy_gap_pct = 20;
@@ -848,10 +854,10 @@ module tb;
     enc_gap_pct = 0;
     vfy_gap_pct = 0;
     desc_ready_pct = 100;
-    end_case();
+    case_end();
 
     // lost and malformed verify rows, closed by the next blocks (W4)
-    begin_case("lost rows, stream close");
+    open_case("lost rows, stream close");
     b = add_block(108);
     b.plan[3][0] = A_LOST;
     b.plan[77][0] = A_LOST;
@@ -867,10 +873,10 @@ module tb;
     wait_idle(60000);
     mark_good();
     check_counts(-1, 0);
-    end_case();
+    case_end();
 
     // lost rows with nothing behind, closed by the timeout, with DEADLINE = 0 (W4)
-    begin_case("lost rows, timeout, deadline 0");
+    open_case("lost rows, timeout, deadline 0");
     cfg.deadline = '0;
     cfg.vfy_timeout = 24'(VFY_TIMEOUT_MIN);
     b = add_block(111);
@@ -883,10 +889,10 @@ module tb;
     wait_idle(60000);
     mark_good();
     check_counts(4, 0);
-    end_case();
+    case_end();
 
     // the same with the default deadline and timeout
-    begin_case("lost rows, timeout, defaults");
+    open_case("lost rows, timeout, defaults");
     cfg.deadline = 24'(DEADLINE_DEFAULT);
     cfg.vfy_timeout = 24'(VFY_TIMEOUT_DEFAULT);
     b = add_block(112);
@@ -897,10 +903,10 @@ module tb;
     wait_idle(120000);
     mark_good();
     check_counts(2, 0);
-    end_case();
+    case_end();
 
     // a dead write track reaches the retry limit (W5)
-    begin_case("dead track, retry limit");
+    open_case("dead track, retry limit");
     cfg.vfy_timeout = 24'(VFY_TIMEOUT_MIN);
     b = add_block(113);
     for (int row = 7; row < NUM_ROWS; row += NUM_TRACKS) begin
@@ -916,10 +922,10 @@ module tb;
     for (int row = 7; row < NUM_ROWS; row += NUM_TRACKS) begin
       if (blocks[113].sends[row] > 1 + RETRY_DEFAULT) fail("row sent past the retry limit");
     end
-    end_case();
+    case_end();
 
     // slot deadline with the verify head silent
-    begin_case("deadline");
+    open_case("deadline");
     cfg.deadline = 24'd3000;
     cfg.vfy_timeout = 24'hff_ffff;
     b = add_block(115);
@@ -932,10 +938,10 @@ module tb;
     check_counts(0, 0);
     cfg.deadline = 24'(DEADLINE_DEFAULT);
     cfg.vfy_timeout = 24'(VFY_TIMEOUT_DEFAULT);
-    end_case();
+    case_end();
 
     // blocks end out of order, descriptors stay in block order
-    begin_case("out of order ends");
+    open_case("out of order ends");
     cfg.vfy_timeout = 24'(VFY_TIMEOUT_MIN);
     b = add_block(116);
     b.hold_row = 12;
@@ -952,10 +958,10 @@ module tb;
     wait_idle(60000);
     mark_good();
     check_counts(-1, 0);
-    end_case();
+    case_end();
 
     // 65 bad rows overflow the queue, the block is purged and its slot refilled (DR6)
-    begin_case("queue overflow");
+    open_case("queue overflow");
     loop_delay = 1500;
     b = add_block(120);
     for (int row = 0; row < NUM_ROWS; row++) b.plan[row][0] = A_CORRUPT;
@@ -973,10 +979,10 @@ module tb;
     check_counts(-1, 0);
     stall_from = -1;
     loop_delay = LOOP_DELAY;
-    end_case();
+    case_end();
 
     // verify rows of freed and unknown blocks are discarded and counted
-    begin_case("discard");
+    open_case("discard");
     b = add_block(128);
     b.hold_row = 20;
     b.hold_until = 2_000_000_000;
@@ -989,10 +995,10 @@ module tb;
     wait_idle(4000);
     mark_good();
     check_counts(-1, 1);
-    end_case();
+    case_end();
 
     // a write to WR_BLOCK while a block starts applies to the next block
-    begin_case("block number write");
+    open_case("block number write");
     order_q.push_back(140);
     b = new(140, 5140);
     blocks[140] = b;
@@ -1021,10 +1027,10 @@ module tb;
       fail($sformatf("next block %0d, expected 151", stat.wr_next_block));
     mark_good();
     check_counts(0, 0);
-    end_case();
+    case_end();
 
     // a burst of one-beat malformed rows at one per cycle
-    begin_case("one-beat burst");
+    open_case("one-beat burst");
     b = add_block(151);
     b.hold_row = 0;
     b.hold_until = 2_000_000_000;
@@ -1039,10 +1045,10 @@ module tb;
     wait_idle(4000);
     mark_good();
     check_counts(41, 0);
-    end_case();
+    case_end();
 
     // read mode takes nothing
-    begin_case("read mode");
+    open_case("read mode");
     cfg.mode_write = 1'b0;
     b = add_block(152);
     b.exp_done = 1;
@@ -1056,10 +1062,90 @@ module tb;
     wait_idle(40000);
     mark_good();
     check_counts(0, 0);
-    end_case();
+    case_end();
+
+    // a WR_BLOCK jump of five numbers does not close the window of the block before it
+    open_case("written order, forward jump");
+    cfg.vfy_timeout = 24'hff_ffff;
+    set_wr_block(200);
+    b = add_block(200);
+    b.hold_row = 30;
+    b.hold_until = 2_000_000_000;
+    b.exp_done = 1;
+    b.exp_vfy_bad = 0;
+    wait_started(200, 10000);
+    set_wr_block(205);
+    b = add_block(205);
+    b.exp_done = 1;
+    b.exp_vfy_bad = 0;
+    wait_rows_back(205, 20000);
+    repeat (100) @(negedge clk);
+    check(blocks[200].rewrites == 0 && n_vfy_bad == 0, "block 205 closed the window of block 200");
+    release_held();
+    wait_idle(60000);
+    mark_good();
+    check_counts(0, 0);
+    case_end();
+
+    // a jump back in numbers still closes by written order
+    open_case("written order, backward jump");
+    set_wr_block(300);
+    b = add_block(300);
+    b.hold_row = 30;
+    b.hold_until = 2_000_000_000;
+    b.exp_done = 1;
+    b.exp_vfy_bad = 1;
+    wait_started(300, 10000);
+    set_wr_block(298);
+    for (int n = 0; n < 2; n++) begin
+      b = add_block(298 + n);
+      b.exp_done = 1;
+      b.exp_vfy_bad = 0;
+    end
+    wait_descs(60000);
+    check(blocks[300].rewrites == 1, "row 30 of block 300 not rewritten once");
+    release_held();
+    wait_idle(60000);
+    mark_good();
+    check_counts(1, 0);
+    cfg.vfy_timeout = 24'(VFY_TIMEOUT_DEFAULT);
+    case_end();
+
+    // an exact copy arriving while the rows of a timeout close are pushed
+    open_case("exact copy after a close");
+    cfg.vfy_timeout = 24'(VFY_TIMEOUT_MIN);
+    set_wr_block(310);
+    b = add_block(310);
+    for (int row = 0; row < 40; row++) b.plan[row][0] = A_LOST;
+    b.hold_row = 250;
+    b.hold_until = 2_000_000_000;
+    b.exp_done = 1;
+    b.exp_vfy_bad = 41;
+    wait_first_bad(20000);
+    release_held();
+    wait_idle(60000);
+    mark_good();
+    check_counts(41, 0);
+    check(blocks[310].sends[250] == 2, "row 250 not rewritten after its late exact copy");
+    case_end();
+
+    // the queue fills part way through a close, and every row of the close is counted
+    open_case("queue full during a close");
+    set_wr_block(320);
+    b = add_block(320);
+    for (int row = 0; row < 120; row++) b.plan[row][0] = A_LOST;
+    b.exp_done = 0;
+    b.exp_reason = 3'b001;
+    b.exp_vfy_bad = 120;
+    wait_idle(60000);
+    mark_good();
+    check_counts(120, 0);
+    if (n_rwq_ovf != 1) fail($sformatf("%0d overflow events, expected 1", n_rwq_ovf));
+    cfg.vfy_timeout = 24'(VFY_TIMEOUT_DEFAULT);
+    case_end();
 
     // reset in mid-traffic, then a first row in the first cycle after reset
-    begin_case("reset");
+    open_case("reset");
     set_wr_block(160);
     wr_ready_pct = 70;
     b = add_block(160);
@@ -1084,13 +1170,9 @@ module tb;
     mark_good();
     check_counts(0, 0);
     wr_ready_pct = 100;
-    end_case();
+    case_end();
 
-    if (errors != 0 || failed != 0) begin
-      $fatal(1, "fmt: %0d passed, %0d failed", passed, failed);
-    end
-    $display("fmt: %0d passed, %0d failed", passed, failed);
-    $finish;
+    unit_finish();
   end
 
 endmodule
