@@ -22,16 +22,6 @@ Failing tests
        the next block's rows reach the verify head while the skewed rows of
        the block before it still arrive, so the specification should say
        which is meant.
-   * - ``top/wskew``
-     - Verify skew of up to 5,000 cycles, more than a block, so rows of block
-       N still arrive after the first verify row of block N + 2. That row
-       closes the window of block 2 at cycle 13,592, when its row 213 is
-       neither verified nor queued, so the row must be queued and counted.
-       The row's exact copy arrives at 13,626, and the design neither
-       rewrites nor counts it (VFY_BAD 31 and 29 for blocks 2 and 3, model
-       32 and 30). The close appears to reach the rows over many cycles
-       rather than at once. Fewer rewrites are harmless, but the counts
-       differ from the specification.
 
 Missed targets
 --------------

@@ -434,7 +434,10 @@ Unit tests
        and by timeout with DEADLINE = 0 and the defaults, a dead track at the
        retry limit, deadline, out-of-order ends, queue overflow with purge and
        slot refill, discards, WR_BLOCK writes, a burst of one-beat rows,
-       reset in mid-traffic and a first row in the first cycle after reset
+       stream closes by start order after WR_BLOCK jumps forward and back, an
+       exact copy arriving while the rows of a close are pushed, a queue
+       that fills part way through a close, reset in mid-traffic and a first
+       row in the first cycle after reset
 
 Cover points
 ------------
