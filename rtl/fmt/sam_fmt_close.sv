@@ -98,9 +98,9 @@ module sam_fmt_close
 
   // next group: the first of a new walk, or the one after an empty group
   assign load = walk_active ? (walk_bits == '0 && walk_group != GW'(GROUPS - 1)) : waiting != '0;
-  assign load_slot = slot_index(walk_active ? walk_slot : pick);
+  assign load_slot = walk_active ? walk_slot : pick;
   assign load_group = walk_active ? walk_group + 1'b1 : '0;
-  assign load_bits = pending[load_slot][GROUP*load_group+:GROUP];
+  assign load_bits = pending[slot_index(load_slot)][GROUP*load_group+:GROUP];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -142,7 +142,7 @@ module sam_fmt_close
       end
     end else begin
       if (load && !walk_active) begin
-        waiting[load_slot] <= 1'b0;
+        waiting[slot_index(load_slot)] <= 1'b0;
       end
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         pending[slot] <= (pending[slot] & ~taken[slot]) | added[slot];
