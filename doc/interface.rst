@@ -588,8 +588,8 @@ marks the row verified exact but leaves its entry in place, and the row is
 still rewritten. The entries themselves are pushed afterwards, one per cycle
 in row order, in the cycles in which no verify row is judged. A verify row
 judged bad during these cycles therefore enters the queue ahead of the
-remaining rows of the close. When closes of several blocks are waiting, the
-block started first is pushed first. Each row of a close is counted in
+remaining rows of the close. When rows of several blocks' closes are
+waiting, the block started first goes next. Each row of a close is counted in
 CNT_VFY_BAD and in the block's VFY_BAD at its turn, and every row is counted,
 also when the block has ended before its turn. Because the counts follow one
 row per cycle, they can trail the close by a few hundred cycles, and the
