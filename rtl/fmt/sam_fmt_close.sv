@@ -40,6 +40,8 @@ module sam_fmt_close
   logic     [NUM_SLOTS-1:0] waiting;
   start_t                   age         [NUM_SLOTS];
   logic     [NUM_SLOTS-1:0] oldest;
+  slot_t                    oldest_slot;
+  logic                     pick_valid;
   slot_t                    pick;
 
   logic                     walk_active;
@@ -54,7 +56,7 @@ module sam_fmt_close
   row_map_t                 taken       [NUM_SLOTS];
   row_map_t                 added       [NUM_SLOTS];
 
-  // pick the oldest block with rows waiting
+  // pick the oldest block with rows waiting, a cycle ahead of its walk
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       age[slot] = start_next - start_of[slot];
@@ -67,11 +69,22 @@ module sam_fmt_close
         end
       end
     end
-    pick = '0;
+    oldest_slot = '0;
     for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
       if (oldest[slot]) begin
-        pick = slot_t'(slot);
+        oldest_slot = slot_t'(slot);
       end
+    end
+  end
+
+  // A waiting slot stays waiting until its walk starts, so last cycle's pick is still valid.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick       <= '0;
+    end else begin
+      pick_valid <= waiting != '0 && !load;
+      pick       <= oldest_slot;
     end
   end
 
@@ -97,7 +110,10 @@ module sam_fmt_close
   end
 
   // next group: the first of a new walk, or the one after an empty group
-  assign load = walk_active ? (walk_bits == '0 && walk_group != GW'(GROUPS - 1)) : waiting != '0;
+  assign load = walk_active ? (walk_bits == '0 && walk_group != GW'(GROUPS - 1)) :
+      pick_valid && waiting[slot_index(
+      pick
+  )];
   assign load_slot = walk_active ? walk_slot : pick;
   assign load_group = walk_active ? walk_group + 1'b1 : '0;
   assign load_bits = pending[slot_index(load_slot)][GROUP*load_group+:GROUP];
