@@ -188,18 +188,19 @@ Checks outside CI or incomplete
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and
        SDC, outside CI. The units changed last (``csr``, ``ing``, ``csyn``,
-       ``seq`` with the hold logic and its macro, and the new ``fmt``) were
-       laid out again, and the other seven are unchanged since their last
-       passing layout. Every unit routed with no DRC error and no unrouted
-       net, with positive setup slack at the slow corner and positive hold
-       slack at the fast corner (fast-corner hold 6.4 ps on ``fmt``, 8.0 ps
-       on ``csyn``, 11.3 ps on ``ing``, 12.1 ps on ``seq``, 19.3 ps on
-       ``csr``). All twelve routed netlists were proved equal to their RTL.
-       The formatter's first check ended without an answer after 35 minutes,
-       and after its slot indexes were clamped ``make pnr-unit-fmt`` passed
-       (50,833 cells, setup +610.5 ps at the slow corner, hold +6.4 ps at
-       the fast corner, equivalence proved). Cross-unit paths are timed only against the port budgets of
-       the SDC, because no layout of the whole design has been done.
+       ``seq`` with the hold logic and its macro, and ``fmt`` with its new
+       window close) were laid out again, and the other seven are unchanged
+       since their last passing layout. Every unit routed with no DRC error
+       and no unrouted net, with positive setup slack at the slow corner and
+       positive hold slack at the fast corner (fast-corner hold 6.5 ps on
+       ``fmt``, 8.0 ps on ``csyn``, 11.3 ps on ``ing``, 12.1 ps on ``seq``,
+       19.3 ps on ``csr``). All twelve routed netlists were proved equal to
+       their RTL. The formatter's first check ended without an answer after
+       35 minutes, and after its slot indexes were clamped it passed. The
+       last ``make pnr-unit-fmt`` gave 57,569 cells, setup +696.4 ps at the
+       slow corner, hold +6.5 ps at the fast corner and equivalence proved.
+       Cross-unit paths are timed only against the port budgets of the SDC,
+       because no layout of the whole design has been done.
    * - Gate level
      - ``make gl-test`` and ``make gl-xreset`` run the whole-design netlist
        from unknown registers, outside CI. Both passed on the read path: the
