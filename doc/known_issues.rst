@@ -184,7 +184,11 @@ Checks outside CI or incomplete
        at ``full`` is checked only by the formatter's bound checker in the
        unit test. The queue's fairness (that a pending entry reaches the head
        within a bound) is shown only in the safety form that it stays live
-       between head and tail.
+       between head and tail. The window close has no proof. That the rows of
+       a close stay queued until their entries are pushed, and that a
+       descriptor never leaves before its close rows are counted, are
+       assertions of the formatter's bound checker, run in the unit and
+       top-level tests.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and
        SDC, outside CI. The units changed last (``csr``, ``ing``, ``csyn``,
