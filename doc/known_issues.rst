@@ -22,28 +22,6 @@ Failing tests
        the next block's rows reach the verify head while the skewed rows of
        the block before it still arrive, so the specification should say
        which is meant.
-   * - ``top/wskew``
-     - Verify skew of up to 5,000 cycles, more than a block, so rows of block
-       N still arrive after the first verify row of block N + 2. That row
-       closes the window of block 2 at cycle 13,592, when its row 213 is
-       neither verified nor queued, so the row must be queued and counted.
-       The row's exact copy arrives at 13,626, and the design neither
-       rewrites nor counts it (VFY_BAD 31 and 29 for blocks 2 and 3, model
-       32 and 30). The close appears to reach the rows over many cycles
-       rather than at once. Fewer rewrites are harmless, but the counts
-       differ from the specification.
-   * - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
-       ``make gl-test-mode`` (outside CI)
-     - ``wr_tlast`` is unknown from the first reset edge until the
-       formatter has written the output queue entry under its read pointer,
-       in the RTL and the netlist alike: in every cycle until the first
-       write beat, which is every cycle of a read-only run and 89 cycles in
-       a run that starts in write mode. The Reset section of the
-       interface specification requires every TLAST to be 0 or 1 in every
-       cycle. The queue entries are not reset and ``wr_tlast`` is not
-       qualified by ``wr_tvalid``. Every other check of these runs passes,
-       and with ``wr_tlast`` qualified in copies of the formatter and the
-       netlist the reset, ``wrewrite`` and ``wmode`` runs passed.
 
 Missed targets
 --------------
@@ -206,27 +184,33 @@ Checks outside CI or incomplete
        at ``full`` is checked only by the formatter's bound checker in the
        unit test. The queue's fairness (that a pending entry reaches the head
        within a bound) is shown only in the safety form that it stays live
-       between head and tail.
+       between head and tail. The window close has no proof. That the rows of
+       a close stay queued until their entries are pushed, and that a
+       descriptor never leaves before its close rows are counted, are
+       assertions of the formatter's bound checker, run in the unit and
+       top-level tests.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and
        SDC, outside CI. The units changed last (``csr``, ``ing``, ``csyn``,
-       ``seq`` with the hold logic and its macro, and the new ``fmt``) were
-       laid out again, and the other seven are unchanged since their last
-       passing layout. Every unit routed with no DRC error and no unrouted
-       net, with positive setup slack at the slow corner and positive hold
-       slack at the fast corner (fast-corner hold 6.4 ps on ``fmt``, 8.0 ps
-       on ``csyn``, 11.3 ps on ``ing``, 12.1 ps on ``seq``, 19.3 ps on
-       ``csr``). All twelve routed netlists were proved equal to their RTL.
-       The formatter's first check ended without an answer after 35 minutes,
-       and after its slot indexes were clamped ``make pnr-unit-fmt`` passed
-       (50,833 cells, setup +610.5 ps at the slow corner, hold +6.4 ps at
-       the fast corner, equivalence proved). Cross-unit paths are timed only against the port budgets of
-       the SDC, because no layout of the whole design has been done.
+       ``seq`` with the hold logic and its macro, and ``fmt`` with its new
+       window close) were laid out again, and the other seven are unchanged
+       since their last passing layout. Every unit routed with no DRC error
+       and no unrouted net, with positive setup slack at the slow corner and
+       positive hold slack at the fast corner (fast-corner hold 6.5 ps on
+       ``fmt``, 8.0 ps on ``csyn``, 11.3 ps on ``ing``, 12.1 ps on ``seq``,
+       19.3 ps on ``csr``). All twelve routed netlists were proved equal to
+       their RTL. The formatter's first check ended without an answer after
+       35 minutes, and after its slot indexes were clamped it passed. The
+       last ``make pnr-unit-fmt`` gave 57,569 cells, setup +696.4 ps at the
+       slow corner, hold +6.5 ps at the fast corner and equivalence proved.
+       Cross-unit paths are timed only against the port budgets of the SDC,
+       because no layout of the whole design has been done.
    * - Gate level
      - ``make gl-test``, ``make gl-test-write``, ``make gl-test-mode`` and
        ``make gl-xreset`` run the whole-design netlist from unknown
-       registers, outside CI. On the last netlist (461,363 cells) all four
-       fail on the unknown ``wr_tlast`` listed under failing tests. Apart
+       registers, outside CI. On a netlist (461,363 cells) made before
+       ``wr_tlast`` was qualified with ``wr_tvalid``, all four failed on an
+       unknown ``wr_tlast`` from reset until the first write beat. Apart
        from it, the netlist matched the RTL copy and the model in every run,
        with no difference on any port. The write path has now run on the
        netlist: ``wrewrite`` over two and five blocks (20,873 cycles, 1,330
