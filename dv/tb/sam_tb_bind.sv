@@ -109,3 +109,21 @@ bind sam_top sam_tb_probe u_tb_probe (
     .prdata(prdata),
     .irq(irq)
 );
+
+bind sam_top sam_tb_cover u_tb_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mode_write(cfg.mode_write),
+    .mode_pending(cfg.mode_pending),
+    .read_idle(stat.idle),
+    .read_ingest_idle(stat.rd_idle),
+    .write_idle(stat.wr_idle),
+    .encoder_idle(stat.enc_idle),
+    .sts_tvalid(sts_tvalid),
+    .sts_tready(sts_tready),
+    .sts_tlast(sts_tlast),
+    .rwq_empty(u_fmt.rwq_empty),
+    .rwq_full(u_fmt.rwq_full),
+    .rwq_ovf(stat.rwq_ovf),
+    .irq_status(u_csr.irq_status)
+);
