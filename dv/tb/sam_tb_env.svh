@@ -963,10 +963,36 @@ class sam_env extends sam_marker_sink;
     $finish;
   endfunction
 
+  // Clear each write-mode interrupt cause once, after it was first raised. The test must raise
+  // every cause again later, because its final check expects the bits set.
+  task clear_write_irqs();
+    logic [31:0] causes;
+    logic [31:0] cleared;
+    logic [31:0] status;
+    causes = (1 << IRQ_RECORD) | (1 << IRQ_FULL_REWRITE) | (1 << IRQ_HOST_ERR);
+    cleared = '0;
+    wait (vif.rst_n === 1'b1);
+    while (cleared != causes) begin
+      repeat (500) @(posedge vif.clk);
+      apb.read(REG_IRQ_STATUS, status);
+      status &= causes & ~cleared;
+      if (status != 0) begin
+        apb.write(REG_IRQ_STATUS, status);
+        cleared |= status;
+        sam_report::note($sformatf("interrupt causes %03h cleared once", status));
+      end
+    end
+  endtask
+
   // whole test
   task run();
     if ($test$plusargs("write")) begin
       sam_wr_env write_env = new(cfg, vif, apb);
+      if ($test$plusargs("irq_clear")) begin
+        fork
+          clear_write_irqs();
+        join_none
+      end
       write_env.run();
       return;
     end
