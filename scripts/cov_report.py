@@ -206,10 +206,16 @@ def write_report(files, points, cover, waivers, errors):
         report.append("functional cover points: none in the testbench, the checkers or the RTL")
     else:
         report.append("functional cover points (hits)")
+    missed = []
     for (path, line, name), count in sorted(cover.items()):
         report.append(f"  {path}:{line} {name}: {count}")
         if count == 0 and waiver_of(waivers, path, line) is None:
-            errors.append(f"cover point {path}:{line} {name} was never hit")
+            missed.append(f"{name} ({path}:{line})")
+            errors.append(f"cover point {name} was never hit ({path}:{line})")
+
+    # name the cover points that no run hit
+    report += ["", f"functional cover points not hit: {len(missed)} of {len(cover)}"]
+    report += [f"  {point}" for point in missed]
     return report, total
 
 
