@@ -690,7 +690,8 @@ force. A written mode takes effect once every slot is free and both paths are
 idle: no block open in ingest and no row in flight, no partial block in the
 encoder, an empty rewrite queue and no written block held. Until then the old
 mode goes on, and every hold of a read block ends (see Rewritten rows). To
-leave read mode with a block still open, write CTRL.FLUSH.
+leave read mode with a block still open, write CTRL.FLUSH. Writing the mode in
+force back to CTRL.MODE while a change is pending withdraws the change.
 
 Ingest handles each read beat in the mode in force in the cycle after the
 beat arrives, and it is idle only when no beat is on the port, no row has
