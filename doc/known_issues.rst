@@ -130,13 +130,13 @@ Weaknesses
        kind. For a re-decoded block only the re-decode's syndrome pass words
        are checked.
    * - Cover points
-     - ``make coverage`` reports the probe's covergroups (eps of each block,
-       end reasons, vote and stall on one and two columns, extension row in
-       error and erased, two open blocks, a held block re-decoded), and every
-       bin is hit. The write path's points (rewrite queue empty, full and
-       overflowing, a mode change with traffic) and the interrupt causes are
-       checked by the tests' own expectations, not yet as covergroups. Row
-       pass starts are not checked in a clean block, which has no row job.
+     - Every cover point of the test plan is a covergroup bin, and the last
+       ``make coverage`` hit all 61 bins. The rewrite queue was full and
+       overflowing only in ``wovf``, and FULL_REWRITE and HOST_ERR were
+       cleared only in ``wirq``, so each of these bins rests on one test.
+       The queue's full bin is taken from the formatter's flag, which counts
+       places, so it does not show 64 live entries. Row pass starts are not
+       checked in a clean block, which has no row job.
    * - Staging store size
      - The 64 rows of 11 words sit in four 256 x 128 macros, one 16-word
        block per row, so 5 of every 16 words are unused. The fixed macro
@@ -170,6 +170,15 @@ Checks outside CI or incomplete
      - The last full run took 550 s on 3 workers while coverage and the
        proofs ran beside it. An earlier run of 30 rows took 478 s on 8
        workers on a loaded machine.
+   * - Coverage run time
+     - The last two ``make coverage`` runs with ``JOBS=2``, on a machine
+       loaded by other builds (load 30 to 44 on 8 cores), took 25 min 17 s
+       in the old order and 23 min 2 s with the longest runs first, the unit
+       testbenches already built. The top-level testbench build (268 s to
+       454 s) and ``queuefull`` (186 s to 228 s) are the longest path. The
+       run times recorded there give 591 s for the runs on 8 jobs in the old
+       order and 545 s with the longest first. No run on an idle machine has
+       been timed.
    * - Formal
      - ``make formal`` runs seven proofs and the M17 equivalence in CI, and
        all passed in the last run. The solver handshake and the port owners

@@ -342,6 +342,10 @@ test prints how many uncertain entries it made.
        the last host block, then the written blocks read back
    * - wmodepend
      - As wmode, with ``rd`` beats also sent while MODE = read is pending
+   * - wirq
+     - Dead write track and the three host framing errors, with RECORD,
+       FULL_REWRITE and HOST_ERR each cleared once after it was first raised
+       and raised again by later blocks
    * - wreset
      - Reset in mid-write, then a transfer offered on every port in the first
        cycle after it
@@ -534,10 +538,23 @@ stall0, stall24). The other points follow from how the stimulus is built.
    * - Rows staged for a block that ends clean
      - CNT_STAGED, no re-decode
      - stagedclean
+   * - Rewrite queue full, and a row refused by it
+     - ``cg_rwq``, OVERFLOW in the descriptor, CNT_RWQ_OVF
+     - wovf
+   * - MODE change requested while the old path is busy, in both directions
+     - ``cg_mode``, STATUS.MODE_ACTIVE, ``hin`` and ``vfy`` held off
+     - wmode, wmodepend, holdflush
+   * - FULL_REWRITE and HOST_ERR cleared and raised again
+     - ``cg_irq``, IRQ_STATUS at the end
+     - wirq
 
-Every top-level test also samples the cover points below in covergroups of
-the probe, which ``make coverage`` records with Verilator's
-``--coverage-user``. Each test prints their hits in its figures.
+Every top-level test also samples the cover points below in covergroups,
+which ``make coverage`` records with Verilator's ``--coverage-user``. The
+read-path groups are in the probe (``dv/tb/sam_tb_probe.sv``). The write-path,
+mode and interrupt groups are in a second bound module
+(``dv/tb/sam_tb_cover.sv``), which samples the formatter's queue flags, the
+mode and idle signals of the register block, IRQ_STATUS and the ``sts`` port.
+Each test prints the hits of both in its figures.
 
 .. list-table::
    :header-rows: 1
@@ -552,6 +569,16 @@ the probe, which ``make coverage`` records with Verilator's
      - Two blocks open in ingest at once
    * - ``cg_vote``, ``cg_stall``
      - Vote release and stall solve on one and on two columns
+   * - ``cg_rwq``
+     - Rewrite queue empty again after holding entries, full (64 places
+       taken), and overflowing (a row refused and counted in CNT_RWQ_OVF)
+   * - ``cg_mode``
+     - Change to read and to write, each after traffic in the old mode (a
+       descriptor sent since the last change) and each requested while the old
+       path was busy and taken once it was idle
+   * - ``cg_irq``
+     - Each IRQ_STATUS bit, RECORD to REDECODED, raised by its event and
+       cleared by a write. A reset does not count as a clear
 
 Target measurements
 -------------------
@@ -594,10 +621,23 @@ Coverage, proofs and mutants
 ----------------------------
 
 ``make coverage`` builds the top-level testbench and every unit testbench with
-Verilator's line coverage, runs the short tests and merges the passing runs.
-It fails below 90% of the RTL's lines or branches, on a failing run that is
-not a listed known issue, and on a waiver whose line no longer matches. The
-waivers are in ``dv/coverage_waivers.txt``, each with its reason.
+Verilator's line coverage and the covergroups, runs the short tests side by
+side (``JOBS`` at a time) and merges the passing runs. Only the synthesizable
+RTL is counted, so the macro models and the bound checkers are left out. The
+target fails below 90% of the RTL's lines or branches, on a failing run that
+is not a listed known issue, on a cover point that no run hit, and on a waiver
+whose line no longer matches. The waivers are in ``dv/coverage_waivers.txt``,
+and a waiver without a reason is refused.
+
+The report in ``build/cov/report.txt`` gives the figures per file and unit,
+lists the lines and branches not covered and every cover point with its hits,
+and ends with the cover points not hit, each by covergroup, coverpoint and bin
+(for example ``cg_rwq.queue.full``). Each run prints its exit code and time,
+and the times are kept in ``build/cov/times``. The next ``make coverage``
+starts the runs that took longest first, so that a long test such as
+``queuefull`` does not start last while the other jobs sit idle. The
+top-level testbench build and ``queuefull`` are the longest path of the
+target.
 
 ``make formal`` runs every SymbiYosys file in ``formal/``, side by side, one
 per core, and judges them when all have ended. Each property is an
@@ -757,7 +797,10 @@ Not covered
    * - Counter saturation
      - Unit test ``csr`` only.
    * - MODE change with slots busy
-     - Only the change while idle is tested.
+     - A change requested while the old path is busy is tested in both
+       directions (``wmode`` and ``wmodepend``, and towards write also
+       ``holdflush``), and it takes effect once the path is idle. No test withdraws a
+       pending change by writing the old mode back.
    * - Gate level
      - The netlist is checked at its ports only, against the model, against
        an RTL copy in every cycle and for unknown control outputs. The probe
