@@ -554,7 +554,8 @@ read-path groups are in the probe (``dv/tb/sam_tb_probe.sv``). The write-path,
 mode and interrupt groups are in a second bound module
 (``dv/tb/sam_tb_cover.sv``), which samples the formatter's queue flags, the
 mode and idle signals of the register block, IRQ_STATUS and the ``sts`` port.
-Each test prints the hits of both in its figures.
+Every test prints the hits of the second module in its figures, and the
+read-stream tests also print those of the probe.
 
 .. list-table::
    :header-rows: 1
