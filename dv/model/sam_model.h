@@ -162,7 +162,7 @@ int sm_wr_pending(void);                                     // blocks awaiting 
 int sm_wr_find(int number);                                  // newest block with this number, -1 when none
 int sm_wr_row_sent(int number, int row, int rewrite, long long t_first); // first beat of a row on wr
 void sm_wr_row_end(int number, long long t_last);            // last beat of that row
-void sm_wr_vfy_first(int number, long long t_first);         // first beat of a verify row, closes windows two blocks behind
+void sm_wr_vfy_first(int number, long long t_first);         // first beat of a verify row, closes windows of blocks started two or more before
 int sm_wr_vfy_row(int number, int row, int kind, long long t_first, long long t_last); // kind 0 exact, 1 bad, 2 malformed; 1 held, 0 discarded, 2 either
 void sm_wr_advance(long long t);                             // timeouts and deadlines up to cycle t
 int sm_wr_quiet(int number, long long t);                    // 1 when a verify row ending at t is clear of the block's timer edges

@@ -197,10 +197,6 @@ long long sm_wr_checks(void) {
   return wr_checks;
 }
 
-static int blk_delta(int a, int b) {
-  return (int)(int16_t)(uint16_t)(a - b);
-}
-
 static int row_queued(int block, int row, int certain_only) {
   int i;
   for (i = 0; i < queue_len; i++) {
@@ -616,24 +612,26 @@ void sm_wr_row_end(int number, long long t_last) {
   }
 }
 
-// The first beat of a verify row: a row of a block two or more above closes a window
+// The first beat of a verify row: a row of a block started two or more blocks later closes a window
 void sm_wr_vfy_first(int number, long long t_first) {
   int i;
+  int index;
 
   sm_wr_advance(t_first);
-  if (find_held(number) < 0) {
+  index = find_held(number);
+  if (index < 0) {
     return;
   }
-  for (i = wblock_first; i < wblock_count; i++) {
+
+  // count blocks in start order, so a jump in WR_BLOCK closes nothing early
+  for (i = wblock_first; i + 2 <= index; i++) {
     wr_block *other = &wblocks[i];
     if (other->described || other->ended || other->closed_by_next) continue;
-    if (blk_delta(number, other->number) >= 2) {
-      if (trace) {
-        printf("[%lld] model: verify row of block %d closes the window of block %d\n", t_first, number, other->number);
-      }
-      other->closed_by_next = 1;
-      close_window(i, t_first, 0);
+    if (trace) {
+      printf("[%lld] model: verify row of block %d closes the window of block %d\n", t_first, number, other->number);
     }
+    other->closed_by_next = 1;
+    close_window(i, t_first, 0);
   }
 }
 
