@@ -710,6 +710,12 @@ int sm_wr_quiet(int number, long long t) {
   if (b->ended) {
     return 1;
   }
+
+  // Hold rows back while row 255 is due and DEADLINE is shorter than the margin, because the
+  // deadline is then not yet armed but can fall inside the row's margin.
+  if (cfg_deadline > 0 && cfg_deadline < cfg_margin + 3 * 12 && b->deadline_at == 0 && b->next_row >= SM_ROWS - 1) {
+    return 0;
+  }
   slack = cfg_margin + (b->send_last - b->send_first);
   if (b->timeout_at > 0 && t + slack >= b->timeout_at && t <= b->timeout_at + slack) {
     return 0;
