@@ -126,6 +126,7 @@ typedef struct {
   long long t;
   int maybe;
   int ghost;             // purged, still in place until the head passes it
+  int closed;            // queued by a window close, may enter the queue later
 } wr_entry;
 
 static wr_block wblocks[WR_MAX_BLOCKS];
@@ -133,6 +134,7 @@ static int wblock_count;
 static int wblock_first;   // oldest block without a descriptor
 static wr_entry queue[WR_QUEUE_MAX];
 static int queue_len;
+static int enqueue_by_close;
 
 static int cfg_retry = 3;
 static long long cfg_timeout = 34880;
@@ -304,6 +306,7 @@ static int enqueue(int index, int row, long long t, int maybe) {
     queue[queue_len].t = t;
     queue[queue_len].maybe = maybe;
     queue[queue_len].ghost = 0;
+    queue[queue_len].closed = enqueue_by_close;
     queue_len++;
   }
   if (maybe) cnt_maybe++;
@@ -356,8 +359,16 @@ static void close_window(int index, long long t, int by_timeout) {
       cnt_vfy_bad_hi++;
       cnt_requeued++;
     }
+    enqueue_by_close = 1;
     enqueue(index, row, t, maybe);
+    enqueue_by_close = 0;
   }
+}
+
+// Slack of an entry before it must have gone ahead of new rows. The entries of a window close
+// may enter the queue over the following cycles, so they get one cycle per row more.
+static long long entry_slack(const wr_entry *entry) {
+  return entry->closed ? WR_QUEUE_SLACK + SM_ROWS + cfg_margin : WR_QUEUE_SLACK;
 }
 
 // timeouts and deadlines up to cycle t
@@ -510,7 +521,7 @@ int sm_wr_row_sent(int number, int row, int rewrite, long long t_first) {
   if (!rewrite) {
     // queued rewrites go ahead of new rows
     for (i = 0; i < queue_len; i++) {
-      if (!queue[i].maybe && !queue[i].ghost && queue[i].t + WR_QUEUE_SLACK < t_first) {
+      if (!queue[i].maybe && !queue[i].ghost && queue[i].t + entry_slack(&queue[i]) < t_first) {
         complain("block %d: new row %d sent while block %d row %d has waited in the queue since %lld", number, row,
                  wblocks[queue[i].block].number, queue[i].row, queue[i].t);
         queue[i].maybe = 1;
@@ -551,7 +562,8 @@ int sm_wr_row_sent(int number, int row, int rewrite, long long t_first) {
       // first in, first out among entries that are certain
       if (!queue[found].maybe && !queue[found].ghost) {
         for (i = 0; i < found; i++) {
-          if (!queue[i].maybe && !queue[i].ghost && queue[i].t + cfg_margin < queue[found].t) {
+          long long slack = queue[i].closed || queue[found].closed ? SM_ROWS + cfg_margin : cfg_margin;
+          if (!queue[i].maybe && !queue[i].ghost && queue[i].t + slack < queue[found].t) {
             complain("block %d: rewrite of row %d queued at %lld went ahead of block %d row %d queued at %lld",
                      number, row, queue[found].t, wblocks[queue[i].block].number, queue[i].row, queue[i].t);
             break;
@@ -835,6 +847,9 @@ int sm_wr_descriptor(const unsigned int *words, long long t) {
   if (b->ended) {
     long long ready = b->t_end;
     if (b->row255_last > ready) ready = b->row255_last;
+
+    // a rewrite already on wr at the end holds the descriptor until its last beat
+    if (b->send_last > ready) ready = b->send_last;
     if (index > 0 && wblocks[index - 1].t_desc > ready) ready = wblocks[index - 1].t_desc;
     if (t > ready + WR_DESC_LATENCY) {
       complain("block %d: descriptor %lld cycles after the block ended (model end at %lld)", b->number, t - ready,
