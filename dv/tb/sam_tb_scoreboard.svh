@@ -994,8 +994,20 @@ class sam_scoreboard;
                       )
                       ));
     latest = window_end > item.t_decode_end ? window_end : item.t_decode_end;
+
+    // the re-pass goes ahead of every in-order pass that starts after the window closed
+    foreach (hub.events[number]) begin
+      sam_block_events other;
+      other = hub.events[number];
+      if (number == rec.number || !other.pass_started) continue;
+      if (other.t_pass_start > latest + 8 && other.t_pass_start < item.t_redo_start) begin
+        sam_report::fail($sformatf(
+                         "block %0d: in-order pass of block %0d at %0d went ahead of the re-pass at %0d (window closed at %0d)",
+                         rec.number, number, other.t_pass_start, item.t_redo_start, window_end));
+      end
+    end
     sam_report::check(
-        window_end == 0 || (item.t_redo_start + 4 >= window_end && item.t_redo_start <= latest + 4000),
+        window_end == 0 || (item.t_redo_start + 4 >= window_end && item.t_redo_start <= latest + 4 * BLOCK_PERIOD),
         $sformatf(
         "block %0d: re-decode pass at %0d, staging window closes at %0d, first decode ended at %0d",
         rec.number,

@@ -174,22 +174,33 @@ class sam_wr_channel;
   // faults of a block's first copies, drawn when its row 0 leaves
   function void plan_block(int index, bit last_block);
     int rows[$];
+    int flips;
+    int syncs;
+    int malformed;
     int lost;
     if (index < wcfg.fault_first || index > wcfg.fault_last) return;
-    lost = wcfg.lost_rows + (last_block ? wcfg.lost_last_block : 0);
-    sam_rand::pick_rows(wcfg.flip_rows + wcfg.sync_rows + wcfg.malformed_rows + lost, 32, NUM_ROWS - 1, 0,
-                        rows);
+    flips = wcfg.flip_rows;
+    syncs = wcfg.sync_rows;
+    malformed = wcfg.malformed_rows;
+    lost = wcfg.lost_rows;
+
+    // draw this block's counts when they are random
+    if (wcfg.fault_rand) begin
+      flips = sam_rand::range(0, flips);
+      syncs = sam_rand::range(0, syncs);
+      malformed = sam_rand::range(0, malformed);
+      lost = sam_rand::range(0, lost);
+    end
+    lost += last_block ? wcfg.lost_last_block : 0;
+    sam_rand::pick_rows(flips + syncs + malformed + lost, 32, NUM_ROWS - 1, 0, rows);
     foreach (rows[i]) begin
-      if (i < wcfg.flip_rows) fault_of[index][rows[i]] = VFY_FLIP;
-      else if (i < wcfg.flip_rows + wcfg.sync_rows) fault_of[index][rows[i]] = VFY_SYNC;
-      else if (i < wcfg.flip_rows + wcfg.sync_rows + wcfg.malformed_rows)
-        fault_of[index][rows[i]] = VFY_MALFORMED;
+      if (i < flips) fault_of[index][rows[i]] = VFY_FLIP;
+      else if (i < flips + syncs) fault_of[index][rows[i]] = VFY_SYNC;
+      else if (i < flips + syncs + malformed) fault_of[index][rows[i]] = VFY_MALFORMED;
       else fault_of[index][rows[i]] = VFY_LOST;
     end
     if (last_block && wcfg.tail_flip) fault_of[index][250] = VFY_FLIP;
-    if (index == wcfg.ovf_block) begin
-      for (int r = 32; r < 32 + wcfg.ovf_rows && r < NUM_ROWS; r++) fault_of[index][r] = VFY_FLIP;
-    end
+    for (int r = 32; r < 32 + wcfg.ovf_rows_of(index) && r < NUM_ROWS; r++) fault_of[index][r] = VFY_FLIP;
   endfunction
 
   // a written row goes back to the verify head
@@ -217,18 +228,21 @@ class sam_wr_channel;
     v.flip_bit = sam_rand::range(0, 7);
     if (item.index == wcfg.delay_block && !item.rewrite && item.row >= NUM_ROWS - wcfg.delay_rows)
       v.due += longint'(wcfg.delay_cycles);
+    if (wcfg.vfy_jitter > 0) v.due += longint'(sam_rand::range(0, wcfg.vfy_jitter));
 
-    // the overflow block comes back in one burst while wr is held
-    if (item.index == wcfg.ovf_block && !item.rewrite) begin
+    // a burst block comes back in one burst while wr is held
+    if (wcfg.ovf_rows_of(item.index) > 0 && !item.rewrite) begin
+      v.due = 64'hFFFF_FFFF_FFFF;
       if (item.row == EXT_ROW) begin
         ovf_release = cycle_now + 100;
         hold_until  = ovf_release + NUM_ROWS * BEATS_PER_ROW + 600;
+        v.due = ovf_release;
         begin
           sam_vfy_item all[$];
           all = pending;
           pending.delete();
           foreach (all[i]) begin
-            if (all[i].index == wcfg.ovf_block) all[i].due = ovf_release;
+            if (all[i].index == item.index && !all[i].rewrite) all[i].due = ovf_release;
             insert(all[i]);
           end
         end
@@ -236,7 +250,6 @@ class sam_wr_channel;
                          "block %0d: all rows sent, verify burst at %0d with wr held until %0d",
                          item.number, ovf_release, hold_until));
       end
-      v.due = ovf_release > 0 ? ovf_release : 64'hFFFF_FFFF_FFFF;
     end
     if (v.fault == VFY_LOST) begin
       faults_sent[VFY_LOST]++;

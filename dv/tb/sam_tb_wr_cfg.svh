@@ -68,6 +68,9 @@ class sam_wr_cfg;
   int dead_track = -1;
   int ovf_block = -1;
   int ovf_rows = 65;
+  int ovf_at[$];
+  bit fault_rand;
+  int vfy_jitter;
   int delay_block = -1;
   int delay_rows = 10;
   int delay_cycles = 3000;
@@ -79,6 +82,8 @@ class sam_wr_cfg;
   int deadline = -1;
   int wr_block = -1;
   int wr_block_mid = -1;
+  int jump_at[$];
+  int jump_beat = 1000;
 
   // scenarios
   bit loopback;
@@ -88,6 +93,7 @@ class sam_wr_cfg;
   bit rd_during_change;
   int reset_block = -1;
   int reset_beat = 1200;
+  bit reset_in_burst;
   bit measure_cycles;
   bit measure_rate;
   int margin = 48;
@@ -125,6 +131,13 @@ class sam_wr_cfg;
     void'($value$plusargs("wr_dead_track=%d", dead_track));
     void'($value$plusargs("ovf_block=%d", ovf_block));
     void'($value$plusargs("ovf_rows=%d", ovf_rows));
+    if ($value$plusargs("ovf_at=%s", text)) sam_tb_cfg::parse_list(text, ovf_at);
+    if (ovf_block >= 0) begin
+      ovf_at.push_back(ovf_block);
+      ovf_at.push_back(ovf_rows);
+    end
+    fault_rand = $test$plusargs("fault_rand");
+    void'($value$plusargs("vfy_jitter=%d", vfy_jitter));
     void'($value$plusargs("delay_block=%d", delay_block));
     void'($value$plusargs("delay_rows=%d", delay_rows));
     void'($value$plusargs("delay_cycles=%d", delay_cycles));
@@ -134,6 +147,8 @@ class sam_wr_cfg;
     void'($value$plusargs("deadline=%d", deadline));
     void'($value$plusargs("wr_block=%d", wr_block));
     void'($value$plusargs("wr_block_mid=%d", wr_block_mid));
+    if ($value$plusargs("wr_jumps=%s", text)) sam_tb_cfg::parse_list(text, jump_at);
+    void'($value$plusargs("jump_beat=%d", jump_beat));
     loopback = $test$plusargs("loopback");
     if ($value$plusargs("lb_bsc=%s", text)) lb_bsc = text.atoreal();
     void'($value$plusargs("lb_dead_track=%d", lb_dead_track));
@@ -141,10 +156,17 @@ class sam_wr_cfg;
     rd_during_change = $test$plusargs("rd_during_change");
     void'($value$plusargs("wr_reset_block=%d", reset_block));
     void'($value$plusargs("wr_reset_beat=%d", reset_beat));
+    reset_in_burst = $test$plusargs("wr_reset_burst");
     measure_cycles = $test$plusargs("measure_cycles");
     measure_rate = $test$plusargs("measure_rate");
     void'($value$plusargs("margin=%d", margin));
     void'($value$plusargs("expect=%s", expect_kind));
+  endfunction
+
+  // bad first copies of a burst block, 0 when it is none
+  function int ovf_rows_of(int index);
+    for (int i = 0; i + 1 < ovf_at.size(); i += 2) if (ovf_at[i] == index) return ovf_at[i+1];
+    return 0;
   endfunction
 
   function int retry_value();
@@ -160,8 +182,8 @@ class sam_wr_cfg;
   endfunction
 
   function void show();
-    $display("[0] write path: %0d host blocks, channel %s, verify delay %0d + skew %0d, faults per block: %0d flipped, %0d sync, %0d malformed, %0d lost, dead track %0d",
-             blocks, pace.name(), vfy_delay, vfy_skew, flip_rows, sync_rows, malformed_rows, lost_rows,
-             dead_track);
+    $display("[0] write path: %0d host blocks, channel %s, verify delay %0d + skew %0d + jitter %0d, faults per block%s: %0d flipped, %0d sync, %0d malformed, %0d lost, dead track %0d",
+             blocks, pace.name(), vfy_delay, vfy_skew, vfy_jitter, fault_rand ? string'(" (drawn up to)") : string'(""),
+             flip_rows, sync_rows, malformed_rows, lost_rows, dead_track);
   endfunction
 endclass

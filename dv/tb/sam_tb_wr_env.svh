@@ -402,9 +402,13 @@ class sam_wr_env;
     hub.reset();
   endfunction
 
+  // Drop the offered transfers in the cycle reset starts, because a TVALID may only fall
+  // without its handshake while reset is low.
   task pulse_reset(int cycles);
     @(posedge vif.clk);
     vif.rst_n <= 1'b0;
+    vif.hin_tvalid <= 1'b0;
+    vif.vfy_tvalid <= 1'b0;
     @(posedge vif.clk);
     forget_traffic();
     repeat (cycles > 1 ? cycles - 1 : 0) @(posedge vif.clk);
@@ -450,8 +454,6 @@ class sam_wr_env;
     resets++;
     host.abort = 1'b1;
     channel.abort = 1'b1;
-    vif.hin_tvalid <= 1'b0;
-    vif.vfy_tvalid <= 1'b0;
     pulse_reset(8);
     host.abort = 1'b0;
     channel.abort = 1'b0;
@@ -597,6 +599,13 @@ class sam_wr_env;
     end while (status[4] && sm_wr_pending() + (framed.size() - sm_wr_blocks()) > 0);
     repeat (40) @(posedge vif.clk);
     apb.read(REG_STATUS, status);
+
+    // the last descriptor may still be on sts, because its slot was freed at the hand-off
+    if (!status[4]) begin
+      longint unsigned seen;
+      seen = cycle_now;
+      while (sm_wr_pending() > 0 && cycle_now - seen < 64) @(posedge vif.clk);
+    end
     sam_report::check(sm_wr_pending() == 0 || status[4], $sformatf(
                       "read mode (STATUS %08h) only once every written block has its descriptor, %0d awaiting",
                       status, sm_wr_pending()));
@@ -842,6 +851,12 @@ class sam_wr_env;
   endtask
 
   task reset_watch();
+    // reset in the middle of the first verify burst, with wr held
+    if (wcfg.reset_in_burst) begin
+      while (channel.ovf_release == 0 || cycle_now < channel.ovf_release + 1000) @(posedge vif.clk);
+      mid_write_reset();
+      return;
+    end
     if (wcfg.reset_block < 0) return;
     wait (host.block_now == wcfg.reset_block && host.beat_now >= wcfg.reset_beat);
     mid_write_reset();
@@ -856,6 +871,28 @@ class sam_wr_env;
     write_wr_block(wcfg.wr_block_mid);
     sam_report::note($sformatf("WR_BLOCK written to %0d between blocks", wcfg.wr_block_mid));
     host.paused = 1'b0;
+  endtask
+
+  // WR_BLOCK written in the middle of the block before each listed one, so the write meets a busy
+  // encoder. The number it reads back then is not checked, because only the idle value is given.
+  task wr_jumps();
+    for (int i = 0; i + 1 < wcfg.jump_at.size(); i += 2) begin
+      int index;
+      int number;
+      index = wcfg.jump_at[i];
+      number = wcfg.jump_at[i+1] & 16'hFFFF;
+      if (index < 1) continue;
+      wait (resets == 0 && host.block_now == index - 1 && host.beat_now >= wcfg.jump_beat);
+      apb.write(WREG_WR_BLOCK, number);
+      next_number = number;
+      number_known = 1'b1;
+      begin
+        logic [31:0] value;
+        apb.read(WREG_WR_BLOCK, value);
+        sam_report::note($sformatf("WR_BLOCK written to %0d during block index %0d, reads %0d", number, index - 1,
+                                   value[15:0]));
+      end
+    end
   endtask
 
   // named outcomes the test must have seen, separated by commas
@@ -959,6 +996,7 @@ class sam_wr_env;
     fork
       reset_watch();
       wr_block_midway();
+      wr_jumps();
       if (wcfg.mode_test) write_to_read();
     join
     wait (host.done);
