@@ -544,10 +544,12 @@ Every row leaves on ``wr`` as 11 row beats in row order, with TUSER track =
 row mod 32, the row and the block number, and the rewrite flag. The first
 written block after reset takes the number in WR_BLOCK, and each later block
 the next number modulo 2^16. A write to WR_BLOCK sets the number of the next
-block that starts. A block takes the lowest free slot at its first row, and
-each row is written into the slot as it is sent. While no slot is free the
-encoder waits at the block's first row. ``wr_tready`` low stalls the encoder
-and then the host, and no beat is lost or sent twice.
+block that starts, also while a block is being written. Software must not
+write the number of a written block that still holds a slot, because a verify
+row names its block by number alone. A block takes the lowest free slot at
+its first row, and each row is written into the slot as it is sent. While
+no slot is free the encoder waits at the block's first row. ``wr_tready`` low
+stalls the encoder and then the host, and no beat is lost or sent twice.
 
 Verify
 ~~~~~~
@@ -689,7 +691,10 @@ CTRL.MODE selects read (0) or write (1). STATUS.MODE_ACTIVE is the mode in
 force. A written mode takes effect once every slot is free and both paths are
 idle: no block open in ingest and no row in flight, no partial block in the
 encoder, an empty rewrite queue and no written block held. Until then the old
-mode goes on, and every hold of a read block ends (see Rewritten rows). To
+mode goes on, and every hold of a read block ends (see Rewritten rows). The
+last write descriptor can still be leaving on ``sts`` when read mode takes
+effect, because a written block's slot is freed when its descriptor is handed
+to the drain. To
 leave read mode with a block still open, write CTRL.FLUSH.
 
 Ingest handles each read beat in the mode in force in the cycle after the

@@ -13,25 +13,30 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/wwrap``
-     - WR_BLOCK jumps from 65533 to 65535. The first verify row of 65535 must
-       close the verify window of 65533 (two numbers above), which queues its
-       row 253, rewritten but not yet verified. The design does not close it
-       (VFY_BAD 2 and CNT_VFY_BAD 10, model 3 and 11) and appears to close by
-       written order. Written order is the better rule, because after a jump
-       the next block's rows reach the verify head while the skewed rows of
-       the block before it still arrive, so the specification should say
-       which is meant.
    * - ``top/wskew``
      - Verify skew of up to 5,000 cycles, more than a block, so rows of block
        N still arrive after the first verify row of block N + 2. That row
        closes the window of block 2 at cycle 13,592, when its row 213 is
-       neither verified nor queued, so the row must be queued and counted.
-       The row's exact copy arrives at 13,626, and the design neither
+       neither verified nor queued, so the close must queue and count it at
+       once. The row's exact copy arrives at 13,626, and the design neither
        rewrites nor counts it (VFY_BAD 31 and 29 for blocks 2 and 3, model
-       32 and 30). The close appears to reach the rows over many cycles
-       rather than at once. Fewer rewrites are harmless, but the counts
-       differ from the specification.
+       32 and 30, CNT_VFY_BAD 132, model 134 to 135). The design's close
+       reaches the rows over many cycles and skips rows verified meanwhile.
+   * - ``top/wjump``
+     - WR_BLOCK is written to 65535 during block 65531. The first verify row
+       of 65535 (cycle 7,061) must close the window of 65530 only, but the
+       design also closes 65531, whose rows are still on their way with
+       4,000 cycles of skew. The queue overflows and 65531 ends FULL_REWRITE
+       with OVERFLOW and VFY_BAD 67 (model 9 to 12, not flagged). The writes
+       of 3 and of 20 flag blocks 0, 40000 and 40001 the same way. The design
+       appears to close by the difference of block numbers.
+   * - ``top/wrandskew``
+     - The cause of ``top/wskew`` under random faults and up to 8,000 cycles
+       of skew and jitter. Block 0's window is closed at cycle 8,074 with
+       row 224 neither verified nor queued, and its exact copy ends at 8,120.
+       The design neither rewrites nor counts the row. VFY_BAD of blocks 0,
+       2, 3 and 4 is 64, 42, 37 and 55 (model 65, 43, 39 and 56 to 58), and
+       CNT_VFY_BAD 293 (model 298 to 300)
 
 Missed targets
 --------------

@@ -234,6 +234,15 @@ Top-level tests
      - Host stalled, hold ended by fewer than two free slots
    * - hold0
      - HOLD = 0, late copies only counted and discarded
+   * - holdsmall
+     - HOLD = 250 with 40 rewritten rows sent after the first decode ended
+       failed, so the window closes while the copies arrive
+   * - holdedge
+     - HOLD = 1. Copies sent right after the block closed, during the first
+       decode and after it ended, so each edge of the window is met
+   * - holdmax
+     - HOLD at its largest value, windows closed by a block four numbers on,
+       track skew and host back-pressure
    * - stagedclean
      - Rows staged for blocks that end clean, no re-decode
    * - linerate8
@@ -280,7 +289,9 @@ queued rows, rewrite counts and end, and a mirror of the rewrite queue.
      - WR_BLOCK written by the test
    * - Each rewrite serves a queued row of a block that is not flagged, in
        queue order, and no new row starts more than 32 cycles after a row was
-       queued while that row still waits
+       queued while that row still waits. Rows queued by a window close get
+       304 cycles more (one per row and the margin), because they may enter
+       the queue over the cycles after the close
      - Queue mirror
    * - Write descriptor, all 16 beats
      - Block state: DONE or FULL_REWRITE and reasons, framing flags,
@@ -298,7 +309,9 @@ queued rows, rewrite counts and end, and a mirror of the rewrite queue.
 Where an outcome depends on timing, the model checks the rule's bounds. A
 window close or a deadline is placed at the row times seen on ``wr``, and a
 verify row is not played within 48 cycles (plus the length of the row that
-armed the timer) of its block's timeout or deadline. A rewrite sent within 48
+armed the timer) of its block's timeout or deadline. When DEADLINE is
+shorter than the margin plus three rows, the verify rows of a block are also
+held back from its row 254 until its deadline is armed. A rewrite sent within 48
 cycles of a window close of its block, or of a bad verify row of the same
 row, may or may not have been queued again, so such a row, a bad verify row
 that arrives just after a rewrite of its row started, and a queued row that
@@ -350,6 +363,36 @@ test prints how many uncertain entries it made.
    * - wskew
      - Verify skew larger than a block, so a stream close finds rows of its
        block still on their way
+   * - wrand, wrandskew, wrandtape
+     - Random stimulus on fixed seeds: per-block counts of flipped, sync-loss,
+       malformed and lost verify rows, verify skew and per-row jitter up to
+       8,000 cycles, random ``wr`` stalls or the tape rate, and host gaps
+   * - wretrymin
+     - RETRY written as 0 (stored as 1) with a dead write track and random
+       faults, so blocks are flagged at their first failed rewrite
+   * - wburst
+     - Verify bursts of 60, 64 and 66 bad rows with ``wr`` held, so the
+       rewrite queue fills to just short of, exactly at and past RWQ_DEPTH
+   * - wjump
+     - WR_BLOCK written in mid-block four times: to 65535 and through the
+       wrap, forward past two numbers, far forward, and back below the held
+       numbers, with verify skew of 4,000 cycles
+   * - wstall
+     - ``wr`` stalled 60% of cycles and host gaps of 50% at the same time,
+       with rewrites and a lost row per block
+   * - wdeadmin, wtimeoutmin
+     - DEADLINE = 1, and VFY_TIMEOUT at its minimum of 4,096 with
+       DEADLINE = 5,000, lost rows and slow host blocks
+   * - wmodefault
+     - As wmodepend, with rewrites, lost rows, ``wr`` stalls and verify jitter
+   * - wresetbusy
+     - Reset early in the third block with rewrites queued and verify rows of
+       earlier blocks still on their way, then an access on every port in the
+       first cycle after it
+   * - wresetburst
+     - Reset while ``wr`` is held for a verify burst that overflowed the
+       rewrite queue, then an access on every port in the first cycle after
+       it
    * - wrate, wratedead
      - Long. Host rate at the tape rate with rewrites from flipped rows and
        from a dead track
@@ -531,6 +574,11 @@ stall0, stall24). The other points follow from how the stimulus is built.
        and HOLD = 0
      - Re-decode pass against the window's close, hand-off time
      - holdend, holdflush, holdslots, hold0
+   * - Copies arriving across each edge of the staging window, HOLD = 1,
+       250 and its largest value
+     - Staging decided per row at its arrival, no in-order syndrome pass
+       started between the window's close and the re-pass
+     - holdedge, holdsmall, holdmax
    * - Rows staged for a block that ends clean
      - CNT_STAGED, no re-decode
      - stagedclean
