@@ -242,7 +242,11 @@ Top-level tests
        decode and after it ended, so each edge of the window is met
    * - holdmax
      - HOLD at its largest value, windows closed by a block four numbers on,
-       track skew and host back-pressure
+       and host back-pressure
+   * - holdstress, holdtwo
+     - Copies of three blocks right after the close, during the syndrome pass
+       and during the first decode with ``hout`` and ``sts`` ready 40% of
+       cycles, and two held blocks with HOLD = 2
    * - stagedclean
      - Rows staged for blocks that end clean, no re-decode
    * - linerate8
@@ -363,16 +367,21 @@ test prints how many uncertain entries it made.
    * - wskew
      - Verify skew larger than a block, so a stream close finds rows of its
        block still on their way
-   * - wrand, wrandskew, wrandtape
+   * - wrand, wrandskew, wrandtape, wrandqueue
      - Random stimulus on fixed seeds: per-block counts of flipped, sync-loss,
        malformed and lost verify rows, verify skew and per-row jitter up to
-       8,000 cycles, random ``wr`` stalls or the tape rate, and host gaps
+       8,000 cycles, random ``wr`` stalls or the tape rate, and host gaps.
+       In wrandqueue a window close queues rows while a rewrite is on ``wr``
+   * - wdeadrand, whostrand, wretryrand
+     - Random faults with DEADLINE = 3,000 (every block flagged), with host
+       framing errors, and with RETRY = 2 and a dead write track
    * - wretrymin
      - RETRY written as 0 (stored as 1) with a dead write track and random
        faults, so blocks are flagged at their first failed rewrite
-   * - wburst
+   * - wburst, wburstskew
      - Verify bursts of 60, 64 and 66 bad rows with ``wr`` held, so the
-       rewrite queue fills to just short of, exactly at and past RWQ_DEPTH
+       rewrite queue fills to just short of, exactly at and past RWQ_DEPTH,
+       and bursts of 64 and 40 rows among random faults and skew
    * - wjump
      - WR_BLOCK written in mid-block four times: to 65535 and through the
        wrap, forward past two numbers, far forward, and back below the held
@@ -383,12 +392,16 @@ test prints how many uncertain entries it made.
    * - wdeadmin, wtimeoutmin
      - DEADLINE = 1, and VFY_TIMEOUT at its minimum of 4,096 with
        DEADLINE = 5,000, lost rows and slow host blocks
-   * - wmodefault
-     - As wmodepend, with rewrites, lost rows, ``wr`` stalls and verify jitter
+   * - wmodefault, wmoderand
+     - As wmodepend, with rewrites, lost rows, ``wr`` stalls and verify
+       jitter. In wmoderand read mode takes effect while the last write
+       descriptor is still on ``sts``
    * - wresetbusy
      - Reset early in the third block with rewrites queued and verify rows of
        earlier blocks still on their way, then an access on every port in the
        first cycle after it
+   * - wresetrand
+     - Reset in mid-block with random faults and 2,500 cycles of skew
    * - wresetburst
      - Reset while ``wr`` is held for a verify burst that overflowed the
        rewrite queue, then an access on every port in the first cycle after
@@ -578,7 +591,7 @@ stall0, stall24). The other points follow from how the stimulus is built.
        250 and its largest value
      - Staging decided per row at its arrival, no in-order syndrome pass
        started between the window's close and the re-pass
-     - holdedge, holdsmall, holdmax
+     - holdedge, holdsmall, holdmax, holdstress, holdtwo
    * - Rows staged for a block that ends clean
      - CNT_STAGED, no re-decode
      - stagedclean

@@ -452,6 +452,9 @@ class sam_wr_env;
                      host.block_now, host.beat_now, sm_wr_pending(), channel.pending.size()));
     blocks_lost_to_reset += sm_wr_pending();
     resets++;
+    // start reset before the agents let go of their transfers
+    @(posedge vif.clk);
+    vif.rst_n <= 1'b0;
     host.abort = 1'b1;
     channel.abort = 1'b1;
     pulse_reset(8);
