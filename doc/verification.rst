@@ -403,9 +403,9 @@ test prints how many uncertain entries it made.
    * - wresetrand
      - Reset in mid-block with random faults and 2,500 cycles of skew
    * - wresetburst
-     - Reset while ``wr`` is held for a verify burst that overflowed the
-       rewrite queue, then an access on every port in the first cycle after
-       it
+     - Reset 1,000 cycles into a verify burst of 66 bad rows with ``wr``
+       held and the host waiting on ``hin``, an access on every port in the
+       first cycle after it, then a second burst that overflows the queue
    * - wrate, wratedead
      - Long. Host rate at the tape rate with rewrites from flipped rows and
        from a dead track
