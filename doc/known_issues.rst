@@ -8,20 +8,7 @@ runs in ``make test``, and its failure is reported but does not fail the run.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``top/wwrap``
-     - WR_BLOCK jumps from 65533 to 65535. The first verify row of 65535 must
-       close the verify window of 65533 (two numbers above), which queues its
-       row 253, rewritten but not yet verified. The design does not close it
-       (VFY_BAD 2 and CNT_VFY_BAD 10, model 3 and 11) and appears to close by
-       written order. Written order is the better rule, because after a jump
-       the next block's rows reach the verify head while the skewed rows of
-       the block before it still arrive, so the specification should say
-       which is meant.
+No test of ``make test`` or ``make test-top-long`` is listed as failing.
 
 Missed targets
 --------------

@@ -126,6 +126,7 @@ typedef struct {
   long long t;
   int maybe;
   int ghost;             // purged, still in place until the head passes it
+  int closed;            // queued by a window close, may enter the queue later
 } wr_entry;
 
 static wr_block wblocks[WR_MAX_BLOCKS];
@@ -133,6 +134,7 @@ static int wblock_count;
 static int wblock_first;   // oldest block without a descriptor
 static wr_entry queue[WR_QUEUE_MAX];
 static int queue_len;
+static int enqueue_by_close;
 
 static int cfg_retry = 3;
 static long long cfg_timeout = 34880;
@@ -195,10 +197,6 @@ void sm_wr_trace(int level) {
 
 long long sm_wr_checks(void) {
   return wr_checks;
-}
-
-static int blk_delta(int a, int b) {
-  return (int)(int16_t)(uint16_t)(a - b);
 }
 
 static int row_queued(int block, int row, int certain_only) {
@@ -308,6 +306,7 @@ static int enqueue(int index, int row, long long t, int maybe) {
     queue[queue_len].t = t;
     queue[queue_len].maybe = maybe;
     queue[queue_len].ghost = 0;
+    queue[queue_len].closed = enqueue_by_close;
     queue_len++;
   }
   if (maybe) cnt_maybe++;
@@ -360,8 +359,16 @@ static void close_window(int index, long long t, int by_timeout) {
       cnt_vfy_bad_hi++;
       cnt_requeued++;
     }
+    enqueue_by_close = 1;
     enqueue(index, row, t, maybe);
+    enqueue_by_close = 0;
   }
+}
+
+// Slack of an entry before it must have gone ahead of new rows. The entries of a window close
+// may enter the queue over the following cycles, so they get one cycle per row more.
+static long long entry_slack(const wr_entry *entry) {
+  return entry->closed ? WR_QUEUE_SLACK + SM_ROWS + cfg_margin : WR_QUEUE_SLACK;
 }
 
 // timeouts and deadlines up to cycle t
@@ -514,7 +521,7 @@ int sm_wr_row_sent(int number, int row, int rewrite, long long t_first) {
   if (!rewrite) {
     // queued rewrites go ahead of new rows
     for (i = 0; i < queue_len; i++) {
-      if (!queue[i].maybe && !queue[i].ghost && queue[i].t + WR_QUEUE_SLACK < t_first) {
+      if (!queue[i].maybe && !queue[i].ghost && queue[i].t + entry_slack(&queue[i]) < t_first) {
         complain("block %d: new row %d sent while block %d row %d has waited in the queue since %lld", number, row,
                  wblocks[queue[i].block].number, queue[i].row, queue[i].t);
         queue[i].maybe = 1;
@@ -555,7 +562,8 @@ int sm_wr_row_sent(int number, int row, int rewrite, long long t_first) {
       // first in, first out among entries that are certain
       if (!queue[found].maybe && !queue[found].ghost) {
         for (i = 0; i < found; i++) {
-          if (!queue[i].maybe && !queue[i].ghost && queue[i].t + cfg_margin < queue[found].t) {
+          long long slack = queue[i].closed || queue[found].closed ? SM_ROWS + cfg_margin : cfg_margin;
+          if (!queue[i].maybe && !queue[i].ghost && queue[i].t + slack < queue[found].t) {
             complain("block %d: rewrite of row %d queued at %lld went ahead of block %d row %d queued at %lld",
                      number, row, queue[found].t, wblocks[queue[i].block].number, queue[i].row, queue[i].t);
             break;
@@ -616,24 +624,26 @@ void sm_wr_row_end(int number, long long t_last) {
   }
 }
 
-// The first beat of a verify row: a row of a block two or more above closes a window
+// The first beat of a verify row: a row of a block started two or more blocks later closes a window
 void sm_wr_vfy_first(int number, long long t_first) {
   int i;
+  int index;
 
   sm_wr_advance(t_first);
-  if (find_held(number) < 0) {
+  index = find_held(number);
+  if (index < 0) {
     return;
   }
-  for (i = wblock_first; i < wblock_count; i++) {
+
+  // count blocks in start order, so a jump in WR_BLOCK closes nothing early
+  for (i = wblock_first; i + 2 <= index; i++) {
     wr_block *other = &wblocks[i];
     if (other->described || other->ended || other->closed_by_next) continue;
-    if (blk_delta(number, other->number) >= 2) {
-      if (trace) {
-        printf("[%lld] model: verify row of block %d closes the window of block %d\n", t_first, number, other->number);
-      }
-      other->closed_by_next = 1;
-      close_window(i, t_first, 0);
+    if (trace) {
+      printf("[%lld] model: verify row of block %d closes the window of block %d\n", t_first, number, other->number);
     }
+    other->closed_by_next = 1;
+    close_window(i, t_first, 0);
   }
 }
 
@@ -711,6 +721,12 @@ int sm_wr_quiet(int number, long long t) {
   b = &wblocks[index];
   if (b->ended) {
     return 1;
+  }
+
+  // Hold rows back while row 255 is due and DEADLINE is shorter than the margin, because the
+  // deadline is then not yet armed but can fall inside the row's margin.
+  if (cfg_deadline > 0 && cfg_deadline < cfg_margin + 3 * 12 && b->deadline_at == 0 && b->next_row >= SM_ROWS - 1) {
+    return 0;
   }
   slack = cfg_margin + (b->send_last - b->send_first);
   if (b->timeout_at > 0 && t + slack >= b->timeout_at && t <= b->timeout_at + slack) {
@@ -831,6 +847,9 @@ int sm_wr_descriptor(const unsigned int *words, long long t) {
   if (b->ended) {
     long long ready = b->t_end;
     if (b->row255_last > ready) ready = b->row255_last;
+
+    // a rewrite already on wr at the end holds the descriptor until its last beat
+    if (b->send_last > ready) ready = b->send_last;
     if (index > 0 && wblocks[index - 1].t_desc > ready) ready = wblocks[index - 1].t_desc;
     if (t > ready + WR_DESC_LATENCY) {
       complain("block %d: descriptor %lld cycles after the block ended (model end at %lld)", b->number, t - ready,
