@@ -5,7 +5,7 @@ mode bmc
 depth 12
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top sam_buf_corr_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_buf_corr.sv sam_buf_corr_formal.sv

@@ -6,7 +6,7 @@ mode bmc
 depth 20
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top sam_seq_slots_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_slots.sv sam_seq_slots_formal.sv
