@@ -62,5 +62,12 @@ bind sam_seq sam_seq_checker u_checker (
     .queue_pop(u_slots.hand),
     .spill_valid(u_slots.spill_valid_q),
     .h(u_pass.h_q),
-    .cap(cfg.cap)
+    .cap(cfg.cap),
+    .dec_take(dec_take),
+    .dec_end(dec_end),
+    .dec_state(u_pass.state_q),
+    .dec_action(u_pass.action),
+    .ctx_start(ctx_start),
+    .ctx_done(ctx_done),
+    .deadline(cfg.deadline)
 );

@@ -70,7 +70,15 @@ module sam_seq_checker
     input logic              queue_pop,
     input logic              spill_valid,
     input hcount_t           h,
-    input hcount_t           cap
+    input hcount_t           cap,
+    // decoder progress
+    input logic              dec_take,
+    input logic              dec_end,
+    input logic        [2:0] dec_state,
+    input logic        [2:0] dec_action,
+    input logic              ctx_start,
+    input logic              ctx_done,
+    input logic [DEADLINE_W-1:0] deadline
 );
 
   default clocking cb @(posedge clk);
@@ -196,5 +204,69 @@ module sam_seq_checker
   // the half-iteration count never passes a fixed cap
   a_cap :
   assert property ($stable(cap) && ($past(h) <= cap) |-> (h <= cap));
+
+  // Progress. A block in the decoder moves through steps (context, row-table load, each pass,
+  // the judge), each within STEP_CYCLES. It ends within 4 * CAP + 3 steps, or within DEADLINE
+  // plus 9 steps, because past the deadline at most the current pass, the judge, a forced pass
+  // and one column pass follow. The block bound is checked only while CAP and DEADLINE keep
+  // the values they had at the take, since a write in between moves the end legally.
+  localparam int STEP_CYCLES = 16384;
+  localparam logic [2:0] DEC_CTX = 3'd1;
+
+  logic        block_open_q;
+  logic        regs_kept_q;
+  logic [31:0] block_cycles_q;
+  logic [15:0] step_cycles_q;
+  hcount_t     cap_q;
+  logic [DEADLINE_W-1:0] deadline_q;
+  logic        dec_step;
+  logic [39:0] cap_limit;
+  logic [39:0] deadline_limit;
+  logic [39:0] block_limit;
+
+  assign dec_step = (dec_action != 3'd0) || ((dec_state == DEC_CTX) && ctx_done && !ctx_start);
+  assign cap_limit = (40'(cap_q) * 40'd4 + 40'd3) * 40'(STEP_CYCLES);
+  assign deadline_limit = 40'(deadline_q) + 40'd9 * 40'(STEP_CYCLES);
+  assign block_limit = ((deadline_q != '0) && (deadline_limit < cap_limit)) ? deadline_limit :
+      cap_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_open_q <= 1'b0;
+      regs_kept_q <= 1'b0;
+      block_cycles_q <= '0;
+      step_cycles_q <= '0;
+      cap_q <= '0;
+      deadline_q <= '0;
+    end else if (dec_take) begin
+      block_open_q <= 1'b1;
+      regs_kept_q <= 1'b1;
+      block_cycles_q <= 32'd1;
+      step_cycles_q <= 16'd1;
+      cap_q <= cap;
+      deadline_q <= deadline;
+    end else if (dec_end) begin
+      block_open_q <= 1'b0;
+    end else if (block_open_q) begin
+      if ((cap != cap_q) || (deadline != deadline_q)) begin
+        regs_kept_q <= 1'b0;
+      end
+      if (block_cycles_q != '1) begin
+        block_cycles_q <= block_cycles_q + 32'd1;
+      end
+      if (dec_step) begin
+        step_cycles_q <= 16'd1;
+      end else if (step_cycles_q != '1) begin
+        step_cycles_q <= step_cycles_q + 16'd1;
+      end
+    end
+  end
+
+  a_take_idle :
+  assert property (dec_take |-> !block_open_q);
+  a_step_bound :
+  assert property (block_open_q |-> (step_cycles_q <= 16'(STEP_CYCLES)));
+  a_block_bound :
+  assert property (block_open_q && regs_kept_q |-> (40'(block_cycles_q) <= block_limit));
 
 endmodule
