@@ -287,7 +287,9 @@ Rewritten rows) is therefore never preempted, and a re-decode of the oldest
 block can be.
 
 An early end is taken only at a pass boundary, before post-processing could
-start. The ended block's content equals the reference state after its h
+start. Once post-processing has started, the early end waits until it is over,
+which takes at most the vote pass, the judge, one forced or stall pass and one
+column pass. The ended block's content equals the reference state after its h
 half-iterations. A block ended with all syndromes zero is still reported clean.
 
 Rewritten rows

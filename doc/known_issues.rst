@@ -171,22 +171,46 @@ Checks outside CI or incomplete
        proofs ran beside it. An earlier run of 30 rows took 478 s on 8
        workers on a loaded machine.
    * - Formal
-     - ``make formal`` runs seven proofs and the M17 equivalence in CI, and
-       all passed in the last run. The solver handshake and the port owners
-       are proved by induction. The others are bounded, because induction and PDR did
-       not close: the buffer correction engine (12 cycles), the sequencer's
-       order queue (20 cycles, every held slot owned by exactly one queued
-       block, pointers in order, at most 16 entries, no slot offered without
-       room, every dropped block counted once; the queue fills at step 17,
-       so a long run of the spill record is not reached), the syndrome
-       update path (9 cycles) and the drain's descriptor queue (24 cycles,
-       which reaches neither a full queue nor the pointer wrap). Progress
-       within a bound has no proof.
+     - ``make formal`` runs eight proofs and the M17 equivalence in CI. The
+       solver handshake, the port owners and decoder progress are proved by
+       induction. The others are bounded, because induction and PDR did not
+       close: the buffer correction engine (12 cycles), the sequencer's order
+       queue (20 cycles, every held slot owned by exactly one queued block,
+       pointers in order, at most 16 entries, no slot offered without room,
+       every dropped block counted once; the queue fills at step 17, so a
+       long run of the spill record is not reached), the syndrome update path
+       (9 cycles) and the drain's descriptor queue (24 cycles, which reaches
+       neither a full queue nor the pointer wrap).
+   * - Progress proof at small sizes
+     - ``seq_progress`` proves that every block ends within 126 cycles of its
+       take only at CAP = 3, 2 settle cycles, partners that answer within 2
+       cycles, and nonzero syndromes and erasures in two columns and two rows
+       with no masked track. A pass over many columns or rows, the four-track
+       and undecoded cases and the real partner latencies are covered only by
+       the concurrent assertion in the sequencer's bound checker, whose step
+       bound of 16,384 cycles is a margin over the budgets of the design
+       description, not a proved figure.
    * - Formal run time
-     - The last ``make formal`` took 17 min 30 s with the proofs side by side
-       on a machine loaded by coverage and mutant runs, over the 5 minutes
-       aimed at. The sequencer's order-queue proof (depth 20) and the buffer
-       correction proof take almost all of it.
+     - The proofs were last timed on a machine running about 30 jobs on 8
+       cores, so the figures below are CPU seconds as SymbiYosys reports them
+       (before and after): ``buf_corr`` 396 and 50, ``seq_slots`` 635 and 99,
+       both moved from yices to bitwuzla at unchanged depth and strength,
+       and the new ``seq_progress`` 263 for its induction and 119 for its
+       cover task, which run side by side. The others are
+       unchanged at 13 to 42 each. ``make formal`` runs them side by side,
+       one per core, so its time is set by the longest proof, now
+       ``seq_progress`` at about 4.5 minutes of CPU plus its preparation in
+       Yosys. A run with a free core for each proof was not measured. On the
+       loaded machine the wall-clock times were 8 minutes for ``buf_corr``,
+       11 for ``seq_slots`` and 8 to 13 for ``seq_progress``.
+   * - Queue depths are not parameters
+     - ``sam_fmt_rwq`` takes its depth from the package constant
+       ``RWQ_DEPTH`` (64), and ``sam_out_queue`` has a local constant depth
+       of 16, so neither proof can run the queue at a small depth where it
+       fills and wraps. A depth parameter in each unit, left at today's
+       value, would let the harness set 4. A bounded run of ``out_queue`` at
+       its full depth to 68 cycles, where the queue fills, was stopped after
+       30 minutes at step 58 with no failure.
    * - Formal proofs of the write path
      - ``port_owner`` is proved by induction. ``fmt_rwq`` is bounded at 10
        cycles because induction over the 64 entries did not close in 6

@@ -600,14 +600,14 @@ not a listed known issue, and on a waiver whose line no longer matches. The
 waivers are in ``dv/coverage_waivers.txt``, each with its reason.
 
 ``make formal`` runs every SymbiYosys file in ``formal/``, side by side, one
-per core, and judges them when all have ended. Each property is an
-immediate assertion in a small harness around one unit, and a bounded proof
-gives its depth in the first line of its ``.sby`` file. The newer files also
-run a cover task, which must reach the cases that matter (back-to-back updates
-of one column, a clear while busy, a read of a later descriptor), so that a
-proof cannot pass on assumptions that exclude them. A proof that fails, ends
-in an error or stays undecided fails the target, unless it is listed in
-``doc/known_issues.rst``.
+per core (``JOBS`` defaults to the number of cores, in CI too), and judges them
+when all have ended. Each property is an immediate assertion in a small harness
+around one unit, and a bounded proof gives its depth in the first line of its
+``.sby`` file. The newer files also run a cover task, which must reach the
+cases that matter (back-to-back updates of one column, a clear while busy, a
+read of a later descriptor, a long decoder step), so that a proof cannot pass
+on assumptions that exclude them. A proof that fails, ends in an error or stays
+undecided fails the target, unless it is listed in ``doc/known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -624,6 +624,10 @@ in an error or stays undecided fails the target, unless it is listed in
    * - ``seq_slots``
      - One queued block per held slot, ordered pointers
      - Bounded, 20 cycles
+   * - ``seq_progress``
+     - Every block the decoder takes ends within 126 cycles, in at most nine
+       steps of at most 14 cycles each, at the small sizes below
+     - Unbounded, induction at depth 16
    * - ``csyn_upd``
      - Every column-syndrome update lands exactly once in its own column,
        unless a clear of that column follows it
@@ -639,11 +643,57 @@ its control ignores the values, so this covers every value, and syndrome 0
 sums the row values, so a lost, duplicated or misdirected update shows there.
 The queue proof writes the push number and word index into the low byte of
 every descriptor word. Its bound covers about five descriptors, so a full
-queue and the pointer wrap are checked only in simulation. The same properties
-run in simulation as concurrent assertions: ``sam_out_queue_checker`` in
-``rtl/out`` is bound in ``make test-unit-out`` and the top-level tests.
-``sam_csyn_flow_checker`` in ``rtl/csyn`` is bound in ``make test-unit-csyn``
-and the top-level tests.
+queue and the pointer wrap are checked only in simulation. The queue's depth
+of 16 is a local constant of ``sam_out_queue``, not a parameter, so the proof
+cannot shrink it. The same properties run in simulation as concurrent
+assertions: ``sam_out_queue_checker`` in ``rtl/out`` is bound in
+``make test-unit-out`` and the top-level tests. ``sam_csyn_flow_checker`` in
+``rtl/csyn`` is bound in ``make test-unit-csyn`` and the top-level tests.
+
+Progress
+~~~~~~~~
+
+The progress proof runs the sequencer's pass control, erasure context and
+post-processing together. A block moves through steps: the context, the
+row-table load, each pass and the judge. The harness counts the cycles of the
+block from its take to its end and of the current step, and asserts that the
+step count follows from the decoder state, h and the post-processing rounds.
+This lets induction close at a depth just above one step instead of a whole
+block. The sizes are small:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value in the proof
+   * - CAP
+     - 3, the smallest cap that reaches post-processing
+   * - DEADLINE and VOTE
+     - Free, held from reset
+   * - Preemption requests
+     - Free in every cycle
+   * - Settle cycles at a pass boundary (``SETTLE_CYCLES``)
+     - 2 (8 in the design)
+   * - Nonzero column syndromes
+     - Columns 0 and 16
+   * - Nonzero row syndromes and erased rows
+     - Rows 0 and 1, no masked track
+   * - Partner latency
+     - 2 cycles
+
+The solver, Chien, row and syndrome units are free partners that keep the
+rules of the interface specification: a request is taken within 2 cycles,
+every answer follows a job and comes within 2 cycles, corrections, syndrome
+updates and buffer writes end within 2 cycles of the last answer, and the
+syndrome pass of the block and the row-table load end within 2 cycles. The
+bound grows with these figures. It is not a measure of the design's speed. The
+cover task reaches a pass step of 12 cycles, the vote pass and a block end.
+
+The same property runs in ``make test-unit-seq`` and every top-level test
+through the sequencer's bound checker, with figures that fit the real partners: every step ends within
+16,384 cycles, and a block ends within (4 x CAP + 3) steps, or within DEADLINE
+plus 9 steps when DEADLINE is set and that is less. The block bound is checked
+only while CAP and DEADLINE keep the values they had when the block was taken.
 
 .. list-table:: Proofs of the write path and the port owners
    :header-rows: 1
