@@ -1,11 +1,11 @@
-# Rewrite queue: every entry popped once in push order unless purged, bounded at 10 cycles
+# Rewrite queue: every entry popped once in push order unless purged, proved by induction
 
 [options]
-mode bmc
-depth 10
+mode prove
+depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top sam_fmt_rwq_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_fmt_rwq.sv sam_fmt_rwq_formal.sv
