@@ -172,8 +172,8 @@ Checks outside CI or incomplete
        workers on a loaded machine.
    * - Formal
      - ``make formal`` runs eight proofs and the M17 equivalence in CI. The
-       solver handshake, the port owners and decoder progress are proved by
-       induction. The others are bounded, because induction and PDR did not
+       solver handshake, the port owners, the rewrite queue and decoder
+       progress are proved by induction. The others are bounded, because induction and PDR did not
        close: the buffer correction engine (12 cycles), the sequencer's order
        queue (20 cycles, every held slot owned by exactly one queued block,
        pointers in order, at most 16 entries, no slot offered without room,
@@ -195,30 +195,32 @@ Checks outside CI or incomplete
        cores, so the figures below are CPU seconds as SymbiYosys reports them
        (before and after): ``buf_corr`` 396 and 50, ``seq_slots`` 635 and 99,
        both moved from yices to bitwuzla at unchanged depth and strength,
-       and the new ``seq_progress`` 263 for its induction and 119 for its
-       cover task, which run side by side. The others are
-       unchanged at 13 to 42 each. ``make formal`` runs them side by side,
+       ``fmt_rwq`` 37 bounded and 77 to 88 by induction, and the new
+       ``seq_progress`` 263 for its induction and 119 for its cover task,
+       which run side by side. The others are unchanged at 5 to 37 each
+       (csyn_upd, kes_handshake, out_queue, port_owner). ``make formal``
+       runs them side by side,
        one per core, so its time is set by the longest proof, now
        ``seq_progress`` at about 4.5 minutes of CPU plus its preparation in
        Yosys. A run with a free core for each proof was not measured. On the
        loaded machine the wall-clock times were 8 minutes for ``buf_corr``,
        11 for ``seq_slots`` and 8 to 13 for ``seq_progress``.
    * - Queue depths are not parameters
-     - ``sam_fmt_rwq`` takes its depth from the package constant
-       ``RWQ_DEPTH`` (64), and ``sam_out_queue`` has a local constant depth
-       of 16, so neither proof can run the queue at a small depth where it
-       fills and wraps. A depth parameter in each unit, left at today's
-       value, would let the harness set 4. A bounded run of ``out_queue`` at
-       its full depth to 68 cycles, where the queue fills, was stopped after
-       30 minutes at step 58 with no failure.
+     - ``sam_out_queue`` has a local constant depth of 16, so its proof
+       cannot run the queue at a small depth where it fills and wraps, and
+       ``sam_fmt_rwq`` takes its depth from the package constant
+       ``RWQ_DEPTH`` (64). A depth parameter in each unit, left at today's
+       value, would let a harness set 4. The rewrite queue no longer needs
+       it, because its proof now closes by induction at the full depth. A
+       bounded run of ``out_queue`` at its full depth to 68 cycles, where the
+       queue fills, was stopped after 30 minutes at step 58 with no failure.
    * - Formal proofs of the write path
-     - ``port_owner`` is proved by induction. ``fmt_rwq`` is bounded at 10
-       cycles because induction over the 64 entries did not close in 6
-       minutes, so it never fills the queue (64 pushes) and the refused push
-       at ``full`` is checked only by the formatter's bound checker in the
-       unit test. The queue's fairness (that a pending entry reaches the head
-       within a bound) is shown only in the safety form that it stays live
-       between head and tail.
+     - ``port_owner`` and ``fmt_rwq`` are proved by induction. ``fmt_rwq``
+       closed at depth 3 once it ran on bitwuzla (it did not close in 6
+       minutes on yices), so the full queue, the refused push at ``full`` and
+       the pointer wrap are now proved at 64 entries. The queue's fairness
+       (that a pending entry reaches the head within a bound) is shown only
+       in the safety form that it stays live between head and tail.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and
        SDC, outside CI. The units changed last (``csr``, ``ing``, ``csyn``,

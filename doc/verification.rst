@@ -708,10 +708,11 @@ only while CAP and DEADLINE keep the values they had when the block was taken.
        earlier. A pending entry stays live in its place between head and tail,
        a stale entry never returns, and a push is never taken while ``full``
        is reported.
-     - Bounded, 10 cycles, passes in about a minute. Induction did not close
-       in 6 minutes. The queue cannot fill within the bound, so the full case
-       is checked by the bound checker in ``make test-unit-fmt`` (case queue
-       overflow).
+     - Unbounded, induction at depth 3 on bitwuzla, in about 80 s of CPU.
+       This covers the full queue, the refused push and the pointer wrap at
+       the design's 64 entries, which the bounded proof at 10 cycles on
+       yices never reached. The bound checker in ``make test-unit-fmt``
+       checks the same full case in simulation (case queue overflow).
    * - ``port_owner``
      - Buffer port and descriptor muxes: the unselected path sees no grant,
        response, hand-off or slot release, a read response goes to the client
