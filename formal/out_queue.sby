@@ -1,17 +1,17 @@
-# Drain descriptor queue: descriptors leave in push order with their own fields and words, bounded at 24 cycles
+# Drain descriptor queue: descriptors leave in push order with their own fields and words, proved by induction
 
 [tasks]
 prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 24
+prove: mode prove
+prove: depth 6
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

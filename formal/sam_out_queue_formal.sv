@@ -134,6 +134,76 @@ module sam_out_queue_formal
     end
   end
 
+  // Invariants for induction: pointers and staging follow the counts, and every queued or
+  // staged word holds its own number in the RAM
+  logic [3:0] window;
+  logic [3:0] written;
+  logic [3:0] entry_offset;
+  number_t    entry_number;
+
+  assign window = committed[3:0] - popped[3:0];
+
+  always_comb begin
+    written = '0;
+    if (in_flight[0]) begin
+      written = 4'd1;
+    end
+    if (in_flight[1]) begin
+      written = 4'd2;
+    end
+    if (in_flight[2]) begin
+      written = 4'd3;
+    end
+  end
+
+  always_comb begin
+    if (cycle != 2'd0 && rst_n) begin
+      assert (u_queue.write_ptr == committed[3:0]);
+      assert (u_queue.read_ptr == popped[3:0]);
+      assert (u_queue.count == 5'(committed - popped));
+      assert ((in_flight & (in_flight - 3'd1)) == '0);
+      assert (u_queue.stage_busy == (in_flight != '0));
+      assert (pushed == committed + number_t'(in_flight != '0));
+      if (in_flight[0]) begin
+        assert (u_queue.stage_word == 2'd1);
+        assert (u_queue.stage_data[7:0] == {committed, 2'd1});
+        assert (u_queue.stage_data[263:256] == {committed, 2'd2});
+        assert (u_queue.stage_data[519:512] == {committed, 2'd3});
+      end
+      if (in_flight[1]) begin
+        assert (u_queue.stage_word == 2'd2);
+        assert (u_queue.stage_data[7:0] == {committed, 2'd2});
+        assert (u_queue.stage_data[263:256] == {committed, 2'd3});
+      end
+      if (in_flight[2]) begin
+        assert (u_queue.stage_word == 2'd3);
+        assert (u_queue.stage_data[7:0] == {committed, 2'd3});
+      end
+      for (int e = 0; e < DEPTH; e++) begin
+        entry_offset = 4'(e) - popped[3:0];
+        entry_number = popped + number_t'(entry_offset);
+        if ((u_queue.count == 5'd16) || (entry_offset < window)) begin
+          assert (u_queue.drop_flag[e] == drop_ref[e]);
+          assert (u_queue.slot_entry[e] == slot_ref[e]);
+          for (int w = 0; w < WORDS; w++) begin
+            assert (u_queue.u_ram.g_64x256.u_macro.u_model.mem[e*WORDS+w][7:0] ==
+                    {entry_number, 2'(w)});
+          end
+        end
+        if ((in_flight != '0) && (4'(e) == committed[3:0])) begin
+          assert (u_queue.drop_flag[e] == drop_ref[e]);
+          assert (u_queue.slot_entry[e] == slot_ref[e]);
+          for (int w = 0; w < WORDS; w++) begin
+            if (4'(w) < written) begin
+              assert (u_queue.u_ram.g_64x256.u_macro.u_model.mem[e*WORDS+w][7:0] ==
+                      {committed, 2'(w)});
+            end
+          end
+        end
+      end
+    end
+  end
+
   // reach a read of a later descriptor's last word and a push behind a pop
   always_comb begin
     if (cycle != 2'd0 && rst_n) begin
