@@ -172,15 +172,14 @@ Checks outside CI or incomplete
        workers on a loaded machine.
    * - Formal
      - ``make formal`` runs eight proofs and the M17 equivalence in CI. The
-       solver handshake, the port owners, the rewrite queue and decoder
-       progress are proved by induction. The others are bounded, because induction and PDR did not
-       close: the buffer correction engine (12 cycles), the sequencer's order
-       queue (20 cycles, every held slot owned by exactly one queued block,
-       pointers in order, at most 16 entries, no slot offered without room,
-       every dropped block counted once; the queue fills at step 17, so a
-       long run of the spill record is not reached), the syndrome update path
-       (9 cycles) and the drain's descriptor queue (24 cycles, which reaches
-       neither a full queue nor the pointer wrap).
+       solver handshake, the port owners, the rewrite queue, the drain's
+       descriptor queue and decoder progress are proved by induction. The
+       others are bounded, because induction and PDR did not close: the
+       buffer correction engine (12 cycles), the sequencer's order queue (20
+       cycles, every held slot owned by exactly one queued block, pointers in
+       order, at most 16 entries, no slot offered without room, every dropped
+       block counted once; the queue fills at step 17, so a long run of the
+       spill record is not reached) and the syndrome update path (9 cycles).
    * - Progress proof at small sizes
      - ``seq_progress`` proves that every block ends within 126 cycles of its
        take only at CAP = 3, 2 settle cycles, partners that answer within 2
@@ -192,28 +191,19 @@ Checks outside CI or incomplete
        description, not a proved figure.
    * - Formal run time
      - The proofs were last timed on a machine running about 30 jobs on 8
-       cores, so the figures below are CPU seconds as SymbiYosys reports them
-       (before and after): ``buf_corr`` 396 and 50, ``seq_slots`` 635 and 99,
-       both moved from yices to bitwuzla at unchanged depth and strength,
-       ``fmt_rwq`` 37 bounded and 77 to 88 by induction, and the new
-       ``seq_progress`` 263 for its induction and 119 for its cover task,
-       which run side by side. The others are unchanged at 5 to 37 each
-       (csyn_upd, kes_handshake, out_queue, port_owner). ``make formal``
-       runs them side by side,
-       one per core, so its time is set by the longest proof, now
-       ``seq_progress`` at about 4.5 minutes of CPU plus its preparation in
-       Yosys. A run with a free core for each proof was not measured. On the
-       loaded machine the wall-clock times were 8 minutes for ``buf_corr``,
-       11 for ``seq_slots`` and 8 to 13 for ``seq_progress``.
-   * - Queue depths are not parameters
-     - ``sam_out_queue`` has a local constant depth of 16, so its proof
-       cannot run the queue at a small depth where it fills and wraps, and
-       ``sam_fmt_rwq`` takes its depth from the package constant
-       ``RWQ_DEPTH`` (64). A depth parameter in each unit, left at today's
-       value, would let a harness set 4. The rewrite queue no longer needs
-       it, because its proof now closes by induction at the full depth. A
-       bounded run of ``out_queue`` at its full depth to 68 cycles, where the
-       queue fills, was stopped after 30 minutes at step 58 with no failure.
+       cores, so the figures that follow are CPU seconds as SymbiYosys
+       reports them, before and after. ``buf_corr`` 396 and 50 and
+       ``seq_slots`` 635 and 99, both moved from yices to bitwuzla at
+       unchanged depth and strength. ``fmt_rwq`` 37 bounded and 77 to 88 by
+       induction, ``out_queue`` 12 bounded and 27 by induction. The new
+       ``seq_progress`` takes 263 for its induction and 119 for its cover
+       task, which run side by side. The others are unchanged at 5 to 37
+       each. ``make formal`` runs the proofs side by side, one per core, so
+       its time is set by the longest, now ``seq_progress`` at about 4.5
+       minutes of CPU plus its preparation in Yosys. A run with a free core
+       for each proof was not measured. On the loaded machine the wall-clock
+       times were 8 minutes for ``buf_corr``, 11 for ``seq_slots`` and 8 to
+       13 for ``seq_progress``.
    * - Formal proofs of the write path
      - ``port_owner`` and ``fmt_rwq`` are proved by induction. ``fmt_rwq``
        closed at depth 3 once it ran on bitwuzla (it did not close in 6

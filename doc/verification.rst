@@ -635,17 +635,18 @@ undecided fails the target, unless it is listed in ``doc/known_issues.rst``.
    * - ``out_queue``
      - Descriptors leave the drain's queue in push order, with their own
        slot, drop flag and words, and the queue never overflows
-     - Bounded, 24 cycles
+     - Unbounded, induction at depth 6
 
 The update proof watches syndrome 0 of one column chosen by the solver, with
 one marked update of value 1 among zero-valued ones. The path is linear and
 its control ignores the values, so this covers every value, and syndrome 0
 sums the row values, so a lost, duplicated or misdirected update shows there.
 The queue proof writes the push number and word index into the low byte of
-every descriptor word. Its bound covers about five descriptors, so a full
-queue and the pointer wrap are checked only in simulation. The queue's depth
-of 16 is a local constant of ``sam_out_queue``, not a parameter, so the proof
-cannot shrink it. The same properties run in simulation as concurrent
+every descriptor word. For induction it also asserts that the pointers and the
+staging stage follow the push, commit and pop counts, and that every queued or
+staged word in the RAM holds its own number, so the proof covers the full
+queue and the pointer wrap at the design's 16 entries. The same properties run
+in simulation as concurrent
 assertions: ``sam_out_queue_checker`` in ``rtl/out`` is bound in
 ``make test-unit-out`` and the top-level tests. ``sam_csyn_flow_checker`` in
 ``rtl/csyn`` is bound in ``make test-unit-csyn`` and the top-level tests.
