@@ -190,20 +190,16 @@ Checks outside CI or incomplete
        bound of 16,384 cycles is a margin over the budgets of the design
        description, not a proved figure.
    * - Formal run time
-     - The proofs were last timed on a machine running about 30 jobs on 8
-       cores, so the figures that follow are CPU seconds as SymbiYosys
-       reports them, before and after. ``buf_corr`` 396 and 50 and
-       ``seq_slots`` 635 and 99, both moved from yices to bitwuzla at
-       unchanged depth and strength. ``fmt_rwq`` 37 bounded and 77 to 88 by
-       induction, ``out_queue`` 12 bounded and 27 by induction. The new
-       ``seq_progress`` takes 263 for its induction and 119 for its cover
-       task, which run side by side. The others are unchanged at 5 to 37
-       each. ``make formal`` runs the proofs side by side, one per core, so
-       its time is set by the longest, now ``seq_progress`` at about 4.5
-       minutes of CPU plus its preparation in Yosys. A run with a free core
-       for each proof was not measured. On the loaded machine the wall-clock
-       times were 8 minutes for ``buf_corr``, 11 for ``seq_slots`` and 8 to
-       13 for ``seq_progress``.
+     - The last ``make formal`` passed all eight proofs and the M17
+       equivalence in 5 min 9 s with ``JOBS=4`` on a machine shared with
+       other runs (load about 11 on 8 cores), down from 17 min 30 s. In CPU
+       seconds as SymbiYosys reports them, before and after: ``buf_corr`` 396
+       and 46 and ``seq_slots`` 635 and 74, both moved from yices to bitwuzla
+       at unchanged depth and strength. ``fmt_rwq`` 37 bounded and 74 by
+       induction, ``out_queue`` 12 bounded and 32 by induction. The new
+       ``seq_progress`` takes 215 for its induction and 103 for its cover
+       task, which run side by side, and sets the time of the whole run. The
+       others are unchanged at 13 to 36 each.
    * - Formal proofs of the write path
      - ``port_owner`` and ``fmt_rwq`` are proved by induction. ``fmt_rwq``
        closed at depth 3 once it ran on bitwuzla (it did not close in 6
