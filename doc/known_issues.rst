@@ -157,34 +157,46 @@ Checks outside CI or incomplete
        order and 545 s with the longest first. No run on an idle machine has
        been timed.
    * - Formal
-     - ``make formal`` runs seven proofs and the M17 equivalence in CI, and
-       all passed in the last run. The solver handshake and the port owners
-       are proved by induction. The others are bounded, because induction and PDR did
-       not close: the buffer correction engine (12 cycles), the sequencer's
-       order queue (20 cycles, every held slot owned by exactly one queued
-       block, pointers in order, at most 16 entries, no slot offered without
-       room, every dropped block counted once; the queue fills at step 17,
-       so a long run of the spill record is not reached), the syndrome
-       update path (9 cycles) and the drain's descriptor queue (24 cycles,
-       which reaches neither a full queue nor the pointer wrap). Progress
-       within a bound has no proof.
+     - ``make formal`` runs eight proofs and the M17 equivalence in CI. The
+       solver handshake, the port owners, the rewrite queue, the drain's
+       descriptor queue and decoder progress are proved by induction. The
+       others are bounded, because induction and PDR did not close: the
+       buffer correction engine (12 cycles), the sequencer's order queue (20
+       cycles, every held slot owned by exactly one queued block, pointers in
+       order, at most 16 entries, no slot offered without room, every dropped
+       block counted once; the queue fills at step 17, so a long run of the
+       spill record is not reached) and the syndrome update path (9 cycles).
+   * - Progress proof at small sizes
+     - ``seq_progress`` proves that every block ends within 126 cycles of its
+       take only at CAP = 3, 2 settle cycles, partners that answer within 2
+       cycles, and nonzero syndromes and erasures in two columns and two rows
+       with no masked track. A pass over many columns or rows, the four-track
+       and undecoded cases and the real partner latencies are covered only by
+       the concurrent assertion in the sequencer's bound checker, whose step
+       bound of 16,384 cycles is a margin over the budgets of the design
+       description, not a proved figure.
    * - Formal run time
-     - The last ``make formal`` took 17 min 30 s with the proofs side by side
-       on a machine loaded by coverage and mutant runs, over the 5 minutes
-       aimed at. The sequencer's order-queue proof (depth 20) and the buffer
-       correction proof take almost all of it.
+     - The last ``make formal`` passed all eight proofs and the M17
+       equivalence in 5 min 9 s with ``JOBS=4`` on a machine shared with
+       other runs (load about 11 on 8 cores), down from 17 min 30 s. In CPU
+       seconds as SymbiYosys reports them, before and after: ``buf_corr`` 396
+       and 46 and ``seq_slots`` 635 and 74, both moved from yices to bitwuzla
+       at unchanged depth and strength. ``fmt_rwq`` 37 bounded and 74 by
+       induction, ``out_queue`` 12 bounded and 32 by induction. The new
+       ``seq_progress`` takes 215 for its induction and 103 for its cover
+       task, which run side by side, and sets the time of the whole run. The
+       others are unchanged at 13 to 36 each.
    * - Formal proofs of the write path
-     - ``port_owner`` is proved by induction. ``fmt_rwq`` is bounded at 10
-       cycles because induction over the 64 entries did not close in 6
-       minutes, so it never fills the queue (64 pushes) and the refused push
-       at ``full`` is checked only by the formatter's bound checker in the
-       unit test. The queue's fairness (that a pending entry reaches the head
-       within a bound) is shown only in the safety form that it stays live
-       between head and tail. The window close has no proof. That the rows of
-       a close stay queued until their entries are pushed, and that a
-       descriptor never leaves before its close rows are counted, are
-       assertions of the formatter's bound checker, run in the unit and
-       top-level tests.
+     - ``port_owner`` and ``fmt_rwq`` are proved by induction. ``fmt_rwq``
+       closed at depth 3 once it ran on bitwuzla (it did not close in 6
+       minutes on yices), so the full queue, the refused push at ``full`` and
+       the pointer wrap are proved at 64 entries. The queue's fairness
+       (that a pending entry reaches the head within a bound) is shown only
+       in the safety form that it stays live between head and tail. The
+       window close has no proof. That the rows of a close stay queued until
+       their entries are pushed, and that a descriptor never leaves before
+       its close rows are counted, are assertions of the formatter's bound
+       checker, run in the unit and top-level tests.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and
        SDC, outside CI. The units changed last (``csr``, ``ing``, ``csyn``,
