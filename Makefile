@@ -13,6 +13,15 @@ TOP := sam_top
 VERILATOR ?= verilator
 SLANG ?= slang
 
+# Share compiled objects between the simulator builds when ccache is installed. Keep the cache in
+# the build folder unless CCACHE_DIR is set, because CI may run with an empty HOME.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(ROOT)
+export CCACHE_NOHASHDIR ?= 1
+endif
+
 # C++ optimization of the simulators. The mutant runner lowers it, because each of its runs
 # builds a testbench for a few seconds of simulation.
 SIM_CXX_OPT ?= -O2
@@ -58,7 +67,9 @@ test-units:
 test-top:
 	@bash scripts/run_tests.sh top $(TOP_TESTS)
 
-test: model-check test-units test-top
+# The runner overlaps the three parts, so the top-level testbench builds while unit tests run
+test:
+	@bash scripts/run_tests.sh all $(UNIT_TESTS) -- $(TOP_TESTS)
 
 # reference model self-test and cross-check against galois and reedsolo
 model-check:
@@ -70,7 +81,7 @@ model-check:
 
 # deliberate one-line test bugs of the units listed in dv/mutants/ready.txt
 mutants:
-	@python3 scripts/mutants.py run
+	@python3 scripts/mutants.py run --parallel $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,66 +1,194 @@
 #!/usr/bin/env bash
-# Run a list of tests through make and summarize; known issues do not fail the run
+# Test runner with a summary; known issues do not fail the run
+#
+# run_tests.sh units NAME...          unit tests
+# run_tests.sh top NAME...            top-level tests
+# run_tests.sh all UNIT... -- TOP...  model cross-check, unit and top-level tests
 set -u
-kind=$1
+mode=$1
 shift
 root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${JOBS:-$(nproc)}
-logs=$(mktemp -d)
-trap 'rm -rf "$logs"' EXIT
+[ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
+limit=${TEST_TIMEOUT:-1800}
+logs="$root/build/logs"
+start=$(date +%s)
 
-# run one test into its own log, and leave its verdict beside it
-run_one() {
-  local name=$1 target
-  if [ "$kind" = units ]; then target="test-unit-$name"; else target="test-top-$name"; fi
-  if make -C "$root" --no-print-directory "$target" > "$logs/$name.log" 2>&1; then
-    echo pass > "$logs/$name.verdict"
-  else
-    echo fail > "$logs/$name.verdict"
-  fi
+# Split the names by kind
+units=()
+tops=()
+case "$mode" in
+  units) units=("$@") ;;
+  top) tops=("$@") ;;
+  all)
+    while [ "$#" -gt 0 ] && [ "$1" != -- ]; do
+      units+=("$1")
+      shift
+    done
+    [ "$#" -gt 0 ] && shift
+    tops=("$@")
+    ;;
+  *)
+    echo "run_tests.sh: unknown mode $mode" >&2
+    exit 2
+    ;;
+esac
+mkdir -p "$logs/units" "$logs/top" "$logs/model"
+for name in "${units[@]}"; do
+  rm -f "$logs/units/$name".{log,verdict,group}
+done
+for name in "${tops[@]}" build; do
+  rm -f "$logs/top/$name".{log,verdict,group}
+done
+rm -f "$logs/model/check".{log,verdict,group}
+
+say() {
+  echo "[$(($(date +%s) - start)) s] $*"
 }
 
-# run one test in the foreground, its progress shown as it runs
-run_shown() {
-  local name=$1
-  make -C "$root" --no-print-directory "test-unit-$name" 2>&1 | tee "$logs/$name.log"
-  if [ "${PIPESTATUS[0]}" -eq 0 ]; then echo pass; else echo fail; fi > "$logs/$name.verdict"
-}
-
-# Top-level tests share one testbench build, so build it once and run the tests side by side.
-# Unit tests each build their own testbench with every core, so they run one at a time.
-if [ "$kind" = top ] && [ "$#" -gt 0 ]; then
-  echo "== $kind: building the testbench"
-  make -C "$root" --no-print-directory tb-build || { echo "$kind: 0 passed, $# failed"; exit 1; }
-  echo "== $kind: running $# tests, $jobs at a time"
-  running=0
-  for name in "$@"; do
-    run_one "$name" &
-    running=$((running + 1))
-    if [ "$running" -ge "$jobs" ]; then
-      wait -n
-      running=$((running - 1))
-    fi
+# Stop the running tests when the runner is stopped, because each runs in a
+# process group of its own
+stop_all() {
+  local group
+  for group in "$logs"/*/*.group; do
+    [ -f "$group" ] && kill -TERM -- "-$(cat "$group")" 2>/dev/null
   done
-  wait
-fi
+  exit 130
+}
+trap stop_all INT TERM
 
-passed=0
-failed=0
-xfailed=0
-for name in "$@"; do
-  echo "== $kind/$name"
-  if [ "$kind" = top ]; then cat "$logs/$name.log"; else run_shown "$name"; fi
-  if [ "$(cat "$logs/$name.verdict")" = pass ]; then
-    passed=$((passed + 1))
-    echo "== $kind/$name: PASS"
-  elif python3 "$root/scripts/known_issues.py" --has "$kind/$name"; then
-    xfailed=$((xfailed + 1))
-    echo "== $kind/$name: FAIL (listed known issue)"
+# Run one task into its own log, and leave its verdict beside it. A task that
+# outlives the limit is stopped with its whole process group and fails.
+run_task() {
+  local task=$1 kind=${1%%/*} name=${1#*/} began status verdict target make_jobs=2 niceness=0
+  case "$task" in
+    model/check) target=model-check ;;
+    top/build) target=tb-build make_jobs=$jobs ;;
+    top/*) target="test-top-$name" ;;
+    units/*) target="test-unit-$name" niceness=5 ;;
+  esac
+  [ "$jobs" -ge 2 ] || make_jobs=1
+  began=$(date +%s)
+  say "$task: started"
+  timeout --kill-after=30 "$limit" nice -n "$niceness" \
+    make -C "$root" --no-print-directory "$target" JOBS="$make_jobs" \
+    > "$logs/$kind/$name.log" 2>&1 < /dev/null &
+  echo $! > "$logs/$kind/$name.group"
+  wait $!
+  status=$?
+  rm -f "$logs/$kind/$name.group"
+  if [ "$status" -eq 0 ]; then
+    verdict=pass
   else
-    failed=$((failed + 1))
-    echo "== $kind/$name: FAIL"
+    verdict=fail
+    if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+      echo "$task: stopped after the limit of $limit s" >> "$logs/$kind/$name.log"
+    fi
+  fi
+  echo "$verdict" > "$logs/$kind/$name.verdict"
+  echo "$(($(date +%s) - began))" > "$logs/$kind/$name.seconds"
+  say "$task: ended, ${verdict}ed in $(($(date +%s) - began)) s"
+}
+
+# Order tests longest first, so that the workers end together. A test's time
+# in the last run counts first, then its block count.
+longest_first() {
+  local kind=$1 name seconds blocks
+  shift
+  for name in "$@"; do
+    seconds=$(cat "$logs/$kind/$name.seconds" 2>/dev/null)
+    blocks=$(grep -o -e '+blocks=[0-9]*' "$root/dv/tests/$name.test" 2>/dev/null | head -1 | cut -d= -f2)
+    echo "${seconds:-0} ${blocks:-0} $name"
+  done | sort -s -k1,1nr -k2,2nr | cut -d' ' -f3
+}
+
+# The top-level tests share one testbench build with every core, which starts
+# first because the longest tests wait for it. The model cross-check and the
+# unit tests, each building its own testbench with two compile jobs, fill the
+# other workers at a lower priority, since verilating, linking and simulating
+# use one core each.
+queue=()
+[ "$mode" = all ] && queue+=(model/check)
+[ "${#tops[@]}" -gt 0 ] && queue=(top/build "${queue[@]}")
+if [ "${#units[@]}" -gt 0 ]; then
+  mapfile -t ordered < <(longest_first units "${units[@]}")
+  queue+=("${ordered[@]/#/units/}")
+fi
+say "$mode: ${#units[@]} unit and ${#tops[@]} top-level tests, $jobs at a time, logs in build/logs"
+declare -A task_of=()
+tb_built=no
+while [ "${#queue[@]}" -gt 0 ] || [ "${#task_of[@]}" -gt 0 ]; do
+  while [ "${#queue[@]}" -gt 0 ] && [ "${#task_of[@]}" -lt "$jobs" ]; do
+    run_task "${queue[0]}" &
+    task_of[$!]=${queue[0]}
+    queue=("${queue[@]:1}")
+  done
+  ended=
+  wait -n -p ended "${!task_of[@]}"
+  [ -n "$ended" ] || break
+  task=${task_of[$ended]}
+  unset "task_of[$ended]"
+
+  # The top-level tests go ahead of the unit tests once their testbench is built
+  if [ "$task" = top/build ]; then
+    if [ "$(cat "$logs/top/build.verdict" 2>/dev/null)" = pass ]; then
+      tb_built=yes
+      mapfile -t ordered < <(longest_first top "${tops[@]}")
+      queue=("${ordered[@]/#/top/}" "${queue[@]}")
+    else
+      tb_built=failed
+    fi
   fi
 done
-echo "$kind: $xfailed listed known issues failed"
-echo "$kind: $passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+wait
+say "$mode: all tests ended"
+
+# Print every log in the order given, then the summaries
+status=0
+if [ "$mode" = all ]; then
+  echo "== model-check"
+  cat "$logs/model/check.log" 2>/dev/null
+  if [ "$(cat "$logs/model/check.verdict" 2>/dev/null)" = pass ]; then
+    echo "== model-check: PASS"
+  else
+    echo "== model-check: FAIL"
+    status=1
+  fi
+fi
+
+summarize() {
+  local kind=$1 name passed=0 failed=0 xfailed=0
+  shift
+  for name in "$@"; do
+    echo "== $kind/$name"
+    cat "$logs/$kind/$name.log" 2>/dev/null
+    if [ "$(cat "$logs/$kind/$name.verdict" 2>/dev/null)" = pass ]; then
+      passed=$((passed + 1))
+      echo "== $kind/$name: PASS"
+    elif python3 "$root/scripts/known_issues.py" --has "$kind/$name"; then
+      xfailed=$((xfailed + 1))
+      echo "== $kind/$name: FAIL (listed known issue)"
+    else
+      failed=$((failed + 1))
+      echo "== $kind/$name: FAIL"
+    fi
+  done
+  echo "$kind: $xfailed listed known issues failed"
+  echo "$kind: $passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+}
+
+if [ "${#units[@]}" -gt 0 ]; then
+  summarize units "${units[@]}" || status=1
+fi
+if [ "${#tops[@]}" -gt 0 ]; then
+  if [ "$tb_built" = yes ]; then
+    summarize top "${tops[@]}" || status=1
+  else
+    echo "== top: testbench build FAILED"
+    cat "$logs/top/build.log" 2>/dev/null
+    echo "top: 0 passed, ${#tops[@]} failed"
+    status=1
+  fi
+fi
+exit "$status"
