@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Reference model cross-check against galois and reedsolo
 import ctypes
+import multiprocessing
 import os
 import random
 import subprocess
@@ -22,6 +23,7 @@ USER_BYTES = DATA_ROWS * DATA_COLS
 
 passed = 0
 failed = 0
+MODEL_LIBRARY = None
 
 
 def check(condition, name):
@@ -41,21 +43,24 @@ def build():
     selftest = os.path.join(BUILD, "model_selftest")
     flags = ["-Wall", "-Wextra", "-O2"]
 
-    # shared library for ctypes, then the self-test as C11 and the sources as C++17
+    # shared library for ctypes, then the self-test as C11 and the sources as C++17, compiled side by side
     steps = [
         ["gcc", "-std=c11", *flags, "-shared", "-fPIC", "-o", library, *sources],
         ["gcc", "-std=c11", *flags, "-o", selftest, *sources, os.path.join(MODEL, "model_selftest.c")],
         ["g++", "-std=c++17", *flags, "-x", "c++", "-fsyntax-only", *sources],
     ]
-    for step in steps:
+    compiles = [subprocess.Popen(step, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True) for step in steps]
+    built = True
+    for step, process in zip(steps, compiles):
+        _, errors = process.communicate()
         print("model-check: " + " ".join(os.path.basename(part) if part.startswith(ROOT) else part for part in step))
-        result = subprocess.run(step, capture_output=True, text=True)
-        clean = result.returncode == 0 and result.stderr.strip() == ""
+        clean = process.returncode == 0 and errors.strip() == ""
         if not clean:
-            print(result.stderr)
+            print(errors)
         check(clean, f"{step[0]} {step[1]} build without warnings")
-        if result.returncode != 0:
-            return None, None
+        built &= process.returncode == 0
+    if not built:
+        return None, None
     return ctypes.CDLL(library), selftest
 
 
@@ -89,37 +94,38 @@ def model_block(model, seed):
     return encoded, block
 
 
-def check_encoders(model, seeds):
-    for seed in seeds:
-        print(f"model-check: encoder block, seed {seed}")
-        encoded, block = model_block(model, seed)
-        check(encoded == 1, f"seed {seed}: model's own syndrome check")
+def check_encoder(seed):
+    """Return the (condition, name) results of one encoded block."""
+    results = []
+    encoded, block = model_block(MODEL_LIBRARY, seed)
+    results.append((encoded == 1, f"seed {seed}: model's own syndrome check"))
 
-        # C2 over rows 0..254 against both packages
-        columns = [[block[row][col] for row in range(255)] for col in range(COLS)]
-        galois_words = C2_GALOIS.encode(GF([column[:DATA_ROWS] for column in columns])).tolist()
-        galois_ok = galois_words == columns
-        reedsolo_ok = True
-        extension_ok = True
-        for col, column in enumerate(columns):
-            reedsolo_ok &= list(C2_REEDSOLO.encode(bytearray(column[:DATA_ROWS]))) == column
-            parity = 0
-            for value in column:
-                parity ^= value
-            extension_ok &= block[255][col] == parity
-        check(galois_ok, f"seed {seed}: C2 rows 0..254 equal galois RS(255,224)")
-        check(reedsolo_ok, f"seed {seed}: C2 rows 0..254 equal reedsolo RS(255,224)")
-        check(extension_ok, f"seed {seed}: extension row is the XOR of rows 0..254")
+    # C2 over rows 0..254 against both packages
+    columns = [[block[row][col] for row in range(255)] for col in range(COLS)]
+    galois_words = C2_GALOIS.encode(GF([column[:DATA_ROWS] for column in columns])).tolist()
+    galois_ok = galois_words == columns
+    reedsolo_ok = True
+    extension_ok = True
+    for col, column in enumerate(columns):
+        reedsolo_ok &= list(C2_REEDSOLO.encode(bytearray(column[:DATA_ROWS]))) == column
+        parity = 0
+        for value in column:
+            parity ^= value
+        extension_ok &= block[255][col] == parity
+    results.append((galois_ok, f"seed {seed}: C2 rows 0..254 equal galois RS(255,224)"))
+    results.append((reedsolo_ok, f"seed {seed}: C2 rows 0..254 equal reedsolo RS(255,224)"))
+    results.append((extension_ok, f"seed {seed}: extension row is the XOR of rows 0..254"))
 
-        # C1 on every row, shortened by padding zeros in front
-        messages = [[0] * C1_PAD + block[row][:DATA_COLS] for row in range(ROWS)]
-        galois_words = C1_GALOIS.encode(GF(messages)).tolist()
-        galois_ok = [word[C1_PAD:] for word in galois_words] == block
-        reedsolo_ok = True
-        for row in range(ROWS):
-            reedsolo_ok &= list(C1_REEDSOLO.encode(bytearray(messages[row])))[C1_PAD:] == block[row]
-        check(galois_ok, f"seed {seed}: C1 rows equal galois shortened RS(255,253)")
-        check(reedsolo_ok, f"seed {seed}: C1 rows equal reedsolo shortened RS(255,253)")
+    # C1 on every row, shortened by padding zeros in front
+    messages = [[0] * C1_PAD + block[row][:DATA_COLS] for row in range(ROWS)]
+    galois_words = C1_GALOIS.encode(GF(messages)).tolist()
+    galois_ok = [word[C1_PAD:] for word in galois_words] == block
+    reedsolo_ok = True
+    for row in range(ROWS):
+        reedsolo_ok &= list(C1_REEDSOLO.encode(bytearray(messages[row])))[C1_PAD:] == block[row]
+    results.append((galois_ok, f"seed {seed}: C1 rows equal galois shortened RS(255,253)"))
+    results.append((reedsolo_ok, f"seed {seed}: C1 rows equal reedsolo shortened RS(255,253)"))
+    return results
 
 
 def model_decode(model, column, erasures):
@@ -134,14 +140,11 @@ def model_decode(model, column, erasures):
     return [column[row] ^ errors[row] for row in range(256)]
 
 
-def check_decoder(model, trials, seed):
+def draw_patterns(trials, seed):
+    """Draw every pattern in one random sequence, so that the patterns do not depend on the workers."""
     rng = random.Random(seed)
-    agree = 0
-    model_wrong = 0
-    reedsolo_wrong = 0
-    full_wrong = 0
-    print(f"model-check: column decoder, {trials} patterns, seed {seed}")
-    for trial in range(trials):
+    patterns = []
+    for _ in range(trials):
         message = [rng.randrange(256) for _ in range(DATA_ROWS)]
         codeword = list(C2_REEDSOLO.encode(bytearray(message)))
         parity = 0
@@ -160,7 +163,29 @@ def check_decoder(model, trials, seed):
         for row in rows[eps:]:
             received[row] ^= rng.randrange(1, 256)
 
-        model_result = model_decode(model, received, erasures)
+        # the extra syndrome S_0 reaches 2v + eps = 32 with the extension row in the pattern
+        eps = 2 * rng.randrange(0, 17)
+        errors = (32 - eps) // 2
+        rows = rng.sample(range(256), eps + errors)
+        full_erasures = sorted(rows[:eps])
+        full_received = list(truth)
+        for row in full_erasures:
+            full_received[row] = rng.randrange(256)
+        for row in rows[eps:]:
+            full_received[row] ^= rng.randrange(1, 256)
+        patterns.append((truth, received, erasures, full_received, full_erasures))
+    return patterns
+
+
+def judge_patterns(patterns):
+    """Return the counts (agree, model wrong, reedsolo wrong, full wrong) of a list of patterns."""
+    agree = 0
+    model_wrong = 0
+    reedsolo_wrong = 0
+    full_wrong = 0
+    for truth, received, erasures, full_received, full_erasures in patterns:
+        codeword = truth[:255]
+        model_result = model_decode(MODEL_LIBRARY, received, erasures)
         try:
             reedsolo_result = list(C2_REEDSOLO.decode(bytearray(received[:255]), erase_pos=erasures)[1])
         except reedsolo.ReedSolomonError:
@@ -168,18 +193,21 @@ def check_decoder(model, trials, seed):
         model_wrong += model_result != truth
         reedsolo_wrong += reedsolo_result != codeword
         agree += model_result is not None and reedsolo_result == model_result[:255]
+        full_wrong += model_decode(MODEL_LIBRARY, full_received, full_erasures) != truth
+    return agree, model_wrong, reedsolo_wrong, full_wrong
 
-        # the extra syndrome S_0 reaches 2v + eps = 32 with the extension row in the pattern
-        eps = 2 * rng.randrange(0, 17)
-        errors = (32 - eps) // 2
-        rows = rng.sample(range(256), eps + errors)
-        erasures = sorted(rows[:eps])
-        received = list(truth)
-        for row in erasures:
-            received[row] = rng.randrange(256)
-        for row in rows[eps:]:
-            received[row] ^= rng.randrange(1, 256)
-        full_wrong += model_decode(model, received, erasures) != truth
+
+def check_decoder(pool, workers, trials, seed):
+    print(f"model-check: column decoder, {trials} patterns, seed {seed}")
+    patterns = draw_patterns(trials, seed)
+    size = -(-trials // (4 * workers))
+    chunks = [patterns[start : start + size] for start in range(0, trials, size)]
+    agree = model_wrong = reedsolo_wrong = full_wrong = 0
+    for counts in pool.map(judge_patterns, chunks):
+        agree += counts[0]
+        model_wrong += counts[1]
+        reedsolo_wrong += counts[2]
+        full_wrong += counts[3]
     check(model_wrong == 0, f"model corrects {trials} patterns within 2v + eps <= 31")
     check(reedsolo_wrong == 0, f"reedsolo corrects the same {trials} patterns")
     check(agree == trials, f"model and reedsolo agree on {agree} of {trials} patterns")
@@ -187,20 +215,30 @@ def check_decoder(model, trials, seed):
 
 
 def main():
-    model, selftest = build()
-    if model is None:
+    global MODEL_LIBRARY
+    MODEL_LIBRARY, selftest = build()
+    if MODEL_LIBRARY is None:
         print(f"model-check: {passed} passed, {failed + 1} failed")
         return 1
-    bind(model)
-    model.sm_init(1)
+    bind(MODEL_LIBRARY)
+    MODEL_LIBRARY.sm_init(1)
 
-    check_encoders(model, [1, 2, 3])
-    check_decoder(model, 2000, 11)
+    # Start the self-test, then spread the encoder blocks and the decoder patterns over forked
+    # workers, which inherit the loaded model
+    selftest_run = subprocess.Popen([selftest, "1"], stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    workers = max(1, int(os.environ.get("JOBS") or os.cpu_count() or 1))
+    with multiprocessing.get_context("fork").Pool(workers) as pool:
+        seeds = [1, 2, 3]
+        for seed, results in zip(seeds, pool.map(check_encoder, seeds)):
+            print(f"model-check: encoder block, seed {seed}")
+            for condition, name in results:
+                check(condition, name)
+        check_decoder(pool, workers, 2000, 11)
 
     print("model-check: model self-test")
-    result = subprocess.run([selftest, "1"], capture_output=True, text=True)
-    print(result.stdout.rstrip())
-    check(result.returncode == 0, "model self-test")
+    output, _ = selftest_run.communicate()
+    print(output.rstrip())
+    check(selftest_run.returncode == 0, "model self-test")
 
     print(f"model-check: {passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
