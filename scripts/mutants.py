@@ -7,6 +7,7 @@ import hashlib
 import os
 import random
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -506,11 +507,11 @@ def copy_tree(target):
 
 
 def build_env():
-    """Share compiled objects between the trees when ccache is installed."""
+    """Share compiled objects between the trees and with the main build when ccache is installed."""
     env = dict(os.environ)
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
-        env["CCACHE_DIR"] = str(WORK / "ccache")
+        env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
         env["CCACHE_BASEDIR"] = str(WORK)
         env["CCACHE_NOHASHDIR"] = "1"
         env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
@@ -609,39 +610,58 @@ def run(arguments):
         return 0
     WORK.mkdir(parents=True, exist_ok=True)
     parallel = max(1, arguments.parallel)
-    jobs = max(1, (os.cpu_count() or 2) // parallel)
+    jobs = max(1, arguments.jobs)
     busy = 0.0
+    log(f"mutants: {parallel} workers, {jobs} compile jobs each")
 
-    # Each test must pass on the unchanged tree first, and its time sets the limit of its mutants
+    # Each test must pass on the unchanged tree first, and its time sets the limit of its mutants.
+    # The baselines go first. A test's mutants are ready once its baseline has passed, and a free
+    # worker takes the ready mutant of the slowest test, so no worker waits for the slowest baseline
+    # and the long runs do not come last.
     tests = sorted({row["test"] for row in selected})
     failing_tests = set()
-    limits = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-        runs = pool.map(lambda name: run_baseline(name, jobs, arguments.timeout, arguments.cxx_opt), tests)
-        for test, outcome, seconds, tail in runs:
-            busy += seconds
-            log(f"mutants: baseline {test}: {outcome} ({seconds:.0f} s)")
-            if outcome != "passed":
-                failing_tests.add(test)
-                log(tail)
-            limits[test] = min(arguments.timeout, max(arguments.min_timeout, arguments.timeout_factor * seconds))
-
-    # Start the longest tests first so that the workers end together
     results = {}
-    runnable = [row for row in selected if row["test"] not in failing_tests]
-    runnable.sort(key=lambda row: -limits[row["test"]])
+    queue = [(float("inf"), index, "baseline", name) for index, name in enumerate(tests)]
+    order = len(queue)
+    done = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-        futures = [pool.submit(run_mutant, row, jobs, limits[row["test"]], arguments.keep, arguments.cxx_opt)
-                   for row in runnable]
-        for future in concurrent.futures.as_completed(futures):
-            row, verdict, seconds, tail = future.result()
-            busy += seconds
-            results[row["id"]] = verdict
-            waiver = f" (waived: {row['waiver']})" if row["waiver"] and verdict != "killed" else ""
-            log(f"mutant {row['id']} {row['unit']} {row['operator']} {row['file']}:{row['line']}: "
-                f"{verdict} ({seconds:.0f} s){waiver}")
-            if verdict in ("no-build", "watchdog") and arguments.verbose:
-                log(tail)
+        running = {}
+        while queue or running:
+            while queue and len(running) < parallel:
+                queue.sort(key=lambda task: (-task[0], task[1]))
+                _, _, role, item = queue.pop(0)
+                if role == "baseline":
+                    future = pool.submit(run_baseline, item, jobs, arguments.timeout, arguments.cxx_opt)
+                else:
+                    row, limit = item
+                    future = pool.submit(run_mutant, row, jobs, limit, arguments.keep, arguments.cxx_opt)
+                running[future] = role
+            finished, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                role = running.pop(future)
+                if role == "baseline":
+                    test, outcome, seconds, tail = future.result()
+                    busy += seconds
+                    log(f"mutants: baseline {test}: {outcome} ({seconds:.0f} s)")
+                    if outcome != "passed":
+                        failing_tests.add(test)
+                        log(tail)
+                        continue
+                    limit = min(arguments.timeout, max(arguments.min_timeout, arguments.timeout_factor * seconds))
+                    for row in selected:
+                        if row["test"] == test:
+                            queue.append((seconds, order, "mutant", (row, limit)))
+                            order += 1
+                    continue
+                row, verdict, seconds, tail = future.result()
+                busy += seconds
+                done += 1
+                results[row["id"]] = verdict
+                waiver = f" (waived: {row['waiver']})" if row["waiver"] and verdict != "killed" else ""
+                log(f"mutant {row['id']} {row['unit']} {row['operator']} {row['file']}:{row['line']}: "
+                    f"{verdict} ({seconds:.0f} s, {done} done at {time.time() - started:.0f} s){waiver}")
+                if verdict in ("no-build", "watchdog") and arguments.verbose:
+                    log(tail)
     for row in selected:
         if row["test"] in failing_tests:
             results[row["id"]] = "baseline-fails"
@@ -657,8 +677,9 @@ def run(arguments):
     summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
     waived = [row["id"] for row in selected if row["waiver"] and results[row["id"]] == "survived"]
     log(f"mutants: {summary} of {len(selected)}; {len(waived)} survivors waived")
-    log(f"mutants: {time.time() - started:.0f} s wall clock, {busy:.0f} s of test time "
-        f"on {parallel} workers of {jobs} jobs")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    log(f"mutants: {time.time() - started:.0f} s wall clock, {busy:.0f} s of test time and "
+        f"{usage.ru_utime + usage.ru_stime:.0f} s of CPU time on {parallel} workers of {jobs} jobs")
     problems = judge(rows, selected, results, failing_tests)
     for problem in problems:
         log(f"mutants: {problem}")
@@ -734,6 +755,7 @@ def main():
     run_parser = commands.add_parser("run", help="run the rows of the ready units")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--parallel", type=int, default=os.cpu_count() or 2, help="mutants at once")
+    run_parser.add_argument("--jobs", type=int, default=2, help="compile jobs of each test build")
     run_parser.add_argument("--timeout", type=float, default=1200, help="most wall-clock seconds per test")
     run_parser.add_argument("--min-timeout", type=float, default=300, help="least wall-clock seconds per test")
     run_parser.add_argument("--timeout-factor", type=float, default=4,
