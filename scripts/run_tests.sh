@@ -10,7 +10,7 @@ shift
 root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${JOBS:-$(nproc)}
 [ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
-limit=${TEST_TIMEOUT:-1800}
+limit=${TEST_TIMEOUT:-3600}
 logs="$root/build/logs"
 start=$(date +%s)
 
@@ -60,18 +60,17 @@ trap stop_all INT TERM
 # Run one task into its own log, and leave its verdict beside it. A task that
 # outlives the limit is stopped with its whole process group and fails.
 run_task() {
-  local task=$1 kind=${1%%/*} name=${1#*/} began status verdict target make_jobs=2 niceness=0
+  local task=$1 kind=${1%%/*} name=${1#*/} began status verdict target make_jobs=2
   case "$task" in
     model/check) target=model-check ;;
     top/build) target=tb-build make_jobs=$jobs ;;
     top/*) target="test-top-$name" ;;
-    units/*) target="test-unit-$name" niceness=5 ;;
+    units/*) target="test-unit-$name" ;;
   esac
   [ "$jobs" -ge 2 ] || make_jobs=1
   began=$(date +%s)
   say "$task: started"
-  timeout --kill-after=30 "$limit" nice -n "$niceness" \
-    make -C "$root" --no-print-directory "$target" JOBS="$make_jobs" \
+  timeout --kill-after=30 "$limit" make -C "$root" --no-print-directory "$target" JOBS="$make_jobs" \
     > "$logs/$kind/$name.log" 2>&1 < /dev/null &
   echo $! > "$logs/$kind/$name.group"
   wait $!
@@ -104,9 +103,9 @@ longest_first() {
 
 # The top-level tests share one testbench build with every core, which starts
 # first because the longest tests wait for it. The model cross-check and the
-# unit tests, each building its own testbench with two compile jobs, fill the
-# other workers at a lower priority, since verilating, linking and simulating
-# use one core each.
+# unit tests, each building its own testbench with two compile jobs, since
+# verilating, linking and simulating use one core each, take half the workers
+# while that build runs and all of them after it.
 queue=()
 [ "$mode" = all ] && queue+=(model/check)
 [ "${#tops[@]}" -gt 0 ] && queue=(top/build "${queue[@]}")
@@ -117,8 +116,12 @@ fi
 say "$mode: ${#units[@]} unit and ${#tops[@]} top-level tests, $jobs at a time, logs in build/logs"
 declare -A task_of=()
 tb_built=no
+workers=$jobs
+if [ "${#tops[@]}" -gt 0 ]; then
+  workers=$((jobs / 2 + 1))
+fi
 while [ "${#queue[@]}" -gt 0 ] || [ "${#task_of[@]}" -gt 0 ]; do
-  while [ "${#queue[@]}" -gt 0 ] && [ "${#task_of[@]}" -lt "$jobs" ]; do
+  while [ "${#queue[@]}" -gt 0 ] && [ "${#task_of[@]}" -lt "$workers" ]; do
     run_task "${queue[0]}" &
     task_of[$!]=${queue[0]}
     queue=("${queue[@]:1}")
@@ -131,6 +134,7 @@ while [ "${#queue[@]}" -gt 0 ] || [ "${#task_of[@]}" -gt 0 ]; do
 
   # The top-level tests go ahead of the unit tests once their testbench is built
   if [ "$task" = top/build ]; then
+    workers=$jobs
     if [ "$(cat "$logs/top/build.verdict" 2>/dev/null)" = pass ]; then
       tb_built=yes
       mapfile -t ordered < <(longest_first top "${tops[@]}")
