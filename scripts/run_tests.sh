@@ -1,9 +1,5 @@
 #!/usr/bin/env bash
 # Test runner with a summary; known issues do not fail the run
-#
-# run_tests.sh units NAME...          unit tests
-# run_tests.sh top NAME...            top-level tests
-# run_tests.sh all UNIT... -- TOP...  model cross-check, unit and top-level tests
 set -u
 mode=$1
 shift
@@ -14,7 +10,8 @@ limit=${TEST_TIMEOUT:-3600}
 logs="$root/build/logs"
 start=$(date +%s)
 
-# Split the names by kind
+# Split the names by kind. Mode all adds the model cross-check and takes the
+# unit names before -- and the top-level names after it.
 units=()
 tops=()
 case "$mode" in
