@@ -167,9 +167,10 @@ Checks outside CI or incomplete
        because their lines are gone, so the registers and the formatter have
        two rows each.
    * - Mutant run time
-     - The last full run took 550 s on 3 workers while coverage and the
-       proofs ran beside it. An earlier run of 30 rows took 478 s on 8
-       workers on a loaded machine.
+     - The last full run took 821 s on 3 workers of two compile jobs each,
+       with 1,921 s of CPU time, while other builds loaded the 8-core
+       machine to a load average of 39 to 43. The run before it took 550 s
+       on 3 workers while coverage and the proofs ran beside it.
    * - Formal
      - ``make formal`` runs seven proofs and the M17 equivalence in CI, and
        all passed in the last run. The solver handshake and the port owners

@@ -134,6 +134,25 @@ and a set of figures, and ends with ``NAME: N passed, N failed``. Any failure
 ends the run with ``$fatal``, so the exit code is nonzero. ``+verbose=1`` prints
 every block open and close.
 
+``make test`` runs its parts side by side on ``JOBS`` workers, every core by
+default. The top-level testbench is built first with every core, because the
+longest tests wait for it, and the model cross-check and the unit tests take
+half the workers while it builds. Each unit testbench is built with two
+compile jobs, because verilating, linking and simulating use one core each.
+Once the testbench is built, the top-level tests go ahead of the remaining
+unit tests, longest first by their time in the last run, else by block count.
+Every test writes its own log to ``build/logs/KIND/NAME.log``, and a line is
+printed as each one starts and ends. When all have ended, the logs are
+printed in full in a fixed order, each followed by its verdict, and then the
+count of each kind. A test that runs longer than ``TEST_TIMEOUT`` seconds
+(3,600 by default) is stopped and fails. ``make test-units`` and
+``make test-top`` run one kind in the same way.
+
+When ccache is installed, the simulator builds share their compiled objects
+through it, in ``build/ccache`` unless ``CCACHE_DIR`` is set. A unit
+testbench built after the first one takes the Verilator runtime from the
+cache, for example.
+
 Top-level tests
 ---------------
 
@@ -680,9 +699,13 @@ every push, and run in the unit and top-level tests.
 its own copy of the tree and runs the unit test named in the row. First every
 named test must pass on an unchanged copy, and its time sets the wall-clock
 limit of its mutants (four times as long, at least 300 and at most 1,200
-seconds). The runs share the cores, one test build per core, with the C++
-compiled at ``-O1`` and shared objects cached by ccache when it is installed.
-Each row ends in one of these verdicts.
+seconds). The runs take ``JOBS`` workers, every core by default, and each test
+build has two compile jobs, with the C++ compiled at ``-O1``. A test's mutants
+start as soon as its own baseline has passed, and a free worker takes a mutant
+of the slowest test first. When ccache is installed, the copies share their
+compiled objects, so a mutant's build compiles again only the files that its
+change touches. The last line gives the wall-clock time and the CPU time of
+the run. Each row ends in one of these verdicts.
 
 .. list-table::
    :header-rows: 1
@@ -724,6 +747,72 @@ The unit testbenches of buf, chf, coldec, dtd, kes, out and model share the
 package ``dv/unit/sam_unit_pkg.sv`` for their seed, checks, progress lines,
 watchdog and final verdict. A failed check prints ``NAME: ERROR``, a hang
 prints ``watchdog``, and the last line is ``NAME: N passed, N failed``.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian and Python packages that the build needs and
+checks the tools. It then runs ``make lint``, ``make test`` and ``make elab``
+in turn, each with every core. ``make coverage``, ``make formal`` and
+``make mutants`` follow side by side with three eighths, a quarter and three
+eighths of the cores (``JOBS``, at least one each), because the proofs are a
+few long solver runs. Each of the three writes its own log to ``build/ci/``,
+a line is printed as each one ends, and the three logs are then printed in
+full in that order. The run fails when any target fails or cannot run.
+
+The requirements aim at half an hour for CI, and it must stay well inside two
+hours on a machine of any size. The last CI run before the runners were
+changed took 2,506 s. The table gives the time of each target on the 8-core
+machine, run one at a time beside other builds that loaded it far beyond its
+cores, with the load average at the start and the end of each run. The wall
+times are therefore upper bounds and say little about an idle machine, so the
+CPU time is given as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Before
+     - After
+     - Load
+   * - ``make lint``
+     - 23 s
+     - 25 s, unchanged
+     - 3 to 9
+   * - ``make test``
+     - 5,131 s for the model cross-check and the unit tests alone, one at a
+       time. The run was stopped before the top-level build
+     - 2,858 s for all, 3,067 s of CPU time. The top-level build took
+       2,588 s, and the unit tests ran beside it
+     - 22 to 48
+   * - ``make elab``
+     - 37 s
+     - unchanged
+     - 40
+   * - ``make coverage``
+     - not measured
+     - 830 s with ``JOBS=3``, its share in CI, and 2,106 s of CPU time,
+       with part of the objects in the cache from a stopped run
+     - 9 to 15
+   * - ``make formal``
+     - 1,050 s with every core, as last recorded
+     - 5,801 s with ``JOBS=2``, its share in CI, and 1,377 s of CPU time.
+       ``seq_slots`` took 706 s of process time and ``buf_corr`` 457 s
+     - 9 to 48
+   * - ``make mutants``
+     - 550 s on 3 workers, beside coverage and the proofs
+     - 821 s on 3 workers, 1,921 s of CPU time
+     - 39 to 43
+
+On an idle 8-core machine the CPU times above bound each target from below:
+about 6.5 minutes for ``make test``, and 12 minutes for coverage and 11 for
+the mutants on their three cores. The proofs cannot end before
+``seq_slots``, which starts after the short proofs and runs about 12 minutes,
+so the three targets that run side by side take about 15 minutes, and CI
+about half an hour. This is an estimate, because no run of ``.ci/run`` was
+timed on an idle machine. The CPU times add up to about 8,500 s, so on two
+cores CI cannot take less than about 71 minutes, which is inside the two
+hours but not by much.
 
 Not covered
 -----------
