@@ -793,7 +793,7 @@ CPU time is given as well.
      - not measured
      - 830 s with ``JOBS=3``, its share in CI, and 2,106 s of CPU time,
        with part of the objects in the cache from a stopped run
-     - 9 to 15
+     - 8 to 16
    * - ``make formal``
      - 1,050 s with every core, as last recorded
      - 5,801 s with ``JOBS=2``, its share in CI, and 1,377 s of CPU time.
@@ -811,8 +811,8 @@ the mutants on their three cores. The proofs cannot end before
 so the three targets that run side by side take about 15 minutes, and CI
 about half an hour. This is an estimate, because no run of ``.ci/run`` was
 timed on an idle machine. The CPU times add up to about 8,500 s, so on two
-cores CI cannot take less than about 71 minutes, which is inside the two
-hours but not by much.
+cores CI cannot take less than about 71 minutes, which leaves less than
+50 minutes of the two hours.
 
 Not covered
 -----------
