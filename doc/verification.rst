@@ -145,7 +145,8 @@ Every test writes its own log to ``build/logs/KIND/NAME.log``, and a line is
 printed as each one starts and ends. When all have ended, the logs are
 printed in full in a fixed order, each followed by its verdict, and then the
 count of each kind. A test that runs longer than ``TEST_TIMEOUT`` seconds
-(3,600 by default) is stopped and fails. ``make test-units`` and
+(3,600 by default), or the top-level build twice as long, is stopped and
+fails. ``make test-units`` and
 ``make test-top`` run one kind in the same way.
 
 When ccache is installed, the simulator builds share their compiled objects

@@ -55,19 +55,20 @@ stop_all() {
 trap stop_all INT TERM
 
 # Run one task into its own log, and leave its verdict beside it. A task that
-# outlives the limit is stopped with its whole process group and fails.
+# outlives the limit, twice as long for the top-level build, is stopped with
+# its whole process group and fails.
 run_task() {
-  local task=$1 kind=${1%%/*} name=${1#*/} began status verdict target make_jobs=2
+  local task=$1 kind=${1%%/*} name=${1#*/} began status verdict target make_jobs=2 task_limit=$limit
   case "$task" in
     model/check) target=model-check ;;
-    top/build) target=tb-build make_jobs=$jobs ;;
+    top/build) target=tb-build make_jobs=$jobs task_limit=$((2 * limit)) ;;
     top/*) target="test-top-$name" ;;
     units/*) target="test-unit-$name" ;;
   esac
   [ "$jobs" -ge 2 ] || make_jobs=1
   began=$(date +%s)
   say "$task: started"
-  timeout --kill-after=30 "$limit" make -C "$root" --no-print-directory "$target" JOBS="$make_jobs" \
+  timeout --kill-after=30 "$task_limit" make -C "$root" --no-print-directory "$target" JOBS="$make_jobs" \
     > "$logs/$kind/$name.log" 2>&1 < /dev/null &
   echo $! > "$logs/$kind/$name.group"
   wait $!
@@ -78,7 +79,7 @@ run_task() {
   else
     verdict=fail
     if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
-      echo "$task: stopped after the limit of $limit s" >> "$logs/$kind/$name.log"
+      echo "$task: stopped after the limit of $task_limit s" >> "$logs/$kind/$name.log"
     fi
   fi
   echo "$verdict" > "$logs/$kind/$name.verdict"
