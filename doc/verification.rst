@@ -146,8 +146,7 @@ printed as each one starts and ends. When all have ended, the logs are
 printed in full in a fixed order, each followed by its verdict, and then the
 count of each kind. A test that runs longer than ``TEST_TIMEOUT`` seconds
 (3,600 by default), or the top-level build twice as long, is stopped and
-fails. ``make test-units`` and
-``make test-top`` run one kind in the same way.
+fails. ``make test-units`` and ``make test-top`` run one kind in the same way.
 
 When ccache is installed, the simulator builds share their compiled objects
 through it, in ``build/ccache`` unless ``CCACHE_DIR`` is set. A unit
