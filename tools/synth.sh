@@ -27,4 +27,11 @@ test -s "$out_dir/report.txt"
 grep -o "the clock of .*, by an estimate of the layout" "$out_dir/synth.log" | sed 's/^/layout_estimate /' \
   >>"$out_dir/report.txt" || true
 grep -E "^Warning" "$out_dir/synth.log" | sort | uniq -c | sort -rn | head -5 | sed 's/^/synth: /' || true
+
+# Group the failing endpoints by unit and by start and end register
+sed -n '/^failing endpoints:$/,/^end of failing endpoints$/p' "$out_dir/synth.log" |
+  awk -f tools/synth_groups.awk >"$out_dir/failing.txt"
+failing=$(awk '$1 == "endpoints" {print $2}' "$out_dir/failing.txt")
+echo "failing_endpoints ${failing:-0}" >>"$out_dir/report.txt"
 sed 's/^/synth: /' "$out_dir/report.txt"
+head -25 "$out_dir/failing.txt" | sed 's/^/synth: /'

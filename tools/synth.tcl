@@ -57,3 +57,8 @@ close $report
 report_results
 report_cell_usage
 report_checks -path_count 5 -digits 1
+
+# List every failing endpoint, one line each, for the grouping in synth.sh
+puts "failing endpoints:"
+report_checks -path_count 1000000 -slack_max 0 -format end -digits 1
+puts "end of failing endpoints"
