@@ -23,6 +23,13 @@ module sam_buf
     slice_t slice;
   } read_tag_t;
 
+  typedef struct packed {
+    slot_t slot;
+    row_t  row;
+    col_t  col;
+    gf_t   value;
+  } corr_entry_t;
+
   logic                       ing_fire;
   logic                       syn_fire;
   logic                       drain_fire;
@@ -36,6 +43,23 @@ module sam_buf
   logic      [NUM_SLICES-1:0] corr_op_valid;
   slot_t                      corr_op_slot     [NUM_SLICES];
   word_t                      bank_rdata       [NUM_SLICES] [NUM_SLOTS];
+
+  logic                       col_skid_valid;
+  logic                       row_skid_valid;
+  corr_entry_t                col_skid;
+  corr_entry_t                row_skid;
+  logic                       col_in_valid;
+  logic                       row_in_valid;
+  corr_entry_t                col_in;
+  corr_entry_t                row_in;
+  corr_entry_t                col_arrival;
+  corr_entry_t                row_arrival;
+  logic                       col_accept;
+  logic                       row_accept;
+  logic                       col_advance;
+  logic                       row_advance;
+  logic                       col_take;
+  logic                       row_take;
 
   slice_t                     col_bank;
   slice_t                     row_bank;
@@ -76,20 +100,69 @@ module sam_buf
   assign drain_port.req_ready = rst_n && !drain_clash;
   assign drain_fire = drain_port.req_valid && drain_port.req_ready;
 
+  // register each correction stream in a head and a skid register
+  // The ports are ready while the skid register is empty, and the banks see only the head
+  // registers, so no path runs from the Chien unit or the row unit into the bank queues.
+  assign col_corr.ready = rst_n && !col_skid_valid;
+  assign row_corr.ready = rst_n && !row_skid_valid;
+  assign col_accept = col_corr.valid && col_corr.ready;
+  assign row_accept = row_corr.valid && row_corr.ready;
+  assign col_arrival = '{slot: col_corr.slot, row: col_corr.row, col: col_corr.col,
+                         value: col_corr.value};
+  assign row_arrival = '{slot: row_corr.slot, row: row_corr.row, col: row_corr.col,
+                         value: row_corr.value};
+  assign col_advance = !col_in_valid || col_fire;
+  assign row_advance = !row_in_valid || row_fire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_in_valid <= 1'b0;
+      row_in_valid <= 1'b0;
+      col_skid_valid <= 1'b0;
+      row_skid_valid <= 1'b0;
+    end else begin
+      if (col_advance) begin
+        col_in_valid <= col_skid_valid || col_accept;
+        col_skid_valid <= 1'b0;
+      end else if (col_accept) begin
+        col_skid_valid <= 1'b1;
+      end
+      if (row_advance) begin
+        row_in_valid <= row_skid_valid || row_accept;
+        row_skid_valid <= 1'b0;
+      end else if (row_accept) begin
+        row_skid_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (col_advance) begin
+      col_in <= col_skid_valid ? col_skid : col_arrival;
+    end
+    if (!col_skid_valid) begin
+      col_skid <= col_arrival;
+    end
+    if (row_advance) begin
+      row_in <= row_skid_valid ? row_skid : row_arrival;
+    end
+    if (!row_skid_valid) begin
+      row_skid <= row_arrival;
+    end
+  end
+
   // correction intake, round robin when both target one bank
-  assign col_bank = slice_t'(col_corr.col >> 4);
-  assign row_bank = slice_t'(row_corr.col >> 4);
-  assign same_bank = col_corr.valid && row_corr.valid && col_bank == row_bank;
+  assign col_bank = slice_t'(col_in.col >> 4);
+  assign row_bank = slice_t'(row_in.col >> 4);
+  assign same_bank = col_in_valid && row_in_valid && col_bank == row_bank;
 
   // a column past the last bank reads as a full queue
   assign queue_full = {{(BANK_CODES - NUM_SLICES) {1'b1}}, corr_full};
 
-  assign col_corr.ready = rst_n && !queue_full[col_bank] && !(row_corr.valid &&
-      row_bank == col_bank && prefer_row);
-  assign row_corr.ready = rst_n && !queue_full[row_bank] && !(col_corr.valid &&
-      row_bank == col_bank && !prefer_row);
-  assign col_fire = col_corr.valid && col_corr.ready;
-  assign row_fire = row_corr.valid && row_corr.ready;
+  assign col_take = !queue_full[col_bank] && !(row_in_valid && row_bank == col_bank && prefer_row);
+  assign row_take = !queue_full[row_bank] && !(col_in_valid && row_bank == col_bank && !prefer_row);
+  assign col_fire = col_in_valid && col_take;
+  assign row_fire = row_in_valid && row_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,10 +204,10 @@ module sam_buf
         .drain_slot(drain_port.req_slot),
         .drain_row(drain_port.req_row),
         .corr_push(col_push || row_push),
-        .corr_slot(col_push ? col_corr.slot : row_corr.slot),
-        .corr_row(col_push ? col_corr.row : row_corr.row),
-        .corr_lane(col_push ? lane_t'(col_corr.col) : lane_t'(row_corr.col)),
-        .corr_value(col_push ? col_corr.value : row_corr.value),
+        .corr_slot(col_push ? col_in.slot : row_in.slot),
+        .corr_row(col_push ? col_in.row : row_in.row),
+        .corr_lane(col_push ? lane_t'(col_in.col) : lane_t'(row_in.col)),
+        .corr_value(col_push ? col_in.value : row_in.value),
         .corr_full(corr_full[slice]),
         .corr_idle(corr_idle[slice]),
         .corr_op_valid(corr_op_valid[slice]),
@@ -200,7 +273,7 @@ module sam_buf
     end
   end
 
-  assign bufstat.corr_idle = (corr_idle == '1) && !col_corr.valid && !row_corr.valid;
+  assign bufstat.corr_idle = (corr_idle == '1) && !col_in_valid && !row_in_valid;
 
   logic unused_ports;
   assign unused_ports = ^{ing_port.req_write, drain_port.req_write, drain_port.req_wdata};

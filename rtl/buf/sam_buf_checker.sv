@@ -32,6 +32,10 @@ module sam_buf_checker
     input slot_t                   row_slot,
     input col_t                    row_col,
     input logic   [          26:0] row_payload,
+    input logic                    col_skid_valid,
+    input logic                    row_skid_valid,
+    input logic                    col_fire,
+    input logic                    row_fire,
     input logic                    corr_idle_out,
     input logic   [NUM_SLICES-1:0] corr_idle
 );
@@ -92,6 +96,22 @@ module sam_buf_checker
       row_payload
   ));
 
+  // a correction port refuses exactly while its skid register is full
+  a_col_skid_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) col_ready == !col_skid_valid);
+
+  a_row_skid_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) row_ready == !row_skid_valid);
+
+  // a refused correction stays held until its bank takes it
+  a_col_skid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) col_skid_valid && !col_fire |=>
+      col_skid_valid);
+
+  a_row_skid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) row_skid_valid && !row_fire |=>
+      row_skid_valid);
+
   // read data returns exactly two cycles after the request
   a_syn_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,7 +133,8 @@ module sam_buf_checker
 
   // idle means every engine is empty
   a_corr_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) corr_idle_out |-> corr_idle == '1);
+  assert property (@(posedge clk) disable iff (!rst_n) corr_idle_out |->
+      corr_idle == '1 && !col_skid_valid && !row_skid_valid);
 
 endmodule
 
@@ -147,6 +168,10 @@ bind sam_buf sam_buf_checker u_checker (
     .row_slot(row_corr.slot),
     .row_col(row_corr.col),
     .row_payload({row_corr.slot, row_corr.row, row_corr.col, row_corr.value}),
+    .col_skid_valid(col_skid_valid),
+    .row_skid_valid(row_skid_valid),
+    .col_fire(col_fire),
+    .row_fire(row_fire),
     .corr_idle_out(bufstat.corr_idle),
     .corr_idle(corr_idle)
 );

@@ -81,6 +81,16 @@ module tb;
   int col_accepted = 0;
   int row_accepted = 0;
   int owed[NUM_SLICES];
+  logic col_hold_cause = 1'b0;
+  logic row_hold_cause = 1'b0;
+  logic col_held_valid = 1'b0;
+  logic row_held_valid = 1'b0;
+  logic [3:0] col_held_bank;
+  logic [3:0] row_held_bank;
+  logic [3:0] col_prev_bank;
+  logic [3:0] row_prev_bank;
+  logic [3:0] col_head_bank;
+  logic [3:0] row_head_bank;
   int reset_left = 0;
   logic first_cycle = 1'b0;
   request_t first_ing;
@@ -165,6 +175,10 @@ module tb;
       reads_since_reset  = 0;
       pulses_since_reset = 0;
       foreach (owed[i]) owed[i] = 0;
+      col_hold_cause = 1'b0;
+      row_hold_cause = 1'b0;
+      col_held_valid = 1'b0;
+      row_held_valid = 1'b0;
     end else begin
       // ready rules
       check(ing_port.req_ready, "ingest refused");
@@ -188,17 +202,12 @@ module tb;
                syn_port.req_slice == drain_port.req_slice) || !bufstat.corr_idle,
             "drain refused with its macro free");
       end
-      if (col_corr.valid && !col_corr.ready) begin
-        check(
-            (row_corr.valid && row_corr.col[7:4] == col_corr.col[7:4]) ||
-              owed[col_corr.col[7:4]] >= QUEUE_DEPTH,
-            "column correction refused early");
+      // a port refuses only while it holds a correction that its bank could not take
+      if (!col_corr.ready) begin
+        check(col_hold_cause, "column correction refused early");
       end
-      if (row_corr.valid && !row_corr.ready) begin
-        check(
-            (col_corr.valid && row_corr.col[7:4] == col_corr.col[7:4]) ||
-              owed[row_corr.col[7:4]] >= QUEUE_DEPTH,
-            "row correction refused early");
+      if (!row_corr.ready) begin
+        check(row_hold_cause, "row correction refused early");
       end
       check(!ing_port.rsp_valid, "ingest port returned data");
       if (first_cycle) begin
@@ -253,6 +262,42 @@ module tb;
       if (syn_fire && syn_port.req_write) begin
         mem[syn_port.req_slot][syn_port.req_slice][syn_port.req_row] = syn_port.req_wdata;
       end
+      // an idle buffer owes nothing, before this cycle's corrections count
+      if (bufstat.corr_idle) begin
+        foreach (owed[i]) owed[i] = 0;
+        col_held_valid = 1'b0;
+        row_held_valid = 1'b0;
+      end
+
+      // note why the next cycle may refuse each stream
+      // A port refuses once a second correction arrives behind one that its bank did not take,
+      // because that bank's queue was full or the other stream held the bank.
+      // the head of a stream is its last correction, or the one before while its port refuses
+      col_head_bank = col_corr.ready ? col_held_bank : col_prev_bank;
+      row_head_bank = row_corr.ready ? row_held_bank : row_prev_bank;
+      if (col_fire) begin
+        col_hold_cause = col_held_valid && (owed[col_held_bank] > QUEUE_DEPTH ||
+            (row_held_valid && row_head_bank == col_held_bank));
+      end else if (col_corr.ready) begin
+        col_hold_cause = 1'b0;
+      end
+      if (row_fire) begin
+        row_hold_cause = row_held_valid && (owed[row_held_bank] > QUEUE_DEPTH ||
+            (col_held_valid && col_head_bank == row_held_bank));
+      end else if (row_corr.ready) begin
+        row_hold_cause = 1'b0;
+      end
+      if (col_fire) begin
+        col_held_valid = 1'b1;
+        col_prev_bank  = col_held_bank;
+        col_held_bank  = col_corr.col[7:4];
+      end
+      if (row_fire) begin
+        row_held_valid = 1'b1;
+        row_prev_bank  = row_held_bank;
+        row_held_bank  = row_corr.col[7:4];
+      end
+
       if (col_fire) begin
         apply_correction('{col_corr.slot, col_corr.row, col_corr.col, col_corr.value});
         owed[col_corr.col[7:4]]++;
@@ -264,9 +309,6 @@ module tb;
         owed[row_corr.col[7:4]]++;
         corr_accepted++;
         row_accepted++;
-      end
-      if (bufstat.corr_idle) begin
-        foreach (owed[i]) owed[i] = 0;
       end
     end
 
@@ -590,8 +632,8 @@ module tb;
       col_queue.push_back('{slot_t'(5), row_t'(i), col_t'(48 + (i % 16)), gf_t'(i + 1)});
     end
     wait_cycles(200);
-    check(corr_accepted - accepted_before == QUEUE_DEPTH, $sformatf(
-          "%0d corrections queued behind a busy macro", corr_accepted - accepted_before));
+    check(corr_accepted - accepted_before == QUEUE_DEPTH + 2, $sformatf(
+          "%0d corrections queued and held behind a busy macro", corr_accepted - accepted_before));
     check(!col_corr.ready && col_corr.valid, "correction ready with its queue full");
     wait_quiet();
     wait_corr_idle();
