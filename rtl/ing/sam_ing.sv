@@ -620,6 +620,7 @@ module sam_ing
       .write_data(s1_data),
       .end_valid(ev3.stage_end),
       .end_index(ev3.stage_entry),
+      .end_index_next(ev2.stage_entry),
       .end_ok(ev3.well_formed && !ev3.flag && syn_zero),
       .commit(stage_commit),
       .busy(stage_busy),

@@ -27,6 +27,7 @@ module sam_ing_stage
     // end of a staged row, once its syndromes are known
     input  logic               end_valid,
     input  stage_idx_t         end_index,
+    input  stage_idx_t         end_index_next,
     input  logic               end_ok,
     output logic               commit,
     output logic               busy,
@@ -52,7 +53,7 @@ module sam_ing_stage
   logic       [SLOT_CODES-1:0] closing;
   entry_map_t                  entry_closing;
   entry_map_t                  released;
-  entry_map_t                  same_row;
+  entry_map_t                  end_match;
   logic                        end_live;
   logic                        duplicate;
   entry_map_t                  claim_mask;
@@ -84,13 +85,21 @@ module sam_ing_stage
   for (genvar e = 0; e < STAGE_ROWS; e++) begin : g_entry
     assign entry_closing[e] = closing[tag_slot[e]];
     assign released[e] = release_valid && tag_slot[e] == release_slot;
-    assign same_row[e] = valid[e] && tag_slot[e] == tag_slot[end_index] &&
-        tag_row[e] == tag_row[end_index];
+  end
+
+  // match the next row end against every tag a cycle early
+  // Tags change only on a claim, and an entry claimed in the cycle before cannot be valid in
+  // the cycle of the row end, so the registered match is exact where it counts.
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < STAGE_ROWS; e++) begin
+      end_match[e] <= tag_slot[e] == tag_slot[end_index_next] &&
+          tag_row[e] == tag_row[end_index_next];
+    end
   end
 
   // decide the end of a row
   assign end_live = end_valid && reserved[end_index];
-  assign duplicate = |same_row;
+  assign duplicate = |(valid & end_match);
   assign commit = end_live && end_ok && !lost[end_index] && !entry_closing[end_index] && !duplicate;
 
   // a claim needs a free entry and a window that stays open in its cycle
