@@ -75,7 +75,6 @@ module sam_kes_core
   poly32_t     theta;
   lambda_t     lambda;
   poly32_t     prior;
-  gf_t         gamma;
   gf_t         locator;
   col_t        col;
   gf_t         s0;
@@ -108,7 +107,7 @@ module sam_kes_core
   assign swap = !erasing && delta[0] != 8'h00 && order >= 0;
   assign coef = erasing ? locator : delta[0];
   // share the two coefficients across every product
-  assign gamma_basis = gf_basis(gamma);
+  // Gamma is kept in its basis form, which takes the conversion off the step path.
   assign coef_basis = gf_basis(coef);
 
   // update the polynomials
@@ -163,7 +162,7 @@ module sam_kes_core
       theta <= start_syn;
       lambda <= lambda_t'(1);
       prior <= poly32_t'(1);
-      gamma <= 8'h01;
+      gamma_basis <= gf_basis(8'h01);
       col <= start_col;
       s0 <= start_syn[0];
     end else if (state == CORE_RUN) begin
@@ -172,7 +171,7 @@ module sam_kes_core
       lambda <= lambda_next;
       prior  <= prior_next;
       if (swap) begin
-        gamma <= delta[0];
+        gamma_basis <= gf_basis(delta[0]);
       end
     end
     if (active) begin
