@@ -144,7 +144,10 @@ module sam_seq_slots
   ptr_t                        decode_offset;
   ptr_t                        last_ptr;
   ptr_t                        level;
-  ptr_t                        level_next;
+  ptr_t                        level_left;
+  logic                        full_after_push;
+  logic                        full_after_hold;
+  logic                        full_next;
   logic                        queue_full;
   logic        [    PTR_W-1:0] head_index;
   logic        [    PTR_W-1:0] dec_index;
@@ -295,7 +298,12 @@ module sam_seq_slots
   assign spill_push = spill_valid_q && !queue_full;
   assign spill_next = drop_spill || (spill_valid_q && !spill_push);
   assign push = alloc || drop_new || spill_push;
-  assign level_next = level + ptr_t'(push) - ptr_t'(hand);
+  // Judge the level for both outcomes of this cycle's push, so that the late push from ingest
+  // only selects between two compares.
+  assign level_left = level - ptr_t'(hand);
+  assign full_after_push = level_left == ptr_t'(QUEUE_DEPTH - 1);
+  assign full_after_hold = level_left == ptr_t'(QUEUE_DEPTH);
+  assign full_next = push ? full_after_push : full_after_hold;
 
   // bank for the next pass
   always_comb begin
@@ -393,7 +401,7 @@ module sam_seq_slots
       end
 
       // next free slot for ingest, none while the queue has no room for the block
-      free_ok_q   <= (|free_next) && (level_next != ptr_t'(QUEUE_DEPTH)) && !spill_next;
+      free_ok_q   <= (|free_next) && !full_next && !spill_next;
       free_slot_q <= '0;
       for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
         if (free_next[s]) begin
