@@ -231,8 +231,10 @@ module sam_chf
   assign finish = current_ready && current_done && out_free;
   assign load_current = current_ready && !current_done && out_free;
   assign load_next = finish && page_state[next_page] == PAGE_READY && page_items[next_page] != '0;
-  assign load_page = load_next ? next_page : release_page;
-  assign load_index = load_next ? '0 : release_index;
+  // Select the entry by the page state alone and let out_free only enable the load, which keeps
+  // the ready of the buffer and the row unit off the list select.
+  assign load_page = (current_ready && current_done) ? next_page : release_page;
+  assign load_index = (current_ready && current_done) ? '0 : release_index;
 
   always_comb begin
     if (load_index < page_fill[load_page]) begin
