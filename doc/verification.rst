@@ -389,7 +389,9 @@ Unit tests
      - Windows of 1 and 4,096 rows, hysteresis, restart, detection time,
        reset
    * - buf
-     - Bank arbitration with ingest first, correction queues, reads after
+     - Bank arbitration with ingest first, correction queues, correction
+       ports that refuse only behind a held correction (queue plus head and
+       skid registers, 34 corrections behind a busy macro), reads after
        writes to one word, read counts, reset with a request on every port
        after it
    * - csyn
