@@ -48,26 +48,27 @@ Missed targets
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
 
    * - Clock of 450 MHz after synthesis of the whole design
-     - Worst setup slack before buffering -184 ps and 1,446 failing
-       endpoints (``make synth``, 461,970 cells). The synthesis tool's
-       estimate of the layout meets 2,222 ps with 22 ps to spare
-     - Nearly every failing endpoint is in the formatter's slot table, from
-       ``u_fmt.u_table.walk_bits`` to ``u_fmt.u_table.reason`` and
-       ``u_fmt.u_table.queued`` (-184 ps, 1,415 endpoints). The rest are the
-       APB read from ``paddr`` to ``prdata`` (-101 ps, a port-to-port path
-       against the budgets of both ports), ``rst_n`` through the buffer's
-       correction ready into ``u_chf.out_value`` (-88 ps, against the input
-       budget of the reset port), the row unit's correction queue
-       (``u_row.u_fork.read_ptr``) into ``u_seq.u_post.group_low_q``
-       (-42 ps) and the formatter's rewrite queue into the buffer macro
-       addresses (-4 ps). The worst figure moves from run to run as other
-       units change: the formatter's table gave between -53 ps and -287 ps
-       in five runs of this RTL and its predecessors, so one run is not a
-       bound. The cross-unit path from ``u_chf.out_col`` through the
+     - Worst setup slack before buffering -146 ps and 238 failing endpoints
+       (``make synth``, 457,838 cells). The synthesis tool's estimate of the
+       layout meets 2,222 ps with 20 ps to spare
+     - The worst path is inside the formatter, from ``u_fmt.u_rwq.read_ptr``
+       to ``u_fmt.u_table.rewrites`` (-146 ps, 60 endpoints), with its slot
+       table paths from ``u_fmt.u_table.look_valid`` (-32 ps). The next group
+       runs from the sequencer's ``u_seq.u_ctx.eps_q`` into the solver
+       registers ``prior``, ``lambda``, ``theta`` and ``delta`` (-94 ps, 164
+       endpoints), through the erasure-step compare and the coefficient
+       select. The rest are the formatter's rewrite queue into the buffer's
+       correction engine and macro addresses (-11 ps) and the row unit's
+       correction queue into ``u_seq.u_post.group_low_q`` (-8 ps). The worst
+       figure moves from run to run as other units change: six runs of this
+       RTL and its predecessors gave between -103 ps and -287 ps, and the
+       formatter's worst path between -53 ps and -287 ps, so one run is not
+       a bound. The cross-unit path from ``u_chf.out_col`` through the
        buffer's correction ready (-284 ps before) was removed by registering
-       the buffer's correction inputs, and the ingest commit, solver step and
-       sequencer level paths were shortened. No layout of the whole design
-       has been run, so closure is not shown.
+       the buffer's correction inputs, and the Chien release select, the
+       ingest commit, the solver step and the sequencer level paths were
+       shortened. No layout of the whole design has been run, so closure is
+       not shown.
 
 Features not built
 ------------------
@@ -208,15 +209,16 @@ Checks outside CI or incomplete
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and
        SDC, outside CI. The units whose RTL changed in the last timing round
-       (``buf``, ``ing``, ``kes`` and ``seq``) were laid out again, and the
-       other eight are unchanged since their last passing layout. Every unit
+       (``buf``, ``chf``, ``ing``, ``kes`` and ``seq``) were laid out again,
+       and the other seven are unchanged since their last passing layout. Every unit
        routed with no DRC error and no unrouted net, with positive setup
        slack at the slow corner and positive hold slack at the fast corner
        (fast-corner hold 6.4 ps on ``fmt``, 8.0 ps on ``csyn``, 8.5 ps on
-       ``ing``, 13.2 ps on ``seq``, 14.0 ps on ``buf``, 14.3 ps on ``kes``,
-       19.3 ps on ``csr``). The slow-corner setup slack of the four new
-       layouts is +135.5 ps on ``buf``, +421.2 ps on ``ing``, +809.7 ps on
-       ``kes`` and +617.3 ps on ``seq``. All twelve routed netlists were
+       ``ing``, 13.2 ps on ``seq``, 13.7 ps on ``chf``, 14.0 ps on ``buf``,
+       14.3 ps on ``kes``, 19.3 ps on ``csr``). The slow-corner setup slack
+       of the five new layouts is +135.5 ps on ``buf``, +796.0 ps on
+       ``chf``, +421.2 ps on ``ing``, +809.7 ps on ``kes`` and +617.3 ps on
+       ``seq``. All twelve routed netlists were
        proved equal to their RTL. The formatter's first check ended without
        an answer after 35 minutes, and after its slot indexes were clamped
        ``make pnr-unit-fmt`` passed (50,833 cells, setup +610.5 ps at the

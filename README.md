@@ -99,11 +99,12 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.7% of lines, 98.9% of branches, 25 waived points; every functional cover point of the probe hit | 90% | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps): 461,970 cells, 224,382 um2 with the 108 RAM macros. The worst setup slack
-before buffering is -184 ps, with 1,446 failing endpoints, and the synthesis
-tool's estimate of the layout meets the clock with 22 ps to spare. The worst
-paths are inside the formatter's slot table. `build/synth/failing.txt` groups
-the failing endpoints by unit and by start and end register. This misses the
+ps): 457,838 cells, 224,182 um2 with the 108 RAM macros. The worst setup slack
+before buffering is -146 ps, with 238 failing endpoints, and the synthesis
+tool's estimate of the layout meets the clock with 20 ps to spare. The worst
+paths are inside the formatter, and the next are from the sequencer's erasure
+count into the solvers. `build/synth/failing.txt` groups the failing
+endpoints by unit and by start and end register. This misses the
 requirement of no negative slack, and no layout of the whole design has been
 run (`doc/known_issues.rst`). The layout runs unit by unit from one config and
 SDC (`make pnr`, outside CI), because the whole design is far past 40,000
