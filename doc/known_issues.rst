@@ -25,16 +25,27 @@ Missed targets
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
 
    * - Clock of 450 MHz after synthesis of the whole design
-     - Worst setup slack before buffering -284 ps (``make synth``, 464,435
-       cells), and the synthesis tool's estimate of the layout meets 2,222 ps
-       with 0 ps to spare. Earlier runs this session gave -142 ps and -190 ps
-     - The worst path of the last run is inside the Chien unit, from
-       ``u_chf.out_col`` (an unbuffered fan-out of 38) to ``u_chf.out_value``.
-       The same unit alone has +327 ps, so the figure is dominated by the
-       fan-out estimate before repair. The sequencer's status hand-off
-       (-183 ps before this session) was moved onto registers and the mode
-       register's fan-out was taken off the block-open path of ingest. No
-       layout of the whole design has been run, so closure is not shown.
+     - Worst setup slack before buffering -146 ps and 238 failing endpoints
+       (``make synth``, 457,838 cells). The synthesis tool's estimate of the
+       layout meets 2,222 ps with 20 ps to spare
+     - The worst path is inside the formatter, from ``u_fmt.u_rwq.read_ptr``
+       to ``u_fmt.u_table.rewrites`` (-146 ps, 60 endpoints), with its slot
+       table paths from ``u_fmt.u_table.look_valid`` (-32 ps). The next group
+       runs from the sequencer's ``u_seq.u_ctx.eps_q`` into the solver
+       registers ``prior``, ``lambda``, ``theta`` and ``delta`` (-94 ps, 164
+       endpoints), through the erasure-step compare and the coefficient
+       select. The rest are the formatter's rewrite queue into the buffer's
+       correction engine and macro addresses (-11 ps) and the row unit's
+       correction queue into ``u_seq.u_post.group_low_q`` (-8 ps). The worst
+       figure moves from run to run as other units change: six runs of this
+       RTL and its predecessors gave between -103 ps and -287 ps, and the
+       formatter's worst path between -53 ps and -287 ps, so one run is not
+       a bound. The cross-unit path from ``u_chf.out_col`` through the
+       buffer's correction ready (-284 ps before) was removed by registering
+       the buffer's correction inputs, and the Chien release select, the
+       ingest commit, the solver step and the sequencer level paths were
+       shortened. No layout of the whole design has been run, so closure is
+       not shown.
 
 Features not built
 ------------------
@@ -200,18 +211,21 @@ Checks outside CI or incomplete
        checker, run in the unit and top-level tests.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and
-       SDC, outside CI. The units changed last (``csr``, ``ing``, ``csyn``,
-       ``seq`` with the hold logic and its macro, and ``fmt`` with its new
-       window close) were laid out again, and the other seven are unchanged
-       since their last passing layout. Every unit routed with no DRC error
-       and no unrouted net, with positive setup slack at the slow corner and
-       positive hold slack at the fast corner (fast-corner hold 6.5 ps on
-       ``fmt``, 8.0 ps on ``csyn``, 11.3 ps on ``ing``, 12.1 ps on ``seq``,
-       19.3 ps on ``csr``). All twelve routed netlists were proved equal to
-       their RTL. The formatter's first check ended without an answer after
-       35 minutes, and after its slot indexes were clamped it passed. The
-       last ``make pnr-unit-fmt`` gave 57,569 cells, setup +696.4 ps at the
-       slow corner, hold +6.5 ps at the fast corner and equivalence proved.
+       SDC, outside CI. The units whose RTL changed last (``fmt`` with its
+       new window close, and ``buf``, ``chf``, ``ing``, ``kes`` and ``seq``
+       in the timing round) were laid out again, and ``csr``, ``csyn``,
+       ``dtd``, ``enc``, ``out`` and ``row`` are unchanged since their last
+       passing layout. Every unit routed with no DRC error and no unrouted
+       net, with positive setup slack at the slow corner and positive hold
+       slack at the fast corner (fast-corner hold 6.5 ps on ``fmt``, 8.0 ps
+       on ``csyn``, 8.5 ps on ``ing``, 13.2 ps on ``seq``, 13.7 ps on
+       ``chf``, 14.0 ps on ``buf``, 14.3 ps on ``kes``, 19.3 ps on ``csr``).
+       The slow-corner setup slack of the six new layouts is +696.4 ps on
+       ``fmt`` (57,569 cells), +135.5 ps on ``buf``, +796.0 ps on ``chf``,
+       +421.2 ps on ``ing``, +809.7 ps on ``kes`` and +617.3 ps on ``seq``.
+       All twelve routed netlists were proved equal to their RTL. The
+       formatter's first check ended without an answer after 35 minutes,
+       and after its slot indexes were clamped it passed.
        Cross-unit paths are timed only against the port budgets of the SDC,
        because no layout of the whole design has been done.
    * - Gate level
