@@ -220,11 +220,12 @@ Memories
    * - Encoder column state
      - 175 x 32 bytes
      - 32 macros of 64 x 256, two banks of 16 (even and odd slices)
-   * - Staging store
-     - 64 x 175 bytes
-     - 704 words of 128 bits in 256 x 128 macros, tags in flops
    * - Rewrite queue
      - 64 x 27 bits (slot, block, row)
+     - flops
+   * - Rows of a verify window close
+     - 6 x 256 bits
+     - flops
    * - Staging store
      - 64 x 176 bytes
      - four 256 x 128 macros, 16 entries each, 11 of 16 words used

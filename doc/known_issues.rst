@@ -25,27 +25,28 @@ Missed targets
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
 
    * - Clock of 450 MHz after synthesis of the whole design
-     - Worst setup slack before buffering -146 ps and 238 failing endpoints
-       (``make synth``, 457,838 cells). The synthesis tool's estimate of the
-       layout meets 2,222 ps with 20 ps to spare
-     - The worst path is inside the formatter, from ``u_fmt.u_rwq.read_ptr``
-       to ``u_fmt.u_table.rewrites`` (-146 ps, 60 endpoints), with its slot
-       table paths from ``u_fmt.u_table.look_valid`` (-32 ps). The next group
-       runs from the sequencer's ``u_seq.u_ctx.eps_q`` into the solver
-       registers ``prior``, ``lambda``, ``theta`` and ``delta`` (-94 ps, 164
-       endpoints), through the erasure-step compare and the coefficient
-       select. The rest are the formatter's rewrite queue into the buffer's
-       correction engine and macro addresses (-11 ps) and the row unit's
-       correction queue into ``u_seq.u_post.group_low_q`` (-8 ps). The worst
-       figure moves from run to run as other units change: six runs of this
-       RTL and its predecessors gave between -103 ps and -287 ps, and the
-       formatter's worst path between -53 ps and -287 ps, so one run is not
-       a bound. The cross-unit path from ``u_chf.out_col`` through the
-       buffer's correction ready (-284 ps before) was removed by registering
-       the buffer's correction inputs, and the Chien release select, the
-       ingest commit, the solver step and the sequencer level paths were
-       shortened. No layout of the whole design has been run, so closure is
-       not shown.
+     - Worst setup slack before buffering -134.5 ps, 430 failing endpoints
+       and a total of -26,552 ps (``make synth`` on the released RTL,
+       472,548 cells). The synthesis tool's estimate of the layout meets
+       2,222 ps with 11 ps to spare. The best worst slack of the three
+       rounds of RTL timing work was -103 ps
+     - Three groups fail. The APB read from ``paddr`` to ``prdata`` (-134.5
+       ps, 10 endpoints) is a path from port to port through the register
+       read multiplexer, timed against both port budgets of the SDC (440 ps
+       each), and would be cut by registering the read data in the APB setup
+       phase. The ingest's ``u_ing.in_user`` into the sequencer's
+       ``u_seq.u_slots.entry_count_q`` (-84.9 ps, 160 endpoints) is the
+       order-queue level behind a block push. The formatter's rewrite queue
+       ``u_fmt.u_rwq.read_ptr`` into the close's pending maps
+       ``u_fmt.u_table.u_close.pending`` and the rewrite counts (-67.9 ps,
+       260 endpoints). The worst figure moves from run to run as other units
+       change (six runs of the timing round gave -103 ps to -287 ps), so one
+       run is not a bound. The earlier worst path, from ``u_chf.out_col``
+       through the buffer's correction ready (-284 ps), was removed by
+       registering the buffer's correction inputs, and the Chien release
+       select, the ingest commit, the solver step and the sequencer level
+       paths were shortened. No layout of the whole design has been run, so
+       closure is not shown.
 
 Features not built
 ------------------

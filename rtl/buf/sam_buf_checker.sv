@@ -96,12 +96,14 @@ module sam_buf_checker
       row_payload
   ));
 
-  // a correction port refuses exactly while its skid register is full
+  // a correction port refuses exactly while its skid register is full or in reset
+  // The sampled rst_n is compared, because the disable condition sees the new
+  // value at the edge that ends reset while the ports are sampled before it.
   a_col_skid_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) col_ready == !col_skid_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) col_ready == (rst_n && !col_skid_valid));
 
   a_row_skid_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) row_ready == !row_skid_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) row_ready == (rst_n && !row_skid_valid));
 
   // a refused correction stays held until its bank takes it
   a_col_skid_hold :

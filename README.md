@@ -50,6 +50,17 @@ patterns, and a dead-track detector. The RTL is hand-written SystemVerilog.
 - APB4 registers with a 16-entry block-status queue, counters and an
   interrupt. The register header is `include/sam_regs.h`.
 
+## Release 1.0
+
+This is release 1.0. Every feature of the requirements is built and tested at
+the top level against the C reference model, in read mode, in write mode and
+across mode changes, and no test shows data corruption or a hang. Two targets
+are missed and listed with their figures in `doc/known_issues.rst`: synthesis
+of the whole design leaves negative setup slack before buffering (below), and
+the drain delivers 2,422 beats in 2,464 cycles rather than one beat in every
+cycle. Wrong bytes reported clean at eps = 32 are a limit of the code, stated
+in the algorithm specification, not of the design.
+
 ## Layout
 
 | Folder | Contents |
@@ -72,6 +83,11 @@ make test        # model cross-check, unit tests and short top-level tests
 make lint        # Verilator -Wall and slang on the design
 make elab        # synthesis lint: no latch, loop, undriven or multiply driven net
 make test-top-long   # 64-block streams and target measurements
+make coverage    # line, branch and functional coverage of the top-level tests
+make formal      # proofs of the sequencer, buffer, syndrome store, queues and ports
+make mutants     # deliberate one-line test bugs, each run against its test
+make synth       # whole-design synthesis and timing, outside CI
+make pnr         # layout and equivalence of the twelve units, outside CI
 make gl-test     # clean-channel test on the synthesized netlist, outside CI
 make gl-xreset   # synthesized netlist from unknown registers through reset
 make gl-test-write   # write mode with rewrites on the synthesized netlist
@@ -101,12 +117,13 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.7% of lines, 98.9% of branches, 25 waived points; all 61 cover points of the test plan hit (read path, rewrite queue, mode changes, interrupt causes) | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps): 457,838 cells, 224,182 um2 with the 108 RAM macros. The worst setup slack
-before buffering is -146 ps, with 238 failing endpoints, and the synthesis
-tool's estimate of the layout meets the clock with 20 ps to spare. The worst
-paths are inside the formatter, and the next are from the sequencer's erasure
-count into the solvers. `build/synth/failing.txt` groups the failing
-endpoints by unit and by start and end register. This misses the
+ps): 472,548 cells, 225,683 um2 with the 108 RAM macros. The worst setup slack
+before buffering is -134.5 ps, with 430 failing endpoints in three groups (the
+APB read from `paddr` to `prdata`, the order-queue level of the sequencer
+behind an ingest push, and the formatter's rewrite queue into its window
+close), and the synthesis tool's estimate of the layout meets the clock with
+11 ps to spare. `build/synth/failing.txt` groups the failing endpoints by unit
+and by start and end register. This misses the
 requirement of no negative slack, and no layout of the whole design has been
 run (`doc/known_issues.rst`). The layout runs unit by unit from one config and
 SDC (`make pnr`, outside CI), because the whole design is far past 40,000
