@@ -230,24 +230,16 @@ Checks outside CI or incomplete
        Cross-unit paths are timed only against the port budgets of the SDC,
        because no layout of the whole design has been done.
    * - Gate level
-     - ``make gl-test``, ``make gl-test-write``, ``make gl-test-mode`` and
-       ``make gl-xreset`` run the whole-design netlist from unknown
-       registers, outside CI. On a netlist (461,363 cells) made before
-       ``wr_tlast`` was qualified with ``wr_tvalid``, all four failed on an
-       unknown ``wr_tlast`` from reset until the first write beat. Apart
-       from it, the netlist matched the RTL copy and the model in every run,
-       with no difference on any port. The write path has now run on the
-       netlist: ``wrewrite`` over two and five blocks (20,873 cycles, 1,330
-       rows checked against the encoder, 50 rewrites), ``wcycles`` over two
-       blocks (3,072 cycles per block), ``wreset`` with a reset in
-       mid-write, ``wloop`` with three written blocks read back, and
-       ``wmode`` over two blocks (27,128 cycles: a read block, two written
-       blocks, read mode again and both written blocks read back clean). The
-       read path ran the clean channel over two blocks (40,629 cycles). The
-       six blocks of ``clean.test`` and two blocks of ``corrections`` passed
-       on an earlier netlist and were not run again. An
-       inverted ``wr_tdata`` bit planted in a copy of the netlist was
-       reported in every compared beat. Internal events are checked on an
-       RTL copy only, and no cell timing is simulated. The Gate-level runs
-       section of the Tools document gives every run's figures.
-
+     - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
+       ``make gl-test-mode`` run the whole-design netlist from unknown
+       registers, outside CI. On the netlist of the released RTL all four
+       passed with no unknown control output and no difference from the RTL
+       copy: the reset and register checks (634 cycles), the clean channel
+       over two blocks (40,629 cycles), ``wrewrite`` over two blocks (8,732
+       cycles, 7,300 ``wr`` beats compared) and ``wmode`` (27,128 cycles, a
+       read block, two written blocks and both read back clean). The
+       ``wcycles``, ``wreset``, ``wloop`` and five-block ``wrewrite`` runs
+       passed every comparison on an earlier netlist, which failed only on
+       the unknown ``wr_tlast`` since fixed, and were not run again.
+       Internal events are checked on an RTL copy only, and no cell timing
+       is simulated.
