@@ -974,6 +974,12 @@ CPU time is given as well.
      - 821 s on 3 workers, 1,921 s of CPU time
      - 39 to 43
 
+The last ``.ci/run``, on a clean clone with an empty HOME on the 8-core
+machine (load about 7 from its own jobs), passed in 1,713 s: ``make lint``
+22 s, ``make test`` 592 s, ``make elab`` 3 s, and then ``make coverage``,
+``make formal`` (439 s) and ``make mutants`` (611 s) side by side, with
+coverage the last to end at 1,713 s.
+
 On an idle 8-core machine the CPU times above bound each target from below:
 about 6.5 minutes for ``make test``, and 12 minutes for coverage and 11 for
 the mutants on their three cores. The proofs cannot end before

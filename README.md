@@ -114,7 +114,7 @@ targets are given beside them.
 | Chien cycles per column | 16 | 16 | `make test-unit-coldec` |
 | Syndrome pass | 2,834 cycles | 2,816 plus a tail | `make test-unit-csyn` |
 | Drain of one block | 2,464 cycles for 2,422 beats | one beat per cycle | `make test-unit-out` |
-| Line and branch coverage of the RTL | 99.7% of lines, 98.9% of branches, 25 waived points; all 61 cover points of the test plan hit (read path, rewrite queue, mode changes, interrupt causes) | 90%, every cover point | `make coverage` |
+| Line and branch coverage of the RTL | 99.8% of lines, 99.0% of branches, 25 waived points; all 61 cover points of the test plan hit (read path, rewrite queue, mode changes, interrupt causes) | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
 ps): 472,548 cells, 225,683 um2 with the 108 RAM macros. The worst setup slack
