@@ -130,6 +130,15 @@ Weaknesses
      - The 64 rows of 11 words sit in four 256 x 128 macros, one 16-word
        block per row, so 5 of every 16 words are unused. The fixed macro
        shapes offer no closer fit.
+   * - Window-close area and rewrite gaps
+     - The rows chosen by a verify window close wait in six 256-bit pending
+       maps in flops, about 6,700 cells or 13% of the formatter. While they
+       are pushed, a rewrite at a row boundary can wait for the retry-count
+       read for up to about 16 cycles, so ``wr`` can idle there.
+   * - WR_BLOCK set to the number of a held block
+     - The specification leaves this to software (Write channel). If it is
+       done anyway, a verify row of that number goes to the lowest slot that
+       holds it.
    * - Detector checker after a one-cycle reset from unknown state
      - In a four-state run that starts unknown and holds ``rst_n`` low for
        one cycle (``+short_reset``), ``a_change_on_row`` of the detector
