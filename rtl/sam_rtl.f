@@ -20,6 +20,7 @@ rtl/if/sam_verdict_if.sv
 rtl/if/sam_wrow_if.sv
 rtl/if/sam_stage_if.sv
 rtl/if/sam_rstwr_if.sv
+rtl/if/sam_rflag_if.sv
 rtl/ram/sam_ram_sp.sv
 rtl/ing/sam_ing_pool.sv
 rtl/ing/sam_ing_rst.sv

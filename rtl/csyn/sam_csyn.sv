@@ -13,6 +13,7 @@ module sam_csyn
           sam_verdict_if.sink   verdict,
           sam_corr_if.sink      row_corr,
           sam_stage_if.client   stage,
+          sam_rflag_if.client   rflag,
           sam_rstwr_if.client   rst_wr
 );
 
@@ -202,6 +203,22 @@ module sam_csyn
 
   logic unused_inputs;
   assign unused_inputs = ^{row_corr.slot, verdict.num_corr, ctx.active, ctx.slot, ctx.eps,
-                           ctx.erase_row, ctx.erase_map, ctx.missing_map, ctx.four_track};
+                           ctx.erase_row, ctx.erase_map, ctx.missing_map, ctx.four_track,
+                           ctx.flags_en, ctx.flag_limit, verdict.dropped};
+
+  // byte flags, not yet built
+  assign job.flags = '0;
+  assign pass.done_flagged = '0;
+  assign rflag.rd_valid = 1'b0;
+  assign rflag.rd_slot = '0;
+  assign rflag.rd_row = '0;
+  assign rflag.wr_valid = 1'b0;
+  assign rflag.wr_slot = '0;
+  assign rflag.wr_row = '0;
+  assign rflag.wr_flags = '0;
+
+  logic unused_flags;
+  assign unused_flags = ^{rflag.rd_ready, rflag.rsp_valid, rflag.rsp_flags, rflag.wr_ready,
+                          rflag.wr_busy, stage.rsp_flags};
 
 endmodule

@@ -3,26 +3,26 @@
 module sam_fmt
   import sam_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-           sam_wrow_if.sink                    wrow,
-    output logic                               wr_tvalid,
-    input  logic                               wr_tready,
-    output word_t                              wr_tdata,
-    output logic                 [       15:0] wr_tkeep,
-    output logic                               wr_tlast,
-    output logic                 [TUSER_W-1:0] wr_tuser,
-    input  logic                               vfy_tvalid,
-    output logic                               vfy_tready,
-    input  word_t                              vfy_tdata,
-    input  logic                 [       15:0] vfy_tkeep,
-    input  logic                               vfy_tlast,
-    input  logic                 [TUSER_W-1:0] vfy_tuser,
-           sam_bufport_if.client               buf_wr,
-           sam_bufport_if.client               buf_rd,
-           sam_desc_if.source                  desc,
-           sam_cfg_if.sink                     cfg,
-           sam_stat_if.writer                  stat
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+           sam_wrow_if.sink                       wrow,
+    output logic                                  wr_tvalid,
+    input  logic                                  wr_tready,
+    output word_t                                 wr_tdata,
+    output logic                 [          15:0] wr_tkeep,
+    output logic                                  wr_tlast,
+    output logic                 [   TUSER_W-1:0] wr_tuser,
+    input  logic                                  vfy_tvalid,
+    output logic                                  vfy_tready,
+    input  word_t                                 vfy_tdata,
+    input  logic                 [          15:0] vfy_tkeep,
+    input  logic                                  vfy_tlast,
+    input  logic                 [RD_TUSER_W-1:0] vfy_tuser,
+           sam_bufport_if.client                  buf_wr,
+           sam_bufport_if.client                  buf_rd,
+           sam_desc_if.source                     desc,
+           sam_cfg_if.sink                        cfg,
+           sam_stat_if.writer                     stat
 );
 
   logic                        end_valid;
@@ -76,7 +76,7 @@ module sam_fmt
       .vfy_tdata(vfy_tdata),
       .vfy_tkeep(vfy_tkeep),
       .vfy_tlast(vfy_tlast),
-      .vfy_tuser(vfy_tuser),
+      .vfy_tuser(vfy_tuser[TUSER_W-1:0]),
       .end_valid(end_valid),
       .end_row(end_row),
       .end_block(end_block),
@@ -215,6 +215,10 @@ module sam_fmt
   logic unused_inputs;
   assign unused_inputs = ^{desc.free_valid, desc.free_slot, cfg.cap, cfg.vote_thr, cfg.dtd_window,
                            cfg.dtd_dead_thr, cfg.dtd_live_thr, cfg.flush, cfg.dtd_restart,
-                           cfg.mode_pending, cfg.hold_cycles};
+                           cfg.mode_pending, cfg.hold_cycles, cfg.flag_limit};
+
+  // The verify check judges a row by exactness alone, so the byte flags are not used
+  logic unused_byte_flags;
+  assign unused_byte_flags = ^vfy_tuser[RD_TUSER_W-1:TUSER_W];
 
 endmodule

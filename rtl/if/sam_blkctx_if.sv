@@ -11,6 +11,8 @@ interface sam_blkctx_if;
   row_map_t    erase_map;
   row_map_t    missing_map;
   logic        four_track;
+  logic        flags_en;
+  flag_limit_t flag_limit;
 
   modport source(
       output active,
@@ -20,7 +22,9 @@ interface sam_blkctx_if;
       output erase_row,
       output erase_map,
       output missing_map,
-      output four_track
+      output four_track,
+      output flags_en,
+      output flag_limit
   );
   modport sink(
       input active,
@@ -30,6 +34,8 @@ interface sam_blkctx_if;
       input erase_row,
       input erase_map,
       input missing_map,
-      input four_track
+      input four_track,
+      input flags_en,
+      input flag_limit
   );
 endinterface

@@ -7,8 +7,9 @@ interface sam_coljob_if;
   logic      ready;
   col_t      col;
   csyn_vec_t syn;
+  row_map_t  flags;
 
-  modport source(output valid, output col, output syn, input ready);
-  modport sink(input valid, input col, input syn, output ready);
-  modport monitor(input valid, input col, input syn, input ready);
+  modport source(output valid, output col, output syn, output flags, input ready);
+  modport sink(input valid, input col, input syn, input flags, output ready);
+  modport monitor(input valid, input col, input syn, input flags, input ready);
 endinterface

@@ -10,6 +10,8 @@ interface sam_keyeq_if;
   omega_t  omega;
   len_t    len;
   gf_t     s0;
+  eps_t    eps;
+  logic    dropped;
 
   modport source(
       output valid,
@@ -18,6 +20,8 @@ interface sam_keyeq_if;
       output omega,
       output len,
       output s0,
+      output eps,
+      output dropped,
       input ready
   );
   modport sink(
@@ -27,6 +31,8 @@ interface sam_keyeq_if;
       input omega,
       input len,
       input s0,
+      input eps,
+      input dropped,
       output ready
   );
   modport monitor(
@@ -36,6 +42,8 @@ interface sam_keyeq_if;
       input omega,
       input len,
       input s0,
+      input eps,
+      input dropped,
       input ready
   );
 endinterface

@@ -3,15 +3,16 @@
 interface sam_stage_if;
   import sam_pkg::*;
 
-  logic                  tag_valid[STAGE_ROWS];
-  slot_t                 tag_slot [STAGE_ROWS];
-  row_t                  tag_row  [STAGE_ROWS];
-  logic                  rd_valid;
-  logic                  rd_ready;
-  stage_idx_t            rd_index;
-  slice_t                rd_slice;
-  logic                  rsp_valid;
-  word_t                 rsp_data;
+  logic       tag_valid [STAGE_ROWS];
+  slot_t      tag_slot  [STAGE_ROWS];
+  row_t       tag_row   [STAGE_ROWS];
+  logic       rd_valid;
+  logic       rd_ready;
+  stage_idx_t rd_index;
+  slice_t     rd_slice;
+  logic       rsp_valid;
+  word_t      rsp_data;
+  row_flags_t rsp_flags;
 
   modport server(
       output tag_valid,
@@ -22,7 +23,8 @@ interface sam_stage_if;
       input rd_slice,
       output rd_ready,
       output rsp_valid,
-      output rsp_data
+      output rsp_data,
+      output rsp_flags
   );
   modport client(
       input tag_valid,
@@ -33,6 +35,7 @@ interface sam_stage_if;
       output rd_slice,
       input rd_ready,
       input rsp_valid,
-      input rsp_data
+      input rsp_data,
+      input rsp_flags
   );
 endinterface

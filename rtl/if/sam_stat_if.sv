@@ -3,44 +3,52 @@
 interface sam_stat_if;
   import sam_pkg::*;
 
-  logic         rec_valid;
-  logic [127:0] rec;
-  logic         late_row;
-  logic         dup_row;
-  logic         malformed_row;
-  logic [1:0]   row_corr_num;
-  logic [5:0]   col_corr_num;
-  logic         drop_block;
-  logic         preempt;
-  logic         deadline;
-  logic         erase_off;
-  logic [2:0]   free_slots;
-  logic         idle;
-  logic [1:0]   kes_active;
-  logic         chf_active;
-  logic [1:0]   buf_rd;
+  logic                rec_valid;
+  logic        [127:0] rec;
+  drop_count_t         rec_drop_cols;
+  logic                late_row;
+  logic                dup_row;
+  logic                malformed_row;
+  logic        [  1:0] row_corr_num;
+  logic        [  5:0] col_corr_num;
+  logic                drop_block;
+  logic                preempt;
+  logic                deadline;
+  logic                erase_off;
+  logic        [  2:0] free_slots;
+  logic                idle;
+  logic        [  1:0] kes_active;
+  logic                chf_active;
+  logic        [  1:0] buf_rd;
   // write path and rewritten rows
-  logic         wrec_valid;
-  logic [127:0] wrec;
-  logic         rewrite_sent;
-  logic         vfy_bad;
-  logic         rwq_ovf;
-  logic         full_rewrite;
-  logic         vfy_discard;
-  logic [2:0]   wr_free_slots;
-  logic         wr_idle;
-  blk_t         wr_next_block;
-  logic         host_err;
-  logic         enc_idle;
-  logic         rd_discard;
-  logic         rd_idle;
-  logic         staged;
-  logic         redecoded;
+  logic                wrec_valid;
+  logic        [127:0] wrec;
+  logic                rewrite_sent;
+  logic                vfy_bad;
+  logic                rwq_ovf;
+  logic                full_rewrite;
+  logic                vfy_discard;
+  logic        [  2:0] wr_free_slots;
+  logic                wr_idle;
+  blk_t                wr_next_block;
+  logic                host_err;
+  logic                enc_idle;
+  logic                rd_discard;
+  logic                rd_idle;
+  logic                staged;
+  logic                redecoded;
 
   modport solver(output kes_active);
   modport chien(output chf_active);
   modport buffer(output buf_rd);
-  modport ingest(output late_row, output dup_row, output malformed_row, output rd_discard, output rd_idle, output staged);
+  modport ingest(
+      output late_row,
+      output dup_row,
+      output malformed_row,
+      output rd_discard,
+      output rd_idle,
+      output staged
+  );
   modport encoder(output host_err, output enc_idle);
   modport writer(
       output wrec_valid,
@@ -57,6 +65,7 @@ interface sam_stat_if;
   modport sequencer(
       output rec_valid,
       output rec,
+      output rec_drop_cols,
       output row_corr_num,
       output col_corr_num,
       output drop_block,
@@ -70,6 +79,7 @@ interface sam_stat_if;
   modport csr(
       input rec_valid,
       input rec,
+      input rec_drop_cols,
       input late_row,
       input dup_row,
       input malformed_row,

@@ -3,19 +3,20 @@
 interface sam_synpass_if;
   import sam_pkg::*;
 
-  logic     start_valid;
-  logic     start_ready;
-  slot_t    start_slot;
-  bank_t    start_bank;
-  row_map_t start_missing;
-  logic     start_redo;
-  row_map_t start_exact;
-  logic     done;
-  bank_t    done_bank;
-  logic     done_redo;
-  row_map_t done_replaced;
-  col_map_t col_nz [NUM_BANKS];
-  logic     upd_busy;
+  logic        start_valid;
+  logic        start_ready;
+  slot_t       start_slot;
+  bank_t       start_bank;
+  row_map_t    start_missing;
+  logic        start_redo;
+  row_map_t    start_exact;
+  logic        done;
+  bank_t       done_bank;
+  logic        done_redo;
+  row_map_t    done_replaced;
+  flag_count_t done_flagged;
+  col_map_t    col_nz        [NUM_BANKS];
+  logic        upd_busy;
 
   modport control(
       output start_valid,
@@ -29,6 +30,7 @@ interface sam_synpass_if;
       input done_bank,
       input done_redo,
       input done_replaced,
+      input done_flagged,
       input col_nz,
       input upd_busy
   );
@@ -44,6 +46,7 @@ interface sam_synpass_if;
       output done_bank,
       output done_redo,
       output done_replaced,
+      output done_flagged,
       output col_nz,
       output upd_busy
   );

@@ -7,7 +7,8 @@ interface sam_verdict_if;
   col_t       col;
   logic       ok;
   logic [5:0] num_corr;
+  logic       dropped;
 
-  modport source(output valid, output col, output ok, output num_corr);
-  modport sink(input valid, input col, input ok, input num_corr);
+  modport source(output valid, output col, output ok, output num_corr, output dropped);
+  modport sink(input valid, input col, input ok, input num_corr, input dropped);
 endinterface

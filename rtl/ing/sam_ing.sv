@@ -3,22 +3,23 @@
 module sam_ing
   import sam_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               rd_tvalid,
-    output logic                               rd_tready,
-    input  word_t                              rd_tdata,
-    input  logic                 [       15:0] rd_tkeep,
-    input  logic                               rd_tlast,
-    input  logic                 [TUSER_W-1:0] rd_tuser,
-           sam_bufport_if.client               buf_port,
-           sam_rstrd_if.server                 rst_rd,
-           sam_rstwr_if.server                 rst_wr,
-           sam_stage_if.server                 stage,
-           sam_slot_if.ingest                  slot,
-           sam_dtd_if.ingest                   dtd,
-           sam_cfg_if.sink                     cfg,
-           sam_stat_if.ingest                  stat
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  rd_tvalid,
+    output logic                                  rd_tready,
+    input  word_t                                 rd_tdata,
+    input  logic                 [          15:0] rd_tkeep,
+    input  logic                                  rd_tlast,
+    input  logic                 [RD_TUSER_W-1:0] rd_tuser,
+           sam_bufport_if.client                  buf_port,
+           sam_rstrd_if.server                    rst_rd,
+           sam_rstwr_if.server                    rst_wr,
+           sam_stage_if.server                    stage,
+           sam_rflag_if.server                    rflag,
+           sam_slot_if.ingest                     slot,
+           sam_dtd_if.ingest                      dtd,
+           sam_cfg_if.sink                        cfg,
+           sam_stat_if.ingest                     stat
 );
 
   // Four block records cover two open blocks and two waiting for their close walk. A block
@@ -203,7 +204,7 @@ module sam_ing
       in_data <= rd_tdata;
       in_keep <= rd_tkeep;
       in_last <= rd_tlast;
-      in_user <= rd_tuser;
+      in_user <= rd_tuser[TUSER_W-1:0];
     end
   end
 
@@ -638,6 +639,19 @@ module sam_ing
                         cfg.dtd_dead_thr, cfg.dtd_live_thr, cfg.dtd_restart, cfg.mode_pending,
                         cfg.wr_block, cfg.wr_block_we, cfg.retry_limit, cfg.vfy_timeout,
                         cfg.hold_cycles, buf_port.req_ready, buf_port.rsp_valid,
-                        buf_port.rsp_rdata};
+                        buf_port.rsp_rdata, cfg.flag_limit};
+
+  // byte flags, not yet taken
+  assign stage.rsp_flags = '0;
+  assign rflag.rd_ready = 1'b1;
+  assign rflag.rsp_valid = 1'b0;
+  assign rflag.rsp_flags = '0;
+  assign rflag.wr_ready = 1'b1;
+  assign rflag.wr_busy = '0;
+
+  logic unused_flags;
+  assign unused_flags = ^{rd_tuser[RD_TUSER_W-1:TUSER_W], rflag.rd_valid, rflag.rd_slot,
+                          rflag.rd_row, rflag.wr_valid, rflag.wr_slot, rflag.wr_row,
+                          rflag.wr_flags};
 
 endmodule

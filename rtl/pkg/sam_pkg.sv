@@ -51,6 +51,14 @@ package sam_pkg;
   localparam int RETRY_W = 4;
   localparam int WCOUNT_W = 10;
 
+  // byte flags of the read detector
+  localparam int FLAG_LIMIT_W = 5;
+  localparam int FLAG_LIMIT_DEFAULT = 30;
+  localparam int FLAG_LIMIT_MAX = 31;
+  localparam int FLAG_COUNT_W = 16;
+  localparam int DROP_COUNT_W = 8;
+  localparam int RFLAG_RD_LAT = 2;
+
   // widths
   localparam int HW = 10;
   localparam int PPW = 6;
@@ -82,13 +90,21 @@ package sam_pkg;
   typedef logic [NUM_ROWS-1:0] row_map_t;
   typedef logic [NUM_COLS-1:0] col_map_t;
   typedef logic [NUM_TRACKS-1:0] track_map_t;
+  typedef logic [SLICE_COLS-1:0] lane_map_t;
+  typedef logic [NUM_COLS-1:0] row_flags_t;
+  typedef logic [FLAG_LIMIT_W-1:0] flag_limit_t;
+  typedef logic [FLAG_COUNT_W-1:0] flag_count_t;
+  typedef logic [DROP_COUNT_W-1:0] drop_count_t;
 
-  // AXI4-Stream TUSER layout of the read, verify and write ports
+  // AXI4-Stream TUSER layout of the read, verify and write ports. The read and verify
+  // ports carry the byte flags above the row fields
   localparam int TUSER_W = 30;
   localparam int TU_TRACK_LSB = 0;
   localparam int TU_ROW_LSB = 5;
   localparam int TU_BLOCK_LSB = 13;
   localparam int TU_FLAG_BIT = 29;
+  localparam int TU_BYTE_FLAG_LSB = TUSER_W;
+  localparam int RD_TUSER_W = TUSER_W + SLICE_COLS;
 
   // row solve modes
   typedef enum logic [1:0] {
@@ -116,12 +132,14 @@ package sam_pkg;
   localparam int DB_H_LSB = 32;
   localparam int DB_PP_LSB = 42;
   localparam int DB_COUNT_LSB = 48;
+  localparam int DB_FLAGGED_LSB = 48;
   localparam int DB_MASK_LSB = 64;
   localparam int DB_EPS_LSB = 96;
   localparam int DB_MISSING_LSB = 112;
   localparam int DB_REPLACED_LSB = 121;
   localparam int DB_ROW_FAIL_LSB = 2 * 64;
   localparam int DB_COL_FAIL_LSB = 6 * 64;
+  localparam int DB_DROP_COLS_LSB = 8 * 64 + 48;
   localparam int DB_COL_ANCHOR_LSB = 9 * 64;
   localparam int DB_ROW_EXACT_LSB = 12 * 64;
 
@@ -151,7 +169,7 @@ package sam_pkg;
   function automatic col_t col_of_visit(input int visit);
     int lane;
     int slice;
-    lane = visit / NUM_SLICES;
+    lane  = visit / NUM_SLICES;
     slice = visit % NUM_SLICES;
     if (slice * SLICE_COLS + lane >= NUM_COLS) begin
       return col_t'(0);

@@ -24,23 +24,47 @@ module sam_ram_sp #(
         .wd_in(wdata),
         .rd_out(rdata)
     );
-  end else if (DEPTH == 256 && WIDTH == 256) begin : g_256x256
+  end else if (DEPTH == 256 && WIDTH > 128 && WIDTH <= 256) begin : g_256x256
+    logic [255:0] wide_wdata;
+    logic [255:0] wide_rdata;
+
+    assign wide_wdata = 256'(wdata);
+    assign rdata = wide_rdata[WIDTH-1:0];
+
+    // pad bits of a narrow array are written as zero and never read
+    if (WIDTH < 256) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^wide_rdata[255:WIDTH];
+    end
+
     fakeram7_256x256 u_macro (
         .clk(clk),
         .ce_in(ce),
         .we_in(we),
         .addr_in(addr),
-        .wd_in(wdata),
-        .rd_out(rdata)
+        .wd_in(wide_wdata),
+        .rd_out(wide_rdata)
     );
-  end else if (DEPTH == 64 && WIDTH == 256) begin : g_64x256
+  end else if (DEPTH == 64 && WIDTH > 64 && WIDTH <= 256) begin : g_64x256
+    logic [255:0] wide_wdata;
+    logic [255:0] wide_rdata;
+
+    assign wide_wdata = 256'(wdata);
+    assign rdata = wide_rdata[WIDTH-1:0];
+
+    // pad bits of a narrow array are written as zero and never read
+    if (WIDTH < 256) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^wide_rdata[255:WIDTH];
+    end
+
     fakeram7_64x256 u_macro (
         .clk(clk),
         .ce_in(ce),
         .we_in(we),
         .addr_in(addr),
-        .wd_in(wdata),
-        .rd_out(rdata)
+        .wd_in(wide_wdata),
+        .rd_out(wide_rdata)
     );
   end else if (DEPTH == 2048 && WIDTH <= 39) begin : g_2048x39
     logic [38:0] wide_wdata;

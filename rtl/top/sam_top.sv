@@ -3,58 +3,58 @@
 module sam_top
   import sam_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
+    input  logic                  clk,
+    input  logic                  rst_n,
     // read detector
-    input  logic               rd_tvalid,
-    output logic               rd_tready,
-    input  logic [      127:0] rd_tdata,
-    input  logic [       15:0] rd_tkeep,
-    input  logic               rd_tlast,
-    input  logic [TUSER_W-1:0] rd_tuser,
+    input  logic                  rd_tvalid,
+    output logic                  rd_tready,
+    input  logic [         127:0] rd_tdata,
+    input  logic [          15:0] rd_tkeep,
+    input  logic                  rd_tlast,
+    input  logic [RD_TUSER_W-1:0] rd_tuser,
     // read-while-write verify head
-    input  logic               vfy_tvalid,
-    output logic               vfy_tready,
-    input  logic [      127:0] vfy_tdata,
-    input  logic [       15:0] vfy_tkeep,
-    input  logic               vfy_tlast,
-    input  logic [TUSER_W-1:0] vfy_tuser,
+    input  logic                  vfy_tvalid,
+    output logic                  vfy_tready,
+    input  logic [         127:0] vfy_tdata,
+    input  logic [          15:0] vfy_tkeep,
+    input  logic                  vfy_tlast,
+    input  logic [RD_TUSER_W-1:0] vfy_tuser,
     // write channel
-    output logic               wr_tvalid,
-    input  logic               wr_tready,
-    output logic [      127:0] wr_tdata,
-    output logic [       15:0] wr_tkeep,
-    output logic               wr_tlast,
-    output logic [TUSER_W-1:0] wr_tuser,
+    output logic                  wr_tvalid,
+    input  logic                  wr_tready,
+    output logic [         127:0] wr_tdata,
+    output logic [          15:0] wr_tkeep,
+    output logic                  wr_tlast,
+    output logic [   TUSER_W-1:0] wr_tuser,
     // host data in
-    input  logic               hin_tvalid,
-    output logic               hin_tready,
-    input  logic [      127:0] hin_tdata,
-    input  logic [       15:0] hin_tkeep,
-    input  logic               hin_tlast,
+    input  logic                  hin_tvalid,
+    output logic                  hin_tready,
+    input  logic [         127:0] hin_tdata,
+    input  logic [          15:0] hin_tkeep,
+    input  logic                  hin_tlast,
     // host data out
-    output logic               hout_tvalid,
-    input  logic               hout_tready,
-    output logic [      127:0] hout_tdata,
-    output logic [       15:0] hout_tkeep,
-    output logic               hout_tlast,
+    output logic                  hout_tvalid,
+    input  logic                  hout_tready,
+    output logic [         127:0] hout_tdata,
+    output logic [          15:0] hout_tkeep,
+    output logic                  hout_tlast,
     // status stream
-    output logic               sts_tvalid,
-    input  logic               sts_tready,
-    output logic [       63:0] sts_tdata,
-    output logic               sts_tlast,
+    output logic                  sts_tvalid,
+    input  logic                  sts_tready,
+    output logic [          63:0] sts_tdata,
+    output logic                  sts_tlast,
     // registers
-    input  logic [       11:0] paddr,
-    input  logic [        2:0] pprot,
-    input  logic               psel,
-    input  logic               penable,
-    input  logic               pwrite,
-    input  logic [       31:0] pwdata,
-    input  logic [        3:0] pstrb,
-    output logic               pready,
-    output logic [       31:0] prdata,
-    output logic               pslverr,
-    output logic               irq
+    input  logic [          11:0] paddr,
+    input  logic [           2:0] pprot,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [          31:0] pwdata,
+    input  logic [           3:0] pstrb,
+    output logic                  pready,
+    output logic [          31:0] prdata,
+    output logic                  pslverr,
+    output logic                  irq
 );
 
   // buffer ports, each shared by the read and write paths
@@ -93,6 +93,9 @@ module sam_top
   sam_stage_if stage ();
   sam_rstwr_if rst_wr ();
 
+  // row flag table, ingest to the syndrome pass
+  sam_rflag_if rflag ();
+
   // read path
   sam_ing u_ing (
       .clk(clk),
@@ -110,14 +113,15 @@ module sam_top
       .cfg(cfg.sink),
       .stat(stat.ingest),
       .stage(stage.server),
+      .rflag(rflag.server),
       .rst_wr(rst_wr.server)
   );
 
   sam_dtd u_dtd (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .dtd(dtd.detector),
-      .cfg(cfg.sink)
+      .dtd  (dtd.detector),
+      .cfg  (cfg.sink)
   );
 
   sam_buf u_buf (
@@ -143,17 +147,18 @@ module sam_top
       .verdict(verdict.sink),
       .row_corr(row_corr_syn.sink),
       .stage(stage.client),
+      .rflag(rflag.client),
       .rst_wr(rst_wr.client)
   );
 
   // column decoder
   sam_kes u_kes (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .ctx(ctx.sink),
-      .job(coljob.sink),
-      .key(keyeq.source),
-      .stat(stat.solver)
+      .ctx  (ctx.sink),
+      .job  (coljob.sink),
+      .key  (keyeq.source),
+      .stat (stat.solver)
   );
 
   sam_chf u_chf (
@@ -274,16 +279,16 @@ module sam_top
   // port owners by the mode in force
   sam_bufport_mux u_ingest_mux (
       .select_write(cfg.mode_write),
-      .read_client(ing_buf.buffer),
+      .read_client (ing_buf.buffer),
       .write_client(fmt_buf_wr.buffer),
-      .buffer_port(buf_ingest.client)
+      .buffer_port (buf_ingest.client)
   );
 
   sam_bufport_mux u_drain_mux (
       .select_write(cfg.mode_write),
-      .read_client(drain_buf.buffer),
+      .read_client (drain_buf.buffer),
       .write_client(fmt_buf_rd.buffer),
-      .buffer_port(buf_drain.client)
+      .buffer_port (buf_drain.client)
   );
 
   sam_desc_mux u_desc_mux (

@@ -9,6 +9,7 @@
 ../../../rtl/if/sam_corr_if.sv
 ../../../rtl/if/sam_stage_if.sv
 ../../../rtl/if/sam_rstwr_if.sv
+../../../rtl/if/sam_rflag_if.sv
 ../../../rtl/ram/models/fakeram7_256x256.sv
 ../../../rtl/ram/sam_ram_sp.sv
 ../../../rtl/csyn/sam_csyn_horner.sv

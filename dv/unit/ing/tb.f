@@ -8,6 +8,7 @@
 ../../../rtl/if/sam_stat_if.sv
 ../../../rtl/if/sam_stage_if.sv
 ../../../rtl/if/sam_rstwr_if.sv
+../../../rtl/if/sam_rflag_if.sv
 ../../../rtl/ram/sam_ram_sp.sv
 ../../../rtl/ram/models/fakeram7_2048x39.sv
 ../../../rtl/ram/models/fakeram_256x128.sv
