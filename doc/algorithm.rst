@@ -27,8 +27,8 @@ Passes
    that kind, and take them off the list. Every row and column pass increments
    h, also one whose list is empty.
 2. Column pass. A visited column with all syndromes zero is anchored and
-   skipped. Any other visited column is decoded with the erasures E by
-   bounded-distance errors-and-erasures decoding. On success every correction
+   skipped. Any other visited column c is decoded with its erasures E_c (see
+   Byte flags) by bounded-distance errors-and-erasures decoding. On success every correction
    is applied to the bytes, the row syndromes of each corrected row are
    updated, those rows go on the row list, the column's syndromes become zero,
    and the column is anchored. On failure nothing changes.
@@ -82,16 +82,35 @@ Erased rows
    eps is below 32, rows in E are decoded like any other row. When eps is
    above 32 the block is not decoded.
 
+Byte flags
+----------
+
+F_c is the set of rows whose kept copy flags the byte of column c (see the
+interface specification). The erasures of column c are
+
+* E_c = E together with F_c, when byte flags are enabled for the block and
+  E together with F_c holds at most FLAG_LIMIT rows;
+* E_c = E otherwise,
+
+and eps_c is the number of rows in E_c. Byte flags are enabled when FLAG_LIMIT
+is not 0 and track erasures are not disabled. Because FLAG_LIMIT is at most
+31, a column with flags keeps at least one check, and eps_c reaches 32 only
+when E alone holds 32 rows. The rules that key on eps (the four-track rule,
+the eps above 32 rule and the descriptor's eps) use eps = |E|, never eps_c.
+A column is dropped in a pass when it is decoded with E_c = E while F_c holds
+a row outside E. The row pass, the vote step and the stall step do not use
+the flags.
+
 Column decoding
 ---------------
 
 The extension row has locator 0, so an error there adds to S_0 only and gives
 no Chien root. Berlekamp-Massey over S_0 to S_31, with the erasures entered
-first (the erasure locator over rows of E other than 255, and register length
-eps), ends with length L and locator Lambda. L - deg Lambda = 1 means the
+first (the erasure locator over rows of E_c other than 255, and register length
+eps_c), ends with length L and locator Lambda. L - deg Lambda = 1 means the
 extension row is in error or erased, and its value is the S_0 residual, S_0
 plus the sum of the other error values. A column fails when
-2(L - eps) + eps > 32, when L - deg Lambda > 1, when the number of distinct
+2(L - eps_c) + eps_c > 32, when L - deg Lambda > 1, when the number of distinct
 roots over rows 0 to 254 differs from deg Lambda, or when L = deg Lambda and
 the S_0 residual is nonzero. The Forney value at a root X is
 X Omega(X^-1) / Lambda'(X^-1), with Omega = S Lambda mod x^32 and

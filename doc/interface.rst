@@ -71,11 +71,11 @@ transfer. Byte k of TDATA is bits [8k+7:8k].
      - Synchronous reset, active low
    * - rd_tvalid, rd_tready, rd_tdata, rd_tkeep, rd_tlast, rd_tuser
      - in/out
-     - 1, 1, 128, 16, 1, 30
+     - 1, 1, 128, 16, 1, 46
      - Read detector, row codewords
    * - vfy_tvalid, vfy_tready, vfy_tdata, vfy_tkeep, vfy_tlast, vfy_tuser
      - in/out
-     - 1, 1, 128, 16, 1, 30
+     - 1, 1, 128, 16, 1, 46
      - Read-while-write verify head, same form as the read detector
    * - wr_tvalid, wr_tready, wr_tdata, wr_tkeep, wr_tlast, wr_tuser
      - out/in
@@ -131,9 +131,17 @@ in bytes 0 to 14 and has TKEEP = 0x7FFF and TLAST high.
    * - [29]
      - flag
      - Read and verify ports: sync loss. Write port: rewrite
+   * - [45:30]
+     - byte flags
+     - Read and verify ports only: bit 30+k set marks byte lane k of the beat
+       as unreliable. The write port's TUSER is 30 bits wide
 
-TUSER is taken from the first beat of a row. A later beat of the same row with
-different TUSER makes the row malformed.
+TUSER bits [29:0] are taken from the first beat of a row. A later beat of the
+same row with different bits [29:0] makes the row malformed. The byte flags
+are sampled on every beat and may change from beat to beat. A flag of a lane
+with TKEEP low is ignored (lane 15 of beat 10, for example). The flags are
+outside the constancy rule, and a flag never makes a row malformed or not
+exact, on either port.
 
 Host beats
 ~~~~~~~~~~
@@ -152,7 +160,7 @@ The read detector port is never back-pressured: ``rd_tready`` is high in every
 cycle out of reset. Each row is written into its block's slot as it arrives,
 and its S1 and S2 are computed on the way. A row is well-formed when it has
 exactly 11 beats with the TKEEP values above, TLAST on beat 10 only, track
-equal to row mod 32 and TUSER constant over its beats. Otherwise it is
+equal to row mod 32 and TUSER bits [29:0] constant over its beats. Otherwise it is
 malformed: it is counted and treated as not arrived. A row that runs past 11
 beats without TLAST is malformed, and its beats are discarded up to TLAST.
 
@@ -225,6 +233,43 @@ field tells you that a block was decoded at this limit, and such a block
 should be trusted only as far as its rows were. With eps below 32 the column
 code keeps at least one check, and a clean block has every row and column
 syndrome zero.
+
+Byte flags
+~~~~~~~~~~
+
+The read detector flags the bytes that it could not demodulate with
+confidence, and the decoder takes them as column erasures (see the decoding
+algorithm). Ingest collects the flags of each row into a flag vector of 175
+bits, bit c for column c, and keeps it with the row. The kept copy of a row is
+the copy that decides its content: the latest copy of a duplicate row, or a
+staged rewritten row that replaced the stored row before a re-decode (see
+Rewritten rows). A missing or malformed row has no flags, because it is erased
+already. Late rows, rows of dropped blocks and beats discarded in write mode
+leave no flags. The flags of a block are fixed when it closes, and
+corrections never change them.
+
+F_c is the set of rows whose kept copy has the flag of column c set. FLAG_LIMIT
+(default 30, 0 to 31) sets how many erasures a column may take: a column is
+decoded with E and F_c together when byte flags are enabled for the block and
+E and F_c together hold at most FLAG_LIMIT rows, and with E alone otherwise.
+Byte flags are enabled for a block when FLAG_LIMIT is not 0 and track erasures
+are not disabled (ERASE_OFF). FLAG_LIMIT is sampled when a decode starts, so a
+re-decode takes the value in force at its own start. Rows, the vote step and
+the stall step never use the flags.
+
+Each block reports two counts in its descriptor, and CNT_FLAGGED and
+CNT_FLAG_DROP add them up over the read descriptors of slot-holding blocks:
+
+* the flagged-byte count, the number of flag bits in the kept copies of the
+  block's arrived rows, rows of E included;
+* the dropped-column count, the number of distinct columns that were decoded
+  at least once with E alone while they had a row of F_c outside E. It is 0
+  when byte flags are not enabled for the block, and for a block that is not
+  decoded.
+
+A re-decoded block reports the counts of its second decode, and a held block
+whose re-pass replaced no row reports those of its first decode. The
+flagged-byte count does not depend on FLAG_LIMIT.
 
 Slots and order
 ~~~~~~~~~~~~~~~
@@ -314,9 +359,9 @@ first of these events:
 * fewer than two slots are free while the block is held.
 
 While the window is open, a late row of the block (well-formed, both
-syndromes zero, sync-loss flag low) is staged: its bytes are kept in a staging
-store of STAGE_ROWS (64) rows shared by all blocks, tagged with the slot and
-row. A late row that is not exact, a second copy of a staged row, and a row
+syndromes zero, sync-loss flag low) is staged: its bytes and its flag vector
+are kept in a staging store of STAGE_ROWS (64) rows shared by all blocks,
+tagged with the slot and row. A late row that is not exact, a second copy of a staged row, and a row
 that finds the store full are discarded. Every late row is counted in
 CNT_LATE, and each staged row also in CNT_STAGED. HOLD = 0 disables staging
 and holding, and late rows are then only discarded.
@@ -346,6 +391,7 @@ ended. Otherwise the block is decoded again:
    slot, and recomputes the column syndromes and the row syndromes from the
    content, which is the content after the first decode with the replaced rows
    in place. Missing rows that were not replaced are still written as zeros.
+   A replaced row's flags are those of its staged copy.
 2. The replaced rows leave the missing set and count as exact at arrival. The
    erasure mask stays as it was frozen at close, so E is the rows of the
    masked tracks and the missing rows that are left.
@@ -452,7 +498,8 @@ leave in block order. The slot is free once its descriptor has been sent.
      - Post-processing rounds that changed the block
    * - 0
      - [63:48]
-     - Drop record: number of blocks dropped. Otherwise 0
+     - Drop record: number of blocks dropped. Otherwise the flagged-byte
+       count (see Byte flags)
    * - 1
      - [31:0]
      - Erasure mask, one bit per track
@@ -469,8 +516,11 @@ leave in block order. The slot is free once its descriptor has been sent.
      - all
      - Row failing, row 64(b-2)+i in bit i of beat b
    * - 6 to 8
-     - all
+     - [63:0], [63:0], [46:0]
      - Column failing, column 64(b-6)+i in bit i of beat b
+   * - 8
+     - [55:48]
+     - Dropped-column count (see Byte flags)
    * - 9 to 11
      - all
      - Column anchored, column 64(b-9)+i in bit i of beat b
@@ -479,7 +529,7 @@ leave in block order. The slot is free once its descriptor has been sent.
      - Row exact at arrival, row 64(b-12)+i in bit i of beat b
 
 Unused bits are zero. A drop record has zeros in beats 1 to 15 and sets
-DROPPED and REREAD only.
+DROPPED and REREAD only, with the number of blocks in beat 0 [63:48].
 
 Write path
 ----------
@@ -557,8 +607,9 @@ Verify
 ~~~~~~
 
 ``vfy_tready`` is high in every cycle of write mode. A verify row is checked
-like a read row (11 beats, TKEEP, TLAST, track equal to row mod 32, TUSER
-constant) and its S1 and S2 are computed. The block number of its first beat
+like a read row (11 beats, TKEEP, TLAST, track equal to row mod 32, TUSER bits
+[29:0] constant) and its S1 and S2 are computed. The byte flags are ignored,
+because a verify row is judged by exactness alone. The block number of its first beat
 must name a written block that still holds a slot, or the row is discarded
 and counted in CNT_VFY_DISCARD. Otherwise the outcome is:
 
@@ -785,7 +836,7 @@ Registers
 
 APB4, 32-bit data, 12-bit byte address, no wait states (PREADY is high in
 every cycle out of reset and low in reset). PSLVERR is high for an access to
-an address at or above 0x0B0 or not word-aligned. PPROT is ignored. PSTRB
+an address at or above 0x0BC or not word-aligned. PPROT is ignored. PSTRB
 selects the written bytes of read-write registers. Writes to read-only
 registers are ignored.
 
@@ -1031,6 +1082,22 @@ registers are ignored.
      - RO
      - 0
      - Blocks decoded again with rewritten rows
+   * - 0x0B0
+     - FLAG_LIMIT
+     - RW
+     - 30
+     - [7:0] written, [4:0] read: the most erasures that a column takes with
+       byte flags. A write above 31 stores 31. 0 disables byte flags
+   * - 0x0B4
+     - CNT_FLAGGED
+     - RO
+     - 0
+     - Flagged-byte counts of read descriptors, summed
+   * - 0x0B8
+     - CNT_FLAG_DROP
+     - RO
+     - 0
+     - Dropped-column counts of read descriptors, summed
 
 Counters are 32 bits and saturate. The block-status queue holds 16 records.
 A record is pushed when a descriptor is handed to the drain, so records are in
