@@ -392,6 +392,30 @@ def shuffled(items, seed, label):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def changed_lines(base):
+    """Map each RTL file to the line numbers added or changed since the base revision."""
+    result = subprocess.run(
+        ["git", "diff", "--unified=0", "--no-color", base, "--", "rtl"],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    lines = {}
+    current = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            name = text[4:]
+            current = name[2:] if name.startswith("b/") else None
+            continue
+        match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if match and current:
+            first = int(match.group(1))
+            count = int(match.group(2)) if match.group(2) is not None else 1
+            lines.setdefault(current, set()).update(range(first, first + count))
+    return lines
+
+
 def draw(arguments):
     header, rows = read_table()
     if not header:
@@ -404,12 +428,13 @@ def draw(arguments):
     taken_lines = {(row["file"], row["old"]) for row in rows}
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     units = arguments.units or list(SHARES)
+    changed = changed_lines(arguments.changed_since) if arguments.changed_since else None
     added = []
     for unit in units:
         if unit not in SHARES:
             log(f"draw: {unit} is not a unit with a share")
             continue
-        if unit in taken_units and not arguments.again:
+        if unit in taken_units and not arguments.again and changed is None:
             log(f"draw: {unit} already has rows, skipped")
             continue
         files = unit_files(unit)
@@ -429,7 +454,13 @@ def draw(arguments):
             for number, kind, raw, usable in candidates(path):
                 if (relative, raw.strip()) in taken_lines:
                     continue
+                if changed is not None and number not in changed.get(relative, set()):
+                    continue
                 pools[kind][f"{relative}:{number}"] = (raw, usable)
+
+        if not any(pools.values()):
+            log(f"draw: {unit} has no changed line to draw from, skipped")
+            continue
 
         # Draw each share with a seeded shuf
         control_share, datapath_share = SHARES[unit]
@@ -472,7 +503,8 @@ def draw(arguments):
                 rows.append(row)
                 added.append(row)
                 log(f"draw: {row['id']} {unit} {kind} {operator} {relative}:{number}")
-        header.append(f"# draw seed {arguments.seed}: {unit}, shuf --random-source from the seed")
+        scope = f", lines changed since {arguments.changed_since}" if changed is not None else ""
+        header.append(f"# draw seed {arguments.seed}: {unit}{scope}, shuf --random-source from the seed")
 
     if added and not arguments.dry_run:
         write_table(header, rows)
@@ -752,6 +784,8 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=20)
     draw_parser.add_argument("--again", action="store_true", help="draw a unit that already has rows")
     draw_parser.add_argument("--dry-run", action="store_true", help="print the draw, leave the table")
+    draw_parser.add_argument("--changed-since", metavar="REV",
+                             help="draw only from lines added or changed since REV, also in units with rows")
     run_parser = commands.add_parser("run", help="run the rows of the ready units")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--parallel", type=int, default=os.cpu_count() or 2, help="mutants at once")
