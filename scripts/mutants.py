@@ -426,7 +426,9 @@ def draw(arguments):
         ]
     taken_units = {row["unit"] for row in rows}
     taken_lines = {(row["file"], row["old"]) for row in rows}
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    # Never reuse the number of a row that left the table
+    retired = [int(number) for line in header for number in re.findall(r"\bM(\d+)\b", line)]
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] + retired, default=0)
     units = arguments.units or list(SHARES)
     changed = changed_lines(arguments.changed_since) if arguments.changed_since else None
     added = []
