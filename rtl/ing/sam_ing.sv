@@ -66,6 +66,7 @@ module sam_ing
   logic       [       15:0] in_keep;
   logic                     in_last;
   logic       [TUSER_W-1:0] in_user;
+  lane_map_t                in_flags;
   logic                     flush_pending;
   track_t                   in_track;
   row_t                     in_row;
@@ -164,6 +165,8 @@ module sam_ing
   gf_t                      syn2;
   logic                     syn_zero;
   logic                     report;
+  logic                     flag_write;
+  row_flags_t               row_flags;
 
   // block records
   logic                     free_any;
@@ -205,6 +208,13 @@ module sam_ing
       in_keep <= rd_tkeep;
       in_last <= rd_tlast;
       in_user <= rd_tuser[TUSER_W-1:0];
+    end
+  end
+
+  // Keep the byte flags in a register of their own, apart from the TUSER compare
+  always_ff @(posedge clk) begin
+    if (rd_tvalid) begin
+      in_flags <= rd_tuser[TU_BYTE_FLAG_LSB+:SLICE_COLS];
     end
   end
 
@@ -499,6 +509,22 @@ module sam_ing
       .wr(rst_wr)
   );
 
+  // Flags of a kept row go to its table as the buffer took its bytes. A malformed copy
+  // writes nothing, because its row counts as missing.
+  assign flag_write = ev1.row_end && ev1.store && ev1.well_formed;
+
+  sam_ing_flag u_flag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_valid(in_valid),
+      .beat_flags(in_flags),
+      .row_flags(row_flags),
+      .write_valid(flag_write),
+      .write_slot(ev1.slot),
+      .write_row(ev1.row),
+      .rflag(rflag)
+  );
+
   // block records
   sam_ing_pool #(
       .NUM_ENTRIES(NUM_ENTRIES)
@@ -619,6 +645,9 @@ module sam_ing
       .write_index(stage_write_entry),
       .write_slice(stage_write_slice),
       .write_data(s1_data),
+      .flag_write_valid(ev1.stage_end),
+      .flag_write_index(ev1.stage_entry),
+      .flag_write_data(row_flags),
       .end_valid(ev3.stage_end),
       .end_index(ev3.stage_entry),
       .end_index_next(ev2.stage_entry),
@@ -640,18 +669,5 @@ module sam_ing
                         cfg.wr_block, cfg.wr_block_we, cfg.retry_limit, cfg.vfy_timeout,
                         cfg.hold_cycles, buf_port.req_ready, buf_port.rsp_valid,
                         buf_port.rsp_rdata, cfg.flag_limit};
-
-  // byte flags, not yet taken
-  assign stage.rsp_flags = '0;
-  assign rflag.rd_ready = 1'b1;
-  assign rflag.rsp_valid = 1'b0;
-  assign rflag.rsp_flags = '0;
-  assign rflag.wr_ready = 1'b1;
-  assign rflag.wr_busy = '0;
-
-  logic unused_flags;
-  assign unused_flags = ^{rd_tuser[RD_TUSER_W-1:TUSER_W], rflag.rd_valid, rflag.rd_slot,
-                          rflag.rd_row, rflag.wr_valid, rflag.wr_slot, rflag.wr_row,
-                          rflag.wr_flags};
 
 endmodule

@@ -31,10 +31,14 @@ module sam_ing_checker
     input logic         rd_discard,
     input logic         rd_idle,
     input logic         rst_wr_ready,
-    input logic         rst_write
+    input logic         rst_write,
+    input slot_t        free_slot,
+    input logic         flag_write,
+    input slot_t        flag_slot
 );
 
-  logic rst_fire;
+  logic                 rst_fire;
+  logic [NUM_SLOTS-1:0] slot_closed;
 
   assign rst_fire = rst_valid && rst_ready;
 
@@ -93,6 +97,26 @@ module sam_ing_checker
   a_rst_wr_reset :
   assert property (@(posedge clk) !rst_n |-> !rst_wr_ready);
 
+  // no flag write reaches the table of a block once its close is reported
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_closed <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (close_valid && close_slot == slot_t'(s)) begin
+          slot_closed[s] <= 1'b1;
+        end else if (alloc && free_slot == slot_t'(s)) begin
+          slot_closed[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_flag_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_write |->
+      flag_slot < slot_t'(NUM_SLOTS) && !slot_closed[flag_slot] &&
+      !(close_valid && close_slot == flag_slot));
+
   // a beat never closes blocks both before and after itself
   a_close_order :
   assert property (@(posedge clk) disable iff (!rst_n) !(pre_close != 2'b00 && post_close));
@@ -133,5 +157,8 @@ bind sam_ing sam_ing_checker u_checker (
     .rd_discard(stat.rd_discard),
     .rd_idle(stat.rd_idle),
     .rst_wr_ready(rst_wr.req_ready),
-    .rst_write(report && ev3.store)
+    .rst_write(report && ev3.store),
+    .free_slot(slot.free_slot),
+    .flag_write(flag_write),
+    .flag_slot(ev1.slot)
 );

@@ -6,7 +6,7 @@ module sam_ing_stage
     input  logic               clk,
     input  logic               rst_n,
     // windows from the sequencer
-    input  logic               window_open  [NUM_SLOTS],
+    input  logic               window_open     [NUM_SLOTS],
     input  logic               release_valid,
     input  slot_t              release_slot,
     input  logic               flush,
@@ -24,6 +24,10 @@ module sam_ing_stage
     input  stage_idx_t         write_index,
     input  slice_t             write_slice,
     input  word_t              write_data,
+    // flag vector of a row, in the cycle after its last beat
+    input  logic               flag_write_valid,
+    input  stage_idx_t         flag_write_index,
+    input  row_flags_t         flag_write_data,
     // end of a staged row, once its syndromes are known
     input  logic               end_valid,
     input  stage_idx_t         end_index,
@@ -72,6 +76,7 @@ module sam_ing_stage
   logic                        read_pending;
   macro_t                      read_macro;
   word_t                       macro_rdata   [NUM_MACROS];
+  row_flags_t                  flag_rdata;
 
   // a window closes on its own fall, a release of its slot or a flush
   for (genvar s = 0; s < SLOT_CODES; s++) begin : g_closing
@@ -185,7 +190,9 @@ module sam_ing_stage
   end
 
   // row writes win their macro, reads of the other macros go on
-  assign stage.rd_ready = rst_n &&
+  // Every read also takes the entry's flags, so a flag write holds off all reads for its
+  // cycle, once per staged row.
+  assign stage.rd_ready = rst_n && !flag_write_valid &&
       !(write_valid && write_index[LOCAL_W+:MACRO_W] == stage.rd_index[LOCAL_W+:MACRO_W]);
   assign read_fire = stage.rd_valid && stage.rd_ready;
 
@@ -212,6 +219,19 @@ module sam_ing_stage
     );
   end
 
+  // flag vectors, one word per entry
+  sam_ram_sp #(
+      .DEPTH(STAGE_ROWS),
+      .WIDTH($bits(row_flags_t))
+  ) u_flags (
+      .clk(clk),
+      .ce(flag_write_valid || read_fire),
+      .we(flag_write_valid),
+      .addr(flag_write_valid ? flag_write_index : stage.rd_index),
+      .wdata(flag_write_data),
+      .rdata(flag_rdata)
+  );
+
   // answer STAGE_RD_LAT cycles after the request
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -228,7 +248,8 @@ module sam_ing_stage
       read_macro <= stage.rd_index[LOCAL_W+:MACRO_W];
     end
     if (read_pending) begin
-      stage.rsp_data <= macro_rdata[read_macro];
+      stage.rsp_data  <= macro_rdata[read_macro];
+      stage.rsp_flags <= flag_rdata;
     end
   end
 

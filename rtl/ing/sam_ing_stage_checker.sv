@@ -7,13 +7,15 @@ module sam_ing_stage_checker
     input logic                        rst_n,
     input logic       [STAGE_ROWS-1:0] valid,
     input logic       [STAGE_ROWS-1:0] reserved,
-    input slot_t                       tag_slot     [STAGE_ROWS],
-    input row_t                        tag_row      [STAGE_ROWS],
+    input slot_t                       tag_slot        [STAGE_ROWS],
+    input row_t                        tag_row         [STAGE_ROWS],
     input logic                        claim_taken,
     input stage_idx_t                  claim_index,
     input logic                        write_valid,
     input stage_idx_t                  write_index,
     input slice_t                      write_slice,
+    input logic                        flag_write_valid,
+    input stage_idx_t                  flag_write_index,
     input logic                        end_valid,
     input stage_idx_t                  end_index,
     input logic                        abort_valid,
@@ -60,6 +62,14 @@ module sam_ing_stage_checker
   a_write_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |->
       reserved[write_index] && write_slice < slice_t'(NUM_SLICES));
+
+  a_flag_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_write_valid |->
+      reserved[flag_write_index]);
+
+  // the flag macro takes a write or a read in a cycle
+  a_flag_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(flag_write_valid && read_fire));
 
   a_end_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> reserved[end_index]);
@@ -118,6 +128,8 @@ bind sam_ing_stage sam_ing_stage_checker u_checker (
     .write_valid(write_valid),
     .write_index(write_index),
     .write_slice(write_slice),
+    .flag_write_valid(flag_write_valid),
+    .flag_write_index(flag_write_index),
     .end_valid(end_valid),
     .end_index(end_index),
     .abort_valid(abort_valid),

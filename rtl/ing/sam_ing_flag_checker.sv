@@ -1,0 +1,86 @@
+// Row flag table assertions
+
+module sam_ing_flag_checker
+  import sam_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  write_valid,
+    input slot_t                 write_slot,
+    input logic  [NUM_SLOTS-1:0] ingest_hit,
+    input logic  [NUM_SLOTS-1:0] read_hit,
+    input logic  [NUM_SLOTS-1:0] port_hit,
+    input logic                  rd_valid,
+    input logic                  rd_ready,
+    input slot_t                 rd_slot,
+    input logic                  rsp_valid,
+    input logic                  wr_valid,
+    input logic                  wr_ready,
+    input slot_t                 wr_slot,
+    input logic  [NUM_SLOTS-1:0] wr_busy
+);
+
+  logic read_fire;
+
+  assign read_fire = rd_valid && rd_ready;
+
+  // requests name a table
+  a_write_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> write_slot < slot_t'(NUM_SLOTS));
+
+  a_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_slot < slot_t'(NUM_SLOTS));
+
+  a_port_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_slot < slot_t'(NUM_SLOTS));
+
+  // one access per macro and cycle
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_table
+    a_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(read_hit[s] && (ingest_hit[s] || port_hit[s])) && !(ingest_hit[s] && port_hit[s]));
+
+    a_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) ingest_hit[s] |-> wr_busy[s]);
+  end
+
+  // the ports wait only for an ingest write of their own table
+  a_read_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready |->
+      write_valid && write_slot == rd_slot);
+
+  a_port_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |->
+      write_valid && write_slot == wr_slot);
+
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !rd_ready && !wr_ready);
+
+  // reads answer after exactly RFLAG_RD_LAT cycles
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> ##RFLAG_RD_LAT rsp_valid);
+
+  a_read_response :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(
+      read_fire, RFLAG_RD_LAT
+  ));
+
+endmodule
+
+bind sam_ing_flag sam_ing_flag_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write_valid(write_valid),
+    .write_slot(write_slot),
+    .ingest_hit(ingest_hit),
+    .read_hit(read_hit),
+    .port_hit(port_hit),
+    .rd_valid(rflag.rd_valid),
+    .rd_ready(rflag.rd_ready),
+    .rd_slot(rflag.rd_slot),
+    .rsp_valid(rflag.rsp_valid),
+    .wr_valid(rflag.wr_valid),
+    .wr_ready(rflag.wr_ready),
+    .wr_slot(rflag.wr_slot),
+    .wr_busy(rflag.wr_busy)
+);
