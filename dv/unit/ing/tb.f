@@ -19,10 +19,12 @@
 ../../../rtl/ing/sam_ing_pool.sv
 ../../../rtl/ing/sam_ing_walk.sv
 ../../../rtl/ing/sam_ing_stage.sv
+../../../rtl/ing/sam_ing_flag.sv
 ../../../rtl/ing/sam_ing.sv
 ../../../rtl/ing/sam_ing_checker.sv
 ../../../rtl/ing/sam_ing_pool_checker.sv
 ../../../rtl/ing/sam_ing_walk_checker.sv
 ../../../rtl/ing/sam_ing_stage_checker.sv
+../../../rtl/ing/sam_ing_flag_checker.sv
 ../sam_unit_pkg.sv
 tb.sv

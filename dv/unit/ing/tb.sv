@@ -5,13 +5,13 @@ interface sam_ing_tb_port_if (
 );
   import sam_pkg::*;
 
-  logic                rst_n;
-  logic                tvalid;
-  logic                tready;
-  word_t               tdata;
-  logic  [       15:0] tkeep;
-  logic                tlast;
-  logic  [TUSER_W-1:0] tuser;
+  logic                   rst_n;
+  logic                   tvalid;
+  logic                   tready;
+  word_t                  tdata;
+  logic  [          15:0] tkeep;
+  logic                   tlast;
+  logic  [RD_TUSER_W-1:0] tuser;
 endinterface
 
 module tb;
@@ -38,6 +38,14 @@ module tb;
     ROW_USER
   } row_kind_e;
 
+  // byte flags drawn for each beat of a row
+  typedef enum int {
+    FLAGS_RANDOM,
+    FLAGS_ONES,
+    FLAGS_NONE,
+    FLAGS_LANE15
+  } flag_mode_e;
+
   typedef enum int {
     SLOT_FREE,
     SLOT_OPEN,
@@ -57,12 +65,14 @@ module tb;
   } report_t;
 
   class CloseExpect;
-    int       slot;
-    int       block;
-    row_map_t arrived;
-    row_map_t exact;
-    int       report_index;
-    int       table_value  [NUM_ROWS];
+    int         slot;
+    int         block;
+    row_map_t   arrived;
+    row_map_t   exact;
+    int         report_index;
+    int         table_value  [NUM_ROWS];
+    row_flags_t flags        [NUM_ROWS];
+    bit         flags_known  [NUM_ROWS];
   endclass
 
   class ModelBlock;
@@ -91,21 +101,48 @@ module tb;
   } read_pending_t;
 
   class StageRow;
-    int    slot;
-    int    row;
-    word_t words[NUM_SLICES];
+    int         slot;
+    int         row;
+    word_t      words [NUM_SLICES];
+    row_flags_t flags;
   endclass
 
   typedef struct {
-    int    index;
-    int    slice;
-    word_t data;
+    int         index;
+    int         slice;
+    word_t      data;
+    row_flags_t flags;
   } stage_read_t;
 
   typedef struct {
-    longint cycle;
-    word_t  data;
+    longint     cycle;
+    word_t      data;
+    row_flags_t flags;
   } stage_pending_t;
+
+  // reads of one flag table, each row checked where the model knows its vector
+  class FlagJob;
+    int         slot;
+    int         rows        [       $];
+    row_flags_t flags       [NUM_ROWS];
+    bit         known       [NUM_ROWS];
+    bit         eager;
+    longint     ready_cycle;
+  endclass
+
+  typedef struct {
+    longint     cycle;
+    int         slot;
+    int         row;
+    bit         check;
+    row_flags_t flags;
+  } flag_pending_t;
+
+  typedef struct {
+    int         slot;
+    int         row;
+    row_flags_t flags;
+  } flag_write_t;
 
   typedef struct {
     int slot;
@@ -124,6 +161,7 @@ module tb;
     virtual sam_stat_if stat;
     virtual sam_stage_if stage;
     virtual sam_rstwr_if rst_wr;
+    virtual sam_rflag_if rflag;
     int queue_peak = 0;
 
     function new(virtual sam_ing_tb_port_if port, virtual sam_bufport_if buf_port,
@@ -181,6 +219,12 @@ module tb;
     bit m_written[NUM_SLOTS][NUM_SLICES][NUM_ROWS];
     word_t m_word[NUM_SLOTS][NUM_SLICES][NUM_ROWS];
 
+    // flag tables as the model expects them, and the flags of the row in progress
+    flag_mode_e flag_mode = FLAGS_RANDOM;
+    row_flags_t m_row_flags;
+    row_flags_t m_table[NUM_SLOTS][NUM_ROWS];
+    bit m_table_known[NUM_SLOTS][NUM_ROWS];
+
     // staging windows as driven, staged rows and the late row in flight
     bit w_open[NUM_SLOTS];
     int w_block[NUM_SLOTS];
@@ -229,6 +273,7 @@ module tb;
       entry.slot = m_stage_slot;
       entry.row = row;
       entry.words = m_stage_words;
+      entry.flags = m_row_flags;
       m_staged.push_back(entry);
       m_stage_commits++;
     endfunction
@@ -290,6 +335,10 @@ module tb;
         expect_close.exact = block.exact;
         expect_close.report_index = index;
         expect_close.table_value = block.table_value;
+        for (int r = 0; r < NUM_ROWS; r++) begin
+          expect_close.flags[r] = m_table[block.slot][r];
+          expect_close.flags_known[r] = m_table_known[block.slot][r];
+        end
         exp_closes.push_back(expect_close);
         m_closed[block.slot] = 1'b1;
       end
@@ -395,7 +444,7 @@ module tb;
     endfunction
 
     function void m_beat(input word_t data, input bit [15:0] keep, input bit last,
-                         input bit [TUSER_W-1:0] user);
+                         input bit [TUSER_W-1:0] user, input lane_map_t flags);
       int beat;
       int row;
       if (!m_row_active) begin
@@ -418,6 +467,13 @@ module tb;
         m_bad = 1'b1;
       end
       m_bad |= last != (beat == NUM_SLICES - 1);
+      if (beat < NUM_SLICES) begin
+        for (int k = 0; k < SLICE_COLS; k++) begin
+          if (SLICE_COLS * beat + k < NUM_COLS) begin
+            m_row_flags[SLICE_COLS*beat+k] = flags[k];
+          end
+        end
+      end
       if ((m_take || m_stage_cand) && beat < NUM_SLICES) begin
         word_t word;
         word = data;
@@ -457,6 +513,10 @@ module tb;
           m_target.arrived[row] = 1'b1;
           m_target.exact[row] = syndromes == 0;
           m_target.table_value[row] = syndromes;
+          if (m_target.store) begin
+            m_table[m_target.slot][row] = m_row_flags;
+            m_table_known[m_target.slot][row] = 1'b1;
+          end
         end
         if (m_completes) begin
           m_close(m_target);
@@ -495,6 +555,11 @@ module tb;
       m_reports = 0;
       m_staged.delete();
       m_stage_cand = 1'b0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        for (int r = 0; r < NUM_ROWS; r++) begin
+          m_table_known[s][r] = 1'b0;
+        end
+      end
       exp_slot_events.delete();
       exp_reports.delete();
       exp_closes.delete();
@@ -506,6 +571,7 @@ module tb;
     int seen_rows = 0;
     int seen_misses = 0;
     int seen_erase_off = 0;
+    int seen_exact = 0;
 
 
     function track_map_t dead_of(input int unsigned state);
@@ -616,6 +682,43 @@ module tb;
       job.table_value = expect_close.table_value;
       job.next_row = 0;
       read_jobs.push_back(job);
+      flag_jobs.push_back(close_flag_job(expect_close));
+    endfunction
+
+    // read the flags of a closed block, eagerly from its last row when a test asks
+    function FlagJob close_flag_job(input CloseExpect expect_close);
+      FlagJob job;
+      job = new();
+      job.slot = expect_close.slot;
+      job.flags = expect_close.flags;
+      job.known = expect_close.flags_known;
+      job.eager = eager_first >= 0;
+      job.ready_cycle = cycle;
+      if (job.eager) begin
+        job.rows.push_back(eager_first);
+      end
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        if (r != eager_first) begin
+          job.rows.push_back(r);
+        end
+      end
+      return job;
+    endfunction
+
+    function FlagJob table_flag_job(input int slot_index, input int first, input int count);
+      FlagJob job;
+      job = new();
+      job.slot = slot_index;
+      job.eager = 1'b0;
+      job.ready_cycle = cycle;
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        job.flags[r] = m_table[slot_index][r];
+        job.known[r] = m_table_known[slot_index][r];
+      end
+      for (int r = first; r < first + count; r++) begin
+        job.rows.push_back(r);
+      end
+      return job;
     endfunction
 
     function void on_report();
@@ -624,6 +727,7 @@ module tb;
       check(!(dtd.row_valid && dtd.miss_valid), "row report and miss vector in one cycle");
       if (dtd.row_valid) begin
         seen_rows++;
+        seen_exact += int'(dtd.row_exact);
         mix = {dtd.row_track, dtd.row_exact};
       end else begin
         seen_misses++;
@@ -792,12 +896,16 @@ module tb;
           check(cycle == pending.cycle + STAGE_RD_LAT, "staging response latency");
           check(stage.rsp_data == pending.data, $sformatf(
                 "staged word %h, expected %h", stage.rsp_data, pending.data));
+          check(stage.rsp_flags == pending.flags, $sformatf(
+                "staged flags %h, expected %h", stage.rsp_flags, pending.flags));
           count_stage_reads++;
         end
       end
       if (stage.rd_valid && stage.rd_ready) begin
         pending.cycle = cycle;
-        pending.data  = stage_reads.pop_front().data;
+        pending.data  = stage_reads[0].data;
+        pending.flags = stage_reads[0].flags;
+        void'(stage_reads.pop_front());
         stage_pending.push_back(pending);
       end else if (stage.rd_valid) begin
         count_stage_stalls++;
@@ -836,6 +944,105 @@ module tb;
       end
     endfunction
 
+    // flag table stand-in of the syndrome pass: reads, and writes of the re-pass copy
+    FlagJob flag_jobs[$];
+    flag_pending_t flag_pending[$];
+    flag_write_t flag_writes[$];
+    int eager_first = -1;
+    int count_flag_reads = 0;
+    int count_flag_checked = 0;
+    int count_flag_stalls = 0;
+    int count_flag_busy_waits = 0;
+    int count_flag_writes = 0;
+    int count_flag_write_stalls = 0;
+    longint eager_delay_max = 0;
+
+    function void on_rflag();
+      flag_pending_t pending;
+      FlagJob job;
+      bit accepted;
+      if (rflag.rsp_valid) begin
+        if (flag_pending.size() == 0) begin
+          check(1'b0, "flag response without a request");
+        end else begin
+          pending = flag_pending.pop_front();
+          check(cycle == pending.cycle + RFLAG_RD_LAT, "flag response latency");
+          if (pending.check) begin
+            check(rflag.rsp_flags == pending.flags, $sformatf(
+                  "flags of slot %0d row %0d are %h, expected %h",
+                  pending.slot,
+                  pending.row,
+                  rflag.rsp_flags,
+                  pending.flags
+                  ));
+            count_flag_checked++;
+          end
+          count_flag_reads++;
+        end
+      end
+
+      // record an accepted read
+      accepted = rflag.rd_valid && rflag.rd_ready;
+      if (rflag.rd_valid) begin
+        check(!rflag.wr_busy[rflag.rd_slot] || !accepted,
+              "flag read accepted while its table is busy");
+      end
+      if (rflag.rd_valid && !rflag.rd_ready) begin
+        count_flag_stalls++;
+      end
+      if (accepted) begin
+        job = flag_jobs[0];
+        pending.cycle = cycle;
+        pending.slot = job.slot;
+        pending.row = job.rows[0];
+        pending.check = job.known[job.rows[0]];
+        pending.flags = job.flags[job.rows[0]];
+        flag_pending.push_back(pending);
+        if (job.eager && job.rows.size() == NUM_ROWS) begin
+          if (cycle - job.ready_cycle > eager_delay_max) begin
+            eager_delay_max = cycle - job.ready_cycle;
+          end
+        end
+        void'(job.rows.pop_front());
+        if (job.rows.size() == 0) begin
+          void'(flag_jobs.pop_front());
+        end
+      end
+
+      // hold a refused read, else issue the next one unless its table is busy
+      if (!(rflag.rd_valid && !accepted)) begin
+        if (flag_jobs.size() > 0 && rflag.wr_busy[flag_jobs[0].slot]) begin
+          count_flag_busy_waits++;
+          rflag.rd_valid <= 1'b0;
+        end else if (flag_jobs.size() > 0 && (flag_jobs[0].eager || ($urandom % 8) != 0)) begin
+          rflag.rd_valid <= 1'b1;
+          rflag.rd_slot  <= slot_t'(flag_jobs[0].slot);
+          rflag.rd_row   <= row_t'(flag_jobs[0].rows[0]);
+        end else begin
+          rflag.rd_valid <= 1'b0;
+        end
+      end
+
+      // writes of the re-pass copy go into the model once accepted
+      if (rflag.wr_valid && rflag.wr_ready) begin
+        m_table[flag_writes[0].slot][flag_writes[0].row] = flag_writes[0].flags;
+        m_table_known[flag_writes[0].slot][flag_writes[0].row] = 1'b1;
+        void'(flag_writes.pop_front());
+        count_flag_writes++;
+      end else if (rflag.wr_valid) begin
+        count_flag_write_stalls++;
+        return;
+      end
+      if (flag_writes.size() > 0 && ($urandom % 8) != 0) begin
+        rflag.wr_valid <= 1'b1;
+        rflag.wr_slot  <= slot_t'(flag_writes[0].slot);
+        rflag.wr_row   <= row_t'(flag_writes[0].row);
+        rflag.wr_flags <= flag_writes[0].flags;
+      end else begin
+        rflag.wr_valid <= 1'b0;
+      end
+    endfunction
+
     // every monitor samples at the rising edge, close before writes
 
     function void sample ();
@@ -857,6 +1064,12 @@ module tb;
         stage.rd_valid <= 1'b0;
         backs.delete();
         rst_wr.req_valid <= 1'b0;
+        flag_jobs.delete();
+        flag_pending.delete();
+        flag_writes.delete();
+        rflag.rd_valid <= 1'b0;
+        rflag.wr_valid <= 1'b0;
+        check(!rflag.rd_ready && !rflag.wr_ready, "flag ports ready in reset");
         check(!rst_wr.req_ready, "write-back port ready in reset");
         dtd_state = DTD_SEED;
         dead_history.delete();
@@ -883,6 +1096,7 @@ module tb;
         on_table();
         on_stage();
         on_back();
+        on_rflag();
         for (int i = 0; i < NUM_SLOTS; i++) begin
           if (release_mask[i]) begin
             tb_free[i] = 1'b1;
@@ -901,12 +1115,12 @@ module tb;
     longint last_close_cycle = 0;
 
     function void apply(input bit valid, input word_t data, input bit [15:0] keep, input bit last,
-                        input bit [TUSER_W-1:0] user, input bit flush);
+                        input bit [TUSER_W-1:0] user, input bit flush, input lane_map_t flags = '0);
       port.tvalid = valid;
       port.tdata = data;
       port.tkeep = keep;
       port.tlast = last;
-      port.tuser = user;
+      port.tuser = {flags, user};
       cfg.flush = flush;
       slot.release_valid = release_pending;
       release_pending = 1'b0;
@@ -916,21 +1130,39 @@ module tb;
       if (valid && cfg.mode_write) begin
         m_discard++;
       end else if (valid) begin
-        m_beat(data, keep, last, user);
+        m_beat(data, keep, last, user, flags);
       end
     endfunction
 
     task drive(input bit valid, input word_t data, input bit [15:0] keep, input bit last,
-               input bit [TUSER_W-1:0] user, input bit flush);
+               input bit [TUSER_W-1:0] user, input bit flush, input lane_map_t flags = '0);
       @(negedge port.clk);
-      apply(valid, data, keep, last, user, flush);
+      apply(valid, data, keep, last, user, flush, flags);
     endtask
 
     task idle(input int cycles);
       repeat (cycles) begin
-        drive(1'b0, random_word(), 16'($urandom), 1'($urandom), TUSER_W'($urandom), 1'b0);
+        drive(1'b0, random_word(), 16'($urandom), 1'($urandom), TUSER_W'($urandom), 1'b0,
+              lane_map_t'($urandom));
       end
     endtask
+
+    // flags of one beat in the current mode
+    function lane_map_t beat_flags(input int beat);
+      lane_map_t flags;
+      case (flag_mode)
+        FLAGS_ONES: flags = '1;
+        FLAGS_NONE: flags = '0;
+        FLAGS_LANE15: begin
+          flags = lane_map_t'($urandom);
+          if (beat == NUM_SLICES - 1) begin
+            flags[SLICE_COLS-1] = 1'b1;
+          end
+        end
+        default: flags = lane_map_t'($urandom);
+      endcase
+      return flags;
+    endfunction
 
     task flush_now();
       drive(1'b0, random_word(), 16'h0, 1'b0, '0, 1'b1);
@@ -966,6 +1198,7 @@ module tb;
       bit [15:0] keeps[$];
       bit lasts[$];
       bit [TUSER_W-1:0] users[$];
+      lane_map_t flags[$];
       bit [TUSER_W-1:0] user;
       int count;
       int pick;
@@ -986,6 +1219,7 @@ module tb;
         keeps.push_back(b == NUM_SLICES - 1 ? 16'h7fff : 16'hffff);
         lasts.push_back(b == NUM_SLICES - 1);
         users.push_back(user);
+        flags.push_back(beat_flags(b));
       end
       case (kind)
         ROW_SHORT: begin
@@ -995,6 +1229,7 @@ module tb;
             void'(keeps.pop_back());
             void'(lasts.pop_back());
             void'(users.pop_back());
+            void'(flags.pop_back());
           end
           lasts[count-1] = 1'b1;
         end
@@ -1006,6 +1241,7 @@ module tb;
             keeps.push_back(16'hffff);
             lasts.push_back(i == count - 1);
             users.push_back(user);
+            flags.push_back(beat_flags(NUM_SLICES + i));
           end
         end
         ROW_KEEP: begin
@@ -1029,7 +1265,7 @@ module tb;
         end else if (i == hook_beat && hook_kind == HOOK_RELEASE) begin
           release_stage(hook_slot);
         end
-        apply(1'b1, beats[i], keeps[i], lasts[i], users[i], i == flush_beat);
+        apply(1'b1, beats[i], keeps[i], lasts[i], users[i], i == flush_beat, flags[i]);
       end
     endtask
 
@@ -1051,10 +1287,12 @@ module tb;
       int guard;
       idle(SETTLE_CYCLES);
       guard = 0;
-      while ((read_jobs.size() > 0 || read_pending.size() > 0) && guard < 20000) begin
+      while ((read_jobs.size() > 0 || read_pending.size() > 0 || flag_jobs.size() > 0 ||
+              flag_pending.size() > 0 || flag_writes.size() > 0) && guard < 20000) begin
         idle(1);
         guard++;
       end
+      check(guard < 20000, "table reads never finished");
       if (strict) begin
         check(exp_reports.size() == 0, $sformatf("%0d reports never came", exp_reports.size()));
         check(exp_closes.size() == 0, $sformatf("%0d closes never came", exp_closes.size()));
@@ -1082,9 +1320,26 @@ module tb;
       end
     endtask
 
+    // read every flag table back, all rows the model knows
+    task check_flag_tables();
+      int guard;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        flag_jobs.push_back(table_flag_job(s, 0, NUM_ROWS));
+      end
+      guard = 0;
+      while ((flag_jobs.size() > 0 || flag_pending.size() > 0) && guard < 20000) begin
+        idle(1);
+        guard++;
+      end
+      check(guard < 20000, "flag table reads never finished");
+    endtask
+
     task release_slots();
       bit [NUM_SLOTS-1:0] closed;
       settle();
+      if (strict) begin
+        check_flag_tables();
+      end
       closed = '0;
       for (int i = 0; i < NUM_SLOTS; i++) begin
         closed[i] = slot_state[i] == SLOT_CLOSED;
@@ -1394,7 +1649,7 @@ module tb;
                   ));
           end else begin
             for (int k = 0; k < NUM_SLICES; k++) begin
-              stage_reads.push_back('{e, k, m_staged[where].words[k]});
+              stage_reads.push_back('{e, k, m_staged[where].words[k], m_staged[where].flags});
             end
           end
         end
@@ -1497,7 +1752,7 @@ module tb;
             int where;
             where = m_stage_find(int'(stage.tag_slot[e]), int'(stage.tag_row[e]));
             for (int k = 0; k < NUM_SLICES; k++) begin
-              stage_reads.push_back('{e, k, m_staged[where].words[k]});
+              stage_reads.push_back('{e, k, m_staged[where].words[k], m_staged[where].flags});
             end
           end
         end
@@ -1590,6 +1845,130 @@ module tb;
                count_back_stalls);
       check(count_back_stalls > 0, "no write-back was held off");
       release_slots();
+    endtask
+
+    // flags that change on every beat, with the lane past the row end set
+    task test_flags();
+      int malformed_before;
+      int exact_before;
+      report("byte flags changing from beat to beat");
+      malformed_before = count_malformed;
+      exact_before = seen_exact;
+      flag_mode = FLAGS_LANE15;
+      for (int r = 0; r < 64; r++) begin
+        send_row(5100, r, ROW_WELL, 0);
+      end
+      for (int r = 64; r < 96; r++) begin
+        send_row(5100, r, ROW_WELL, r % 2, 1'b0, 10);
+      end
+      flag_mode = FLAGS_RANDOM;
+      idle(CLOSE_SPACING);
+      flush_now();
+      settle();
+      check_value(count_malformed - malformed_before, 0, "malformed rows with changing flags");
+      check_value(seen_exact - exact_before, 80, "exact row reports with changing flags");
+      release_slots();
+    endtask
+
+    function row_flags_t random_flags();
+      return row_flags_t'(random_bits(NUM_COLS));
+    endfunction
+
+    task wait_flag_port();
+      int guard;
+      guard = 0;
+      while ((flag_jobs.size() > 0 || flag_pending.size() > 0 || flag_writes.size() > 0) &&
+             guard < 20000) begin
+        idle(1);
+        guard++;
+      end
+      check(guard < 20000, "flag port requests never finished");
+    endtask
+
+    // writes and reads of the flag port while ingest fills the same table
+    task test_flag_port();
+      int slot_index;
+      int write_stalls;
+      int read_stalls;
+      report("flag port writes and reads beside ingest writes");
+      write_stalls = count_flag_write_stalls;
+      read_stalls  = count_flag_stalls;
+      send_row(5200, 0, ROW_WELL, 0);
+      slot_index = m_target.slot;
+      for (int r = 128; r < NUM_ROWS; r++) begin
+        flag_writes.push_back('{slot_index, r, random_flags()});
+      end
+      for (int r = 0; r < 32; r++) begin
+        flag_writes.push_back('{NUM_SLOTS - 1, r, random_flags()});
+      end
+      for (int r = 1; r < 64; r++) begin
+        send_row(5200, r, ROW_WELL, r % 2);
+      end
+      wait_flag_port();
+      flag_jobs.push_back(table_flag_job(slot_index, 128, NUM_ROWS - 128));
+      flag_jobs.push_back(table_flag_job(NUM_SLOTS - 1, 0, 32));
+      for (int r = 64; r < 128; r++) begin
+        send_row(5200, r, ROW_WELL, r % 2);
+      end
+      wait_flag_port();
+      $display("ing: flag port, %0d writes and %0d reads held off by ingest writes",
+               count_flag_write_stalls - write_stalls, count_flag_stalls - read_stalls);
+      check(count_flag_write_stalls > write_stalls, "no flag write met an ingest write");
+      check(count_flag_stalls > read_stalls, "no flag read met an ingest write");
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+    endtask
+
+    // Design review B3: a block closes right behind its last flag write. Each case first
+    // fills the slot with an all-ones block, then reads the new block's flags from row 1 on as
+    // soon as its close is reported.
+    task b3_case(input int number, input int close_kind);
+      int close_before;
+      int guard;
+      flag_mode = FLAGS_ONES;
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        send_row(number, r, ROW_WELL, 0);
+      end
+      idle(CLOSE_SPACING);
+      release_slots();
+      flag_mode = FLAGS_RANDOM;
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        if (r != 1 && (close_kind == 0 || r < 200)) begin
+          send_row(number + 1, r, ROW_WELL, int'($urandom % 2));
+        end
+      end
+      idle(CLOSE_SPACING);
+      close_before = count_close;
+      eager_first  = 1;
+      send_row(number + 1, 1, ROW_WELL, 0);
+      if (close_kind == 1) begin
+        flush_now();
+      end else if (close_kind == 2) begin
+        send_row(number + 3, 0, ROW_WELL, 0);
+      end
+      guard = 0;
+      while (count_close == close_before && guard < 1000) begin
+        idle(1);
+        guard++;
+      end
+      check(guard < 1000, "B3 block never closed");
+      eager_first = -1;
+      wait_flag_port();
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+    endtask
+
+    task test_b3();
+      report("flags read right after a close on the last beat");
+      b3_case(6000, 0);
+      report("flags read right after a close by flush");
+      b3_case(6010, 1);
+      report("flags read right after a close by a row of block N+2");
+      b3_case(6020, 2);
+      $display("ing: B3, first flag read %0d cycles after the close, %0d reads waited on busy",
+               eager_delay_max, count_flag_busy_waits);
     endtask
 
     // random stream of skewed blocks with every kind of fault
@@ -1728,10 +2107,18 @@ module tb;
       rst_wr.req_row = '0;
       rst_wr.req_s1 = '0;
       rst_wr.req_s2 = '0;
+      rflag.rd_valid = 1'b0;
+      rflag.rd_slot = '0;
+      rflag.rd_row = '0;
+      rflag.wr_valid = 1'b0;
+      rflag.wr_slot = '0;
+      rflag.wr_row = '0;
+      rflag.wr_flags = '0;
       reset_unit(4, 1'b0, 0, 0);
       idle(2);
 
       test_basic();
+      test_flags();
       test_malformed();
       test_dr4();
       test_half_range();
@@ -1740,8 +2127,10 @@ module tb;
       test_flush();
       test_consecutive_opens();
       test_staging();
+      test_flag_port();
       test_write_mode();
       test_write_back();
+      test_b3();
       test_reset();
       test_random(14);
       test_storm();
@@ -1758,6 +2147,9 @@ module tb;
       $display("ing: report queue peaked at %0d items", queue_peak);
       $display("ing: %0d rows staged, %0d staged words read, %0d beats discarded in write mode",
                count_staged, count_stage_reads, count_discard);
+      $display("ing: %0d flag reads, %0d checked, %0d held off; %0d flag writes, %0d held off",
+               count_flag_reads, count_flag_checked, count_flag_stalls, count_flag_writes,
+               count_flag_write_stalls);
     endtask
 
   endclass
@@ -1774,6 +2166,7 @@ module tb;
   sam_stat_if stat ();
   sam_stage_if stage ();
   sam_rstwr_if rst_wr ();
+  sam_rflag_if rflag ();
 
   sam_ing dut (
       .clk(clk),
@@ -1788,6 +2181,7 @@ module tb;
       .rst_rd(rst_rd.server),
       .rst_wr(rst_wr.server),
       .stage(stage.server),
+      .rflag(rflag.server),
       .slot(slot.ingest),
       .dtd(dtd.ingest),
       .cfg(cfg.sink),
@@ -1819,6 +2213,7 @@ module tb;
     env = new(port, buf_port, rst_rd, slot, dtd, cfg, stat);
     env.stage = stage;
     env.rst_wr = rst_wr;
+    env.rflag = rflag;
     env.run();
     unit_finish();
   end
