@@ -66,7 +66,6 @@ module sam_ing
   logic       [       15:0] in_keep;
   logic                     in_last;
   logic       [TUSER_W-1:0] in_user;
-  lane_map_t                in_flags;
   logic                     flush_pending;
   track_t                   in_track;
   row_t                     in_row;
@@ -208,13 +207,6 @@ module sam_ing
       in_keep <= rd_tkeep;
       in_last <= rd_tlast;
       in_user <= rd_tuser[TUSER_W-1:0];
-    end
-  end
-
-  // Keep the byte flags in a register of their own, apart from the TUSER compare
-  always_ff @(posedge clk) begin
-    if (rd_tvalid) begin
-      in_flags <= rd_tuser[TU_BYTE_FLAG_LSB+:SLICE_COLS];
     end
   end
 
@@ -516,8 +508,8 @@ module sam_ing
   sam_ing_flag u_flag (
       .clk(clk),
       .rst_n(rst_n),
-      .beat_valid(in_valid),
-      .beat_flags(in_flags),
+      .port_valid(rd_tvalid),
+      .port_flags(rd_tuser[TU_BYTE_FLAG_LSB+:SLICE_COLS]),
       .row_flags(row_flags),
       .write_valid(flag_write),
       .write_slot(ev1.slot),

@@ -117,6 +117,16 @@ module sam_ing_checker
       flag_slot < slot_t'(NUM_SLOTS) && !slot_closed[flag_slot] &&
       !(close_valid && close_slot == flag_slot));
 
+  // the close of a block is reported six or more cycles after its last flag write
+  for (genvar k = 1; k < 6; k++) begin : g_close_margin
+    a_close_margin :
+    assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> !($past(
+        flag_write, k
+    ) && $past(
+        flag_slot, k
+    ) == close_slot));
+  end
+
   // a beat never closes blocks both before and after itself
   a_close_order :
   assert property (@(posedge clk) disable iff (!rst_n) !(pre_close != 2'b00 && post_close));

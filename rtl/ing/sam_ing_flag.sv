@@ -5,9 +5,9 @@ module sam_ing_flag
 (
     input  logic               clk,
     input  logic               rst_n,
-    // beats of the read port
-    input  logic               beat_valid,
-    input  lane_map_t          beat_flags,
+    // flag field of the read port
+    input  logic               port_valid,
+    input  lane_map_t          port_flags,
     output row_flags_t         row_flags,
     // kept row, in the cycle after its last beat
     input  logic               write_valid,
@@ -18,6 +18,8 @@ module sam_ing_flag
 
   localparam int COLLECT_W = NUM_SLICES * SLICE_COLS;
 
+  logic                       beat_valid;
+  lane_map_t                  beat_flags;
   logic       [COLLECT_W-1:0] collect;
   logic       [NUM_SLOTS-1:0] ingest_hit;
   logic       [NUM_SLOTS-1:0] read_hit;
@@ -28,6 +30,22 @@ module sam_ing_flag
   logic       [NUM_SLOTS-1:0] read_select;
   row_flags_t                 table_rdata  [NUM_SLOTS];
   row_flags_t                 read_flags;
+
+  // Register the field beside the row fields, with a valid of its own, so that the shift
+  // enable loads nothing on the row decision path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+    end else begin
+      beat_valid <= port_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port_valid) begin
+      beat_flags <= port_flags;
+    end
+  end
 
   // Shift the flags of every beat in from the top. After the 11 beats of a row, beat b sits
   // at bits 16b to 16b+15, and lane 15 of beat 10 falls off the 175 kept bits.
@@ -80,7 +98,7 @@ module sam_ing_flag
   end
 
   // A table write follows its row's last beat by one cycle, and the close of the block is
-  // reported at least five cycles after that, so busy only needs to cover the write cycle.
+  // reported at least six cycles after that, so busy only needs to cover the write cycle.
   assign rflag.wr_busy = ingest_hit;
 
   // answer RFLAG_RD_LAT cycles after the request
