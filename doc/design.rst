@@ -46,7 +46,8 @@ Units
    * - sam_ing
      - Takes row beats from the read detector at up to one per cycle and
        never back-pressures. Writes each row into its slot, computes S1 and
-       S2 as the bytes arrive, keeps two blocks open and closes them.
+       S2 as the bytes arrive, keeps two blocks open and closes them. Keeps
+       the byte flags of each row in the flag table of its slot.
    * - sam_dtd
      - Counts exact rows per track over a tumbling window and keeps a
        dead or live state per track with hysteresis.
@@ -123,6 +124,95 @@ The decoder never reads the buffer, so buffer writes may trail it. The pass
 boundary is kept on the syndromes: a column pass starts only when every row
 correction has reached the column syndromes, and a row pass only when every
 column verdict, and so every column correction, is in.
+
+Byte flags in ingest
+~~~~~~~~~~~~~~~~~~~~
+
+Ingest keeps the byte flags of every kept row in a row flag table, one per
+slot, of 256 vectors of 175 bits (bit c for column c). The flag field of TUSER
+is registered with each beat in a register of its own, with its own valid, so
+neither the TUSER compare of the row checks nor the row decision sees it. Each
+beat shifts its 16 flags into a 176-bit register from the top. After the 11
+beats of a row, beat b sits at bits 16b to 16b+15, and the flag of lane 15 of
+beat 10 lands on bit 175, which is not kept. Beats of malformed rows and of
+write mode shift too, which is harmless because a kept row overwrites all 175
+bits.
+
+The vector is written one cycle after the row's last beat is handled, when the
+row's outcome has reached the first event register, so the write uses only
+registered controls. Which rows write follows the rules for the row's bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Flag table write
+   * - Well-formed row of a block that holds a slot
+     - Row r of the slot's table
+   * - Duplicate row
+     - Each well-formed copy writes, so a well-formed latest copy wins
+   * - Malformed copy
+     - None. The row is missing and the syndrome pass ignores its flags
+   * - Late row, row of a dropped block, beat discarded in write mode, row
+       cut by a flush
+     - None
+
+A late row that takes a staging entry writes its vector into the staging
+flags, one word per entry, in the same cycle. Every staging read returns the
+entry's flags on ``stage.rsp_flags`` with its data word, and the flag write
+holds off all staging reads for its one cycle.
+
+The syndrome pass reaches the tables through ``sam_rflag_if``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Description
+   * - rd_valid, rd_slot, rd_row
+     - in
+     - Read of one vector, taken when rd_ready is high
+   * - rd_ready
+     - out
+     - Low in reset and in a cycle in which ingest writes the table of
+       rd_slot
+   * - rsp_valid, rsp_flags
+     - out
+     - The vector, RFLAG_RD_LAT (2) cycles after the read is taken, in order
+   * - wr_valid, wr_slot, wr_row, wr_flags
+     - in
+     - Write of a staged row's flags by the re-pass copy, taken when
+       wr_ready is high
+   * - wr_ready
+     - out
+     - Low in reset and in a cycle in which ingest writes the table of
+       wr_slot
+   * - wr_busy
+     - out
+     - One bit per slot, high in a cycle in which ingest writes that slot's
+       table
+
+Ingest has priority on each table, and reads and writes of the other tables
+go on in the same cycle. Each table is a single-port macro, so you must not
+read and write one slot's table through the port in the same cycle. A bound
+assertion checks that no read and write meet on one macro.
+
+A block can close on the last beat of its last row, and the syndrome pass can
+start as soon as the close is reported. The flag write of that row comes one
+cycle after the beat is handled, while the close travels through the event
+registers and the close walk, so ``slot.close_valid`` comes at least six
+cycles after the last flag write of its block. The syndrome pass issues no
+flag read of slot s while wr_busy[s] is high. Because wr_busy[s] is high with
+every ingest write to the table, it covers any write still pending when the
+close is reported, and it falls as soon as the write is in. Once a block has
+closed, its later rows are late, so ingest writes the table again only after
+the slot has been given to a new block. Bound assertions check the six-cycle
+margin, that no flag write reaches a slot from its close report until the slot
+is allocated again, and that wr_busy is high with every ingest write. The
+ingest unit test reads the flags of a block from its last row on as soon as
+the close is reported, for a close on the last beat, by flush and by a row of
+a block two numbers later (``make test-unit-ing``).
 
 Write path
 ----------
@@ -229,6 +319,12 @@ Memories
    * - Staging store
      - 64 x 176 bytes
      - four 256 x 128 macros, 16 entries each, 11 of 16 words used
+   * - Staging flags
+     - 64 x 175 bits
+     - one 64 x 256 macro
+   * - Row flag tables
+     - 6 x 256 x 175 bits
+     - six 256 x 256 macros, one per slot
    * - Re-pass row syndromes
      - 256 x 16 bits
      - flops
