@@ -37,8 +37,12 @@ module sam_ing_checker
     input slot_t        flag_slot
 );
 
-  logic                 rst_fire;
-  logic [NUM_SLOTS-1:0] slot_closed;
+  localparam int MARGIN = 6;
+
+  logic                  rst_fire;
+  logic  [NUM_SLOTS-1:0] slot_closed;
+  logic  [   MARGIN-2:0] recent_write;
+  slot_t                 recent_slot  [MARGIN-1];
 
   assign rst_fire = rst_valid && rst_ready;
 
@@ -118,13 +122,25 @@ module sam_ing_checker
       !(close_valid && close_slot == flag_slot));
 
   // the close of a block is reported six or more cycles after its last flag write
-  for (genvar k = 1; k < 6; k++) begin : g_close_margin
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recent_write <= '0;
+    end else begin
+      recent_write <= {recent_write[MARGIN-3:0], flag_write};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    recent_slot[0] <= flag_slot;
+    for (int k = 1; k < MARGIN - 1; k++) begin
+      recent_slot[k] <= recent_slot[k-1];
+    end
+  end
+
+  for (genvar k = 0; k < MARGIN - 1; k++) begin : g_close_margin
     a_close_margin :
-    assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> !($past(
-        flag_write, k
-    ) && $past(
-        flag_slot, k
-    ) == close_slot));
+    assert property (@(posedge clk) disable iff (!rst_n) close_valid |->
+        !(recent_write[k] && recent_slot[k] == close_slot));
   end
 
   // a beat never closes blocks both before and after itself
