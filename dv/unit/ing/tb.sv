@@ -1920,10 +1920,10 @@ module tb;
       release_slots();
     endtask
 
-    // Design review B3: a block closes right behind its last flag write. Each case first
-    // fills the slot with an all-ones block, then reads the new block's flags from row 1 on as
-    // soon as its close is reported.
-    task b3_case(input int number, input int close_kind);
+    // A block closes right behind its last flag write. Each case first fills the slot with an
+    // all-ones block, then reads the new block's flags from row 1 on as soon as its close is
+    // reported.
+    task close_flags_case(input int number, input int close_kind);
       int close_before;
       int guard;
       flag_mode = FLAGS_ONES;
@@ -1952,7 +1952,7 @@ module tb;
         idle(1);
         guard++;
       end
-      check(guard < 1000, "B3 block never closed");
+      check(guard < 1000, "block never closed");
       eager_first = -1;
       wait_flag_port();
       idle(CLOSE_SPACING);
@@ -1960,14 +1960,14 @@ module tb;
       release_slots();
     endtask
 
-    task test_b3();
+    task test_close_flags();
       report("flags read right after a close on the last beat");
-      b3_case(6000, 0);
+      close_flags_case(6000, 0);
       report("flags read right after a close by flush");
-      b3_case(6010, 1);
+      close_flags_case(6010, 1);
       report("flags read right after a close by a row of block N+2");
-      b3_case(6020, 2);
-      $display("ing: B3, first flag read %0d cycles after the close, %0d reads waited on busy",
+      close_flags_case(6020, 2);
+      $display("ing: close, first flag read %0d cycles after the close, %0d reads waited on busy",
                eager_delay_max, count_flag_busy_waits);
     endtask
 
@@ -2130,7 +2130,7 @@ module tb;
       test_flag_port();
       test_write_mode();
       test_write_back();
-      test_b3();
+      test_close_flags();
       test_reset();
       test_random(14);
       test_storm();
