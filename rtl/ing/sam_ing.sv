@@ -164,6 +164,8 @@ module sam_ing
   gf_t                      syn2;
   logic                     syn_zero;
   logic                     report;
+  logic                     flag_write;
+  row_flags_t               row_flags;
 
   // block records
   logic                     free_any;
@@ -499,6 +501,22 @@ module sam_ing
       .wr(rst_wr)
   );
 
+  // Flags of a kept row go to its table as the buffer took its bytes. A malformed copy
+  // writes nothing, because its row counts as missing.
+  assign flag_write = ev1.row_end && ev1.store && ev1.well_formed;
+
+  sam_ing_flag u_flag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .port_valid(rd_tvalid),
+      .port_flags(rd_tuser[TU_BYTE_FLAG_LSB+:SLICE_COLS]),
+      .row_flags(row_flags),
+      .write_valid(flag_write),
+      .write_slot(ev1.slot),
+      .write_row(ev1.row),
+      .rflag(rflag)
+  );
+
   // block records
   sam_ing_pool #(
       .NUM_ENTRIES(NUM_ENTRIES)
@@ -619,6 +637,9 @@ module sam_ing
       .write_index(stage_write_entry),
       .write_slice(stage_write_slice),
       .write_data(s1_data),
+      .flag_write_valid(ev1.stage_end),
+      .flag_write_index(ev1.stage_entry),
+      .flag_write_data(row_flags),
       .end_valid(ev3.stage_end),
       .end_index(ev3.stage_entry),
       .end_index_next(ev2.stage_entry),
@@ -640,18 +661,5 @@ module sam_ing
                         cfg.wr_block, cfg.wr_block_we, cfg.retry_limit, cfg.vfy_timeout,
                         cfg.hold_cycles, buf_port.req_ready, buf_port.rsp_valid,
                         buf_port.rsp_rdata, cfg.flag_limit};
-
-  // byte flags, not yet taken
-  assign stage.rsp_flags = '0;
-  assign rflag.rd_ready = 1'b1;
-  assign rflag.rsp_valid = 1'b0;
-  assign rflag.rsp_flags = '0;
-  assign rflag.wr_ready = 1'b1;
-  assign rflag.wr_busy = '0;
-
-  logic unused_flags;
-  assign unused_flags = ^{rd_tuser[RD_TUSER_W-1:TUSER_W], rflag.rd_valid, rflag.rd_slot,
-                          rflag.rd_row, rflag.wr_valid, rflag.wr_slot, rflag.wr_row,
-                          rflag.wr_flags};
 
 endmodule

@@ -31,10 +31,18 @@ module sam_ing_checker
     input logic         rd_discard,
     input logic         rd_idle,
     input logic         rst_wr_ready,
-    input logic         rst_write
+    input logic         rst_write,
+    input slot_t        free_slot,
+    input logic         flag_write,
+    input slot_t        flag_slot
 );
 
-  logic rst_fire;
+  localparam int MARGIN = 6;
+
+  logic                  rst_fire;
+  logic  [NUM_SLOTS-1:0] slot_closed;
+  logic  [   MARGIN-2:0] recent_write;
+  slot_t                 recent_slot  [MARGIN-1];
 
   assign rst_fire = rst_valid && rst_ready;
 
@@ -93,6 +101,48 @@ module sam_ing_checker
   a_rst_wr_reset :
   assert property (@(posedge clk) !rst_n |-> !rst_wr_ready);
 
+  // no flag write reaches the table of a block once its close is reported
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_closed <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (close_valid && close_slot == slot_t'(s)) begin
+          slot_closed[s] <= 1'b1;
+        end else if (alloc && free_slot == slot_t'(s)) begin
+          slot_closed[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_flag_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_write |->
+      flag_slot < slot_t'(NUM_SLOTS) && !slot_closed[flag_slot] &&
+      !(close_valid && close_slot == flag_slot));
+
+  // the close of a block is reported six or more cycles after its last flag write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recent_write <= '0;
+    end else begin
+      recent_write <= {recent_write[MARGIN-3:0], flag_write};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    recent_slot[0] <= flag_slot;
+    for (int k = 1; k < MARGIN - 1; k++) begin
+      recent_slot[k] <= recent_slot[k-1];
+    end
+  end
+
+  for (genvar k = 0; k < MARGIN - 1; k++) begin : g_close_margin
+    a_close_margin :
+    assert property (@(posedge clk) disable iff (!rst_n) close_valid |->
+        !(recent_write[k] && recent_slot[k] == close_slot));
+  end
+
   // a beat never closes blocks both before and after itself
   a_close_order :
   assert property (@(posedge clk) disable iff (!rst_n) !(pre_close != 2'b00 && post_close));
@@ -133,5 +183,8 @@ bind sam_ing sam_ing_checker u_checker (
     .rd_discard(stat.rd_discard),
     .rd_idle(stat.rd_idle),
     .rst_wr_ready(rst_wr.req_ready),
-    .rst_write(report && ev3.store)
+    .rst_write(report && ev3.store),
+    .free_slot(slot.free_slot),
+    .flag_write(flag_write),
+    .flag_slot(ev1.slot)
 );
