@@ -43,6 +43,13 @@ module sam_csyn
   csyn_vec_t rdata           [NUM_BANKS];
   col_map_t  col_nz          [NUM_BANKS];
 
+  logic      flag_write;
+  col_t      flag_col;
+  row_map_t  flag_data;
+  logic      flag_read;
+  row_map_t  flag_rdata      [NUM_BANKS];
+  col_map_t  col_flagged     [NUM_BANKS];
+
   // syndrome pass
   sam_csyn_pass u_pass (
       .clk(clk),
@@ -57,16 +64,21 @@ module sam_csyn
       .buf_port(buf_port),
       .stage(stage),
       .rst_wr(rst_wr),
+      .rflag(rflag),
       .clear_valid(pass_clear),
       .clear_bank(pass_clear_bank),
       .write_valid(pass_write),
       .write_bank(pass_bank),
       .write_col(pass_col),
       .write_data(pass_data),
+      .flag_write_valid(flag_write),
+      .flag_write_col(flag_col),
+      .flag_write_data(flag_data),
       .done(pass.done),
       .done_bank(pass.done_bank),
       .done_redo(pass.done_redo),
-      .done_replaced(pass.done_replaced)
+      .done_replaced(pass.done_replaced),
+      .done_flagged(pass.done_flagged)
   );
 
   // row-correction updates
@@ -112,14 +124,19 @@ module sam_csyn
       .hazard(update_hazard),
       .read_valid(job_read),
       .rdata(rdata),
+      .col_flagged(col_flagged),
+      .flag_read_valid(flag_read),
+      .flag_rdata(flag_rdata),
       .job_valid(job.valid),
       .job_ready(job.ready),
       .job_col(job.col),
-      .job_syn(job.syn)
+      .job_syn(job.syn),
+      .job_flags(job.flags)
   );
 
-  // pass writes first, then updates, then job reads
-  assign job_macro_free = !(pass_write && pass_bank == ctx.bank) &&
+  // pass writes first, then updates, then job reads, which take both macros of the bank
+  assign job_macro_free = !(flag_write && pass_bank == ctx.bank) &&
+      !(pass_write && pass_bank == ctx.bank) &&
       !(update_op && update_bank == ctx.bank);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
@@ -206,19 +223,37 @@ module sam_csyn
                            ctx.erase_row, ctx.erase_map, ctx.missing_map, ctx.four_track,
                            ctx.flags_en, ctx.flag_limit, verdict.dropped};
 
-  // byte flags, not yet built
-  assign job.flags = '0;
-  assign pass.done_flagged = '0;
-  assign rflag.rd_valid = 1'b0;
-  assign rflag.rd_slot = '0;
-  assign rflag.rd_row = '0;
-  assign rflag.wr_valid = 1'b0;
-  assign rflag.wr_slot = '0;
-  assign rflag.wr_row = '0;
-  assign rflag.wr_flags = '0;
+  // Column flag store, written only by the pass and read only by jobs. A job reads it only for
+  // a column whose map has a flag, so a bank that no pass has filled since reset reads as clear.
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_flag_bank
+    logic write_sel;
+    logic read_sel;
+    col_map_t write_mask;
 
-  logic unused_flags;
-  assign unused_flags = ^{rflag.rd_ready, rflag.rsp_valid, rflag.rsp_flags, rflag.wr_ready,
-                          rflag.wr_busy, stage.rsp_flags};
+    assign write_sel = flag_write && pass_bank == bank_t'(bank);
+    assign read_sel  = flag_read && ctx.bank == bank_t'(bank);
+
+    sam_ram_sp #(
+        .DEPTH(NUM_ROWS),
+        .WIDTH($bits(row_map_t))
+    ) u_ram (
+        .clk(clk),
+        .ce(write_sel || read_sel),
+        .we(write_sel),
+        .addr(write_sel ? flag_col : req.col),
+        .wdata(flag_data),
+        .rdata(flag_rdata[bank])
+    );
+
+    assign write_mask = (write_sel && flag_data != '0) ? col_map_t'(1) << flag_col : '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || (pass_clear && pass_clear_bank == bank_t'(bank))) begin
+        col_flagged[bank] <= '0;
+      end else begin
+        col_flagged[bank] <= col_flagged[bank] | write_mask;
+      end
+    end
+  end
 
 endmodule

@@ -14,6 +14,11 @@ module sam_csyn_copy
     output slice_t             write_slice,
     output row_t               write_row,
     output word_t              write_data,
+    output logic               flag_valid,
+    input  logic               flag_ready,
+    output row_t               flag_row,
+    output row_flags_t         flag_data,
+    input  logic               flag_busy,
     output logic               done,
     output row_map_t           replaced
 );
@@ -64,6 +69,9 @@ module sam_csyn_copy
 
   logic       [STAGE_RD_LAT-1:0] flight_valid;
   place_t                        flight_place [STAGE_RD_LAT];
+  logic                          flight_first;
+  logic                          flag_credit;
+  logic                          flag_pending;
   logic       [        FIFO_W:0] flight_count;
 
   item_t                         fifo         [  FIFO_DEPTH];
@@ -141,12 +149,14 @@ module sam_csyn_copy
   end
 
   // Eleven reads per queued row. Reads go out only while the words in flight and queued fit
-  // the word queue, so a stalled buffer port never loses a response.
+  // the word queue, so a stalled buffer port never loses a response. A row's first read also
+  // waits until the flag vector of the previous row has left.
   assign current = queue[queue_head];
   assign flight_count = (FIFO_W + 1)'($countones(flight_valid));
   assign credit_ok = fifo_count + flight_count < (FIFO_W + 1)'(FIFO_DEPTH);
 
-  assign stage.rd_valid = rst_n && queue_count != '0 && credit_ok;
+  assign stage.rd_valid = rst_n && queue_count != '0 && credit_ok &&
+      (read_slice != '0 || flag_credit);
   assign stage.rd_index = current.index;
   assign stage.rd_slice = read_slice;
   assign read_fire = stage.rd_valid && stage.rd_ready;
@@ -215,13 +225,42 @@ module sam_csyn_copy
   assign write_row   = fifo[fifo_head].place.row;
   assign write_data  = fifo[fifo_head].data;
 
-  // done once every word has been written
+  // hold each row's flag vector until the row flag table takes it
+  always_comb begin
+    flight_first = 1'b0;
+    for (int i = 0; i < STAGE_RD_LAT; i++) begin
+      flight_first |= flight_valid[i] && flight_place[i].slice == '0;
+    end
+  end
+
+  assign flag_credit = !flag_pending && !flight_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      flag_pending <= 1'b0;
+    end else if (push && flight_place[STAGE_RD_LAT-1].slice == '0) begin
+      flag_pending <= 1'b1;
+    end else if (flag_valid && flag_ready) begin
+      flag_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && flight_place[STAGE_RD_LAT-1].slice == '0) begin
+      flag_row  <= flight_place[STAGE_RD_LAT-1].row;
+      flag_data <= stage.rsp_flags;
+    end
+  end
+
+  assign flag_valid = rst_n && flag_pending && !flag_busy;
+
+  // done once every word and flag vector has been written
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done <= 1'b0;
     end else begin
       done <= active && !done && !scan_going && !look_valid && queue_count == '0 &&
-          flight_valid == '0 && fifo_count == '0 && !push;
+          flight_valid == '0 && fifo_count == '0 && !push && !flag_pending;
     end
   end
 

@@ -20,7 +20,12 @@ module sam_csyn_copy_checker
     input logic                          done,
     input logic                          qualify,
     input logic                          queue_pop,
-    input logic       [             2:0] queue_count
+    input logic       [             2:0] queue_count,
+    input logic                          flag_capture,
+    input logic                          flag_pending,
+    input logic                          flag_valid,
+    input logic                          flag_ready,
+    input row_t                          flag_row
 );
 
   localparam int FIFO_DEPTH = 4;
@@ -51,10 +56,23 @@ module sam_csyn_copy_checker
   a_keep_exact :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !exact[write_row]);
 
+  // a row's flag vector never overwrites one that the table has not taken
+  a_flag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_capture |-> !flag_pending);
+
+  a_flag_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_valid && !flag_ready |=>
+      flag_pending && $stable(
+      flag_row
+  ));
+
+  a_flag_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_valid |-> !exact[flag_row]);
+
   // the copy ends with nothing in flight
   a_done_empty :
   assert property (@(posedge clk) disable iff (!rst_n) done |->
-      fifo_count == '0 && flight_valid == '0 && queue_count == '0);
+      fifo_count == '0 && flight_valid == '0 && queue_count == '0 && !flag_pending);
 
 endmodule
 
@@ -76,5 +94,10 @@ bind sam_csyn_copy sam_csyn_copy_checker u_checker (
     .done(done),
     .qualify(qualify),
     .queue_pop(queue_pop),
-    .queue_count(queue_count)
+    .queue_count(queue_count),
+    .flag_capture(push && flight_place[STAGE_RD_LAT-1].slice == '0),
+    .flag_pending(flag_pending),
+    .flag_valid(flag_valid),
+    .flag_ready(flag_ready),
+    .flag_row(flag_row)
 );

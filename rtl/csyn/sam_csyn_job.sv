@@ -11,15 +11,19 @@ module sam_csyn_job
     output logic      req_ready,
     input  col_t      req_col,
     input  bank_t     bank,
-    input  col_map_t  col_nz    [NUM_BANKS],
+    input  col_map_t  col_nz         [NUM_BANKS],
     input  logic      macro_free,
     input  logic      hazard,
     output logic      read_valid,
-    input  csyn_vec_t rdata     [NUM_BANKS],
+    input  csyn_vec_t rdata          [NUM_BANKS],
+    input  col_map_t  col_flagged    [NUM_BANKS],
+    output logic      flag_read_valid,
+    input  row_map_t  flag_rdata     [NUM_BANKS],
     output logic      job_valid,
     input  logic      job_ready,
     output col_t      job_col,
-    output csyn_vec_t job_syn
+    output csyn_vec_t job_syn,
+    output row_map_t  job_flags
 );
 
   localparam int PTR_W = $clog2(DEPTH);
@@ -27,6 +31,7 @@ module sam_csyn_job
   typedef struct packed {
     col_t      col;
     csyn_vec_t syn;
+    row_map_t  flags;
   } entry_t;
 
   localparam int COL_CODES = 2 ** $bits(col_t);
@@ -38,6 +43,8 @@ module sam_csyn_job
   col_t                   fetch_col;
   bank_t                  fetch_bank;
   logic                   fetch_nonzero;
+  logic   [COL_CODES-1:0] flagged;
+  logic                   fetch_flagged;
 
   entry_t                 fifo          [DEPTH];
   logic   [    PTR_W-1:0] write_ptr;
@@ -54,9 +61,11 @@ module sam_csyn_job
       (count + (PTR_W + 1)'(fetch_valid)) < (PTR_W + 1)'(DEPTH);
   assign request_fire = req_valid && req_ready;
 
-  // read the macro only for a nonzero column
+  // read the syndromes only for a nonzero column and the flag map only for a flagged one
   assign nonzero = flags[req_col];
   assign read_valid = request_fire && nonzero;
+  assign flagged = COL_CODES'(col_flagged[bank]);
+  assign flag_read_valid = request_fire && flagged[req_col];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -71,6 +80,7 @@ module sam_csyn_job
       fetch_col <= req_col;
       fetch_bank <= bank;
       fetch_nonzero <= nonzero;
+      fetch_flagged <= flagged[req_col];
     end
   end
 
@@ -96,12 +106,17 @@ module sam_csyn_job
 
   always_ff @(posedge clk) begin
     if (push) begin
-      fifo[write_ptr] <= '{col: fetch_col, syn: fetch_nonzero ? rdata[fetch_bank] : '0};
+      fifo[write_ptr] <= '{
+          col: fetch_col,
+          syn: fetch_nonzero ? rdata[fetch_bank] : '0,
+          flags: fetch_flagged ? flag_rdata[fetch_bank] : '0
+      };
     end
   end
 
   assign job_valid = rst_n && count != '0;
   assign job_col   = fifo[read_ptr].col;
   assign job_syn   = fifo[read_ptr].syn;
+  assign job_flags = fifo[read_ptr].flags;
 
 endmodule

@@ -9,8 +9,13 @@ module sam_csyn_job_checker
     input logic                   rst_n,
     input logic                   push,
     input logic                   pop,
-    input logic [$clog2(DEPTH):0] count
+    input logic [$clog2(DEPTH):0] count,
+    input logic                   request_fire
 );
+
+  // every request taken gives exactly one entry, a cycle later
+  a_entry_per_request :
+  assert property (@(posedge clk) disable iff (!rst_n) push == $past(request_fire));
 
   // the FIFO never overflows or underflows
   a_no_overflow :
@@ -26,9 +31,10 @@ endmodule
 bind sam_csyn_job sam_csyn_job_checker #(
     .DEPTH(DEPTH)
 ) u_checker (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
-    .push (push),
-    .pop  (pop),
-    .count(count)
+    .push(push),
+    .pop(pop),
+    .count(count),
+    .request_fire(request_fire)
 );

@@ -15,16 +15,21 @@ module sam_csyn_pass
            sam_bufport_if.client buf_port,
            sam_stage_if.client   stage,
            sam_rstwr_if.client   rst_wr,
+           sam_rflag_if.client   rflag,
     output logic                 clear_valid,
     output bank_t                clear_bank,
     output logic                 write_valid,
     output bank_t                write_bank,
     output col_t                 write_col,
     output csyn_vec_t            write_data,
+    output logic                 flag_write_valid,
+    output col_t                 flag_write_col,
+    output row_map_t             flag_write_data,
     output logic                 done,
     output bank_t                done_bank,
     output logic                 done_redo,
-    output row_map_t             done_replaced
+    output row_map_t             done_replaced,
+    output flag_count_t          done_flagged
 );
 
   localparam slice_t LAST_SLICE = slice_t'(NUM_SLICES - 1);
@@ -43,45 +48,52 @@ module sam_csyn_pass
     PHASE_READ
   } phase_e;
 
-  phase_e                     phase;
-  logic                       busy;
-  logic                       start_fire;
-  logic                       copy_start;
-  logic                       copy_write;
-  slice_t                     copy_slice;
-  row_t                       copy_row;
-  word_t                      copy_data;
-  logic                       copy_done;
-  row_map_t                   copy_replaced;
-  logic                       copy_empty;
-  logic                       read_start;
-  row_map_t                   read_missing;
-  logic                       rows_done;
-  logic                       columns_end;
-  logic                       columns_done;
-  logic                       finish;
-  slot_t                      slot;
-  row_map_t                   missing;
-  slice_t                     issue_slice;
-  row_t                       issue_row;
-  logic                       issue_done;
-  logic                       issue_missing;
-  row_t                       next_row;
-  logic                       request_fire;
+  phase_e                       phase;
+  logic                         busy;
+  logic                         start_fire;
+  logic                         copy_start;
+  logic                         copy_write;
+  slice_t                       copy_slice;
+  row_t                         copy_row;
+  word_t                        copy_data;
+  logic                         copy_done;
+  row_map_t                     copy_replaced;
+  logic                         copy_empty;
+  logic                         read_start;
+  row_map_t                     read_missing;
+  logic                         rows_done;
+  logic                         columns_end;
+  logic                         columns_done;
+  logic                         finish;
+  slot_t                        slot;
+  row_map_t                     missing;
+  slice_t                       issue_slice;
+  row_t                         issue_row;
+  logic                         issue_done;
+  logic                         issue_missing;
+  row_t                         next_row;
+  logic                         request_fire;
 
-  logic      [BUF_RD_LAT-1:0] tag_valid;
-  tag_t                       tag           [BUF_RD_LAT];
-  logic                       arrival_valid;
-  tag_t                       arrival;
-  word_t                      word;
-  logic                       slice_end;
-  csyn_vec_t                  next          [SLICE_COLS];
+  logic        [BUF_RD_LAT-1:0] tag_valid;
+  tag_t                         tag           [BUF_RD_LAT];
+  logic                         arrival_valid;
+  tag_t                         arrival;
+  word_t                        word;
+  logic                         slice_end;
+  csyn_vec_t                    next          [SLICE_COLS];
 
-  csyn_vec_t                  shadow        [SLICE_COLS];
-  logic                       drain_active;
-  slice_t                     drain_slice;
-  lane_t                      drain_lane;
-  logic                       drain_last;
+  csyn_vec_t                    shadow        [SLICE_COLS];
+  logic                         drain_active;
+  slice_t                       drain_slice;
+  lane_t                        drain_lane;
+  logic                         drain_last;
+
+  slot_t                        slot_entry;
+  logic                         slot_busy;
+  logic                         flags_end;
+  logic                         flags_written;
+  flag_count_t                  flag_count;
+  flag_count_t                  slot_flagged  [ NUM_SLOTS];
 
   // start one pass at a time
   assign busy = phase != PHASE_IDLE;
@@ -107,6 +119,11 @@ module sam_csyn_pass
       .write_slice(copy_slice),
       .write_row(copy_row),
       .write_data(copy_data),
+      .flag_valid(rflag.wr_valid),
+      .flag_ready(rflag.wr_ready),
+      .flag_row(rflag.wr_row),
+      .flag_data(rflag.wr_flags),
+      .flag_busy(slot_busy),
       .done(copy_done),
       .replaced(copy_replaced)
   );
@@ -145,6 +162,7 @@ module sam_csyn_pass
   end
 
   assign buf_port.req_slot = slot;
+  assign rflag.wr_slot = slot;
   assign request_fire = buf_port.req_valid && buf_port.req_ready && phase == PHASE_READ;
   assign next_row = issue_row + 1'b1;
 
@@ -255,10 +273,57 @@ module sam_csyn_pass
       .done(rows_done)
   );
 
-  // done once the columns are written and, in a re-pass, every row syndrome is taken
+  // column flag maps beside the syndromes
+  sam_csyn_flagmap u_flagmap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(read_start),
+      .start_missing(read_missing[0]),
+      .missing(missing),
+      .rd_valid(rflag.rd_valid),
+      .rd_ready(rflag.rd_ready),
+      .rd_row(rflag.rd_row),
+      .rsp_valid(rflag.rsp_valid),
+      .rsp_flags(rflag.rsp_flags),
+      .busy(slot_busy),
+      .write_valid(flag_write_valid),
+      .write_col(flag_write_col),
+      .write_data(flag_write_data),
+      .last_write(flags_end),
+      .written(flags_written),
+      .count(flag_count)
+  );
+
+  assign rflag.rd_slot = slot;
+
+  // A slot number past the sixth never reaches the pass, so clamp it before it indexes a slot
+  // table. The start slot assertion shows that the clamp never acts.
+  assign slot_entry = (slot < slot_t'(NUM_SLOTS)) ? slot : slot_t'(0);
+  assign slot_busy = rflag.wr_busy[slot_entry];
+
+  // done once the columns and their flag maps are written and, in a re-pass, every row
+  // syndrome is taken
   assign columns_end = drain_active && drain_last && drain_slice == LAST_SLICE;
   assign finish = (copy_done && copy_empty) || (phase == PHASE_READ && !done &&
-      (columns_end || columns_done) && (!done_redo || rows_done));
+      (columns_end || columns_done) && (flags_end || flags_written) && (!done_redo || rows_done));
+
+  // A re-pass that replaced no row rebuilt nothing, so it reports the count of the slot's last
+  // pass that did.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_flagged <= '0;
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        slot_flagged[i] <= '0;
+      end
+    end else if (finish) begin
+      if (copy_done && copy_empty) begin
+        done_flagged <= slot_flagged[slot_entry];
+      end else begin
+        done_flagged             <= flag_count;
+        slot_flagged[slot_entry] <= flag_count;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start_fire) begin

@@ -15,6 +15,7 @@
 ../../../rtl/csyn/sam_csyn_horner.sv
 ../../../rtl/csyn/sam_csyn_copy.sv
 ../../../rtl/csyn/sam_csyn_rowsyn.sv
+../../../rtl/csyn/sam_csyn_flagmap.sv
 ../../../rtl/csyn/sam_csyn_pass.sv
 ../../../rtl/csyn/sam_csyn_upd.sv
 ../../../rtl/csyn/sam_csyn_job.sv
@@ -22,6 +23,7 @@
 ../../../rtl/csyn/sam_csyn_checker.sv
 ../../../rtl/csyn/sam_csyn_pass_checker.sv
 ../../../rtl/csyn/sam_csyn_copy_checker.sv
+../../../rtl/csyn/sam_csyn_flagmap_checker.sv
 ../../../rtl/csyn/sam_csyn_rowsyn_checker.sv
 ../../../rtl/csyn/sam_csyn_upd_checker.sv
 ../../../rtl/csyn/sam_csyn_job_checker.sv

@@ -20,6 +20,7 @@ module tb;
   typedef struct {
     col_t      col;
     csyn_vec_t syn;
+    row_map_t  flags;
   } job_expect_t;
 
   typedef struct {
@@ -35,9 +36,15 @@ module tb;
   } copy_t;
 
   typedef struct {
-    int    drive_at;
-    word_t data;
+    int         drive_at;
+    word_t      data;
+    row_flags_t flags;
   } stage_response_t;
+
+  typedef struct {
+    int         drive_at;
+    row_flags_t flags;
+  } flag_response_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -53,6 +60,7 @@ module tb;
   sam_corr_if row_corr ();
   sam_stage_if stage ();
   sam_rstwr_if rst_wr ();
+  sam_rflag_if rflag ();
 
   sam_csyn dut (
       .clk(clk),
@@ -65,7 +73,8 @@ module tb;
       .verdict(verdict.sink),
       .row_corr(row_corr.sink),
       .stage(stage.client),
-      .rst_wr(rst_wr.client)
+      .rst_wr(rst_wr.client),
+      .rflag(rflag.client)
   );
 
   // behavioural buffer and the block content behind each syndrome bank
@@ -108,6 +117,68 @@ module tb;
       end
     end
     block_ready = 1'b1;
+  endtask
+
+  // Row flag table stand-in. The kept copies are what each row's flags should be; the table is
+  // what a read returns, stale or arbitrary for missing rows and for rows ingest still writes.
+  row_flags_t flag_kept[NUM_SLOTS][NUM_ROWS];
+  row_flags_t flag_table[NUM_SLOTS][NUM_ROWS];
+  row_flags_t stage_flags[STAGE_ROWS];
+  flag_response_t flag_responses[$];
+  logic [NUM_SLOTS-1:0] busy_model = '0;
+  int flag_ready_rate = 100;
+  int flag_write_rate = 100;
+  int flag_reads = 0;
+  int flag_read_stalls = 0;
+  int flag_writes = 0;
+  int flag_write_stalls = 0;
+  int pass_flag_reads = 0;
+  int flagged_columns = 0;
+  logic ingest_writing = 1'b0;
+
+  // flag maps behind each bank and the last count of each slot
+  row_map_t held_flags[NUM_BANKS][NUM_COLS];
+  flag_count_t slot_count[NUM_SLOTS];
+  flag_count_t count_expect;
+  row_map_t pass_flags[NUM_COLS];
+  row_flags_t replaced_flags[NUM_ROWS];
+  row_map_t flag_written;
+  row_map_t flag_read_rows;
+
+  assign rflag.wr_busy = busy_model;
+
+  // flags of a row: mostly none, some sparse, a few dense or full
+  function automatic row_flags_t random_flags();
+    row_flags_t flags = '0;
+    int kind = $urandom_range(99);
+    if (kind < 60) return flags;
+    if (kind < 90) begin
+      for (int i = $urandom_range(8, 1); i > 0; i--) flags[$urandom_range(NUM_COLS-1)] = 1'b1;
+      return flags;
+    end
+    if (kind < 98) return row_flags_t'(random_bits(NUM_COLS));
+    return '1;
+  endfunction
+
+  // a new block's flags in a slot, with the table written
+  task automatic fill_flags(input int slot);
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      flag_kept[slot][row]  = random_flags();
+      flag_table[slot][row] = flag_kept[slot][row];
+    end
+  endtask
+
+  // the maps and count of the content a pass rebuilds
+  task automatic build_pass_flags();
+    count_expect = '0;
+    for (int col = 0; col < NUM_COLS; col++) pass_flags[col] = '0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      if (!pass_missing[row]) begin
+        count_expect += flag_count_t'($countones(flag_kept[pass_slot][row]));
+        for (int col = 0; col < NUM_COLS; col++)
+        pass_flags[col][row] = flag_kept[pass_slot][row][col];
+      end
+    end
   endtask
 
   response_t responses[$];
@@ -188,10 +259,15 @@ module tb;
     if (!rst_n) begin
       check(
           !pass.start_ready && !req.ready && !row_corr.ready && !buf_port.req_valid && !job.valid &&
-            !stage.rd_valid && !rst_wr.req_valid,
+            !stage.rd_valid && !rst_wr.req_valid && !rflag.rd_valid && !rflag.wr_valid,
           "a port is active during reset");
       stage_responses.delete();
+      flag_responses.delete();
       responses.delete();
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int col = 0; col < NUM_COLS; col++) held_flags[bank][col] = '0;
+      end
+      for (int slot = 0; slot < NUM_SLOTS; slot++) slot_count[slot] = '0;
       job_expect.delete();
       pass_running = 1'b0;
       // the flags clear, so every held syndrome reads as zero
@@ -270,16 +346,69 @@ module tb;
             for (int col = 0; col < NUM_COLS; col++)
             held[pass_bank][row][col] = pass_block[row][col];
           end
+          build_pass_flags();
+          for (int col = 0; col < NUM_COLS; col++) held_flags[pass_bank][col] = pass_flags[col];
+          slot_count[pass_slot] = count_expect;
+          check_value(pass_flag_reads, NUM_SLICES * (NUM_ROWS - $countones(pass_missing)),
+                      "flag reads of the pass");
+        end else begin
+          count_expect = slot_count[pass_slot];
         end
+        check_value(pass.done_flagged, count_expect, "flagged bytes");
+        check(flag_written == (pass_redo ? replaced_expect : '0), $sformatf(
+              "%0d flag vectors written for %0d replaced rows",
+              $countones(
+                  flag_written
+              ),
+              $countones(
+                  replaced_expect
+              )
+              ));
         pass_running = 1'b0;
         pass_done_count++;
+      end
+
+      // flag reads of the pass's slot, only of rows it keeps and never while ingest writes
+      if (rflag.rd_valid) begin
+        check(pass_running && rflag.rd_slot == pass_slot, "flag read outside the pass's slot");
+        check(!busy_model[rflag.rd_slot], "flag read while the slot's table is being written");
+        check(!pass_missing[rflag.rd_row], $sformatf("flag read of missing row %0d", rflag.rd_row));
+        if (rflag.rd_ready) begin
+          flag_responses.push_back('{cycle + 1, flag_table[rflag.rd_slot][rflag.rd_row]});
+          flag_read_rows[rflag.rd_row] = 1'b1;
+          pass_flag_reads++;
+          flag_reads++;
+        end else begin
+          flag_read_stalls++;
+        end
+      end
+
+      // flag writes of a re-pass, each replaced row once with its staged flags, before its reads
+      if (rflag.wr_valid) begin
+        check(pass_running && pass_redo && rflag.wr_slot == pass_slot,
+              "flag write outside a re-pass of the slot");
+        check(!busy_model[rflag.wr_slot], "flag write while the slot's table is being written");
+        if (rflag.wr_ready) begin
+          automatic int row = int'(rflag.wr_row);
+          check(replaced_expect[row], $sformatf("flag write of row %0d, not replaced", row));
+          check(!flag_written[row], $sformatf("row %0d flags written twice", row));
+          check(!flag_read_rows[row], $sformatf("row %0d flags written after a read", row));
+          check(rflag.wr_flags == replaced_flags[row], $sformatf("row %0d flags written wrong", row
+                ));
+          flag_written[row] = 1'b1;
+          flag_table[rflag.wr_slot][row] = rflag.wr_flags;
+          flag_writes++;
+        end else begin
+          flag_write_stalls++;
+        end
       end
 
       // staging reads answer two cycles after they are taken
       if (stage.rd_valid) begin
         check(pass_running && pass_redo, "staging read outside a re-pass");
         if (stage.rd_ready) begin
-          stage_responses.push_back('{cycle + 1, stage_mem[stage.rd_index][stage.rd_slice]});
+          stage_responses.push_back('{cycle + 1, stage_mem[stage.rd_index][stage.rd_slice],
+                                    stage_flags[stage.rd_index]});
           stage_reads++;
         end else begin
           stage_stalls++;
@@ -333,11 +462,15 @@ module tb;
           check(job.col == expected.col, "column job out of order");
           check(job.syn == expected.syn, $sformatf(
                 "column %0d syndromes %h, expected %h", job.col, job.syn, expected.syn));
+          check(job.flags == expected.flags, $sformatf(
+                "column %0d flag map %h, expected %h", job.col, job.flags, expected.flags));
+          if (expected.flags != '0) flagged_columns++;
           jobs_checked++;
         end
       end
       if (req_fire) begin
-        job_expect.push_back('{req.col, column_syndromes(ctx.bank, req.col)});
+        job_expect.push_back('{req.col, column_syndromes(ctx.bank, req.col),
+                             held_flags[ctx.bank][req.col]});
       end
 
       // a clear applies before an update taken in the same cycle
@@ -360,6 +493,9 @@ module tb;
         block_ready = 1'b0;
         backs_seen = '0;
         replaced_expect = '0;
+        flag_written = '0;
+        flag_read_rows = '0;
+        pass_flag_reads = 0;
         copy_expect.delete();
         // staged rows of the slot, in entry order, where the stored row was not exact
         if (pass_redo) begin
@@ -367,6 +503,8 @@ module tb;
             if (stage.tag_valid[e] && stage.tag_slot[e] == pass_slot &&
                 !pass.start_exact[stage.tag_row[e]]) begin
               replaced_expect[stage.tag_row[e]] = 1'b1;
+              replaced_flags[stage.tag_row[e]] = stage_flags[e];
+              flag_kept[pass_slot][stage.tag_row[e]] = stage_flags[e];
               for (int k = 0; k < NUM_SLICES; k++) begin
                 copy_expect.push_back('{slice_t'(k), stage.tag_row[e], stage_mem[e][k]});
               end
@@ -391,12 +529,27 @@ module tb;
     stage.rd_ready <= rst_n && ($urandom_range(99) < stage_ready_rate);
     rst_wr.req_ready <= rst_n && ($urandom_range(99) < back_ready_rate);
     if (stage_responses.size() != 0 && stage_responses[0].drive_at == cycle) begin
+      automatic stage_response_t response = stage_responses.pop_front();
       stage.rsp_valid <= 1'b1;
-      stage.rsp_data  <= stage_responses.pop_front().data;
+      stage.rsp_data  <= response.data;
+      stage.rsp_flags <= response.flags;
     end else begin
       stage.rsp_valid <= 1'b0;
       stage.rsp_data  <= 'x;
+      stage.rsp_flags <= 'x;
     end
+
+    // Flag reads answer two cycles after they are taken. Ready drops at random beyond what
+    // ingest does, and in the cycle in which ingest writes the table.
+    if (flag_responses.size() != 0 && flag_responses[0].drive_at == cycle) begin
+      rflag.rsp_valid <= 1'b1;
+      rflag.rsp_flags <= flag_responses.pop_front().flags;
+    end else begin
+      rflag.rsp_valid <= 1'b0;
+      rflag.rsp_flags <= 'x;
+    end
+    rflag.rd_ready <= rst_n && !ingest_writing && ($urandom_range(99) < flag_ready_rate);
+    rflag.wr_ready <= rst_n && !ingest_writing && ($urandom_range(99) < flag_write_rate);
 
     // reset, with a request on each input in the first cycle after it
     first_cycle <= 1'b0;
@@ -495,6 +648,7 @@ module tb;
 
   // random block in a slot, with rows of zeros and all-zero columns mixed in
   task automatic fill_slot(input int slot, input int sparse);
+    fill_flags(slot);
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       for (int row = 0; row < NUM_ROWS; row++) begin
         word_t word = random_word();
@@ -517,6 +671,10 @@ module tb;
 
   task automatic run_pass(input int slot, input int bank, input row_map_t missing,
                           input bit redo = 1'b0, input row_map_t exact = '0);
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      if (missing[row])
+        flag_table[slot][row] = random_flags() | (row_flags_t'(1) << (row % NUM_COLS));
+    end
     pass.start_valid <= 1'b1;
     pass.start_slot <= slot_t'(slot);
     pass.start_bank <= bank_t'(bank);
@@ -548,6 +706,8 @@ module tb;
         stage.tag_slot[e] = slot_t'((slot + 1 + $urandom_range(NUM_SLOTS - 2)) % NUM_SLOTS);
       end
       stage.tag_row[e] = row_t'(row);
+      stage_flags[e]   = random_flags();
+      if (i < own && i % 2 == 0) stage_flags[e][$urandom_range(NUM_COLS-1)] = 1'b1;
       for (int k = 0; k < NUM_SLICES; k++) begin
         stage_mem[e][k] = random_word();
         if (k == NUM_SLICES - 1) stage_mem[e][k][127:120] = 8'h00;
@@ -562,6 +722,20 @@ module tb;
       if (stage.tag_valid[e] && stage.tag_slot[e] == slot_t'(slot)) rows[stage.tag_row[e]] = 1'b1;
     end
     return rows;
+  endfunction
+
+  // replaced rows of the pass whose staged copy has flags
+  function automatic int flagged_replaced();
+    int rows = 0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      if (replaced_expect[row] && replaced_flags[row] != '0) rows++;
+    end
+    return rows;
+  endfunction
+
+  // flag reads of a slot in the running pass
+  function automatic int flag_reads_of(input int slot);
+    return (pass_slot == slot_t'(slot)) ? pass_flag_reads : 0;
   endfunction
 
   task automatic wait_pass();
@@ -642,7 +816,12 @@ module tb;
     end
     stage.rd_ready = 1'b0;
     stage.rsp_valid = 1'b0;
+    stage.rsp_flags = '0;
     rst_wr.req_ready = 1'b0;
+    rflag.rd_ready = 1'b0;
+    rflag.rsp_valid = 1'b0;
+    rflag.rsp_flags = '0;
+    rflag.wr_ready = 1'b0;
     req.valid = 1'b0;
     req.col = '0;
     job.ready = 1'b0;
@@ -675,16 +854,19 @@ module tb;
     missing[0] = 1'b1;
     run_pass(2, 0, missing);
     wait_pass();
-    $display("csyn: pass cycles %0d with the buffer always ready (target %0d plus tail)",
-             pass_cycles, BLOCK_WORDS);
+    $display(
+        "csyn: pass cycles %0d with the buffer and flag table always ready (target %0d plus tail)",
+        pass_cycles, BLOCK_WORDS);
+    $display("csyn: %0d flagged bytes, %0d flag reads", pass.done_flagged, flag_reads);
     check(pass_cycles <= BLOCK_WORDS + PASS_TAIL, $sformatf("pass took %0d cycles", pass_cycles));
     check_buffer_zeroed(2, missing);
     sweep_columns(0);
     report("full-rate pass");
 
     // back-pressure from the buffer and the solvers, extension row missing
-    buf_ready_rate = 60;
-    job_ready_rate = 50;
+    buf_ready_rate  = 60;
+    job_ready_rate  = 50;
+    flag_ready_rate = 60;
     fill_slot(5, 0);
     missing = random_missing(40);
     missing[EXT_ROW] = 1'b1;
@@ -692,6 +874,9 @@ module tb;
     wait_pass();
     check_buffer_zeroed(5, missing);
     sweep_columns(1);
+    $display("csyn: flag table held off %0d reads", flag_read_stalls);
+    check(flag_read_stalls > 0, "no back-pressure on the flag reads");
+    flag_ready_rate = 100;
     report("pass under back-pressure");
 
     // sparse block with many zero columns, no missing rows
@@ -785,6 +970,8 @@ module tb;
     stage_ready_rate = 50;
     back_ready_rate  = 30;
     buf_ready_rate   = 70;
+    flag_write_rate  = 40;
+    flag_ready_rate  = 80;
     fill_slot(3, 0);
     fill_stage(3, 14, 12);
     missing = random_missing(20) | (staged_rows(3) & random_missing(128));
@@ -801,6 +988,12 @@ module tb;
              back_stalls);
     check(stage_stalls > 0 && back_stalls > 0,
           "no back-pressure on the staging reads or write-backs");
+    $display("csyn: re-pass wrote %0d flag vectors, %0d of them flagged, %0d held off",
+             $countones(flag_written), flagged_replaced(), flag_write_stalls);
+    check(flagged_replaced() > 0 && flag_write_stalls > 0,
+          "no flagged replaced row or no back-pressure on the flag writes");
+    flag_write_rate = 100;
+    flag_ready_rate = 100;
     report("re-pass under back-pressure");
 
     // full-rate re-pass, timed
@@ -812,6 +1005,7 @@ module tb;
     run_pass(4, 0, random_missing(6), 1'b1, '0);
     wait_pass();
     sweep_columns(0);
+    check(flagged_replaced() > 0, "no flagged replaced row");
     $display("csyn: re-pass cycles %0d with 8 rows copied and every port ready", pass_cycles);
     check(pass_cycles <= BLOCK_WORDS + NUM_SLICES * 8 + STAGE_ROWS + 2 * PASS_TAIL, $sformatf(
           "re-pass took %0d cycles", pass_cycles));
@@ -825,6 +1019,8 @@ module tb;
     wait_pass();
     check(pass_cycles < STAGE_ROWS + PASS_TAIL, $sformatf(
           "empty re-pass took %0d cycles", pass_cycles));
+    $display("csyn: empty re-pass reported %0d flagged bytes, the slot's first pass %0d",
+             pass.done_flagged, slot_count[2]);
     check(pass.col_nz[1] == flags_snapshot, "empty re-pass changed the bank's flags");
     fill_stage(2, 0, 20);
     run_pass(2, 1, '0, 1'b1, '0);
@@ -839,6 +1035,49 @@ module tb;
     wait_pass();
     sweep_columns(1);
     report("normal pass after re-passes");
+
+    // Ingest still writes low rows of the slot's table as the pass is requested. Until the slot's
+    // busy bit falls the table holds the previous block's flags there, so an early read shows in
+    // the maps. The second round also starts on a missing row.
+    for (int round = 0; round < 2; round++) begin
+      automatic int slot = 1 + 3 * round;
+      automatic int bank = round;
+      automatic int hold = 3 + 6 * round;
+      fill_slot(slot, 0);
+      missing = random_missing(6);
+      missing[0] = round == 1;
+      for (int row = 0; row < 4; row++) begin
+        missing[row+1] = 1'b0;
+        flag_table[slot][row+1] = ~flag_kept[slot][row+1];
+      end
+      flag_kept[slot][2] = row_flags_t'(1) << 100;
+      busy_model[slot]   = 1'b1;
+      run_pass(slot, bank, missing);
+      wait_cycles(hold);
+      check(flag_reads_of(slot) == 0, "flag read before the slot's table was written");
+      ingest_writing <= 1'b1;
+      for (int row = 1; row < 5; row++) flag_table[slot][row] = flag_kept[slot][row];
+      @(posedge clk);
+      busy_model[slot] <= 1'b0;
+      ingest_writing   <= 1'b0;
+      wait_pass();
+      $display("csyn: pass with the table busy for %0d cycles took %0d cycles", hold + 1,
+               pass_cycles);
+      sweep_columns(bank);
+    end
+    report("flag table still written at the pass start");
+
+    // every row flagged in every column, the largest count
+    fill_slot(0, 0);
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      flag_kept[0][row]  = '1;
+      flag_table[0][row] = '1;
+    end
+    run_pass(0, 1, '0);
+    wait_pass();
+    check_value(pass.done_flagged, NUM_ROWS * NUM_COLS, "flagged bytes of a fully flagged block");
+    sweep_columns(1);
+    report("fully flagged block");
 
     // Flags follow their syndromes. Each round zeroes one column by a clear and two equal
     // updates, so that the next update of another column comes right after a zero write.
@@ -878,6 +1117,7 @@ module tb;
     stop_random();
     req_queue.delete();
     update_queue.delete();
+    for (int row = 0; row < NUM_ROWS; row++) flag_table[0][row] = flag_kept[0][row];
     pass.start_valid <= 1'b1;
     pass.start_slot <= slot_t'(0);
     pass.start_bank <= bank_t'(0);
@@ -911,6 +1151,9 @@ module tb;
              updates_accepted, clears_sent, jobs_checked);
     $display("csyn: %0d staging reads, %0d copy writes, %0d row write-backs", stage_reads,
              copies_done, backs_taken);
+    $display("csyn: %0d flag reads, %0d flag writes, %0d flagged column maps checked", flag_reads,
+             flag_writes, flagged_columns);
+    check(flagged_columns > 0, "no flagged column map reached a job");
     unit_finish();
   end
 

@@ -1,0 +1,200 @@
+// Column flag maps of the syndrome pass
+
+module sam_csyn_flagmap
+  import sam_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        start,
+    input  logic        start_missing,
+    input  row_map_t    missing,
+    output logic        rd_valid,
+    input  logic        rd_ready,
+    output row_t        rd_row,
+    input  logic        rsp_valid,
+    input  row_flags_t  rsp_flags,
+    input  logic        busy,
+    output logic        write_valid,
+    output col_t        write_col,
+    output row_map_t    write_data,
+    output logic        last_write,
+    output logic        written,
+    output flag_count_t count
+);
+
+  localparam slice_t LAST_SLICE = slice_t'(NUM_SLICES - 1);
+  localparam lane_t LAST_LANE = lane_t'(SLICE_COLS - 1);
+  localparam lane_t LAST_LANE_OF_BLOCK = lane_t'(LAST_BEAT_BYTES - 1);
+  localparam int PAD_COLS = NUM_SLICES * SLICE_COLS;
+
+  typedef struct packed {
+    logic   missing;
+    slice_t slice;
+    logic   last;
+  } tag_t;
+
+  typedef lane_map_t [NUM_SLICES-1:0] sliced_flags_t;
+
+  logic                                 going;
+  logic                                 issue_missing;
+  slice_t                               issue_slice;
+  row_t                                 next_row;
+  logic                                 step;
+
+  logic          [    RFLAG_RD_LAT-1:0] tag_valid;
+  tag_t                                 tag           [RFLAG_RD_LAT];
+  logic                                 arrival_valid;
+  tag_t                                 arrival;
+  sliced_flags_t                        padded;
+  lane_map_t                            lanes;
+  logic                                 slice_end;
+
+  row_map_t                             map           [  SLICE_COLS];
+  row_map_t                             shadow        [  SLICE_COLS];
+  logic                                 drain_active;
+  slice_t                               drain_slice;
+  lane_t                                drain_lane;
+  logic                                 drain_last;
+
+  logic                                 held_valid;
+  lane_map_t                            held_lanes;
+  logic          [$clog2(SLICE_COLS):0] held_ones;
+
+  // Step through the block slice by slice like the buffer reads. A missing row steps without a
+  // read, and no read of the slot goes out while ingest still has a flag write of it pending.
+  assign rd_valid = rst_n && going && !issue_missing && !busy;
+  assign step = going && (issue_missing || (rd_valid && rd_ready));
+  assign next_row = rd_row + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      going       <= 1'b0;
+      issue_slice <= '0;
+      rd_row      <= '0;
+    end else if (start) begin
+      going       <= 1'b1;
+      issue_slice <= '0;
+      rd_row      <= '0;
+    end else if (step) begin
+      rd_row <= next_row;
+      if (rd_row == row_t'(EXT_ROW)) begin
+        issue_slice <= issue_slice + 1'b1;
+        going       <= issue_slice != LAST_SLICE;
+      end
+    end
+  end
+
+  // look up the next row's missing bit a cycle ahead
+  always_ff @(posedge clk) begin
+    if (start) begin
+      issue_missing <= start_missing;
+    end else if (step) begin
+      issue_missing <= missing[next_row];
+    end
+  end
+
+  // track each step until its flags are due
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid <= '0;
+    end else begin
+      tag_valid <= {tag_valid[RFLAG_RD_LAT-2:0], step};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag[0] <= '{missing: issue_missing, slice: issue_slice, last: rd_row == row_t'(EXT_ROW)};
+    for (int i = 1; i < RFLAG_RD_LAT; i++) begin
+      tag[i] <= tag[i-1];
+    end
+  end
+
+  assign arrival_valid = tag_valid[RFLAG_RD_LAT-1];
+  assign arrival = tag[RFLAG_RD_LAT-1];
+  assign slice_end = arrival_valid && arrival.last;
+
+  // the slice's sixteen flags, none for a missing row or past the last column
+  assign padded = sliced_flags_t'({(PAD_COLS - NUM_COLS)'(0), rsp_flags});
+  assign lanes = arrival.missing ? '0 : padded[arrival.slice];
+
+  // rows arrive in order, so each map shifts its row in from the top
+  always_ff @(posedge clk) begin
+    if (arrival_valid) begin
+      for (int lane = 0; lane < SLICE_COLS; lane++) begin
+        map[lane] <= {lanes[lane], map[lane][NUM_ROWS-1:1]};
+      end
+    end
+  end
+
+  // hand a finished slice to the shadow and write it out while the next one runs
+  always_ff @(posedge clk) begin
+    if (slice_end) begin
+      for (int lane = 0; lane < SLICE_COLS; lane++) begin
+        shadow[lane] <= {lanes[lane], map[lane][NUM_ROWS-1:1]};
+      end
+    end else if (drain_active) begin
+      for (int lane = 0; lane < SLICE_COLS - 1; lane++) begin
+        shadow[lane] <= shadow[lane+1];
+      end
+    end
+  end
+
+  assign drain_last = drain_lane == ((drain_slice == LAST_SLICE) ? LAST_LANE_OF_BLOCK : LAST_LANE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_active <= 1'b0;
+      drain_slice  <= '0;
+      drain_lane   <= '0;
+    end else if (slice_end) begin
+      drain_active <= 1'b1;
+      drain_slice  <= arrival.slice;
+      drain_lane   <= '0;
+    end else if (drain_active) begin
+      drain_lane   <= drain_lane + 1'b1;
+      drain_active <= !drain_last;
+    end
+  end
+
+  assign write_valid = drain_active;
+  assign write_col   = col_t'({drain_slice, drain_lane});
+  assign write_data  = shadow[0];
+  assign last_write  = drain_active && drain_last && drain_slice == LAST_SLICE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      written <= 1'b0;
+    end else if (last_write) begin
+      written <= 1'b1;
+    end
+  end
+
+  // count the flagged bytes a cycle behind the maps
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      held_valid <= 1'b0;
+    end else begin
+      held_valid <= arrival_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrival_valid) begin
+      held_lanes <= lanes;
+    end
+  end
+
+  assign held_ones = ($clog2(SLICE_COLS) + 1)'($countones(held_lanes));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      count <= '0;
+    end else if (held_valid) begin
+      count <= count + flag_count_t'(held_ones);
+    end
+  end
+
+  logic unused_response;
+  assign unused_response = rsp_valid;
+
+endmodule

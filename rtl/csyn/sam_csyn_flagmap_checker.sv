@@ -1,0 +1,57 @@
+// Column flag map assertions
+
+module sam_csyn_flagmap_checker
+  import sam_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    rd_valid,
+    input logic                    rd_ready,
+    input logic                    busy,
+    input logic                    rsp_valid,
+    input logic                    arrival_valid,
+    input logic                    arrival_missing,
+    input logic                    slice_end,
+    input logic                    drain_active,
+    input logic                    drain_last,
+    input logic                    start,
+    input logic                    going,
+    input logic [RFLAG_RD_LAT-1:0] tag_valid
+);
+
+  // a response comes exactly for each read taken
+  a_response :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == (arrival_valid &&
+      !arrival_missing));
+
+  // no read goes out while ingest still writes the slot's table
+  a_busy_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !rd_valid);
+
+  // a slice never reaches the shadow before the previous one is written
+  a_shadow_free :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_end |-> !drain_active || drain_last);
+
+  // a pass starts with nothing in flight
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |->
+      !going && tag_valid == '0 && !drain_active);
+
+endmodule
+
+bind sam_csyn_flagmap sam_csyn_flagmap_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_valid(rd_valid),
+    .rd_ready(rd_ready),
+    .busy(busy),
+    .rsp_valid(rsp_valid),
+    .arrival_valid(arrival_valid),
+    .arrival_missing(arrival.missing),
+    .slice_end(slice_end),
+    .drain_active(drain_active),
+    .drain_last(drain_last),
+    .start(start),
+    .going(going),
+    .tag_valid(tag_valid)
+);
