@@ -25,7 +25,8 @@ module sam_csyn_flagmap
   localparam slice_t LAST_SLICE = slice_t'(NUM_SLICES - 1);
   localparam lane_t LAST_LANE = lane_t'(SLICE_COLS - 1);
   localparam lane_t LAST_LANE_OF_BLOCK = lane_t'(LAST_BEAT_BYTES - 1);
-  localparam int PAD_COLS = NUM_SLICES * SLICE_COLS;
+  localparam int SLICE_CODES = 2 ** $bits(slice_t);
+  localparam int PAD_COLS = SLICE_CODES * SLICE_COLS;
 
   typedef struct packed {
     logic   missing;
@@ -33,7 +34,7 @@ module sam_csyn_flagmap
     logic   last;
   } tag_t;
 
-  typedef lane_map_t [NUM_SLICES-1:0] sliced_flags_t;
+  typedef lane_map_t [SLICE_CODES-1:0] sliced_flags_t;
 
   logic                                 going;
   logic                                 issue_missing;
@@ -113,7 +114,8 @@ module sam_csyn_flagmap
   assign arrival = tag[RFLAG_RD_LAT-1];
   assign slice_end = arrival_valid && arrival.last;
 
-  // the slice's sixteen flags, none for a missing row or past the last column
+  // The slice's sixteen flags, none for a missing row or past the last column. The vector is
+  // padded to every slice code, so that no select can pass its end.
   assign padded = sliced_flags_t'({(PAD_COLS - NUM_COLS)'(0), rsp_flags});
   assign lanes = arrival.missing ? '0 : padded[arrival.slice];
 
