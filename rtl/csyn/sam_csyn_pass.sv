@@ -88,7 +88,7 @@ module sam_csyn_pass
   lane_t                        drain_lane;
   logic                         drain_last;
 
-  slot_t                        slot_entry;
+  flag_count_t                  slot_count;
   logic                         slot_busy;
   logic                         flags_end;
   logic                         flags_written;
@@ -296,10 +296,17 @@ module sam_csyn_pass
 
   assign rflag.rd_slot = slot;
 
-  // A slot number past the sixth never reaches the pass, so clamp it before it indexes a slot
-  // table. The start slot assertion shows that the clamp never acts.
-  assign slot_entry = (slot < slot_t'(NUM_SLOTS)) ? slot : slot_t'(0);
-  assign slot_busy = rflag.wr_busy[slot_entry];
+  // select the slot's busy bit and kept count by compare, so that no index passes the sixth slot
+  assign slot_busy = |(rflag.wr_busy & (NUM_SLOTS'(1) << slot));
+
+  always_comb begin
+    slot_count = '0;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      if (slot == slot_t'(i)) begin
+        slot_count = slot_flagged[i];
+      end
+    end
+  end
 
   // done once the columns and their flag maps are written and, in a re-pass, every row
   // syndrome is taken
@@ -317,10 +324,14 @@ module sam_csyn_pass
       end
     end else if (finish) begin
       if (copy_done && copy_empty) begin
-        done_flagged <= slot_flagged[slot_entry];
+        done_flagged <= slot_count;
       end else begin
-        done_flagged             <= flag_count;
-        slot_flagged[slot_entry] <= flag_count;
+        done_flagged <= flag_count;
+        for (int i = 0; i < NUM_SLOTS; i++) begin
+          if (slot == slot_t'(i)) begin
+            slot_flagged[i] <= flag_count;
+          end
+        end
       end
     end
   end
