@@ -58,8 +58,8 @@ Units
        corrections into read-modify-writes.
    * - sam_csyn
      - Column syndrome pass over a closed slot in 2,816 cycles, two syndrome
-       banks, column jobs to the solvers, and incremental updates from row
-       corrections.
+       banks with their column flag maps, column jobs to the solvers, and
+       incremental updates from row corrections.
    * - sam_kes
      - Two errors-and-erasures solvers, reformulated inversionless
        Berlekamp-Massey over S_0 to S_31.
@@ -123,6 +123,113 @@ The decoder never reads the buffer, so buffer writes may trail it. The pass
 boundary is kept on the syndromes: a column pass starts only when every row
 correction has reached the column syndromes, and a row pass only when every
 column verdict, and so every column correction, is in.
+
+Syndrome store
+--------------
+
+The syndrome store, sam_csyn, keeps two banks. Each bank holds the column
+syndromes in one macro and the column flag maps in another, both addressed by
+column, and a nonzero-column map and a flagged-column map in flops. A pass
+fills one bank while the decoder reads and updates the other.
+
+Syndrome pass
+~~~~~~~~~~~~~
+
+The pass reads the slot slice by slice, one word per cycle and the 256 rows of
+a slice in order, and writes zeros in place of missing rows. Sixteen Horner
+accumulators take the words. At the end of a slice their results move to a
+shadow, which writes the 16 columns of the slice (15 in the last slice) into
+the bank while the next slice runs. A pass of a full block with every port
+ready takes 2,834 cycles from start to done (``make test-unit-csyn``).
+
+Beside the buffer reads, the pass reads the flag vector of row r from the
+row flag table for every word (slice s, row r) and keeps the 16 bits of the
+slice. These reads have their own counters and tags, so a row flag table that
+holds a read back never holds the buffer back. For a missing row the pass
+issues no read and takes the row as unflagged, whatever the table holds for
+it. The 16 bits of each row are shifted into 16 column maps of 256 bits, and
+at the end of the slice the maps move to a second shadow, which writes them
+into the bank's flag macro in the same 16 cycles as the syndromes. With the
+buffer and the row flag table always ready, the two streams end in the same
+cycle, so the flags add no cycle to the pass. The pass is done once both
+shadows have written their last slice.
+
+A block can close on the last beat of its last row, when ingest has not yet
+written that row's flag vector. The pass therefore issues no flag read of its
+slot while ``wr_busy`` of the slot is high. It waits at the start, and the
+buffer reads go on meanwhile, so such a pass ends a few cycles late.
+
+.. list-table:: Row flag table port of the pass
+   :header-rows: 1
+
+   * - Signal
+     - Rule
+   * - ``rd_valid``, ``rd_slot``, ``rd_row``
+     - One read per word of a row that is not missing, slice-major. Low in
+       every cycle in which ``wr_busy`` of the slot is high
+   * - ``rsp_valid``, ``rsp_flags``
+     - Expected exactly 2 cycles (RFLAG_RD_LAT) after the read is taken
+   * - ``wr_valid``, ``wr_slot``, ``wr_row``, ``wr_flags``
+     - Re-pass only, one write per replaced row. Low while ``wr_busy`` of the
+       slot is high
+   * - ``wr_busy``
+     - Read every cycle. A request that is waiting is withdrawn if the bit
+       rises, which ingest never does once the block has closed
+
+Re-pass
+~~~~~~~
+
+A re-pass first copies the staged rows of the slot that replace their stored
+rows, eleven staging reads per row. The flag vector that comes with the first
+word of each row is held and written into the row flag table with the row.
+The next row's first read waits until the held vector has been taken, so a
+busy table slows the copy but loses nothing. The read phase starts only after
+every word and every vector of the copy has been written, so the first flag
+read follows the last flag write by at least two cycles. The replaced rows
+then leave the missing set, and the pass rebuilds the syndromes and the maps
+as a first pass does.
+
+A re-pass that replaces no row ends at once and leaves the bank, its maps and
+the row status table as they were.
+
+Flagged-byte count
+~~~~~~~~~~~~~~~~~~
+
+The pass counts the flag bits of the rows it reads, over all 175 columns, one
+slice of a row per cycle and one cycle behind the maps. Missing rows count
+nothing. The count fits 16 bits, since a block holds at most 44,800 flags.
+``done_flagged`` is valid with ``done`` and holds until the next ``done``.
+The store keeps the count of the last pass of each slot that rebuilt content,
+so you can take ``done_flagged`` at every ``done``:
+
+.. list-table:: Value of ``done_flagged``
+   :header-rows: 1
+
+   * - Pass
+     - Value
+   * - First pass
+     - Flag bits of the arrived rows
+   * - Re-pass that replaced rows
+     - Flag bits of the arrived rows of the rebuilt content, each replaced row
+       counted by its staged copy
+   * - Re-pass that replaced no row
+     - The value reported by the last pass of the same slot that rebuilt
+       content, which is the block's first pass
+
+The kept counts are cleared by reset.
+
+Column jobs
+~~~~~~~~~~~
+
+A job reads the syndrome macro and the flag macro of the decode bank at its
+column in the same cycle, and ``job.flags`` is valid with ``job.valid``,
+``job.col`` and ``job.syn``. The syndromes are read only for a column in the
+nonzero map and the flags only for a column in the flagged map, and the
+others are returned as zero. The flagged map of a bank is cleared when a pass
+of the bank starts its reads and is set for each column written with a
+nonzero map, so a bank that no pass has filled since reset reads as
+unflagged. Pass writes to a bank come first, then syndrome updates, then job
+reads, and a job waits while either macro of its bank is taken.
 
 Write path
 ----------
@@ -203,6 +310,9 @@ Memories
      - 6 x 44,800 bytes
      - 66 macros of 256 x 128 (slot x slice)
    * - Column syndromes
+     - 2 x 175 x 256 bits
+     - one 256 x 256 macro per bank
+   * - Column flag maps
      - 2 x 175 x 256 bits
      - one 256 x 256 macro per bank
    * - Row status

@@ -486,7 +486,12 @@ Unit tests
        exact rows kept, zeroed missing rows, column syndromes and every row's
        S1 and S2 against the content, with back-pressure on staging reads,
        buffer and write-backs), re-pass with nothing to replace, nonzero flags
-       against the syndromes after a zero write
+       against the syndromes after a zero write, column flag maps on the jobs
+       of both banks against a model of the row flag table (stale flags of
+       missing rows, back-pressure on reads and writes, replaced rows' staged
+       flags written before their reads, a table still written for low rows
+       at the pass start), flagged-byte counts including the first pass's
+       count on a re-pass with nothing to replace
    * - kes
      - Both solvers against the model over erasure sweeps and random columns
    * - chf
