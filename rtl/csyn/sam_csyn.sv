@@ -223,8 +223,9 @@ module sam_csyn
                            ctx.erase_row, ctx.erase_map, ctx.missing_map, ctx.four_track,
                            ctx.flags_en, ctx.flag_limit, verdict.dropped};
 
-  // Column flag store, written only by the pass and read only by jobs. A job reads it only for
-  // a column whose map has a flag, so a bank that no pass has filled since reset reads as clear.
+  // Keep the column flag maps, written only by the pass and read only by jobs. A job reads them
+  // only for a column whose map has a flag, so a bank that no pass has filled since reset reads
+  // as unflagged.
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_flag_bank
     logic write_sel;
     logic read_sel;

@@ -114,12 +114,12 @@ module sam_csyn_flagmap
   assign arrival = tag[RFLAG_RD_LAT-1];
   assign slice_end = arrival_valid && arrival.last;
 
-  // The slice's sixteen flags, none for a missing row or past the last column. The vector is
-  // padded to every slice code, so that no select can pass its end.
+  // Take the slice's sixteen flags, none for a missing row or past the last column. The vector
+  // is padded to every slice code, so that no select can pass its end.
   assign padded = sliced_flags_t'({(PAD_COLS - NUM_COLS)'(0), rsp_flags});
   assign lanes = arrival.missing ? '0 : padded[arrival.slice];
 
-  // rows arrive in order, so each map shifts its row in from the top
+  // shift each row into its maps from the top, as rows arrive in order
   always_ff @(posedge clk) begin
     if (arrival_valid) begin
       for (int lane = 0; lane < SLICE_COLS; lane++) begin

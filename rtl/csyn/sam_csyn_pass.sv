@@ -273,7 +273,7 @@ module sam_csyn_pass
       .done(rows_done)
   );
 
-  // column flag maps beside the syndromes
+  // build the column flag maps beside the syndromes
   sam_csyn_flagmap u_flagmap (
       .clk(clk),
       .rst_n(rst_n),
