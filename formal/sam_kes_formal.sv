@@ -8,9 +8,13 @@ module sam_kes_formal
     input logic        job_valid,
     input col_t        job_col,
     input csyn_vec_t   job_syn,
+    input row_map_t    job_flags,
     input logic        key_ready,
     input eps_t        eps_in,
-    input erase_list_t erase_row_in
+    input erase_list_t erase_row_in,
+    input row_map_t    erase_map_in,
+    input logic        flags_en_in,
+    input flag_limit_t flag_limit_in
 );
 
   sam_blkctx_if ctx ();
@@ -31,6 +35,9 @@ module sam_kes_formal
   logic        [1:0] cycle = 2'd0;
   eps_t              eps;
   erase_list_t       erase_row;
+  row_map_t          erase_map;
+  logic              flags_en;
+  flag_limit_t       flag_limit;
 
   always_ff @(posedge clk) begin
     if (cycle != 2'd3) begin
@@ -39,6 +46,9 @@ module sam_kes_formal
     if (cycle == 2'd0) begin
       eps <= eps_in;
       erase_row <= erase_row_in;
+      erase_map <= erase_map_in;
+      flags_en <= flags_en_in;
+      flag_limit <= flag_limit_in;
     end
   end
 
@@ -47,13 +57,16 @@ module sam_kes_formal
   assign ctx.bank = '0;
   assign ctx.eps = eps;
   assign ctx.erase_row = erase_row;
-  assign ctx.erase_map = '0;
+  assign ctx.erase_map = erase_map;
   assign ctx.missing_map = '0;
   assign ctx.four_track = 1'b0;
+  assign ctx.flags_en = flags_en;
+  assign ctx.flag_limit = flag_limit;
 
   assign job.valid = job_valid;
   assign job.col = job_col;
   assign job.syn = job_syn;
+  assign job.flags = job_flags;
   assign key.ready = key_ready;
 
   // Reset first, then no reset
@@ -72,6 +85,8 @@ module sam_kes_formal
   omega_t  held_omega;
   len_t    held_len;
   gf_t     held_s0;
+  eps_t    held_eps;
+  logic    held_dropped;
 
   always_ff @(posedge clk) begin
     held <= rst_n && key.valid && !key.ready;
@@ -80,6 +95,8 @@ module sam_kes_formal
     held_omega <= key.omega;
     held_len <= key.len;
     held_s0 <= key.s0;
+    held_eps <= key.eps;
+    held_dropped <= key.dropped;
   end
 
   // An offer stays, unchanged, until it is taken
@@ -87,7 +104,8 @@ module sam_kes_formal
     if (cycle != 2'd0 && held) begin
       assert (key.valid);
       assert (key.col == held_col && key.lambda == held_lambda && key.omega == held_omega &&
-              key.len == held_len && key.s0 == held_s0);
+              key.len == held_len && key.s0 == held_s0 && key.eps == held_eps &&
+              key.dropped == held_dropped);
     end
   end
 

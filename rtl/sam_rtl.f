@@ -39,6 +39,7 @@ rtl/csyn/sam_csyn_rowsyn.sv
 rtl/csyn/sam_csyn_pass.sv
 rtl/csyn/sam_csyn_upd.sv
 rtl/csyn/sam_csyn.sv
+rtl/kes/sam_kes_front.sv
 rtl/kes/sam_kes_core.sv
 rtl/kes/sam_kes.sv
 rtl/chf/sam_chf_search.sv

@@ -56,6 +56,8 @@ module sam_chf
   page_state_e  page_state       [ NumPages];
   col_t         page_col         [ NumPages];
   len_t         page_len         [ NumPages];
+  eps_t         page_eps         [ NumPages];
+  logic         page_dropped     [ NumPages];
   len_t         page_degree      [ NumPages];
   gf_t          page_s0          [ NumPages];
   count_t       page_fill        [ NumPages];
@@ -110,6 +112,7 @@ module sam_chf
   col_t         verdict_col;
   logic         verdict_ok;
   count_t       verdict_num;
+  logic         verdict_dropped;
 
   rotate_item_t rotated          [ListDepth];
 
@@ -178,7 +181,7 @@ module sam_chf
       logic exact;
       logic extended;
       gf_t  ext_value;
-      fits = {1'b0, page_len[p], 1'b0} <= 8'(NUM_CSYN) + 8'(ctx.eps);
+      fits = {1'b0, page_len[p], 1'b0} <= 8'(NUM_CSYN) + 8'(page_eps[p]);
       exact = page_len[p] == page_degree[p];
       extended = page_len[p] == page_degree[p] + len_t'(1);
       ext_value = page_s0[p] ^ page_sum[p];
@@ -203,6 +206,8 @@ module sam_chf
       if (key_accept && fill_page == 1'(p)) begin
         page_col[p] <= key.col;
         page_len[p] <= key.len;
+        page_eps[p] <= key.eps;
+        page_dropped[p] <= key.dropped;
         page_degree[p] <= poly_degree(key.lambda);
         page_s0[p] <= key.s0;
         page_fill[p] <= '0;
@@ -253,8 +258,9 @@ module sam_chf
     end
     if (finish) begin
       verdict_col <= page_col[release_page];
-      verdict_ok  <= page_ok[release_page];
+      verdict_ok <= page_ok[release_page];
       verdict_num <= page_items[release_page];
+      verdict_dropped <= page_dropped[release_page];
     end
   end
 
@@ -327,6 +333,7 @@ module sam_chf
   assign verdict.col = verdict_col;
   assign verdict.ok = verdict_ok;
   assign verdict.num_corr = verdict_num;
+  assign verdict.dropped = verdict_dropped;
 
   // report activity
   assign stat.chf_active = search_active || found_valid || close_any || load_current || load_next

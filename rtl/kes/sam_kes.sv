@@ -12,6 +12,8 @@ module sam_kes
 );
 
   localparam int NumCores = 2;
+  localparam int ScanGroups = 16;
+  localparam int ScanGroupBits = NUM_ROWS / ScanGroups;
 
   logic    [NumCores-1:0] core_idle;
   logic    [NumCores-1:0] core_done;
@@ -23,6 +25,15 @@ module sam_kes
   omega_t                 core_omega      [NumCores];
   len_t                   core_len        [NumCores];
   gf_t                    core_s0         [NumCores];
+  eps_t                   core_eps        [NumCores];
+  logic    [NumCores-1:0] core_dropped;
+
+  logic    [NumCores-1:0] front_go;
+  eps_t                   front_count     [NumCores];
+  logic    [NumCores-1:0] front_dropped;
+  row_t                   front_row       [NumCores];
+  logic    [NumCores-1:0] front_pop;
+  logic    [NumCores-1:0] front_busy;
 
   logic                   job_next;
   logic                   job_pick;
@@ -41,16 +52,41 @@ module sam_kes
     end
   end
 
-  // instantiate the cores
+  // instantiate the solvers
   for (genvar i = 0; i < NumCores; i++) begin : g_core
+    sam_kes_front #(
+        .GROUPS(ScanGroups),
+        .GROUP_BITS(ScanGroupBits)
+    ) u_front (
+        .clk(clk),
+        .rst_n(rst_n),
+        .ctx_active(ctx.active),
+        .erase_map(ctx.erase_map),
+        .erase_count(ctx.eps),
+        .flags_en(ctx.flags_en),
+        .flag_limit(ctx.flag_limit),
+        .start(core_start[i]),
+        .start_flags(job.flags),
+        .core_idle(core_idle[i]),
+        .go(front_go[i]),
+        .go_count(front_count[i]),
+        .go_dropped(front_dropped[i]),
+        .row(front_row[i]),
+        .pop(front_pop[i]),
+        .busy(front_busy[i])
+    );
+
     sam_kes_core u_core (
         .clk(clk),
         .rst_n(rst_n),
-        .eps(ctx.eps),
-        .erase_row(ctx.erase_row),
         .start(core_start[i]),
         .start_col(job.col),
         .start_syn(job.syn),
+        .go(front_go[i]),
+        .go_count(front_count[i]),
+        .go_dropped(front_dropped[i]),
+        .erase_row(front_row[i]),
+        .erase_pop(front_pop[i]),
         .take(core_take[i]),
         .idle(core_idle[i]),
         .done(core_done[i]),
@@ -59,7 +95,9 @@ module sam_kes
         .res_lambda(core_lambda[i]),
         .res_omega(core_omega[i]),
         .res_len(core_len[i]),
-        .res_s0(core_s0[i])
+        .res_s0(core_s0[i]),
+        .res_eps(core_eps[i]),
+        .res_dropped(core_dropped[i])
     );
   end
 
@@ -72,6 +110,8 @@ module sam_kes
   assign key.omega = core_omega[key_pick];
   assign key.len = core_len[key_pick];
   assign key.s0 = core_s0[key_pick];
+  assign key.eps = core_eps[key_pick];
+  assign key.dropped = core_dropped[key_pick];
 
   always_comb begin
     for (int i = 0; i < NumCores; i++) begin
@@ -98,6 +138,6 @@ module sam_kes
   end
 
   // report activity
-  assign stat.kes_active = core_active;
+  assign stat.kes_active = core_active | front_busy;
 
 endmodule

@@ -5,28 +5,46 @@ module sam_kes_checker
 #(
     parameter int NumCores = 2
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   job_valid,
-    input logic                   job_ready,
-    input eps_t                   eps,
-    input logic                   key_valid,
-    input logic                   key_ready,
-    input col_t                   key_col,
-    input lambda_t                key_lambda,
-    input omega_t                 key_omega,
-    input len_t                   key_len,
-    input gf_t                    key_s0,
-    input logic    [NumCores-1:0] core_idle,
-    input logic    [NumCores-1:0] core_done,
-    input logic    [NumCores-1:0] core_active
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       job_valid,
+    input logic                       job_ready,
+    input row_map_t                   job_flags,
+    input logic                       ctx_active,
+    input eps_t                       eps,
+    input row_map_t                   erase_map,
+    input logic                       flags_en,
+    input flag_limit_t                flag_limit,
+    input logic                       key_valid,
+    input logic                       key_ready,
+    input col_t                       key_col,
+    input lambda_t                    key_lambda,
+    input omega_t                     key_omega,
+    input len_t                       key_len,
+    input gf_t                        key_s0,
+    input eps_t                       key_eps,
+    input logic                       key_dropped,
+    input logic        [NumCores-1:0] core_idle,
+    input logic        [NumCores-1:0] core_done,
+    input logic        [NumCores-1:0] core_active,
+    input logic        [NumCores-1:0] core_start,
+    input eps_t                       core_eps     [NumCores],
+    input logic        [NumCores-1:0] core_dropped,
+    input logic        [NumCores-1:0] front_go,
+    input eps_t                       front_count  [NumCores],
+    input logic        [NumCores-1:0] front_dropped,
+    input row_t                       front_row    [NumCores],
+    input logic        [NumCores-1:0] front_pop,
+    input logic        [NumCores-1:0] front_busy
 );
+
+  localparam int FrontCycles = 3;
 
   // check the key hand-off
   a_key_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     key_valid && !key_ready |=> key_valid && $stable(
-      {key_col, key_lambda, key_omega, key_len, key_s0}
+      {key_col, key_lambda, key_omega, key_len, key_s0, key_eps, key_dropped}
   ))
   else $error("key changed before it was taken");
 
@@ -38,6 +56,11 @@ module sam_kes_checker
   assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> key_lambda[0] != 8'h00)
   else $error("key with a zero constant term");
 
+  a_key_erasures :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    key_valid |-> key_eps <= eps_t'(MAX_ERASURES) && key_len >= len_t'(key_eps))
+  else $error("key with more than 32 erasures or a length below them");
+
   // check job intake
   a_reset_ready :
   assert property (@(posedge clk) !rst_n |-> !job_ready)
@@ -47,13 +70,102 @@ module sam_kes_checker
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> eps <= eps_t'(MAX_ERASURES))
   else $error("job with more than 32 erasures");
 
-  // check each core's run of load plus 32 steps
+  a_job_eps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_ready |-> eps == eps_t'($countones(
+      erase_map
+  )))
+  else $error("job taken while eps is not the size of the erasure map");
+
+  // check that the context holds during a decode
+  a_ctx_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_active ##1 ctx_active |-> $stable(
+      {erase_map, eps, flags_en, flag_limit}
+  ))
+  else $error("block context changed during a decode");
+
+  // erasure rule of each column
+  row_map_t union_now;
+  logic     union_now_fits;
+  row_map_t chosen_now;
+  logic     dropped_now;
+
+  assign union_now = erase_map | job_flags;
+  assign union_now_fits = flags_en && $countones(union_now) <= int'(flag_limit);
+  assign chosen_now = union_now_fits ? union_now : erase_map;
+  assign dropped_now = flags_en && (job_flags & ~erase_map) != '0 && !union_now_fits;
+
   for (genvar i = 0; i < NumCores; i++) begin : g_core
+    row_map_t chosen_held;
+    logic     dropped_held;
+    row_map_t fed_held;
+    row_map_t chosen;
+    logic     dropped;
+    row_map_t fed;
+
+    // follow the chosen map and the rows fed so far
+    assign chosen  = core_start[i] ? chosen_now : chosen_held;
+    assign dropped = core_start[i] ? dropped_now : dropped_held;
+    assign fed     = core_start[i] ? '0 : fed_held;
+
+    always_ff @(posedge clk) begin
+      if (core_start[i]) begin
+        chosen_held  <= chosen_now;
+        dropped_held <= dropped_now;
+      end
+      if (core_start[i] || front_pop[i]) begin
+        fed_held <= fed | (front_pop[i] ? row_map_t'(1) << front_row[i] : '0);
+      end
+    end
+
+    a_go_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      front_go[i] |-> front_count[i] == eps_t'($countones(
+        chosen
+    )))
+    else $error("core %0d started with a count that breaks the erasure rule", i);
+
+    a_go_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      front_go[i] |-> front_dropped[i] == dropped)
+    else $error("core %0d started with a wrong dropped bit", i);
+
+    a_row_chosen :
+    assert property (@(posedge clk) disable iff (!rst_n) front_pop[i] |-> chosen[front_row[i]])
+    else $error("core %0d fed row %0d outside its erasures", i, front_row[i]);
+
+    a_row_once :
+    assert property (@(posedge clk) disable iff (!rst_n) front_pop[i] |-> !fed[front_row[i]])
+    else $error("core %0d fed row %0d twice", i, front_row[i]);
+
+    a_rows_all :
+    assert property (@(posedge clk) disable iff (!rst_n) core_done[i] |-> fed_held == chosen_held)
+    else $error("core %0d finished without every erasure row", i);
+
+    a_result_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      core_done[i] |-> core_eps[i] == eps_t'($countones(
+        chosen_held
+    )) && core_dropped[i] == dropped_held)
+    else $error("core %0d result with a wrong eps or dropped bit", i);
+
+    // check each core's start and its run of 32 steps
+    a_go_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      front_go[i] |-> core_start[i] || (!core_idle[i] && !core_active[i] && !core_done[i]))
+    else $error("core %0d started while busy", i);
+
+    a_front_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      core_start[i] && !front_go[i] |=> (front_busy[i] && !front_go[i]) [* FrontCycles - 1]
+        ##1 front_go[i])
+    else $error("core %0d front stage did not start the core after %0d cycles", i, FrontCycles);
+
     a_core_run :
     assert property (@(posedge clk) disable iff (!rst_n)
-      core_idle[i] && core_active[i] |=> (core_active[i] && !core_idle[i] && !core_done[i]) [* NUM_CSYN]
+      front_go[i] |=> (core_active[i] && !core_idle[i] && !core_done[i]) [* NUM_CSYN]
         ##1 (core_done[i] && !core_active[i]))
-    else $error("core %0d did not finish in 33 cycles", i);
+    else $error("core %0d did not finish in 32 steps", i);
 
     a_core_still :
     assert property (@(posedge clk) disable iff (!rst_n) core_done[i] |-> !core_active[i])
@@ -69,7 +181,12 @@ bind sam_kes sam_kes_checker #(
     .rst_n(rst_n),
     .job_valid(job.valid),
     .job_ready(job.ready),
+    .job_flags(job.flags),
+    .ctx_active(ctx.active),
     .eps(ctx.eps),
+    .erase_map(ctx.erase_map),
+    .flags_en(ctx.flags_en),
+    .flag_limit(ctx.flag_limit),
     .key_valid(key.valid),
     .key_ready(key.ready),
     .key_col(key.col),
@@ -77,7 +194,18 @@ bind sam_kes sam_kes_checker #(
     .key_omega(key.omega),
     .key_len(key.len),
     .key_s0(key.s0),
+    .key_eps(key.eps),
+    .key_dropped(key.dropped),
     .core_idle(core_idle),
     .core_done(core_done),
-    .core_active(core_active)
+    .core_active(core_active),
+    .core_start(core_start),
+    .core_eps(core_eps),
+    .core_dropped(core_dropped),
+    .front_go(front_go),
+    .front_count(front_count),
+    .front_dropped(front_dropped),
+    .front_row(front_row),
+    .front_pop(front_pop),
+    .front_busy(front_busy)
 );

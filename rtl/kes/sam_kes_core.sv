@@ -3,22 +3,27 @@
 module sam_kes_core
   import sam_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  eps_t        eps,
-    input  erase_list_t erase_row,
-    input  logic        start,
-    input  col_t        start_col,
-    input  csyn_vec_t   start_syn,
-    input  logic        take,
-    output logic        idle,
-    output logic        done,
-    output logic        active,
-    output col_t        res_col,
-    output lambda_t     res_lambda,
-    output omega_t      res_omega,
-    output len_t        res_len,
-    output gf_t         res_s0
+    input  logic      clk,
+    input  logic      rst_n,
+    input  logic      start,
+    input  col_t      start_col,
+    input  csyn_vec_t start_syn,
+    input  logic      go,
+    input  eps_t      go_count,
+    input  logic      go_dropped,
+    input  row_t      erase_row,
+    output logic      erase_pop,
+    input  logic      take,
+    output logic      idle,
+    output logic      done,
+    output logic      active,
+    output col_t      res_col,
+    output lambda_t   res_lambda,
+    output omega_t    res_omega,
+    output len_t      res_len,
+    output gf_t       res_s0,
+    output eps_t      res_eps,
+    output logic      res_dropped
 );
 
   localparam int NumSteps = NUM_CSYN;
@@ -33,7 +38,8 @@ module sam_kes_core
   typedef enum logic [1:0] {
     CORE_IDLE = 2'd0,
     CORE_RUN  = 2'd1,
-    CORE_DONE = 2'd2
+    CORE_DONE = 2'd2,
+    CORE_WAIT = 2'd3
   } core_state_e;
 
   // form value times alpha^0..alpha^7
@@ -69,6 +75,8 @@ module sam_kes_core
   step_t       step;
   order_t      order;
   len_t        err_len;
+  eps_t        eps;
+  logic        dropped;
 
   // datapath
   poly32_t     delta;
@@ -93,7 +101,6 @@ module sam_kes_core
   poly32_t     prior_next;
   order_t      order_next;
   len_t        err_len_next;
-  step_t       look_index;
   len_t        bm_step;
 
   // report the state
@@ -153,7 +160,7 @@ module sam_kes_core
   assign err_len_next = swap ? bm_step + len_t'(1) - err_len : err_len;
 
   // fetch the next erasure locator
-  assign look_index = (state == CORE_RUN) ? step + step_t'(1) : '0;
+  assign erase_pop = go ? go_count != '0 : state == CORE_RUN && eps > eps_t'(step) + eps_t'(1);
 
   // load or step the datapath
   always_ff @(posedge clk) begin
@@ -174,8 +181,8 @@ module sam_kes_core
         gamma_basis <= gf_basis(delta[0]);
       end
     end
-    if (active) begin
-      locator <= row_locator(erase_row[look_index]);
+    if (erase_pop) begin
+      locator <= row_locator(erase_row);
     end
   end
 
@@ -186,14 +193,26 @@ module sam_kes_core
       step <= '0;
       order <= '0;
       err_len <= '0;
+      eps <= '0;
+      dropped <= 1'b0;
     end else begin
+      if (go) begin
+        eps <= go_count;
+        dropped <= go_dropped;
+      end
+
       case (state)
         CORE_IDLE: begin
           if (start) begin
-            state <= CORE_RUN;
+            state <= go ? CORE_RUN : CORE_WAIT;
             step <= '0;
             order <= '0;
             err_len <= '0;
+          end
+        end
+        CORE_WAIT: begin
+          if (go) begin
+            state <= CORE_RUN;
           end
         end
         CORE_RUN: begin
@@ -220,5 +239,7 @@ module sam_kes_core
   assign res_omega = delta;
   assign res_len = len_t'(eps) + err_len;
   assign res_s0 = s0;
+  assign res_eps = eps;
+  assign res_dropped = dropped;
 
 endmodule

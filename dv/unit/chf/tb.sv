@@ -19,6 +19,7 @@ module tb;
     int col;
     bit ok;
     int num;
+    bit dropped;
     string text;
   } verdict_t;
 
@@ -74,7 +75,9 @@ module tb;
     for (int k = 0; k <= 32; k++) key.lambda[k] <= c.key_lambda[k];
     for (int k = 0; k < 32; k++) key.omega[k] <= c.key_omega[k];
     key.len <= len_t'(c.len);
-    key.s0  <= c.syn[0];
+    key.s0 <= c.syn[0];
+    key.eps <= eps_t'(c.eps_c);
+    key.dropped <= c.dropped;
   endtask
 
   // expected output of an accepted key
@@ -84,9 +87,10 @@ module tb;
       buf_q.push_back('{col: c.col, row: c.row[i], value: int'(c.value[i])});
       row_q.push_back('{col: c.col, row: c.row[i], value: int'(c.value[i])});
     end
-    v.col  = c.col;
-    v.ok   = c.ok;
-    v.num  = c.ncorr;
+    v.col = c.col;
+    v.ok = c.ok;
+    v.num = c.ncorr;
+    v.dropped = c.dropped;
     v.text = case_text(c);
     verdict_q.push_back(v);
   endfunction
@@ -125,12 +129,13 @@ module tb;
     end
     expected = verdict_q.pop_front();
     if (int'(verdict.col) != expected.col || verdict.ok != expected.ok
-        || int'(verdict.num_corr) != expected.num) begin
+        || int'(verdict.num_corr) != expected.num || verdict.dropped != expected.dropped) begin
       fail($sformatf(
-           "verdict col %0d ok %0d num %0d, expected %s",
+           "verdict col %0d ok %0d num %0d dropped %0d, expected %s",
            verdict.col,
            verdict.ok,
            verdict.num_corr,
+           verdict.dropped,
            expected.text
            ));
     end else begin
@@ -212,8 +217,10 @@ module tb;
     end
   end
 
-  task automatic set_block(input int mode, input int arg);
+  task automatic set_block(input int mode, input int arg, input bit flags_en = 1'b1,
+                           input int flag_limit = FLAG_LIMIT_DEFAULT);
     void'(cd_new_block(mode, arg));
+    cd_set_flag_rule(int'(flags_en), flag_limit);
     ctx.active <= 1'b0;
     @(posedge clk);
     slot_value = cd_rand(NUM_SLOTS);
@@ -228,6 +235,21 @@ module tb;
     column_case_t c;
     for (int n = 0; n < count; n++) begin
       c = make_case(next_col, kind < 0 ? draw_kind() : kind, mismatch);
+      if (mismatch)
+        fail($sformatf("reference decoder disagrees with the injected pattern, %s", case_text(c)));
+      next_col = (next_col + 1) % NUM_COLS;
+      send_q.push_back(c);
+    end
+  endtask
+
+  // columns with flags: union_size rows in E and F together, erased_flags rows of E flagged too
+  task automatic queue_flagged(input int count, input int kind, input int union_size,
+                               input int erased_flags, input bit ext);
+    bit mismatch;
+    column_case_t c;
+    for (int n = 0; n < count; n++) begin
+      c = make_flag_case(next_col, kind < 0 ? draw_flag_kind() : kind, union_size, erased_flags,
+                         ext, mismatch);
       if (mismatch)
         fail($sformatf("reference decoder disagrees with the injected pattern, %s", case_text(c)));
       next_col = (next_col + 1) % NUM_COLS;
@@ -279,6 +301,8 @@ module tb;
     key.valid = 1'b0;
     corr_buf.ready = 1'b0;
     corr_row.ready = 1'b0;
+    key.eps = '0;
+    key.dropped = 1'b0;
     ctx.active = 1'b0;
     ctx.eps = '0;
     ctx.erase_row = '0;
@@ -307,6 +331,25 @@ module tb;
       drain();
     end
     report("erasure sweep");
+
+    // Columns whose own eps differs from the block's, so that the fits check and the dropped bit
+    // follow the key. The context keeps the eps of E alone.
+    for (int b = 0; b < 12; b++) begin
+      int eps;
+      int limit;
+      eps   = b < 4 ? 4 * b : cd_rand(24);
+      limit = b == 0 ? 31 : 8 + cd_rand(24);
+      set_block(BLOCK_COUNT, eps, b != 1, limit);
+      key_rate = 100;
+      buf_rate = 50 + cd_rand(51);
+      row_rate = 50 + cd_rand(51);
+      queue_flagged(8, COL_CAPACITY, limit, cd_rand(eps + 1), b % 3 == 0);
+      queue_flagged(8, COL_BEYOND, limit, cd_rand(eps + 1), 1'b0);
+      queue_flagged(6, -1, limit + 1 + cd_rand(4), cd_rand(eps + 1), b % 3 == 1);
+      queue_flagged(6, -1, eps + cd_rand(limit + 2 - eps), cd_rand(eps + 1), 1'b0);
+      drain();
+    end
+    report("column eps from the key");
 
     // random blocks, independent back-pressure on the two streams
     for (int b = 0; b < 50; b++) begin

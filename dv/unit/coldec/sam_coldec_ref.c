@@ -23,6 +23,13 @@ static uint64_t rng_state = 1;
 // current block and column
 static int blk_eps;
 static int blk_erase[MAXERA];
+static int blk_map[ROWS];
+static int blk_flags_en;
+static int blk_flag_limit;
+static int col_flag[ROWS];
+static int col_eps;
+static int col_erase[ROWS];
+static int col_dropped;
 static uint8_t col_sent[ROWS];
 static uint8_t col_recv[ROWS];
 static uint8_t col_syn[NSYN];
@@ -142,15 +149,15 @@ static void ref_decode(void) {
   uint8_t bdisc;
   memset(lam, 0, sizeof lam);
   lam[0] = 1;
-  for (int k = 0; k < blk_eps; k++) {
-    uint8_t x = row_loc(blk_erase[k]);
+  for (int k = 0; k < col_eps; k++) {
+    uint8_t x = row_loc(col_erase[k]);
     for (int i = POLY_LEN - 1; i >= 1; i--) lam[i] ^= gmul(x, lam[i - 1]);
   }
   memcpy(bpol, lam, sizeof lam);
-  len = blk_eps;
+  len = col_eps;
   shift = 1;
   bdisc = 1;
-  for (int r = blk_eps; r < NSYN; r++) {
+  for (int r = col_eps; r < NSYN; r++) {
     uint8_t d = 0;
     for (int i = 0; i <= r; i++) d ^= gmul(lam[i], col_syn[r - i]);
     if (d == 0) {
@@ -160,8 +167,8 @@ static void ref_decode(void) {
     uint8_t coef = gmul(d, ginv(bdisc));
     memcpy(tmp, lam, sizeof lam);
     for (int i = POLY_LEN - 1; i >= shift; i--) lam[i] ^= gmul(coef, bpol[i - shift]);
-    if (2 * len <= r + blk_eps) {
-      len = r + 1 + blk_eps - len;
+    if (2 * len <= r + col_eps) {
+      len = r + 1 + col_eps - len;
       memcpy(bpol, tmp, sizeof tmp);
       bdisc = d;
       shift = 1;
@@ -210,7 +217,7 @@ static void ref_decode(void) {
     }
   }
   ref_reason = 0;
-  if (2 * (len - blk_eps) + blk_eps > NSYN)
+  if (2 * (len - col_eps) + col_eps > NSYN)
     ref_reason = 1;
   else if (len - ref_deg > 1 || ref_deg > len)
     ref_reason = 2;
@@ -268,21 +275,50 @@ int cd_new_block(int mode, int arg) {
     }
   }
   blk_eps = 0;
-  for (int r = 0; r < ROWS; r++)
+  for (int r = 0; r < ROWS; r++) {
+    blk_map[r] = mark[r];
     if (mark[r]) blk_erase[blk_eps++] = r;
+  }
   return blk_eps;
+}
+
+// byte flag rule of the block
+void cd_set_flag_rule(int flags_en, int flag_limit) {
+  blk_flags_en = flags_en;
+  blk_flag_limit = flag_limit;
+}
+
+// erasures of the column from E and its flags: E with F when enabled and within the limit
+static void choose_erasures(void) {
+  int union_count = 0;
+  int outside = 0;
+  int use_union;
+  for (int r = 0; r < ROWS; r++) {
+    if (blk_map[r] || col_flag[r]) union_count++;
+    if (col_flag[r] && !blk_map[r]) outside = 1;
+  }
+  use_union = blk_flags_en && union_count <= blk_flag_limit;
+  col_eps = 0;
+  for (int r = 0; r < ROWS; r++) {
+    if (blk_map[r] || (use_union && col_flag[r])) col_erase[col_eps++] = r;
+  }
+  col_dropped = blk_flags_en && outside && !use_union;
 }
 
 int cd_eps(void) { return blk_eps; }
 int cd_erase_row(int k) { return k < blk_eps ? blk_erase[k] : 0; }
+int cd_col_eps(void) { return col_eps; }
+int cd_col_dropped(void) { return col_dropped; }
+int cd_col_flag(int row) { return col_flag[row]; }
+int cd_col_erase_row(int k) { return k < col_eps ? col_erase[k] : 0; }
 
 // column with errors: kind 0 decodable, 1 at capacity, 2 just beyond, 3 far beyond, 4 clean,
-// 5 erasures only wrong, 7 one error
-int cd_new_column(int kind) {
+// 5 erasures only wrong, 7 one error. Rows of the column's erasures carry random bytes, and a
+// flagged row left out of them is wrong half the time, on top of the kind's errors.
+static int make_column(int kind) {
   int hit[ROWS];
   int erased[ROWS];
   int cap, nerr;
-  if (!ready) gf_init();
   for (int r = 0; r < 224; r++) col_sent[r] = (uint8_t)rnd(256);
   encode(col_sent);
   syndromes(col_sent, col_syn);
@@ -295,14 +331,22 @@ int cd_new_column(int kind) {
   memcpy(col_recv, col_sent, sizeof col_sent);
   memset(hit, 0, sizeof hit);
   memset(erased, 0, sizeof erased);
-  for (int k = 0; k < blk_eps; k++) erased[blk_erase[k]] = 1;
+  for (int k = 0; k < col_eps; k++) erased[col_erase[k]] = 1;
 
   // erased rows carry random bytes, right about half the time
-  for (int k = 0; k < blk_eps; k++) {
-    int r = blk_erase[k];
+  for (int k = 0; k < col_eps; k++) {
+    int r = col_erase[k];
     if (kind == 5 || rnd(2)) col_recv[r] = col_sent[r] ^ rnd_nz();
   }
-  cap = (NSYN - blk_eps) / 2;
+  col_nerr = 0;
+  for (int r = 0; r < ROWS; r++) {
+    if (col_flag[r] && !erased[r] && rnd(2)) {
+      hit[r] = 1;
+      col_recv[r] ^= rnd_nz();
+      col_nerr++;
+    }
+  }
+  cap = (NSYN - col_eps) / 2;
   switch (kind) {
     case 0: nerr = rnd(cap + 1); break;
     case 1: nerr = cap; break;
@@ -311,8 +355,7 @@ int cd_new_column(int kind) {
     case 7: nerr = 1; break;
     default: nerr = 0; break;
   }
-  if (nerr > ROWS - blk_eps) nerr = ROWS - blk_eps;
-  col_nerr = 0;
+  if (nerr > ROWS - col_eps) nerr = ROWS - col_eps;
   while (col_nerr < nerr) {
     // the extension row takes an error now and then
     int r = (rnd(16) == 0) ? EXT : rnd(ROWS);
@@ -321,14 +364,54 @@ int cd_new_column(int kind) {
     col_recv[r] ^= rnd_nz();
     col_nerr++;
   }
-  col_decodable = 2 * col_nerr + blk_eps <= NSYN;
+  col_decodable = 2 * col_nerr + col_eps <= NSYN;
   syndromes(col_recv, col_syn);
   ref_decode();
   return col_decodable;
 }
 
+// column without flags
+int cd_new_column(int kind) {
+  if (!ready) gf_init();
+  memset(col_flag, 0, sizeof col_flag);
+  choose_erasures();
+  return make_column(kind);
+}
+
+// column with flags: union_size rows in E and F together, inside rows of E flagged as well,
+// and row 255 flagged when ext is set
+int cd_flag_column(int kind, int union_size, int inside, int ext) {
+  int outside;
+  if (!ready) gf_init();
+  memset(col_flag, 0, sizeof col_flag);
+  if (inside > blk_eps) inside = blk_eps;
+  while (inside > 0) {
+    int r = blk_erase[rnd(blk_eps)];
+    if (col_flag[r]) continue;
+    col_flag[r] = 1;
+    inside--;
+  }
+  outside = union_size - blk_eps;
+  if (outside < 0) outside = 0;
+  if (outside > ROWS - blk_eps) outside = ROWS - blk_eps;
+  if (ext) {
+    if (!blk_map[EXT] && outside > 0) outside--;
+    col_flag[EXT] = 1;
+  }
+  while (outside > 0) {
+    int r = rnd(ROWS);
+    if (blk_map[r] || col_flag[r]) continue;
+    col_flag[r] = 1;
+    outside--;
+  }
+  choose_erasures();
+  return make_column(kind);
+}
+
 // column from raw random syndromes
 void cd_random_syndromes(void) {
+  memset(col_flag, 0, sizeof col_flag);
+  choose_erasures();
   for (int j = 0; j < NSYN; j++) col_syn[j] = (uint8_t)rnd(256);
   memset(col_sent, 0, sizeof col_sent);
   memset(col_recv, 0, sizeof col_recv);

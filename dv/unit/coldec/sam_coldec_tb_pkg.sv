@@ -10,7 +10,21 @@ package sam_coldec_tb_pkg;
   );
   import "DPI-C" function int cd_eps();
   import "DPI-C" function int cd_erase_row(input int k);
+  import "DPI-C" function void cd_set_flag_rule(
+    input int flags_en,
+    input int flag_limit
+  );
   import "DPI-C" function int cd_new_column(input int kind);
+  import "DPI-C" function int cd_flag_column(
+    input int kind,
+    input int union_size,
+    input int erased_flags,
+    input int ext
+  );
+  import "DPI-C" function int cd_col_eps();
+  import "DPI-C" function int cd_col_dropped();
+  import "DPI-C" function int cd_col_flag(input int row);
+  import "DPI-C" function int cd_col_erase_row(input int k);
   import "DPI-C" function void cd_random_syndromes();
   import "DPI-C" function int cd_syn(input int j);
   import "DPI-C" function int cd_decodable();
@@ -49,6 +63,11 @@ package sam_coldec_tb_pkg;
     int           col;
     int           kind;
     int           eps;
+    int           eps_c;
+    bit           dropped;
+    bit           ext_erased;
+    bit [255:0]   flags;
+    bit           flags_outside;
     bit           decodable;
     int           nerr;
     byte unsigned syn[32];
@@ -67,16 +86,39 @@ package sam_coldec_tb_pkg;
   // new column of the current block; the expected result is the injected pattern when decodable
   function automatic column_case_t make_case(input int col, input int kind,
                                              output bit ref_mismatch);
-    column_case_t c;
-    ref_mismatch = 1'b0;
     if (kind == COL_RANDOM_SYN) begin
       cd_random_syndromes();
     end else begin
       void'(cd_new_column(kind));
     end
+    return collect_case(col, kind, ref_mismatch);
+  endfunction
+
+  // new column with byte flags: union_size rows in E and the flags together, erased_flags rows of E
+  // flagged too, and row 255 flagged when ext is set
+  function automatic column_case_t make_flag_case(input int col, input int kind,
+                                                  input int union_size, input int erased_flags,
+                                                  input bit ext, output bit ref_mismatch);
+    void'(cd_flag_column(kind, union_size, erased_flags, int'(ext)));
+    return collect_case(col, kind, ref_mismatch);
+  endfunction
+
+  // read the column drawn last from the reference
+  function automatic column_case_t collect_case(input int col, input int kind,
+                                                output bit ref_mismatch);
+    column_case_t c;
+    ref_mismatch = 1'b0;
     c.col = col;
     c.kind = kind;
     c.eps = cd_eps();
+    c.eps_c = cd_col_eps();
+    c.dropped = cd_col_dropped() != 0;
+    c.ext_erased = c.eps_c > 0 && cd_col_erase_row(c.eps_c - 1) == 255;
+    c.flags_outside = 1'b0;
+    for (int r = 0; r < 256; r++) begin
+      c.flags[r] = cd_col_flag(r) != 0;
+      if (c.flags[r] && !erased_in_block(r)) c.flags_outside = 1'b1;
+    end
     c.decodable = cd_decodable() != 0;
     c.nerr = cd_nerr();
     for (int j = 0; j < 32; j++) c.syn[j] = 8'(cd_syn(j));
@@ -120,6 +162,22 @@ package sam_coldec_tb_pkg;
     return c;
   endfunction
 
+  // row of the block's erasure set
+  function automatic bit erased_in_block(input int row);
+    for (int k = 0; k < cd_eps(); k++) begin
+      if (cd_erase_row(k) == row) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // erasure map of the block
+  function automatic bit [255:0] block_erase_map();
+    bit [255:0] map;
+    map = '0;
+    for (int k = 0; k < cd_eps(); k++) map[cd_erase_row(k)] = 1'b1;
+    return map;
+  endfunction
+
   // column kind drawn from a mix weighted towards decodable columns
   function automatic int draw_kind();
     int pick;
@@ -133,12 +191,21 @@ package sam_coldec_tb_pkg;
     return COL_RANDOM_SYN;
   endfunction
 
+  // column kind of a flagged column, where raw random syndromes take the far kind
+  function automatic int draw_flag_kind();
+    int kind;
+    kind = draw_kind();
+    return kind == COL_RANDOM_SYN ? COL_FAR : kind;
+  endfunction
+
   function automatic string case_text(input column_case_t c);
     return $sformatf(
-        "col %0d kind %0d eps %0d nerr %0d len %0d ok %0d ncorr %0d reason %0d",
+        "col %0d kind %0d eps %0d eps_c %0d dropped %0d nerr %0d len %0d ok %0d ncorr %0d reason %0d",
         c.col,
         c.kind,
         c.eps,
+        c.eps_c,
+        c.dropped,
         c.nerr,
         c.len,
         c.ok,

@@ -8,6 +8,8 @@ module tb;
   localparam int NumCores = 2;
   localparam int CycleLimit = 1500000;
   localparam int SolverBudget = 40;
+  localparam int PlainCycles = 33;
+  localparam int FrontCycles = 3;
   localparam int ChienBudget = 16;
   localparam int PassBudget = 5800;
 
@@ -66,6 +68,15 @@ module tb;
   bit core_busy[NumCores];
   int core_col[NumCores];
   int core_cycles[NumCores];
+  int core_expect[NumCores];
+  bit core_flagged[NumCores];
+  bit settled;
+  int class_max[2];
+  longint class_sum[2];
+  int class_jobs[2];
+  int union_count;
+  int dropped_count;
+  int dropped_verdicts;
   int solver_max[NumCores];
   longint solver_sum[NumCores];
   int solver_jobs[NumCores];
@@ -87,24 +98,31 @@ module tb;
   task automatic present(input column_case_t c);
     job.valid <= 1'b1;
     job.col   <= col_t'(c.col);
+    job.flags <= c.flags;
     for (int j = 0; j < 32; j++) job.syn[j] <= c.syn[j];
     in_flight[c.col] = c;
   endtask
 
+  // A column goes straight to its steps when the decode was already on in the cycle before and
+  // its flags add no row to E, and through the three-cycle count otherwise.
   task automatic accept_job();
     int started;
+    bit flagged;
     if (!(job.valid && job.ready)) return;
     if (first_accept_cycle < 0) first_accept_cycle = int'(cycle);
     started = -1;
     for (int i = 0; i < NumCores; i++) begin
       if (stat.kes_active[i] && !core_busy[i]) started = i;
     end
+    flagged = ctx.flags_en && (job.flags & ~ctx.erase_map) != '0;
     if (started < 0) begin
       fail($sformatf("job col %0d accepted but no core became active", job.col));
     end else begin
       core_busy[started] = 1'b1;
       core_col[started] = int'(job.col);
       core_cycles[started] = 0;
+      core_flagged[started] = flagged;
+      core_expect[started] = (settled && !flagged) ? PlainCycles : PlainCycles + FrontCycles;
     end
   endtask
 
@@ -128,19 +146,41 @@ module tb;
     column_case_t c;
     if (!(key.valid && key.ready)) return;
     col = int'(key.col);
+    if (!in_flight.exists(col)) begin
+      fail($sformatf("key for col %0d that is not in flight", col));
+      return;
+    end
+    c = in_flight[col];
     for (int i = 0; i < NumCores; i++) begin
       if (core_busy[i] && core_col[i] == col) begin
         core_busy[i]  = 1'b0;
         solver_max[i] = core_cycles[i] > solver_max[i] ? core_cycles[i] : solver_max[i];
         solver_sum[i] += core_cycles[i];
         solver_jobs[i]++;
+        if (core_cycles[i] != core_expect[i]) begin
+          fail($sformatf(
+               "solver %0d took %0d cycles, expected %0d, %s",
+               i,
+               core_cycles[i],
+               core_expect[i],
+               case_text(
+                   c
+               )
+               ));
+        end
+        if (core_expect[i] == PlainCycles || core_flagged[i]) begin
+          class_max[core_flagged[i]] = core_cycles[i] > class_max[core_flagged[i]] ?
+              core_cycles[i] : class_max[core_flagged[i]];
+          class_sum[core_flagged[i]] += core_cycles[i];
+          class_jobs[core_flagged[i]]++;
+        end
       end
     end
-    if (!in_flight.exists(col)) begin
-      fail($sformatf("key for col %0d that is not in flight", col));
-      return;
+    if (int'(key.eps) != c.eps_c || key.dropped != c.dropped) begin
+      fail($sformatf("key eps %0d dropped %0d, expected %s", key.eps, key.dropped, case_text(c)));
     end
-    c = in_flight[col];
+    if (c.eps_c != c.eps) union_count++;
+    if (c.dropped) dropped_count++;
     for (int i = 0; i < c.ncorr; i++) begin
       buf_q.push_back('{col: c.col, row: c.row[i], value: int'(c.value[i])});
       row_q.push_back('{col: c.col, row: c.row[i], value: int'(c.value[i])});
@@ -185,12 +225,14 @@ module tb;
     col = keyed.pop_front();
     c   = in_flight[col];
     in_flight.delete(col);
-    if (int'(verdict.col) != col || verdict.ok != c.ok || int'(verdict.num_corr) != c.ncorr) begin
+    if (int'(verdict.col) != col || verdict.ok != c.ok || int'(verdict.num_corr) != c.ncorr
+        || verdict.dropped != c.dropped) begin
       fail($sformatf(
-           "verdict col %0d ok %0d num %0d, expected %s",
+           "verdict col %0d ok %0d num %0d dropped %0d, expected %s",
            verdict.col,
            verdict.ok,
            verdict.num_corr,
+           verdict.dropped,
            case_text(
                c
            )
@@ -199,6 +241,7 @@ module tb;
       passed++;
       if (c.ok) ok_count++;
       else fail_count++;
+      if (c.dropped) dropped_verdicts++;
     end
     if ((buf_q.size() > 0 && buf_q[0].col == col) || (row_q.size() > 0 && row_q[0].col == col)) begin
       fail($sformatf("verdict col %0d before its corrections were taken", col));
@@ -242,6 +285,7 @@ module tb;
       row_q.delete();
       chien_open = 1'b0;
       for (int i = 0; i < NumCores; i++) core_busy[i] = 1'b0;
+      settled = 1'b0;
       if (reset_hold == 0) begin
         // release reset with a job waiting in the first cycle
         reset_request = 1'b0;
@@ -253,6 +297,7 @@ module tb;
       count_activity();
       count_chien();
       take_key();
+      settled = ctx.active;
       if (corr_buf.valid && corr_buf.ready) begin
         check_corr("corr_buf", buf_q, corr_buf.slot, corr_buf.row, corr_buf.col, corr_buf.value);
       end
@@ -272,15 +317,20 @@ module tb;
     end
   end
 
-  task automatic set_block(input int mode, input int arg);
+  task automatic set_block(input int mode, input int arg, input bit flags_en = 1'b1,
+                           input int flag_limit = FLAG_LIMIT_DEFAULT);
     erase_list_t rows;
     void'(cd_new_block(mode, arg));
+    cd_set_flag_rule(int'(flags_en), flag_limit);
     for (int k = 0; k < 32; k++) rows[k] = row_t'(cd_erase_row(k));
     ctx.active <= 1'b0;
     @(posedge clk);
     slot_value = cd_rand(NUM_SLOTS);
     ctx.eps <= eps_t'(cd_eps());
     ctx.erase_row <= rows;
+    ctx.erase_map <= block_erase_map();
+    ctx.flags_en <= flags_en;
+    ctx.flag_limit <= flag_limit_t'(flag_limit);
     ctx.slot <= slot_t'(slot_value);
     ctx.active <= 1'b1;
     @(posedge clk);
@@ -294,9 +344,116 @@ module tb;
       if (mismatch)
         fail($sformatf("reference decoder disagrees with the injected pattern, %s", case_text(c)));
       next_col = (next_col + 1) % NUM_COLS;
-      if (c.eps > 0 && cd_erase_row(c.eps - 1) == EXT_ROW) ext_erased_count++;
+      if (c.ext_erased) ext_erased_count++;
       send_q.push_back(c);
     end
+  endtask
+
+  // columns with flags: union_size rows in E and F together, erased_flags rows of E flagged too
+  task automatic queue_flagged(input int count, input int kind, input int union_size,
+                               input int erased_flags, input bit ext);
+    bit mismatch;
+    column_case_t c;
+    for (int n = 0; n < count; n++) begin
+      c = make_flag_case(next_col, kind < 0 ? draw_flag_kind() : kind, union_size, erased_flags,
+                         ext, mismatch);
+      if (mismatch)
+        fail($sformatf("reference decoder disagrees with the injected pattern, %s", case_text(c)));
+      next_col = (next_col + 1) % NUM_COLS;
+      if (c.ext_erased) ext_erased_count++;
+      send_q.push_back(c);
+    end
+  endtask
+
+  // flag rule cases, one block each
+  task automatic flag_cases();
+    int eps;
+    int limit;
+    job_rate = 100;
+    buf_rate = 70;
+    row_rate = 70;
+
+    // union below, at and above the limit, with six erased rows
+    set_block(BLOCK_COUNT, 6, 1'b1, 20);
+    queue_flagged(12, -1, 12, 2, 1'b0);
+    queue_flagged(12, -1, 20, 3, 1'b0);
+    queue_flagged(12, -1, 21, 3, 1'b0);
+    queue_flagged(6, -1, 60, 6, 1'b0);
+    drain();
+    report("flags below, at and above the limit");
+
+    // flags inside E only
+    set_block(BLOCK_COUNT, 12, 1'b1, 20);
+    queue_flagged(12, -1, 12, 5, 1'b0);
+    queue_flagged(6, -1, 12, 12, 1'b0);
+    drain();
+    report("flags inside E");
+
+    // row 255 flagged, outside and inside E
+    set_block(BLOCK_COUNT, 4, 1'b1, 30);
+    queue_flagged(12, -1, 10, 0, 1'b1);
+    queue_flagged(6, -1, 31, 1, 1'b1);
+    queue_flagged(6, -1, 32, 1, 1'b1);
+    drain();
+    set_block(BLOCK_COUNT, 0, 1'b1, 30);
+    queue_flagged(8, -1, 1, 0, 1'b1);
+    drain();
+    report("row 255 flagged");
+
+    // limits 0 and 31
+    set_block(BLOCK_COUNT, 0, 1'b1, 0);
+    queue_flagged(6, -1, 0, 0, 1'b0);
+    queue_flagged(6, -1, 1, 0, 1'b0);
+    queue_flagged(6, -1, 5, 0, 1'b0);
+    drain();
+    set_block(BLOCK_COUNT, 3, 1'b1, 0);
+    queue_flagged(6, -1, 3, 2, 1'b0);
+    queue_flagged(6, -1, 8, 2, 1'b0);
+    drain();
+    set_block(BLOCK_COUNT, 10, 1'b1, 31);
+    queue_flagged(8, -1, 31, 4, 1'b0);
+    queue_flagged(8, -1, 32, 4, 1'b0);
+    drain();
+    report("limits 0 and 31");
+
+    // flags with byte flags disabled
+    set_block(BLOCK_COUNT, 8, 1'b0, 30);
+    queue_flagged(12, -1, 14, 3, 1'b0);
+    queue_flagged(6, -1, 14, 3, 1'b1);
+    drain();
+    report("byte flags disabled");
+
+    // eps_c = 31, with erasure errors only, at capacity and beyond
+    set_block(BLOCK_COUNT, 20, 1'b1, 31);
+    queue_flagged(8, COL_ERASED, 31, 5, 1'b0);
+    queue_flagged(8, COL_CAPACITY, 31, 5, 1'b0);
+    queue_flagged(8, COL_BEYOND, 31, 5, 1'b0);
+    queue_flagged(4, COL_FAR, 31, 5, 1'b0);
+    drain();
+    report("eps_c of 31");
+
+    // four dead tracks, flags never fit
+    set_block(BLOCK_TRACKS, 0, 1'b1, 31);
+    queue_flagged(10, -1, 34, 3, 1'b0);
+    queue_flagged(6, -1, 32, 8, 1'b0);
+    drain();
+    report("four dead tracks with flags");
+
+    // random maps and rules
+    for (int b = 0; b < 24; b++) begin
+      eps   = cd_rand(4) == 0 ? cd_rand(33) : cd_rand(16);
+      limit = cd_rand(4) == 0 ? 31 : cd_rand(32);
+      set_block(BLOCK_COUNT, eps, cd_rand(5) != 0, limit);
+      job_rate = 30 + cd_rand(71);
+      buf_rate = 20 + cd_rand(81);
+      row_rate = 20 + cd_rand(81);
+      for (int n = 0; n < 20; n++) begin
+        queue_flagged(1, -1, eps + cd_rand(limit + 4 > eps ? limit + 4 - eps : 4), cd_rand(eps + 1),
+                      cd_rand(8) == 0);
+      end
+      drain();
+    end
+    report("random flag maps");
   endtask
 
   task automatic drain();
@@ -350,6 +507,10 @@ module tb;
     ctx.erase_map = '0;
     ctx.missing_map = '0;
     ctx.four_track = 1'b0;
+    ctx.flags_en = 1'b0;
+    ctx.flag_limit = '0;
+    job.flags = '0;
+    settled = 1'b0;
     slot_value = 0;
     void'(cd_new_block(BLOCK_NONE, 0));
     queue_columns(4, COL_DECODABLE);
@@ -397,6 +558,8 @@ module tb;
     end
     report("mid-traffic resets");
 
+    flag_cases();
+
     // column pass with four dead tracks, 32 corrections per column
     set_block(BLOCK_TRACKS, 0);
     job_rate = 100;
@@ -421,10 +584,30 @@ module tb;
     kes_before = kes_active_cycles;
     chf_before = chf_active_cycles;
     drain();
-    $display("coldec: 13 single-error columns, solver enables %0d cycles, Chien enables %0d cycles, %0.1f%% of a block period",
-             kes_active_cycles - kes_before, chf_active_cycles - chf_before,
-             100.0 * real'(kes_active_cycles - kes_before + chf_active_cycles - chf_before) / BLOCK_PERIOD);
+    $display(
+        "coldec: 13 single-error columns, solver enables %0d cycles, Chien enables %0d cycles, %0.1f%% of a block period",
+        kes_active_cycles - kes_before, chf_active_cycles - chf_before,
+        100.0 * real'(kes_active_cycles - kes_before + chf_active_cycles - chf_before) / BLOCK_PERIOD);
 
+    // the same light traffic with two flagged rows outside E in every column
+    set_block(BLOCK_NONE, 0);
+    queue_flagged(13, COL_SINGLE, 2, 0, 1'b0);
+    kes_before = kes_active_cycles;
+    chf_before = chf_active_cycles;
+    drain();
+    $display(
+        "coldec: 13 single-error columns with flags, solver enables %0d cycles, Chien enables %0d cycles",
+        kes_active_cycles - kes_before, chf_active_cycles - chf_before);
+
+    for (int f = 0; f < 2; f++) begin
+      $display("coldec: %s, %0d columns, solver cycles per column max %0d mean %0.2f",
+               f ? "flags outside E" : "no flags outside E", class_jobs[f], class_max[f],
+               class_jobs[f] > 0 ? real'(class_sum[f]) / class_jobs[f] : 0.0);
+      if (class_jobs[f] == 0) fail("a column class never ran");
+    end
+    $display("coldec: %0d columns decoded with their flags, %0d dropped, %0d dropped verdicts",
+             union_count, dropped_count, dropped_verdicts);
+    if (union_count == 0 || dropped_count == 0) fail("flag rule never took both ways");
     for (int i = 0; i < NumCores; i++) begin
       $display("coldec: solver %0d: %0d columns, cycles per column max %0d mean %0.2f", i,
                solver_jobs[i], solver_max[i],

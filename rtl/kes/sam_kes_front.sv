@@ -1,0 +1,262 @@
+// Erasure front stage of one solver
+
+module sam_kes_front
+  import sam_pkg::*;
+#(
+    parameter int GROUPS = 16,
+    parameter int GROUP_BITS = 16
+) (
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                ctx_active,
+    input  logic        [                GROUPS*GROUP_BITS-1:0] erase_map,
+    input  eps_t                                                erase_count,
+    input  logic                                                flags_en,
+    input  flag_limit_t                                         flag_limit,
+    input  logic                                                start,
+    input  logic        [                GROUPS*GROUP_BITS-1:0] start_flags,
+    input  logic                                                core_idle,
+    output logic                                                go,
+    output eps_t                                                go_count,
+    output logic                                                go_dropped,
+    output logic        [$clog2(GROUPS)+$clog2(GROUP_BITS)-1:0] row,
+    input  logic                                                pop,
+    output logic                                                busy
+);
+
+  localparam int Rows = GROUPS * GROUP_BITS;
+  localparam int GroupW = $clog2(GROUPS);
+  localparam int BitW = $clog2(GROUP_BITS);
+  localparam int PartW = $clog2(GROUP_BITS + 1);
+  localparam int TotalW = $clog2(Rows + 1);
+
+  typedef logic [Rows-1:0] map_t;
+  typedef logic [GROUP_BITS-1:0] word_t;
+  typedef logic [GROUPS-1:0] group_map_t;
+  typedef logic [GroupW-1:0] group_t;
+  typedef logic [BitW-1:0] bit_t;
+  typedef logic [PartW-1:0] part_t;
+  typedef logic [TotalW-1:0] total_t;
+
+  // scan position: the word being fed, the next word and the groups not yet fetched
+  typedef struct packed {
+    word_t      word;
+    group_t     word_group;
+    word_t      ahead;
+    group_t     ahead_group;
+    group_map_t left;
+  } scan_t;
+
+  typedef enum logic [1:0] {
+    FRONT_IDLE  = 2'd0,
+    FRONT_COUNT = 2'd1,
+    FRONT_SUM   = 2'd2,
+    FRONT_READY = 2'd3
+  } front_state_e;
+
+  // index of the lowest set bit of a word
+  function automatic bit_t first_bit(input word_t word);
+    bit_t index;
+    index = '0;
+    for (int b = GROUP_BITS - 1; b >= 0; b--) begin
+      if (word[b]) begin
+        index = bit_t'(b);
+      end
+    end
+    return index;
+  endfunction
+
+  // index of the lowest nonempty group
+  function automatic group_t first_group(input group_map_t groups);
+    group_t index;
+    index = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (groups[g]) begin
+        index = group_t'(g);
+      end
+    end
+    return index;
+  endfunction
+
+  // nonempty groups of a map
+  function automatic group_map_t group_flags(input map_t map);
+    group_map_t groups;
+    for (int g = 0; g < GROUPS; g++) begin
+      groups[g] = |map[g*GROUP_BITS+:GROUP_BITS];
+    end
+    return groups;
+  endfunction
+
+  function automatic word_t group_word(input map_t map, input group_t group);
+    return map[group*GROUP_BITS+:GROUP_BITS];
+  endfunction
+
+  // set bits of a word
+  function automatic part_t count_word(input word_t word);
+    part_t total;
+    total = '0;
+    for (int b = 0; b < GROUP_BITS; b++) begin
+      total = total + part_t'(word[b]);
+    end
+    return total;
+  endfunction
+
+  // fetch the first two nonempty groups of a map
+  function automatic scan_t scan_prime(input map_t map, input group_map_t groups);
+    scan_t      position;
+    group_map_t rest;
+    rest = groups & (groups - group_map_t'(1));
+    position.word_group = first_group(groups);
+    position.word = group_word(map, position.word_group);
+    position.ahead_group = first_group(rest);
+    position.ahead = (rest != '0) ? group_word(map, position.ahead_group) : '0;
+    position.left = rest & (rest - group_map_t'(1));
+    return position;
+  endfunction
+
+  // drop the row being fed, and move up a group when the word runs dry
+  function automatic scan_t scan_pop(input scan_t position, input map_t map);
+    scan_t next;
+    word_t word_rest;
+    next = position;
+    word_rest = position.word & (position.word - word_t'(1));
+    if (word_rest != '0) begin
+      next.word = word_rest;
+    end else begin
+      next.word = position.ahead;
+      next.word_group = position.ahead_group;
+      next.ahead_group = first_group(position.left);
+      next.ahead = (position.left != '0) ? group_word(map, next.ahead_group) : '0;
+      next.left = position.left & (position.left - group_map_t'(1));
+    end
+    return next;
+  endfunction
+
+  // erasure start, loaded while no decode holds the context
+  logic         erase_fresh;
+  scan_t        erase_start;
+
+  // front control
+  front_state_e state;
+  logic         fast;
+  logic         flags_outside;
+
+  // union and count
+  map_t         union_map;
+  logic         union_extra;
+  part_t        part           [GROUPS];
+  group_map_t   union_groups;
+  total_t       union_total;
+  logic         choose_union;
+  logic         use_union;
+  eps_t         chosen_count;
+  logic         chosen_dropped;
+
+  // scan
+  scan_t        scan;
+  logic         scan_union;
+  logic         from_erase;
+  scan_t        scan_source;
+  map_t         refill_map;
+
+  // keep the erasure start of the context
+  // The start is taken again in the first cycle of every decode, and a column taken in that
+  // cycle or outside a decode goes through the count, so a stale start is never fed.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      erase_fresh <= 1'b0;
+    end else begin
+      erase_fresh <= ctx_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!erase_fresh) begin
+      erase_start <= scan_prime(erase_map, group_flags(erase_map));
+    end
+  end
+
+  // choose the path of a new column
+  assign flags_outside = |(start_flags & ~erase_map);
+  assign fast = erase_fresh && !(flags_en && flags_outside);
+
+  // count the union
+  always_comb begin
+    union_total = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      union_total = union_total + total_t'(part[g]);
+    end
+  end
+
+  assign choose_union = flags_en && union_total <= total_t'(flag_limit);
+
+  always_ff @(posedge clk) begin
+    if (start && !fast) begin
+      union_map   <= erase_map | start_flags;
+      union_extra <= flags_en && flags_outside;
+    end
+    if (state == FRONT_COUNT) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        part[g] <= count_word(union_map[g*GROUP_BITS+:GROUP_BITS]);
+      end
+      union_groups <= group_flags(union_map);
+    end
+    if (state == FRONT_SUM) begin
+      chosen_count   <= choose_union ? eps_t'(union_total) : erase_count;
+      chosen_dropped <= union_extra && !choose_union;
+    end
+  end
+
+  // step the front control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= FRONT_IDLE;
+      use_union <= 1'b0;
+      scan_union <= 1'b0;
+    end else begin
+      if (state == FRONT_SUM) begin
+        use_union  <= choose_union;
+        scan_union <= 1'b1;
+      end else if (pop && from_erase) begin
+        scan_union <= 1'b0;
+      end
+
+      case (state)
+        FRONT_IDLE: begin
+          if (start && !fast) begin
+            state <= FRONT_COUNT;
+          end
+        end
+        FRONT_COUNT: state <= FRONT_SUM;
+        FRONT_SUM:   state <= FRONT_READY;
+        FRONT_READY: state <= FRONT_IDLE;
+        default:     state <= FRONT_IDLE;
+      endcase
+    end
+  end
+
+  // start the core
+  assign go = (start && fast) || state == FRONT_READY;
+  assign go_count = (state == FRONT_READY) ? chosen_count : erase_count;
+  assign go_dropped = (state == FRONT_READY) && chosen_dropped;
+
+  // feed the erasure rows
+  // The first row of the erasure start is fed straight from its register when a column starts
+  // on that map, and every later row comes from the scan.
+  assign from_erase = core_idle || (state == FRONT_READY && !use_union);
+  assign scan_source = from_erase ? erase_start : scan;
+  assign refill_map = (!from_erase && scan_union) ? union_map : erase_map;
+  assign row = {scan_source.word_group, first_bit(scan_source.word)};
+
+  always_ff @(posedge clk) begin
+    if (state == FRONT_SUM) begin
+      scan <= scan_prime(union_map, union_groups);
+    end else if (pop) begin
+      scan <= scan_pop(scan_source, refill_map);
+    end
+  end
+
+  // report activity
+  assign busy = state != FRONT_IDLE;
+
+endmodule
