@@ -1,0 +1,333 @@
+// Solver front stage proof harness, 16 rows in four groups
+
+module sam_kes_front_formal
+  import sam_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               active_in,
+    input logic        [15:0] erase_map_in,
+    input logic               flags_en_in,
+    input flag_limit_t        flag_limit_in,
+    input logic               job_valid,
+    input logic        [15:0] job_flags,
+    input logic               take
+);
+
+  localparam int Groups = 4;
+  localparam int GroupBits = 4;
+  localparam int Rows = Groups * GroupBits;
+  localparam int RowW = $clog2(Rows);
+  localparam int FrontCycles = 3;
+
+  typedef logic [Rows-1:0] map_t;
+  typedef logic [RowW-1:0] row_index_t;
+
+  typedef enum logic [1:0] {
+    MODEL_IDLE = 2'd0,
+    MODEL_WAIT = 2'd1,
+    MODEL_FEED = 2'd2,
+    MODEL_HOLD = 2'd3
+  } model_state_e;
+
+  function automatic eps_t count_rows(input map_t map);
+    eps_t total;
+    total = '0;
+    for (int r = 0; r < Rows; r++) begin
+      total = total + eps_t'(map[r]);
+    end
+    return total;
+  endfunction
+
+  // Reset first, then no reset
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+  end
+
+  // block context
+  logic         ctx_active;
+  map_t         erase_map;
+  logic         flags_en;
+  flag_limit_t  flag_limit;
+
+  // core model
+  model_state_e model_state;
+  eps_t         pops_left;
+  logic         core_idle;
+  logic         start;
+  logic         go;
+  eps_t         go_count;
+  logic         go_dropped;
+  row_index_t   row;
+  logic         pop;
+  logic         busy;
+  logic         solver_idle;
+
+  assign core_idle = model_state == MODEL_IDLE;
+  assign start = job_valid && core_idle && rst_n;
+  assign solver_idle = core_idle && !start;
+
+  // Context changes only between decodes while the solver is idle, and a decode ends only then
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_active <= 1'b0;
+    end else if (active_in || solver_idle) begin
+      ctx_active <= active_in;
+    end
+    if (!ctx_active && solver_idle) begin
+      erase_map  <= erase_map_in;
+      flags_en   <= flags_en_in;
+      flag_limit <= flag_limit_in;
+    end
+  end
+
+  sam_kes_front #(
+      .GROUPS(Groups),
+      .GROUP_BITS(GroupBits)
+  ) u_front (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx_active(ctx_active),
+      .erase_map(erase_map),
+      .erase_count(count_rows(erase_map)),
+      .flags_en(flags_en),
+      .flag_limit(flag_limit),
+      .start(start),
+      .start_flags(job_flags),
+      .core_idle(core_idle),
+      .go(go),
+      .go_count(go_count),
+      .go_dropped(go_dropped),
+      .row(row),
+      .pop(pop),
+      .busy(busy)
+  );
+
+  // Feed one row per cycle from the start, as the erasure steps take them, then hold the result
+  assign pop = go ? go_count != '0 : model_state == MODEL_FEED && pops_left != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_state <= MODEL_IDLE;
+      pops_left   <= '0;
+    end else begin
+      case (model_state)
+        MODEL_IDLE: begin
+          if (start) begin
+            model_state <= go ? MODEL_FEED : MODEL_WAIT;
+          end
+        end
+        MODEL_WAIT: begin
+          if (go) begin
+            model_state <= MODEL_FEED;
+          end
+        end
+        MODEL_FEED: begin
+          if (pops_left <= eps_t'(1)) begin
+            model_state <= MODEL_HOLD;
+          end
+        end
+        MODEL_HOLD: begin
+          if (take) begin
+            model_state <= MODEL_IDLE;
+          end
+        end
+        default: model_state <= MODEL_IDLE;
+      endcase
+      if (go) begin
+        pops_left <= (go_count != '0) ? go_count - eps_t'(1) : '0;
+      end else if (pop) begin
+        pops_left <= pops_left - eps_t'(1);
+      end
+    end
+  end
+
+  // Expected erasures of the column by the rule
+  map_t union_now;
+  logic union_fits;
+  map_t chosen_now;
+  logic dropped_now;
+  map_t chosen_held;
+  logic dropped_held;
+  map_t fed_held;
+  map_t chosen;
+  logic dropped;
+  map_t fed;
+  logic [1:0] wait_cycles;
+
+  assign union_now = erase_map | job_flags;
+  assign union_fits = flags_en && count_rows(union_now) <= eps_t'(flag_limit);
+  assign chosen_now = union_fits ? union_now : erase_map;
+  assign dropped_now = flags_en && (job_flags & ~erase_map) != '0 && !union_fits;
+
+  assign chosen = start ? chosen_now : chosen_held;
+  assign dropped = start ? dropped_now : dropped_held;
+  assign fed = start ? '0 : fed_held;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      chosen_held  <= chosen_now;
+      dropped_held <= dropped_now;
+    end
+    if (start || pop) begin
+      fed_held <= fed | (pop ? map_t'(1) << row : '0);
+    end
+    if (start) begin
+      wait_cycles <= '0;
+    end else if (model_state == MODEL_WAIT) begin
+      wait_cycles <= wait_cycles + 2'd1;
+    end
+  end
+
+  // The count, the dropped bit and the rows fed follow the rule
+  always_comb begin
+    if (rst_n) begin
+      if (go) begin
+        assert (go_count == count_rows(chosen));
+        assert (go_dropped == dropped);
+        assert (start || model_state == MODEL_WAIT);
+      end
+      if (pop) begin
+        assert (chosen[row]);
+        assert (!fed[row]);
+      end
+      if (model_state == MODEL_HOLD) begin
+        assert (fed_held == chosen_held);
+      end
+      if (model_state == MODEL_WAIT) begin
+        assert (go == (wait_cycles == 2'(FrontCycles - 1)));
+        assert (busy);
+      end
+    end
+  end
+
+  // Helper invariants for the induction, on the front stage's registers
+  localparam int GroupW = $clog2(Groups);
+  localparam int ScanW = 3 * GroupBits + 2 * GroupW + Groups - GroupBits;
+
+  typedef logic [GroupBits-1:0] word_t;
+  typedef logic [GroupW-1:0] group_t;
+  typedef logic [Groups-1:0] group_map_t;
+
+  function automatic word_t group_word(input map_t map, input group_t group);
+    return map[group*GroupBits+:GroupBits];
+  endfunction
+
+  function automatic group_map_t group_flags(input map_t map);
+    group_map_t groups;
+    for (int g = 0; g < Groups; g++) begin
+      groups[g] = |map[g*GroupBits+:GroupBits];
+    end
+    return groups;
+  endfunction
+
+  function automatic map_t place(input word_t word, input group_t group);
+    return map_t'(word) << (group * GroupBits);
+  endfunction
+
+  // A scan position holds exactly the rows left, as a word, a whole next group and whole
+  // nonempty groups of the map, each group once
+  function automatic logic scan_holds(input logic [ScanW-1:0] position, input map_t map,
+                                      input map_t rows_left);
+    word_t      word;
+    group_t     word_group;
+    word_t      ahead;
+    group_t     ahead_group;
+    group_map_t left;
+    map_t       rows;
+    {word, word_group, ahead, ahead_group, left} = position;
+    rows = place(word, word_group) | place(ahead, ahead_group);
+    for (int g = 0; g < Groups; g++) begin
+      if (left[g]) begin
+        rows = rows | place(group_word(map, group_t'(g)), group_t'(g));
+      end
+    end
+    return rows == rows_left && (word != '0 || ahead == '0) && (ahead != '0 || left == '0)
+        && (ahead == '0 || (ahead_group != word_group && ahead == group_word(
+        map, ahead_group
+    ))) && (word & ~group_word(
+        map, word_group
+    )) == '0 && (left & ~group_flags(
+        map
+    )) == '0 && !left[word_group] && !left[ahead_group];
+  endfunction
+
+  logic [1:0] front_state;
+  map_t       union_map;
+  map_t       rule_chosen;
+  logic       rule_dropped;
+  logic       rule_fits;
+  map_t       scan_map;
+  map_t       rows_left;
+
+  assign front_state = u_front.state;
+  assign union_map = u_front.union_map;
+  assign rule_fits = flags_en && count_rows(union_map) <= eps_t'(flag_limit);
+  assign rule_chosen = rule_fits ? union_map : erase_map;
+  assign rule_dropped = flags_en && (union_map & ~erase_map) != '0 && !rule_fits;
+  assign scan_map = u_front.scan_union ? union_map : erase_map;
+  assign rows_left = chosen_held & ~fed_held;
+
+  always_comb begin
+    if (rst_n) begin
+      if (u_front.erase_fresh || model_state != MODEL_IDLE) begin
+        assert (scan_holds(u_front.erase_start, erase_map, erase_map));
+      end
+      assert ((model_state == MODEL_WAIT) == (front_state != 2'd0));
+      if (model_state == MODEL_WAIT) begin
+        assert (wait_cycles == front_state - 2'd1);
+        assert (u_front.union_extra == (flags_en && (union_map & ~erase_map) != '0));
+        assert (chosen_held == rule_chosen && dropped_held == rule_dropped);
+      end
+      if (front_state == 2'd2) begin
+        assert (u_front.union_groups == group_flags(union_map));
+        for (int g = 0; g < Groups; g++) begin
+          assert (u_front.part[g] == 3'(count_rows(map_t'(group_word(union_map, group_t'(g))))));
+        end
+      end
+      if (front_state == 2'd3) begin
+        assert (u_front.use_union == rule_fits);
+        assert (u_front.chosen_count == count_rows(chosen_held));
+        assert (u_front.chosen_dropped == dropped_held);
+        if (u_front.use_union) begin
+          assert (u_front.scan_union);
+          assert (scan_holds(u_front.scan, union_map, union_map));
+        end
+      end
+      if (model_state == MODEL_WAIT) begin
+        assert (fed_held == '0);
+      end
+      if (model_state == MODEL_FEED || model_state == MODEL_HOLD) begin
+        assert ((fed_held & ~chosen_held) == '0);
+      end
+      if (model_state == MODEL_FEED) begin
+        assert (count_rows(rows_left) == pops_left);
+        if (pops_left != '0) begin
+          assert (chosen_held == scan_map);
+          assert (scan_holds(u_front.scan, scan_map, rows_left));
+        end
+      end
+    end
+  end
+
+  // Reach a union over three groups, a dropped column, a long start from E and the last row
+  always_comb begin
+    if (rst_n) begin
+      cover (go && !start && go_count >= eps_t'(9) && !dropped);
+      cover (go && go_dropped && go_count != '0);
+      cover (go && start && go_count >= eps_t'(6));
+      cover (pop && row == row_index_t'(Rows - 1) && !start && fed_held != '0);
+    end
+  end
+
+endmodule
