@@ -62,7 +62,8 @@ Units
        corrections.
    * - sam_kes
      - Two errors-and-erasures solvers, reformulated inversionless
-       Berlekamp-Massey over S_0 to S_31.
+       Berlekamp-Massey over S_0 to S_31, each with a front stage that
+       chooses the column's erasures from E and its byte flags.
    * - sam_chf
      - Chien search over 16 rows per cycle, Forney values, the extension-row
        value and the column verdict.
@@ -123,6 +124,161 @@ The decoder never reads the buffer, so buffer writes may trail it. The pass
 boundary is kept on the syndromes: a column pass starts only when every row
 correction has reached the column syndromes, and a row pass only when every
 column verdict, and so every column correction, is in.
+
+Solvers
+-------
+
+sam_kes holds two solvers. A column job goes to a free solver, the two taking
+turns, and their results go to the Chien-Forney unit in the order in which
+they finish. Each solver is a front stage, which chooses the erasures of the
+column and feeds their rows, and a core, which runs the reformulated
+inversionless Berlekamp-Massey algorithm in 32 steps of one cycle. The first
+eps_c steps are erasure steps, one row each, and the rest are
+Berlekamp-Massey steps. Because the order of the erasure steps does not change
+the result, the rows are fed in ascending order.
+
+The front stage applies the rule of the algorithm specification (Byte flags).
+When a job is taken, it checks whether the column's flags hold a row outside
+E. If they do not, or byte flags are disabled for the block, the column is
+decoded with E, and the core loads the syndromes and starts its steps in the
+same cycle. Such a column takes 33 cycles, as it did before byte flags. A
+column whose flags add a row to E goes through three more cycles while the
+core holds its syndromes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Front stage
+   * - 0, job taken
+     - The union U of E and the flags is registered
+   * - 1
+     - Count of each 16-row group of U, and the map of nonempty groups
+   * - 2
+     - Sum of the group counts and the choice: U when byte flags are
+       enabled and the sum is at most FLAG_LIMIT, E otherwise. eps_c and the
+       dropped bit are registered, and the scan fetches the first two
+       nonempty groups of U
+   * - 3
+     - The core starts its steps with the first row of the chosen map
+
+Such a column takes 36 cycles. This is within the budget of 40, so the front
+stage of a column does not need to overlap the steps of the one before it.
+
+The scan keeps the word being fed (the 16 bits of one group), the next word,
+and the map of groups not yet fetched. Each erasure step takes the lowest set
+bit of the word. When the word runs out, the next word takes its place and the
+lowest group left is fetched from the chosen map, so a row is ready in every
+cycle and no loop is wider than 16 bits. For a column on E the scan starts
+from the erasure start, the scan position of E with its first two words
+fetched. Each solver keeps it in a register, loaded in every cycle outside a
+decode and in the first cycle of a decode. A column taken in that first cycle,
+or outside a decode, goes through the three cycles, because the erasure start
+is not yet valid then.
+
+Row 255 has locator 0. When it is in the chosen map, its erasure step leaves
+the locator as it is and counts in eps_c, which sets the register length as the
+algorithm specification (Column decoding) asks.
+
+The key-equation result carries the column's eps_c (``keyeq.eps``) and its
+dropped bit (``keyeq.dropped``). The Chien-Forney unit uses that eps for the
+check 2(L - eps_c) + eps_c <= 32 and passes the dropped bit on with the
+column's verdict (``verdict.dropped``). The four-track rule uses ``ctx.eps``,
+the size of E, and does not look at eps_c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Context signal
+     - Use in the solvers
+   * - ``ctx.erase_map``
+     - E, for the union, the choice and the erasure start
+   * - ``ctx.eps``
+     - eps_c of a column decoded with E
+   * - ``ctx.flags_en``, ``ctx.flag_limit``
+     - The choice of U or E
+   * - ``ctx.active``
+     - When the erasure start is loaded
+
+These signals must not change while ``ctx.active`` is high. The solvers do not
+read ``ctx.erase_row``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Front stage register
+     - Bits per solver
+     - Loaded
+   * - Union of E and the flags, and a bit for flags outside E
+     - 257
+     - When a column with flags outside E is taken
+   * - Group counts and nonempty-group map
+     - 96
+     - Cycle 1
+   * - eps_c, dropped bit and choice
+     - 11
+     - Cycle 2
+   * - Scan position
+     - 57
+     - Cycle 2, and at every erasure row fed
+   * - Erasure start
+     - 56
+     - Outside a decode and in its first cycle
+
+Checks
+~~~~~~
+
+The solvers' bound checker, ``sam_kes_checker``, runs in the unit tests of the
+solvers and in every top-level test. For each core it follows the map chosen by
+the rule at the job and the rows fed, and it asserts the following:
+
+* the count and the dropped bit given to the core follow the rule;
+* every row fed is in the chosen map and is fed once;
+* every row of the chosen map has been fed when the result is ready, and the
+  result carries the count and the dropped bit;
+* a column with flags outside E starts its steps exactly three cycles after it
+  was taken, and every core finishes its 32 steps after it starts them;
+* the context holds during a decode, and ``ctx.eps`` is the size of
+  ``ctx.erase_map`` at every job taken.
+
+The formal proof ``kes_front`` (``make formal``) checks the front stage with
+the same properties at a size of 16 rows in four groups, with a model of the
+core that takes the rows one per cycle from the start of its steps and holds
+its result for any number of cycles. The context may change only between
+decodes while the solver is idle. The proof is unbounded, by induction at a
+depth of 6. For the induction the harness also asserts that the scan position
+holds exactly the rows not yet fed, and that the union, the group counts and
+the choice match the rule in each cycle of the count. Its cover task reaches a
+union over three groups, a dropped column, a start from E with six rows and
+the last row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Target run
+   * - Solver cycles per column, no flag outside E
+     - 33
+     - 33, unchanged
+     - ``make test-unit-coldec``
+   * - Solver cycles per column, flags outside E
+     - 36
+     - at most 40
+     - ``make test-unit-coldec``
+   * - Solver enables, 13 single-error columns
+     - 429 cycles without flags, 468 with two flagged rows per column
+     - unchanged without flags
+     - ``make test-unit-coldec``
+   * - Synthesis of sam_kes, slow corner
+     - 44,761 cells, worst setup slack +49.3 ps
+     - no negative slack at 2,222 ps
+     - ``make synth-unit-kes``
+   * - Synthesis of sam_chf, slow corner
+     - 35,885 cells, worst setup slack +357.8 ps
+     - no negative slack at 2,222 ps
+     - ``make synth-unit-chf``
 
 Write path
 ----------

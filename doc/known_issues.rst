@@ -238,6 +238,20 @@ Checks outside CI or incomplete
        and after its slot indexes were clamped it passed.
        Cross-unit paths are timed only against the port budgets of the SDC,
        because no layout of the whole design has been done.
+   * - Solver and Chien units after byte flags
+     - The solvers gained a front stage per solver for the byte-flag
+       erasures, and the Chien unit judges each column on its own eps. Only
+       unit synthesis was run on the new RTL (``make synth-unit-kes``: 44,761
+       cells against 39,131 before, worst setup slack +49.3 ps, layout
+       estimate 19 ps to spare; ``make synth-unit-chf``: 35,885 cells, +357.8
+       ps). Neither unit was laid out or checked for equivalence again, and
+       ``make formal`` was run only for the two solver proofs.
+   * - Byte flags at the top level
+     - Until the syndrome store sends ``job.flags`` and the sequencer drives
+       ``ctx.flags_en`` and ``ctx.flag_limit``, no top-level test has a
+       column with flags. The solver's rule assertions run there only on
+       columns decoded with E, and flagged columns are tested in the unit
+       tests alone.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
        ``make gl-test-mode`` run the whole-design netlist from unknown

@@ -488,11 +488,18 @@ Unit tests
        buffer and write-backs), re-pass with nothing to replace, nonzero flags
        against the syndromes after a zero write
    * - kes
-     - Both solvers against the model over erasure sweeps and random columns
+     - Both solvers against the model over erasure sweeps and random columns,
+       and byte flags: union below, at and above FLAG_LIMIT, flags inside E,
+       row 255 flagged, limits 0 and 31, flags disabled, eps_c = 31 with
+       errors, four dead tracks with flags, random maps. Each column's eps,
+       dropped bit and exact cycle count are checked
    * - chf
-     - Chien search, Forney values, extension row and verdict
+     - Chien search, Forney values, extension row and verdict, with the fits
+       check and the dropped bit taken from each key's own eps
    * - coldec
-     - Solvers and Chien-Forney chained, four-track columns, enable counts
+     - Solvers and Chien-Forney chained, four-track columns, enable counts,
+       the byte-flag cases of the kes test with verdicts and corrections, and
+       the solver cycles per column with and without flags outside E
    * - row
      - Row table load, votes, column updates, solves, four-track rule, job
        rate, reset
@@ -754,6 +761,10 @@ undecided fails the target, unless it is listed in ``doc/known_issues.rst``.
    * - ``kes_handshake``
      - A solver result is held, unchanged, until taken
      - Unbounded, induction
+   * - ``kes_front``
+     - The rows fed to a solver's erasure steps are the map chosen by the
+       byte-flag rule, each once, with its count and dropped bit, at 16 rows
+     - Unbounded, induction at depth 6
    * - ``seq_slots``
      - One queued block per held slot, ordered pointers
      - Bounded, 20 cycles
@@ -783,6 +794,9 @@ in simulation as concurrent
 assertions: ``sam_out_queue_checker`` in ``rtl/out`` is bound in
 ``make test-unit-out`` and the top-level tests. ``sam_csyn_flow_checker`` in
 ``rtl/csyn`` is bound in ``make test-unit-csyn`` and the top-level tests.
+``sam_kes_checker`` in ``rtl/kes`` holds the properties of the front-stage
+proof at the full size and is bound in ``make test-unit-kes``,
+``make test-unit-coldec`` and the top-level tests.
 
 Progress
 ~~~~~~~~
