@@ -251,7 +251,9 @@ Checks outside CI or incomplete
        ``ctx.flags_en`` and ``ctx.flag_limit``, no top-level test has a
        column with flags. The solver's rule assertions run there only on
        columns decoded with E, and flagged columns are tested in the unit
-       tests alone.
+       tests alone. Because the solvers now read ``ctx.flags_en`` and
+       ``ctx.flag_limit``, ``make elab`` fails on these two undriven nets
+       until the sequencer drives them.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
        ``make gl-test-mode`` run the whole-design netlist from unknown
