@@ -155,12 +155,23 @@ module sam_seq_slots
   logic        [    PTR_W-1:0] tail_index;
   logic        [    PTR_W-1:0] last_index;
   logic                        merge_drop;
+  logic                        merge_if_drop;
+  logic                        spill_if_drop;
+  logic                        new_if_drop;
   logic                        drop_merge;
   logic                        drop_new;
   logic                        drop_spill;
   logic                        spill_push;
   logic                        spill_next;
   logic                        push;
+  blk_t                        spill_step;
+  blk_t                        last_step;
+  logic                        tail_drop;
+  slot_t                       tail_slot;
+  blk_t                        tail_block;
+  blk_t                        tail_count;
+  blk_t                        last_count_d;
+  logic                        drop_open_d;
   logic                        pass_skip;
   logic                        pass_request;
   logic                        pass_closed;
@@ -292,9 +303,12 @@ module sam_seq_slots
 
   // A drop that finds the queue full starts the spill record, which takes every later drop and
   // enters the queue at the first free entry.
-  assign drop_merge = drop && !spill_valid_q && merge_drop && !flush;
-  assign drop_spill = drop && !drop_merge && (spill_valid_q || queue_full);
-  assign drop_new = drop && !drop_merge && !drop_spill;
+  assign merge_if_drop = !spill_valid_q && merge_drop && !flush;
+  assign spill_if_drop = !merge_if_drop && (spill_valid_q || queue_full);
+  assign new_if_drop = !merge_if_drop && !spill_if_drop;
+  assign drop_merge = drop && merge_if_drop;
+  assign drop_spill = drop && spill_if_drop;
+  assign drop_new = drop && new_if_drop;
   assign spill_push = spill_valid_q && !queue_full;
   assign spill_next = drop_spill || (spill_valid_q && !spill_push);
   assign push = alloc || drop_new || spill_push;
@@ -304,6 +318,37 @@ module sam_seq_slots
   assign full_after_push = level_left == ptr_t'(QUEUE_DEPTH - 1);
   assign full_after_hold = level_left == ptr_t'(QUEUE_DEPTH);
   assign full_next = push ? full_after_push : full_after_hold;
+
+  // Prepare the tail record and the drop record's count for every outcome, because alloc and
+  // drop arrive late from ingest and should only select among them. An opened block's entry
+  // keeps only its slot, and a drop record only its block and count.
+  assign spill_step = spill_count_q + blk_t'(spill_count_q != '1);
+  assign last_step = last_count_q + blk_t'(1);
+  assign tail_drop = !alloc;
+  assign tail_slot = free_slot_q;
+  assign tail_block = spill_push ? spill_block_q : drop_block;
+  assign tail_count = !spill_push ? blk_t'(1) : (drop ? spill_step : spill_count_q);
+
+  always_comb begin
+    if (alloc) begin
+      last_count_d = '0;
+      drop_open_d  = 1'b0;
+    end else if (drop) begin
+      if (merge_if_drop) begin
+        last_count_d = last_step;
+      end else if (spill_push) begin
+        last_count_d = spill_step;
+      end else if (new_if_drop) begin
+        last_count_d = blk_t'(1);
+      end else begin
+        last_count_d = last_count_q;
+      end
+      drop_open_d = new_if_drop || spill_push || (drop_open_q && !flush);
+    end else begin
+      last_count_d = spill_push ? spill_count_q : last_count_q;
+      drop_open_d  = spill_push ? (spill_open_q && !flush) : (drop_open_q && !flush);
+    end
+  end
 
   // bank for the next pass
   always_comb begin
@@ -418,39 +463,26 @@ module sam_seq_slots
         block_q[close_slot] <= close_block;
       end
 
-      // push opened blocks and drop records in open order
-      if (alloc || flush) begin
-        drop_open_q <= 1'b0;
+      // Write the tail entry in every cycle with room, and let a push only move the tail. The
+      // entry lies outside the queue until then, so no reader sees the records of other cycles.
+      if (!queue_full) begin
+        entry_drop_q[tail_index]  <= tail_drop;
+        entry_slot_q[tail_index]  <= tail_slot;
+        entry_block_q[tail_index] <= tail_block;
+        entry_count_q[tail_index] <= tail_count;
+      end
+      if (drop_merge && !alloc) begin
+        entry_count_q[last_index] <= last_step;
       end
       if (alloc) begin
-        entry_drop_q[tail_index] <= 1'b0;
-        entry_slot_q[tail_index] <= free_slot_q;
-        entry_block_q[tail_index] <= '0;
-        entry_count_q[tail_index] <= '0;
-        last_count_q <= '0;
         pos_q[free_slot_q] <= tail_q;
         redecoded_q[free_slot_q] <= 1'b0;
-        tail_q <= tail_q + ptr_t'(1);
-      end else if (drop_merge) begin
-        entry_count_q[last_index] <= last_count_q + blk_t'(1);
-        last_count_q <= last_count_q + blk_t'(1);
-      end else if (drop_new) begin
-        drop_open_q <= 1'b1;
-        entry_drop_q[tail_index] <= 1'b1;
-        entry_slot_q[tail_index] <= '0;
-        entry_block_q[tail_index] <= drop_block;
-        entry_count_q[tail_index] <= blk_t'(1);
-        last_count_q <= blk_t'(1);
-        tail_q <= tail_q + ptr_t'(1);
-      end else if (spill_push) begin
-        drop_open_q <= drop || (spill_open_q && !flush);
-        entry_drop_q[tail_index] <= 1'b1;
-        entry_slot_q[tail_index] <= '0;
-        entry_block_q[tail_index] <= spill_block_q;
-        entry_count_q[tail_index] <= spill_count_q + blk_t'(drop && (spill_count_q != '1));
-        last_count_q <= spill_count_q + blk_t'(drop && (spill_count_q != '1));
+      end
+      if (push) begin
         tail_q <= tail_q + ptr_t'(1);
       end
+      last_count_q <= last_count_d;
+      drop_open_q  <= drop_open_d;
 
       // The spill record saturates at 65,535 blocks. A flush completes it and a later drop
       // opens it again.
