@@ -212,6 +212,15 @@ module sam_fmt_rwq_formal
         end
       end
 
+      // the head registers hold the entry at the read pointer while it is live
+      assert (u_rwq.head_live == u_rwq.live[u_rwq.read_index]);
+      if (u_rwq.head_live) begin
+        assert (head_slot == u_rwq.entry_slot[u_rwq.read_index]);
+        assert (head_block == u_rwq.entry_block[u_rwq.read_index]);
+        assert (head_row == u_rwq.entry_row[u_rwq.read_index]);
+        assert (head_count == u_rwq.entry_count[u_rwq.read_index]);
+      end
+
       // a tracked entry is popped only while pending, so once, never after its purge
       if (pop_first) begin
         assert (first_pending);

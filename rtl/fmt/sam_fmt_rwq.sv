@@ -27,15 +27,20 @@ module sam_fmt_rwq
   logic   [         PW:0] read_ptr;
   logic   [       PW-1:0] write_index;
   logic   [       PW-1:0] read_index;
+  logic   [       PW-1:0] follow_index;
   logic                   head_taken;
   logic                   skip;
   logic   [          7:0] purge_code;
+  logic                   accept;
+  logic                   push_live;
+  logic                   push_head;
+  logic                   head_live;
 
   logic   [RWQ_DEPTH-1:0] live;
-  slot_t                  entry_slot  [RWQ_DEPTH];
-  blk_t                   entry_block [RWQ_DEPTH];
-  row_t                   entry_row   [RWQ_DEPTH];
-  retry_t                 entry_count [RWQ_DEPTH];
+  slot_t                  entry_slot   [RWQ_DEPTH];
+  blk_t                   entry_block  [RWQ_DEPTH];
+  row_t                   entry_row    [RWQ_DEPTH];
+  retry_t                 entry_count  [RWQ_DEPTH];
 
   assign write_index = write_ptr[PW-1:0];
   assign read_index = read_ptr[PW-1:0];
@@ -44,13 +49,11 @@ module sam_fmt_rwq
   assign empty = write_ptr == read_ptr;
   assign full = (write_ptr - read_ptr) == (PW + 1)'(RWQ_DEPTH);
 
-  assign head_valid = !empty && live[read_index] && !purge_code[entry_slot[read_index]];
-  assign head_slot = entry_slot[read_index];
-  assign head_block = entry_block[read_index];
-  assign head_row = entry_row[read_index];
-  assign head_count = entry_count[read_index];
+  assign head_valid = !empty && head_live && !purge_code[head_slot];
 
   assign purge_code = 8'(purge);
+  assign accept = push && !full;
+  assign push_live = !purge_code[push_slot];
 
   // Skip purged entries at the head, one per cycle, or all of them once no entry is live.
   assign skip = !empty && !head_valid;
@@ -61,7 +64,7 @@ module sam_fmt_rwq
       write_ptr <= '0;
       read_ptr  <= '0;
     end else begin
-      if (push && !full) begin
+      if (accept) begin
         write_ptr <= write_ptr + 1'b1;
       end
       if (live == '0) begin
@@ -85,18 +88,53 @@ module sam_fmt_rwq
       if (head_taken) begin
         live[read_index] <= 1'b0;
       end
-      if (push && !full) begin
-        live[write_index] <= !purge_code[push_slot];
+      if (accept) begin
+        live[write_index] <= push_live;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (push && !full) begin
+    if (accept) begin
       entry_slot[write_index]  <= push_slot;
       entry_block[write_index] <= push_block;
       entry_row[write_index]   <= push_row;
       entry_count[write_index] <= push_count;
+    end
+  end
+
+  // Keep the head entry and its live bit in registers, loaded from the entry that the read
+  // pointer moves to, so that the distributor's choice between a rewrite and a new row does not
+  // wait for a read of the queue. A push to that entry in the same cycle goes straight in.
+  assign follow_index = read_index + 1'b1;
+  assign push_head = accept &&
+      (live == '0 || write_index == (head_taken ? follow_index : read_index));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_live <= 1'b0;
+    end else if (push_head) begin
+      head_live <= push_live;
+    end else if (live == '0) begin
+      head_live <= 1'b0;
+    end else if (head_taken) begin
+      head_live <= live[follow_index] && !purge_code[entry_slot[follow_index]];
+    end else begin
+      head_live <= head_live && !purge_code[head_slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_head) begin
+      head_slot  <= push_slot;
+      head_block <= push_block;
+      head_row   <= push_row;
+      head_count <= push_count;
+    end else if (head_taken) begin
+      head_slot  <= entry_slot[follow_index];
+      head_block <= entry_block[follow_index];
+      head_row   <= entry_row[follow_index];
+      head_count <= entry_count[follow_index];
     end
   end
 
