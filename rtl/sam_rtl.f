@@ -31,6 +31,7 @@ rtl/ing/sam_ing.sv
 rtl/dtd/sam_dtd.sv
 rtl/buf/sam_buf_bank.sv
 rtl/buf/sam_buf_corr.sv
+rtl/buf/sam_buf_skid.sv
 rtl/buf/sam_buf.sv
 rtl/csyn/sam_csyn_horner.sv
 rtl/csyn/sam_csyn_job.sv

@@ -44,20 +44,12 @@ module sam_buf
   slot_t                      corr_op_slot     [NUM_SLICES];
   word_t                      bank_rdata       [NUM_SLICES] [NUM_SLOTS];
 
-  logic                       col_skid_valid;
-  logic                       row_skid_valid;
-  corr_entry_t                col_skid;
-  corr_entry_t                row_skid;
   logic                       col_in_valid;
   logic                       row_in_valid;
   corr_entry_t                col_in;
   corr_entry_t                row_in;
   corr_entry_t                col_arrival;
   corr_entry_t                row_arrival;
-  logic                       col_accept;
-  logic                       row_accept;
-  logic                       col_advance;
-  logic                       row_advance;
   logic                       col_take;
   logic                       row_take;
 
@@ -101,55 +93,36 @@ module sam_buf
   assign drain_fire = drain_port.req_valid && drain_port.req_ready;
 
   // register each correction stream in a head and a skid register
-  // The ports are ready while the skid register is empty, and the banks see only the head
-  // registers, so no path runs from the Chien unit or the row unit into the bank queues.
-  assign col_corr.ready = rst_n && !col_skid_valid;
-  assign row_corr.ready = rst_n && !row_skid_valid;
-  assign col_accept = col_corr.valid && col_corr.ready;
-  assign row_accept = row_corr.valid && row_corr.ready;
   assign col_arrival = '{slot: col_corr.slot, row: col_corr.row, col: col_corr.col,
                          value: col_corr.value};
   assign row_arrival = '{slot: row_corr.slot, row: row_corr.row, col: row_corr.col,
                          value: row_corr.value};
-  assign col_advance = !col_in_valid || col_fire;
-  assign row_advance = !row_in_valid || row_fire;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      col_in_valid <= 1'b0;
-      row_in_valid <= 1'b0;
-      col_skid_valid <= 1'b0;
-      row_skid_valid <= 1'b0;
-    end else begin
-      if (col_advance) begin
-        col_in_valid <= col_skid_valid || col_accept;
-        col_skid_valid <= 1'b0;
-      end else if (col_accept) begin
-        col_skid_valid <= 1'b1;
-      end
-      if (row_advance) begin
-        row_in_valid <= row_skid_valid || row_accept;
-        row_skid_valid <= 1'b0;
-      end else if (row_accept) begin
-        row_skid_valid <= 1'b1;
-      end
-    end
-  end
+  sam_buf_skid #(
+      .WIDTH($bits(corr_entry_t))
+  ) u_col_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arrival_valid(col_corr.valid),
+      .arrival_ready(col_corr.ready),
+      .arrival(col_arrival),
+      .head_valid(col_in_valid),
+      .head(col_in),
+      .head_take(col_fire)
+  );
 
-  always_ff @(posedge clk) begin
-    if (col_advance) begin
-      col_in <= col_skid_valid ? col_skid : col_arrival;
-    end
-    if (!col_skid_valid) begin
-      col_skid <= col_arrival;
-    end
-    if (row_advance) begin
-      row_in <= row_skid_valid ? row_skid : row_arrival;
-    end
-    if (!row_skid_valid) begin
-      row_skid <= row_arrival;
-    end
-  end
+  sam_buf_skid #(
+      .WIDTH($bits(corr_entry_t))
+  ) u_row_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arrival_valid(row_corr.valid),
+      .arrival_ready(row_corr.ready),
+      .arrival(row_arrival),
+      .head_valid(row_in_valid),
+      .head(row_in),
+      .head_take(row_fire)
+  );
 
   // correction intake, round robin when both target one bank
   assign col_bank = slice_t'(col_in.col >> 4);

@@ -11,6 +11,7 @@
 ../../../rtl/ram/models/fakeram7_2048x39.sv
 ../../../rtl/ram/sam_ram_sp.sv
 ../../../rtl/buf/sam_buf_corr.sv
+../../../rtl/buf/sam_buf_skid.sv
 ../../../rtl/buf/sam_buf_bank.sv
 ../../../rtl/buf/sam_buf.sv
 ../../../rtl/buf/sam_buf_checker.sv
