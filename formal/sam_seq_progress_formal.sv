@@ -2,6 +2,7 @@
 
 module sam_seq_progress_formal
   import sam_pkg::*;
+  import sam_seq_pkg::*;
 (
     input logic                  clk,
     input logic                  rst_n,
@@ -55,18 +56,6 @@ module sam_seq_progress_formal
   localparam int STEP_BOUND = 14;
   localparam int STEPS = 9;
   localparam int BOUND = STEPS * STEP_BOUND;
-
-  // decoder states, pass kinds and actions, as the unit numbers them
-  localparam logic [2:0] DEC_CTX = 3'd1;
-  localparam logic [2:0] DEC_LOAD = 3'd2;
-  localparam logic [2:0] DEC_PASS = 3'd3;
-  localparam logic [2:0] DEC_JUDGE = 3'd4;
-  localparam logic [2:0] DEC_HAND = 3'd6;
-  localparam logic [2:0] PASS_NONE = 3'd0;
-  localparam logic [2:0] PASS_VOTE = 3'd3;
-  localparam logic [2:0] PASS_FORCE = 3'd4;
-  localparam logic [2:0] PASS_STALL = 3'd5;
-  localparam logic [2:0] ACT_NONE = 3'd0;
 
   typedef logic [3:0] wait_t;
 
@@ -290,7 +279,7 @@ module sam_seq_progress_formal
         load_pending <= 1'b0;
       end
       load_wait <= (load_pending && !load_done_in) ? load_wait + wait_t'(1) : '0;
-      bank_wait <= ((3'(u_pass.state_q) == DEC_LOAD) && !bank_done[ctx_bank]) ?
+      bank_wait <= ((u_pass.state_q == DEC_LOAD) && !bank_done[ctx_bank]) ?
           bank_wait + wait_t'(1) : '0;
       if (active) begin
         quiet_age <= '0;
@@ -352,8 +341,8 @@ module sam_seq_progress_formal
   logic [3:0] steps;
   logic       step;
 
-  assign step = (3'(u_pass.action) != ACT_NONE) ||
-      ((3'(u_pass.state_q) == DEC_CTX) && ctx_done && !u_pass.ctx_start_q);
+  assign step = (u_pass.action != ACT_NONE) ||
+      ((u_pass.state_q == DEC_CTX) && ctx_done && !u_pass.ctx_start_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -382,12 +371,12 @@ module sam_seq_progress_formal
   logic [3:0] expected_steps;
 
   always_comb begin
-    case (3'(u_pass.state_q))
+    case (u_pass.state_q)
       DEC_CTX: expected_steps = 4'd0;
       DEC_LOAD: expected_steps = 4'd1;
       DEC_JUDGE: expected_steps = 4'd4 + 4'(u_pass.h_q) + 4'd3 * 4'(u_pass.pp_q);
       default: begin
-        case (3'(u_pass.kind_q))
+        case (u_pass.kind_q)
           PASS_NONE: expected_steps = 4'd2;
           PASS_FORCE, PASS_STALL:
           expected_steps = 4'd5 + 4'(u_pass.h_q) + 4'd3 * 4'(u_pass.pp_q);
@@ -446,40 +435,40 @@ module sam_seq_progress_formal
       assert (row_left <= 9'd2);
       assert (list_left <= 9'd2);
       assert (!col_rest && !row_rest && !list_rest);
-      assert (3'(u_pass.state_q) <= DEC_HAND);
+      assert (u_pass.state_q <= DEC_HAND);
       assert (u_pass.settle_q < 2'(SETTLE));
-      assert (3'(u_pass.kind_q) <= PASS_STALL);
-      if (open && ((3'(u_pass.state_q) != DEC_PASS) && (3'(u_pass.state_q) != DEC_JUDGE) ||
-                   (3'(u_pass.kind_q) == PASS_NONE))) begin
+      assert (u_pass.kind_q <= PASS_STALL);
+      if (open && ((u_pass.state_q != DEC_PASS) && (u_pass.state_q != DEC_JUDGE) ||
+                   (u_pass.kind_q == PASS_NONE))) begin
         assert ((u_pass.h_q == '0) && (u_pass.pp_q == '0));
       end
-      if (open && ((3'(u_pass.state_q) == DEC_CTX) || (3'(u_pass.state_q) == DEC_LOAD))) begin
-        assert (3'(u_pass.kind_q) == PASS_NONE);
+      if (open && ((u_pass.state_q == DEC_CTX) || (u_pass.state_q == DEC_LOAD))) begin
+        assert (u_pass.kind_q == PASS_NONE);
       end
-      if (open && (3'(u_pass.state_q) == DEC_JUDGE)) begin
-        assert (3'(u_pass.kind_q) == PASS_VOTE);
+      if (open && (u_pass.state_q == DEC_JUDGE)) begin
+        assert (u_pass.kind_q == PASS_VOTE);
       end
-      if (open && (3'(u_pass.kind_q) >= PASS_VOTE)) begin
+      if (open && (u_pass.kind_q >= PASS_VOTE)) begin
         assert (u_pass.h_q >= hcount_t'(2));
       end
-      assert (!u_pass.ctx_start_q || (3'(u_pass.state_q) == DEC_CTX));
-      assert ((3'(u_ctx.state_q) == 3'd0) || (3'(u_pass.state_q) == DEC_CTX));
-      if (3'(u_pass.state_q) == DEC_CTX) begin
+      assert (!u_pass.ctx_start_q || (u_pass.state_q == DEC_CTX));
+      assert ((3'(u_ctx.state_q) == 3'd0) || (u_pass.state_q == DEC_CTX));
+      if (u_pass.state_q == DEC_CTX) begin
         assert ((u_pass.ctx_start_q && (3'(u_ctx.state_q) == 3'd0)) ||
                 (!u_pass.ctx_start_q && ((3'(u_ctx.state_q) != 3'd0) || u_ctx.done_q)));
         assert (!u_ctx.done_q || (3'(u_ctx.state_q) == 3'd0));
       end
-      assert (!u_pass.load_start_q || (3'(u_pass.state_q) == DEC_LOAD));
-      if (3'(u_pass.state_q) == DEC_LOAD) begin
+      assert (!u_pass.load_start_q || (u_pass.state_q == DEC_LOAD));
+      if (u_pass.state_q == DEC_LOAD) begin
         assert (u_pass.load_start_q || load_pending || u_pass.load_seen_q);
       end
-      if (3'(u_pass.state_q) == DEC_JUDGE) begin
+      if (u_pass.state_q == DEC_JUDGE) begin
         assert (u_post.judge_q || u_post.sum_q);
       end
-      assert (!(u_post.judge_q || u_post.sum_q) || (3'(u_pass.state_q) == DEC_JUDGE));
+      assert (!(u_post.judge_q || u_post.sum_q) || (u_pass.state_q == DEC_JUDGE));
       if ((u_pass.cols_out_q != '0) || (u_pass.rows_out_q != '0) || u_pass.col_busy ||
           u_pass.row_busy) begin
-        assert (3'(u_pass.state_q) == DEC_PASS);
+        assert (u_pass.state_q == DEC_PASS);
       end
     end
   end

@@ -2,6 +2,7 @@
 
 module sam_seq_slots_formal
   import sam_pkg::*;
+  import sam_seq_pkg::*;
 (
     input logic       clk,
     input logic       rst_n,
@@ -33,11 +34,6 @@ module sam_seq_slots_formal
 
   localparam int QUEUE_DEPTH = 16;
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
-
-  // Slot states, as the unit numbers them
-  localparam logic [3:0] FREE = 4'd0;
-  localparam logic [3:0] FILL = 4'd1;
-  localparam logic [3:0] HANDED = 4'd7;
 
   logic             free_ok;
   slot_t            free_slot;
@@ -165,7 +161,7 @@ module sam_seq_slots_formal
   // Ingest opens a block in a free slot or drops it, and closes only filling slots
   assign alloc = rst_n && alloc_try && free_ok;
   assign drop = rst_n && drop_try && !alloc_try && !free_ok;
-  assign close_valid = rst_n && close_try && u_slots.state_q[close_slot] == FILL;
+  assign close_valid = rst_n && close_try && u_slots.state_q[close_slot] == SLOT_FILL;
 
   // staging windows as the hold unit would give them
   always_comb begin
@@ -199,7 +195,7 @@ module sam_seq_slots_formal
 
   // The drain takes the head once its block has ended, and later frees a handed slot
   assign hand = rst_n && hand_try && head_valid && (head_drop || head_ended);
-  assign free_valid = rst_n && free_try && u_slots.state_q[free_slot_ret] == HANDED;
+  assign free_valid = rst_n && free_try && u_slots.state_q[free_slot_ret] == SLOT_HANDED;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -302,7 +298,7 @@ module sam_seq_slots_formal
       assert (!free_ok || (used < (PTR_W + 1)'(QUEUE_DEPTH) && !u_slots.spill_valid_q));
       assert (to_dec <= to_pass && to_pass <= used);
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (u_slots.state_q[s] == FREE || u_slots.state_q[s] == HANDED) begin
+        if (u_slots.state_q[s] == SLOT_FREE || u_slots.state_q[s] == SLOT_HANDED) begin
           assert (owners[s] == 4'd0);
         end else begin
           assert (owners[s] == 4'd1);

@@ -15,7 +15,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --top sam_seq_progress_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_colreq_if.sv sam_verdict_if.sv sam_corr_if.sv sam_rowjob_if.sv sam_rowres_if.sv sam_seq_ffs.sv sam_seq_ctx.sv sam_seq_post.sv sam_seq_pass.sv sam_seq_progress_formal.sv
+read_slang --top sam_seq_progress_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_pkg.sv sam_colreq_if.sv sam_verdict_if.sv sam_corr_if.sv sam_rowjob_if.sv sam_rowres_if.sv sam_seq_ffs.sv sam_seq_ctx.sv sam_seq_post.sv sam_seq_pass.sv sam_seq_progress_formal.sv
 prep -top sam_seq_progress_formal
 flatten
 memory_map
@@ -26,6 +26,7 @@ opt -fast
 [files]
 ../rtl/pkg/sam_gf_tables_pkg.sv
 ../rtl/pkg/sam_pkg.sv
+../rtl/seq/sam_seq_pkg.sv
 ../rtl/if/sam_colreq_if.sv
 ../rtl/if/sam_verdict_if.sv
 ../rtl/if/sam_corr_if.sv

@@ -1,5 +1,6 @@
 rtl/pkg/sam_gf_tables_pkg.sv
 rtl/pkg/sam_pkg.sv
+rtl/seq/sam_seq_pkg.sv
 rtl/if/sam_bufport_if.sv
 rtl/if/sam_bufstat_if.sv
 rtl/if/sam_blkctx_if.sv

@@ -2,6 +2,7 @@
 
 module sam_seq_checker
   import sam_pkg::*;
+  import sam_seq_pkg::*;
 (
     input logic              clk,
     input logic              rst_n,
@@ -74,8 +75,8 @@ module sam_seq_checker
     // decoder progress
     input logic              dec_take,
     input logic              dec_end,
-    input logic        [2:0] dec_state,
-    input logic        [2:0] dec_action,
+    input dec_state_e        dec_state,
+    input action_e           dec_action,
     input logic              ctx_start,
     input logic              ctx_done,
     input logic [DEADLINE_W-1:0] deadline
@@ -211,7 +212,6 @@ module sam_seq_checker
   // and one column pass follow. The block bound is checked only while CAP and DEADLINE keep
   // the values they had at the take, since a write in between moves the end legally.
   localparam int STEP_CYCLES = 16384;
-  localparam logic [2:0] DEC_CTX = 3'd1;
 
   logic        block_open_q;
   logic        regs_kept_q;
@@ -224,7 +224,7 @@ module sam_seq_checker
   logic [39:0] deadline_limit;
   logic [39:0] block_limit;
 
-  assign dec_step = (dec_action != 3'd0) || ((dec_state == DEC_CTX) && ctx_done && !ctx_start);
+  assign dec_step = (dec_action != ACT_NONE) || ((dec_state == DEC_CTX) && ctx_done && !ctx_start);
   assign cap_limit = (40'(cap_q) * 40'd4 + 40'd3) * 40'(STEP_CYCLES);
   assign deadline_limit = 40'(deadline_q) + 40'd9 * 40'(STEP_CYCLES);
   assign block_limit = ((deadline_q != '0) && (deadline_limit < cap_limit)) ? deadline_limit :

@@ -2,6 +2,7 @@
 
 module sam_seq_pass
   import sam_pkg::*;
+  import sam_seq_pkg::*;
 #(
     parameter int SETTLE_CYCLES = 8
 ) (
@@ -66,34 +67,6 @@ module sam_seq_pass
   localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
   localparam int LANES = SLICE_COLS;
   localparam int VISIT_BITS = LANES * NUM_SLICES;
-
-  typedef enum logic [2:0] {
-    DEC_IDLE,
-    DEC_CTX,
-    DEC_LOAD,
-    DEC_PASS,
-    DEC_JUDGE,
-    DEC_DRAIN,
-    DEC_HAND
-  } dec_state_e;
-
-  typedef enum logic [2:0] {
-    PASS_NONE,
-    PASS_COL,
-    PASS_ROW,
-    PASS_VOTE,
-    PASS_FORCE,
-    PASS_STALL
-  } pass_kind_e;
-
-  typedef enum logic [2:0] {
-    ACT_NONE,
-    ACT_RUN,
-    ACT_COL,
-    ACT_ROW,
-    ACT_JUDGE,
-    ACT_END
-  } action_e;
 
   // decoder state
   dec_state_e                  state_q;

@@ -2,6 +2,7 @@
 
 module sam_seq_slots
   import sam_pkg::*;
+  import sam_seq_pkg::*;
 (
     input  logic             clk,
     input  logic             rst_n,
@@ -75,22 +76,6 @@ module sam_seq_slots
 
   localparam int QUEUE_DEPTH = 16;
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
-
-  typedef enum logic [3:0] {
-    SLOT_FREE   = 4'd0,
-    SLOT_FILL   = 4'd1,
-    SLOT_CLOSED = 4'd2,
-    SLOT_PASS   = 4'd3,
-    SLOT_WAIT   = 4'd4,
-    SLOT_DECODE = 4'd5,
-    SLOT_ENDING = 4'd6,
-    SLOT_HANDED = 4'd7,
-    SLOT_END    = 4'd8,
-    SLOT_HELD   = 4'd9,
-    SLOT_REDO   = 4'd10,
-    SLOT_REPASS = 4'd11,
-    SLOT_REWAIT = 4'd12
-  } slot_state_e;
 
   typedef logic [PTR_W:0] ptr_t;
 
