@@ -263,6 +263,17 @@ module tb;
     return b;
   endfunction
 
+  // add a block whose verify copy of one row waits for release_held
+  function automatic tb_block add_held_block(int number, int row, int vfy_bad);
+    tb_block b;
+    b = add_block(number);
+    b.hold_row = row;
+    b.hold_until = 2_000_000_000;
+    b.exp_done = 1;
+    b.exp_vfy_bad = vfy_bad;
+    return b;
+  endfunction
+
   // encoder driver
   int enc_row = 0;
   int enc_slice = 0;
@@ -943,11 +954,7 @@ module tb;
     // blocks end out of order, descriptors stay in block order
     open_case("out of order ends");
     cfg.vfy_timeout = 24'(VFY_TIMEOUT_MIN);
-    b = add_block(116);
-    b.hold_row = 12;
-    b.hold_until = 2_000_000_000;
-    b.exp_done = 1;
-    b.exp_vfy_bad = 1;
+    b = add_held_block(116, 12, 1);
     for (int n = 0; n < 3; n++) begin
       b = add_block(117 + n);
       b.exp_done = 1;
@@ -983,11 +990,7 @@ module tb;
 
     // verify rows of freed and unknown blocks are discarded and counted
     open_case("discard");
-    b = add_block(128);
-    b.hold_row = 20;
-    b.hold_until = 2_000_000_000;
-    b.exp_done = 1;
-    b.exp_vfy_bad = 1;
+    b = add_held_block(128, 20, 1);
     wait_descs(60000);
     extra_vfy_q.push_back(999);
     extra_vfy_q.push_back(121);
@@ -1031,12 +1034,8 @@ module tb;
 
     // a burst of one-beat malformed rows at one per cycle
     open_case("one-beat burst");
-    b = add_block(151);
-    b.hold_row = 0;
-    b.hold_until = 2_000_000_000;
+    b = add_held_block(151, 0, 41);
     for (int row = 100; row < 140; row++) b.plan[row][0] = A_LOST;
-    b.exp_done = 1;
-    b.exp_vfy_bad = 41;
     while (blocks[151].next_row != NUM_ROWS || loop_q.size() != 0) @(negedge clk);
     burst_number = 151;
     for (int row = 100; row < 140; row++) burst_rows.push_back(row);
@@ -1068,11 +1067,7 @@ module tb;
     open_case("written order, forward jump");
     cfg.vfy_timeout = 24'hff_ffff;
     set_wr_block(200);
-    b = add_block(200);
-    b.hold_row = 30;
-    b.hold_until = 2_000_000_000;
-    b.exp_done = 1;
-    b.exp_vfy_bad = 0;
+    b = add_held_block(200, 30, 0);
     wait_started(200, 10000);
     set_wr_block(205);
     b = add_block(205);
@@ -1090,11 +1085,7 @@ module tb;
     // a jump back in numbers still closes by written order
     open_case("written order, backward jump");
     set_wr_block(300);
-    b = add_block(300);
-    b.hold_row = 30;
-    b.hold_until = 2_000_000_000;
-    b.exp_done = 1;
-    b.exp_vfy_bad = 1;
+    b = add_held_block(300, 30, 1);
     wait_started(300, 10000);
     set_wr_block(298);
     for (int n = 0; n < 2; n++) begin
@@ -1115,12 +1106,8 @@ module tb;
     open_case("exact copy after a close");
     cfg.vfy_timeout = 24'(VFY_TIMEOUT_MIN);
     set_wr_block(310);
-    b = add_block(310);
+    b = add_held_block(310, 250, 41);
     for (int row = 0; row < 40; row++) b.plan[row][0] = A_LOST;
-    b.hold_row = 250;
-    b.hold_until = 2_000_000_000;
-    b.exp_done = 1;
-    b.exp_vfy_bad = 41;
     wait_first_bad(20000);
     release_held();
     wait_idle(60000);
