@@ -122,7 +122,10 @@ module sam_seq_slots
   logic                        start_redo_q;
 
   logic        [NUM_SLOTS-1:0] free_now;
-  logic        [NUM_SLOTS-1:0] free_next;
+  logic        [NUM_SLOTS-1:0] free_hold;
+  logic        [NUM_SLOTS-1:0] free_take;
+  slot_t                       hold_pick;
+  slot_t                       take_pick;
   logic        [          2:0] free_count;
   logic                        any_decode;
   logic                        older_busy;
@@ -132,7 +135,6 @@ module sam_seq_slots
   ptr_t                        level_left;
   logic                        full_after_push;
   logic                        full_after_hold;
-  logic                        full_next;
   logic                        queue_full;
   logic        [    PTR_W-1:0] head_index;
   logic        [    PTR_W-1:0] dec_index;
@@ -147,7 +149,10 @@ module sam_seq_slots
   logic                        drop_new;
   logic                        drop_spill;
   logic                        spill_push;
-  logic                        spill_next;
+  logic                        spill_hold;
+  logic                        ok_if_alloc;
+  logic                        ok_if_drop;
+  logic                        ok_if_idle;
   logic                        push;
   blk_t                        spill_step;
   blk_t                        last_step;
@@ -242,7 +247,6 @@ module sam_seq_slots
     decode_offset = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       free_now[s] = (state_q[s] == SLOT_FREE);
-      free_next[s] = (state_d[s] == SLOT_FREE);
       held[s] = (state_q[s] == SLOT_HELD);
       redo_state[s] = (state_q[s] == SLOT_REDO) || (state_q[s] == SLOT_REPASS) ||
           (state_q[s] == SLOT_REWAIT);
@@ -255,6 +259,24 @@ module sam_seq_slots
     free_count = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       free_count = free_count + 3'(free_now[s]);
+    end
+  end
+
+  // Find the free slots of the next cycle without and with this cycle's alloc, from the current
+  // states, so that the late alloc only selects between them.
+  always_comb begin
+    hold_pick = '0;
+    take_pick = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      free_hold[s] = free_now[s] ||
+          ((state_q[s] == SLOT_HANDED) && free_valid && (free_slot_ret == slot_t'(s)));
+      free_take[s] = free_hold[s] && !(free_now[s] && (free_slot_q == slot_t'(s)));
+      if (free_hold[s]) begin
+        hold_pick = slot_t'(s);
+      end
+      if (free_take[s]) begin
+        take_pick = slot_t'(s);
+      end
     end
   end
 
@@ -295,14 +317,21 @@ module sam_seq_slots
   assign drop_spill = drop && spill_if_drop;
   assign drop_new = drop && new_if_drop;
   assign spill_push = spill_valid_q && !queue_full;
-  assign spill_next = drop_spill || (spill_valid_q && !spill_push);
+  assign spill_hold = spill_valid_q && !spill_push;
   assign push = alloc || drop_new || spill_push;
   // Judge the level for both outcomes of this cycle's push, so that the late push from ingest
   // only selects between two compares.
   assign level_left = level - ptr_t'(hand);
   assign full_after_push = level_left == ptr_t'(QUEUE_DEPTH - 1);
   assign full_after_hold = level_left == ptr_t'(QUEUE_DEPTH);
-  assign full_next = push ? full_after_push : full_after_hold;
+
+  // Offer a slot only while the queue and the spill record leave room for the block, judged for
+  // each outcome of this cycle's request.
+  assign ok_if_alloc = (|free_take) && !full_after_push && !spill_hold;
+  assign ok_if_drop = (|free_hold) && !spill_if_drop && !spill_hold &&
+      !((new_if_drop || spill_push) ? full_after_push : full_after_hold);
+  assign ok_if_idle = (|free_hold) && !spill_hold &&
+      !(spill_push ? full_after_push : full_after_hold);
 
   // Prepare the tail record and the drop record's count for every outcome, because alloc and
   // drop arrive late from ingest and should only select among them. An opened block's entry
@@ -431,13 +460,8 @@ module sam_seq_slots
       end
 
       // next free slot for ingest, none while the queue has no room for the block
-      free_ok_q   <= (|free_next) && !full_next && !spill_next;
-      free_slot_q <= '0;
-      for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-        if (free_next[s]) begin
-          free_slot_q <= slot_t'(s);
-        end
-      end
+      free_ok_q   <= alloc ? ok_if_alloc : (drop ? ok_if_drop : ok_if_idle);
+      free_slot_q <= alloc ? take_pick : hold_pick;
 
       // record a closed block
       if (close_valid) begin
