@@ -25,28 +25,32 @@ Missed targets
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
 
    * - Clock of 450 MHz after synthesis of the whole design
-     - Worst setup slack before buffering -134.5 ps, 430 failing endpoints
-       and a total of -26,552 ps (``make synth`` on the released RTL,
-       472,548 cells). The synthesis tool's estimate of the layout meets
-       2,222 ps with 11 ps to spare. The best worst slack of the three
-       rounds of RTL timing work was -103 ps
-     - Three groups fail. The APB read from ``paddr`` to ``prdata`` (-134.5
-       ps, 10 endpoints) is a path from port to port through the register
-       read multiplexer, timed against both port budgets of the SDC (440 ps
-       each), and would be cut by registering the read data in the APB setup
-       phase. The ingest's ``u_ing.in_user`` into the sequencer's
-       ``u_seq.u_slots.entry_count_q`` (-84.9 ps, 160 endpoints) is the
-       order-queue level behind a block push. The formatter's rewrite queue
-       ``u_fmt.u_rwq.read_ptr`` into the close's pending maps
-       ``u_fmt.u_table.u_close.pending`` and the rewrite counts (-67.9 ps,
-       260 endpoints). The worst figure moves from run to run as other units
-       change (six runs of the timing round gave -103 ps to -287 ps), so one
-       run is not a bound. The earlier worst path, from ``u_chf.out_col``
-       through the buffer's correction ready (-284 ps), was removed by
-       registering the buffer's correction inputs, and the Chien release
-       select, the ingest commit, the solver step and the sequencer level
-       paths were shortened. No layout of the whole design has been run, so
-       closure is not shown.
+     - Worst setup slack before buffering -103.5 ps, 948 failing endpoints
+       and a total of -29,786 ps (``make synth``, 469,106 cells). The
+       synthesis tool's estimate of the layout meets 2,222 ps with 8 ps to
+       spare. The run before the last sequencer change, with the same
+       formatter, met the clock with +20.0 ps and no failing endpoint
+     - The formatter's request stage fails most. From
+       ``u_fmt.u_table.look_valid`` into the queued maps
+       ``u_fmt.u_table.queued`` (-103.5 ps, 676 endpoints), the verify row's
+       slot and row are chosen against the walk's, and the queued bit that
+       they read decides the write of the maps in the same cycle. Reading
+       the verify row's bits by its own registered slot and row would take
+       the choice off that path. Smaller groups are the ingest's
+       ``u_ing.in_user`` into its open-block state (-31.0 ps, 260
+       endpoints), the solver step (-25.9 ps, 2 endpoints), the sequencer's
+       spill count ``u_seq.u_slots.spill_count_q`` behind an ingest drop
+       (-2.4 ps, 6 endpoints) and the formatter's rewrite-queue read pointer
+       into the buffer's macro addresses through the new-row ready (-0.5 ps,
+       4 endpoints). The order-queue entries behind an ingest push (-84.9
+       ps on the released RTL) and the rewrite queue into the close's
+       pending maps and the rewrite counts (-67.9 ps) failed in neither run,
+       because the queue's tail entry is now written in every cycle with
+       room and the rewrite queue's head entry is kept in registers. The APB
+       read from ``paddr`` to ``prdata`` failed in neither run either. With
+       the formatter unchanged, its worst group moved by about 200 ps
+       between the two runs, so one run is not a bound. No layout of the
+       whole design has been run, so closure is not shown.
 
 Features not built
 ------------------

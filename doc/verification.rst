@@ -841,8 +841,9 @@ only while CAP and DEADLINE keep the values they had when the block was taken.
        and never after their slot's purge, the later one never ahead of the
        earlier. A pending entry stays live in its place between head and tail,
        a stale entry never returns, and a push is never taken while ``full``
-       is reported.
-     - Unbounded, induction at depth 3 on bitwuzla, in about 80 s of CPU.
+       is reported. The head registers hold the entry at the read pointer
+       while it is live.
+     - Unbounded, induction at depth 3 on bitwuzla, in about 100 s of CPU.
        This covers the full queue, the refused push and the pointer wrap at
        the design's 64 entries, which the bounded proof at 10 cycles on
        yices never reached. The bound checker in ``make test-unit-fmt``

@@ -117,14 +117,14 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.8% of lines, 99.0% of branches, 25 waived points; all 61 cover points of the test plan hit (read path, rewrite queue, mode changes, interrupt causes) | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps): 472,548 cells, 225,683 um2 with the 108 RAM macros. The worst setup slack
-before buffering is -134.5 ps, with 430 failing endpoints in three groups (the
-APB read from `paddr` to `prdata`, the order-queue level of the sequencer
-behind an ingest push, and the formatter's rewrite queue into its window
-close), and the synthesis tool's estimate of the layout meets the clock with
-11 ps to spare. `build/synth/failing.txt` groups the failing endpoints by unit
-and by start and end register. This misses the
-requirement of no negative slack, and no layout of the whole design has been
+ps): 469,106 cells, 225,376 um2 with the 108 RAM macros. The worst setup slack
+before buffering is -103.5 ps, with 948 failing endpoints, most of them in the
+formatter's request stage (the verify row's choice into the queued maps), and
+the synthesis tool's estimate of the layout meets the clock with 8 ps to
+spare. The run before the last sequencer change met the clock with +20.0 ps.
+`build/synth/failing.txt` groups the failing endpoints by unit and by start
+and end register. This misses the requirement of no negative slack, and no
+layout of the whole design has been
 run (`doc/known_issues.rst`). The layout runs unit by unit from one config and
 SDC (`make pnr`, outside CI), because the whole design is far past 40,000
 cells: all twelve units routed with no DRC error, positive setup slack at the
