@@ -1,5 +1,6 @@
 rtl/pkg/sam_gf_tables_pkg.sv
 rtl/pkg/sam_pkg.sv
+rtl/seq/sam_seq_pkg.sv
 rtl/if/sam_bufport_if.sv
 rtl/if/sam_bufstat_if.sv
 rtl/if/sam_blkctx_if.sv
@@ -32,6 +33,7 @@ rtl/ing/sam_ing.sv
 rtl/dtd/sam_dtd.sv
 rtl/buf/sam_buf_bank.sv
 rtl/buf/sam_buf_corr.sv
+rtl/buf/sam_buf_skid.sv
 rtl/buf/sam_buf.sv
 rtl/csyn/sam_csyn_horner.sv
 rtl/csyn/sam_csyn_job.sv

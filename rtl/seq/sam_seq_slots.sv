@@ -2,6 +2,7 @@
 
 module sam_seq_slots
   import sam_pkg::*;
+  import sam_seq_pkg::*;
 (
     input  logic             clk,
     input  logic             rst_n,
@@ -76,22 +77,6 @@ module sam_seq_slots
   localparam int QUEUE_DEPTH = 16;
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
 
-  typedef enum logic [3:0] {
-    SLOT_FREE   = 4'd0,
-    SLOT_FILL   = 4'd1,
-    SLOT_CLOSED = 4'd2,
-    SLOT_PASS   = 4'd3,
-    SLOT_WAIT   = 4'd4,
-    SLOT_DECODE = 4'd5,
-    SLOT_ENDING = 4'd6,
-    SLOT_HANDED = 4'd7,
-    SLOT_END    = 4'd8,
-    SLOT_HELD   = 4'd9,
-    SLOT_REDO   = 4'd10,
-    SLOT_REPASS = 4'd11,
-    SLOT_REWAIT = 4'd12
-  } slot_state_e;
-
   typedef logic [PTR_W:0] ptr_t;
 
   // slot state
@@ -137,7 +122,10 @@ module sam_seq_slots
   logic                        start_redo_q;
 
   logic        [NUM_SLOTS-1:0] free_now;
-  logic        [NUM_SLOTS-1:0] free_next;
+  logic        [NUM_SLOTS-1:0] free_hold;
+  logic        [NUM_SLOTS-1:0] free_take;
+  slot_t                       hold_pick;
+  slot_t                       take_pick;
   logic        [          2:0] free_count;
   logic                        any_decode;
   logic                        older_busy;
@@ -147,7 +135,6 @@ module sam_seq_slots
   ptr_t                        level_left;
   logic                        full_after_push;
   logic                        full_after_hold;
-  logic                        full_next;
   logic                        queue_full;
   logic        [    PTR_W-1:0] head_index;
   logic        [    PTR_W-1:0] dec_index;
@@ -155,12 +142,26 @@ module sam_seq_slots
   logic        [    PTR_W-1:0] tail_index;
   logic        [    PTR_W-1:0] last_index;
   logic                        merge_drop;
+  logic                        merge_if_drop;
+  logic                        spill_if_drop;
+  logic                        new_if_drop;
   logic                        drop_merge;
   logic                        drop_new;
   logic                        drop_spill;
   logic                        spill_push;
-  logic                        spill_next;
+  logic                        spill_hold;
+  logic                        ok_if_alloc;
+  logic                        ok_if_drop;
+  logic                        ok_if_idle;
   logic                        push;
+  blk_t                        spill_step;
+  blk_t                        last_step;
+  logic                        tail_drop;
+  slot_t                       tail_slot;
+  blk_t                        tail_block;
+  blk_t                        tail_count;
+  blk_t                        last_count_d;
+  logic                        drop_open_d;
   logic                        pass_skip;
   logic                        pass_request;
   logic                        pass_closed;
@@ -246,7 +247,6 @@ module sam_seq_slots
     decode_offset = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       free_now[s] = (state_q[s] == SLOT_FREE);
-      free_next[s] = (state_d[s] == SLOT_FREE);
       held[s] = (state_q[s] == SLOT_HELD);
       redo_state[s] = (state_q[s] == SLOT_REDO) || (state_q[s] == SLOT_REPASS) ||
           (state_q[s] == SLOT_REWAIT);
@@ -259,6 +259,24 @@ module sam_seq_slots
     free_count = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       free_count = free_count + 3'(free_now[s]);
+    end
+  end
+
+  // Find the free slots of the next cycle without and with this cycle's alloc, from the current
+  // states, so that the late alloc only selects between them.
+  always_comb begin
+    hold_pick = '0;
+    take_pick = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      free_hold[s] = free_now[s] ||
+          ((state_q[s] == SLOT_HANDED) && free_valid && (free_slot_ret == slot_t'(s)));
+      free_take[s] = free_hold[s] && !(free_now[s] && (free_slot_q == slot_t'(s)));
+      if (free_hold[s]) begin
+        hold_pick = slot_t'(s);
+      end
+      if (free_take[s]) begin
+        take_pick = slot_t'(s);
+      end
     end
   end
 
@@ -292,18 +310,59 @@ module sam_seq_slots
 
   // A drop that finds the queue full starts the spill record, which takes every later drop and
   // enters the queue at the first free entry.
-  assign drop_merge = drop && !spill_valid_q && merge_drop && !flush;
-  assign drop_spill = drop && !drop_merge && (spill_valid_q || queue_full);
-  assign drop_new = drop && !drop_merge && !drop_spill;
+  assign merge_if_drop = !spill_valid_q && merge_drop && !flush;
+  assign spill_if_drop = !merge_if_drop && (spill_valid_q || queue_full);
+  assign new_if_drop = !merge_if_drop && !spill_if_drop;
+  assign drop_merge = drop && merge_if_drop;
+  assign drop_spill = drop && spill_if_drop;
+  assign drop_new = drop && new_if_drop;
   assign spill_push = spill_valid_q && !queue_full;
-  assign spill_next = drop_spill || (spill_valid_q && !spill_push);
+  assign spill_hold = spill_valid_q && !spill_push;
   assign push = alloc || drop_new || spill_push;
   // Judge the level for both outcomes of this cycle's push, so that the late push from ingest
   // only selects between two compares.
   assign level_left = level - ptr_t'(hand);
   assign full_after_push = level_left == ptr_t'(QUEUE_DEPTH - 1);
   assign full_after_hold = level_left == ptr_t'(QUEUE_DEPTH);
-  assign full_next = push ? full_after_push : full_after_hold;
+
+  // Offer a slot only while the queue and the spill record leave room for the block, judged for
+  // each outcome of this cycle's request.
+  assign ok_if_alloc = (|free_take) && !full_after_push && !spill_hold;
+  assign ok_if_drop = (|free_hold) && !spill_if_drop && !spill_hold &&
+      !((new_if_drop || spill_push) ? full_after_push : full_after_hold);
+  assign ok_if_idle = (|free_hold) && !spill_hold &&
+      !(spill_push ? full_after_push : full_after_hold);
+
+  // Prepare the tail record and the drop record's count for every outcome, because alloc and
+  // drop arrive late from ingest and should only select among them. An opened block's entry
+  // keeps only its slot, and a drop record only its block and count.
+  assign spill_step = spill_count_q + blk_t'(spill_count_q != '1);
+  assign last_step = last_count_q + blk_t'(1);
+  assign tail_drop = !alloc;
+  assign tail_slot = free_slot_q;
+  assign tail_block = spill_push ? spill_block_q : drop_block;
+  assign tail_count = !spill_push ? blk_t'(1) : (drop ? spill_step : spill_count_q);
+
+  always_comb begin
+    if (alloc) begin
+      last_count_d = '0;
+      drop_open_d  = 1'b0;
+    end else if (drop) begin
+      if (merge_if_drop) begin
+        last_count_d = last_step;
+      end else if (spill_push) begin
+        last_count_d = spill_step;
+      end else if (new_if_drop) begin
+        last_count_d = blk_t'(1);
+      end else begin
+        last_count_d = last_count_q;
+      end
+      drop_open_d = new_if_drop || spill_push || (drop_open_q && !flush);
+    end else begin
+      last_count_d = spill_push ? spill_count_q : last_count_q;
+      drop_open_d  = spill_push ? (spill_open_q && !flush) : (drop_open_q && !flush);
+    end
+  end
 
   // bank for the next pass
   always_comb begin
@@ -401,13 +460,8 @@ module sam_seq_slots
       end
 
       // next free slot for ingest, none while the queue has no room for the block
-      free_ok_q   <= (|free_next) && !full_next && !spill_next;
-      free_slot_q <= '0;
-      for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-        if (free_next[s]) begin
-          free_slot_q <= slot_t'(s);
-        end
-      end
+      free_ok_q   <= alloc ? ok_if_alloc : (drop ? ok_if_drop : ok_if_idle);
+      free_slot_q <= alloc ? take_pick : hold_pick;
 
       // record a closed block
       if (close_valid) begin
@@ -418,39 +472,26 @@ module sam_seq_slots
         block_q[close_slot] <= close_block;
       end
 
-      // push opened blocks and drop records in open order
-      if (alloc || flush) begin
-        drop_open_q <= 1'b0;
+      // Write the tail entry in every cycle with room, and let a push only move the tail. The
+      // entry lies outside the queue until then, so no reader sees the records of other cycles.
+      if (!queue_full) begin
+        entry_drop_q[tail_index]  <= tail_drop;
+        entry_slot_q[tail_index]  <= tail_slot;
+        entry_block_q[tail_index] <= tail_block;
+        entry_count_q[tail_index] <= tail_count;
+      end
+      if (drop_merge && !alloc) begin
+        entry_count_q[last_index] <= last_step;
       end
       if (alloc) begin
-        entry_drop_q[tail_index] <= 1'b0;
-        entry_slot_q[tail_index] <= free_slot_q;
-        entry_block_q[tail_index] <= '0;
-        entry_count_q[tail_index] <= '0;
-        last_count_q <= '0;
         pos_q[free_slot_q] <= tail_q;
         redecoded_q[free_slot_q] <= 1'b0;
-        tail_q <= tail_q + ptr_t'(1);
-      end else if (drop_merge) begin
-        entry_count_q[last_index] <= last_count_q + blk_t'(1);
-        last_count_q <= last_count_q + blk_t'(1);
-      end else if (drop_new) begin
-        drop_open_q <= 1'b1;
-        entry_drop_q[tail_index] <= 1'b1;
-        entry_slot_q[tail_index] <= '0;
-        entry_block_q[tail_index] <= drop_block;
-        entry_count_q[tail_index] <= blk_t'(1);
-        last_count_q <= blk_t'(1);
-        tail_q <= tail_q + ptr_t'(1);
-      end else if (spill_push) begin
-        drop_open_q <= drop || (spill_open_q && !flush);
-        entry_drop_q[tail_index] <= 1'b1;
-        entry_slot_q[tail_index] <= '0;
-        entry_block_q[tail_index] <= spill_block_q;
-        entry_count_q[tail_index] <= spill_count_q + blk_t'(drop && (spill_count_q != '1));
-        last_count_q <= spill_count_q + blk_t'(drop && (spill_count_q != '1));
+      end
+      if (push) begin
         tail_q <= tail_q + ptr_t'(1);
       end
+      last_count_q <= last_count_d;
+      drop_open_q  <= drop_open_d;
 
       // The spill record saturates at 65,535 blocks. A flush completes it and a later drop
       // opens it again.
