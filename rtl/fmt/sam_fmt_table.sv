@@ -273,8 +273,11 @@ module sam_fmt_table
   )]) : held[slot_index(
       walk_slot
   )];
-  assign req_verified = verified[slot_index(req_slot)][req_row];
-  assign req_queued = queued[slot_index(req_slot)][req_row];
+
+  // Read and write the verify row's own bits by its registered slot and row. Only verify rows use
+  // them, and the choice of the request would otherwise sit in front of the 256-row select.
+  assign req_verified = verified[slot_index(look_slot)][look_row];
+  assign req_queued = queued[slot_index(look_slot)][look_row];
   assign req_ended = closed[slot_index(req_slot)];
 
   // The rows of a close were marked queued in the close cycle. Each is counted and pushed here,
@@ -283,7 +286,7 @@ module sam_fmt_table
   assign set_verified = req_vfy && req_held && !req_verified && look_exact && !req_ended;
   assign req_bad = req_vfy ? (req_held && !req_verified && !look_exact) : walk_take;
   assign req_queue = req_vfy ? (req_bad && !req_queued && !req_ended) : (walk_take && !req_ended);
-  assign done_set = set_verified && verified_rows[slot_index(req_slot)] == vcount_t'(NUM_ROWS - 1);
+  assign done_set = set_verified && verified_rows[slot_index(look_slot)] == vcount_t'(NUM_ROWS - 1);
   assign vfy_bad = req_bad;
 
   // retry count of the row, read while its queue decision waits
@@ -393,7 +396,7 @@ module sam_fmt_table
       flag_slot = expired_slot;
       flag_reason.deadline = 1'b1;
     end
-    if (done_set && req_slot == flag_slot) begin
+    if (done_set && look_slot == flag_slot) begin
       flag_now = 1'b0;
     end
   end
@@ -499,11 +502,11 @@ module sam_fmt_table
 
       // verify outcome and window rows
       if (set_verified) begin
-        verified[slot_index(req_slot)][req_row] <= 1'b1;
-        verified_rows[slot_index(req_slot)] <= verified_rows[slot_index(req_slot)] + 1'b1;
+        verified[slot_index(look_slot)][look_row] <= 1'b1;
+        verified_rows[slot_index(look_slot)] <= verified_rows[slot_index(look_slot)] + 1'b1;
       end
       if (done_set) begin
-        done[slot_index(req_slot)] <= 1'b1;
+        done[slot_index(look_slot)] <= 1'b1;
       end
       if (req_bad && (!req_vfy || !req_ended) && bad_rows[slot_index(req_slot)] != '1) begin
         bad_rows[slot_index(req_slot)] <= bad_rows[slot_index(req_slot)] + 1'b1;
