@@ -215,6 +215,9 @@ module sam_fmt_rwq_formal
       // the head registers hold the entry at the read pointer while it is live
       assert (u_rwq.head_live == u_rwq.live[u_rwq.read_index]);
       if (u_rwq.head_live) begin
+        assert (!empty);
+      end
+      if (u_rwq.head_live) begin
         assert (head_slot == u_rwq.entry_slot[u_rwq.read_index]);
         assert (head_block == u_rwq.entry_block[u_rwq.read_index]);
         assert (head_row == u_rwq.entry_row[u_rwq.read_index]);

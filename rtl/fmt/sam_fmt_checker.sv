@@ -227,6 +227,10 @@ module sam_fmt_checker
   a_rwq_empty :
   assert property (@(posedge clk) disable iff (!rst_n) rwq_empty |-> ref_pending == '0);
 
+  // the head is valid only inside the queue, because its empty test was left out
+  a_rwq_head_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> !rwq_empty);
+
   // a pop takes a pending entry, the oldest one
   a_rwq_pop_pending :
   assert property (@(posedge clk) disable iff (!rst_n) rwq_taken |-> ref_pending[rwq_read_index]);

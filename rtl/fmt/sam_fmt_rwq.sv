@@ -49,7 +49,8 @@ module sam_fmt_rwq
   assign empty = write_ptr == read_ptr;
   assign full = (write_ptr - read_ptr) == (PW + 1)'(RWQ_DEPTH);
 
-  assign head_valid = !empty && head_live && !purge_code[head_slot];
+  // Leave the empty test out, because a live head entry always lies between the pointers.
+  assign head_valid = head_live && !purge_code[head_slot];
 
   assign purge_code = 8'(purge);
   assign accept = push && !full;
