@@ -213,6 +213,7 @@ module sam_fmt_send
     end
   end
 
+  // Reset only the valid bits, and move the rest of each beat in every cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int stage = 0; stage < BUF_RD_LAT; stage++) begin
@@ -224,9 +225,7 @@ module sam_fmt_send
         pipe[stage].valid <= pipe[stage-1].valid;
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
     pipe[0].from_read <= issue_beat.from_read;
     pipe[0].last <= issue_beat.last;
     pipe[0].slot <= issue_beat.slot;
