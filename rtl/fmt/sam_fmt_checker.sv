@@ -53,6 +53,7 @@ module sam_fmt_checker
     input logic                     wr_idle,
     input logic     [          2:0] out_count,
     input logic     [          2:0] reserved,
+    input logic                     rewrite_active,
     input logic     [          3:0] order_count,
     input logic     [NUM_SLOTS-1:0] close_busy,
     input row_map_t                 close_pending   [NUM_SLOTS],
@@ -273,6 +274,10 @@ module sam_fmt_checker
   a_wrow_mode :
   assert property (@(posedge clk) disable iff (!rst_n) wrow_valid && wrow_ready |-> mode_write);
 
+  // the distributor picks its issued beat by the rewrite state, so no new beat joins a rewrite
+  a_wrow_rewrite :
+  assert property (@(posedge clk) disable iff (!rst_n) wrow_valid && wrow_ready |-> !rewrite_active);
+
 endmodule
 
 bind sam_fmt sam_fmt_checker u_checker (
@@ -324,6 +329,7 @@ bind sam_fmt sam_fmt_checker u_checker (
     .wr_idle(stat.wr_idle),
     .out_count(u_send.out_count),
     .reserved(u_send.reserved),
+    .rewrite_active(u_send.rewrite_active),
     .order_count(u_table.order_count),
     .close_busy(u_table.close_busy),
     .close_pending(u_table.u_close.pending),

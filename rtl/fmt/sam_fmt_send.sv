@@ -87,6 +87,8 @@ module sam_fmt_send
   logic   [   1:0] out_read;
   logic   [CW-1:0] out_count;
   logic            out_fire;
+  logic   [CW-1:0] reserved_hold;
+  logic   [CW-1:0] reserved_issue;
 
   // lowest free slot
   always_comb begin
@@ -189,10 +191,12 @@ module sam_fmt_send
   // one issued beat per cycle, new or read back
   assign issue = new_fire || read_fire;
 
+  // Select the beat by rewrite_active rather than by read_fire, because the buffer's grant
+  // arrives late. No new beat is taken during a rewrite, so a valid beat is the same either way.
   always_comb begin
     issue_beat.valid = issue;
-    issue_beat.from_read = read_fire;
-    if (read_fire) begin
+    issue_beat.from_read = rewrite_active;
+    if (rewrite_active) begin
       issue_beat.last = rewrite_slice == slice_t'(LAST_BEAT);
       issue_beat.slot = rewrite_slot;
       issue_beat.user = '0;
@@ -268,6 +272,10 @@ module sam_fmt_send
   // output queue
   assign out_fire = wr_tvalid && wr_tready;
 
+  // Prepare both credit counts, so that the late grant only selects one.
+  assign reserved_hold = reserved - CW'(out_fire);
+  assign reserved_issue = reserved + CW'(!out_fire);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_write <= '0;
@@ -282,7 +290,7 @@ module sam_fmt_send
         out_read <= out_read + 1'b1;
       end
       out_count <= out_count + CW'(out_beat.valid) - CW'(out_fire);
-      reserved  <= reserved + CW'(issue) - CW'(out_fire);
+      reserved  <= issue ? reserved_issue : reserved_hold;
     end
   end
 
