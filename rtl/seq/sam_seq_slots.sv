@@ -502,14 +502,15 @@ module sam_seq_slots
         spill_valid_q <= 1'b1;
         spill_open_q  <= 1'b1;
         spill_block_q <= drop_block;
-        spill_count_q <= blk_t'(1);
       end else if (drop_spill) begin
         spill_open_q <= 1'b1;
-        if (spill_count_q != '1) begin
-          spill_count_q <= spill_count_q + blk_t'(1);
-        end
       end else if (flush) begin
         spill_open_q <= 1'b0;
+      end
+
+      // Write the spill count under one enable, with its value ready before the late drop.
+      if (drop_spill && !spill_push) begin
+        spill_count_q <= spill_valid_q ? spill_step : blk_t'(1);
       end
 
       // start re-passes first, then syndrome passes in order
