@@ -46,7 +46,9 @@ module sam_csr
   localparam logic [11:0] ADDR_VFY_TIMEOUT = 12'h080;
   localparam logic [11:0] ADDR_HOLD = 12'h084;
   localparam logic [11:0] ADDR_WRITE_COUNTERS = 12'h088;
-  localparam logic [11:0] ADDR_END = 12'h0B0;
+  localparam logic [11:0] ADDR_FLAG_LIMIT = 12'h0B0;
+  localparam logic [11:0] ADDR_FLAG_COUNTERS = 12'h0B4;
+  localparam logic [11:0] ADDR_END = 12'h0BC;
 
   localparam logic [31:0] ID_VALUE = 32'h53414D01;
 
@@ -96,7 +98,18 @@ module sam_csr
   localparam int CNT_HOST_ERR = 21;
   localparam int CNT_STAGED = 22;
   localparam int CNT_REDECODED = 23;
-  localparam int NUM_COUNTERS = 24;
+  localparam int NUM_EVENT_COUNTERS = 24;
+
+  localparam int CNT_FLAGGED = 24;
+  localparam int CNT_FLAG_DROP = 25;
+  localparam int NUM_COUNTERS = 26;
+
+  // widen the saturating sum to take a flag count into a narrow counter
+  localparam int AMOUNT_W = FLAG_COUNT_W;
+  localparam int SUM_W = ((COUNT_W > AMOUNT_W) ? COUNT_W : AMOUNT_W) + 1;
+
+  // take FLAG_LIMIT as a byte, stored as at most FLAG_LIMIT_MAX
+  localparam int FLAG_LIMIT_FIELD_W = 8;
 
   localparam int QUEUE_DEPTH = 16;
   localparam int QW = $clog2(QUEUE_DEPTH);
@@ -106,61 +119,70 @@ module sam_csr
     if (index < NUM_READ_COUNTERS) begin
       return ADDR_READ_COUNTERS + 12'(4 * index);
     end
-    return ADDR_WRITE_COUNTERS + 12'(4 * (index - NUM_READ_COUNTERS));
+    if (index < NUM_EVENT_COUNTERS) begin
+      return ADDR_WRITE_COUNTERS + 12'(4 * (index - NUM_READ_COUNTERS));
+    end
+    return ADDR_FLAG_COUNTERS + 12'(4 * (index - NUM_EVENT_COUNTERS));
   endfunction
 
   // registers
-  logic                     mode;
-  logic                     mode_active;
-  hcount_t                  cap;
-  logic    [DEADLINE_W-1:0] deadline;
-  logic    [           8:0] vote;
-  logic    [     DTD_W-1:0] dtd_window;
-  logic    [     DTD_W-1:0] dtd_dead;
-  logic    [     DTD_W-1:0] dtd_live;
-  logic    [  IRQ_BITS-1:0] irq_en;
-  logic    [  IRQ_BITS-1:0] irq_status;
-  retry_t                   retry;
-  logic    [DEADLINE_W-1:0] vfy_timeout;
-  logic    [DEADLINE_W-1:0] hold;
-  logic    [   COUNT_W-1:0] counter     [NUM_COUNTERS];
+  logic                         mode;
+  logic                         mode_active;
+  hcount_t                      cap;
+  logic        [DEADLINE_W-1:0] deadline;
+  logic        [           8:0] vote;
+  logic        [     DTD_W-1:0] dtd_window;
+  logic        [     DTD_W-1:0] dtd_dead;
+  logic        [     DTD_W-1:0] dtd_live;
+  logic        [  IRQ_BITS-1:0] irq_en;
+  logic        [  IRQ_BITS-1:0] irq_status;
+  retry_t                       retry;
+  logic        [DEADLINE_W-1:0] vfy_timeout;
+  logic        [DEADLINE_W-1:0] hold;
+  flag_limit_t                  flag_limit;
+  logic        [   COUNT_W-1:0] counter       [      NUM_COUNTERS];
 
   // block-status queue
-  logic    [         127:0] queue       [ QUEUE_DEPTH];
-  logic    [        QW-1:0] queue_head;
-  logic    [        QW-1:0] queue_tail;
-  logic    [          QW:0] queue_level;
-  logic    [         127:0] queue_top;
-  logic    [         127:0] record;
+  logic        [         127:0] queue         [       QUEUE_DEPTH];
+  logic        [        QW-1:0] queue_head;
+  logic        [        QW-1:0] queue_tail;
+  logic        [          QW:0] queue_level;
+  logic        [         127:0] queue_top;
+  logic        [         127:0] record;
 
   // access decode
-  logic                     access;
-  logic                     bad_addr;
-  logic                     write_en;
-  logic    [          31:0] merged;
-  logic                     ctrl_write;
-  logic                     stats_clear;
-  logic                     pop;
-  logic                     pop_done;
-  logic                     record_valid;
-  logic                     push;
-  logic                     overflow;
-  logic                     drop_rec;
-  logic                     read_rec;
-  logic                     paths_idle;
-  logic    [           2:0] free_in_force;
-  logic                     idle_in_force;
-  logic    [  IRQ_BITS-1:0] irq_set;
-  logic    [  IRQ_BITS-1:0] irq_clear;
-  logic    [     INC_W-1:0] increment   [NUM_COUNTERS];
-  logic    [     INC_W-1:0] increment_q [NUM_COUNTERS];
-  logic    [          31:0] read_value;
+  logic                         setup;
+  logic                         access;
+  logic                         bad_addr;
+  logic                         write_en;
+  logic        [          31:0] merged;
+  logic                         ctrl_write;
+  logic                         stats_clear;
+  logic                         pop_select;
+  logic                         pop;
+  logic                         pop_done;
+  logic                         record_valid;
+  logic                         push;
+  logic                         overflow;
+  logic                         drop_rec;
+  logic                         read_rec;
+  logic                         paths_idle;
+  logic        [           2:0] free_in_force;
+  logic                         idle_in_force;
+  logic        [  IRQ_BITS-1:0] irq_set;
+  logic        [  IRQ_BITS-1:0] irq_clear;
+  logic        [     INC_W-1:0] increment     [NUM_EVENT_COUNTERS];
+  logic        [     INC_W-1:0] increment_q   [NUM_EVENT_COUNTERS];
+  flag_count_t                  flagged_q;
+  drop_count_t                  flag_drop_q;
+  logic        [  AMOUNT_W-1:0] amount        [      NUM_COUNTERS];
+  logic        [          31:0] read_value;
 
-  assign pready      = rst_n;
-  assign access      = psel && penable;
-  assign bad_addr    = (paddr >= ADDR_END) || (paddr[1:0] != 2'b00);
-  assign pslverr     = access && bad_addr;
-  assign write_en    = access && pwrite && !bad_addr;
+  assign pready   = rst_n;
+  assign setup    = psel && !penable;
+  assign access   = psel && penable;
+  assign bad_addr = (paddr >= ADDR_END) || (paddr[1:0] != 2'b00);
+  assign write_en = access && pwrite && !bad_addr;
 
   // merge the strobed bytes into the register's current value
   function automatic logic [31:0] strobe_merge(input logic [31:0] current);
@@ -185,6 +207,7 @@ module sam_csr
       ADDR_RETRY:       merged = strobe_merge(32'(retry));
       ADDR_VFY_TIMEOUT: merged = strobe_merge(32'(vfy_timeout));
       ADDR_HOLD:        merged = strobe_merge(32'(hold));
+      ADDR_FLAG_LIMIT:  merged = strobe_merge(32'(flag_limit));
       default:          merged = '0;
     endcase
   end
@@ -206,6 +229,7 @@ module sam_csr
       retry       <= retry_t'(RETRY_DEFAULT);
       vfy_timeout <= DEADLINE_W'(VFY_TIMEOUT_DEFAULT);
       hold        <= DEADLINE_W'(HOLD_DEFAULT);
+      flag_limit  <= flag_limit_t'(FLAG_LIMIT_DEFAULT);
     end else if (write_en) begin
       case (paddr)
         ADDR_CTRL: mode <= merged[CTRL_MODE];
@@ -235,6 +259,13 @@ module sam_csr
           end
         end
         ADDR_HOLD: hold <= merged[DEADLINE_W-1:0];
+        ADDR_FLAG_LIMIT: begin
+          if (merged[FLAG_LIMIT_FIELD_W-1:0] > FLAG_LIMIT_FIELD_W'(FLAG_LIMIT_MAX)) begin
+            flag_limit <= flag_limit_t'(FLAG_LIMIT_MAX);
+          end else begin
+            flag_limit <= merged[FLAG_LIMIT_W-1:0];
+          end
+        end
         default: ;
       endcase
     end
@@ -279,22 +310,31 @@ module sam_csr
   assign cfg.retry_limit  = retry;
   assign cfg.vfy_timeout  = vfy_timeout;
   assign cfg.hold_cycles  = hold;
+  assign cfg.flag_limit   = flag_limit;
 
   // free slots and idle of the mode in force
   assign free_in_force    = mode_active ? stat.wr_free_slots : stat.free_slots;
   assign idle_in_force    = mode_active ? stat.wr_idle : stat.idle;
 
+  // decode a queue pop in the setup phase
+  // A pop lets a record into a full queue, which loads a 128-bit entry, so the address compare
+  // is kept out of the access cycle. PADDR and PWRITE hold through a transfer. Like the error
+  // flag, the select is not held in reset and follows the bus in every cycle.
+  always_ff @(posedge clk) begin
+    pop_select <= setup && pwrite && (paddr == ADDR_BSQ_POP);
+  end
+
   // block-status queue, fed by read and write records, a pop and a push in one cycle both take effect
   // Select the record by wrec_valid, because rec_valid already starts the read counters' adders and
   // cannot take the load of 128 mux selects as well.
-  assign record_valid     = stat.rec_valid || stat.wrec_valid;
-  assign record           = stat.wrec_valid ? stat.wrec : stat.rec;
-  assign pop              = write_en && (paddr == ADDR_BSQ_POP);
-  assign pop_done         = pop && (queue_level != '0);
-  assign push             = record_valid && ((queue_level != (QW + 1)'(QUEUE_DEPTH)) || pop_done);
-  assign overflow         = record_valid && !push;
-  assign drop_rec         = stat.rec[DB_DROPPED];
-  assign read_rec         = stat.rec_valid && !drop_rec;
+  assign record_valid = stat.rec_valid || stat.wrec_valid;
+  assign record       = stat.wrec_valid ? stat.wrec : stat.rec;
+  assign pop          = access && pop_select;
+  assign pop_done     = pop && (queue_level != '0);
+  assign push         = record_valid && ((queue_level != (QW + 1)'(QUEUE_DEPTH)) || pop_done);
+  assign overflow     = record_valid && !push;
+  assign drop_rec     = stat.rec[DB_DROPPED];
+  assign read_rec     = stat.rec_valid && !drop_rec;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -357,7 +397,7 @@ module sam_csr
 
   // counter increments
   always_comb begin
-    for (int i = 0; i < NUM_COUNTERS; i++) begin
+    for (int i = 0; i < NUM_EVENT_COUNTERS; i++) begin
       increment[i] = '0;
     end
     increment[CNT_BLOCKS] = INC_W'(read_rec);
@@ -392,14 +432,27 @@ module sam_csr
   // left for a counter's adder behind it.
   always_ff @(posedge clk) begin
     if (!rst_n || stats_clear) begin
-      for (int i = 0; i < NUM_COUNTERS; i++) begin
+      for (int i = 0; i < NUM_EVENT_COUNTERS; i++) begin
         increment_q[i] <= '0;
       end
+      flagged_q   <= '0;
+      flag_drop_q <= '0;
     end else begin
-      for (int i = 0; i < NUM_COUNTERS; i++) begin
+      for (int i = 0; i < NUM_EVENT_COUNTERS; i++) begin
         increment_q[i] <= increment[i];
       end
+      flagged_q   <= read_rec ? stat.rec[DB_FLAGGED_LSB+:FLAG_COUNT_W] : '0;
+      flag_drop_q <= read_rec ? stat.rec_drop_cols : '0;
     end
+  end
+
+  // gather the amounts to add
+  always_comb begin
+    for (int i = 0; i < NUM_EVENT_COUNTERS; i++) begin
+      amount[i] = AMOUNT_W'(increment_q[i]);
+    end
+    amount[CNT_FLAGGED]   = AMOUNT_W'(flagged_q);
+    amount[CNT_FLAG_DROP] = AMOUNT_W'(flag_drop_q);
   end
 
   // saturating counters, a clear wins over an event in the same cycle
@@ -410,14 +463,16 @@ module sam_csr
       end
     end else begin
       for (int i = 0; i < NUM_COUNTERS; i++) begin
-        logic [COUNT_W:0] sum;
-        sum = {1'b0, counter[i]} + (COUNT_W + 1)'(increment_q[i]);
-        counter[i] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+        logic [SUM_W-1:0] sum;
+        sum = SUM_W'(counter[i]) + SUM_W'(amount[i]);
+        counter[i] <= (sum[SUM_W-1:COUNT_W] != '0) ? '1 : sum[COUNT_W-1:0];
       end
     end
   end
 
   // read mux, write-only offsets read as zero
+  // WR_BLOCK returns a written number while its strobe is still on its way, because the write path
+  // takes it one cycle after the access phase and a read may follow the write without a gap.
   always_comb begin
     read_value = '0;
     case (paddr)
@@ -437,10 +492,11 @@ module sam_csr
       ADDR_BSQ_DATA2: read_value = queue_top[95:64];
       ADDR_BSQ_DATA3: read_value = queue_top[127:96];
       ADDR_DEAD_TRACKS: read_value = dtd.dead;
-      ADDR_WR_BLOCK: read_value = 32'(stat.wr_next_block);
+      ADDR_WR_BLOCK: read_value = 32'(cfg.wr_block_we ? cfg.wr_block : stat.wr_next_block);
       ADDR_RETRY: read_value = 32'(retry);
       ADDR_VFY_TIMEOUT: read_value = 32'(vfy_timeout);
       ADDR_HOLD: read_value = 32'(hold);
+      ADDR_FLAG_LIMIT: read_value = 32'(flag_limit);
       default: ;
     endcase
     for (int i = 0; i < NUM_COUNTERS; i++) begin
@@ -450,7 +506,16 @@ module sam_csr
     end
   end
 
-  assign prdata = (psel && !pwrite && !bad_addr) ? read_value : '0;
+  // capture the read data and the error in the setup phase
+  // Neither register is held in reset, so that a setup phase in the last reset cycle is answered in
+  // the first cycle after it. The data reloads in every setup phase and the error in every cycle,
+  // so neither keeps control state.
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      prdata <= (pwrite || bad_addr) ? '0 : read_value;
+    end
+    pslverr <= setup && bad_addr;
+  end
 
   logic unused_apb;
   assign unused_apb = ^pprot;

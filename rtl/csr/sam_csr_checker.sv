@@ -6,6 +6,7 @@ module sam_csr_checker (
     input logic psel,
     input logic penable,
     input logic pready,
+    input logic [31:0] prdata,
     input logic pslverr,
     input logic flush,
     input logic dtd_restart,
@@ -20,15 +21,23 @@ module sam_csr_checker (
     input logic enc_idle
 );
 
+  logic setup;
+
+  assign setup = psel && !penable;
+
   // APB completer rules
   a_pready :
   assert property (@(posedge clk) pready == rst_n);
 
-  a_slverr_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+  // read data and error change only after a setup phase
+  // The unit test abandons setup phases on purpose, and the error still follows each of them, so
+  // it is checked against the setup phase. The top-level protocol checker holds the requester to
+  // an access phase after every setup phase.
+  a_slverr_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> $past(setup));
 
-  a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+  a_read_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(setup) |-> $stable(prdata));
 
   // command pulses last one cycle
   a_flush_pulse :
@@ -64,6 +73,7 @@ bind sam_csr sam_csr_checker u_checker (
     .psel(psel),
     .penable(penable),
     .pready(pready),
+    .prdata(prdata),
     .pslverr(pslverr),
     .flush(cfg.flush),
     .dtd_restart(cfg.dtd_restart),

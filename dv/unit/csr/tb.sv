@@ -6,13 +6,15 @@ module tb;
 
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int SHORT_W = 8;
-  localparam int NUM_COUNTERS = 24;
+  localparam int NUM_COUNTERS = 26;
   localparam int NUM_READ_COUNTERS = 14;
-  localparam int NUM_REGS = 44;
+  localparam int NUM_EVENT_COUNTERS = 24;
+  localparam int NUM_REGS = 47;
   localparam int NUM_IRQ = 10;
   localparam logic [31:0] IRQ_ALL = 32'h3ff;
 
   // register offsets the cases name
+  localparam logic [11:0] A_ID = 12'h000;
   localparam logic [11:0] A_CTRL = 12'h004;
   localparam logic [11:0] A_IRQ_EN = 12'h01C;
   localparam logic [11:0] A_IRQ_STATUS = 12'h020;
@@ -26,6 +28,10 @@ module tb;
   localparam logic [11:0] A_VFY_TIMEOUT = 12'h080;
   localparam logic [11:0] A_HOLD = 12'h084;
   localparam logic [11:0] A_CNT_WR_BLOCKS = 12'h088;
+  localparam logic [11:0] A_FLAG_LIMIT = 12'h0B0;
+  localparam logic [11:0] A_CNT_FLAGGED = 12'h0B4;
+  localparam logic [11:0] A_CNT_FLAG_DROP = 12'h0B8;
+  localparam logic [11:0] A_END = 12'h0BC;
 
   // counter indices past the read counters
   localparam int C_QUEUE_OVF = 13;
@@ -39,6 +45,8 @@ module tb;
   localparam int C_HOST_ERR = 21;
   localparam int C_STAGED = 22;
   localparam int C_REDECODED = 23;
+  localparam int C_FLAGGED = 24;
+  localparam int C_FLAG_DROP = 25;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -126,17 +134,20 @@ module tb;
   endfunction
 
   function automatic bit is_counter(logic [11:0] addr);
-    return (addr >= 12'h040 && addr < A_WR_BLOCK) || (addr >= A_CNT_WR_BLOCKS && addr < 12'h0B0);
+    return (addr >= 12'h040 && addr < A_WR_BLOCK) ||
+        (addr >= A_CNT_WR_BLOCKS && addr < A_FLAG_LIMIT) || (addr >= A_CNT_FLAGGED && addr < A_END);
   endfunction
 
   function automatic int counter_index(logic [11:0] addr);
     if (addr < A_WR_BLOCK) return int'((addr - 12'h040) >> 2);
-    return NUM_READ_COUNTERS + int'((addr - A_CNT_WR_BLOCKS) >> 2);
+    if (addr < A_FLAG_LIMIT) return NUM_READ_COUNTERS + int'((addr - A_CNT_WR_BLOCKS) >> 2);
+    return NUM_EVENT_COUNTERS + int'((addr - A_CNT_FLAGGED) >> 2);
   endfunction
 
   function automatic logic [11:0] counter_addr(int index);
     if (index < NUM_READ_COUNTERS) return 12'(12'h040 + 4 * index);
-    return 12'(A_CNT_WR_BLOCKS + 4 * (index - NUM_READ_COUNTERS));
+    if (index < NUM_EVENT_COUNTERS) return 12'(A_CNT_WR_BLOCKS + 4 * (index - NUM_READ_COUNTERS));
+    return 12'(A_CNT_FLAGGED + 4 * (index - NUM_EVENT_COUNTERS));
   endfunction
 
   function automatic bit is_read_only(logic [11:0] addr);
@@ -164,7 +175,8 @@ module tb;
   bit use_short = 1'b0;
 
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                     input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit error,
+                     input bit chain = 1'b0);
     psel = !use_short;
     psel_short = use_short;
     penable = 1'b0;
@@ -185,6 +197,11 @@ module tb;
     error = use_short ? pslverr_short : pslverr;
     @(negedge clk);
     stat.rec_valid = 1'b0;
+    if (!chain) bus_idle();
+  endtask
+
+  // end a run of back-to-back transfers
+  task automatic bus_idle();
     psel = 1'b0;
     psel_short = 1'b0;
     penable = 1'b0;
@@ -192,26 +209,27 @@ module tb;
   endtask
 
   task automatic write_reg(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hf,
-                           bit expect_error = 1'b0);
+                           bit expect_error = 1'b0, bit chain = 1'b0);
     logic [31:0] unused;
     bit error;
-    apb(1'b1, addr, data, strb, unused, error);
+    apb(1'b1, addr, data, strb, unused, error, chain);
     if (error != expect_error)
       fail($sformatf("write %03x: pslverr %0d, expected %0d", addr, error, expect_error));
     if (!expect_error) model_write(addr, data, strb);
   endtask
 
   task automatic read_reg(logic [11:0] addr, output logic [31:0] data,
-                          input bit expect_error = 1'b0);
+                          input bit expect_error = 1'b0, input bit chain = 1'b0);
     bit error;
-    apb(1'b0, addr, '0, '0, data, error);
+    apb(1'b0, addr, '0, '0, data, error, chain);
     if (error != expect_error)
       fail($sformatf("read %03x: pslverr %0d, expected %0d", addr, error, expect_error));
   endtask
 
-  task automatic check_reg(logic [11:0] addr, logic [31:0] expected, string what = "");
+  task automatic check_reg(logic [11:0] addr, logic [31:0] expected, string what = "",
+                           bit chain = 1'b0);
     logic [31:0] value;
-    read_reg(addr, value);
+    read_reg(addr, value, 1'b0, chain);
     if (value !== expected)
       fail($sformatf("%s read %03x = %08x, expected %08x", what, addr, value, expected));
   endtask
@@ -246,6 +264,7 @@ module tb;
       12'h07C: model_reg[31] = ((merged & 32'hf) == 0) ? 1 : (merged & 32'hf);
       12'h080: model_reg[32] = ((merged & 32'hffffff) < 4096) ? 4096 : (merged & 32'hffffff);
       12'h084: model_reg[33] = merged & 32'hffffff;
+      12'h0B0: model_reg[44] = (merged[7:0] > 31) ? 31 : 32'(merged[7:0]);
       12'h038: if (model_queue.size() != 0) void'(model_queue.pop_front());
       default: ;
     endcase
@@ -287,6 +306,7 @@ module tb;
     model_reg[31] = 3;
     model_reg[32] = 8720;
     model_reg[33] = 34880;
+    model_reg[44] = 30;
     for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = 0;
     model_queue.delete();
   endtask
@@ -313,11 +333,14 @@ module tb;
       fail($sformatf("cfg.vfy_timeout %0d", cfg.vfy_timeout));
     if (cfg.hold_cycles !== model_reg[33][23:0])
       fail($sformatf("cfg.hold_cycles %0d", cfg.hold_cycles));
+    if (cfg.flag_limit !== model_reg[44][4:0])
+      fail($sformatf("cfg.flag_limit %0d", cfg.flag_limit));
   endtask
 
   task automatic idle_stat();
     stat.rec_valid = 1'b0;
     stat.rec = '0;
+    stat.rec_drop_cols = '0;
     stat.late_row = 1'b0;
     stat.dup_row = 1'b0;
     stat.malformed_row = 1'b0;
@@ -350,8 +373,19 @@ module tb;
     return r;
   endfunction
 
+  // model the counters of a read record
+  task automatic model_read_counts(logic [127:0] r, drop_count_t drop_cols);
+    if (r[DB_DROPPED]) return;
+    model_count[0]++;
+    if (r[DB_CLEAN]) model_count[1]++;
+    if (r[DB_FAILED]) model_count[2]++;
+    if (r[DB_PREEMPT] || r[DB_DEADLINE]) model_count[3]++;
+    model_count[C_FLAGGED] += r[DB_FLAGGED_LSB+:FLAG_COUNT_W];
+    model_count[C_FLAG_DROP] += drop_cols;
+  endtask
+
   // model a record entering the queue
-  task automatic model_record(logic [127:0] r, bit write_record);
+  task automatic model_record(logic [127:0] r, bit write_record, drop_count_t drop_cols = '0);
     if (model_queue.size() < 16) begin
       model_queue.push_back(r);
       model_reg[8][0] = 1'b1;
@@ -363,12 +397,7 @@ module tb;
       model_count[C_WR_BLOCKS]++;
     end else begin
       if (r[DB_FAILED]) model_reg[8][6] = 1'b1;
-      if (!r[DB_DROPPED]) begin
-        model_count[0]++;
-        if (r[DB_CLEAN]) model_count[1]++;
-        if (r[DB_FAILED]) model_count[2]++;
-        if (r[DB_PREEMPT] || r[DB_DEADLINE]) model_count[3]++;
-      end
+      model_read_counts(r, drop_cols);
     end
   endtask
 
@@ -415,9 +444,10 @@ module tb;
       stat.kes_active = heavy ? 2'b11 : 2'($urandom_range(3));
       stat.chf_active = heavy || ($urandom_range(1) == 1);
       stat.buf_rd = heavy ? 2'd2 : 2'($urandom_range(2));
+      stat.rec_drop_cols = heavy ? '1 : drop_count_t'($urandom);
 
       // model
-      if (stat.rec_valid) model_record(stat.rec, 1'b0);
+      if (stat.rec_valid) model_record(stat.rec, 1'b0, stat.rec_drop_cols);
       if (stat.wrec_valid) model_record(stat.wrec, 1'b1);
       model_count[C_REWRITES] += stat.rewrite_sent;
       model_count[C_VFY_BAD] += stat.vfy_bad;
@@ -454,8 +484,8 @@ module tb;
   logic [31:0] value;
   bit error;
   logic [11:0] bad_addresses[10] = '{
-      12'h0B0,
-      12'h0B4,
+      12'h0BC,
+      12'h0C0,
       12'h100,
       12'hFFC,
       12'h001,
@@ -468,8 +498,11 @@ module tb;
 
   // random address of a read-write register
   function automatic logic [11:0] random_rw_addr();
-    if ($urandom_range(1) == 0) return 12'(4 * $urandom_range(7, 1));
-    return 12'(A_WR_BLOCK + 4 * $urandom_range(3));
+    case ($urandom_range(4))
+      0: return A_FLAG_LIMIT;
+      1, 2: return 12'(4 * $urandom_range(7, 1));
+      default: return 12'(A_WR_BLOCK + 4 * $urandom_range(3));
+    endcase
   endfunction
 
   // wait for the mode in force, with a bound
@@ -494,6 +527,113 @@ module tb;
     stat.rd_idle = rd_idle;
     stat.wr_idle = wr_idle;
     stat.enc_idle = enc_idle;
+  endtask
+
+  // push one read record with chosen flag counts
+  task automatic push_read_record(flag_count_t flagged, drop_count_t drop_cols,
+                                  bit dropped = 1'b0);
+    idle_stat();
+    stat.rec_valid = 1'b1;
+    stat.rec = random_record(1'b0);
+    stat.rec[DB_DROPPED] = dropped;
+    if (dropped) stat.rec[DB_FAILED] = 1'b0;
+    stat.rec[DB_FLAGGED_LSB+:FLAG_COUNT_W] = flagged;
+    stat.rec_drop_cols = drop_cols;
+    model_record(stat.rec, 1'b0, drop_cols);
+    @(negedge clk);
+    idle_stat();
+  endtask
+
+  task automatic check_flag_counters(string what, bit short_counters = 1'b0);
+    check_reg(A_CNT_FLAGGED, model_read(A_CNT_FLAGGED, short_counters), what);
+    check_reg(A_CNT_FLAG_DROP, model_read(A_CNT_FLAG_DROP, short_counters), what);
+  endtask
+
+  // pop every queued record
+  task automatic empty_queue();
+    while (model_queue.size() != 0) write_reg(A_BSQ_POP, 0);
+  endtask
+
+  // events that a read can meet around its setup phase
+  typedef enum int {
+    EV_DROP,
+    EV_RECORD,
+    EV_LATE
+  } phase_event_e;
+
+  task automatic drive_phase_event(phase_event_e kind);
+    case (kind)
+      EV_DROP: stat.drop_block = 1'b1;
+      EV_RECORD: begin
+        stat.rec_valid = 1'b1;
+        stat.rec = random_record(1'b0);
+      end
+      default: stat.late_row = 1'b1;
+    endcase
+  endtask
+
+  task automatic model_phase_event(phase_event_e kind);
+    case (kind)
+      EV_DROP: begin
+        model_reg[8][2] = 1'b1;
+        model_count[4]++;
+      end
+      EV_RECORD: model_record(stat.rec, 1'b0, stat.rec_drop_cols);
+      default: model_count[7]++;
+    endcase
+  endtask
+
+  // read with an event in its setup phase, or one cycle before it, which the read must not see
+  task automatic read_across_event(logic [11:0] addr, phase_event_e kind, int lead, string what);
+    logic [31:0] expected;
+    expected = model_read(addr);
+    if (lead > 0) begin
+      drive_phase_event(kind);
+      model_phase_event(kind);
+      @(negedge clk);
+      idle_stat();
+    end
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = addr;
+    pstrb = 4'h0;
+    if (lead == 0) begin
+      drive_phase_event(kind);
+      model_phase_event(kind);
+    end
+    @(negedge clk);
+    idle_stat();
+    penable = 1'b1;
+    #1;
+    if (pslverr) fail($sformatf("%s: pslverr", what));
+    if (prdata !== expected)
+      fail($sformatf("%s: read %03x = %08x, expected the setup-phase value %08x", what, addr,
+                     prdata, expected));
+    @(negedge clk);
+    bus_idle();
+    check_reg(addr, model_read(addr), {what, ", next read"});
+  endtask
+
+  // setup phase with PSEL dropped after it, which must leave every register as it was
+  task automatic abandon_setup(bit write, logic [11:0] addr, logic [31:0] wdata,
+                               logic [3:0] strb = 4'hf);
+    bit bad;
+    bad = (addr >= A_END) || (addr[1:0] != 2'b00);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    pstrb = write ? strb : 4'h0;
+    @(negedge clk);
+    bus_idle();
+    #1;
+    if (pslverr !== bad)
+      fail($sformatf("abandoned setup at %03x: pslverr %0d, expected %0d", addr, pslverr, bad));
+    @(negedge clk);
+    #1;
+    if (pslverr) fail($sformatf("abandoned setup at %03x: pslverr held", addr));
   endtask
 
   initial begin
@@ -526,6 +666,9 @@ module tb;
     if (cfg.mode_write || cfg.mode_pending || cfg.flush || cfg.dtd_restart || cfg.wr_block_we)
       fail("cfg pulses or mode at reset");
     if (cfg.wr_block !== '0) fail($sformatf("cfg.wr_block %04x at reset", cfg.wr_block));
+    check_reg(A_FLAG_LIMIT, 30, "FLAG_LIMIT");
+    check_reg(A_CNT_FLAGGED, 0, "CNT_FLAGGED");
+    check_reg(A_CNT_FLAG_DROP, 0, "CNT_FLAG_DROP");
     case_end();
 
     case_begin("read write");
@@ -616,6 +759,33 @@ module tb;
     check_all("write-path registers");
     case_end();
 
+    case_begin("flag limit");
+    write_reg(A_FLAG_LIMIT, 32);
+    check_reg(A_FLAG_LIMIT, 31, "FLAG_LIMIT write of 32");
+    write_reg(A_FLAG_LIMIT, 17);
+    check_reg(A_FLAG_LIMIT, 17, "FLAG_LIMIT write of 17");
+    write_reg(A_FLAG_LIMIT, 255);
+    check_reg(A_FLAG_LIMIT, 31, "FLAG_LIMIT write of 255");
+    write_reg(A_FLAG_LIMIT, 0);
+    check_reg(A_FLAG_LIMIT, 0, "FLAG_LIMIT write of 0");
+    check_cfg();
+    write_reg(A_FLAG_LIMIT, 31);
+    check_reg(A_FLAG_LIMIT, 31, "FLAG_LIMIT write of 31");
+    write_reg(A_FLAG_LIMIT, 32'hffffff05);
+    check_reg(A_FLAG_LIMIT, 5, "FLAG_LIMIT bits above the byte");
+    write_reg(A_FLAG_LIMIT, 32'h00000120);
+    check_reg(A_FLAG_LIMIT, 31, "FLAG_LIMIT byte of 32 with bit 8 set");
+    write_reg(A_FLAG_LIMIT, 32'h00000009);
+    write_reg(A_FLAG_LIMIT, 32'h0000001c, 4'b1110);
+    check_reg(A_FLAG_LIMIT, 9, "FLAG_LIMIT with PSTRB byte 0 low");
+    write_reg(A_FLAG_LIMIT, 32'h000000ff, 4'b0000);
+    check_reg(A_FLAG_LIMIT, 9, "FLAG_LIMIT with no strobe");
+    check_cfg();
+    write_reg(A_FLAG_LIMIT, 30);
+    check_all("flag limit");
+    check_cfg();
+    case_end();
+
     case_begin("read-only registers");
     dtd.dead = $urandom;
     for (int i = 0; i < NUM_REGS; i++) begin
@@ -655,8 +825,8 @@ module tb;
     end
     check_reg(A_BSQ_DATA0, model_read(A_BSQ_DATA0), "head record still queued");
     for (int i = 0; i < 16; i++) begin
-      read_reg(12'h0B0 + 12'(4 * i), value, 1'b1);
-      if (value !== 32'h0) fail($sformatf("read of %03x returned %08x", 12'h0B0 + 4 * i, value));
+      read_reg(A_END + 12'(4 * i), value, 1'b1);
+      if (value !== 32'h0) fail($sformatf("read of %03x returned %08x", A_END + 4 * i, value));
     end
     write_reg(A_BSQ_POP, 0);
     check_all("after reads of every offset");
@@ -779,10 +949,7 @@ module tb;
         model_count[13]++;
       end
       if (stat.rec[DB_FAILED]) model_reg[8][6] = 1'b1;
-      model_count[0]++;
-      if (stat.rec[DB_CLEAN]) model_count[1]++;
-      if (stat.rec[DB_FAILED]) model_count[2]++;
-      if (stat.rec[DB_PREEMPT] || stat.rec[DB_DEADLINE]) model_count[3]++;
+      model_read_counts(stat.rec, '0);
       @(negedge clk);
       stat.rec_valid = 1'b0;
     end
@@ -793,11 +960,8 @@ module tb;
     write_reg(12'h038, 0, 4'h0);
     push_in_access = 1'b0;
     model_queue.push_back(push_record);
-    model_count[0]++;
-    if (push_record[DB_CLEAN]) model_count[1]++;
-    if (push_record[DB_FAILED]) model_count[2]++;
+    model_read_counts(push_record, '0);
     if (push_record[DB_FAILED]) model_reg[8][6] = 1'b1;
-    if (push_record[DB_PREEMPT] || push_record[DB_DEADLINE]) model_count[3]++;
     check_all("pop and push");
     // drain with pops, each head checked
     while (model_queue.size() != 0) begin
@@ -817,11 +981,8 @@ module tb;
     push_in_access = 1'b0;
     model_queue.push_back(push_record);
     model_reg[8][0] = 1'b1;
-    model_count[0]++;
-    if (push_record[DB_CLEAN]) model_count[1]++;
-    if (push_record[DB_FAILED]) model_count[2]++;
+    model_read_counts(push_record, '0);
     if (push_record[DB_FAILED]) model_reg[8][6] = 1'b1;
-    if (push_record[DB_PREEMPT] || push_record[DB_DEADLINE]) model_count[3]++;
     check_all("push into empty queue with pop");
     case_end();
 
@@ -871,6 +1032,8 @@ module tb;
     write_reg(12'h004, 32'h200);
     for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = 0;
     drive_events(300, 100, 1'b1);
+    // let the last events reach the counters, which read the setup-phase value
+    repeat (2) @(negedge clk);
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       logic [11:0] addr;
       addr = counter_addr(i);
@@ -880,8 +1043,114 @@ module tb;
     if (value != 32'hff) fail($sformatf("CNT_COL_CORR %08x, not saturated", value));
     read_reg(12'h08C, value);
     if (value != 32'hff) fail($sformatf("CNT_REWRITES %08x, not saturated", value));
+    read_reg(A_CNT_FLAGGED, value);
+    if (value != 32'hff) fail($sformatf("CNT_FLAGGED %08x, not saturated", value));
+    read_reg(A_CNT_FLAG_DROP, value);
+    if (value != 32'hff) fail($sformatf("CNT_FLAG_DROP %08x, not saturated", value));
     use_short = 1'b0;
     write_reg(12'h020, IRQ_ALL);
+    case_end();
+
+    case_begin("flag counters");
+    write_reg(A_IRQ_STATUS, IRQ_ALL);
+    write_reg(A_CTRL, 32'h200);
+    empty_queue();
+    check_all("flag counters cleared");
+    // multi-count increments, in consecutive cycles and alone
+    push_read_record(16'd1000, 8'd7);
+    push_read_record(16'hffff, 8'd255);
+    push_read_record(16'd1, 8'd0);
+    push_read_record(16'd0, 8'd1);
+    repeat (2) @(negedge clk);
+    check_flag_counters("four records");
+    if (model_count[C_FLAGGED] != 1000 + 65535 + 1 || model_count[C_FLAG_DROP] != 7 + 255 + 1)
+      fail("model: flag counts of four records");
+    // dropped and write records, and drop columns without a record, are not counted
+    push_read_record(16'd500, 8'd9, 1'b1);
+    idle_stat();
+    stat.wrec_valid = 1'b1;
+    stat.wrec = random_write_record();
+    stat.wrec[DB_FLAGGED_LSB+:FLAG_COUNT_W] = 16'hffff;
+    stat.rec_drop_cols = 8'd200;
+    model_record(stat.wrec, 1'b1);
+    @(negedge clk);
+    idle_stat();
+    stat.rec_drop_cols = 8'd99;
+    stat.rec[DB_FLAGGED_LSB+:FLAG_COUNT_W] = 16'd4321;
+    @(negedge clk);
+    idle_stat();
+    repeat (2) @(negedge clk);
+    check_flag_counters("records that do not count");
+    check_all("flag counters");
+    empty_queue();
+    drive_events(400, 60);
+    check_all("flag counters after random records");
+    // records in the cycle before a STATS_CLR and in its cycle are lost, the next one counts
+    empty_queue();
+    idle_stat();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = A_CTRL;
+    pwdata = 32'h200;
+    pstrb = 4'hf;
+    stat.rec_valid = 1'b1;
+    stat.rec = random_record(1'b0);
+    stat.rec_drop_cols = 8'd3;
+    @(negedge clk);
+    penable = 1'b1;
+    stat.rec = random_record(1'b0);
+    stat.rec_drop_cols = 8'd5;
+    @(negedge clk);
+    bus_idle();
+    stat.rec = random_record(1'b0);
+    stat.rec[DB_DROPPED] = 1'b0;
+    stat.rec[DB_FLAGGED_LSB+:FLAG_COUNT_W] = 16'd77;
+    stat.rec_drop_cols = 8'd11;
+    @(negedge clk);
+    idle_stat();
+    repeat (2) @(negedge clk);
+    check_reg(A_CNT_FLAGGED, 77, "CNT_FLAGGED around STATS_CLR");
+    check_reg(A_CNT_FLAG_DROP, 11, "CNT_FLAG_DROP around STATS_CLR");
+    write_reg(A_CTRL, 32'h200);
+    model_queue.delete();
+    for (int i = 0; i < 3; i++) write_reg(A_BSQ_POP, 0);
+    // a single amount wider than a short counter saturates it
+    use_short = 1'b1;
+    write_reg(A_CTRL, 32'h200);
+    push_read_record(16'd512, 8'd0);
+    repeat (2) @(negedge clk);
+    check_reg(A_CNT_FLAGGED, 32'hff, "short CNT_FLAGGED after 512");
+    write_reg(A_CTRL, 32'h200);
+    push_read_record(16'd254, 8'd254);
+    push_read_record(16'd1, 8'd1);
+    repeat (2) @(negedge clk);
+    check_reg(A_CNT_FLAGGED, 32'hff, "short CNT_FLAGGED at its limit");
+    check_reg(A_CNT_FLAG_DROP, 32'hff, "short CNT_FLAG_DROP at its limit");
+    push_read_record(16'd1, 8'd1);
+    repeat (2) @(negedge clk);
+    check_reg(A_CNT_FLAGGED, 32'hff, "short CNT_FLAGGED held at its limit");
+    check_reg(A_CNT_FLAG_DROP, 32'hff, "short CNT_FLAG_DROP held at its limit");
+    use_short = 1'b0;
+    // the full counter saturates after 65,538 records of 65,535 flagged bytes
+    write_reg(A_CTRL, 32'h200);
+    empty_queue();
+    idle_stat();
+    stat.rec_valid = 1'b1;
+    stat.rec = '0;
+    stat.rec[DB_FLAGGED_LSB+:FLAG_COUNT_W] = 16'hffff;
+    for (int n = 0; n < 65538; n++) begin
+      model_record(stat.rec, 1'b0);
+      @(negedge clk);
+    end
+    idle_stat();
+    repeat (2) @(negedge clk);
+    check_reg(A_CNT_FLAGGED, 32'hffffffff, "CNT_FLAGGED saturated");
+    check_all("after saturation of CNT_FLAGGED");
+    write_reg(A_CTRL, 32'h200);
+    check_reg(A_CNT_FLAGGED, 0, "CNT_FLAGGED after STATS_CLR");
+    empty_queue();
+    write_reg(A_IRQ_STATUS, IRQ_ALL);
     case_end();
 
     case_begin("interrupt");
@@ -960,6 +1229,159 @@ module tb;
     while (model_queue.size() != 0) write_reg(12'h038, 0);
     write_reg(12'h020, IRQ_ALL);
     write_reg(12'h01C, 32'h0);
+    case_end();
+
+    case_begin("back-to-back accesses");
+    // clear the counts of the interrupt case, which the model does not keep
+    write_reg(A_CTRL, 32'h200);
+    write_reg(A_IRQ_STATUS, IRQ_ALL);
+    for (int n = 0; n < 6; n++) push_read_record(16'($urandom), 8'($urandom));
+    drive_events(20, 50);
+    // let the last events reach the counters, which read the setup-phase value
+    repeat (2) @(negedge clk);
+    for (int n = 0; n < 600; n++) begin
+      logic [11:0] addr;
+      logic [31:0] data;
+      addr = random_rw_addr();
+      data = $urandom;
+      if (addr == A_CTRL) data &= 32'h201;
+      case ($urandom_range(6))
+        0: write_reg(addr, data, 4'($urandom), 1'b0, 1'b1);
+        1: check_reg(addr, model_read(addr), "back-to-back read", 1'b1);
+        2: begin
+          addr = 12'(4 * $urandom_range(NUM_REGS - 1));
+          check_reg(addr, model_read(addr), "back-to-back read of the map", 1'b1);
+        end
+        3: begin
+          write_reg(addr, data, 4'($urandom), 1'b0, 1'b1);
+          check_reg(addr, model_read(addr), "read right after a write", 1'b1);
+        end
+        4: write_reg(A_BSQ_POP, data, 4'hf, 1'b0, 1'b1);
+        5: write_reg(A_IRQ_STATUS, data, 4'($urandom), 1'b0, 1'b1);
+        default: begin
+          read_reg(A_END + 12'(4 * $urandom_range(3)), value, 1'b1, 1'b1);
+          if (value !== 32'h0) fail($sformatf("back-to-back bad read returned %08x", value));
+        end
+      endcase
+    end
+    bus_idle();
+    @(negedge clk);
+    check_all("after back-to-back accesses");
+    check_cfg();
+    case_end();
+
+    case_begin("read after write");
+    for (int n = 0; n < 200; n++) begin
+      logic [11:0] addr;
+      logic [31:0] data;
+      addr = random_rw_addr();
+      data = (n % 4 == 0) ? 32'($urandom_range(40)) : $urandom;
+      if (addr == A_CTRL) data &= 32'h001;
+      write_reg(addr, data, (n % 3 == 0) ? 4'($urandom) : 4'hf, 1'b0, 1'b1);
+      check_reg(addr, model_read(addr), "same register", 1'b1);
+      bus_idle();
+      @(negedge clk);
+    end
+    // WR_BLOCK reads the written number before the write path has taken it
+    write_reg(A_WR_BLOCK, 32'h00005a5a, 4'hf, 1'b0, 1'b1);
+    check_reg(A_WR_BLOCK, 32'h5a5a, "WR_BLOCK right after a write", 1'b1);
+    write_reg(A_WR_BLOCK, 32'h0000a500, 4'b0010, 1'b0, 1'b1);
+    check_reg(A_WR_BLOCK, 32'ha55a, "WR_BLOCK right after a merged write", 1'b1);
+    bus_idle();
+    @(negedge clk);
+    // IRQ_STATUS right after a clear
+    drive_events(30, 60);
+    write_reg(A_IRQ_STATUS, 32'h0f0, 4'hf, 1'b0, 1'b1);
+    check_reg(A_IRQ_STATUS, model_read(A_IRQ_STATUS), "IRQ_STATUS right after a clear", 1'b1);
+    write_reg(A_IRQ_STATUS, IRQ_ALL, 4'hf, 1'b0, 1'b1);
+    check_reg(A_IRQ_STATUS, 0, "IRQ_STATUS right after a full clear", 1'b1);
+    bus_idle();
+    // queue head and level right after a pop
+    for (int n = 0; n < 4; n++) push_read_record(16'($urandom), 8'($urandom));
+    while (model_queue.size() != 0) begin
+      write_reg(A_BSQ_POP, 0, 4'hf, 1'b0, 1'b1);
+      check_reg(A_BSQ_DATA0, model_read(A_BSQ_DATA0), "BSQ_DATA0 right after a pop", 1'b1);
+      check_reg(A_STATUS, model_read(A_STATUS), "STATUS right after a pop", 1'b1);
+    end
+    bus_idle();
+    // counters right after a clear
+    drive_events(30, 60);
+    write_reg(A_CTRL, 32'h200, 4'hf, 1'b0, 1'b1);
+    check_reg(A_CNT_BLOCKS, 0, "CNT_BLOCKS right after STATS_CLR", 1'b1);
+    check_reg(A_CNT_FLAGGED, 0, "CNT_FLAGGED right after STATS_CLR", 1'b1);
+    bus_idle();
+    @(negedge clk);
+    empty_queue();
+    check_all("after reads right after writes");
+    check_cfg();
+    case_end();
+
+    case_begin("changes between the phases");
+    write_reg(A_IRQ_STATUS, IRQ_ALL);
+    empty_queue();
+    read_across_event(A_IRQ_STATUS, EV_DROP, 0, "IRQ_STATUS with an event in the setup phase");
+    read_across_event(A_STATUS, EV_RECORD, 0, "STATUS with a push in the setup phase");
+    empty_queue();
+    read_across_event(A_BSQ_DATA0, EV_RECORD, 0, "BSQ_DATA0 with a push in the setup phase");
+    read_across_event(A_CNT_BLOCKS, EV_RECORD, 0, "CNT_BLOCKS with a record in the setup phase");
+    read_across_event(12'h05C, EV_LATE, 1, "CNT_LATE with an event before the setup phase");
+    read_across_event(12'h05C, EV_LATE, 0, "CNT_LATE with an event in the setup phase");
+    empty_queue();
+    write_reg(A_IRQ_STATUS, IRQ_ALL);
+    check_all("after changes between the phases");
+    case_end();
+
+    case_begin("abandoned setup phases");
+    write_reg(A_IRQ_STATUS, IRQ_ALL);
+    for (int n = 0; n < 3; n++) push_read_record(16'($urandom), 8'($urandom));
+    drive_events(20, 50);
+    flush_pulses = 0;
+    restart_pulses = 0;
+    wr_block_pulses = 0;
+    // reads, which take nothing in the setup phase
+    abandon_setup(1'b0, A_BSQ_DATA0, 0);
+    abandon_setup(1'b0, A_IRQ_STATUS, 0);
+    abandon_setup(1'b0, A_STATUS, 0);
+    abandon_setup(1'b0, A_CNT_BLOCKS, 0);
+    abandon_setup(1'b0, A_FLAG_LIMIT, 0);
+    abandon_setup(1'b0, A_END, 0);
+    check_reg(A_ID, 32'h53414D01, "ID after abandoned reads");
+    // writes, which take effect only in the access phase
+    abandon_setup(1'b1, A_BSQ_POP, 0);
+    abandon_setup(1'b1, A_IRQ_STATUS, IRQ_ALL);
+    abandon_setup(1'b1, A_CTRL, 32'h301);
+    abandon_setup(1'b1, 12'h008, 32'd5);
+    abandon_setup(1'b1, 12'h014, 32'd64);
+    abandon_setup(1'b1, A_FLAG_LIMIT, 32'd3);
+    abandon_setup(1'b1, A_WR_BLOCK, 32'h1111);
+    abandon_setup(1'b1, A_END, 32'hffffffff);
+    if (flush_pulses != 0 || restart_pulses != 0 || wr_block_pulses != 0)
+      fail($sformatf("pulses after abandoned writes: flush %0d, restart %0d, WR_BLOCK %0d",
+                     flush_pulses, restart_pulses, wr_block_pulses));
+    if (cfg.mode_pending) fail("mode pending after an abandoned CTRL write");
+    check_all("after abandoned setup phases");
+    check_cfg();
+    // a setup phase abandoned for another one, the later address is answered
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = A_BSQ_DATA0;
+    pstrb = 4'h0;
+    @(negedge clk);
+    paddr = 12'h008;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    if (prdata !== model_read(12'h008) || pslverr)
+      fail($sformatf("second setup phase: read %08x, pslverr %0d", prdata, pslverr));
+    @(negedge clk);
+    bus_idle();
+    // an abandoned read, then a read of another register at once
+    abandon_setup(1'b0, A_BSQ_DATA1, 0);
+    check_reg(12'h010, model_read(12'h010), "read after an abandoned read");
+    empty_queue();
+    write_reg(A_IRQ_STATUS, IRQ_ALL);
+    check_all("after setup phases replaced");
     case_end();
 
     case_begin("reset then first-cycle access");
