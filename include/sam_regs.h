@@ -47,9 +47,12 @@
 #define SAM_CNT_HOST_ERR_OFFSET   0x0A4u
 #define SAM_CNT_STAGED_OFFSET     0x0A8u
 #define SAM_CNT_REDECODED_OFFSET  0x0ACu
+#define SAM_FLAG_LIMIT_OFFSET     0x0B0u
+#define SAM_CNT_FLAGGED_OFFSET    0x0B4u
+#define SAM_CNT_FLAG_DROP_OFFSET  0x0B8u
 
 /* Accesses at or above this offset, or not word-aligned, return PSLVERR */
-#define SAM_REG_END               0x0B0u
+#define SAM_REG_END               0x0BCu
 
 /* ID */
 #define SAM_ID_VALUE              0x53414D01u
@@ -132,6 +135,9 @@
 #define SAM_BSQ_PP_ROUNDS_MASK    0x0000FC00u
 #define SAM_BSQ_DROP_COUNT_SHIFT  16u
 #define SAM_BSQ_DROP_COUNT_MASK   0xFFFF0000u
+/* The same bits hold the flagged-byte count of a read record that is not a drop record */
+#define SAM_BSQ_FLAGGED_SHIFT     16u
+#define SAM_BSQ_FLAGGED_MASK      0xFFFF0000u
 /* BSQ_DATA2 is the erasure mask, one bit per track */
 /* BSQ_DATA3 */
 #define SAM_BSQ_EPS_SHIFT         0u
@@ -173,6 +179,13 @@
 #define SAM_HOLD_SHIFT            0u
 #define SAM_HOLD_MASK             0x00FFFFFFu
 
+/* FLAG_LIMIT, most erasures of a column with byte flags, 0 disables byte flags.
+   Bits [7:0] are written and a value above 31 stores 31. */
+#define SAM_FLAG_LIMIT_SHIFT      0u
+#define SAM_FLAG_LIMIT_MASK       0x0000001Fu
+#define SAM_FLAG_LIMIT_WRITE_MASK 0x000000FFu
+#define SAM_FLAG_LIMIT_MAX        31u
+
 /* Reset values */
 #define SAM_ID_RESET              0x53414D01u
 #define SAM_CTRL_RESET            0x00000000u
@@ -190,6 +203,7 @@
 #define SAM_RETRY_RESET           3u
 #define SAM_VFY_TIMEOUT_RESET     8720u
 #define SAM_HOLD_RESET            34880u
+#define SAM_FLAG_LIMIT_RESET      30u
 #define SAM_CNT_RESET             0x00000000u
 
 /* Counters are 32 bits and saturate at this value */
