@@ -1111,6 +1111,53 @@ push in the same cycle are both carried out. MODE takes effect as described
 in Modes. A write to WR_BLOCK in the cycle in which a block starts applies to
 the next block, and its bytes with PSTRB low keep the number in force.
 
+Access timing
+~~~~~~~~~~~~~
+
+A write takes effect at the end of its access phase. A read returns the value
+that the register holds in the cycle of its setup phase (PSEL high, PENABLE
+low). The block captures that value at the end of the setup phase and drives
+PRDATA and PSLVERR from registers in the access phase, so no path runs from
+PADDR to PRDATA within a cycle. Reads have no side effects: the block-status
+queue is popped only by a write to BSQ_POP, and no counter is cleared by a
+read.
+
+You can start a transfer in the cycle after the access phase of the previous
+one. A read right after a write of the same register returns the written
+value. This also holds for WR_BLOCK, although the write path takes the new
+number one cycle after the access phase.
+
+The registers below can change between the setup and the access phase of a
+read. The read returns the value from before the change, and the next read
+returns the new value.
+
+.. list-table:: Changes between the two phases of a read
+   :header-rows: 1
+
+   * - Register
+     - Change
+   * - Counters
+     - An event is counted at the end of the cycle after it, so an event in
+       the cycle before the setup phase is not yet in the value read
+   * - IRQ_STATUS
+     - A bit set by an event in the setup phase
+   * - STATUS
+     - The queue level after a record is pushed, the free slots, IDLE and
+       MODE_ACTIVE
+   * - BSQ_DATA0 to BSQ_DATA3
+     - The head record, when a record enters an empty queue
+   * - DEAD_TRACKS
+     - The dead-track state
+   * - WR_BLOCK
+     - The number in force, which advances when a written block starts
+
+A setup phase that is not followed by an access phase, because PSEL falls or a
+new setup phase starts, has no effect. No register is written, popped or
+cleared. For an address that returns PSLVERR, PSLVERR is high in the cycle
+after such a setup phase although PSEL is low, where the APB protocol ignores
+it. A transfer whose setup phase falls in the last cycle of reset is answered
+in the first cycle after reset.
+
 Reset
 -----
 
