@@ -813,6 +813,194 @@ static void test_redecode(void) {
   sm_block_free(handle);
 }
 
+// Wrong bytes of weight three on rows first, first + step, ..., flagged when asked.
+static void plant_column(int handle, int col, int count, int first, int step, int flagged) {
+  int k;
+  for (k = 0; k < count; k++) {
+    int row = first + step * k;
+    sm_ch_add_error(handle, row, col, 0x07 << (k % 6));
+    sm_ch_flag(handle, row, col, flagged);
+  }
+}
+
+static int decode_limit(int handle, int dead_mask, int limit) {
+  sm_flag_limit(handle, limit);
+  sm_decode_mask(handle, dead_mask, 350, 33, 0);
+  return sm_clean(handle) == 1 && sm_bytes_wrong(handle) == 0;
+}
+
+static int wrong_in_column(int handle, int col) {
+  int count = 0;
+  int row;
+  for (row = 0; row < 256; row++) {
+    count += sm_get_byte(handle, row, col) != sm_sent_byte(handle, row, col);
+  }
+  return count;
+}
+
+// Per-column erasures from byte flags, the limit, and the two counts.
+static void test_byte_flags(void) {
+  unsigned char bytes[175];
+  unsigned int flags[6];
+  int dead3 = track_bits(1, 3);
+  int handle;
+  int copy;
+  int k;
+  int row;
+  int col;
+  int lowest;
+  int highest;
+  int clean;
+
+  printf("selftest: byte flags\n");
+
+  // 20 flagged errors in each of three columns, beyond the stall step: within the limit, at it, above it
+  // and with flags off
+  handle = sm_block_new(950);
+  for (k = 0; k < 3; k++) {
+    plant_column(handle, 10 + 70 * k, 20, 3 + k, 11, 1);
+  }
+  copy = sm_block_copy(handle);
+  check(decode_limit(copy, 0, 30) && sm_h(copy) == 2 && sm_col_corrections(copy) == 60, "60 flagged errors corrected");
+  check(sm_flags_enabled(copy) == 1 && sm_flagged_count(copy) == 60 && sm_dropped_count(copy) == 0 &&
+            sm_flag_case(copy, SM_FLAG_BELOW) == 3 && sm_flag_case(copy, SM_FLAG_ABOVE) == 0,
+        "flagged columns below the limit");
+  check(decode_limit(copy, 0, 20) && sm_flag_case(copy, SM_FLAG_AT) == 3, "flagged columns at the limit");
+  check(!decode_limit(copy, 0, 19) && sm_col_fail(copy, 10) == 1 && sm_dropped_count(copy) == 3 &&
+            sm_flag_case(copy, SM_FLAG_ABOVE) == 3,
+        "flagged columns above the limit dropped and failed");
+  check(!decode_limit(copy, 0, 0) && sm_flags_enabled(copy) == 0 && sm_dropped_count(copy) == 0 &&
+            sm_flagged_count(copy) == 60,
+        "limit 0 disables flags and keeps the flagged-byte count");
+  check(decode_limit(copy, 0, 40) && sm_flag_case(copy, SM_FLAG_BELOW) == 3, "limit above 31 acts as 31");
+  check(!decode_limit(copy, track_bits(0, 5), 30) && sm_erase_off(copy) == 1 && sm_flags_enabled(copy) == 0 &&
+            sm_dropped_count(copy) == 0,
+        "ERASE_OFF disables flags");
+  sm_block_free(copy);
+  sm_block_free(handle);
+
+  // flags on good bytes only, so no column reaches the solver
+  handle = sm_block_new(951);
+  for (row = 0; row < 25; row++) {
+    sm_ch_flag(handle, 9 * row, 20, 1);
+  }
+  check(decode_limit(handle, 0, 10) && sm_h(handle) == 2 && sm_dropped_count(handle) == 0 &&
+            sm_flag_case(handle, SM_FLAG_ABOVE) == 0 && sm_flagged_count(handle) == 25,
+        "flagged column with zero syndromes is not decoded");
+  sm_block_free(handle);
+
+  // dropped in two passes: the row pass fixes five single-bit rows, the rest fits E alone
+  handle = sm_block_new(952);
+  plant_column(handle, 40, 15, 2, 13, 1);
+  for (k = 0; k < 5; k++) {
+    sm_ch_flip_bit(handle, 7 + 13 * k, 40, k);
+    sm_ch_flag(handle, 7 + 13 * k, 40, 1);
+  }
+  check(decode_limit(handle, 0, 19) && sm_dropped_count(handle) == 1 && sm_flag_case(handle, SM_FLAG_ABOVE) == 2 &&
+            sm_row_corrections(handle) == 5,
+        "column dropped in two passes counts once");
+  sm_block_free(handle);
+
+  // flags inside E only, then inside and outside E together
+  handle = sm_block_new(953);
+  for (row = 3; row < 256; row += 32) {
+    for (col = 0; col < 175; col++) {
+      sm_set_byte(handle, row, col, rand() & 0xff);
+      sm_ch_flag(handle, row, col, 1);
+    }
+  }
+  copy = sm_block_copy(handle);
+  check(decode_limit(copy, 1 << 3, 30) && sm_flag_case(copy, SM_FLAG_INSIDE) > 0 && sm_dropped_count(copy) == 0 &&
+            sm_flag_case(copy, SM_FLAG_BELOW) == 0 && sm_flagged_count(copy) == 8 * 175,
+        "flags inside E change nothing");
+  plant_column(copy, 100, 20, 1, 12, 1);
+  check(decode_limit(copy, 1 << 3, 30) && sm_flag_case(copy, SM_FLAG_BELOW) == 1, "flags inside and outside E");
+  decode_limit(copy, 1 << 3, 27);
+  check(sm_dropped_count(copy) == 1 && sm_flag_case(copy, SM_FLAG_ABOVE) >= 1, "E and flags over the limit drop");
+  sm_block_free(copy);
+  sm_block_free(handle);
+
+  // limit 31, three dead tracks and a fourth track flagged on every byte, two of its rows wrong, and a
+  // live row with two errors: E and the flags make 32, so every column is decoded with E alone
+  handle = sm_block_new(955);
+  for (k = 0; k < 3; k++) {
+    sm_ch_dead_track(handle, (1 + 7 * k) % 32, 0);
+  }
+  for (row = 30; row < 256; row += 32) {
+    for (col = 0; col < 175; col++) {
+      if (row == 62 || row == 190) {
+        sm_set_byte(handle, row, col, sm_sent_byte(handle, row, col) ^ 0x5c);
+      }
+      sm_ch_flag(handle, row, col, 1);
+    }
+  }
+  sm_ch_add_error(handle, 100, 17, 0x0e);
+  sm_ch_add_error(handle, 100, 140, 0xe0);
+  clean = decode_limit(handle, dead3, 31);
+  printf("selftest: limit 31 block clean %d, %d columns dropped, h %d, pp %d, %d wrong bytes\n", sm_clean(handle),
+         sm_dropped_count(handle), sm_h(handle), sm_pp_rounds(handle), sm_bytes_wrong(handle));
+  check(clean && sm_dropped_count(handle) == 175 && sm_pp_rounds(handle) == 0, "limit 31 keeps a check per column");
+  sm_block_free(handle);
+
+  // flagged extension row
+  handle = sm_block_new(956);
+  for (col = 0; col < 175; col++) {
+    sm_ch_add_error(handle, 255, col, 0x33);
+    sm_ch_flag(handle, 255, col, 1);
+  }
+  plant_column(handle, 70, 17, 0, 14, 1);
+  check(decode_limit(handle, 0, 30) && sm_flag_case(handle, SM_FLAG_EXT) == 175 &&
+            sm_flag_case(handle, SM_FLAG_BELOW) == 175,
+        "flagged extension row erased in every column");
+  sm_block_free(handle);
+
+  // re-decode: the staged copy's flags replace those of the row, and the limit is taken again
+  handle = sm_block_new(957);
+  for (row = 0; row < 256; row++) {
+    for (col = 0; col < 175 && row % 32 >= 5 && row % 32 <= 7; col++) {
+      sm_set_byte(handle, row, col, rand() & 0xff);
+    }
+  }
+  sm_ch_flag(handle, 37, 3, 1);
+  plant_column(handle, 90, 20, 8, 12, 1);
+  check(!decode_limit(handle, 0, 30) && sm_flagged_count(handle) == 21, "first decode fails with flags");
+  for (row = 5; row < 256; row += 32) {
+    for (col = 0; col < 175; col++) {
+      bytes[col] = (unsigned char)sm_sent_byte(handle, row, col);
+    }
+    memset(flags, 0, sizeof(flags));
+    flags[0] = 0x3;
+    sm_stage_row_flagged(handle, row, bytes, flags);
+  }
+  sm_flag_limit(handle, 0);
+  sm_redecode(handle, 0, 350, 33, 0);
+  check(sm_replaced(handle) == 8 && sm_flagged_count(handle) == 21 - 1 + 16 && sm_flags_enabled(handle) == 0,
+        "re-decode counts the staged flags at its own limit");
+  sm_block_free(handle);
+
+  // spread bursts of the benefit channel
+  lowest = 256;
+  highest = 0;
+  clean = 0;
+  for (k = 0; k < 4; k++) {
+    handle = sm_block_new(960 + k);
+    check(sm_ch_flag_spread(handle, 17, 30, 1, 1, 30, 0) > 0, "spread bursts planted");
+    for (col = 0; col < 175; col++) {
+      int wrong = wrong_in_column(handle, col);
+      lowest = wrong < lowest ? wrong : lowest;
+      highest = wrong > highest ? wrong : highest;
+    }
+    copy = sm_block_copy(handle);
+    clean += decode_limit(handle, 0, 30) && sm_dropped_count(handle) == 0 && sm_h(handle) == 2;
+    clean += 10 * decode_limit(copy, 0, 0);
+    sm_block_free(copy);
+    sm_block_free(handle);
+  }
+  printf("selftest: spread bursts, %d to %d wrong bytes per column\n", lowest, highest);
+  check(lowest >= 17 && highest <= 30, "spread bursts hit every column 17 to 30 times");
+  check(clean == 4, "spread bursts clean with flags and failed without");
+}
+
 // Held syndromes of a decoded block against its content.
 static void test_syn_compare(void) {
   static unsigned char content[256 * 175];
@@ -872,6 +1060,7 @@ int main(int argc, char **argv) {
   test_detector();
   test_corrections();
   test_redecode();
+  test_byte_flags();
   test_syn_compare();
   printf("model-selftest: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

@@ -45,6 +45,7 @@ static void channel_reset(sm_block *block) {
   memcpy(block->rx, block->sent, sizeof(block->rx));
   memset(block->state, SM_ROW_OK, sizeof(block->state));
   memset(block->sync, 0, sizeof(block->sync));
+  memset(block->flags, 0, sizeof(block->flags));
   block->miscorrect_count = 0;
   block->decoded = 0;
   memset(block->staged, 0, sizeof(block->staged));
@@ -69,6 +70,7 @@ int sm_block_new(int block_no) {
     return -1;
   }
   block->block_no = block_no;
+  block->flag_limit = SM_FLAG_LIMIT_DEFAULT;
 
   // user data from the seed and block number alone, so it does not depend on call order
   stream = sm_random_mix(model_seed * 0x100000001b3ULL + (uint64_t)(uint32_t)block_no);
@@ -444,4 +446,236 @@ int sm_erase_rows(int handle, int dead_mask, unsigned int *erase_map) {
     }
   }
   return eps;
+}
+
+// byte flags
+void sm_ch_flag(int handle, int row, int col, int flag) {
+  sm_block *block = sm_block_get(handle);
+  if (block != NULL && in_range(row, col)) {
+    block->flags[row][col] = (uint8_t)(flag != 0);
+  }
+}
+
+int sm_flag(int handle, int row, int col) {
+  sm_block *block = sm_block_get(handle);
+  if (block == NULL || !in_range(row, col)) {
+    return -1;
+  }
+  return block->flags[row][col];
+}
+
+void sm_ch_row_flags(int handle, int row, const unsigned int *flags) {
+  sm_block *block = sm_block_get(handle);
+  int col;
+  if (block == NULL || row < 0 || row >= SM_ROWS) {
+    return;
+  }
+  for (col = 0; col < SM_COLS; col++) {
+    block->flags[row][col] = (uint8_t)(flags[col / 32] >> (col % 32) & 1U);
+  }
+}
+
+int sm_row_flags(int handle, int row, unsigned int *flags) {
+  sm_block *block = sm_block_get(handle);
+  int count = 0;
+  int col;
+  memset(flags, 0, 6 * sizeof(unsigned int));
+  if (block == NULL || row < 0 || row >= SM_ROWS) {
+    return -1;
+  }
+  for (col = 0; col < SM_COLS; col++) {
+    if (block->flags[row][col]) {
+      flags[col / 32] |= 1U << (col % 32);
+      count++;
+    }
+  }
+  return count;
+}
+
+// random byte with at least two bits set, beyond the row filter's reach when it is wrong
+static uint8_t multi_bit(void) {
+  for (;;) {
+    uint8_t value = (uint8_t)sm_random();
+    if ((value & (value - 1)) != 0) {
+      return value;
+    }
+  }
+}
+
+static void burst_byte(sm_block *block, int row, int col, int flag) {
+  block->rx[row][col] ^= multi_bit();
+  block->flags[row][col] = (uint8_t)flag;
+}
+
+int sm_ch_burst(int handle, int row, int col_first, int length, int flag_pct) {
+  sm_block *block = sm_block_get(handle);
+  int changed = 0;
+  int k;
+  if (block == NULL || row < 0 || row >= SM_ROWS || col_first < 0 || col_first >= SM_COLS) {
+    return 0;
+  }
+  for (k = 0; k < length && k < SM_COLS; k++) {
+    burst_byte(block, row, (col_first + k) % SM_COLS, sm_random_below(100) < flag_pct);
+    changed++;
+  }
+  return changed;
+}
+
+int sm_ch_flag_bursts(int handle, int bursts, int len_min, int len_max, int flag_pct, int avoid_tracks) {
+  int changed = 0;
+  int rows[1];
+  int k;
+  if (sm_block_get(handle) == NULL || len_min < 1 || len_max < len_min) {
+    return 0;
+  }
+  for (k = 0; k < bursts; k++) {
+    int length;
+    if (!pick_rows(rows, 1, 0, SM_ROWS - 1, avoid_tracks)) {
+      return changed;
+    }
+    length = len_min + sm_random_below(len_max - len_min + 1);
+    changed += sm_ch_burst(handle, rows[0], sm_random_below(SM_COLS), length, flag_pct);
+  }
+  return changed;
+}
+
+int sm_ch_false_flags(int handle, int count, int avoid_tracks) {
+  sm_block *block = sm_block_get(handle);
+  int set = 0;
+  int tries;
+  if (block == NULL) {
+    return 0;
+  }
+  for (tries = 0; set < count && tries < 100 * (count + 1); tries++) {
+    int row = sm_random_below(SM_ROWS);
+    int col = sm_random_below(SM_COLS);
+    if (((uint32_t)avoid_tracks >> (row % SM_TRACKS) & 1U) != 0 || block->flags[row][col] ||
+        block->rx[row][col] != block->sent[row][col]) {
+      continue;
+    }
+    block->flags[row][col] = 1;
+    set++;
+  }
+  return set;
+}
+
+// Burst rows on distinct tracks, each row hit except on one random run of columns, so that every column
+// carries min..max wrong bytes. Per column a few errors stay unflagged and a few good bytes are flagged,
+// within the flag budget and the column code's reach (2v + erasures <= 32).
+int sm_ch_flag_spread(int handle, int min_per_col, int max_per_col, int unflagged_max, int false_max, int budget,
+                      int avoid_tracks) {
+  sm_block *block = sm_block_get(handle);
+  int tracks[SM_TRACKS];
+  int rows[SM_ROWS];
+  int gap_first[SM_ROWS];
+  int gap_length[SM_ROWS];
+  uint8_t hit[SM_ROWS][SM_COLS];
+  int live = 0;
+  int gap_max;
+  int changed = 0;
+  int attempt;
+  int track;
+  int col;
+  int k;
+
+  if (block == NULL || min_per_col < 1 || max_per_col < min_per_col || max_per_col > budget || budget > 32) {
+    return 0;
+  }
+  for (track = 0; track < SM_TRACKS; track++) {
+    if (((uint32_t)avoid_tracks >> track & 1U) == 0) {
+      tracks[live++] = track;
+    }
+  }
+  if (live == 0 || max_per_col > SM_ROWS - (SM_TRACKS - live) * 8) {
+    return 0;
+  }
+
+  // rows spread over the live tracks, one per track before any track takes a second
+  for (k = live - 1; k > 0; k--) {
+    int pick = sm_random_below(k + 1);
+    int swap = tracks[k];
+    tracks[k] = tracks[pick];
+    tracks[pick] = swap;
+  }
+  for (k = 0; k < max_per_col; k++) {
+    int row;
+    int again;
+    do {
+      row = tracks[k % live] + SM_TRACKS * sm_random_below(SM_ROWS / SM_TRACKS);
+      again = 0;
+      for (int other = 0; other < k; other++) {
+        again |= rows[other] == row;
+      }
+    } while (again);
+    rows[k] = row;
+  }
+
+  // runs of columns left out, drawn again until every column is hit often enough
+  gap_max = SM_COLS * (max_per_col - min_per_col) / max_per_col;
+  for (attempt = 0; attempt < 1000; attempt++) {
+    int short_col = 0;
+    memset(hit, 0, sizeof(hit));
+    for (k = 0; k < max_per_col; k++) {
+      gap_first[k] = sm_random_below(SM_COLS);
+      gap_length[k] = sm_random_below(gap_max + 1);
+      for (col = 0; col < SM_COLS; col++) {
+        int offset = (col - gap_first[k] + SM_COLS) % SM_COLS;
+        hit[rows[k]][col] = (uint8_t)(offset >= gap_length[k]);
+      }
+    }
+    for (col = 0; col < SM_COLS; col++) {
+      int count = 0;
+      for (k = 0; k < max_per_col; k++) {
+        count += hit[rows[k]][col];
+      }
+      short_col |= count < min_per_col;
+    }
+    if (!short_col) {
+      break;
+    }
+  }
+  if (attempt == 1000) {
+    return 0;
+  }
+
+  // errors, then the flags of each column
+  for (col = 0; col < SM_COLS; col++) {
+    int wrong[32];
+    int count = 0;
+    int unflagged = sm_random_below(unflagged_max + 1);
+    int false_flags = sm_random_below(false_max + 1);
+    for (k = 0; k < max_per_col; k++) {
+      if (hit[rows[k]][col]) {
+        wrong[count++] = rows[k];
+        burst_byte(block, rows[k], col, 1);
+        changed++;
+      }
+    }
+    if (unflagged > count) {
+      unflagged = count;
+    }
+    while (false_flags > 0 && (count - unflagged + false_flags > budget || count + unflagged + false_flags > 32)) {
+      false_flags--;
+    }
+    while (unflagged > 0 && count + unflagged + false_flags > 32) {
+      unflagged--;
+    }
+    for (k = 0; k < unflagged; k++) {
+      int pick = k + sm_random_below(count - k);
+      int swap = wrong[k];
+      wrong[k] = wrong[pick];
+      wrong[pick] = swap;
+      block->flags[wrong[k]][col] = 0;
+    }
+    for (k = 0; k < false_flags;) {
+      int row = sm_random_below(SM_ROWS);
+      if (block->flags[row][col] || block->rx[row][col] != block->sent[row][col] ||
+          ((uint32_t)avoid_tracks >> (row % SM_TRACKS) & 1U) != 0) {
+        continue;
+      }
+      block->flags[row][col] = 1;
+      k++;
+    }
+  }
+  return changed;
 }

@@ -16,6 +16,9 @@ typedef struct decode_state {
   int four_track;
   int vote_thr;
   int changes;
+  int flags_on;
+  int flag_limit;
+  uint8_t dropped[SM_COLS];
 } decode_state;
 
 static int col_zero(const decode_state *state, int col) {
@@ -60,9 +63,56 @@ static void row_apply(decode_state *state, int row, int col, uint8_t value) {
   block->row_corrections++;
 }
 
+// Erasures of one column: E together with the flagged rows when they fit under the limit, else E alone.
+// A column decoded with E alone while a flag lies outside E is dropped.
+static int column_erasures(decode_state *state, int col, uint8_t *erase_rows) {
+  sm_block *block = state->block;
+  int outside = 0;
+  int inside = 0;
+  int count = 0;
+  int row;
+
+  if (!state->flags_on) {
+    memcpy(erase_rows, state->erase_rows, SM_CSYN);
+    return state->eps;
+  }
+  for (row = 0; row < SM_ROWS; row++) {
+    int flagged = block->state[row] == SM_ROW_OK && block->flags[row][col];
+    if (flagged && state->erased[row]) {
+      inside = 1;
+    }
+    if (flagged && !state->erased[row]) {
+      outside++;
+    }
+  }
+  if (inside) {
+    block->flag_cases[SM_FLAG_INSIDE]++;
+  }
+  if (outside == 0) {
+    memcpy(erase_rows, state->erase_rows, SM_CSYN);
+    return state->eps;
+  }
+  if (state->eps + outside > state->flag_limit) {
+    block->flag_cases[SM_FLAG_ABOVE]++;
+    state->dropped[col] = 1;
+    memcpy(erase_rows, state->erase_rows, SM_CSYN);
+    return state->eps;
+  }
+  block->flag_cases[state->eps + outside == state->flag_limit ? SM_FLAG_AT : SM_FLAG_BELOW]++;
+
+  // merged in ascending row order
+  for (row = 0; row < SM_ROWS; row++) {
+    if (state->erased[row] || (block->state[row] == SM_ROW_OK && block->flags[row][col])) {
+      erase_rows[count++] = (uint8_t)row;
+    }
+  }
+  return count;
+}
+
 static int column_pass(decode_state *state) {
   sm_block *block = state->block;
   uint8_t err[SM_ROWS];
+  uint8_t erase_rows[SM_CSYN];
   uint8_t visit[SM_COLS];
   int decoded = 0;
   int failed = 0;
@@ -79,7 +129,7 @@ static int column_pass(decode_state *state) {
       block->anchor[col] = (uint8_t)!state->four_track;
       continue;
     }
-    if (!sm_col_decode(block->col_syn[col], state->eps, state->erase_rows, err)) {
+    if (!sm_col_decode(block->col_syn[col], column_erasures(state, col, erase_rows), erase_rows, err)) {
       failed++;
       continue;
     }
@@ -262,13 +312,34 @@ static void finish(sm_block *block) {
 }
 
 // Decode from the loaded state: out, syndromes and exact flags set, anchors clear.
-static int decode_loaded(sm_block *block, const unsigned int *erase_map, int cap, int vote_thr, int stop_h) {
+static int decode_loaded(sm_block *block, const unsigned int *erase_map, int cap, int vote_thr, int stop_h,
+                         int erase_off) {
   decode_state state;
   int next = PASS_COLUMN;
   int row;
+  int col;
 
   memset(&state, 0, sizeof(state));
   state.block = block;
+
+  // flags of the kept copies, enabled by the limit sampled now
+  state.flag_limit = block->flag_limit;
+  state.flags_on = state.flag_limit != 0 && !erase_off;
+  block->flags_enabled = state.flags_on;
+  block->flagged_count = 0;
+  block->dropped_count = 0;
+  memset(block->flag_cases, 0, sizeof(block->flag_cases));
+  for (row = 0; row < SM_ROWS; row++) {
+    if (block->state[row] != SM_ROW_OK) {
+      continue;
+    }
+    for (col = 0; col < SM_COLS; col++) {
+      block->flagged_count += block->flags[row][col];
+      if (row == SM_EXT_ROW) {
+        block->flag_cases[SM_FLAG_EXT] += block->flags[row][col];
+      }
+    }
+  }
 
   // the registers store 1 for a written 0
   state.vote_thr = vote_thr < 1 ? 1 : vote_thr;
@@ -338,28 +409,52 @@ static int decode_loaded(sm_block *block, const unsigned int *erase_map, int cap
     block->pp_rounds++;
     next = PASS_COLUMN;
   }
+  for (col = 0; col < SM_COLS; col++) {
+    block->dropped_count += state.dropped[col];
+  }
   finish(block);
   return block->h;
 }
 
+static int decode_received(sm_block *block, const unsigned int *erase_map, int cap, int vote_thr, int stop_h,
+                           int erase_off) {
+  sm_field_setup();
+  block->redecoded = 0;
+  block->replaced_count = 0;
+  memset(block->replaced, 0, sizeof(block->replaced));
+  load_received(block);
+  return decode_loaded(block, erase_map, cap, vote_thr, stop_h, erase_off);
+}
+
+// An erasure map given directly leaves track erasures on, so flags follow the limit alone.
 int sm_decode(int handle, const unsigned int *erase_map, int cap, int vote_thr, int stop_h) {
   sm_block *block = sm_block_get(handle);
 
   if (block == NULL) {
     return -1;
   }
-  sm_field_setup();
-  block->redecoded = 0;
-  block->replaced_count = 0;
-  memset(block->replaced, 0, sizeof(block->replaced));
-  load_received(block);
-  return decode_loaded(block, erase_map, cap, vote_thr, stop_h);
+  return decode_received(block, erase_map, cap, vote_thr, stop_h, 0);
+}
+
+static int dead_count(int dead_mask) {
+  uint32_t tracks = (uint32_t)dead_mask;
+  int dead = 0;
+  int track;
+  for (track = 0; track < SM_TRACKS; track++) {
+    dead += (int)(tracks >> track & 1U);
+  }
+  return dead;
 }
 
 int sm_stage_row(int handle, int row, const unsigned char *bytes) {
+  return sm_stage_row_flagged(handle, row, bytes, NULL);
+}
+
+int sm_stage_row_flagged(int handle, int row, const unsigned char *bytes, const unsigned int *flags) {
   sm_block *block = sm_block_get(handle);
   uint8_t s1;
   uint8_t s2;
+  int col;
 
   if (block == NULL || row < 0 || row >= SM_ROWS || block->staged[row]) {
     return 0;
@@ -370,6 +465,9 @@ int sm_stage_row(int handle, int row, const unsigned char *bytes) {
     return 0;
   }
   memcpy(block->staged_bytes[row], bytes, SM_COLS);
+  for (col = 0; col < SM_COLS; col++) {
+    block->staged_flags[row][col] = (uint8_t)(flags != NULL && (flags[col / 32] >> (col % 32) & 1U) != 0);
+  }
   block->staged[row] = 1;
   return 1;
 }
@@ -389,10 +487,7 @@ int sm_redecode(int handle, int dead_mask, int cap, int vote_thr, int stop_h) {
   sm_block *block = sm_block_get(handle);
   unsigned int erase_map[8];
   uint8_t exact[SM_ROWS];
-  uint32_t tracks = (uint32_t)dead_mask;
-  int dead = 0;
   int count = 0;
-  int track;
   int row;
   int h;
 
@@ -417,6 +512,7 @@ int sm_redecode(int handle, int dead_mask, int cap, int vote_thr, int stop_h) {
   for (row = 0; row < SM_ROWS; row++) {
     if (block->replaced[row]) {
       memcpy(block->rx[row], block->staged_bytes[row], SM_COLS);
+      memcpy(block->flags[row], block->staged_flags[row], SM_COLS);
       block->state[row] = SM_ROW_OK;
       block->sync[row] = 0;
       exact[row] = 1;
@@ -427,11 +523,8 @@ int sm_redecode(int handle, int dead_mask, int cap, int vote_thr, int stop_h) {
   load_received(block);
   memcpy(block->exact, exact, sizeof(exact));
   sm_erase_rows(handle, dead_mask, erase_map);
-  h = decode_loaded(block, erase_map, cap, vote_thr, stop_h);
-  for (track = 0; track < SM_TRACKS; track++) {
-    dead += (int)(tracks >> track & 1U);
-  }
-  block->erase_off = dead > 4;
+  block->erase_off = dead_count(dead_mask) > 4;
+  h = decode_loaded(block, erase_map, cap, vote_thr, stop_h, block->erase_off);
   block->redecoded = 1;
   return h;
 }
@@ -518,21 +611,20 @@ int sm_syn_compare(const unsigned char *content, const unsigned char *col_syn, c
 int sm_decode_mask(int handle, int dead_mask, int cap, int vote_thr, int stop_h) {
   unsigned int erase_map[8];
   sm_block *block = sm_block_get(handle);
-  uint32_t tracks = (uint32_t)dead_mask;
-  int dead = 0;
-  int track;
-  int h;
 
   if (block == NULL) {
     return -1;
   }
   sm_erase_rows(handle, dead_mask, erase_map);
-  h = sm_decode(handle, erase_map, cap, vote_thr, stop_h);
-  for (track = 0; track < SM_TRACKS; track++) {
-    dead += (int)(tracks >> track & 1U);
+  block->erase_off = dead_count(dead_mask) > 4;
+  return decode_received(block, erase_map, cap, vote_thr, stop_h, block->erase_off);
+}
+
+void sm_flag_limit(int handle, int limit) {
+  sm_block *block = sm_block_get(handle);
+  if (block != NULL) {
+    block->flag_limit = limit < 0 ? 0 : (limit > SM_FLAG_LIMIT_MAX ? SM_FLAG_LIMIT_MAX : limit);
   }
-  block->erase_off = dead > 4;
-  return h;
 }
 
 // result getters
@@ -612,6 +704,29 @@ int sm_four_track(int handle) {
 int sm_erase_off(int handle) {
   sm_block *block = decoded_block(handle);
   return block == NULL ? -1 : block->erase_off;
+}
+
+int sm_flags_enabled(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->flags_enabled;
+}
+
+int sm_flagged_count(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->flagged_count;
+}
+
+int sm_dropped_count(int handle) {
+  sm_block *block = decoded_block(handle);
+  return block == NULL ? -1 : block->dropped_count;
+}
+
+int sm_flag_case(int handle, int which) {
+  sm_block *block = decoded_block(handle);
+  if (block == NULL || which < 0 || which >= SM_FLAG_CASES) {
+    return -1;
+  }
+  return block->flag_cases[which];
 }
 
 int sm_row_fail(int handle, int row) {

@@ -14,6 +14,16 @@ extern "C" {
 #define SM_ROW_MISSING 1
 #define SM_ROW_MALFORMED 2
 
+// byte flags: FLAG_LIMIT and the column decode cases counted by sm_flag_case
+#define SM_FLAG_LIMIT_DEFAULT 30
+#define SM_FLAG_LIMIT_MAX 31
+#define SM_FLAG_BELOW 0   // column decodes with a flag outside E and E + F_c below the limit
+#define SM_FLAG_AT 1      // the same with E + F_c exactly at the limit
+#define SM_FLAG_ABOVE 2   // the same above the limit, so the column is dropped
+#define SM_FLAG_INSIDE 3  // column decodes with flags enabled and a flag on a row of E
+#define SM_FLAG_EXT 4     // flag bits of the extension row's kept copy
+#define SM_FLAG_CASES 5
+
 // column decode outcomes, from sm_col_reason
 #define SM_COL_OK 0
 #define SM_COL_TOO_MANY 1
@@ -56,6 +66,17 @@ int sm_ch_miscorrect(int handle, int col, int avoid_tracks, int held, int with_e
 int sm_ch_miscorrect_row(int handle, int index);             // rows of the last sm_ch_miscorrect in ascending order, index 0..32, -1 outside
 int sm_ch_ext(int handle, int value);                        // XOR value into every column of the extension row; 1
 
+// byte flags of the read detector, kept per received byte
+void sm_ch_flag(int handle, int row, int col, int flag);     // set or clear the flag of a received byte
+int sm_flag(int handle, int row, int col);                   // flag of a received byte
+void sm_ch_row_flags(int handle, int row, const unsigned int *flags); // flags of a row from a 6-word column map
+int sm_row_flags(int handle, int row, unsigned int *flags);  // flags of a row into a 6-word column map; returns their count
+int sm_ch_burst(int handle, int row, int col_first, int length, int flag_pct); // multi-bit errors on length bytes of a row from col_first (wrapping), each flagged at flag_pct %; bytes changed
+int sm_ch_flag_bursts(int handle, int bursts, int len_min, int len_max, int flag_pct, int avoid_tracks); // bursts at random rows outside avoid_tracks; bytes changed
+int sm_ch_false_flags(int handle, int count, int avoid_tracks); // flags on random good bytes of rows outside avoid_tracks; flags set
+int sm_ch_flag_spread(int handle, int min_per_col, int max_per_col, int unflagged_max, int false_max, int budget,
+                      int avoid_tracks); // max_per_col burst rows on distinct tracks, each column hit min..max times, at most unflagged_max errors and false_max false flags per column, flagged erasures within budget and 2v + erasures within 32; bytes changed, 0 when refused
+
 // erasures
 int sm_erase_rows(int handle, int dead_mask, unsigned int *erase_map); // E = rows of dead tracks (ignored past four) plus missing or malformed rows, into an 8-word map; returns eps
 
@@ -75,6 +96,11 @@ int sm_undecoded(int handle);                                // eps above 32, no
 int sm_eps(int handle);                                      // eps of the last decode
 int sm_four_track(int handle);                               // eps equal to 32, four-track rule applied
 int sm_erase_off(int handle);                                // more than four dead tracks in the mask of sm_decode_mask
+void sm_flag_limit(int handle, int limit);                   // FLAG_LIMIT of the block's next decode, clamped to 0..31; 30 on a new block
+int sm_flags_enabled(int handle);                            // byte flags used by the last decode (limit not 0, erasures not off)
+int sm_flagged_count(int handle);                            // flag bits of the kept copies of arrived rows
+int sm_dropped_count(int handle);                            // distinct columns decoded with E alone while flagged outside E
+int sm_flag_case(int handle, int which);                     // SM_FLAG_* count of the last decode
 int sm_row_fail(int handle, int row);                        // nonzero row syndromes at the end
 int sm_col_fail(int handle, int col);                        // nonzero column syndromes at the end
 int sm_col_anchor(int handle, int col);                      // anchor bit at the end
@@ -90,6 +116,7 @@ int sm_bytes_wrong(int handle);                              // decoded bytes th
 
 // rewritten rows and the re-decode of a failed block
 int sm_stage_row(int handle, int row, const unsigned char *bytes); // keep an exact late copy of a row; 0 when the row is already staged or not exact
+int sm_stage_row_flagged(int handle, int row, const unsigned char *bytes, const unsigned int *flags); // the same with the copy's flags (6-word column map)
 int sm_staged(int handle, int row);                          // 1 when the row has a staged copy
 int sm_redecode(int handle, int dead_mask, int cap, int vote_thr, int stop_h); // after a decode: staged rows replace the non-exact rows, then a fresh decode; h, or -1 when no row was replaced
 int sm_replaced(int handle);                                 // rows replaced by the last sm_redecode

@@ -69,6 +69,7 @@ typedef struct sm_block {
   uint8_t rx[SM_ROWS][SM_COLS];
   uint8_t state[SM_ROWS];
   uint8_t sync[SM_ROWS];
+  uint8_t flags[SM_ROWS][SM_COLS];
   int miscorrect_rows[33];
   int miscorrect_count;
 
@@ -91,9 +92,17 @@ typedef struct sm_block {
   int four_track;
   int erase_off;
 
+  // byte flags: the limit of the next decode, and the counts and cases of the last one
+  int flag_limit;
+  int flags_enabled;
+  int flagged_count;
+  int dropped_count;
+  int flag_cases[SM_FLAG_CASES];
+
   // rewritten rows staged for a re-decode
   uint8_t staged[SM_ROWS];
   uint8_t staged_bytes[SM_ROWS][SM_COLS];
+  uint8_t staged_flags[SM_ROWS][SM_COLS];
   uint8_t replaced[SM_ROWS];
   int replaced_count;
   int redecoded;

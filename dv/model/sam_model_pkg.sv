@@ -7,6 +7,13 @@ package sam_model_pkg;
   localparam int SM_ROW_MISSING = 1;
   localparam int SM_ROW_MALFORMED = 2;
 
+  // byte flag cases of a decode
+  localparam int SM_FLAG_BELOW = 0;
+  localparam int SM_FLAG_AT = 1;
+  localparam int SM_FLAG_ABOVE = 2;
+  localparam int SM_FLAG_INSIDE = 3;
+  localparam int SM_FLAG_EXT = 4;
+
   // field
   import "DPI-C" function int sm_gf_mul(input int a, input int b);
   import "DPI-C" function int sm_gf_inv(input int a);
@@ -43,6 +50,20 @@ package sam_model_pkg;
   import "DPI-C" function int sm_ch_miscorrect_row(input int handle, input int index);
   import "DPI-C" function int sm_ch_ext(input int handle, input int value);
 
+  // byte flags
+  import "DPI-C" function void sm_ch_flag(input int handle, input int row, input int col, input int flag);
+  import "DPI-C" function int sm_flag(input int handle, input int row, input int col);
+  import "DPI-C" function void sm_ch_row_flags(input int handle, input int row, input bit [174:0] flags);
+  import "DPI-C" function int sm_row_flags(input int handle, input int row, output bit [174:0] flags);
+  import "DPI-C" function int sm_ch_burst(input int handle, input int row, input int col_first, input int length,
+                                          input int flag_pct);
+  import "DPI-C" function int sm_ch_flag_bursts(input int handle, input int bursts, input int len_min,
+                                                input int len_max, input int flag_pct, input int avoid_tracks);
+  import "DPI-C" function int sm_ch_false_flags(input int handle, input int count, input int avoid_tracks);
+  import "DPI-C" function int sm_ch_flag_spread(input int handle, input int min_per_col, input int max_per_col,
+                                                input int unflagged_max, input int false_max, input int budget,
+                                                input int avoid_tracks);
+
   // erasures and decoder
   import "DPI-C" function int sm_erase_rows(input int handle, input int dead_mask, output bit [255:0] erase_map);
   import "DPI-C" function int sm_decode(input int handle, input bit [255:0] erase_map, input int cap,
@@ -62,6 +83,11 @@ package sam_model_pkg;
   import "DPI-C" function int sm_eps(input int handle);
   import "DPI-C" function int sm_four_track(input int handle);
   import "DPI-C" function int sm_erase_off(input int handle);
+  import "DPI-C" function void sm_flag_limit(input int handle, input int limit);
+  import "DPI-C" function int sm_flags_enabled(input int handle);
+  import "DPI-C" function int sm_flagged_count(input int handle);
+  import "DPI-C" function int sm_dropped_count(input int handle);
+  import "DPI-C" function int sm_flag_case(input int handle, input int which);
   import "DPI-C" function int sm_row_fail(input int handle, input int row);
   import "DPI-C" function int sm_col_fail(input int handle, input int col);
   import "DPI-C" function int sm_col_anchor(input int handle, input int col);
@@ -77,6 +103,8 @@ package sam_model_pkg;
 
   // rewritten rows and the re-decode
   import "DPI-C" function int sm_stage_row(input int handle, input int row, input byte unsigned bytes[175]);
+  import "DPI-C" function int sm_stage_row_flagged(input int handle, input int row, input byte unsigned bytes[175],
+                                                   input bit [174:0] flags);
   import "DPI-C" function int sm_staged(input int handle, input int row);
   import "DPI-C" function int sm_redecode(input int handle, input int dead_mask, input int cap, input int vote_thr,
                                           input int stop_h);
