@@ -38,6 +38,8 @@ module sam_block_checker
 );
   import sam_check_pkg::*;
 
+  localparam int DROP_LSB = DB_DROP_COLS_LSB - 8 * 64;
+
   // descriptor beat position and the flags of its beat 0
   logic          sts_transfer;
   logic    [3:0] sts_beat;
@@ -84,17 +86,24 @@ module sam_block_checker
     fail($sformatf(
          "%m: block %0d has CLEAN %0d and FAILED %0d", sts_tdata[15:0], beat0_clean, beat0_failed));
 
-  // a block reported clean has no failing row or column
+  // a block reported clean has no failing row or column, and beat 8 also carries the dropped-column count
   a_clean_has_no_failing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sts_transfer && desc_clean && !desc_drop && sts_beat >= 4'd2 && sts_beat <= 4'd8 |-> sts_tdata == '0)
+      sts_transfer && desc_clean && !desc_drop && sts_beat >= 4'd2 && sts_beat <= 4'd8
+      |-> (sts_beat == 4'd8 ? sts_tdata[NUM_COLS-129:0] : sts_tdata) == '0)
   else fail($sformatf("%m: clean block with failing bits in descriptor beat %0d", sts_beat));
 
   // column maps stop at column 174
   a_column_maps_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sts_transfer && (sts_beat == 4'd8 || sts_beat == 4'd11) |-> sts_tdata[63:NUM_COLS-128] == '0)
+      sts_transfer && sts_beat == 4'd11 |-> sts_tdata[63:NUM_COLS-128] == '0)
   else fail($sformatf("%m: bits past column 174 set in descriptor beat %0d", sts_beat));
+
+  a_beat8_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sts_transfer && sts_beat == 4'd8 |-> sts_tdata[63:DROP_LSB+DROP_COUNT_W] == '0
+      && sts_tdata[DROP_LSB-1:NUM_COLS-128] == '0)
+  else fail($sformatf("%m: bits past column 174 or past the dropped-column count set in descriptor beat 8"));
 
   // a drop record carries only its block, count, DROPPED and REREAD
   a_drop_record :

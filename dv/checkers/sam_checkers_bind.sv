@@ -2,7 +2,7 @@
 
 bind sam_top sam_axis_checker #(
     .DATA_W(128),
-    .USER_W(sam_pkg::TUSER_W),
+    .USER_W(sam_pkg::RD_TUSER_W),
     .SOURCE_IS_DUT(1'b0),
     .ALWAYS_READY(1'b1)
 ) u_check_rd (
@@ -18,7 +18,7 @@ bind sam_top sam_axis_checker #(
 
 bind sam_top sam_axis_checker #(
     .DATA_W(128),
-    .USER_W(sam_pkg::TUSER_W),
+    .USER_W(sam_pkg::RD_TUSER_W),
     .SOURCE_IS_DUT(1'b0)
 ) u_check_vfy (
     .clk  (clk),

@@ -13,14 +13,14 @@ module sam_top
     input  logic [      127:0] rd_tdata,
     input  logic [       15:0] rd_tkeep,
     input  logic               rd_tlast,
-    input  logic [TUSER_W-1:0] rd_tuser,
+    input  logic [RD_TUSER_W-1:0] rd_tuser,
     // read-while-write verify head
     input  logic               vfy_tvalid,
     output logic               vfy_tready,
     input  logic [      127:0] vfy_tdata,
     input  logic [       15:0] vfy_tkeep,
     input  logic               vfy_tlast,
-    input  logic [TUSER_W-1:0] vfy_tuser,
+    input  logic [RD_TUSER_W-1:0] vfy_tuser,
     // write channel
     output logic               wr_tvalid,
     input  logic               wr_tready,

@@ -84,6 +84,29 @@ class sam_tb_cfg;
   int live_flips;
   bit end_flush = 1'b1;
 
+  // byte flags: FLAG_LIMIT (-1 keeps the reset value), its writes in mid-stream, and the flagged
+  // channel. Any of them also sets junk flags on lanes outside TKEEP.
+  int flag_limit = -1;
+  int flag_limit_at[$];
+  int flag_bursts;
+  int flag_len_min = 4;
+  int flag_len_max = 40;
+  int flag_pct = 90;
+  int false_flags;
+  int flag_spread[$];
+  int flag_tracks;
+  int flag_track_bad;
+  int flag_dead_pct;
+  int flag_ext;
+  bit flag_b1;
+  int flag_twopass;
+  int flag_at;
+  int flag_zero;
+  int last_row_at[$];
+  bit flag_dups;
+  int flag_rewrite_pct;
+  bit flags_on;
+
   // run limits
   longint unsigned timeout_cycles = 0;
   int idle_limit = 200000;
@@ -177,6 +200,35 @@ class sam_tb_cfg;
     void'($value$plusargs("live_flips=%d", live_flips));
     end_flush = !$test$plusargs("no_end_flush");
 
+    void'($value$plusargs("flag_limit=%d", flag_limit));
+    if ($value$plusargs("flag_limit_at=%s", text)) parse_list(text, flag_limit_at);
+    if ($value$plusargs("flag_bursts=%s", text)) begin
+      int fields[$];
+      parse_list(text, fields);
+      if (fields.size() > 0) flag_bursts = fields[0];
+      if (fields.size() > 2) begin
+        flag_len_min = fields[1];
+        flag_len_max = fields[2];
+      end
+      if (fields.size() > 3) flag_pct = fields[3];
+    end
+    void'($value$plusargs("false_flags=%d", false_flags));
+    if ($value$plusargs("flag_spread=%s", text)) parse_list(text, flag_spread);
+    if ($value$plusargs("flag_tracks=%h", value)) flag_tracks = value;
+    void'($value$plusargs("flag_track_bad=%d", flag_track_bad));
+    void'($value$plusargs("flag_dead=%d", flag_dead_pct));
+    void'($value$plusargs("flag_ext=%d", flag_ext));
+    flag_b1 = $test$plusargs("flag_b1");
+    void'($value$plusargs("flag_twopass=%d", flag_twopass));
+    void'($value$plusargs("flag_at=%d", flag_at));
+    if ($value$plusargs("last_row_at=%s", text)) parse_list(text, last_row_at);
+    void'($value$plusargs("flag_zero=%d", flag_zero));
+    flag_dups = $test$plusargs("flag_dups");
+    void'($value$plusargs("flag_rewrite=%d", flag_rewrite_pct));
+    flags_on = $test$plusargs("flags") || flag_limit >= 0 || flag_limit_at.size() > 0 || flag_bursts > 0
+        || false_flags > 0 || flag_spread.size() > 0 || flag_tracks != 0 || flag_dead_pct > 0 || flag_ext > 0
+        || flag_b1 || flag_twopass > 0 || flag_at > 0 || flag_zero > 0 || flag_dups || flag_rewrite_pct > 0;
+
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = longint'(value);
     void'($value$plusargs("idle_limit=%d", idle_limit));
     void'($value$plusargs("verbose=%d", verbose));
@@ -244,6 +296,12 @@ class sam_tb_cfg;
     count = 0;
     foreach (reset_blocks[i]) if (index > reset_blocks[i]) count++;
     return count;
+  endfunction
+
+  // row of a block sent after all its other rows, -1 when none
+  function int last_row_of(int index);
+    for (int i = 0; i + 1 < last_row_at.size(); i += 2) if (last_row_at[i] == index) return last_row_at[i+1];
+    return -1;
   endfunction
 
   function int reset_row_of(int index);

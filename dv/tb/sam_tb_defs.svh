@@ -36,7 +36,10 @@ localparam logic [11:0] REG_CNT_WR_BLOCKS = 12'h088;
 localparam logic [11:0] REG_CNT_RD_DISCARD = 12'h0A0;
 localparam logic [11:0] REG_CNT_STAGED = 12'h0A8;
 localparam logic [11:0] REG_CNT_REDECODED = 12'h0AC;
-localparam logic [11:0] REG_END = 12'h0B0;
+localparam logic [11:0] REG_FLAG_LIMIT = 12'h0B0;
+localparam logic [11:0] REG_CNT_FLAGGED = 12'h0B4;
+localparam logic [11:0] REG_CNT_FLAG_DROP = 12'h0B8;
+localparam logic [11:0] REG_END = 12'h0BC;
 
 localparam logic [31:0] ID_VALUE = 32'h5341_4D01;
 localparam int BSQ_DEPTH = 16;
@@ -80,6 +83,9 @@ typedef enum int {
   FORM_BAD_TRACK,
   FORM_TUSER_CHANGE
 } row_form_e;
+
+// byte flags of a row, one bit per column
+typedef logic [NUM_COLS-1:0] flag_map_t;
 
 // cycle count since time zero, advanced by the testbench top
 longint unsigned cycle_now;

@@ -95,6 +95,10 @@ class sam_env extends sam_marker_sink;
     end
     if (cfg.deadline >= 0) apb.write(REG_DEADLINE, cfg.deadline);
     if (cfg.hold >= 0) apb.write(REG_HOLD, cfg.hold);
+    if (cfg.flag_limit >= 0) begin
+      apb.write(REG_FLAG_LIMIT, cfg.flag_limit);
+      board.note_limit(cfg.flag_limit & 8'hFF);
+    end
     if (before_traffic) begin
       if (cfg.dtd_window >= 0) apb.write(REG_DTD_WINDOW, cfg.dtd_window);
       if (cfg.dtd_dead >= 0 || cfg.dtd_live >= 0) begin
@@ -134,6 +138,11 @@ class sam_env extends sam_marker_sink;
       MARK_WAIT_EVENT: wait_block_event(entry.value, entry.values[0]);
       MARK_REWRITE_SENT: rewrites_sent(entry.value, entry.values[0]);
       MARK_MODE: mode_round_trip(entry.value);
+      MARK_FLAG_LIMIT: begin
+        apb.write(REG_FLAG_LIMIT, entry.value);
+        board.note_limit(entry.value & 8'hFF);
+        sam_report::note($sformatf("FLAG_LIMIT written with %0d", entry.value));
+      end
       MARK_BLOCK_START: begin
         if (cfg.verbose > 0 || entry.value % 8 == 0)
           sam_report::note($sformatf("stream: block %0d of %0d starts", entry.value, cfg.blocks));
@@ -336,6 +345,7 @@ class sam_env extends sam_marker_sink;
     want[REG_STATUS] = 32'h0000_000E;
     for (logic [11:0] addr = REG_BSQ_DATA0; addr < REG_BSQ_POP; addr += 4) want[addr] = 0;
     for (logic [11:0] addr = REG_DEAD_TRACKS; addr < REG_END; addr += 4) want[addr] = 0;
+    want[REG_FLAG_LIMIT] = FLAG_LIMIT_DEFAULT;
     want[REG_RETRY] = RETRY_DEFAULT;
     want[REG_VFY_TIMEOUT] = VFY_TIMEOUT_DEFAULT;
     want[REG_HOLD] = HOLD_DEFAULT;
@@ -371,6 +381,7 @@ class sam_env extends sam_marker_sink;
     apb.write(REG_ID, 32'h1234_5678);
     apb.read(REG_ID, value);
     sam_report::check(value == ID_VALUE, "writes to ID are ignored");
+    if (cfg.flags_on) check_flag_limit_writes();
 
     // write mode takes effect at once when every slot is free
     apb.write(REG_CTRL, 32'h0000_0001);
@@ -394,6 +405,23 @@ class sam_env extends sam_marker_sink;
     apb.write(REG_VOTE, VOTE_DEFAULT);
     apb.write(REG_DTD_WINDOW, DTD_WINDOW_DEFAULT);
     apb.write(REG_DEADLINE, DEADLINE_DEFAULT);
+  endtask
+
+  // FLAG_LIMIT stores bits [7:0] of a write, 31 for anything above, and reads bits [4:0]
+  task check_flag_limit_writes();
+    logic [31:0] value;
+    int written[6] = '{32, 31, 32'h1FF, 32'h105, 0, 7};
+    int stored[6] = '{31, 31, 31, 5, 0, 7};
+    foreach (written[i]) begin
+      apb.write(REG_FLAG_LIMIT, written[i]);
+      apb.read(REG_FLAG_LIMIT, value);
+      sam_report::check(value == stored[i], $sformatf(
+                        "FLAG_LIMIT write of %0d stores %0d, reads %0d", written[i], stored[i], value));
+    end
+    apb.write(REG_FLAG_LIMIT, 32'h0000_001E, 4'b0000);
+    apb.read(REG_FLAG_LIMIT, value);
+    sam_report::check(value == 7, $sformatf("FLAG_LIMIT write without PSTRB ignored, reads %0d", value));
+    apb.write(REG_FLAG_LIMIT, FLAG_LIMIT_DEFAULT);
   endtask
 
   // wait for every opened block to be accounted for
@@ -456,6 +484,8 @@ class sam_env extends sam_marker_sink;
     check_counter(REG_CNT_MALFORMED, "CNT_MALFORMED", ingest.malformed_rows);
     check_counter(REG_CNT_STAGED, "CNT_STAGED", board.reg_staged);
     check_counter(REG_CNT_REDECODED, "CNT_REDECODED", board.reg_redecoded);
+    check_counter(REG_CNT_FLAGGED, "CNT_FLAGGED", int'(board.reg_flagged));
+    check_counter(REG_CNT_FLAG_DROP, "CNT_FLAG_DROP", int'(board.reg_flag_drop));
     check_counter(REG_CNT_BUF_READS, "CNT_BUF_READS",
                   int'(hub.syn_read_total + hub.drain_read_total));
     sam_report::note($sformatf(
@@ -559,7 +589,7 @@ class sam_env extends sam_marker_sink;
     apb.read(REG_CTRL, value);
     sam_report::check(value == 0, $sformatf("CTRL reads %08h after STATS_CLR", value));
     for (logic [11:0] addr = REG_CNT_BLOCKS; addr < REG_END; addr += 4) begin
-      if (addr >= REG_WR_BLOCK && addr < REG_CNT_WR_BLOCKS) continue;
+      if ((addr >= REG_WR_BLOCK && addr < REG_CNT_WR_BLOCKS) || addr == REG_FLAG_LIMIT) continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("counter %03h reads %0d after STATS_CLR", addr, value
                         ));
@@ -654,6 +684,30 @@ class sam_env extends sam_marker_sink;
                        hub.syn_checks_deferred
                        ));
     sam_report::figure({"cover points: ", hub.cover_summary()});
+    sam_report::figure($sformatf(
+                       "solver cycles per column job %.1f over %0d jobs",
+                       hub.col_jobs_total > 0 ? real'(solver) / real'(hub.col_jobs_total) : 0.0,
+                       hub.col_jobs_total
+                       ));
+    if (cfg.flags_on) begin
+      sam_report::figure($sformatf(
+                         "byte flags (make test-top-%s): %0d flagged bytes, %0d dropped columns in %0d blocks, %0d blocks decoded with flags, %0d of %0d blocks clean with the data written, limit %0d at the end",
+                         cfg.name,
+                         board.flagged_total,
+                         board.dropped_total,
+                         board.drop_blocks,
+                         board.flag_blocks,
+                         board.exact_clean_blocks,
+                         board.data_blocks,
+                         board.limit_at(cycle_now)
+                         ));
+      sam_report::figure($sformatf(
+                         "dead-track detector under flagged bursts: lowest exact count of a filled window %0d of %0d rows, tracks ever dead %08h",
+                         ingest.lowest_window_exact,
+                         ingest.dtd_window,
+                         ingest.dead_ever
+                         ));
+    end
     if (ingest.late_rows > 0 || board.redecoded_blocks > 0 || board.held_blocks > 0) begin
       sam_report::figure($sformatf(
                          "rewritten rows: %0d late rows, %0d staged, %0d discarded, %0d found the store full, %0d blocks re-decoded (%0d clean), %0d failed blocks held without a re-decode",
@@ -943,7 +997,15 @@ class sam_env extends sam_marker_sink;
                           $sformatf("%0d of %0d blocks clean with the data written", board.exact_clean_blocks,
                                     cfg.blocks));
       end
-      "clean", "stall_clears", "stall_fails", "vote", "eps32": ;
+      "dropped":
+      sam_report::check(board.dropped_total > 0, $sformatf(
+                        "%0d dropped columns in %0d blocks", board.dropped_total, board.drop_blocks));
+      "flagged":
+      sam_report::check(board.flagged_total > 0 && board.flag_blocks > 0, $sformatf(
+                        "%0d flagged bytes, %0d blocks decoded with flags", board.flagged_total, board.flag_blocks));
+      "clean", "stall_clears", "stall_fails", "vote", "eps32", "no_drop", "limit0", "twopass", "flags_inside",
+          "not_wrong_clean", "ext_flagged":
+      ;
       default: $fatal(1, "unknown expectation '%s'", name);
     endcase
   endfunction

@@ -33,6 +33,12 @@ class sam_cover_item;
   bit redecoded;
   bit ext_error;
   bit ext_erased;
+  bit flag_below;
+  bit flag_at;
+  bit flag_above;
+  bit flag_inside;
+  bit flag_ext;
+  bit dropped;
 endclass
 
 // held syndromes of the decoding block at one moment, compared once the buffer has settled
@@ -139,6 +145,8 @@ class sam_probe_hub;
   int hits_ext[2];
   int hits_two_open;
   int hits_redecoded;
+  int hits_flags[6];
+  longint unsigned col_jobs_total;
 
   // register shadow of IRQ_STATUS, IRQ_EN and the block-status queue
   logic [IRQ_BITS-1:0] irq_status;
@@ -211,6 +219,7 @@ class sam_probe_hub;
     free_change_value.delete();
     staged_events = 0;
     redecoded_events = 0;
+    col_jobs_total = 0;
   endfunction
 
   // cover point hits as the covergroups see them
@@ -221,6 +230,12 @@ class sam_probe_hub;
     if (item.ext_error) hits_ext[0]++;
     if (item.ext_erased) hits_ext[1]++;
     if (item.redecoded) hits_redecoded++;
+    hits_flags[0] += int'(item.flag_below);
+    hits_flags[1] += int'(item.flag_at);
+    hits_flags[2] += int'(item.flag_above);
+    hits_flags[3] += int'(item.flag_inside);
+    hits_flags[4] += int'(item.flag_ext);
+    hits_flags[5] += int'(item.dropped);
   endfunction
 
   function void cover_opened(int open_count);
@@ -230,10 +245,11 @@ class sam_probe_hub;
 
   function string cover_summary();
     return $sformatf(
-        "eps 0/1-31/32/above %0d/%0d/%0d/%0d, ends converged/cap/preempt/deadline/undecoded/dropped %0d/%0d/%0d/%0d/%0d/%0d, vote release on 1/2 columns %0d/%0d, stall solve on 1/2 columns %0d/%0d, extension row in error/erased %0d/%0d, two open blocks %0d, held blocks re-decoded %0d",
+        "eps 0/1-31/32/above %0d/%0d/%0d/%0d, ends converged/cap/preempt/deadline/undecoded/dropped %0d/%0d/%0d/%0d/%0d/%0d, vote release on 1/2 columns %0d/%0d, stall solve on 1/2 columns %0d/%0d, extension row in error/erased %0d/%0d, two open blocks %0d, held blocks re-decoded %0d, flagged columns below/at/above the limit %0d/%0d/%0d, flags inside E %0d, extension row flagged %0d, blocks with a dropped column %0d",
         hits_eps[0], hits_eps[1], hits_eps[2], hits_eps[3], hits_end[0], hits_end[1], hits_end[2],
         hits_end[3], hits_end[4], hits_end[5], hits_vote[1], hits_vote[2], hits_stall[1],
-        hits_stall[2], hits_ext[0], hits_ext[1], hits_two_open, hits_redecoded);
+        hits_stall[2], hits_ext[0], hits_ext[1], hits_two_open, hits_redecoded, hits_flags[0], hits_flags[1],
+        hits_flags[2], hits_flags[3], hits_flags[4], hits_flags[5]);
   endfunction
 
   function sam_block_events events_of(int unsigned number);
@@ -458,6 +474,7 @@ class sam_probe_hub;
 
   // syndromes of the first column pass, as the syndrome pass left them
   function void on_coljob(int col, csyn_vec_t syn);
+    col_jobs_total++;
     if (current == null || current.phase != 0) return;
     current.first_syn[col] = syn;
   endfunction

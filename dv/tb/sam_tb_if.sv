@@ -13,7 +13,7 @@ interface sam_tb_if (
   logic [127:0] rd_tdata;
   logic [15:0] rd_tkeep;
   logic rd_tlast;
-  logic [TUSER_W-1:0] rd_tuser;
+  logic [RD_TUSER_W-1:0] rd_tuser;
 
   // verify head
   logic vfy_tvalid;
@@ -21,7 +21,7 @@ interface sam_tb_if (
   logic [127:0] vfy_tdata;
   logic [15:0] vfy_tkeep;
   logic vfy_tlast;
-  logic [TUSER_W-1:0] vfy_tuser;
+  logic [RD_TUSER_W-1:0] vfy_tuser;
 
   // write channel
   logic wr_tvalid;

@@ -26,6 +26,10 @@ class sam_ingest_model;
   int track_dead_at[NUM_TRACKS];
   logic [31:0] dead_ever;
 
+  // lowest exact count of a track's window that filled on a row report
+  int dtd_window = DTD_WINDOW_DEFAULT;
+  int lowest_window_exact;
+
   function new(sam_tb_cfg cfg, sam_stimulus stimulus);
     this.cfg = cfg;
     this.stimulus = stimulus;
@@ -36,11 +40,13 @@ class sam_ingest_model;
 
   function void dtd_reset(int window, int dead_thr, int live_thr);
     sm_dtd_reset(window, dead_thr, live_thr);
+    dtd_window = window;
   endfunction
 
   // a register write restarts the windows and keeps the states
   function void dtd_config(int window, int dead_thr, int live_thr);
     sm_dtd_config(window, dead_thr, live_thr);
+    dtd_window = window;
   endfunction
 
   function void reset();
@@ -51,6 +57,7 @@ class sam_ingest_model;
     malformed_rows = 0;
     missing_rows = 0;
     rows_reported = 0;
+    lowest_window_exact = -1;
     dead_ever = '0;
     for (int t = 0; t < NUM_TRACKS; t++) begin
       track_reports[t] = 0;
@@ -107,6 +114,7 @@ class sam_ingest_model;
     else handle = sm_block_new(int'(rec.number));
     rec.handle = handle;
     for (int row = 0; row < NUM_ROWS; row++) begin
+      sm_ch_row_flags(handle, row, rec.arrived[row] ? rec.recv_flags[row] : '0);
       if (rec.arrived[row]) begin
         sm_ch_row_state(handle, row, SM_ROW_OK);
         sm_ch_sync_loss(handle, row, int'(rec.sync_flag[row]));
@@ -178,7 +186,7 @@ class sam_ingest_model;
 
   // late row, kept with the newest closed block of its number for the staging rule
   function void late_row(int unsigned number, int row, bit flag, bit well_formed,
-                         ref byte unsigned bytes[NUM_COLS]);
+                         ref byte unsigned bytes[NUM_COLS], input flag_map_t flags);
     sam_late_row item;
     late_rows++;
     for (int i = opened.size() - 1; i >= 0; i--) begin
@@ -188,6 +196,7 @@ class sam_ingest_model;
       item.row = row;
       item.flag = flag;
       item.well_formed = well_formed;
+      item.flags = flags;
       item.t_arrive = cycle_now;
       for (int col = 0; col < NUM_COLS; col++) item.data[col] = bytes[col];
       opened[i].late.push_back(item);
@@ -197,7 +206,7 @@ class sam_ingest_model;
 
   // end of a row that was not late
   function void row_end(sam_block_rec rec, int row, int track, bit flag, bit well_formed,
-                        ref byte unsigned bytes[NUM_COLS]);
+                        ref byte unsigned bytes[NUM_COLS], input flag_map_t flags);
     byte unsigned syn[2];
     bit exact;
     if (rec == null) begin
@@ -227,12 +236,18 @@ class sam_ingest_model;
       rec.arrived[row] = 1'b0;
     end else begin
       for (int col = 0; col < NUM_COLS; col++) rec.recv[row][col] = bytes[col];
+      rec.recv_flags[row] = flags;
       sm_syndromes_row(bytes, syn);
       exact = syn[0] == 0 && syn[1] == 0 && !flag;
       rec.arrived[row] = 1'b1;
       rec.exact[row] = syn[0] == 0 && syn[1] == 0;
       rec.sync_flag[row] = flag;
       rec.t_last_row = cycle_now;
+      if (sm_dtd_seen(track) == dtd_window - 1) begin
+        int filled;
+        filled = sm_dtd_exact(track) + int'(exact);
+        if (lowest_window_exact < 0 || filled < lowest_window_exact) lowest_window_exact = filled;
+      end
       sm_dtd_row(track, int'(exact));
       rows_reported++;
       track_report(track);

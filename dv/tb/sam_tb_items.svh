@@ -9,6 +9,8 @@ class sam_row_item;
   int form_beat;
   int extra_beats;
   byte unsigned data[NUM_COLS];
+  flag_map_t flags;
+  logic [SLICE_COLS-1:0] junk_flags[$];
   byte unsigned pad;
   bit packed_beats;
   int block_index;
@@ -18,6 +20,7 @@ class sam_row_item;
     this.block = block;
     this.row   = row;
     this.track = row % NUM_TRACKS;
+    this.flags = '0;
   endfunction
 
   function logic [TUSER_W-1:0] tuser();
@@ -29,6 +32,20 @@ class sam_row_item;
     value[TU_FLAG_BIT] = flag;
     return value;
   endfunction
+
+  // Byte flags of a beat. Lanes past column 174 and beats past the row carry the junk flags, which
+  // ingest must ignore.
+  function logic [SLICE_COLS-1:0] beat_flags(int beat);
+    logic [SLICE_COLS-1:0] value;
+    value = '0;
+    for (int k = 0; k < SLICE_COLS; k++) begin
+      if (beat < BEATS_PER_ROW && beat * SLICE_COLS + k < NUM_COLS) value[k] = flags[beat*SLICE_COLS+k];
+    end
+    if (beat >= BEATS_PER_ROW - 1 && beat - (BEATS_PER_ROW - 1) < junk_flags.size()) begin
+      value |= junk_flags[beat-(BEATS_PER_ROW-1)] & (beat == BEATS_PER_ROW - 1 ? 16'h8000 : 16'hFFFF);
+    end
+    return value;
+  endfunction
 endclass
 
 // a row of a closed block, kept until its block is scored
@@ -37,6 +54,7 @@ class sam_late_row;
   bit well_formed;
   bit flag;
   byte unsigned data[NUM_COLS];
+  flag_map_t flags = '0;
   longint unsigned t_arrive;
 endclass
 
@@ -54,6 +72,7 @@ class sam_block_rec;
   logic [255:0] missing;
   logic [255:0] exact;
   byte unsigned recv[NUM_ROWS][NUM_COLS];
+  flag_map_t recv_flags[NUM_ROWS];
   bit sync_flag[NUM_ROWS];
   int cap;
   int vote;
@@ -71,5 +90,6 @@ class sam_block_rec;
     arrived = '0;
     missing = '0;
     exact = '0;
+    foreach (recv_flags[row]) recv_flags[row] = '0;
   endfunction
 endclass

@@ -96,7 +96,7 @@ class sam_rd_driver;
       vif.rd_tdata  <= data;
       vif.rd_tkeep  <= keep;
       vif.rd_tlast  <= last;
-      vif.rd_tuser  <= beat_user;
+      vif.rd_tuser  <= {item.beat_flags(beat), beat_user};
       @(posedge vif.clk);
       beats_sent++;
     end

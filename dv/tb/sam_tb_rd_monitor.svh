@@ -9,6 +9,7 @@ class sam_rd_monitor;
   logic [TUSER_W-1:0] first_user;
   sam_block_rec rec;
   byte unsigned bytes[NUM_COLS];
+  flag_map_t flags;
   longint unsigned beats_seen;
   longint unsigned rows_seen;
 
@@ -21,10 +22,14 @@ class sam_rd_monitor;
     in_row = 1'b0;
   endfunction
 
+  // The byte flags sit above bits [29:0] and may change from beat to beat. Lanes past column 174
+  // are ignored.
   function void take_beat(logic [127:0] data, logic [15:0] keep, logic last,
-                          logic [TUSER_W-1:0] user);
+                          logic [RD_TUSER_W-1:0] beat_user);
+    logic [TUSER_W-1:0] user;
     int row;
     int track;
+    user = beat_user[TUSER_W-1:0];
 
     // first beat decides the row and its block
     if (!in_row) begin
@@ -40,7 +45,10 @@ class sam_rd_monitor;
       if (keep != ((beat_index == BEATS_PER_ROW - 1) ? 16'h7FFF : 16'hFFFF)) row_ok = 1'b0;
       if (last != (beat_index == BEATS_PER_ROW - 1)) row_ok = 1'b0;
       for (int k = 0; k < SLICE_COLS; k++) begin
-        if (beat_index * SLICE_COLS + k < NUM_COLS) bytes[beat_index*SLICE_COLS+k] = data[8*k+:8];
+        if (beat_index * SLICE_COLS + k < NUM_COLS) begin
+          bytes[beat_index*SLICE_COLS+k] = data[8*k+:8];
+          flags[beat_index*SLICE_COLS+k] = beat_user[TU_BYTE_FLAG_LSB+k];
+        end
       end
     end else begin
       row_ok = 1'b0;
@@ -53,8 +61,8 @@ class sam_rd_monitor;
       track = int'(first_user[TU_TRACK_LSB+:5]);
       if (beat_index != BEATS_PER_ROW - 1 || track != row % NUM_TRACKS) row_ok = 1'b0;
       if (rec == null)
-        ingest.late_row(int'(first_user[TU_BLOCK_LSB+:16]), row, first_user[TU_FLAG_BIT], row_ok, bytes);
-      else ingest.row_end(rec, row, track, first_user[TU_FLAG_BIT], row_ok, bytes);
+        ingest.late_row(int'(first_user[TU_BLOCK_LSB+:16]), row, first_user[TU_FLAG_BIT], row_ok, bytes, flags);
+      else ingest.row_end(rec, row, track, first_user[TU_FLAG_BIT], row_ok, bytes, flags);
       rows_seen++;
       in_row = 1'b0;
     end else begin

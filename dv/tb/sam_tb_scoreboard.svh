@@ -48,7 +48,18 @@ class sam_scoreboard;
   int reg_redecoded;
   longint reg_row_corr;
   longint reg_col_corr;
+  longint reg_flagged;
+  longint reg_flag_drop;
   int corr_blocks_checked;
+
+  // byte flags: FLAG_LIMIT in force from each time on, and the figures of the scored blocks
+  longint unsigned limit_time[$];
+  int limit_value[$];
+  longint flagged_total;
+  longint dropped_total;
+  int flag_blocks;
+  int drop_blocks;
+  int zero_jobs;
   int max_h;
   longint sum_h;
   desc_t records[$];
@@ -71,6 +82,27 @@ class sam_scoreboard;
     this.ingest = ingest;
     this.host = host;
     hold = cfg.hold >= 0 ? cfg.hold : HOLD_DEFAULT;
+    note_limit(FLAG_LIMIT_DEFAULT);
+  endfunction
+
+  // a FLAG_LIMIT value takes effect, as the register stores it
+  function void note_limit(int written);
+    limit_time.push_back(cycle_now);
+    limit_value.push_back(written > FLAG_LIMIT_MAX ? FLAG_LIMIT_MAX : written);
+  endfunction
+
+  function int limit_at(longint unsigned when);
+    int value;
+    value = FLAG_LIMIT_DEFAULT;
+    foreach (limit_time[i]) if (limit_time[i] <= when) value = limit_value[i];
+    return value;
+  endfunction
+
+  // start of the block's next decode seen in the decoder, now when none was seen
+  function longint unsigned decode_start(sam_block_rec rec);
+    if (hub.decodes.exists(rec.number) && hub.decodes[rec.number].size() > 0)
+      return hub.decodes[rec.number][0].t_start;
+    return cycle_now;
   endfunction
 
   // drop everything in flight, as a reset does
@@ -93,6 +125,9 @@ class sam_scoreboard;
     stage_end.delete();
     reg_row_corr = 0;
     reg_col_corr = 0;
+    reg_flagged = 0;
+    reg_flag_drop = 0;
+    note_limit(FLAG_LIMIT_DEFAULT);
   endfunction
 
   function int pending();
@@ -131,7 +166,7 @@ class sam_scoreboard;
     if (g0[31:27] != w0[31:27]) text = {text, " beat0 unused bits"};
     if (g0[41:32] != w0[41:32]) text = {text, $sformatf(" h %0d/%0d", g0[41:32], w0[41:32])};
     if (g0[47:42] != w0[47:42]) text = {text, $sformatf(" pp %0d/%0d", g0[47:42], w0[47:42])};
-    if (g0[63:48] != w0[63:48]) text = {text, $sformatf(" count %0d/%0d", g0[63:48], w0[63:48])};
+    if (g0[63:48] != w0[63:48]) text = {text, $sformatf(" flagged or dropped-block count %0d/%0d", g0[63:48], w0[63:48])};
     if (got[DB_MASK_LSB+:32] != want[DB_MASK_LSB+:32]) begin
       text = {text, $sformatf(" mask %08h/%08h", got[DB_MASK_LSB+:32], want[DB_MASK_LSB+:32])};
     end
@@ -151,8 +186,20 @@ class sam_scoreboard;
       text, map_diff("row failing", got[DB_ROW_FAIL_LSB+:256], want[DB_ROW_FAIL_LSB+:256], 256)
     };
     text = {
-      text, map_diff("column failing", got[DB_COL_FAIL_LSB+:192], want[DB_COL_FAIL_LSB+:192], 192)
+      text,
+      map_diff("column failing", 256'(got[DB_COL_FAIL_LSB+:NUM_COLS]), 256'(want[DB_COL_FAIL_LSB+:NUM_COLS]),
+               NUM_COLS)
     };
+    if (got[DB_DROP_COLS_LSB+:DROP_COUNT_W] != want[DB_DROP_COLS_LSB+:DROP_COUNT_W]) begin
+      text = {
+        text,
+        $sformatf(
+            " dropped columns %0d/%0d", got[DB_DROP_COLS_LSB+:DROP_COUNT_W], want[DB_DROP_COLS_LSB+:DROP_COUNT_W])
+      };
+    end
+    if (got[DB_COL_FAIL_LSB+NUM_COLS+:DB_DROP_COLS_LSB-DB_COL_FAIL_LSB-NUM_COLS] != '0
+        || got[DB_DROP_COLS_LSB+DROP_COUNT_W+:64-48-DROP_COUNT_W] != '0)
+      text = {text, " beat8 unused bits"};
     text = {
       text,
       map_diff("column anchored", got[DB_COL_ANCHOR_LSB+:192], want[DB_COL_ANCHOR_LSB+:192], 192)
@@ -208,6 +255,8 @@ class sam_scoreboard;
     want[DB_EPS_LSB+:EPS_W] = EPS_W'(sm_eps(handle));
     want[DB_MISSING_LSB+:9] = 9'(sm_missing_count(handle));
     want[DB_REDECODED] = sm_redecoded(handle) == 1;
+    want[DB_FLAGGED_LSB+:FLAG_COUNT_W] = FLAG_COUNT_W'(sm_flagged_count(handle));
+    want[DB_DROP_COLS_LSB+:DROP_COUNT_W] = DROP_COUNT_W'(sm_dropped_count(handle));
     if (sm_redecoded(handle) == 1) want[DB_REPLACED_LSB+:7] = 7'(sm_replaced(handle));
     void'(sm_row_fail_map(handle, map));
     want[DB_ROW_FAIL_LSB+:256] = map;
@@ -377,6 +426,7 @@ class sam_scoreboard;
     // early flags belong to its second decode.
     early = got[DB_PREEMPT] || got[DB_DEADLINE];
     stop_h = early && !got[DB_REDECODED] ? int'(got[DB_H_LSB+:HW]) : 0;
+    sm_flag_limit(rec.handle, limit_at(decode_start(rec)));
     void'(sm_decode_mask(rec.handle, int'(rec.mask), rec.cap, rec.vote, stop_h));
     first = next_decode(rec);
     if (first != null) check_decode(rec, first, 1'b1);
@@ -389,6 +439,7 @@ class sam_scoreboard;
     redo = stage_rows(rec, first, window_end);
     if (redo) begin
       stop_h = early ? int'(got[DB_H_LSB+:HW]) : 0;
+      sm_flag_limit(rec.handle, limit_at(decode_start(rec)));
       void'(sm_redecode(rec.handle, int'(rec.mask), rec.cap, rec.vote, stop_h));
       final_info = next_decode(rec);
       if (final_info != null) check_decode(rec, final_info, 1'b0);
@@ -436,6 +487,12 @@ class sam_scoreboard;
     if (got[DB_DEADLINE]) reg_deadline++;
     if (got[DB_ERASE_OFF]) reg_erase_off++;
     if (got[DB_REDECODED]) reg_redecoded++;
+    reg_flagged += longint'(sm_flagged_count(rec.handle));
+    reg_flag_drop += longint'(sm_dropped_count(rec.handle));
+    flagged_total += longint'(sm_flagged_count(rec.handle));
+    dropped_total += longint'(sm_dropped_count(rec.handle));
+    if (sm_flags_enabled(rec.handle) == 1 && sm_flagged_count(rec.handle) > 0) flag_blocks++;
+    if (sm_dropped_count(rec.handle) > 0) drop_blocks++;
     if (got[DB_CLEAN]) clean_blocks++;
     if (got[DB_FAILED]) failed_blocks++;
     if (got[DB_PREEMPT]) preempt_blocks++;
@@ -476,13 +533,16 @@ class sam_scoreboard;
     check_expectation(rec);
 
     sam_report::note($sformatf(
-                     "block %0d: %s h %0d pp %0d eps %0d mask %08h%s%s",
+                     "block %0d: %s h %0d pp %0d eps %0d mask %08h%s%s%s",
                      number,
                      got[DB_CLEAN] ? string'("clean") : string'("failed"),
                      got[DB_H_LSB+:HW],
                      got[DB_PP_LSB+:PPW],
                      got[DB_EPS_LSB+:EPS_W],
                      rec.mask,
+                     cfg.flags_on ? $sformatf(
+                         ", %0d flagged bytes, %0d dropped columns, limit %0d", got[DB_FLAGGED_LSB+:FLAG_COUNT_W],
+                         got[DB_DROP_COLS_LSB+:DROP_COUNT_W], limit_at(t_desc)) : string'(""),
                      early ? string'(" ended early") : string'(""),
                      got[DB_REDECODED] ? $sformatf(
                          ", re-decoded with %0d rewritten rows", got[DB_REPLACED_LSB+:7]) : string'("")
@@ -500,6 +560,12 @@ class sam_scoreboard;
     item.ending = got[DB_UNDECODED] ? END_UNDECODED : got[DB_PREEMPT] ? END_PREEMPT :
         got[DB_DEADLINE] ? END_DEADLINE : got[DB_CAP] ? END_CAP : END_CONVERGED;
     item.redecoded = got[DB_REDECODED];
+    item.flag_below = sm_flag_case(rec.handle, SM_FLAG_BELOW) > 0;
+    item.flag_at = sm_flag_case(rec.handle, SM_FLAG_AT) > 0;
+    item.flag_above = sm_flag_case(rec.handle, SM_FLAG_ABOVE) > 0;
+    item.flag_inside = sm_flag_case(rec.handle, SM_FLAG_INSIDE) > 0;
+    item.flag_ext = sm_flag_case(rec.handle, SM_FLAG_EXT) > 0;
+    item.dropped = got[DB_DROP_COLS_LSB+:DROP_COUNT_W] != 0;
     void'(sm_erase_rows(rec.handle, int'(rec.mask), erased));
     item.ext_erased = erased[EXT_ROW];
     if (!erased[EXT_ROW]) begin
@@ -588,7 +654,7 @@ class sam_scoreboard;
         continue;
       end
       foreach (bytes[c]) bytes[c] = late.data[c];
-      if (sm_stage_row(rec.handle, late.row, bytes) == 0) begin
+      if (sm_stage_row_flagged(rec.handle, late.row, bytes, late.flags) == 0) begin
         late_discarded++;
         continue;
       end
@@ -920,6 +986,17 @@ class sam_scoreboard;
     which = first ? "" : " (re-decode)";
     check_first_syndromes(rec, info);
 
+    // a column with zero syndromes never reaches a solver, whatever its flags
+    if (cfg.flags_on) begin
+      int zero;
+      zero = 0;
+      foreach (info.first_syn[col]) if (info.first_syn[col] == '0) zero++;
+      zero_jobs += zero;
+      sam_report::check(zero == 0, $sformatf(
+                        "block %0d%s: %0d columns with zero syndromes sent to a solver in the first pass",
+                        rec.number, which, zero));
+    end
+
     // bytes corrected by rows and by columns, counted by the sequencer
     sam_report::check(info.row_corr == sm_row_corrections(rec.handle
                       ) && info.col_corr == sm_col_corrections(rec.handle), $sformatf(
@@ -1040,12 +1117,23 @@ class sam_scoreboard;
         ));
   endfunction
 
-  // what the scenario was built to show
+  // what the scenario was built to show, names separated by commas
   function void check_expectation(sam_block_rec rec);
+    int start;
+    start = 0;
+    for (int i = 0; i <= cfg.expect_kind.len(); i++) begin
+      if (i == cfg.expect_kind.len() || cfg.expect_kind[i] == ",") begin
+        if (i > start) check_named(rec, cfg.expect_kind.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  function void check_named(sam_block_rec rec, string name);
     int handle;
     int count;
     handle = rec.handle;
-    case (cfg.expect_kind)
+    case (name)
       "rewrite": begin
         if (cfg.rewrite_moment(rec.open_index, count) >= 0) begin
           sam_report::check(
@@ -1131,6 +1219,38 @@ class sam_scoreboard;
               "block %0d: four dead tracks give eps 32 (model eps %0d)", rec.number, sm_eps(handle)
               ));
         end
+      end
+      "no_drop": begin
+        sam_report::check(sm_dropped_count(handle) == 0 && sm_flagged_count(handle) > 0, $sformatf(
+                          "block %0d: flagged (%0d bytes) with no dropped column (model %0d)", rec.number,
+                          sm_flagged_count(handle), sm_dropped_count(handle)));
+      end
+      "limit0": begin
+        sam_report::check(sm_flags_enabled(handle) == 0 && sm_dropped_count(handle) == 0 && sm_flagged_count(handle) > 0,
+                          $sformatf("block %0d: limit 0 turns the flags off, %0d flagged bytes counted",
+                                    rec.number, sm_flagged_count(handle)));
+      end
+      "twopass": begin
+        sam_report::check(
+            sm_flag_case(handle, SM_FLAG_ABOVE) > sm_dropped_count(handle) && sm_dropped_count(handle) > 0
+            && sm_clean(handle) == 1, $sformatf(
+            "block %0d: %0d dropped column decodes over %0d distinct columns, clean %0d (model)", rec.number,
+            sm_flag_case(handle, SM_FLAG_ABOVE), sm_dropped_count(handle), sm_clean(handle)));
+      end
+      "flags_inside": begin
+        sam_report::check(sm_flag_case(handle, SM_FLAG_INSIDE) > 0 || rec.mask == 0, $sformatf(
+                          "block %0d: flags on rows of E in %0d column decodes (model)", rec.number,
+                          sm_flag_case(handle, SM_FLAG_INSIDE)));
+      end
+      "ext_flagged": begin
+        sam_report::check(sm_flag_case(handle, SM_FLAG_EXT) > 0, $sformatf(
+                          "block %0d: %0d flags on the extension row (model)", rec.number,
+                          sm_flag_case(handle, SM_FLAG_EXT)));
+      end
+      "not_wrong_clean": begin
+        sam_report::check(sm_clean(handle) == 0 || sm_bytes_wrong(handle) == 0, $sformatf(
+                          "block %0d: not clean with wrong bytes (model clean %0d, %0d wrong bytes, pp %0d)",
+                          rec.number, sm_clean(handle), sm_bytes_wrong(handle), sm_pp_rounds(handle)));
       end
       "live": begin
         sam_report::check(rec.mask == 0, $sformatf(

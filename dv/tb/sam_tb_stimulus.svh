@@ -11,6 +11,7 @@ typedef enum int {
   MARK_WAIT_EVENT,
   MARK_REWRITE_SENT,
   MARK_MODE,
+  MARK_FLAG_LIMIT,
   MARK_END
 } marker_e;
 
@@ -198,6 +199,8 @@ class sam_stimulus;
       end
     end
 
+    if (cfg.flags_on) flag_channel(handle, index, live_tracks);
+
     // rows that never arrive or arrive malformed
     sam_rand::pick_rows(index == cfg.undecoded_block ? 40 : cfg.missing, 0, NUM_ROWS - 1, 0, rows);
     foreach (rows[k]) sm_ch_row_state(handle, rows[k], SM_ROW_MISSING);
@@ -223,7 +226,121 @@ class sam_stimulus;
     item.flag = sm_row_sync(handle, row) != 0;
     item.pad = sam_rand::chance(50) ? sam_rand::nonzero_byte() : 8'h00;
     item.packed_beats = sam_rand::chance(50);
+    if (cfg.flags_on) begin
+      void'(sm_row_flags(handle, row, item.flags));
+      add_junk_flags(item);
+    end
     return item;
+  endfunction
+
+  // Random flags on lane 15 of beat 10 and on beats past a long row's end, set on lane 15 of
+  // beat 10 in every row of the B1 case
+  function void add_junk_flags(sam_row_item item);
+    item.junk_flags.delete();
+    for (int i = 0; i < 4; i++) item.junk_flags.push_back(16'(sam_rand::next()));
+    if (cfg.flag_b1) item.junk_flags[0][SLICE_COLS-1] = 1'b1;
+  endfunction
+
+  static function flag_map_t random_flags(int percent);
+    flag_map_t value;
+    for (int c = 0; c < NUM_COLS; c++) value[c] = sam_rand::chance(percent);
+    return value;
+  endfunction
+
+  // errors of weight three, beyond the row filter
+  static function int heavy_error(int k);
+    return 7 << (k % 6);
+  endfunction
+
+  // the detector's flags, and the errors that go with them
+  function void flag_channel(int handle, int index, int live_tracks);
+    int rows[$];
+    int col;
+    int limit;
+    bit used[NUM_ROWS];
+
+    // marginal tracks flagged on every byte, a few of their rows wrong on every byte
+    if (cfg.flag_tracks != 0) begin
+      sam_rand::pick_rows(cfg.flag_track_bad, 0, NUM_ROWS - 1, ~cfg.flag_tracks, rows);
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        if (!cfg.flag_tracks[row%NUM_TRACKS]) continue;
+        for (int c = 0; c < NUM_COLS; c++) sm_ch_flag(handle, row, c, 1);
+      end
+      foreach (rows[k]) void'(sm_ch_burst(handle, rows[k], 0, NUM_COLS, 100));
+    end
+
+    // flags on the rows of dead tracks, inside E
+    if (cfg.flag_dead_pct > 0) begin
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        if (!track_dead(index, row)) continue;
+        for (int c = 0; c < NUM_COLS; c++) if (sam_rand::chance(cfg.flag_dead_pct)) sm_ch_flag(handle, row, c, 1);
+      end
+    end
+
+    if (cfg.flag_bursts > 0) begin
+      void'(sm_ch_flag_bursts(handle, cfg.flag_bursts, cfg.flag_len_min, cfg.flag_len_max, cfg.flag_pct,
+                              ~live_tracks));
+    end
+    if (cfg.flag_spread.size() >= 5) begin
+      if (sm_ch_flag_spread(handle, cfg.flag_spread[0], cfg.flag_spread[1], cfg.flag_spread[2], cfg.flag_spread[3],
+                            cfg.flag_spread[4], ~live_tracks) == 0)
+        $fatal(1, "spread bursts refused");
+    end
+
+    // flagged errors on the extension row
+    if (cfg.flag_ext > 0 && !track_dead(index, EXT_ROW))
+      void'(sm_ch_burst(handle, EXT_ROW, sam_rand::range(0, NUM_COLS - 1), cfg.flag_ext, 100));
+
+    // byte 3 of beat 4 of row 40
+    if (cfg.flag_b1) void'(sm_ch_burst(handle, 40, 4 * SLICE_COLS + 3, 1, 100));
+
+    // Columns over the limit that a second pass decodes: 15 heavy errors, and single bits up to one
+    // past the limit, which the row pass fixes, every one flagged
+    if (cfg.flag_twopass > 0) begin
+      limit = cfg.flag_limit < 0 ? FLAG_LIMIT_DEFAULT : (cfg.flag_limit > FLAG_LIMIT_MAX ? FLAG_LIMIT_MAX : cfg.flag_limit);
+      for (int n = 0; n < cfg.flag_twopass; n++) begin
+        col = (n * 58 + sam_rand::range(0, 24)) % NUM_COLS;
+        for (int k = 0; k <= limit; k++) begin
+          int row;
+          do row = sam_rand::range(0, EXT_ROW - 1); while (used[row] || !live_tracks[row%NUM_TRACKS]);
+          used[row] = 1'b1;
+          if (k < 15) sm_ch_add_error(handle, row, col, heavy_error(k));
+          else sm_ch_flip_bit(handle, row, col, sam_rand::range(0, 7));
+          sm_ch_flag(handle, row, col, 1);
+        end
+      end
+    end
+
+    // columns with exactly as many flagged heavy errors as the limit
+    if (cfg.flag_at > 0) begin
+      limit = cfg.flag_limit < 0 ? FLAG_LIMIT_DEFAULT : (cfg.flag_limit > FLAG_LIMIT_MAX ? FLAG_LIMIT_MAX : cfg.flag_limit);
+      for (int n = 0; n < cfg.flag_at; n++) begin
+        col = (n * 58 + 30 + sam_rand::range(0, 24)) % NUM_COLS;
+        for (int k = 0; k < limit; k++) begin
+          int row;
+          do row = sam_rand::range(0, EXT_ROW - 1); while (used[row] || !live_tracks[row%NUM_TRACKS]);
+          used[row] = 1'b1;
+          sm_ch_add_error(handle, row, col, heavy_error(k));
+          sm_ch_flag(handle, row, col, 1);
+        end
+      end
+    end
+
+    // columns with no wrong byte but more flags than the limit
+    for (int n = 0; n < cfg.flag_zero; n++) begin
+      bit wrong;
+      for (int tries = 0; tries < 50; tries++) begin
+        col = sam_rand::range(0, NUM_COLS - 1);
+        wrong = 1'b0;
+        for (int row = 0; row < NUM_ROWS; row++) wrong |= sm_get_byte(handle, row, col) != sm_sent_byte(handle, row, col);
+        if (!wrong) break;
+      end
+      if (wrong) continue;
+      sam_rand::pick_rows(FLAG_LIMIT_MAX + 1, 0, NUM_ROWS - 1, ~live_tracks, rows);
+      foreach (rows[k]) sm_ch_flag(handle, rows[k], col, 1);
+    end
+
+    if (cfg.false_flags > 0) void'(sm_ch_false_flags(handle, cfg.false_flags, 0));
   endfunction
 
   function void malform(sam_row_item item);
@@ -275,6 +392,10 @@ class sam_stimulus;
       if (cfg.flush_at[i] == index)
         void'(add_marker_at(MARK_FLUSH, cfg.flush_at[i+2], index, cfg.flush_at[i+1]));
     end
+    for (int i = 0; i + 2 < cfg.flag_limit_at.size(); i += 3) begin
+      if (cfg.flag_limit_at[i] == index)
+        void'(add_marker_at(MARK_FLAG_LIMIT, cfg.flag_limit_at[i+2], index, cfg.flag_limit_at[i+1]));
+    end
     for (int i = 0; i + 4 < cfg.dtd_at.size(); i += 5) begin
       if (cfg.dtd_at[i] != index) continue;
       entry = add_marker_at(MARK_DTD, 0, index, cfg.dtd_at[i+1]);
@@ -302,6 +423,7 @@ class sam_stimulus;
       int state;
       state = sm_row_state(handle, row);
       stamp = base + row + skew_of_track[row%NUM_TRACKS];
+      if (row == cfg.last_row_of(index)) stamp = base + NUM_ROWS + cfg.skew_rows;
       if (cfg.dead_tracks[row%NUM_TRACKS] && dead_rows_before[row%NUM_TRACKS] < 0 && track_dead(
               index, row
           )) begin
@@ -321,19 +443,25 @@ class sam_stimulus;
       add_row(item, base + NUM_ROWS + 64);
     end
 
-    // duplicates, either a stray copy first or a malformed copy last
+    // Duplicates, either a stray copy first or a malformed copy last. With flags the copies carry
+    // other flags, and a third kind is a well-formed copy with other flags last, whose flags are kept.
     foreach (dup_rows[k]) begin
       int row;
+      int kind;
       row = dup_rows[k];
       if (row >= last_row || sm_row_state(handle, row) != SM_ROW_OK) continue;
       stamp = base + row + skew_of_track[row%NUM_TRACKS];
       copy  = row_of(handle, index, row);
-      if (k % 2 == 0) begin
+      kind  = cfg.flag_dups ? k % 3 : k % 2;
+      if (cfg.flag_dups) copy.flags = random_flags(10);
+      if (kind == 0) begin
         for (int c = 0; c < NUM_COLS; c++) copy.data[c] = 8'(sam_rand::range(0, 255));
         add_row(copy, stamp - sam_rand::range(1, 20));
-      end else begin
+      end else if (kind == 1) begin
         malform(copy);
         if (copy.form == FORM_BAD_TRACK) copy.form = FORM_BAD_KEEP;
+        add_row(copy, stamp + sam_rand::range(1, 20));
+      end else begin
         add_row(copy, stamp + sam_rand::range(1, 20));
       end
     end
@@ -429,6 +557,10 @@ class sam_stimulus;
         item.block_index = index;
         for (int c = 0; c < NUM_COLS; c++) item.data[c] = 8'(sm_sent_byte(handle, rows[i], c));
         item.packed_beats = 1'b1;
+        if (cfg.flags_on) begin
+          item.flags = random_flags(cfg.flag_rewrite_pct);
+          add_junk_flags(item);
+        end
         queue.push_back(entry_of(item));
       end
       entry = new();

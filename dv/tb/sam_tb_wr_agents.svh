@@ -299,7 +299,7 @@ class sam_wr_channel;
       vif.vfy_tdata  <= data;
       vif.vfy_tkeep  <= keep;
       vif.vfy_tlast  <= b == beats - 1;
-      vif.vfy_tuser  <= beat_user;
+      vif.vfy_tuser  <= {beat_flags(b), beat_user};
       do begin
         @(posedge vif.clk);
         if (abort) begin
@@ -321,6 +321,17 @@ class sam_wr_channel;
     faults_sent[v.fault]++;
     rows_played++;
   endtask
+
+  // Byte flags of a verify beat, which the checker ignores. Lane 15 of beat 10, outside TKEEP, is
+  // always set when flags are asked for.
+  function logic [SLICE_COLS-1:0] beat_flags(int beat);
+    logic [SLICE_COLS-1:0] value;
+    value = '0;
+    if (wcfg.vfy_flag_pct <= 0) return value;
+    for (int k = 0; k < SLICE_COLS; k++) value[k] = sam_rand::chance(wcfg.vfy_flag_pct);
+    if (beat == BEATS_PER_ROW - 1) value[SLICE_COLS-1] = 1'b1;
+    return value;
+  endfunction
 
   // rows in order of their due cycle, none across a timer edge of its block
   task verify_head();

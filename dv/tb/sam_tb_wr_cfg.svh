@@ -15,7 +15,8 @@ localparam logic [11:0] WREG_CNT_RD_DISCARD = 12'h0A0;
 localparam logic [11:0] WREG_CNT_HOST_ERR = 12'h0A4;
 localparam logic [11:0] WREG_CNT_STAGED = 12'h0A8;
 localparam logic [11:0] WREG_CNT_REDECODED = 12'h0AC;
-localparam logic [11:0] WREG_WR_END = 12'h0B0;
+localparam logic [11:0] WREG_FLAG_LIMIT = 12'h0B0;
+localparam logic [11:0] WREG_WR_END = 12'h0BC;
 
 localparam int WIRQ_FULL_REWRITE = 7;
 localparam int WIRQ_HOST_ERR = 8;
@@ -75,6 +76,8 @@ class sam_wr_cfg;
   int delay_rows = 10;
   int delay_cycles = 3000;
   int discard_rows;
+  int vfy_flag_pct;
+  int rd_flag_pct;
 
   // registers, -1 keeps the reset value
   int retry = -1;
@@ -159,6 +162,8 @@ class sam_wr_cfg;
     reset_in_burst = $test$plusargs("wr_reset_burst");
     measure_cycles = $test$plusargs("measure_cycles");
     measure_rate = $test$plusargs("measure_rate");
+    void'($value$plusargs("vfy_flags=%d", vfy_flag_pct));
+    void'($value$plusargs("rd_flags=%d", rd_flag_pct));
     void'($value$plusargs("margin=%d", margin));
     void'($value$plusargs("expect=%s", expect_kind));
   endfunction

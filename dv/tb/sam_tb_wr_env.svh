@@ -343,13 +343,14 @@ class sam_wr_env;
     want[WREG_VFY_TIMEOUT] = VFY_TIMEOUT_DEFAULT;
     want[WREG_HOLD] = HOLD_DEFAULT;
     for (logic [11:0] addr = WREG_CNT_WR_BLOCKS; addr < WREG_WR_END; addr += 4) want[addr] = 0;
+    want[WREG_FLAG_LIMIT] = FLAG_LIMIT_DEFAULT;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
                         "register %03h resets to %0d, reads %0d", addr, want[addr], value));
     end
     apb.access(1'b0, WREG_WR_END, 0, 0, value, error);
-    sam_report::check(error, "PSLVERR for a read at 0x0B0");
+    sam_report::check(error, "PSLVERR for a read at 0x0BC");
     apb.write(WREG_RETRY, 0);
     apb.read(WREG_RETRY, value);
     sam_report::check(value == 1, $sformatf("RETRY write of 0 stores 1, reads %0d", value));
@@ -415,6 +416,16 @@ class sam_wr_env;
     vif.rst_n <= 1'b1;
   endtask
 
+  // false flags on good read bytes, and lane 15 of beat 10 always, when flags are asked for
+  function logic [SLICE_COLS-1:0] rd_flags(int beat);
+    logic [SLICE_COLS-1:0] value;
+    value = '0;
+    if (wcfg.rd_flag_pct <= 0) return value;
+    for (int k = 0; k < SLICE_COLS; k++) value[k] = sam_rand::chance(wcfg.rd_flag_pct);
+    if (beat == BEATS_PER_ROW - 1) value[SLICE_COLS-1] = 1'b1;
+    return value;
+  endfunction
+
   // one row of a block on rd, one beat per cycle
   task rd_row(int handle, int number, int row, bit raw = 1'b0);
     logic [TUSER_W-1:0] user;
@@ -433,7 +444,7 @@ class sam_wr_env;
       vif.rd_tdata  <= data;
       vif.rd_tkeep  <= b == BEATS_PER_ROW - 1 ? 16'h7FFF : 16'hFFFF;
       vif.rd_tlast  <= b == BEATS_PER_ROW - 1;
-      vif.rd_tuser  <= user;
+      vif.rd_tuser  <= {rd_flags(b), user};
       @(posedge vif.clk);
     end
     vif.rd_tvalid <= 1'b0;
@@ -770,6 +781,7 @@ class sam_wr_env;
     logic [31:0] value;
     apb.write(REG_CTRL, {22'h0, 1'b1, 8'h0, expect_write_mode});
     for (logic [11:0] addr = WREG_CNT_WR_BLOCKS; addr < WREG_WR_END; addr += 4) begin
+      if (addr == WREG_FLAG_LIMIT) continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("STATS_CLR clears counter %03h, reads %0d", addr, value));
     end
