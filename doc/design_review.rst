@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. A second review of the plan added
 cases R1 to R3, and a review of the write path and of the re-decode of
-rewritten rows added cases W1 to W5. Each row gives the failing case, its severity, the fix taken
+rewritten rows added cases W1 to W5, and a review of the byte flags added cases B1 to B4. Each row gives the failing case, its severity, the fix taken
 into the specification, and the test or run that covers it. Tests are run by
 ``make test-top-NAME`` (top level) or ``make test-unit-NAME`` (unit).
 
@@ -165,3 +165,47 @@ into the specification, and the test or run that covers it. Tests are run by
        is flagged for full rewrite.
      - top ``wrate``, ``wratedead`` (long), ``wdead``, ``wcycles``, unit
        ``fmt``
+   * - B1
+     - Byte 3 of beat 4 of row 40 is flagged, so TUSER differs between the
+       beats of a well-formed row. A constancy rule over all of TUSER would
+       make the row malformed, or not exact, and on the verify port queue it
+       for rewrite.
+     - Data loss, needless rewrites
+     - The flags sit above bits [29:0], are sampled on every beat and are
+       outside the constancy rule. A flag never makes a row malformed or not
+       exact, and flags of lanes with TKEEP low are ignored.
+     - top ``flagb1`` (flags that change from beat to beat, lane 15 of beat
+       10 set, malformed and verify-bad counts and the detector state
+       checked), ``wflagb1`` (verify rows with flags and rewrites)
+   * - B2
+     - A FLAG_LIMIT of 32 with four erased tracks' worth of rows leaves a
+       column no check, so a live row with two errors is echoed into the
+       flagged rows, 33 rows locate one column and the block ends clean with
+       wrong bytes.
+     - Data corruption
+     - FLAG_LIMIT is 0 to 31, a larger write stores 31, and the default is
+       30, so a column with flags keeps at least one check.
+     - top ``flagb2`` (limit 31, three dead tracks, a fourth track flagged
+       on every byte and a live row with two errors, never clean with wrong
+       bytes, and a write of 32 that reads 31)
+   * - B3
+     - The flags of a row could be taken from the slot's previous block, or
+       lost, when the block closes on the last beat of its last row, by a
+       flush or by a row of block N+2.
+     - Model and RTL disagree
+     - The flags of a block are fixed when it closes, from the kept copies of
+       its own rows, and corrections never change them.
+     - top ``flagb3`` (each close in a slot whose previous block had other
+       flags, row 1 arriving last)
+   * - B4
+     - The flagged-byte and dropped-column counts had several readings: rows
+       of E, columns with zero syndromes, columns decoded in more than one
+       pass, limit 0, and a re-decoded block.
+     - Model and RTL disagree
+     - The flagged-byte count is the flag bits of the kept copies of arrived
+       rows, rows of E included. The dropped-column count is the distinct
+       columns decoded at least once with E alone while they had a flag
+       outside E, 0 when flags are off. A re-decoded block reports its
+       second decode.
+     - top ``flagzero``, ``flagtwopass``, ``flaglimit0``, ``flagext``,
+       ``flagredecode``, ``flagdup``

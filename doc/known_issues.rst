@@ -8,7 +8,46 @@ runs in ``make test``, and its failure is reported but does not fail the run.
 Failing tests
 -------------
 
-No test of ``make test`` or ``make test-top-long`` is listed as failing.
+The byte-flag tests were written from the specification before the RTL of the
+feature was merged, and they fail on the base design, which ignores the flags:
+FLAG_LIMIT, CNT_FLAGGED and CNT_FLAG_DROP answer PSLVERR, the descriptor's
+flagged-byte and dropped-column counts are zero, and columns that the model
+decodes with flags are decoded with E alone. Every other top-level test
+reads the three new registers at its end, so on the base design it fails on
+those reads alone and on nothing else. These tests are not listed, because
+their failure must show until the register block is merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - State
+   * - ``top/flagb1``, ``top/flagb2``, ``top/flagb3``, ``top/flagzero``,
+       ``top/flagtwopass``, ``top/flaglimit0``, ``top/flagext``,
+       ``top/flagredecode``, ``top/flagdup``, ``top/flagdead5``,
+       ``top/flagresets``, ``top/flagmode``, ``top/wflagb1``,
+       ``top/wflagmode``
+     - Fail on the base design at the flag fields of the descriptor and the
+       new registers only, except ``flagtwopass``, whose columns at the
+       limit are decoded with flags by the model and without them by the
+       design
+   * - ``top/flagbenefit``, ``top/flagbenefit0``, ``top/flagthroughput``
+     - Long. Run on the base design, so their figures are the model's and
+       those of a decoder without flags. ``make test-top-flagbenefit``: the
+       model ends 64 of 64 blocks clean with the data written, with 265,022
+       flagged bytes and no dropped column. ``make test-top-flagbenefit0``
+       (the same stream at FLAG_LIMIT 0): the model ends 0 of 64 clean,
+       every block failed at h 3, and the base design matches it block for
+       block apart from the flagged-byte count. In both, no track was
+       declared dead and the lowest exact count of a filled window was 28
+       of 32 rows. ``make test-top-flagthroughput``: the model ends 61 of
+       64 blocks clean with the data written (the first three fail before
+       the three dead tracks are detected) with 7 dropped columns in 7
+       blocks. The base design took 16,898 cycles per block, 7,425 cycles
+       at most (7,275 mean) from block close to the end of the second
+       half-iteration and 7,567 decoder cycles per block at most, with 33.0
+       solver cycles per column job. These figures must be measured again
+       once the RTL of the flags is merged
 
 Missed targets
 --------------
@@ -139,6 +178,25 @@ Weaknesses
      - The specification leaves this to software (Write channel). If it is
        done anyway, a verify row of that number goes to the lowest slot that
        holds it.
+   * - FLAG_LIMIT at a decode start
+     - The scoreboard decodes a block with the FLAG_LIMIT written last before
+       the probe saw its decode start, so a write within a cycle or two of a
+       decode start can be judged either way. The tests write FLAG_LIMIT
+       well away from decode starts.
+   * - Flag cover points from the model
+     - The ``cg_flags`` bins of columns below, at and above the limit, flags
+       inside E and the flagged extension row are taken from the model's
+       decode of the kept copies, and only the dropped-column bin from the
+       descriptor. The probe does not tap the solvers' per-column erasure
+       count, so a design that decodes a column with other erasures shows
+       only as a mismatch of the corrections and maps.
+   * - Columns with zero syndromes at a solver
+     - Checked in the tests with flags and only for the first column pass,
+       from the column jobs the probe sees.
+   * - Detector figure under flagged bursts
+     - The lowest exact count of a filled window is taken at row reports
+       only. A window that fills on a missing row at block close is not
+       counted.
    * - Detector checker after a one-cycle reset from unknown state
      - In a four-state run that starts unknown and holds ``rst_n`` low for
        one cycle (``+short_reset``), ``a_change_on_row`` of the detector

@@ -17,24 +17,33 @@ Top-level testbench
 
 The stimulus builds each block in the model, spoils it with the channel of the
 test and schedules its rows with track skew, duplicates, late rows and
-malformed rows. The driver sends the rows on ``rd`` at line rate or at the
-rate of the test and never waits for TREADY. A monitor rebuilds each row by the
-well-formed rules and feeds an ingest reference that opens and closes blocks by
+malformed rows. A test that asks for byte flags also gets the detector's flags
+from the channel model: bursts of multi-bit byte errors, most of them flagged,
+false flags on good bytes, and the directed patterns of the flag tests below. The driver sends the rows on ``rd`` at line rate or at the
+rate of the test and never waits for TREADY. It puts each beat's flags in
+TUSER bits [45:30] and sets random flags on lanes outside TKEEP (lane 15 of
+beat 10 and the beats past a long row's end), which ingest must ignore. A
+monitor rebuilds each row and its 175 flags by the well-formed rules and feeds an ingest reference that opens and closes blocks by
 the block-number rules, freezes the erasure mask and reports rows to the
 model's dead-track detector in stream order.
 
 Each descriptor on ``sts`` is matched to the next opened block. The scoreboard
 decodes that block in the model with the frozen mask, the cap and the vote
-threshold of its time, and with ``stop_h`` set to the reported h when the block
-was ended early. It then compares the following.
+threshold of its time, the flags of the rows' kept copies and the FLAG_LIMIT in
+force when the probe saw the decode start, and with ``stop_h`` set to the
+reported h when the block was ended early. The testbench keeps every
+FLAG_LIMIT write with its cycle, so a re-decode takes the value at its own
+start. It then compares the following.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Reference
-   * - Descriptor, all 16 beats
-     - Model decode and the ingest reference (mask, missing rows)
+   * - Descriptor, all 16 beats, the flagged-byte count and the dropped-column
+       count included
+     - Model decode and the ingest reference (mask, missing rows, kept copies
+       and their flags)
    * - Host data, 2,422 beats
      - Model user bytes after the decode
    * - Buffer words read by the syndrome pass, and zero fills of missing rows
@@ -55,6 +64,10 @@ was ended early. It then compares the following.
      - Ingest reference
    * - Late rows staged, rows replaced, re-decode and its descriptor
      - Staging rule replayed on the late rows, model re-decode (``sm_redecode``)
+       with the staged copies' flags
+   * - No column with zero syndromes sent to a solver in a first column pass
+       (tests with flags)
+     - Column jobs seen by the probe
    * - Held column and row syndromes at every pass start and decode end
      - Syndromes recomputed from the buffer macros
 
@@ -65,7 +78,10 @@ APB transfers. Every read of IRQ_STATUS, IRQ_EN, STATUS (queue level),
 BSQ_DATA0 to BSQ_DATA3 and CNT_QUEUE_OVF is compared with the shadow, and so is
 ``irq`` in every cycle. At the end of a test the counters, DEAD_TRACKS, STATUS,
 IRQ_STATUS and the queue are read and checked, and STATS_CLR must clear every
-counter.
+counter. CNT_FLAGGED and CNT_FLAG_DROP are checked against the sums of the
+model's counts over the scored blocks, and a test with flags and ``+regs``
+also checks the FLAG_LIMIT write rules (a write of 32 or more stores 31, bits
+[7:0] are written).
 
 Late rows are kept with their block. When a block is scored, the
 scoreboard replays the staging rule of the interface specification on them:
@@ -286,6 +302,55 @@ Top-level tests
      - Long. 64 blocks at one flipped bit per 20 rows
    * - livetrack
      - Long. 64 blocks at one flipped bit per row on every track
+   * - flagb1
+     - Flags that change from beat to beat, byte 3 of beat 4 of row 40
+       flagged and lane 15 of beat 10 set in every row, with malformed,
+       missing and duplicate rows. Malformed count, detector state and
+       results against the model (design review B1)
+   * - flagb2
+     - FLAG_LIMIT 31 with three dead tracks, a fourth track flagged on every
+       byte and a live row with two errors, never clean with wrong bytes, and
+       the FLAG_LIMIT write rules (B2)
+   * - flagb3
+     - Blocks that close on the last beat of row 1 arriving last, by a flush
+       and by a row of block N+2, each in a slot whose previous block had
+       other flags (B3)
+   * - flagzero
+     - Columns with no wrong byte and 32 flags, which never reach a solver,
+       beside flagged bursts. No dropped column (B4)
+   * - flagtwopass
+     - Columns with one flag more than the limit, dropped in the first and
+       third half-iterations and counted once, and columns exactly at the
+       limit (B4)
+   * - flaglimit0
+     - FLAG_LIMIT 0: flags off, flagged bytes still counted, no dropped
+       column (B4)
+   * - flagext
+     - Flags on the rows of three dead tracks (inside E) and flagged errors
+       on the extension row (B4)
+   * - flagredecode
+     - Re-decode with flagged rewritten rows replacing rows, and FLAG_LIMIT
+       changed between the first decode and the re-decode (B4)
+   * - flagdup
+     - Duplicate rows with other flags: a stray copy first, a malformed copy
+       last and a well-formed copy last, whose flags are kept (B4)
+   * - flagdead5
+     - Five dead tracks with flags, ERASE_OFF turns the flags off
+   * - flagresets
+     - Resets during the syndrome pass, the decode and the drain with flagged
+       traffic and FLAG_LIMIT 20, which reset returns to 30
+   * - flagmode
+     - Write mode and back with flagged read traffic around the change
+   * - flagbenefit, flagbenefit0
+     - Long. 64 blocks whose every column holds 17 to 30 wrong bytes in
+       bursts over many tracks, most flagged, with some false flags and a few
+       unflagged errors, at the default FLAG_LIMIT and at 0. With flags every
+       block must end clean with the data written, and no live track may be
+       declared dead
+   * - flagthroughput
+     - Long. 64 blocks at line rate, three dead tracks, flagged bursts that
+       keep most columns within the limit and one flipped bit per eight live
+       rows
 
 Write-path testbench
 --------------------
@@ -439,6 +504,13 @@ test prints how many uncertain entries it made.
    * - wrate, wratedead
      - Long. Host rate at the tape rate with rewrites from flipped rows and
        from a dead track
+   * - wflagb1
+     - Random byte flags on verify rows, lane 15 of beat 10 always set, with
+       flipped, sync-loss and malformed rows and rewrites. Flags change no
+       verify outcome (design review B1)
+   * - wflagmode
+     - As wmode, with flags on the verify rows and false flags on the rows
+       read back
 
 .. list-table:: Write-path targets
    :header-rows: 1
@@ -639,6 +711,15 @@ stall0, stall24). The other points follow from how the stimulus is built.
    * - FULL_REWRITE and HOST_ERR cleared and raised again
      - ``cg_irq``, IRQ_STATUS at the end
      - wirq
+   * - Flagged columns below, at and above FLAG_LIMIT
+     - ``cg_flags``, descriptor dropped-column count
+     - flagb1, flagtwopass, flagb2
+   * - Flags inside E, extension row flagged
+     - ``cg_flags``, descriptor flagged-byte count
+     - flagext
+   * - Dropped column
+     - ``cg_flags``, CNT_FLAG_DROP
+     - flagb2, flagtwopass
 
 Every top-level test also samples the cover points below in covergroups,
 which ``make coverage`` records with Verilator's ``--coverage-user``. The
@@ -672,6 +753,12 @@ read-stream tests also print those of the probe.
    * - ``cg_irq``
      - Each IRQ_STATUS bit, RECORD to REDECODED, raised by its event and
        cleared by a write. A reset does not count as a clear
+   * - ``cg_flags``
+     - A column decoded with flags outside E below, at and above FLAG_LIMIT
+       (bins of ``limit``), flags on rows of E in a decode with flags, the
+       extension row flagged, and a block with a dropped column. Sampled per
+       scored block from the model's decode of its kept copies and from the
+       descriptor
 
 Target measurements
 -------------------
@@ -709,6 +796,17 @@ fails when the target is missed.
        rows, every block clean with the data written
      - Clean blocks, block close to end of half-iteration 2, decoder cycles
      - ``make test-top-linerate``
+   * - One block per 17,440 cycles and the first two half-iterations within
+       10,000 cycles with three dead tracks, flagged bursts and one flipped
+       bit per eight live rows
+     - Block throughput, block close to end of half-iteration 2, solver
+       cycles per column job
+     - ``make test-top-flagthroughput``
+   * - Every block clean with the data written when every column holds 17 to
+       30 wrong bytes, most of them flagged, and no live track declared dead
+     - Clean blocks, lowest exact count of a filled detector window
+     - ``make test-top-flagbenefit`` (and ``make test-top-flagbenefit0`` at
+       FLAG_LIMIT 0 for comparison)
 
 Coverage, proofs and mutants
 ----------------------------
