@@ -702,7 +702,7 @@ class sam_env extends sam_marker_sink;
                          board.limit_at(cycle_now)
                          ));
       sam_report::figure($sformatf(
-                         "dead-track detector under flagged bursts: lowest exact count of a filled window %0d of %0d rows, tracks ever dead %08h",
+                         "dead-track detector under flagged bursts: lowest exact count of a filled window of a live track %0d of %0d rows, tracks ever dead %08h",
                          ingest.lowest_window_exact,
                          ingest.dtd_window,
                          ingest.dead_ever

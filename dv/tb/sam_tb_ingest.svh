@@ -26,7 +26,7 @@ class sam_ingest_model;
   int track_dead_at[NUM_TRACKS];
   logic [31:0] dead_ever;
 
-  // lowest exact count of a track's window that filled on a row report
+  // lowest exact count of a live track's window that filled on a row report
   int dtd_window = DTD_WINDOW_DEFAULT;
   int lowest_window_exact;
 
@@ -243,7 +243,7 @@ class sam_ingest_model;
       rec.exact[row] = syn[0] == 0 && syn[1] == 0;
       rec.sync_flag[row] = flag;
       rec.t_last_row = cycle_now;
-      if (sm_dtd_seen(track) == dtd_window - 1) begin
+      if (sm_dtd_seen(track) == dtd_window - 1 && !cfg.dead_tracks[track]) begin
         int filled;
         filled = sm_dtd_exact(track) + int'(exact);
         if (lowest_window_exact < 0 || filled < lowest_window_exact) lowest_window_exact = filled;
