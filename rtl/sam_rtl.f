@@ -50,6 +50,7 @@ rtl/row/sam_row_table.sv
 rtl/row/sam_row_update.sv
 rtl/row/sam_row.sv
 rtl/seq/sam_seq_ctx.sv
+rtl/seq/sam_seq_flags.sv
 rtl/seq/sam_seq_ffs.sv
 rtl/seq/sam_seq_pass.sv
 rtl/seq/sam_seq_post.sv

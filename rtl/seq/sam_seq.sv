@@ -21,7 +21,7 @@ module sam_seq
 );
 
   // slots to decoder
-  logic                  bank_done      [NUM_BANKS];
+  logic                  bank_done       [NUM_BANKS];
   logic                  dec_avail;
   slot_t                 dec_slot;
   bank_t                 dec_bank;
@@ -40,10 +40,10 @@ module sam_seq
   logic        [    6:0] slot_replaced;
 
   // staging windows and holds
-  logic                  window         [NUM_SLOTS];
-  logic                  eligible       [NUM_SLOTS];
-  logic                  held           [NUM_SLOTS];
-  logic                  filling        [NUM_SLOTS];
+  logic                  window          [NUM_SLOTS];
+  logic                  eligible        [NUM_SLOTS];
+  logic                  held            [NUM_SLOTS];
+  logic                  filling         [NUM_SLOTS];
   logic                  redo_done;
   slot_t                 redo_slot;
   logic                  fin_failed;
@@ -70,6 +70,12 @@ module sam_seq
   logic                  four_track;
   logic                  undecoded;
   eps_t                  missing_count;
+
+  // byte flags
+  logic                  flags_en;
+  flag_limit_t           flag_limit;
+  drop_count_t           drop_count;
+  flag_count_t           flagged_count;
 
   // post-processing
   logic                  vote_clear;
@@ -116,6 +122,7 @@ module sam_seq
   logic                  deadline_q;
   logic                  erase_off_q;
   logic                  redecoded_q;
+  drop_count_t           rec_drop_cols_q;
 
   sam_seq_slots u_slots (
       .clk(clk),
@@ -229,6 +236,25 @@ module sam_seq
       .missing_count(missing_count)
   );
 
+  sam_seq_flags u_flags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(ctx_start),
+      .limit(cfg.flag_limit),
+      .erase_off(slot_erase_off),
+      .verdict_valid(verdict.valid),
+      .verdict_dropped(verdict.dropped),
+      .verdict_col(verdict.col),
+      .pass_done(pass.done),
+      .pass_done_bank(pass.done_bank),
+      .pass_done_flagged(pass.done_flagged),
+      .ctx_bank(ctx_bank),
+      .flags_en(flags_en),
+      .flag_limit(flag_limit),
+      .drop_count(drop_count),
+      .flagged_count(flagged_count)
+  );
+
   assign bank_col_nz = pass.col_nz[ctx_bank];
 
   sam_seq_pass u_pass (
@@ -312,6 +338,8 @@ module sam_seq
   assign ctx.erase_map = erase_map;
   assign ctx.missing_map = slot_missing;
   assign ctx.four_track = four_track;
+  assign ctx.flags_en = flags_en;
+  assign ctx.flag_limit = flag_limit;
 
   // descriptor of the finished block
   always_comb begin
@@ -330,12 +358,14 @@ module sam_seq
     block_desc[DB_REDECODED] = slot_redecoded;
     block_desc[DB_H_LSB+:HW] = h;
     block_desc[DB_PP_LSB+:PPW] = pp_rounds;
+    block_desc[DB_FLAGGED_LSB+:FLAG_COUNT_W] = flagged_count;
     block_desc[DB_MASK_LSB+:NUM_TRACKS] = slot_mask;
     block_desc[DB_EPS_LSB+:EPS_W] = eps;
     block_desc[DB_MISSING_LSB+:EPS_W] = missing_count;
     block_desc[DB_REPLACED_LSB+:7] = slot_replaced;
     block_desc[DB_ROW_FAIL_LSB+:NUM_ROWS] = rowres.row_nz;
     block_desc[DB_COL_FAIL_LSB+:NUM_COLS] = bank_col_nz;
+    block_desc[DB_DROP_COLS_LSB+:DROP_COUNT_W] = drop_count;
     block_desc[DB_COL_ANCHOR_LSB+:NUM_COLS] = anchor;
     block_desc[DB_ROW_EXACT_LSB+:NUM_ROWS] = slot_exact;
   end
@@ -391,11 +421,13 @@ module sam_seq
       deadline_q <= 1'b0;
       erase_off_q <= 1'b0;
       redecoded_q <= 1'b0;
+      rec_drop_cols_q <= '0;
     end else begin
       // The record follows the head every cycle and counts only with its valid, which keeps
       // the hand-off handshake off 128 enables.
       rec_valid_q <= desc_fire;
       rec_q <= out_desc[127:0];
+      rec_drop_cols_q <= out_desc[DB_DROP_COLS_LSB+:DROP_COUNT_W];
       row_corr_num_q <= 2'(row_corr.valid && row_corr.ready);
       col_corr_num_q <= (verdict.valid && verdict.ok) ? verdict.num_corr : '0;
       drop_block_q <= slot.drop;
@@ -408,6 +440,7 @@ module sam_seq
 
   assign stat.rec_valid = rec_valid_q;
   assign stat.rec = rec_q;
+  assign stat.rec_drop_cols = rec_drop_cols_q;
   assign stat.row_corr_num = row_corr_num_q;
   assign stat.col_corr_num = col_corr_num_q;
   assign stat.drop_block = drop_block_q;

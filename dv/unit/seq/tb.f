@@ -19,6 +19,7 @@
 ../../../rtl/ram/models/fakeram7_2048x39.sv
 ../../../rtl/seq/sam_seq_ffs.sv
 ../../../rtl/seq/sam_seq_ctx.sv
+../../../rtl/seq/sam_seq_flags.sv
 ../../../rtl/seq/sam_seq_post.sv
 ../../../rtl/seq/sam_seq_slots.sv
 ../../../rtl/seq/sam_seq_hold.sv
