@@ -37,6 +37,49 @@ package seq_tb_pkg;
     end
   endfunction
 
+  // Generator of the byte-flag stimulus, apart from $urandom so that the block patterns and
+  // knobs of the other tests keep their random stream
+  class flag_rng;
+    static bit [63:0] state = 64'h9e37_79b9_7f4a_7c15;
+
+    static function void seed(int value);
+      state = 64'h9e37_79b9_7f4a_7c15 ^ 64'(unsigned'(value));
+    endfunction
+
+    // xorshift64*
+    static function bit [31:0] next();
+      bit [63:0] product;
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      product = state * 64'h2545_f491_4f6c_dd1d;
+      return product[63:32];
+    endfunction
+
+    static function int range(int high, int low = 0);
+      return low + int'(next() % (high - low + 1));
+    endfunction
+
+    static function bit chance(int percent);
+      return range(99) < percent;
+    endfunction
+
+    // flagged-byte counts, the extremes among them
+    static function int flagged();
+      case (range(9))
+        0: return 0;
+        1: return 65535;
+        default: return range(65535);
+      endcase
+    endfunction
+
+    static function cmap_t columns(int percent);
+      cmap_t map = '0;
+      for (int c = 0; c < COLS; c++) map[c] = chance(percent);
+      return map;
+    endfunction
+  endclass
+
   // Error pattern of one block (received minus sent) with its syndromes kept up to date.
   // Storage is dynamic so that copies run as loops in the simulator.
   class world;
@@ -532,6 +575,16 @@ package seq_tb_pkg;
     rmap_t staged;
     bit must_hold;
     bit window_closed;
+    // byte flags: the count the syndrome pass reports, the columns whose verdicts may be
+    // dropped, and what the column decoder sent
+    int flagged;
+    cmap_t flag_cols;
+    bit flags_preset;
+    cmap_t dropped_seen;
+    int drop_verdicts[COLS];
+    int exp_limit;
+    bit exp_flags_en;
+    bit ctx_seen;
 
     function new(int number);
       this.number = number;
@@ -562,6 +615,24 @@ package seq_tb_pkg;
       staged = '0;
       must_hold = 0;
       window_closed = 0;
+      flagged = 0;
+      flag_cols = '0;
+      flags_preset = 0;
+      clear_drops();
+      exp_limit = -1;
+      exp_flags_en = 0;
+      ctx_seen = 0;
+    endfunction
+
+    function void clear_drops();
+      dropped_seen = '0;
+      foreach (drop_verdicts[c]) drop_verdicts[c] = 0;
+    endfunction
+
+    // distinct dropped columns, none when flags are off or the block is not decoded
+    function int drop_count();
+      if (undecoded || !exp_flags_en) return 0;
+      return $countones(dropped_seen);
     endfunction
 
     // the first decode ends failed and not early, so the block may be held
@@ -603,6 +674,8 @@ package seq_tb_pkg;
       w0 = nw.copy();
       redecoded = 1;
       replaced_count = $countones(replaced);
+      clear_drops();
+      ctx_seen = 0;
       early_from = 0;
       early_preempt = 0;
       early_deadline = 0;
@@ -902,6 +975,8 @@ package seq_tb_pkg;
       end
       d[DB_ERASE_OFF] = b.erase_off;
       d[DB_REDECODED] = b.redecoded;
+      d[DB_FLAGGED_LSB+:FLAG_COUNT_W] = FLAG_COUNT_W'(b.flagged);
+      d[DB_DROP_COLS_LSB+:DROP_COUNT_W] = DROP_COUNT_W'(b.drop_count());
       d[DB_REPLACED_LSB+:7] = 7'(b.replaced_count);
       d[DB_MASK_LSB+:NUM_TRACKS] = b.mask;
       d[DB_EPS_LSB+:EPS_W] = EPS_W'(b.eps);

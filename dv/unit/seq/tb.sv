@@ -65,6 +65,10 @@ module tb;
   bit reorder = 0;
   bit host_hold = 0;
   int desc_allow = -1;
+  int p_drop = 70;
+  int flag_density = 20;
+  bit drop_when_off = 0;
+  bit repass_junk = 0;
   int verbose = 0;
 
   // ------------------------------------------------------------------ blocks
@@ -219,6 +223,10 @@ module tb;
     b.cap = int'(cfg.cap);
     b.vote_thr = int'(cfg.vote_thr);
     b.expect_run();
+    if (!b.flags_preset) begin
+      b.flagged = flag_rng::flagged();
+      b.flag_cols = flag_rng::columns(flag_density);
+    end
     b.closed = 1;
     b.close_cycle = cycle;
     b.eligible = (cfg.hold_cycles != 0) && !b.flushed && !cfg.mode_pending && !cfg.flush;
@@ -312,6 +320,7 @@ module tb;
       pass.done_bank <= '0;
       pass.done_redo <= 1'b0;
       pass.done_replaced <= '0;
+      pass.done_flagged <= '0;
       pass.upd_busy <= 1'b0;
       row_corr.ready <= 1'b0;
       nz_tb[0] <= '0;
@@ -324,6 +333,7 @@ module tb;
       pass.done <= 1'b0;
       pass.done_redo <= 1'b0;
       pass.done_replaced <= '0;
+      pass.done_flagged <= '0;
       if (pass.start_valid && pass.start_ready) begin
         b = slot_blk[pass.start_slot];
         check(b != null && b.closed, "syndrome pass for a slot without a closed block");
@@ -354,13 +364,21 @@ module tb;
             pass.done_redo <= 1'b1;
             pass.done_replaced <= replaced;
             redo_passes++;
+            // A re-pass that replaces no row may report any count, because the block keeps
+            // the descriptor of its first decode.
             if (replaced != '0) begin
+              pass_blk.flagged = flag_rng::flagged();
+              pass.done_flagged <= flag_count_t'(pass_blk.flagged);
               pass_blk.redecode(replaced);
               nz_tb[pass_bank] <= pass_blk.w.col_nz_map();
               redecodes++;
+            end else begin
+              pass.done_flagged <= repass_junk ? flag_count_t'(~pass_blk.flagged) :
+                  flag_count_t'(pass_blk.flagged);
             end
             pass_blk.pass_done = 1;
           end else if (pass_blk != null) begin
+            pass.done_flagged <= flag_count_t'(pass_blk.flagged);
             nz_tb[pass_bank] <= pass_blk.w.col_nz_map();
             pass_blk.pass_done = 1;
           end
@@ -397,6 +415,18 @@ module tb;
 
   // ------------------------------------------------------------------ column decoder
 
+  // report a verdict as dropped for a flagged column, and remember it
+  function automatic bit drop_verdict(tblock b, int col);
+    bit drop;
+    if (b == null) return 0;
+    drop = (b.exp_flags_en || drop_when_off) && b.flag_cols[col] && flag_rng::chance(p_drop);
+    if (drop) begin
+      b.dropped_seen[col] = 1;
+      b.drop_verdicts[col]++;
+    end
+    return drop;
+  endfunction
+
   int cq_col[$];
   longint cq_due[$];
   bit cd_active;
@@ -420,11 +450,13 @@ module tb;
       verdict.col <= '0;
       verdict.ok <= 1'b0;
       verdict.num_corr <= '0;
+      verdict.dropped <= 1'b0;
       cq_col.delete();
       cq_due.delete();
       cd_active = 0;
     end else begin
       verdict.valid <= 1'b0;
+      verdict.dropped <= 1'b0;
       if (colreq.valid && colreq.ready) begin
         check(dec_blk != null && nz_tb[ctx.bank][colreq.col], $sformatf(
               "column request %0d with zero syndromes", colreq.col));
@@ -450,6 +482,7 @@ module tb;
           verdict.col <= col_t'(cd_col);
           verdict.ok <= cd_ok;
           verdict.num_corr <= 6'(cd_rows.size());
+          verdict.dropped <= drop_verdict(dec_blk, cd_col);
           if (cd_ok) tb_col_corr += cd_rows.size();
           col_corr.valid <= 1'b0;
           cd_active = 0;
@@ -502,6 +535,10 @@ module tb;
     check(ctx.erase_map == b.emap, "ctx erase_map");
     check(ctx.missing_map == ~b.arrived, "ctx missing_map");
     check(ctx.four_track == (b.eps == MAX_ERASED), "ctx four_track");
+    check(int'(ctx.flag_limit) == b.exp_limit, $sformatf(
+          "block %0d: ctx flag_limit %0d, expected %0d", b.number, ctx.flag_limit, b.exp_limit));
+    check(ctx.flags_en == b.exp_flags_en, $sformatf(
+          "block %0d: ctx flags_en %0d, expected %0d", b.number, ctx.flags_en, b.exp_flags_en));
     k = 0;
     for (int r = 0; r < ROWS; r++) begin
       if (b.emap[r] && k < MAX_ERASED) begin
@@ -557,6 +594,9 @@ module tb;
         check(b != null, "load_start for an empty slot");
         if (b != null) begin
           dec_blk = b;
+          b.exp_limit = limit_idle;
+          b.exp_flags_en = (limit_idle != 0) && !b.erase_off;
+          b.ctx_seen = 1;
           check_ctx(b);
         end
         loading = 1;
@@ -636,6 +676,18 @@ module tb;
 
       rowjob.ready  <= chance(p_rowjob) && (rc_row.size() < 8);
       rowres.row_nz <= (dec_blk != null) ? dec_blk.w.row_nz_map() : '0;
+    end
+  end
+
+  // The tests write FLAG_LIMIT only while a block is in the decoder or while no decode can start,
+  // so the value last seen with the context inactive is the one in force at decode start.
+  int limit_idle = FLAG_LIMIT_DEFAULT;
+
+  always @(posedge clk) begin
+    if (!ctx.active) limit_idle = int'(cfg.flag_limit);
+    if (rst_n && ctx.active && !rowjob.load_start && dec_blk != null && dec_blk.ctx_seen) begin
+      check(int'(ctx.flag_limit) == dec_blk.exp_limit && ctx.flags_en == dec_blk.exp_flags_en,
+            $sformatf("block %0d: flag context changed during the decode", dec_blk.number));
     end
   end
 
@@ -739,6 +791,7 @@ module tb;
       return;
     end
     e = exp_q[0];
+    handed_drop_cols = e.drop ? 0 : e.b.drop_count();
     if (e.drop) begin
       check(is_drop, "expected a drop record");
       count = d[DB_COUNT_LSB+:16];
@@ -781,6 +834,8 @@ module tb;
   longint free_due_q[$];
   bit handed_last;
   desc_t handed_desc;
+  int handed_drop_cols;
+  int records_with_drops = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -796,6 +851,8 @@ module tb;
       // record of the descriptor handed last cycle
       if (handed_last) begin
         check(stat.rec_valid && stat.rec == handed_desc[127:0], "status record");
+        check_value(stat.rec_drop_cols, handed_drop_cols, "status record dropped columns");
+        if (handed_drop_cols != 0) records_with_drops++;
       end else begin
         check(!stat.rec_valid, "status record without a descriptor");
       end
@@ -909,6 +966,11 @@ module tb;
     cfg.deadline = '0;
     cfg.hold_cycles = '0;
     cfg.mode_pending = 1'b0;
+    cfg.flag_limit = flag_limit_t'(FLAG_LIMIT_DEFAULT);
+    p_drop = 70;
+    flag_density = 20;
+    drop_when_off = 0;
+    repass_junk = 0;
   endtask
 
   task automatic random_knobs();
@@ -927,6 +989,10 @@ module tb;
     buf_lat = $urandom_range(60, 0);
     free_lat = $urandom_range(200, 0);
     reorder = chance(50);
+    cfg.flag_limit = flag_rng::chance(15) ? '0 : flag_limit_t'(flag_rng::range(FLAG_LIMIT_MAX, 1));
+    p_drop = flag_rng::range(100);
+    flag_density = flag_rng::range(100);
+    repass_junk = flag_rng::chance(50);
   endtask
 
   task automatic begin_test(string name);
@@ -1916,12 +1982,202 @@ module tb;
     end_test();
   endtask
 
+  // ------------------------------------------------------------------ byte flags
+
+  // a column that the model decodes in two or more column passes, or -1
+  function automatic int repeated_column(tblock b);
+    int passes[COLS];
+    foreach (passes[c]) passes[c] = 0;
+    foreach (b.m.trace[p]) begin
+      if (b.m.trace[p].kind == K_COL) begin
+        foreach (b.m.trace[p].jobs[j]) passes[b.m.trace[p].jobs[j]]++;
+      end
+    end
+    foreach (passes[c]) if (passes[c] >= 2) return c;
+    return -1;
+  endfunction
+
+  function automatic void preset_flags(tblock b, int flagged, cmap_t columns);
+    b.flags_preset = 1;
+    b.flagged = flagged;
+    b.flag_cols = columns;
+  endfunction
+
+  // FLAG_LIMIT is sampled at decode start, and limit 0 or ERASE_OFF turn flags off
+  task automatic test_flag_limit();
+    tblock b;
+    bit [31:0] dead;
+    begin_test("flag_limit_sampling");
+    default_knobs();
+    p_drop = 100;
+
+    // a limit written in mid-decode waits for the next decode
+    cfg.flag_limit = 5'd7;
+    dead = maker::random_tracks(4);
+    b = maker::make_block(maker::next_number(), dead, dead, 0, 20, 1);
+    run_block(b, 3);
+    while (!(ctx.active && dec_blk == b)) @(negedge clk);
+    repeat ($urandom_range(200, 1)) @(negedge clk);
+    cfg.flag_limit = 5'd0;
+    wait_drained(400000);
+    check(b.exp_limit == 7 && b.exp_flags_en && b.drop_count() > 0,
+          "limit 7 block: flags not enabled for the whole decode");
+    $display("  limit 7: %0d dropped columns, %0d flagged bytes", b.drop_count(), b.flagged);
+
+    // limit 0 turns flags off, and drops reported all the same are not counted
+    drop_when_off = 1;
+    b = maker::make_block(maker::next_number(), dead, dead, 0, 20, 1);
+    run_block(b, 3);
+    wait_drained(400000);
+    check(b.exp_limit == 0 && !b.exp_flags_en && b.dropped_seen != '0, "limit 0 block");
+
+    // ERASE_OFF turns flags off at the highest limit
+    cfg.flag_limit = flag_limit_t'(FLAG_LIMIT_MAX);
+    dead = maker::random_tracks(5);
+    b = maker::make_block(maker::next_number(), dead, dead, 0, 5, 1);
+    run_block(b, 3);
+    wait_drained(400000);
+    check(b.erase_off && b.exp_limit == FLAG_LIMIT_MAX && !b.exp_flags_en &&
+          b.dropped_seen != '0, "ERASE_OFF block");
+
+    // the lowest limit enables flags
+    drop_when_off = 0;
+    cfg.flag_limit = 5'd1;
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 30, 0);
+    run_block(b, 3);
+    wait_drained(400000);
+    check(b.exp_limit == 1 && b.exp_flags_en, "limit 1 block");
+    end_test();
+  endtask
+
+  // distinct dropped columns, in the descriptor and the status record
+  task automatic test_flag_drops();
+    tblock b;
+    bit [31:0] dead;
+    int col;
+    begin_test("dropped_columns");
+    default_knobs();
+    p_drop = 100;
+
+    // one column dropped in several passes counts once
+    col = -1;
+    for (int attempt = 0; attempt < 20 && col < 0; attempt++) begin
+      b = find_block(WANT_PP_AFTER_COL);
+      col = repeated_column(b);
+    end
+    check(col >= 0, "no pattern decodes a column twice");
+    if (col >= 0) begin
+      cmap_t columns = '0;
+      columns[col] = 1;
+      preset_flags(b, 1234, columns);
+      run_block(b, 3);
+      wait_drained(400000);
+      $display("  column %0d dropped %0d times: %s", col, b.drop_verdicts[col], b.summary());
+      check(b.drop_verdicts[col] >= 2 && b.drop_count() == 1, "repeated drops of one column");
+    end
+
+    // every column dropped once, with the highest flagged-byte count
+    dead = maker::random_tracks(4);
+    b = maker::make_block(maker::next_number(), dead, dead, 0, 12, 1);
+    preset_flags(b, 65535, '1);
+    run_block(b, 3);
+    wait_drained(400000);
+    check(b.drop_count() == COLS, $sformatf("%0d dropped columns, expected all", b.drop_count()));
+
+    // drops on part of the verdicts of part of the columns, over list passes
+    p_drop = 50;
+    b = find_block(WANT_DEEP);
+    preset_flags(b, flag_rng::flagged(), flag_rng::columns(30));
+    run_block(b, 3);
+    wait_drained(800000);
+    $display("  list passes: %0d dropped columns, %s", b.drop_count(), b.summary());
+
+    // an undecoded block reports its flagged bytes and no dropped column
+    b = maker::make_block(maker::next_number(), '0, '0, 40, 5, 1);
+    preset_flags(b, 777, '1);
+    run_block(b, 3);
+    wait_drained(100000);
+    check(b.undecoded && b.exp_flags_en && b.drop_count() == 0, "undecoded block");
+    $display("  %0d status records with dropped columns", records_with_drops);
+    end_test();
+  endtask
+
+  // a held block reports the counts of its second decode, or of its first when nothing was
+  // replaced
+  task automatic redecode_case(int first_limit, int second_limit, bit undecoded);
+    int n;
+    tblock a;
+    tblock c;
+    int first_flagged;
+    int first_drops;
+    cfg.flag_limit = flag_limit_t'(first_limit);
+    n = maker::next_number();
+    a = undecoded ? make_undecoded(n, 40, 12) : make_failed(n);
+    a.must_hold = 1;
+    run_block(a, 3);
+    wait_ended(a, 400000);
+    check_held(a, "byte flags");
+    first_flagged = a.flagged;
+    first_drops = a.drop_count();
+    check(a.exp_limit == first_limit && a.exp_flags_en == (first_limit != 0), "first decode limit");
+
+    // nothing else can start while the block is held, so the limit is written now
+    cfg.flag_limit = flag_limit_t'(second_limit);
+    c = maker::make_block(n + 4, '0, '0, 0, 4, 1);
+    a.window_closed = 1;
+    run_block(c, 3);
+    wait_drained(800000);
+    check(a.redecoded && a.exp_limit == second_limit &&
+          a.exp_flags_en == (second_limit != 0), "re-decode limit");
+    check((a.drop_count() > 0) == (second_limit != 0), "re-decode dropped columns");
+    $display("  limit %0d then %0d: first decode %0d flagged %0d dropped, second %0d flagged %0d dropped",
+             first_limit, second_limit, first_flagged, first_drops, a.flagged, a.drop_count());
+  endtask
+
+  task automatic test_flag_redecode();
+    int n;
+    tblock a;
+    int first_flagged;
+    int first_drops;
+    begin_test("flag_counts_redecode");
+    default_knobs();
+    cfg.hold_cycles = 24'd1000000;
+    p_drop = 100;
+    flag_density = 60;
+    redecode_case(9, 0, 0);
+    redecode_case(0, 20, 0);
+    redecode_case(FLAG_LIMIT_DEFAULT, FLAG_LIMIT_DEFAULT, 1);
+
+    // A re-pass that replaces no row reports another count here, and the block keeps the
+    // counts of its first decode.
+    repass_junk = 1;
+    cfg.flag_limit = 5'd12;
+    n = maker::next_number();
+    a = make_failed(n);
+    a.staged = '0;
+    a.must_hold = 1;
+    run_block(a, 3);
+    wait_ended(a, 400000);
+    check_held(a, "nothing to replace");
+    first_flagged = a.flagged;
+    first_drops = a.drop_count();
+    cfg.flag_limit = 5'd0;
+    a.window_closed = 1;
+    do_flush();
+    wait_drained(800000);
+    check(!a.redecoded && a.released && first_drops > 0, "re-pass with nothing replaced");
+    check(a.flagged == first_flagged && a.drop_count() == first_drops,
+          "counts of the first decode");
+    end_test();
+  endtask
+
   // ------------------------------------------------------------------ main
 
   initial begin
     unit_start("seq");
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     void'($urandom(seed));
+    flag_rng::seed(seed);
     slot.alloc = 1'b0;
     slot.alloc_block = '0;
     slot.drop = 1'b0;
@@ -1971,6 +2227,9 @@ module tb;
     test_hold_slots();
     test_hold_off();
     test_hold_stream();
+    test_flag_limit();
+    test_flag_drops();
+    test_flag_redecode();
 
     unit_finish();
   end
