@@ -71,7 +71,7 @@ Units
        solves, the anchor check and the binary-image filter.
    * - sam_seq
      - Slot life cycle, pass control, worklists, anchors, post-processing,
-       cap, early ends and each block's status.
+       cap, early ends, the byte-flag context and each block's status.
    * - sam_out
      - Drains a decoded slot as packed user bytes, then its descriptor.
    * - sam_enc
@@ -118,6 +118,41 @@ decode. The decoder then takes the block ahead of the next block in order, for
 a fresh decode with every anchor clear. If no row was replaced, the block
 drains as it ended. Blocks behind a held block still get their syndrome pass
 and decode, but drain after it.
+
+The sequencer also gives the solvers the byte-flag context of the block in
+the decoder. FLAG_LIMIT is sampled when the decoder takes a block, which can
+be before the block's syndrome pass has ended, and byte flags are enabled when
+the sampled limit is not 0 and the block's track erasures are on. Both values
+stay fixed until the decoder takes the next block. A re-decode is taken like
+any other block, so it samples the limit again.
+
+The two byte-flag counts of the descriptor are collected as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Source
+     - Kept in
+   * - Flagged bytes
+     - The count that the syndrome pass reports with its end
+     - One register per syndrome bank, read when the descriptor is written
+   * - Dropped columns
+     - Verdicts with the dropped flag, taken only while byte flags are
+       enabled
+     - A 175-bit map of dropped columns and its count, both cleared when the
+       decoder takes a block
+
+A bank holds one block from the start of its pass to the end of its decode,
+so the register of the decode's bank holds the count of that block. A held
+block whose re-pass replaced no row drains with the descriptor written at the
+end of its first decode, so the count that such a re-pass reports is never
+used. A column is counted in the cycle in which its bit of the map first
+sets, which gives the number of distinct columns at the end of the decode
+without a 175-bit population count. The verdict is registered before the map
+is read, to keep the 175-way read off the path from the Chien-Forney unit.
+The status record to the registers carries the dropped-column count beside
+the first two descriptor beats.
 
 The decoder never reads the buffer, so buffer writes may trail it. The pass
 boundary is kept on the syndromes: a column pass starts only when every row

@@ -502,7 +502,11 @@ Unit tests
        failed blocks (window closed by a newer block, a flush, a mode change,
        the HOLD bound and full slots), re-passes with and without replaced
        rows, re-decodes and their descriptors, blocks decoded behind a held
-       block, HOLD = 0, and a stream with holds
+       block, HOLD = 0, a stream with holds, and the byte-flag context and
+       counts (the limit sampled at decode and re-decode start, limit 0 and
+       ERASE_OFF, a column dropped in several passes counted once, all 175
+       columns dropped, undecoded blocks, re-decodes and re-passes that
+       replace no row, the counts in descriptors and status records)
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr
