@@ -28,6 +28,7 @@
 ../../../rtl/seq/sam_seq.sv
 ../../../rtl/seq/sam_seq_checker.sv
 ../../../rtl/seq/sam_seq_bind.sv
+../../../rtl/seq/sam_seq_flags_checker.sv
 ../sam_unit_pkg.sv
 seq_tb_pkg.sv
 tb.sv
