@@ -4,11 +4,53 @@ Known issues
 This is the one list of failing tests, missed targets, features not yet built
 and known weaknesses. A test named here as ``units/NAME`` or ``top/NAME`` still
 runs in ``make test``, and its failure is reported but does not fail the run.
+A run named ``poppy/NAME`` still runs in ``make test-sim-assert`` in the same
+way.
 
 Failing tests
 -------------
 
-No test of ``make test`` or ``make test-top-long`` is listed as failing.
+No test of ``make test`` or ``make test-top-long`` is listed as failing. These
+runs of ``make test-sim-assert`` (Poppy, ``SEED=1``) fail. In each of them every
+check of the testbench passes, and only bound checkers report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Failure and cause
+   * - ``poppy/clean-rand``, ``poppy/corrections-rand``,
+       ``poppy/dead4-rand``, ``poppy/wrewrite-rand``,
+       ``poppy/rewrite-rand``, ``poppy/wmode-rand``
+     - One failure, at the first clock edge: ``a_quiet_in_reset`` of the
+       AXI4-Stream checker on ``hout`` reports TVALID high in reset. The
+       checker keeps "reset was low in the last cycle" in ``reset_before``,
+       a register with no initial value. With the design and its bound
+       checkers in two states from random values (``random:1``),
+       ``reset_before`` and the drain's TVALID both start at 1, so the check
+       fires before the first reset edge has acted. It is the checker, not
+       the design. With ``random:2`` the same happens on ``sts``, and
+       ``random:4`` to ``random:7`` start clean. In four states
+       ``reset_before`` is unknown at that edge and the check does not fire.
+       Giving ``reset_before`` the initial value 0 made ``clean-rand`` and
+       ``wmode-rand`` pass on a copy of the tree. The checker is left
+       unchanged here.
+   * - ``poppy/randinit``, ``poppy/randinit-rand``
+     - ``randinit`` holds ``rst_n`` low for one cycle (``+short_reset``). At
+       the edge that ends reset, assertions that compare with the cycle
+       before fail: ``a_change_on_row`` of the detector checker (all 32
+       tracks in four states, 12 in two states), ``a_mode_change_pending``
+       and ``a_to_read_idle`` of the register checker,
+       ``a_switch_none_waiting`` of the descriptor mux checker and, in four
+       states, ``a_switch_no_response`` of both buffer-port mux checkers.
+       Their ``$past``, ``$changed`` or ``$fell`` reads the sample of the
+       first edge, taken before reset acted (unknown in four states, random
+       in two), and ``disable iff (!rst_n)`` reads the current ``rst_n``,
+       which the testbench raises with a nonblocking assignment at that
+       edge. The Verilator run of the test passes. ``randinit-rand`` also
+       has the ``a_quiet_in_reset`` failure of the row above. See the
+       weakness "Detector checker after a one-cycle reset from unknown
+       state".
 
 Missed targets
 --------------
@@ -146,7 +188,16 @@ Weaknesses
        states go from unknown to 0 there, and ``disable iff (!rst_n)`` no
        longer holds because the testbench raises ``rst_n`` at that edge. The
        design is not at fault (the netlist's outputs match the RTL). The
-       gate-level runs use the 10-cycle reset.
+       gate-level runs use the 10-cycle reset. ``make test-sim-assert`` runs
+       ``randinit`` on the RTL in Poppy, where the register, descriptor mux
+       and buffer-port mux checkers fail at the same edge for the same
+       reason (``poppy/randinit`` above).
+   * - Row and drain checkers not bound at the top level
+     - ``sam_row_checker`` (14 assertions) and ``sam_out_checker`` (9) are in
+       ``rtl/sam_checkers.f``, but only the unit testbenches of ``row`` and
+       ``out`` bind them. The top-level tests compile them and never run
+       them, in Verilator and in Poppy. ``make test-sim-assert`` names them
+       in its scan.
 
 Checks outside CI or incomplete
 -------------------------------

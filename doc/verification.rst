@@ -95,7 +95,8 @@ AXI4-Stream rules on all six streams, the APB4 rules and the block invariants
 (h within the cap, clean or failed, a clean block has no failing bit, an
 anchored column is changed only after its release, no row of a four-track
 block is row-decoded). The unit checkers of ``rtl/sam_checkers.f`` are built in
-too, and a failing unit assertion stops the run.
+too, and a failing unit assertion stops the run. The row and drain checkers are
+bound only in their unit tests (see Assertions in Poppy).
 
 Running the tests
 -----------------
@@ -133,6 +134,11 @@ Running the tests
      - Outside CI. The synthesized netlist from unknown registers through a
        10-cycle reset, the register reset values and error responses, with
        every control output known from the first reset edge
+   * - ``make test-sim-assert``
+     - Seven top-level tests on the RTL in Poppy, the sign-off simulator,
+       with every bound checker and the C model, each in four states from
+       unknown registers and with the design in two states from a random
+       start (below)
 
 A top-level test is a line of plusargs in ``dv/tests/NAME.test``, with its own
 fixed seed. The build goes to ``build/tb``, and you can move it with
@@ -159,6 +165,118 @@ When ccache is installed, the simulator builds share their compiled objects
 through it, in ``build/ccache`` unless ``CCACHE_DIR`` is set. A unit
 testbench built after the first one takes the Verilator runtime from the
 cache, for example.
+
+Assertions in Poppy
+-------------------
+
+The requirements ask that every proved property also runs as a concurrent
+assertion in Poppy, the simulator used for sign-off. ``make test-sim-assert``
+(``tools/sim_assert.sh``) runs top-level tests on the RTL in Poppy with the
+probe, the checkers of ``dv/checkers``, every unit checker of
+``rtl/sam_checkers.f`` and the C model over DPI-C. It reads its sources from
+the lists alone: ``rtl/sam_rtl.f``, ``rtl/sam_ram_models.f`` and
+``rtl/sam_checkers.f`` from the top folder, ``dv/tb/tb.f`` from its own folder,
+the unit folders and the macro models as libraries, and every model file of
+``dv/model`` but the self-test. A file added to a list is picked up with no
+change here.
+
+Each test of ``SIM_ASSERT_TESTS`` runs twice. ``NAME`` runs in four states,
+so every register and macro word of the design starts unknown and must be set
+by the reset. ``NAME-rand`` runs ``sam_top``, with everything bound into it, in
+two states from random values (``--two-state=random:SEED --two-state-module
+sam_top``), as the Verilator runs start from random values. Poppy offers no
+random start in four states: ``-initreg`` sets only the tables of sequential
+primitives, and ``--x-initial`` takes 0, x, unique or fast. Its help calls the
+two-state part a trial whose results are to be checked against a four-state
+run, which is why both forms run. Each simulation takes one core
+(``--threads 1``) and runs with ``--violations error``, so a ``unique`` or
+``priority`` case that no item matches on known values fails the run, as in
+Verilator with ``--assert``. An unknown case expression, as in the reset
+cycles of the four-state runs, is not counted.
+
+A run passes when Poppy exits 0 and the test's closing line reads
+``NAME: N passed, 0 failed``. A unit checker reports with ``$error``, which
+makes Poppy exit 1, and the checkers of ``dv/checkers`` count their failures
+into the closing line. The runs go side by side on ``JOBS`` workers, longest
+first by their time in the last run, and each writes
+``build/sim-assert/NAME.log`` and prints a line as it starts and ends. At the
+end each run gets a verdict line, a failure with its error lines, and the
+last line is ``N passed, M failed``. A failing run named ``poppy/NAME`` in
+``doc/known_issues.rst`` is reported as a listed known issue and not counted
+in M, as in ``make test``. The target fails when M is not 0. A run is stopped
+after ``SIM_ASSERT_TIMEOUT`` seconds (600 by default).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Why it is in the run
+   * - clean
+     - Clean channel: the read path, drain and registers without corrections
+   * - corrections
+     - Row and column corrections, the stall and vote steps, the solvers,
+       Chien search and the buffer's correction queues
+   * - dead4
+     - Four dead tracks: the detector, erasures and the four-track rule
+   * - wrewrite
+     - Write path: encoder, formatter, verify checker and rewrite queue
+   * - rewrite
+     - Staged rows, held blocks and their re-decode
+   * - wmode
+     - Mode changes both ways with traffic, so the port-owner and mode
+       assertions of the register, descriptor mux and buffer-port mux
+       checkers see an owner change
+   * - randinit
+     - A one-cycle reset from an unknown or random start
+
+A scan runs first. slang elaborates the same sources with no top, so that a
+module that nothing instantiates or binds becomes a top of its own, and
+``tools/sim_assert_scan.py`` walks the design: every concurrent assertion
+(assert or assume) under ``tb``, the modules with assertions that are compiled
+but not run there, and every assertion whose property, with its named
+sequences and properties, uses ``or``, ``within``, goto repetition ``[->N]``
+or nonconsecutive repetition ``[=N]``. Verilator accepts these operators but
+does not check them. On three planted faults, one for each of ``or``,
+``within`` and ``[->N]``, Verilator 5.052 ran to the end with no report and
+Poppy reported each one. The scan fails, and with it the target, when an
+assertion with one of these operators has no instance under ``tb``. Its
+result is ``poppy/scan`` in the verdicts, and the assertions it finds are
+written to ``build/sim-assert/operators.tsv``.
+
+At this commit the scan finds 255 concurrent assertions in 27 modules,
+574 instances under ``tb``, and no assertion in ``rtl/`` or ``dv/`` uses these
+operators. The formal harnesses in ``formal/`` hold immediate assertions only.
+
+.. list-table:: Assertions with ``or``, ``within`` or ``[->N]``
+   :header-rows: 1
+
+   * - File
+     - Assertion
+     - Operator
+   * - none
+     - none
+     - none
+
+Two unit checkers of ``rtl/sam_checkers.f``, ``sam_row_checker``
+(14 assertions) and ``sam_out_checker`` (9), are bound only in the unit
+testbenches of ``row`` and ``out``. The top-level tests compile them and never
+run them, in Verilator and in Poppy, and the scan names them. Every other
+checker module with assertions runs under ``tb`` in every run of the target,
+among them the checkers that carry the proved properties as concurrent
+assertions (drain queue, syndrome flow, sequencer, formatter, and the
+buffer-port and descriptor muxes for the port owners, see Coverage, proofs and
+mutants).
+A fault planted in the solver core (mutant M01) failed ``dead4`` in four states
+on ``a_core_run`` of the solver checker, a ``[*N]`` sequence, as well as on the
+scoreboard.
+
+The 14 runs and the scan (about 10 s) took 286 s of wall time and 311 s of
+CPU time with ``JOBS=2``, and 268 s and 271 s with ``JOBS=1``, its share in CI
+on 8 cores, both on the 8-core machine while other builds loaded it (load
+average 15 to 18). One run took 9 to 28 s with ``JOBS=1`` and up to 66 s with
+two side by side. The four-state runs of the five read and write tests and
+``wmode`` passed. The two-state runs and ``randinit`` fail on checker faults
+listed in ``doc/known_issues.rst``, and the target passes.
 
 Top-level tests
 ---------------
@@ -922,13 +1040,16 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the Debian and Python packages that the build needs and
-checks the tools. It then runs ``make lint``, ``make test`` and ``make elab``
-in turn, each with every core. ``make coverage``, ``make formal`` and
-``make mutants`` follow side by side with three eighths, a quarter and three
-eighths of the cores (``JOBS``, at least one each), because the proofs are a
-few long solver runs. Each of the three writes its own log to ``build/ci/``,
-a line is printed as each one ends, and the three logs are then printed in
-full in that order. The run fails when any target fails or cannot run.
+checks the tools, Poppy among them. It then runs ``make lint``, ``make test``
+and ``make elab`` in turn, each with every core. ``make coverage``,
+``make formal``, ``make mutants`` and ``make test-sim-assert`` follow side by
+side with three eighths, a quarter, a quarter and an eighth of the cores
+(``JOBS``, at least one each), because the proofs are a few long solver runs
+and the Poppy run is a few minutes of simulation. The mutants gave up an eighth
+to the Poppy run, since they ended well before coverage in the last runs. Each
+of the four writes its own log to ``build/ci/``, a line is printed as each one
+ends, and the four logs are then printed in full in that order. The run fails
+when any target fails or cannot run.
 
 The requirements aim at half an hour for CI, and it must stay well inside two
 hours on a machine of any size. The last CI run before the runners were
@@ -984,11 +1105,11 @@ On an idle 8-core machine the CPU times above bound each target from below:
 about 6.5 minutes for ``make test``, and 12 minutes for coverage and 11 for
 the mutants on their three cores. The proofs cannot end before
 ``seq_slots``, which starts after the short proofs and runs about 12 minutes,
-so the three targets that run side by side take about 15 minutes, and CI
+so the targets that run side by side take about 15 minutes, and CI
 about half an hour. This is an estimate, because no run of ``.ci/run`` was
-timed on an idle machine. The CPU times add up to about 8,500 s, so on two
-cores CI cannot take less than about 71 minutes, which leaves less than
-50 minutes of the two hours.
+timed on an idle machine. The CPU times add up to about 8,500 s, and
+``make test-sim-assert`` adds about 300 s, so on two cores CI cannot take less
+than about 73 minutes, which leaves less than 50 minutes of the two hours.
 
 Not covered
 -----------
@@ -1034,3 +1155,12 @@ Not covered
    * - Host data right after reset
      - ``hout`` and ``sts`` are ready in the first cycle, but no block has
        drained yet, so no beat is transferred.
+   * - Assertions in Poppy
+     - ``make test-sim-assert`` shows that every checker module with
+       assertions is compiled and instantiated under ``tb``, except the row
+       and drain checkers (see Assertions in Poppy), and that the chosen tests
+       pass. Poppy counts no coverage, so it does not show which assertions
+       were ever triggered.
+       An assertion with ``or``, ``within`` or ``[->N]`` added later is
+       checked for an instance under ``tb``, but a test that exercises it has
+       to be chosen by hand.

@@ -25,7 +25,7 @@ SLOW_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
 MACRO_LIBS = $(foreach macro,$(RAM_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-.PHONY: elab synth pnr tools-check gl-test gl-xreset gl-test-write gl-test-mode
+.PHONY: elab synth pnr tools-check gl-test gl-xreset gl-test-write gl-test-mode test-sim-assert
 
 # whole-design lint for latches, loops and bad drivers
 elab:
@@ -98,5 +98,17 @@ gl-test-mode: $(GL_NETLIST)
 gl-xreset: $(GL_NETLIST)
 	@bash tools/gl.sh gl-xreset $(GL_NETLIST) $(GL_DIR)/xreset "$(GL_CELL_DIR)" $(TOP) $(GL_LISTS) \
 	  +test=gl-xreset $(GL_XRESET_ARGS)
+
+# Top-level tests on the RTL in Poppy with every bound checker and the C model, each in
+# four states from unknown registers and with the design in two states from a random
+# start. The sources come from the file lists and the unit folders, as in the Verilator
+# build. A failure listed in doc/known_issues.rst as poppy/NAME does not fail the target.
+SIM_ASSERT_DIR := $(BUILD)/sim-assert
+SIM_ASSERT_TESTS ?= clean corrections dead4 wrewrite rewrite wmode randinit
+SIM_ASSERT_LISTS = $(RTL_F) $(MODELS_F) $(wildcard $(TB_CHECKERS_F))
+
+test-sim-assert:
+	@JOBS=$(JOBS) SEED=$(SEED) bash tools/sim_assert.sh $(SIM_ASSERT_DIR) $(TOP) dv/model dv/tb/tb.f \
+	  "$(TB_LIBS) -y rtl/ram/models" "$(SIM_ASSERT_TESTS)" $(SIM_ASSERT_LISTS)
 
 -include formal/formal.mk
