@@ -121,6 +121,10 @@ if ! grep -q "${top}_rtl.sv$" "$files"; then
   exit 1
 fi
 
+case "$model_dir" in
+  /*) ;;
+  *) model_dir="$root/$model_dir" ;;
+esac
 models=()
 for source in "$model_dir"/*.c; do
   case "$source" in
@@ -133,8 +137,12 @@ done
 echo "$name: simulating, log in $log"
 echo "$name: plusargs ${plusargs[*]}"
 start=$(date +%s)
-poppy sim --timescale 1ns/1ps -nospecify -f "$files" "${models[@]}" --c-include "$model_dir" \
-  --top tb --seed "$seed" "${plusargs[@]}" >"$log" 2>&1
+# Start in the work folder, where Poppy leaves its dependency folder when it is stopped
+(
+  cd "$work" || exit 2
+  exec poppy sim --timescale 1ns/1ps -nospecify -f "$files" "${models[@]}" --c-include "$model_dir" \
+    --top tb --seed "$seed" "${plusargs[@]}"
+) >"$log" 2>&1
 status=$?
 seconds=$(($(date +%s) - start))
 

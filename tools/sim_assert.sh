@@ -18,6 +18,7 @@ jobs=${JOBS:-2}
 [ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
 seed=${SEED:-1}
 limit=${SIM_ASSERT_TIMEOUT:-600}
+poppy=${POPPY:-poppy}
 start=$(date +%s)
 
 say() {
@@ -25,7 +26,7 @@ say() {
 }
 
 # Refuse to pass without the tools
-for tool in poppy slang python3 timeout; do
+for tool in "$poppy" slang python3 timeout; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "sim-assert: FAILED, $tool is not on PATH"
     echo "0 passed, 1 failed"
@@ -59,6 +60,39 @@ for source in "$model_dir"/*.c; do
   esac
 done
 
+# Poppy keeps a dependency folder (.poppy-*.d) in the folder it starts in and leaves it
+# behind when it is stopped, so each run starts in a folder of its own under the work
+# folder. The lists are copied with absolute paths, because -f reads them from there.
+absolute() {
+  case "$1" in
+    /*) echo "$1" ;;
+    *) echo "$root/$1" ;;
+  esac
+}
+rm -rf "$work/lists"
+mkdir -p "$work/lists"
+run_sources=()
+for ((index = 0; index < ${#sources[@]}; index++)); do
+  argument=${sources[index]}
+  case "$argument" in
+    -f)
+      index=$((index + 1))
+      copy="$work/lists/$index-$(basename "${sources[index]}")"
+      sed -E "s|^([[:space:]]*)([^-+/[:space:]#])|\1$root/\2|" "${sources[index]}" >"$copy"
+      run_sources+=(-f "$copy")
+      ;;
+    -F | -y)
+      index=$((index + 1))
+      run_sources+=("$argument" "$(absolute "${sources[index]}")")
+      ;;
+    *) run_sources+=("$argument") ;;
+  esac
+done
+run_models=()
+for source in "${models[@]}"; do
+  run_models+=("$(absolute "$source")")
+done
+
 # Two forms of each test: NAME in four states from unknown registers, and NAME-rand
 # with the design (every instance of the top and what is bound into it) in two states
 # from a random start, which Poppy's help asks to check against a four-state run
@@ -67,7 +101,7 @@ for test in $tests; do
   runs+=("$test" "$test-rand")
 done
 
-poppy_version=$(poppy --version 2>&1 | head -1)
+poppy_version=$("$poppy" --version 2>&1 | head -1)
 say "sim-assert: ${#runs[@]} runs of $(echo $tests | wc -w) tests, $jobs at a time, seed $seed, $poppy_version"
 say "sim-assert: logs in ${work#"$root"/}"
 
@@ -108,24 +142,30 @@ run_one() {
   if [ "$run" != "$test" ]; then
     two_state=(--two-state="random:$seed" --two-state-module "$top")
   fi
+  local folder="$work/run/$run"
   began=$(date +%s)
-  say "poppy/$run: started"
+  say "sim/$run: started"
+  rm -rf "$folder"
+  mkdir -p "$folder"
   if [ ! -f "$root/dv/tests/$test.test" ]; then
     echo "sim-assert: no test dv/tests/$test.test" >"$log"
     status=2
   else
     # Each simulation takes one core, and a unique or priority case that no item
     # matches on known values is an error, as in Verilator with --assert
-    timeout --kill-after=30 "$limit" poppy sim --timescale 1ns/1ps "${sources[@]}" "${models[@]}" \
-      --c-include "$model_dir" --top tb --seed "$seed" --threads 1 --build-threads 1 \
-      --violations error "${two_state[@]}" \
-      +test="$test" $(cat "$root/dv/tests/$test.test") >"$log" 2>&1 </dev/null &
+    (
+      cd "$folder" || exit 2
+      exec timeout --kill-after=30 "$limit" "$poppy" sim --timescale 1ns/1ps "${run_sources[@]}" \
+        "${run_models[@]}" --c-include "$(absolute "$model_dir")" --top tb --seed "$seed" --threads 1 \
+        --build-threads 1 --violations error "${two_state[@]}" \
+        +test="$test" $(cat "$root/dv/tests/$test.test")
+    ) >"$log" 2>&1 </dev/null &
     echo $! >"$work/$run.group"
     wait $!
     status=$?
     rm -f "$work/$run.group"
     if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
-      echo "poppy/$run: stopped after the limit of $limit s" >>"$log"
+      echo "sim/$run: stopped after the limit of $limit s" >>"$log"
     fi
   fi
   result=$(grep -E "^$test: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -1)
@@ -138,7 +178,7 @@ run_one() {
   echo "$verdict" >"$work/$run.verdict"
   echo "exit $status, ${result:-no closing line}, ${cycles:-0} cycles" >"$work/$run.result"
   echo "$(($(date +%s) - began))" >"$work/$run.seconds"
-  say "poppy/$run: ${verdict}ed in $(($(date +%s) - began)) s (exit $status, ${result:-no closing line}, ${cycles:-0} cycles)"
+  say "sim/$run: ${verdict}ed in $(($(date +%s) - began)) s (exit $status, ${result:-no closing line}, ${cycles:-0} cycles)"
 }
 
 # Longest first, so that the workers end together: the time of the last run counts
@@ -176,15 +216,15 @@ judge() {
   local name=$1 verdict=$2 detail=$3 log=$4
   if [ "$verdict" = pass ]; then
     passed=$((passed + 1))
-    echo "== poppy/$name: PASS ($detail)"
+    echo "== sim/$name: PASS ($detail)"
     return
   fi
-  if python3 "$root/scripts/known_issues.py" --has "poppy/$name"; then
+  if python3 "$root/scripts/known_issues.py" --has "sim/$name"; then
     xfailed=$((xfailed + 1))
-    echo "== poppy/$name: FAIL, listed known issue ($detail), log ${log#"$root"/}"
+    echo "== sim/$name: FAIL, listed known issue ($detail), log ${log#"$root"/}"
   else
     failed=$((failed + 1))
-    echo "== poppy/$name: FAIL ($detail), log ${log#"$root"/}"
+    echo "== sim/$name: FAIL ($detail), log ${log#"$root"/}"
   fi
   grep -E "ASSERTION|ERROR|Error|error:|FAIL|fatal|violation|stopped after" "$log" | head -20 | sed 's/^/  /'
   tail -5 "$log" | sed 's/^/  | /'
@@ -195,6 +235,6 @@ for run in "${runs[@]}"; do
     "$work/$run.log"
 done
 say "sim-assert: done"
-echo "poppy: $xfailed listed known issues failed"
+echo "sim: $xfailed listed known issues failed"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -3,6 +3,7 @@
 GATESYN ?= gatesyn
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
+POPPY ?= poppy
 
 ELAB_DIR := $(BUILD)/elab
 SYNTH_DIR := $(BUILD)/synth
@@ -102,13 +103,14 @@ gl-xreset: $(GL_NETLIST)
 # Top-level tests on the RTL in Poppy with every bound checker and the C model, each in
 # four states from unknown registers and with the design in two states from a random
 # start. The sources come from the file lists and the unit folders, as in the Verilator
-# build. A failure listed in doc/known_issues.rst as poppy/NAME does not fail the target.
+# build. A failure listed in doc/known_issues.rst as sim/NAME does not fail the target.
 SIM_ASSERT_DIR := $(BUILD)/sim-assert
 SIM_ASSERT_TESTS ?= clean corrections dead4 wrewrite rewrite wmode randinit
 SIM_ASSERT_LISTS = $(RTL_F) $(MODELS_F) $(wildcard $(TB_CHECKERS_F))
 
 test-sim-assert:
-	@JOBS=$(JOBS) SEED=$(SEED) bash tools/sim_assert.sh $(SIM_ASSERT_DIR) $(TOP) dv/model dv/tb/tb.f \
+	@command -v $(POPPY) >/dev/null || { echo "tools: $(POPPY) is not on PATH"; exit 1; }
+	@JOBS=$(JOBS) SEED=$(SEED) POPPY=$(POPPY) bash tools/sim_assert.sh $(SIM_ASSERT_DIR) $(TOP) dv/model dv/tb/tb.f \
 	  "$(TB_LIBS) -y rtl/ram/models" "$(SIM_ASSERT_TESTS)" $(SIM_ASSERT_LISTS)
 
 -include formal/formal.mk
