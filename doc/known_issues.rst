@@ -4,14 +4,14 @@ Known issues
 This is the one list of failing tests, missed targets, features not yet built
 and known weaknesses. A test named here as ``units/NAME`` or ``top/NAME`` still
 runs in ``make test``, and its failure is reported but does not fail the run.
-A run named ``poppy/NAME`` still runs in ``make test-sim-assert`` in the same
+A run named ``sim/NAME`` still runs in ``make test-sim-assert`` in the same
 way.
 
 Failing tests
 -------------
 
 No test of ``make test`` or ``make test-top-long`` is listed as failing. These
-runs of ``make test-sim-assert`` (Poppy, ``SEED=1``) fail. In each of them every
+runs of ``make test-sim-assert`` (sign-off simulator, ``SEED=1``) fail. In each of them every
 check of the testbench passes, and only bound checkers report.
 
 .. list-table::
@@ -19,23 +19,23 @@ check of the testbench passes, and only bound checkers report.
 
    * - Run
      - Failure and cause
-   * - ``poppy/clean-rand``, ``poppy/corrections-rand``,
-       ``poppy/dead4-rand``, ``poppy/wrewrite-rand``,
-       ``poppy/rewrite-rand``, ``poppy/wmode-rand``
+   * - ``sim/clean-rand``, ``sim/corrections-rand``,
+       ``sim/dead4-rand``, ``sim/wrewrite-rand``,
+       ``sim/rewrite-rand``, ``sim/wmode-rand``
      - One failure, at the first clock edge: ``a_quiet_in_reset`` of the
        AXI4-Stream checker on ``hout`` reports TVALID high in reset. The
        checker keeps "reset was low in the last cycle" in ``reset_before``,
        a register with no initial value. With the design and its bound
-       checkers in two states from random values (``random:1``),
+       checkers in two states from random values drawn with seed 1,
        ``reset_before`` and the drain's TVALID both start at 1, so the check
        fires before the first reset edge has acted. It is the checker, not
-       the design. With ``random:2`` the same happens on ``sts``, and
-       ``random:4`` to ``random:7`` start clean. In four states
+       the design. With seed 2 the same happens on ``sts``, and seeds 4
+       to 7 start clean. In four states
        ``reset_before`` is unknown at that edge and the check does not fire.
        Giving ``reset_before`` the initial value 0 made ``clean-rand`` and
        ``wmode-rand`` pass on a copy of the tree. The checker is left
        unchanged here.
-   * - ``poppy/randinit``, ``poppy/randinit-rand``
+   * - ``sim/randinit``, ``sim/randinit-rand``
      - ``randinit`` holds ``rst_n`` low for one cycle (``+short_reset``). At
        the edge that ends reset, assertions that compare with the cycle
        before fail: ``a_change_on_row`` of the detector checker (all 32
@@ -189,14 +189,14 @@ Weaknesses
        longer holds because the testbench raises ``rst_n`` at that edge. The
        design is not at fault (the netlist's outputs match the RTL). The
        gate-level runs use the 10-cycle reset. ``make test-sim-assert`` runs
-       ``randinit`` on the RTL in Poppy, where the register, descriptor mux
-       and buffer-port mux checkers fail at the same edge for the same
-       reason (``poppy/randinit`` above).
+       ``randinit`` on the RTL in the sign-off simulator, where the register,
+       descriptor mux and buffer-port mux checkers fail at the same edge for
+       the same reason (``sim/randinit`` above).
    * - Row and drain checkers not bound at the top level
      - ``sam_row_checker`` (14 assertions) and ``sam_out_checker`` (9) are in
        ``rtl/sam_checkers.f``, but only the unit testbenches of ``row`` and
        ``out`` bind them. The top-level tests compile them and never run
-       them, in Verilator and in Poppy. ``make test-sim-assert`` names them
+       them, in either simulator. ``make test-sim-assert`` names them
        in its scan.
 
 Checks outside CI or incomplete

@@ -96,7 +96,7 @@ AXI4-Stream rules on all six streams, the APB4 rules and the block invariants
 anchored column is changed only after its release, no row of a four-track
 block is row-decoded). The unit checkers of ``rtl/sam_checkers.f`` are built in
 too, and a failing unit assertion stops the run. The row and drain checkers are
-bound only in their unit tests (see Assertions in Poppy).
+bound only in their unit tests (see Assertions in the sign-off simulator).
 
 Running the tests
 -----------------
@@ -135,8 +135,8 @@ Running the tests
        10-cycle reset, the register reset values and error responses, with
        every control output known from the first reset edge
    * - ``make test-sim-assert``
-     - Seven top-level tests on the RTL in Poppy, the sign-off simulator,
-       with every bound checker and the C model, each in four states from
+     - Seven top-level tests on the RTL in the sign-off simulator, with
+       every bound checker and the C model, each in four states from
        unknown registers and with the design in two states from a random
        start (below)
 
@@ -166,14 +166,15 @@ through it, in ``build/ccache`` unless ``CCACHE_DIR`` is set. A unit
 testbench built after the first one takes the Verilator runtime from the
 cache, for example.
 
-Assertions in Poppy
--------------------
+Assertions in the sign-off simulator
+------------------------------------
 
 The requirements ask that every proved property also runs as a concurrent
-assertion in Poppy, the simulator used for sign-off. ``make test-sim-assert``
-(``tools/sim_assert.sh``) runs top-level tests on the RTL in Poppy with the
-probe, the checkers of ``dv/checkers``, every unit checker of
-``rtl/sam_checkers.f`` and the C model over DPI-C. It reads its sources from
+assertion in the simulator used for sign-off. ``make test-sim-assert`` runs
+top-level tests on the RTL in that simulator with the probe, the checkers of
+``dv/checkers``, every unit checker of ``rtl/sam_checkers.f`` and the C model
+over DPI-C. ``tools/README.rst`` names the simulator and gives the command
+line of a run. The target reads its sources from
 the lists alone: ``rtl/sam_rtl.f``, ``rtl/sam_ram_models.f`` and
 ``rtl/sam_checkers.f`` from the top folder, ``dv/tb/tb.f`` from its own folder,
 the unit folders and the macro models as libraries, and every model file of
@@ -183,28 +184,26 @@ change here.
 Each test of ``SIM_ASSERT_TESTS`` runs twice. ``NAME`` runs in four states,
 so every register and macro word of the design starts unknown and must be set
 by the reset. ``NAME-rand`` runs ``sam_top``, with everything bound into it, in
-two states from random values (``--two-state=random:SEED --two-state-module
-sam_top``), as the Verilator runs start from random values. Poppy offers no
-random start in four states: ``-initreg`` sets only the tables of sequential
-primitives, and ``--x-initial`` takes 0, x, unique or fast. Its help calls the
-two-state part a trial whose results are to be checked against a four-state
-run, which is why both forms run. Each simulation takes one core
-(``--threads 1``) and runs with ``--violations error``, so a ``unique`` or
-``priority`` case that no item matches on known values fails the run, as in
+two states from random values drawn with ``SEED``, as the Verilator runs start
+from random values. The simulator has no random start in four states, and its
+two-state mode is a trial whose results are to be checked against a four-state
+run, which is why both forms run. Each simulation takes one core. A ``unique``
+or ``priority`` case that no item matches on known values fails the run, as in
 Verilator with ``--assert``. An unknown case expression, as in the reset
 cycles of the four-state runs, is not counted.
 
-A run passes when Poppy exits 0 and the test's closing line reads
+A run passes when the simulator exits 0 and the test's closing line reads
 ``NAME: N passed, 0 failed``. A unit checker reports with ``$error``, which
-makes Poppy exit 1, and the checkers of ``dv/checkers`` count their failures
+makes the simulator exit 1, and the checkers of ``dv/checkers`` count their failures
 into the closing line. The runs go side by side on ``JOBS`` workers, longest
 first by their time in the last run, and each writes
 ``build/sim-assert/NAME.log`` and prints a line as it starts and ends. At the
 end each run gets a verdict line, a failure with its error lines, and the
-last line is ``N passed, M failed``. A failing run named ``poppy/NAME`` in
+last line is ``N passed, M failed``. A failing run named ``sim/NAME`` in
 ``doc/known_issues.rst`` is reported as a listed known issue and not counted
 in M, as in ``make test``. The target fails when M is not 0. A run is stopped
-after ``SIM_ASSERT_TIMEOUT`` seconds (600 by default).
+after ``SIM_ASSERT_TIMEOUT`` seconds (600 by default). The target fails when the
+simulator is not installed.
 
 .. list-table::
    :header-rows: 1
@@ -238,9 +237,9 @@ sequences and properties, uses ``or``, ``within``, goto repetition ``[->N]``
 or nonconsecutive repetition ``[=N]``. Verilator accepts these operators but
 does not check them. On three planted faults, one for each of ``or``,
 ``within`` and ``[->N]``, Verilator 5.052 ran to the end with no report and
-Poppy reported each one. The scan fails, and with it the target, when an
+the sign-off simulator reported each one. The scan fails, and with it the target, when an
 assertion with one of these operators has no instance under ``tb``. Its
-result is ``poppy/scan`` in the verdicts, and the assertions it finds are
+result is ``sim/scan`` in the verdicts, and the assertions it finds are
 written to ``build/sim-assert/operators.tsv``.
 
 At this commit the scan finds 255 concurrent assertions in 27 modules,
@@ -260,7 +259,7 @@ operators. The formal harnesses in ``formal/`` hold immediate assertions only.
 Two unit checkers of ``rtl/sam_checkers.f``, ``sam_row_checker``
 (14 assertions) and ``sam_out_checker`` (9), are bound only in the unit
 testbenches of ``row`` and ``out``. The top-level tests compile them and never
-run them, in Verilator and in Poppy, and the scan names them. Every other
+run them, in either simulator, and the scan names them. Every other
 checker module with assertions runs under ``tb`` in every run of the target,
 among them the checkers that carry the proved properties as concurrent
 assertions (drain queue, syndrome flow, sequencer, formatter, and the
@@ -1040,13 +1039,13 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the Debian and Python packages that the build needs and
-checks the tools, Poppy among them. It then runs ``make lint``, ``make test``
+checks the tools. It then runs ``make lint``, ``make test``
 and ``make elab`` in turn, each with every core. ``make coverage``,
 ``make formal``, ``make mutants`` and ``make test-sim-assert`` follow side by
 side with three eighths, a quarter, a quarter and an eighth of the cores
 (``JOBS``, at least one each), because the proofs are a few long solver runs
-and the Poppy run is a few minutes of simulation. The mutants gave up an eighth
-to the Poppy run, since they ended well before coverage in the last runs. Each
+and the assertion run is a few minutes of simulation. The mutants gave up an
+eighth to the assertion run, since they ended well before coverage in the last runs. Each
 of the four writes its own log to ``build/ci/``, a line is printed as each one
 ends, and the four logs are then printed in full in that order. The run fails
 when any target fails or cannot run.
@@ -1155,11 +1154,11 @@ Not covered
    * - Host data right after reset
      - ``hout`` and ``sts`` are ready in the first cycle, but no block has
        drained yet, so no beat is transferred.
-   * - Assertions in Poppy
+   * - Assertions in the sign-off simulator
      - ``make test-sim-assert`` shows that every checker module with
        assertions is compiled and instantiated under ``tb``, except the row
-       and drain checkers (see Assertions in Poppy), and that the chosen tests
-       pass. Poppy counts no coverage, so it does not show which assertions
+       and drain checkers (see Assertions in the sign-off simulator), and that
+       the chosen tests pass. The sign-off simulator counts no coverage, so it does not show which assertions
        were ever triggered.
        An assertion with ``or``, ``within`` or ``[->N]`` added later is
        checked for an instance under ``tb``, but a test that exercises it has

@@ -86,7 +86,7 @@ make test-top-long   # 64-block streams and target measurements
 make coverage    # line, branch and functional coverage of the top-level tests
 make formal      # proofs of the sequencer, buffer, syndrome store, queues and ports
 make mutants     # deliberate one-line test bugs, each run against its test
-make test-sim-assert   # top-level tests in Poppy with every checker, from X and from a random start
+make test-sim-assert   # top-level tests in the sign-off simulator with every checker, from X and from a random start
 make synth       # whole-design synthesis and timing, outside CI
 make pnr         # layout and equivalence of the twelve units, outside CI
 make gl-test     # clean-channel test on the synthesized netlist, outside CI
