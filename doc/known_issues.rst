@@ -10,47 +10,8 @@ way.
 Failing tests
 -------------
 
-No test of ``make test`` or ``make test-top-long`` is listed as failing. These
-runs of ``make test-sim-assert`` (sign-off simulator, ``SEED=1``) fail. In each of them every
-check of the testbench passes, and only bound checkers report.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Failure and cause
-   * - ``sim/clean-rand``, ``sim/corrections-rand``,
-       ``sim/dead4-rand``, ``sim/wrewrite-rand``,
-       ``sim/rewrite-rand``, ``sim/wmode-rand``
-     - One failure, at the first clock edge: ``a_quiet_in_reset`` of the
-       AXI4-Stream checker on ``hout`` reports TVALID high in reset. The
-       checker keeps "reset was low in the last cycle" in ``reset_before``,
-       a register with no initial value. With the design and its bound
-       checkers in two states from random values drawn with seed 1,
-       ``reset_before`` and the drain's TVALID both start at 1, so the check
-       fires before the first reset edge has acted. It is the checker, not
-       the design. With seed 2 the same happens on ``sts``, and seeds 4
-       to 7 start clean. In four states
-       ``reset_before`` is unknown at that edge and the check does not fire.
-       Giving ``reset_before`` the initial value 0 made ``clean-rand`` and
-       ``wmode-rand`` pass on a copy of the tree. The checker is left
-       unchanged here.
-   * - ``sim/randinit``, ``sim/randinit-rand``
-     - ``randinit`` holds ``rst_n`` low for one cycle (``+short_reset``). At
-       the edge that ends reset, assertions that compare with the cycle
-       before fail: ``a_change_on_row`` of the detector checker (all 32
-       tracks in four states, 12 in two states), ``a_mode_change_pending``
-       and ``a_to_read_idle`` of the register checker,
-       ``a_switch_none_waiting`` of the descriptor mux checker and, in four
-       states, ``a_switch_no_response`` of both buffer-port mux checkers.
-       Their ``$past``, ``$changed`` or ``$fell`` reads the sample of the
-       first edge, taken before reset acted (unknown in four states, random
-       in two), and ``disable iff (!rst_n)`` reads the current ``rst_n``,
-       which the testbench raises with a nonblocking assignment at that
-       edge. The Verilator run of the test passes. ``randinit-rand`` also
-       has the ``a_quiet_in_reset`` failure of the row above. See the
-       weakness "Detector checker after a one-cycle reset from unknown
-       state".
+No test of ``make test`` or ``make test-top-long`` and no run of
+``make test-sim-assert`` is listed as failing.
 
 Missed targets
 --------------
@@ -181,17 +142,6 @@ Weaknesses
      - The specification leaves this to software (Write channel). If it is
        done anyway, a verify row of that number goes to the lowest slot that
        holds it.
-   * - Detector checker after a one-cycle reset from unknown state
-     - In a four-state run that starts unknown and holds ``rst_n`` low for
-       one cycle (``+short_reset``), ``a_change_on_row`` of the detector
-       checker fails for all 32 tracks at the edge that ends reset. The dead
-       states go from unknown to 0 there, and ``disable iff (!rst_n)`` no
-       longer holds because the testbench raises ``rst_n`` at that edge. The
-       design is not at fault (the netlist's outputs match the RTL). The
-       gate-level runs use the 10-cycle reset. ``make test-sim-assert`` runs
-       ``randinit`` on the RTL in the sign-off simulator, where the register,
-       descriptor mux and buffer-port mux checkers fail at the same edge for
-       the same reason (``sim/randinit`` above).
    * - Row and drain checkers not bound at the top level
      - ``sam_row_checker`` (14 assertions) and ``sam_out_checker`` (9) are in
        ``rtl/sam_checkers.f``, but only the unit testbenches of ``row`` and

@@ -98,6 +98,16 @@ block is row-decoded). The unit checkers of ``rtl/sam_checkers.f`` are built in
 too, and a failing unit assertion stops the run. The row and drain checkers are
 bound only in their unit tests (see Assertions in the sign-off simulator).
 
+A checker must not depend on the start state of its own registers, and must
+hold after a reset of one cycle. The AXI4-Stream checks that an output is low
+in reset apply from the second clock edge with ``rst_n`` sampled low, because
+the outputs hold only once the first edge has acted. An assertion that
+compares a signal with its value one cycle earlier (``$past``, ``$changed``,
+``$rose`` or ``$fell``) also requires the sampled ``rst_n`` high at this edge
+and the one before. ``disable iff (!rst_n)`` alone is not enough, since the
+testbench raises ``rst_n`` at the edge that ends reset, and after a one-cycle
+reset the earlier sample was taken before reset acted.
+
 Running the tests
 -----------------
 
@@ -273,9 +283,9 @@ The 14 runs and the scan (about 10 s) took 286 s of wall time and 311 s of
 CPU time with ``JOBS=2``, and 268 s and 271 s with ``JOBS=1``, its share in CI
 on 8 cores, both on the 8-core machine while other builds loaded it (load
 average 15 to 18). One run took 9 to 28 s with ``JOBS=1`` and up to 66 s with
-two side by side. The four-state runs of the five read and write tests and
-``wmode`` passed. The two-state runs and ``randinit`` fail on checker faults
-listed in ``doc/known_issues.rst``, and the target passes.
+two side by side. Every run passes with ``SEED=1``. The two-state runs and
+``randinit`` failed on checker faults until the reset checks took the form
+given under Top-level testbench.
 
 Top-level tests
 ---------------

@@ -20,12 +20,8 @@ module sam_axis_checker #(
 
   logic transfer;
   int   beat;
-  logic reset_before;
 
   assign transfer = valid && ready;
-
-  // outputs of synchronously reset flops settle in the first reset cycle
-  always_ff @(posedge clk) reset_before <= !rst_n;
 
   // beat position in a frame
   always_ff @(posedge clk) begin
@@ -54,9 +50,12 @@ module sam_axis_checker #(
   else fail($sformatf("%m: payload changed while waiting for ready"));
 
   // no transfer while in reset
+  // Outputs of synchronously reset flops hold from the first reset edge, so the check
+  // starts at the second. It uses the sampled rst_n of both edges and no checker state,
+  // which would start unknown or random.
   if (SOURCE_IS_DUT) begin : g_dut_source
     a_quiet_in_reset :
-    assert property (@(posedge clk) !rst_n && reset_before |-> !valid)
+    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !valid)
     else fail($sformatf("%m: valid high in reset"));
 
     a_known :
@@ -68,7 +67,7 @@ module sam_axis_checker #(
     else fail($sformatf("%m: unknown valid or payload"));
   end else begin : g_dut_sink
     a_not_ready_in_reset :
-    assert property (@(posedge clk) !rst_n && reset_before |-> !ready)
+    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !ready)
     else fail($sformatf("%m: ready high in reset"));
 
     a_known_ready :

@@ -45,16 +45,19 @@ module sam_csr_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(rec_valid && wrec_valid));
 
   // the mode changes only while pending and once the path it leaves is idle
+  // The sampled rst_n of this edge and the last is compared, because the disable condition
+  // is off at the edge that ends reset, and a one-cycle reset leaves an earlier sample.
   a_mode_change_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(mode_write) |-> $past(mode_pending));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $changed(mode_write) |-> $past(mode_pending));
 
   a_to_write_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(mode_write) |-> $past(idle && rd_idle));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $rose(mode_write) |-> $past(idle && rd_idle));
 
   a_to_read_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(mode_write) |-> $past(
-      wr_idle && enc_idle
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $fell(mode_write) |-> $past(wr_idle && enc_idle));
 
 endmodule
 

@@ -26,9 +26,12 @@ module sam_dtd_checker
   assert property (@(posedge clk) disable iff (!rst_n) !(row_valid && miss_valid));
 
   // a state changes only at the end of a window, so right after a row of that track
+  // The sampled rst_n of this edge and the last is compared, because the disable condition
+  // is off at the edge that ends reset, and a one-cycle reset leaves an earlier sample.
   for (genvar t = 0; t < NUM_TRACKS; t++) begin : g_track
     a_change_on_row :
-    assert property (@(posedge clk) disable iff (!rst_n) $changed(dead[t]) |-> $past(hit[t]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && $past(rst_n) && $changed(dead[t]) |-> $past(hit[t]));
   end
 
   // reset leaves every track live

@@ -68,13 +68,12 @@ module sam_bufport_mux_checker
       buffer_rsp_valid |-> read_rsp_valid || write_rsp_valid);
 
   // no read response is due when the owner changes
+  // The sampled rst_n of this edge and the last is compared, because the disable condition
+  // is off at the edge that ends reset, and a one-cycle reset leaves an earlier sample.
   for (genvar d = 1; d <= BUF_RD_LAT; d++) begin : g_latency
     a_switch_no_response :
-    assert property (@(posedge clk) disable iff (!rst_n) $changed(
-        select_write
-    ) |-> !$past(
-        read_accept, d
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && $past(rst_n) && $changed(select_write) |-> !$past(read_accept, d));
   end
 
 endmodule

@@ -72,15 +72,15 @@ module sam_desc_mux_checker
       drain_free_valid |-> read_free_valid || write_free_valid);
 
   // no descriptor is left waiting and no slot is held by the drain when the owner changes
+  // The sampled rst_n of this edge and the last is compared, because the disable condition
+  // is off at the edge that ends reset, and a one-cycle reset leaves an earlier sample.
   a_switch_none_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
-      select_write
-  ) |-> !$past(
-      drain_valid
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $changed(select_write) |-> !$past(drain_valid));
 
   a_switch_none_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(select_write) |-> held == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $changed(select_write) |-> held == '0);
 
 endmodule
 
