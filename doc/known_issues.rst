@@ -142,12 +142,6 @@ Weaknesses
      - The specification leaves this to software (Write channel). If it is
        done anyway, a verify row of that number goes to the lowest slot that
        holds it.
-   * - Row and drain checkers not bound at the top level
-     - ``sam_row_checker`` (14 assertions) and ``sam_out_checker`` (9) are in
-       ``rtl/sam_checkers.f``, but only the unit testbenches of ``row`` and
-       ``out`` bind them. The top-level tests compile them and never run
-       them, in either simulator. ``make test-sim-assert`` names them
-       in its scan.
 
 Checks outside CI or incomplete
 -------------------------------

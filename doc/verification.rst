@@ -95,8 +95,9 @@ AXI4-Stream rules on all six streams, the APB4 rules and the block invariants
 (h within the cap, clean or failed, a clean block has no failing bit, an
 anchored column is changed only after its release, no row of a four-track
 block is row-decoded). The unit checkers of ``rtl/sam_checkers.f`` are built in
-too, and a failing unit assertion stops the run. The row and drain checkers are
-bound only in their unit tests (see Assertions in the sign-off simulator).
+too, and a failing unit assertion stops the run. The row and drain checkers,
+which have no bind of their own, are bound in ``dv/tb/sam_tb_bind.sv`` as in
+their unit testbenches.
 
 A checker must not depend on the start state of its own registers, and must
 hold after a reset of one cycle. The AXI4-Stream checks that an output is low
@@ -252,8 +253,8 @@ assertion with one of these operators has no instance under ``tb``. Its
 result is ``sim/scan`` in the verdicts, and the assertions it finds are
 written to ``build/sim-assert/operators.tsv``.
 
-At this commit the scan finds 255 concurrent assertions in 27 modules,
-574 instances under ``tb``, and no assertion in ``rtl/`` or ``dv/`` uses these
+At this commit the scan finds 278 concurrent assertions in 29 modules,
+597 instances under ``tb``, and no assertion in ``rtl/`` or ``dv/`` uses these
 operators. The formal harnesses in ``formal/`` hold immediate assertions only.
 
 .. list-table:: Assertions with ``or``, ``within`` or ``[->N]``
@@ -266,12 +267,8 @@ operators. The formal harnesses in ``formal/`` hold immediate assertions only.
      - none
      - none
 
-Two unit checkers of ``rtl/sam_checkers.f``, ``sam_row_checker``
-(14 assertions) and ``sam_out_checker`` (9), are bound only in the unit
-testbenches of ``row`` and ``out``. The top-level tests compile them and never
-run them, in either simulator, and the scan names them. Every other
-checker module with assertions runs under ``tb`` in every run of the target,
-among them the checkers that carry the proved properties as concurrent
+Every checker module with assertions runs under ``tb`` in every run of the
+target, among them the checkers that carry the proved properties as concurrent
 assertions (drain queue, syndrome flow, sequencer, formatter, and the
 buffer-port and descriptor muxes for the port owners, see Coverage, proofs and
 mutants).
@@ -1166,10 +1163,9 @@ Not covered
        drained yet, so no beat is transferred.
    * - Assertions in the sign-off simulator
      - ``make test-sim-assert`` shows that every checker module with
-       assertions is compiled and instantiated under ``tb``, except the row
-       and drain checkers (see Assertions in the sign-off simulator), and that
-       the chosen tests pass. The sign-off simulator counts no coverage, so it does not show which assertions
-       were ever triggered.
+       assertions is compiled and instantiated under ``tb``, and that the
+       chosen tests pass. The sign-off simulator counts no coverage, so it
+       does not show which assertions were ever triggered.
        An assertion with ``or``, ``within`` or ``[->N]`` added later is
        checked for an instance under ``tb``, but a test that exercises it has
        to be chosen by hand.

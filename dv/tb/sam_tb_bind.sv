@@ -127,3 +127,62 @@ bind sam_top sam_tb_cover u_tb_cover (
     .rwq_ovf(stat.rwq_ovf),
     .irq_status(u_csr.irq_status)
 );
+
+// Row and drain checkers, which the other units carry in their own checker files
+bind sam_row sam_row_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctx_slot(ctx.slot),
+    .rd_req_valid(rst_rd.req_valid),
+    .rd_req_ready(rst_rd.req_ready),
+    .rd_rsp_valid(rst_rd.rsp_valid),
+    .job_valid(job.valid),
+    .job_ready(job.ready),
+    .job_row(job.row),
+    .job_mode(job.mode),
+    .job_stall_num(job.stall_num),
+    .job_stall_col0(job.stall_col0),
+    .job_stall_col1(job.stall_col1),
+    .job_load_start(job.load_start),
+    .job_load_done(job.load_done),
+    .res_valid(res.valid),
+    .res_row(res.row),
+    .col_valid(col_corr.valid),
+    .col_ready(col_corr.ready),
+    .col_slot(col_corr.slot),
+    .col_col(col_corr.col),
+    .buf_valid(corr_buf.valid),
+    .buf_ready(corr_buf.ready),
+    .buf_row(corr_buf.row),
+    .buf_col(corr_buf.col),
+    .buf_value(corr_buf.value),
+    .syn_valid(corr_syn.valid),
+    .syn_ready(corr_syn.ready),
+    .syn_row(corr_syn.row),
+    .syn_col(corr_syn.col),
+    .syn_value(corr_syn.value)
+);
+
+bind sam_out sam_out_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .desc_valid(desc.valid),
+    .desc_ready(desc.ready),
+    .desc_is_drop(desc.is_drop),
+    .desc_slot(desc.slot),
+    .req_valid(buf_port.req_valid),
+    .req_ready(buf_port.req_ready),
+    .req_write(buf_port.req_write),
+    .req_slice(buf_port.req_slice),
+    .req_row(buf_port.req_row),
+    .rsp_valid(buf_port.rsp_valid),
+    .hout_tvalid(hout_tvalid),
+    .hout_tready(hout_tready),
+    .hout_tdata(hout_tdata),
+    .hout_tkeep(hout_tkeep),
+    .hout_tlast(hout_tlast),
+    .sts_tvalid(sts_tvalid),
+    .sts_tready(sts_tready),
+    .sts_tdata(sts_tdata),
+    .sts_tlast(sts_tlast)
+);
