@@ -142,6 +142,13 @@ Weaknesses
      - The specification leaves this to software (Write channel). If it is
        done anyway, a verify row of that number goes to the lowest slot that
        holds it.
+   * - Formatter read pipeline written by two processes
+     - ``pipe`` in ``rtl/fmt/sam_fmt_send.sv`` has its valid bits written by
+       the ``always_ff`` at line 216, with reset, and its other fields by the
+       one at line 229, without. IEEE 1800 does not allow a variable of an
+       ``always_ff`` to be written by another process. The sign-off simulator
+       warns at line 235 in every run and simulates it as written. The file
+       is left unchanged.
 
 Checks outside CI or incomplete
 -------------------------------

@@ -276,13 +276,15 @@ A fault planted in the solver core (mutant M01) failed ``dead4`` in four states
 on ``a_core_run`` of the solver checker, a ``[*N]`` sequence, as well as on the
 scoreboard.
 
-The 14 runs and the scan (about 10 s) took 286 s of wall time and 311 s of
-CPU time with ``JOBS=2``, and 268 s and 271 s with ``JOBS=1``, its share in CI
-on 8 cores, both on the 8-core machine while other builds loaded it (load
-average 15 to 18). One run took 9 to 28 s with ``JOBS=1`` and up to 66 s with
-two side by side. Every run passes with ``SEED=1``. The two-state runs and
-``randinit`` failed on checker faults until the reset checks took the form
-given under Top-level testbench.
+With the row and drain checkers bound, the 14 runs and the scan (16 s) took
+257 s of wall time and 365 s of CPU time with ``JOBS=1``, its share in CI on
+8 cores, on the 8-core machine while other builds loaded it (load average 23
+at the start and 8 at the end). One run took 8 to 33 s. With ``JOBS=2``,
+beside a top-level Verilator build and a load average of about 30, the target
+took 559 s of wall time and 392 s of CPU time, and one run 26 to 124 s.
+Every run passes with ``SEED=1``, and ``clean`` in both forms with
+``SEED=2``. The two-state runs and ``randinit`` failed on checker faults until
+the reset checks took the form given under Top-level testbench.
 
 Top-level tests
 ---------------
@@ -1114,8 +1116,8 @@ the mutants on their three cores. The proofs cannot end before
 so the targets that run side by side take about 15 minutes, and CI
 about half an hour. This is an estimate, because no run of ``.ci/run`` was
 timed on an idle machine. The CPU times add up to about 8,500 s, and
-``make test-sim-assert`` adds about 300 s, so on two cores CI cannot take less
-than about 73 minutes, which leaves less than 50 minutes of the two hours.
+``make test-sim-assert`` adds about 370 s, so on two cores CI cannot take less
+than about 74 minutes, which leaves less than 50 minutes of the two hours.
 
 Not covered
 -----------
