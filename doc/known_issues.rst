@@ -4,6 +4,8 @@ Known issues
 This is the one list of failing tests, missed targets, features not yet built
 and known weaknesses. A test named here as ``units/NAME`` or ``top/NAME`` still
 runs in ``make test``, and its failure is reported but does not fail the run.
+A run named ``sim/NAME`` still runs in ``make test-sim-assert`` in the same
+way.
 
 Failing tests
 -------------
@@ -201,14 +203,13 @@ Weaknesses
      - The lowest exact count of a filled window is taken at row reports
        only. A window that fills on a missing row at block close is not
        counted.
-   * - Detector checker after a one-cycle reset from unknown state
-     - In a four-state run that starts unknown and holds ``rst_n`` low for
-       one cycle (``+short_reset``), ``a_change_on_row`` of the detector
-       checker fails for all 32 tracks at the edge that ends reset. The dead
-       states go from unknown to 0 there, and ``disable iff (!rst_n)`` no
-       longer holds because the testbench raises ``rst_n`` at that edge. The
-       design is not at fault (the netlist's outputs match the RTL). The
-       gate-level runs use the 10-cycle reset.
+   * - Formatter read pipeline written by two processes
+     - ``pipe`` in ``rtl/fmt/sam_fmt_send.sv`` has its valid bits written by
+       the ``always_ff`` at line 216, with reset, and its other fields by the
+       one at line 229, without. IEEE 1800 does not allow a variable of an
+       ``always_ff`` to be written by another process. The sign-off simulator
+       warns at line 235 in every run and simulates it as written. The file
+       is left unchanged.
 
 Checks outside CI or incomplete
 -------------------------------

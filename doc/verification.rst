@@ -111,7 +111,19 @@ AXI4-Stream rules on all six streams, the APB4 rules and the block invariants
 (h within the cap, clean or failed, a clean block has no failing bit, an
 anchored column is changed only after its release, no row of a four-track
 block is row-decoded). The unit checkers of ``rtl/sam_checkers.f`` are built in
-too, and a failing unit assertion stops the run.
+too, and a failing unit assertion stops the run. The row and drain checkers,
+which have no bind of their own, are bound in ``dv/tb/sam_tb_bind.sv`` as in
+their unit testbenches.
+
+A checker must not depend on the start state of its own registers, and must
+hold after a reset of one cycle. The AXI4-Stream checks that an output is low
+in reset apply from the second clock edge with ``rst_n`` sampled low, because
+the outputs hold only once the first edge has acted. An assertion that
+compares a signal with its value one cycle earlier (``$past``, ``$changed``,
+``$rose`` or ``$fell``) also requires the sampled ``rst_n`` high at this edge
+and the one before. ``disable iff (!rst_n)`` alone is not enough, since the
+testbench raises ``rst_n`` at the edge that ends reset, and after a one-cycle
+reset the earlier sample was taken before reset acted.
 
 Running the tests
 -----------------
@@ -149,6 +161,11 @@ Running the tests
      - Outside CI. The synthesized netlist from unknown registers through a
        10-cycle reset, the register reset values and error responses, with
        every control output known from the first reset edge
+   * - ``make test-sim-assert``
+     - Seven top-level tests on the RTL in the sign-off simulator, with
+       every bound checker and the C model, each in four states from
+       unknown registers and with the design in two states from a random
+       start (below)
 
 A top-level test is a line of plusargs in ``dv/tests/NAME.test``, with its own
 fixed seed. The build goes to ``build/tb``, and you can move it with
@@ -175,6 +192,115 @@ When ccache is installed, the simulator builds share their compiled objects
 through it, in ``build/ccache`` unless ``CCACHE_DIR`` is set. A unit
 testbench built after the first one takes the Verilator runtime from the
 cache, for example.
+
+Assertions in the sign-off simulator
+------------------------------------
+
+The requirements ask that every proved property also runs as a concurrent
+assertion in the simulator used for sign-off. ``make test-sim-assert`` runs
+top-level tests on the RTL in that simulator with the probe, the checkers of
+``dv/checkers``, every unit checker of ``rtl/sam_checkers.f`` and the C model
+over DPI-C. ``tools/README.rst`` names the simulator and gives the command
+line of a run. The target reads its sources from
+the lists alone: ``rtl/sam_rtl.f``, ``rtl/sam_ram_models.f`` and
+``rtl/sam_checkers.f`` from the top folder, ``dv/tb/tb.f`` from its own folder,
+the unit folders and the macro models as libraries, and every model file of
+``dv/model`` but the self-test. A file added to a list is picked up with no
+change here.
+
+Each test of ``SIM_ASSERT_TESTS`` runs twice. ``NAME`` runs in four states,
+so every register and macro word of the design starts unknown and must be set
+by the reset. ``NAME-rand`` runs ``sam_top``, with everything bound into it, in
+two states from random values drawn with ``SEED``, as the Verilator runs start
+from random values. The simulator has no random start in four states, and its
+two-state mode is a trial whose results are to be checked against a four-state
+run, which is why both forms run. Each simulation takes one core. A ``unique``
+or ``priority`` case that no item matches on known values fails the run, as in
+Verilator with ``--assert``. An unknown case expression, as in the reset
+cycles of the four-state runs, is not counted.
+
+A run passes when the simulator exits 0 and the test's closing line reads
+``NAME: N passed, 0 failed``. A unit checker reports with ``$error``, which
+makes the simulator exit 1, and the checkers of ``dv/checkers`` count their failures
+into the closing line. The runs go side by side on ``JOBS`` workers, longest
+first by their time in the last run, and each writes
+``build/sim-assert/NAME.log`` and prints a line as it starts and ends. At the
+end each run gets a verdict line, a failure with its error lines, and the
+last line is ``N passed, M failed``. A failing run named ``sim/NAME`` in
+``doc/known_issues.rst`` is reported as a listed known issue and not counted
+in M, as in ``make test``. The target fails when M is not 0. A run is stopped
+after ``SIM_ASSERT_TIMEOUT`` seconds (600 by default). The target fails when the
+simulator is not installed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Why it is in the run
+   * - clean
+     - Clean channel: the read path, drain and registers without corrections
+   * - corrections
+     - Row and column corrections, the stall and vote steps, the solvers,
+       Chien search and the buffer's correction queues
+   * - dead4
+     - Four dead tracks: the detector, erasures and the four-track rule
+   * - wrewrite
+     - Write path: encoder, formatter, verify checker and rewrite queue
+   * - rewrite
+     - Staged rows, held blocks and their re-decode
+   * - wmode
+     - Mode changes both ways with traffic, so the port-owner and mode
+       assertions of the register, descriptor mux and buffer-port mux
+       checkers see an owner change
+   * - randinit
+     - A one-cycle reset from an unknown or random start
+
+A scan runs first. slang elaborates the same sources with no top, so that a
+module that nothing instantiates or binds becomes a top of its own, and
+``tools/sim_assert_scan.py`` walks the design: every concurrent assertion
+(assert or assume) under ``tb``, the modules with assertions that are compiled
+but not run there, and every assertion whose property, with its named
+sequences and properties, uses ``or``, ``within``, goto repetition ``[->N]``
+or nonconsecutive repetition ``[=N]``. Verilator accepts these operators but
+does not check them. On three planted faults, one for each of ``or``,
+``within`` and ``[->N]``, Verilator 5.052 ran to the end with no report and
+the sign-off simulator reported each one. The scan fails, and with it the target, when an
+assertion with one of these operators has no instance under ``tb``. Its
+result is ``sim/scan`` in the verdicts, and the assertions it finds are
+written to ``build/sim-assert/operators.tsv``.
+
+At this commit the scan finds 278 concurrent assertions in 29 modules,
+597 instances under ``tb``, and no assertion in ``rtl/`` or ``dv/`` uses these
+operators. The formal harnesses in ``formal/`` hold immediate assertions only.
+
+.. list-table:: Assertions with ``or``, ``within`` or ``[->N]``
+   :header-rows: 1
+
+   * - File
+     - Assertion
+     - Operator
+   * - none
+     - none
+     - none
+
+Every checker module with assertions runs under ``tb`` in every run of the
+target, among them the checkers that carry the proved properties as concurrent
+assertions (drain queue, syndrome flow, sequencer, formatter, and the
+buffer-port and descriptor muxes for the port owners, see Coverage, proofs and
+mutants).
+A fault planted in the solver core (mutant M01) failed ``dead4`` in four states
+on ``a_core_run`` of the solver checker, a ``[*N]`` sequence, as well as on the
+scoreboard.
+
+With the row and drain checkers bound, the 14 runs and the scan (16 s) took
+257 s of wall time and 365 s of CPU time with ``JOBS=1``, its share in CI on
+8 cores, on the 8-core machine while other builds loaded it (load average 23
+at the start and 8 at the end). One run took 8 to 33 s. With ``JOBS=2``,
+beside a top-level Verilator build and a load average of about 30, the target
+took 559 s of wall time and 392 s of CPU time, and one run 26 to 124 s.
+Every run passes with ``SEED=1``, and ``clean`` in both forms with
+``SEED=2``. The two-state runs and ``randinit`` failed on checker faults until
+the reset checks took the form given under Top-level testbench.
 
 Top-level tests
 ---------------
@@ -1044,13 +1170,16 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the Debian and Python packages that the build needs and
-checks the tools. It then runs ``make lint``, ``make test`` and ``make elab``
-in turn, each with every core. ``make coverage``, ``make formal`` and
-``make mutants`` follow side by side with three eighths, a quarter and three
-eighths of the cores (``JOBS``, at least one each), because the proofs are a
-few long solver runs. Each of the three writes its own log to ``build/ci/``,
-a line is printed as each one ends, and the three logs are then printed in
-full in that order. The run fails when any target fails or cannot run.
+checks the tools. It then runs ``make lint``, ``make test``
+and ``make elab`` in turn, each with every core. ``make coverage``,
+``make formal``, ``make mutants`` and ``make test-sim-assert`` follow side by
+side with three eighths, a quarter, a quarter and an eighth of the cores
+(``JOBS``, at least one each), because the proofs are a few long solver runs
+and the assertion run is a few minutes of simulation. The mutants gave up an
+eighth to the assertion run, since they ended well before coverage in the last runs. Each
+of the four writes its own log to ``build/ci/``, a line is printed as each one
+ends, and the four logs are then printed in full in that order. The run fails
+when any target fails or cannot run.
 
 The requirements aim at half an hour for CI, and it must stay well inside two
 hours on a machine of any size. The last CI run before the runners were
@@ -1106,11 +1235,11 @@ On an idle 8-core machine the CPU times above bound each target from below:
 about 6.5 minutes for ``make test``, and 12 minutes for coverage and 11 for
 the mutants on their three cores. The proofs cannot end before
 ``seq_slots``, which starts after the short proofs and runs about 12 minutes,
-so the three targets that run side by side take about 15 minutes, and CI
+so the targets that run side by side take about 15 minutes, and CI
 about half an hour. This is an estimate, because no run of ``.ci/run`` was
-timed on an idle machine. The CPU times add up to about 8,500 s, so on two
-cores CI cannot take less than about 71 minutes, which leaves less than
-50 minutes of the two hours.
+timed on an idle machine. The CPU times add up to about 8,500 s, and
+``make test-sim-assert`` adds about 370 s, so on two cores CI cannot take less
+than about 74 minutes, which leaves less than 50 minutes of the two hours.
 
 Not covered
 -----------
@@ -1156,3 +1285,11 @@ Not covered
    * - Host data right after reset
      - ``hout`` and ``sts`` are ready in the first cycle, but no block has
        drained yet, so no beat is transferred.
+   * - Assertions in the sign-off simulator
+     - ``make test-sim-assert`` shows that every checker module with
+       assertions is compiled and instantiated under ``tb``, and that the
+       chosen tests pass. The sign-off simulator counts no coverage, so it
+       does not show which assertions were ever triggered.
+       An assertion with ``or``, ``within`` or ``[->N]`` added later is
+       checked for an instance under ``tb``, but a test that exercises it has
+       to be chosen by hand.
