@@ -17,24 +17,33 @@ Top-level testbench
 
 The stimulus builds each block in the model, spoils it with the channel of the
 test and schedules its rows with track skew, duplicates, late rows and
-malformed rows. The driver sends the rows on ``rd`` at line rate or at the
-rate of the test and never waits for TREADY. A monitor rebuilds each row by the
-well-formed rules and feeds an ingest reference that opens and closes blocks by
+malformed rows. A test that asks for byte flags also gets the detector's flags
+from the channel model: bursts of multi-bit byte errors, most of them flagged,
+false flags on good bytes, and the directed patterns of the flag tests below. The driver sends the rows on ``rd`` at line rate or at the
+rate of the test and never waits for TREADY. It puts each beat's flags in
+TUSER bits [45:30] and sets random flags on lanes outside TKEEP (lane 15 of
+beat 10 and the beats past a long row's end), which ingest must ignore. A
+monitor rebuilds each row and its 175 flags by the well-formed rules and feeds an ingest reference that opens and closes blocks by
 the block-number rules, freezes the erasure mask and reports rows to the
 model's dead-track detector in stream order.
 
 Each descriptor on ``sts`` is matched to the next opened block. The scoreboard
 decodes that block in the model with the frozen mask, the cap and the vote
-threshold of its time, and with ``stop_h`` set to the reported h when the block
-was ended early. It then compares the following.
+threshold of its time, the flags of the rows' kept copies and the FLAG_LIMIT in
+force when the probe saw the decode start, and with ``stop_h`` set to the
+reported h when the block was ended early. The testbench keeps every
+FLAG_LIMIT write with its cycle, so a re-decode takes the value at its own
+start. It then compares the following.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Reference
-   * - Descriptor, all 16 beats
-     - Model decode and the ingest reference (mask, missing rows)
+   * - Descriptor, all 16 beats, the flagged-byte count and the dropped-column
+       count included
+     - Model decode and the ingest reference (mask, missing rows, kept copies
+       and their flags)
    * - Host data, 2,422 beats
      - Model user bytes after the decode
    * - Buffer words read by the syndrome pass, and zero fills of missing rows
@@ -55,6 +64,10 @@ was ended early. It then compares the following.
      - Ingest reference
    * - Late rows staged, rows replaced, re-decode and its descriptor
      - Staging rule replayed on the late rows, model re-decode (``sm_redecode``)
+       with the staged copies' flags
+   * - No column with zero syndromes sent to a solver in a first column pass
+       (tests with flags)
+     - Column jobs seen by the probe
    * - Held column and row syndromes at every pass start and decode end
      - Syndromes recomputed from the buffer macros
 
@@ -65,7 +78,10 @@ APB transfers. Every read of IRQ_STATUS, IRQ_EN, STATUS (queue level),
 BSQ_DATA0 to BSQ_DATA3 and CNT_QUEUE_OVF is compared with the shadow, and so is
 ``irq`` in every cycle. At the end of a test the counters, DEAD_TRACKS, STATUS,
 IRQ_STATUS and the queue are read and checked, and STATS_CLR must clear every
-counter.
+counter. CNT_FLAGGED and CNT_FLAG_DROP are checked against the sums of the
+model's counts over the scored blocks, and a test with flags and ``+regs``
+also checks the FLAG_LIMIT write rules (a write of 32 or more stores 31, bits
+[7:0] are written).
 
 Late rows are kept with their block. When a block is scored, the
 scoreboard replays the staging rule of the interface specification on them:
@@ -95,7 +111,19 @@ AXI4-Stream rules on all six streams, the APB4 rules and the block invariants
 (h within the cap, clean or failed, a clean block has no failing bit, an
 anchored column is changed only after its release, no row of a four-track
 block is row-decoded). The unit checkers of ``rtl/sam_checkers.f`` are built in
-too, and a failing unit assertion stops the run.
+too, and a failing unit assertion stops the run. The row and drain checkers,
+which have no bind of their own, are bound in ``dv/tb/sam_tb_bind.sv`` as in
+their unit testbenches.
+
+A checker must not depend on the start state of its own registers, and must
+hold after a reset of one cycle. The AXI4-Stream checks that an output is low
+in reset apply from the second clock edge with ``rst_n`` sampled low, because
+the outputs hold only once the first edge has acted. An assertion that
+compares a signal with its value one cycle earlier (``$past``, ``$changed``,
+``$rose`` or ``$fell``) also requires the sampled ``rst_n`` high at this edge
+and the one before. ``disable iff (!rst_n)`` alone is not enough, since the
+testbench raises ``rst_n`` at the edge that ends reset, and after a one-cycle
+reset the earlier sample was taken before reset acted.
 
 Running the tests
 -----------------
@@ -133,6 +161,11 @@ Running the tests
      - Outside CI. The synthesized netlist from unknown registers through a
        10-cycle reset, the register reset values and error responses, with
        every control output known from the first reset edge
+   * - ``make test-sim-assert``
+     - Seven top-level tests on the RTL in the sign-off simulator, with
+       every bound checker and the C model, each in four states from
+       unknown registers and with the design in two states from a random
+       start (below)
 
 A top-level test is a line of plusargs in ``dv/tests/NAME.test``, with its own
 fixed seed. The build goes to ``build/tb``, and you can move it with
@@ -159,6 +192,115 @@ When ccache is installed, the simulator builds share their compiled objects
 through it, in ``build/ccache`` unless ``CCACHE_DIR`` is set. A unit
 testbench built after the first one takes the Verilator runtime from the
 cache, for example.
+
+Assertions in the sign-off simulator
+------------------------------------
+
+The requirements ask that every proved property also runs as a concurrent
+assertion in the simulator used for sign-off. ``make test-sim-assert`` runs
+top-level tests on the RTL in that simulator with the probe, the checkers of
+``dv/checkers``, every unit checker of ``rtl/sam_checkers.f`` and the C model
+over DPI-C. ``tools/README.rst`` names the simulator and gives the command
+line of a run. The target reads its sources from
+the lists alone: ``rtl/sam_rtl.f``, ``rtl/sam_ram_models.f`` and
+``rtl/sam_checkers.f`` from the top folder, ``dv/tb/tb.f`` from its own folder,
+the unit folders and the macro models as libraries, and every model file of
+``dv/model`` but the self-test. A file added to a list is picked up with no
+change here.
+
+Each test of ``SIM_ASSERT_TESTS`` runs twice. ``NAME`` runs in four states,
+so every register and macro word of the design starts unknown and must be set
+by the reset. ``NAME-rand`` runs ``sam_top``, with everything bound into it, in
+two states from random values drawn with ``SEED``, as the Verilator runs start
+from random values. The simulator has no random start in four states, and its
+two-state mode is a trial whose results are to be checked against a four-state
+run, which is why both forms run. Each simulation takes one core. A ``unique``
+or ``priority`` case that no item matches on known values fails the run, as in
+Verilator with ``--assert``. An unknown case expression, as in the reset
+cycles of the four-state runs, is not counted.
+
+A run passes when the simulator exits 0 and the test's closing line reads
+``NAME: N passed, 0 failed``. A unit checker reports with ``$error``, which
+makes the simulator exit 1, and the checkers of ``dv/checkers`` count their failures
+into the closing line. The runs go side by side on ``JOBS`` workers, longest
+first by their time in the last run, and each writes
+``build/sim-assert/NAME.log`` and prints a line as it starts and ends. At the
+end each run gets a verdict line, a failure with its error lines, and the
+last line is ``N passed, M failed``. A failing run named ``sim/NAME`` in
+``doc/known_issues.rst`` is reported as a listed known issue and not counted
+in M, as in ``make test``. The target fails when M is not 0. A run is stopped
+after ``SIM_ASSERT_TIMEOUT`` seconds (600 by default). The target fails when the
+simulator is not installed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Why it is in the run
+   * - clean
+     - Clean channel: the read path, drain and registers without corrections
+   * - corrections
+     - Row and column corrections, the stall and vote steps, the solvers,
+       Chien search and the buffer's correction queues
+   * - dead4
+     - Four dead tracks: the detector, erasures and the four-track rule
+   * - wrewrite
+     - Write path: encoder, formatter, verify checker and rewrite queue
+   * - rewrite
+     - Staged rows, held blocks and their re-decode
+   * - wmode
+     - Mode changes both ways with traffic, so the port-owner and mode
+       assertions of the register, descriptor mux and buffer-port mux
+       checkers see an owner change
+   * - randinit
+     - A one-cycle reset from an unknown or random start
+
+A scan runs first. slang elaborates the same sources with no top, so that a
+module that nothing instantiates or binds becomes a top of its own, and
+``tools/sim_assert_scan.py`` walks the design: every concurrent assertion
+(assert or assume) under ``tb``, the modules with assertions that are compiled
+but not run there, and every assertion whose property, with its named
+sequences and properties, uses ``or``, ``within``, goto repetition ``[->N]``
+or nonconsecutive repetition ``[=N]``. Verilator accepts these operators but
+does not check them. On three planted faults, one for each of ``or``,
+``within`` and ``[->N]``, Verilator 5.052 ran to the end with no report and
+the sign-off simulator reported each one. The scan fails, and with it the target, when an
+assertion with one of these operators has no instance under ``tb``. Its
+result is ``sim/scan`` in the verdicts, and the assertions it finds are
+written to ``build/sim-assert/operators.tsv``.
+
+At this commit the scan finds 278 concurrent assertions in 29 modules,
+597 instances under ``tb``, and no assertion in ``rtl/`` or ``dv/`` uses these
+operators. The formal harnesses in ``formal/`` hold immediate assertions only.
+
+.. list-table:: Assertions with ``or``, ``within`` or ``[->N]``
+   :header-rows: 1
+
+   * - File
+     - Assertion
+     - Operator
+   * - none
+     - none
+     - none
+
+Every checker module with assertions runs under ``tb`` in every run of the
+target, among them the checkers that carry the proved properties as concurrent
+assertions (drain queue, syndrome flow, sequencer, formatter, and the
+buffer-port and descriptor muxes for the port owners, see Coverage, proofs and
+mutants).
+A fault planted in the solver core (mutant M01) failed ``dead4`` in four states
+on ``a_core_run`` of the solver checker, a ``[*N]`` sequence, as well as on the
+scoreboard.
+
+With the row and drain checkers bound, the 14 runs and the scan (16 s) took
+257 s of wall time and 365 s of CPU time with ``JOBS=1``, its share in CI on
+8 cores, on the 8-core machine while other builds loaded it (load average 23
+at the start and 8 at the end). One run took 8 to 33 s. With ``JOBS=2``,
+beside a top-level Verilator build and a load average of about 30, the target
+took 559 s of wall time and 392 s of CPU time, and one run 26 to 124 s.
+Every run passes with ``SEED=1``, and ``clean`` in both forms with
+``SEED=2``. The two-state runs and ``randinit`` failed on checker faults until
+the reset checks took the form given under Top-level testbench.
 
 Top-level tests
 ---------------
@@ -286,6 +428,55 @@ Top-level tests
      - Long. 64 blocks at one flipped bit per 20 rows
    * - livetrack
      - Long. 64 blocks at one flipped bit per row on every track
+   * - flagb1
+     - Flags that change from beat to beat, byte 3 of beat 4 of row 40
+       flagged and lane 15 of beat 10 set in every row, with malformed,
+       missing and duplicate rows. Malformed count, detector state and
+       results against the model (design review B1)
+   * - flagb2
+     - FLAG_LIMIT 31 with three dead tracks, a fourth track flagged on every
+       byte and a live row with two errors, never clean with wrong bytes, and
+       the FLAG_LIMIT write rules (B2)
+   * - flagb3
+     - Blocks that close on the last beat of row 1 arriving last, by a flush
+       and by a row of block N+2, each in a slot whose previous block had
+       other flags (B3)
+   * - flagzero
+     - Columns with no wrong byte and 32 flags, which never reach a solver,
+       beside flagged bursts. No dropped column (B4)
+   * - flagtwopass
+     - Columns with one flag more than the limit, dropped in the first and
+       third half-iterations and counted once, and columns exactly at the
+       limit (B4)
+   * - flaglimit0
+     - FLAG_LIMIT 0: flags off, flagged bytes still counted, no dropped
+       column (B4)
+   * - flagext
+     - Flags on the rows of three dead tracks (inside E) and flagged errors
+       on the extension row (B4)
+   * - flagredecode
+     - Re-decode with flagged rewritten rows replacing rows, and FLAG_LIMIT
+       changed between the first decode and the re-decode (B4)
+   * - flagdup
+     - Duplicate rows with other flags: a stray copy first, a malformed copy
+       last and a well-formed copy last, whose flags are kept (B4)
+   * - flagdead5
+     - Five dead tracks with flags, ERASE_OFF turns the flags off
+   * - flagresets
+     - Resets during the syndrome pass, the decode and the drain with flagged
+       traffic and FLAG_LIMIT 20, which reset returns to 30
+   * - flagmode
+     - Write mode and back with flagged read traffic around the change
+   * - flagbenefit, flagbenefit0
+     - Long. 64 blocks whose every column holds 17 to 30 wrong bytes in
+       bursts over many tracks, most flagged, with some false flags and a few
+       unflagged errors, at the default FLAG_LIMIT and at 0. With flags every
+       block must end clean with the data written, and no live track may be
+       declared dead
+   * - flagthroughput
+     - Long. 64 blocks at line rate, three dead tracks, flagged bursts that
+       keep most columns within the limit and one flipped bit per eight live
+       rows
 
 Write-path testbench
 --------------------
@@ -439,6 +630,13 @@ test prints how many uncertain entries it made.
    * - wrate, wratedead
      - Long. Host rate at the tape rate with rewrites from flipped rows and
        from a dead track
+   * - wflagb1
+     - Random byte flags on verify rows, lane 15 of beat 10 always set, with
+       flipped, sync-loss and malformed rows and rewrites. Flags change no
+       verify outcome (design review B1)
+   * - wflagmode
+     - As wmode, with flags on the verify rows and false flags on the rows
+       read back
 
 .. list-table:: Write-path targets
    :header-rows: 1
@@ -514,7 +712,11 @@ Unit tests
        failed blocks (window closed by a newer block, a flush, a mode change,
        the HOLD bound and full slots), re-passes with and without replaced
        rows, re-decodes and their descriptors, blocks decoded behind a held
-       block, HOLD = 0, and a stream with holds
+       block, HOLD = 0, a stream with holds, and the byte-flag context and
+       counts (the limit sampled at decode and re-decode start, limit 0 and
+       ERASE_OFF, a column dropped in several passes counted once, all 175
+       columns dropped, undecoded blocks, re-decodes and re-passes that
+       replace no row, the counts in descriptors and status records)
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr
@@ -651,6 +853,15 @@ stall0, stall24). The other points follow from how the stimulus is built.
    * - FULL_REWRITE and HOST_ERR cleared and raised again
      - ``cg_irq``, IRQ_STATUS at the end
      - wirq
+   * - Flagged columns below, at and above FLAG_LIMIT
+     - ``cg_flags``, descriptor dropped-column count
+     - flagb1, flagtwopass, flagb2
+   * - Flags inside E, extension row flagged
+     - ``cg_flags``, descriptor flagged-byte count
+     - flagext
+   * - Dropped column
+     - ``cg_flags``, CNT_FLAG_DROP
+     - flagb2, flagtwopass
 
 Every top-level test also samples the cover points below in covergroups,
 which ``make coverage`` records with Verilator's ``--coverage-user``. The
@@ -684,6 +895,12 @@ read-stream tests also print those of the probe.
    * - ``cg_irq``
      - Each IRQ_STATUS bit, RECORD to REDECODED, raised by its event and
        cleared by a write. A reset does not count as a clear
+   * - ``cg_flags``
+     - A column decoded with flags outside E below, at and above FLAG_LIMIT
+       (bins of ``limit``), flags on rows of E in a decode with flags, the
+       extension row flagged, and a block with a dropped column. Sampled per
+       scored block from the model's decode of its kept copies and from the
+       descriptor
 
 Target measurements
 -------------------
@@ -721,6 +938,17 @@ fails when the target is missed.
        rows, every block clean with the data written
      - Clean blocks, block close to end of half-iteration 2, decoder cycles
      - ``make test-top-linerate``
+   * - One block per 17,440 cycles and the first two half-iterations within
+       10,000 cycles with three dead tracks, flagged bursts and one flipped
+       bit per eight live rows
+     - Block throughput, block close to end of half-iteration 2, solver
+       cycles per column job
+     - ``make test-top-flagthroughput``
+   * - Every block clean with the data written when every column holds 17 to
+       30 wrong bytes, most of them flagged, and no live track declared dead
+     - Clean blocks, lowest exact count of a filled detector window
+     - ``make test-top-flagbenefit`` (and ``make test-top-flagbenefit0`` at
+       FLAG_LIMIT 0 for comparison)
 
 Coverage, proofs and mutants
 ----------------------------
@@ -942,13 +1170,16 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the Debian and Python packages that the build needs and
-checks the tools. It then runs ``make lint``, ``make test`` and ``make elab``
-in turn, each with every core. ``make coverage``, ``make formal`` and
-``make mutants`` follow side by side with three eighths, a quarter and three
-eighths of the cores (``JOBS``, at least one each), because the proofs are a
-few long solver runs. Each of the three writes its own log to ``build/ci/``,
-a line is printed as each one ends, and the three logs are then printed in
-full in that order. The run fails when any target fails or cannot run.
+checks the tools. It then runs ``make lint``, ``make test``
+and ``make elab`` in turn, each with every core. ``make coverage``,
+``make formal``, ``make mutants`` and ``make test-sim-assert`` follow side by
+side with three eighths, a quarter, a quarter and an eighth of the cores
+(``JOBS``, at least one each), because the proofs are a few long solver runs
+and the assertion run is a few minutes of simulation. The mutants gave up an
+eighth to the assertion run, since they ended well before coverage in the last runs. Each
+of the four writes its own log to ``build/ci/``, a line is printed as each one
+ends, and the four logs are then printed in full in that order. The run fails
+when any target fails or cannot run.
 
 The requirements aim at half an hour for CI, and it must stay well inside two
 hours on a machine of any size. The last CI run before the runners were
@@ -1004,11 +1235,11 @@ On an idle 8-core machine the CPU times above bound each target from below:
 about 6.5 minutes for ``make test``, and 12 minutes for coverage and 11 for
 the mutants on their three cores. The proofs cannot end before
 ``seq_slots``, which starts after the short proofs and runs about 12 minutes,
-so the three targets that run side by side take about 15 minutes, and CI
+so the targets that run side by side take about 15 minutes, and CI
 about half an hour. This is an estimate, because no run of ``.ci/run`` was
-timed on an idle machine. The CPU times add up to about 8,500 s, so on two
-cores CI cannot take less than about 71 minutes, which leaves less than
-50 minutes of the two hours.
+timed on an idle machine. The CPU times add up to about 8,500 s, and
+``make test-sim-assert`` adds about 370 s, so on two cores CI cannot take less
+than about 74 minutes, which leaves less than 50 minutes of the two hours.
 
 Not covered
 -----------
@@ -1054,3 +1285,11 @@ Not covered
    * - Host data right after reset
      - ``hout`` and ``sts`` are ready in the first cycle, but no block has
        drained yet, so no beat is transferred.
+   * - Assertions in the sign-off simulator
+     - ``make test-sim-assert`` shows that every checker module with
+       assertions is compiled and instantiated under ``tb``, and that the
+       chosen tests pass. The sign-off simulator counts no coverage, so it
+       does not show which assertions were ever triggered.
+       An assertion with ``or``, ``within`` or ``[->N]`` added later is
+       checked for an instance under ``tb``, but a test that exercises it has
+       to be chosen by hand.

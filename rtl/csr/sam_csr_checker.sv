@@ -6,6 +6,7 @@ module sam_csr_checker (
     input logic psel,
     input logic penable,
     input logic pready,
+    input logic [31:0] prdata,
     input logic pslverr,
     input logic flush,
     input logic dtd_restart,
@@ -20,15 +21,23 @@ module sam_csr_checker (
     input logic enc_idle
 );
 
+  logic setup;
+
+  assign setup = psel && !penable;
+
   // APB completer rules
   a_pready :
   assert property (@(posedge clk) pready == rst_n);
 
-  a_slverr_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+  // read data and error change only after a setup phase
+  // The unit test abandons setup phases on purpose, and the error still follows each of them, so
+  // it is checked against the setup phase. The top-level protocol checker holds the requester to
+  // an access phase after every setup phase.
+  a_slverr_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> $past(setup));
 
-  a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+  a_read_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(setup) |-> $stable(prdata));
 
   // command pulses last one cycle
   a_flush_pulse :
@@ -45,16 +54,19 @@ module sam_csr_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(rec_valid && wrec_valid));
 
   // the mode changes only while pending and once the path it leaves is idle
+  // The sampled rst_n of this edge and the last is compared, because the disable condition
+  // is off at the edge that ends reset, and a one-cycle reset leaves an earlier sample.
   a_mode_change_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(mode_write) |-> $past(mode_pending));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $changed(mode_write) |-> $past(mode_pending));
 
   a_to_write_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(mode_write) |-> $past(idle && rd_idle));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $rose(mode_write) |-> $past(idle && rd_idle));
 
   a_to_read_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(mode_write) |-> $past(
-      wr_idle && enc_idle
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $fell(mode_write) |-> $past(wr_idle && enc_idle));
 
 endmodule
 
@@ -64,6 +76,7 @@ bind sam_csr sam_csr_checker u_checker (
     .psel(psel),
     .penable(penable),
     .pready(pready),
+    .prdata(prdata),
     .pslverr(pslverr),
     .flush(cfg.flush),
     .dtd_restart(cfg.dtd_restart),

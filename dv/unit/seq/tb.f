@@ -20,6 +20,7 @@
 ../../../rtl/ram/models/fakeram7_2048x39.sv
 ../../../rtl/seq/sam_seq_ffs.sv
 ../../../rtl/seq/sam_seq_ctx.sv
+../../../rtl/seq/sam_seq_flags.sv
 ../../../rtl/seq/sam_seq_post.sv
 ../../../rtl/seq/sam_seq_slots.sv
 ../../../rtl/seq/sam_seq_hold.sv
@@ -28,6 +29,7 @@
 ../../../rtl/seq/sam_seq.sv
 ../../../rtl/seq/sam_seq_checker.sv
 ../../../rtl/seq/sam_seq_bind.sv
+../../../rtl/seq/sam_seq_flags_checker.sv
 ../sam_unit_pkg.sv
 seq_tb_pkg.sv
 tb.sv
