@@ -23,6 +23,13 @@ module sam_fmt_rwq
 
   localparam int PW = $clog2(RWQ_DEPTH);
 
+  typedef struct packed {
+    slot_t  slot;
+    blk_t   block;
+    row_t   row;
+    retry_t count;
+  } entry_t;
+
   logic   [         PW:0] write_ptr;
   logic   [         PW:0] read_ptr;
   logic   [       PW-1:0] write_index;
@@ -33,8 +40,13 @@ module sam_fmt_rwq
   logic   [          7:0] purge_code;
   logic                   accept;
   logic                   push_live;
-  logic                   push_head;
+  logic                   push_follow;
+  logic                   push_stay;
   logic                   head_live;
+  logic                   follow_live;
+  logic                   stay_live;
+  entry_t                 follow_entry;
+  entry_t                 stay_entry;
 
   logic   [RWQ_DEPTH-1:0] live;
   slot_t                  entry_slot   [RWQ_DEPTH];
@@ -108,34 +120,45 @@ module sam_fmt_rwq
   // pointer moves to, so that the distributor's choice between a rewrite and a new row does not
   // wait for a read of the queue. A push to that entry in the same cycle goes straight in.
   assign follow_index = read_index + 1'b1;
-  assign push_head = accept &&
-      (live == '0 || write_index == (head_taken ? follow_index : read_index));
+  assign push_follow = accept && (live == '0 || write_index == follow_index);
+  assign push_stay = accept && (live == '0 || write_index == read_index);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_live <= 1'b0;
-    end else if (push_head) begin
-      head_live <= push_live;
-    end else if (live == '0) begin
-      head_live <= 1'b0;
-    end else if (head_taken) begin
-      head_live <= live[follow_index] && !purge_code[entry_slot[follow_index]];
+  // Prepare the head for a taken and a kept head, so that the late pop only selects one.
+  always_comb begin
+    if (push_follow) begin
+      follow_live  = push_live;
+      follow_entry = '{slot: push_slot, block: push_block, row: push_row, count: push_count};
     end else begin
-      head_live <= head_live && !purge_code[head_slot];
+      follow_live = live != '0 && live[follow_index] && !purge_code[entry_slot[follow_index]];
+      follow_entry = '{
+          slot: entry_slot[follow_index],
+          block: entry_block[follow_index],
+          row: entry_row[follow_index],
+          count: entry_count[follow_index]
+      };
+    end
+    if (push_stay) begin
+      stay_live  = push_live;
+      stay_entry = '{slot: push_slot, block: push_block, row: push_row, count: push_count};
+    end else begin
+      stay_live  = live != '0 && head_live && !purge_code[head_slot];
+      stay_entry = '{slot: head_slot, block: head_block, row: head_row, count: head_count};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (push_head) begin
-      head_slot  <= push_slot;
-      head_block <= push_block;
-      head_row   <= push_row;
-      head_count <= push_count;
-    end else if (head_taken) begin
-      head_slot  <= entry_slot[follow_index];
-      head_block <= entry_block[follow_index];
-      head_row   <= entry_row[follow_index];
-      head_count <= entry_count[follow_index];
+    if (!rst_n) begin
+      head_live <= 1'b0;
+    end else begin
+      head_live <= head_taken ? follow_live : stay_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_taken) begin
+      {head_slot, head_block, head_row, head_count} <= follow_entry;
+    end else begin
+      {head_slot, head_block, head_row, head_count} <= stay_entry;
     end
   end
 
