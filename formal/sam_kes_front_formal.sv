@@ -70,6 +70,7 @@ module sam_kes_front_formal
   logic         go_dropped;
   row_index_t   row;
   logic         pop;
+  logic         run_pop;
   logic         busy;
   logic         solver_idle;
 
@@ -109,12 +110,15 @@ module sam_kes_front_formal
       .go_count(go_count),
       .go_dropped(go_dropped),
       .row(row),
+      .locator(),
       .pop(pop),
+      .run_pop(run_pop),
       .busy(busy)
   );
 
   // Feed one row per cycle from the start, as the erasure steps take them, then hold the result
-  assign pop = go ? go_count != '0 : model_state == MODEL_FEED && pops_left != '0;
+  assign run_pop = model_state == MODEL_FEED && pops_left != '0;
+  assign pop = go ? go_count != '0 : run_pop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -15,6 +15,7 @@ rtl/csyn/sam_csyn_flagmap_checker.sv
 rtl/csyn/sam_csyn_rowsyn_checker.sv
 rtl/csyn/sam_csyn_upd_checker.sv
 rtl/kes/sam_kes_checker.sv
+rtl/kes/sam_kes_core_checker.sv
 rtl/chf/sam_chf_checker.sv
 rtl/row/sam_row_checker.sv
 rtl/seq/sam_seq_bind.sv

@@ -32,7 +32,9 @@ module sam_kes
   eps_t                   front_count     [NumCores];
   logic    [NumCores-1:0] front_dropped;
   row_t                   front_row       [NumCores];
+  gf_t                    front_locator   [NumCores];
   logic    [NumCores-1:0] front_pop;
+  logic    [NumCores-1:0] core_run_pop;
   logic    [NumCores-1:0] front_busy;
 
   logic                   job_next;
@@ -72,7 +74,9 @@ module sam_kes
         .go_count(front_count[i]),
         .go_dropped(front_dropped[i]),
         .row(front_row[i]),
+        .locator(front_locator[i]),
         .pop(front_pop[i]),
+        .run_pop(core_run_pop[i]),
         .busy(front_busy[i])
     );
 
@@ -85,8 +89,9 @@ module sam_kes
         .go(front_go[i]),
         .go_count(front_count[i]),
         .go_dropped(front_dropped[i]),
-        .erase_row(front_row[i]),
+        .erase_locator(front_locator[i]),
         .erase_pop(front_pop[i]),
+        .run_pop(core_run_pop[i]),
         .take(core_take[i]),
         .idle(core_idle[i]),
         .done(core_done[i]),

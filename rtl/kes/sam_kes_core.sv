@@ -11,8 +11,9 @@ module sam_kes_core
     input  logic      go,
     input  eps_t      go_count,
     input  logic      go_dropped,
-    input  row_t      erase_row,
+    input  gf_t       erase_locator,
     output logic      erase_pop,
+    output logic      run_pop,
     input  logic      take,
     output logic      idle,
     output logic      done,
@@ -62,14 +63,6 @@ module sam_kes_core
     return product;
   endfunction
 
-  // look up a row locator
-  function automatic gf_t row_locator(input row_t row);
-    if (row == row_t'(EXT_ROW)) begin
-      return '0;
-    end
-    return gf_exp(8'd254 - row);
-  endfunction
-
   // control
   core_state_e state;
   step_t       step;
@@ -83,15 +76,16 @@ module sam_kes_core
   poly32_t     theta;
   lambda_t     lambda;
   poly32_t     prior;
-  gf_t         locator;
   col_t        col;
   gf_t         s0;
 
   // step terms
   logic        erasing;
+  step_t       step_next;
   logic        swap;
   logic        last_step;
-  gf_t         coef;
+  logic        use_locator;
+  gf_t         coef_data;
   gf_basis_t   gamma_basis;
   gf_basis_t   coef_basis;
   poly32_t     theta_masked;
@@ -110,12 +104,7 @@ module sam_kes_core
   assign last_step = step == step_t'(NumSteps - 1);
 
   // classify the step
-  assign erasing = eps > eps_t'(step);
   assign swap = !erasing && delta[0] != 8'h00 && order >= 0;
-  assign coef = erasing ? locator : delta[0];
-  // share the two coefficients across every product
-  // Gamma is kept in its basis form, which takes the conversion off the step path.
-  assign coef_basis = gf_basis(coef);
 
   // update the polynomials
   // Delta and theta rotate down one place per step, so delta[0] is always the discrepancy and
@@ -160,7 +149,15 @@ module sam_kes_core
   assign err_len_next = swap ? bm_step + len_t'(1) - err_len : err_len;
 
   // fetch the next erasure locator
-  assign erase_pop = go ? go_count != '0 : state == CORE_RUN && eps > eps_t'(step) + eps_t'(1);
+  assign run_pop = state == CORE_RUN && eps > eps_t'(step) + eps_t'(1);
+  assign erase_pop = go ? go_count != '0 : run_pop;
+
+  // Form the coefficient of the next step a cycle ahead and keep it in its basis form, as gamma
+  // is kept, so that the step path starts at registers. The coefficient is the fetched locator in
+  // an erasure step and the discrepancy otherwise. Outside a run it is formed as if the core
+  // started now, because only a start leads into a run and go arrives late.
+  assign use_locator = (state == CORE_RUN) ? run_pop : go_count != '0;
+  assign coef_data = (state == CORE_RUN) ? delta_next[0] : (start ? start_syn[0] : delta[0]);
 
   // load or step the datapath
   always_ff @(posedge clk) begin
@@ -181,10 +178,13 @@ module sam_kes_core
         gamma_basis <= gf_basis(delta[0]);
       end
     end
-    if (erase_pop) begin
-      locator <= row_locator(erase_row);
-    end
+    coef_basis <= gf_basis(use_locator ? erase_locator : coef_data);
   end
+
+  // Register the erasure test of the next step, because it selects every product of the step.
+  // It equals eps > step in every cycle.
+  assign step_next = (state == CORE_RUN) ? step + step_t'(1) :
+      ((state == CORE_IDLE && start) ? '0 : step);
 
   // step the control
   always_ff @(posedge clk) begin
@@ -195,7 +195,9 @@ module sam_kes_core
       err_len <= '0;
       eps <= '0;
       dropped <= 1'b0;
+      erasing <= 1'b0;
     end else begin
+      erasing <= go ? go_count > eps_t'(step_next) : eps > eps_t'(step_next);
       if (go) begin
         eps <= go_count;
         dropped <= go_dropped;

@@ -20,7 +20,9 @@ module sam_kes_front
     output eps_t                                                go_count,
     output logic                                                go_dropped,
     output logic        [$clog2(GROUPS)+$clog2(GROUP_BITS)-1:0] row,
+    output gf_t                                                 locator,
     input  logic                                                pop,
+    input  logic                                                run_pop,
     output logic                                                busy
 );
 
@@ -37,6 +39,7 @@ module sam_kes_front
   typedef logic [BitW-1:0] bit_t;
   typedef logic [PartW-1:0] part_t;
   typedef logic [TotalW-1:0] total_t;
+  typedef logic [GroupW+BitW-1:0] index_t;
 
   // scan position: the word being fed, the next word and the groups not yet fetched
   typedef struct packed {
@@ -89,6 +92,14 @@ module sam_kes_front
 
   function automatic word_t group_word(input map_t map, input group_t group);
     return map[group*GROUP_BITS+:GROUP_BITS];
+  endfunction
+
+  // look up the locator of a row, zero for the extension row
+  function automatic gf_t row_locator(input index_t index);
+    if (index == index_t'(EXT_ROW)) begin
+      return '0;
+    end
+    return gf_exp(8'd254 - 8'(index));
   endfunction
 
   // set bits of a word
@@ -156,8 +167,11 @@ module sam_kes_front
   scan_t        scan;
   logic         scan_union;
   logic         from_erase;
-  scan_t        scan_source;
-  map_t         refill_map;
+  scan_t        start_popped;
+  scan_t        scan_popped;
+  logic         scan_step;
+  index_t       start_row;
+  index_t       scan_row;
 
   // keep the erasure start of the context
   // The start is taken again in the first cycle of every decode, and a column taken in that
@@ -244,15 +258,26 @@ module sam_kes_front
   // The first row of the erasure start is fed straight from its register when a column starts
   // on that map, and every later row comes from the scan.
   assign from_erase = core_idle || (state == FRONT_READY && !use_union);
-  assign scan_source = from_erase ? erase_start : scan;
-  assign refill_map = (!from_erase && scan_union) ? union_map : erase_map;
-  assign row = {scan_source.word_group, first_bit(scan_source.word)};
+
+  // Step both sources, so that the choice between them comes last.
+  assign start_popped = scan_pop(erase_start, erase_map);
+  assign scan_popped = scan_pop(scan, scan_union ? union_map : erase_map);
+
+  // Look up the locators of both rows, so that the choice of the source comes last.
+  assign start_row = {erase_start.word_group, first_bit(erase_start.word)};
+  assign scan_row = {scan.word_group, first_bit(scan.word)};
+  assign row = from_erase ? start_row : scan_row;
+  assign locator = from_erase ? row_locator(start_row) : row_locator(scan_row);
+
+  // Step the scan while the core is idle as well, where it starts from the erasure start and is
+  // not read before a start, so that a fast start does not wait for the late go.
+  assign scan_step = core_idle || (state == FRONT_READY && chosen_count != '0) || run_pop;
 
   always_ff @(posedge clk) begin
     if (state == FRONT_SUM) begin
       scan <= scan_prime(union_map, union_groups);
-    end else if (pop) begin
-      scan <= scan_pop(scan_source, refill_map);
+    end else if (scan_step) begin
+      scan <= from_erase ? start_popped : scan_popped;
     end
   end
 

@@ -10,6 +10,7 @@
 ../../../rtl/kes/sam_kes_core.sv
 ../../../rtl/kes/sam_kes.sv
 ../../../rtl/kes/sam_kes_checker.sv
+../../../rtl/kes/sam_kes_core_checker.sv
 ../../../rtl/chf/sam_chf_search.sv
 ../../../rtl/chf/sam_chf.sv
 ../../../rtl/chf/sam_chf_checker.sv

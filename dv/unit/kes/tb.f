@@ -8,6 +8,7 @@
 ../../../rtl/kes/sam_kes_core.sv
 ../../../rtl/kes/sam_kes.sv
 ../../../rtl/kes/sam_kes_checker.sv
+../../../rtl/kes/sam_kes_core_checker.sv
 ../coldec/sam_coldec_tb_pkg.sv
 ../sam_unit_pkg.sv
 tb.sv
