@@ -153,6 +153,13 @@ class sam_probe_hub;
   logic [IRQ_BITS-1:0] irq_en;
   logic [127:0] bsq[$];
   int queue_ovf_count;
+
+  // shadow as it stood in the previous cycle, which is what a read returns from its setup phase
+  logic [IRQ_BITS-1:0] setup_irq_status;
+  logic [IRQ_BITS-1:0] setup_irq_en;
+  logic [127:0] setup_bsq_head;
+  int setup_bsq_size;
+  int setup_queue_ovf_count;
   int shadow_reads;
   int w1c_collisions[IRQ_BITS];
   int w1c_verified;
@@ -512,33 +519,46 @@ class sam_probe_hub;
     logic [IRQ_BITS-1:0] set;
     logic [IRQ_BITS-1:0] clear;
     bit pop;
+    logic [IRQ_BITS-1:0] entry_irq_status;
+    logic [IRQ_BITS-1:0] entry_irq_en;
+    logic [127:0] entry_bsq_head;
+    int entry_bsq_size;
+    int entry_queue_ovf_count;
     if (regs_unchecked) return;
 
-    // reads see the state before this edge
+    // keep the state before this edge for the read whose setup phase is this cycle
+    entry_irq_status = irq_status;
+    entry_irq_en = irq_en;
+    entry_bsq_head = bsq.size() > 0 ? bsq[0] : '0;
+    entry_bsq_size = bsq.size();
+    entry_queue_ovf_count = queue_ovf_count;
+
+    // irq follows the state before this edge
     if (irq != |(irq_status & irq_en)) begin
       sam_report::fail($sformatf(
                        "irq %0d with IRQ_STATUS %02h and IRQ_EN %02h", irq, irq_status, irq_en));
     end
     if (irq) irq_high_cycles++;
     if (!irq && (irq_status & ~irq_en) != 0) irq_masked_cycles++;
+    // reads return the state of their setup phase, the cycle before this one
     if (done && !write) begin
       logic [31:0] want;
       bit known;
       known = 1'b1;
       case (addr)
-        REG_IRQ_EN: want = 32'(irq_en);
-        REG_IRQ_STATUS: want = 32'(irq_status);
+        REG_IRQ_EN: want = 32'(setup_irq_en);
+        REG_IRQ_STATUS: want = 32'(setup_irq_status);
         REG_BSQ_DATA0, REG_BSQ_DATA0 + 4, REG_BSQ_DATA0 + 8, REG_BSQ_DATA0 + 12: begin
-          want = bsq.size() > 0 ? bsq[0][32*((addr-REG_BSQ_DATA0)/4)+:32] : 32'h0;
+          want = setup_bsq_size > 0 ? setup_bsq_head[32*((addr-REG_BSQ_DATA0)/4)+:32] : 32'h0;
         end
-        REG_CNT_QUEUE_OVF: want = queue_ovf_count;
+        REG_CNT_QUEUE_OVF: want = setup_queue_ovf_count;
         default: known = 1'b0;
       endcase
       if (addr == REG_STATUS) begin
-        sam_report::check(int'(rdata[12:8]) == bsq.size(), $sformatf(
-                          "STATUS queue level %0d, shadow %0d", rdata[12:8], bsq.size()));
+        sam_report::check(int'(rdata[12:8]) == setup_bsq_size, $sformatf(
+                          "STATUS queue level %0d, shadow %0d", rdata[12:8], setup_bsq_size));
         shadow_reads++;
-        if (pop_push_pending && int'(rdata[12:8]) == bsq.size()) pop_push_verified++;
+        if (pop_push_pending && int'(rdata[12:8]) == setup_bsq_size) pop_push_verified++;
         pop_push_pending = 1'b0;
       end
       if (addr == REG_IRQ_STATUS) begin
@@ -600,6 +620,12 @@ class sam_probe_hub;
       if (strb[1]) irq_en[IRQ_BITS-1:8] = wdata[IRQ_BITS-1:8];
       irq_en_writes++;
     end
+
+    setup_irq_status = entry_irq_status;
+    setup_irq_en = entry_irq_en;
+    setup_bsq_head = entry_bsq_head;
+    setup_bsq_size = entry_bsq_size;
+    setup_queue_ovf_count = entry_queue_ovf_count;
   endfunction
 
   // cycle of the next record push when blocks take the same time from decode start to push, else 0

@@ -308,8 +308,9 @@ class sam_wr_env;
     if (!wait_for_it) return;
     start = cycle_now;
     do begin
+      // a read returns the state of its setup phase, one cycle before it ends
       apb.read(REG_STATUS, status);
-      if (!status[4]) read_mode_seen = cycle_now;
+      if (!status[4]) read_mode_seen = cycle_now - 1;
       if (cycle_now - start > 400000) begin
         sam_report::fail($sformatf("STATUS.MODE_ACTIVE not %0d after %0d cycles", write, cycle_now - start));
         return;
@@ -554,7 +555,7 @@ class sam_wr_env;
     apb.write(REG_CTRL, 32'h1);
     repeat (300) @(posedge vif.clk);
     apb.read(REG_STATUS, status);
-    read_last = cycle_now;
+    read_last = cycle_now - 1;
     sam_report::check(!status[4], $sformatf("read block open: mode stays read (STATUS %08h)", status));
     for (int r = 100; r < NUM_ROWS; r++) rd_row(handle, 50, r);
     wait_read_descriptors(1, 200000);
@@ -568,8 +569,8 @@ class sam_wr_env;
     do begin
       apb.read(REG_STATUS, status);
       if (!status[4]) begin
-        read_last = cycle_now;
-        read_mode_seen = cycle_now;
+        read_last = cycle_now - 1;
+        read_mode_seen = cycle_now - 1;
       end
     end while (!status[4] && cycle_now - read_last < 100000);
     expect_write_mode = status[4];
