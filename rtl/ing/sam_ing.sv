@@ -107,6 +107,8 @@ module sam_ing
   blk_t                     gap               [2];
   logic       [        1:0] gap_close;
   blk_t                     distance;
+  blk_t                     port_block;
+  blk_t                     port_from_row;
   logic                     advance;
   logic                     late_window;
   logic                     head_open;
@@ -224,13 +226,11 @@ module sam_ing
   // compare the row's block with the open ones
   for (genvar p = 0; p < 2; p++) begin : g_position
     assign hit[p] = open_live[p] && open_block[p] == in_block;
-    assign gap[p] = in_block - open_block[p];
     assign gap_close[p] = open_live[p] && !gap[p][15] && gap[p][14:1] != '0;
   end
 
   assign head_hit    = |hit;
   assign hit_pos     = hit[1];
-  assign distance    = in_block - newest_block;
   assign advance     = !distance[15] && distance != '0;
   assign late_window = distance == '0 || distance >= 16'hfffd;
 
@@ -324,6 +324,27 @@ module sam_ing
         older_pos    <= !new_pos;
       end else if (flush_pending) begin
         newest_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Keep the distances of the row's block from the newest and the open blocks in registers,
+  // formed from the port and from the block numbers of the next cycle, so that the classification
+  // of a row starts at registers rather than at three subtractions.
+  assign port_block = rd_tuser[TU_BLOCK_LSB+:$bits(blk_t)];
+  assign port_from_row = port_block - in_block;
+
+  always_ff @(posedge clk) begin
+    if (rd_tvalid) begin
+      distance <= open_event ? port_from_row : port_block - newest_block;
+    end else if (open_event) begin
+      distance <= '0;
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (rd_tvalid) begin
+        gap[p] <= (open_event && new_pos == 1'(p)) ? port_from_row : port_block - open_block[p];
+      end else if (open_event && new_pos == 1'(p)) begin
+        gap[p] <= '0;
       end
     end
   end
