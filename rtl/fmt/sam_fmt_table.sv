@@ -143,9 +143,7 @@ module sam_fmt_table
   blk_t                           s1_block;
   logic                           s2_valid;
   slot_t                          s2_slot;
-  logic                           s2_held;
-  logic                           s2_same_block;
-  logic                           s2_closed;
+  logic        [   NUM_SLOTS-1:0] s2_open;
   row_t                           s2_row;
   blk_t                           s2_block;
   logic                           s2_forward;
@@ -351,10 +349,15 @@ module sam_fmt_table
   end
 
   assign s2_count = s2_forward ? s2_forward_count : (s2_rewritten ? ram_rdata : '0);
-  assign s2_held = held[slot_index(s2_slot)];
-  assign s2_same_block = block_of[slot_index(s2_slot)] == s2_block;
-  assign s2_closed = closed[slot_index(s2_slot)];
-  assign s2_live = s2_valid && s2_held && s2_same_block && !s2_closed;
+
+  // Judge every slot against the row's block first, so that its slot only selects the outcome.
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      s2_open[slot] = held[slot] && block_of[slot] == s2_block && !closed[slot];
+    end
+  end
+
+  assign s2_live = s2_valid && s2_open[slot_index(s2_slot)];
   assign s2_retry = s2_live && s2_count >= cfg_retry_limit;
   assign s2_overflow = s2_live && !s2_retry && rwq_full;
 
