@@ -176,7 +176,8 @@ into the specification, and the test or run that covers it. Tests are run by
        exact, and flags of lanes with TKEEP low are ignored.
      - top ``flagb1`` (flags that change from beat to beat, lane 15 of beat
        10 set, malformed and verify-bad counts and the detector state
-       checked), ``wflagb1`` (verify rows with flags and rewrites)
+       checked), ``wflagb1`` (verify rows with flags and rewrites), unit
+       ``ing`` (flags on every beat, rows stay well-formed and exact)
    * - B2
      - A FLAG_LIMIT of 32 with four erased tracks' worth of rows leaves a
        column no check, so a live row with two errors is echoed into the
@@ -193,10 +194,18 @@ into the specification, and the test or run that covers it. Tests are run by
        lost, when the block closes on the last beat of its last row, by a
        flush or by a row of block N+2.
      - Model and RTL disagree
-     - The flags of a block are fixed when it closes, from the kept copies of
-       its own rows, and corrections never change them.
+     - Ingest has priority on each row flag table. A block's syndrome pass
+       reads no flag of its slot while ingest still has a flag write of that
+       slot pending, and the close is reported at least six cycles after the
+       block's last flag write. The flags of a block are fixed when it
+       closes, from the kept copies of its own rows, and corrections never
+       change them.
      - top ``flagb3`` (each close in a slot whose previous block had other
-       flags, row 1 arriving last)
+       flags, row 1 arriving last), unit ``ing`` (the three closes, flags read
+       as soon as the close is reported), unit ``csyn`` (pass requests while
+       the table is still written), and bound assertions that no read and
+       write meet on one table macro and that no flag read is taken while a
+       write of its slot is pending
    * - B4
      - The flagged-byte and dropped-column counts had several readings: rows
        of E, columns with zero syndromes, columns decoded in more than one
@@ -208,4 +217,6 @@ into the specification, and the test or run that covers it. Tests are run by
        outside E, 0 when flags are off. A re-decoded block reports its
        second decode.
      - top ``flagzero``, ``flagtwopass``, ``flaglimit0``, ``flagext``,
-       ``flagredecode``, ``flagdup``
+       ``flagredecode``, ``flagdup``, unit ``seq`` (dropped map and counts,
+       limit sampling, re-decode), unit ``coldec`` and ``kes`` (the limit
+       choice per column against a C reference)
