@@ -65,34 +65,6 @@ Missed targets
      - The drain reads one 16-byte word per cycle and a row holds 173 user
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
 
-   * - Clock of 450 MHz after synthesis of the whole design
-     - Worst setup slack before buffering -103.5 ps, 948 failing endpoints
-       and a total of -29,786 ps (``make synth``, 469,106 cells). The
-       synthesis tool's estimate of the layout meets 2,222 ps with 8 ps to
-       spare. The run before the last sequencer change, with the same
-       formatter, met the clock with +20.0 ps and no failing endpoint
-     - The formatter's request stage fails most. From
-       ``u_fmt.u_table.look_valid`` into the queued maps
-       ``u_fmt.u_table.queued`` (-103.5 ps, 676 endpoints), the verify row's
-       slot and row are chosen against the walk's, and the queued bit that
-       they read decides the write of the maps in the same cycle. Reading
-       the verify row's bits by its own registered slot and row would take
-       the choice off that path. Smaller groups are the ingest's
-       ``u_ing.in_user`` into its open-block state (-31.0 ps, 260
-       endpoints), the solver step (-25.9 ps, 2 endpoints), the sequencer's
-       spill count ``u_seq.u_slots.spill_count_q`` behind an ingest drop
-       (-2.4 ps, 6 endpoints) and the formatter's rewrite-queue read pointer
-       into the buffer's macro addresses through the new-row ready (-0.5 ps,
-       4 endpoints). The order-queue entries behind an ingest push (-84.9
-       ps on the released RTL) and the rewrite queue into the close's
-       pending maps and the rewrite counts (-67.9 ps) failed in neither run,
-       because the queue's tail entry is now written in every cycle with
-       room and the rewrite queue's head entry is kept in registers. The APB
-       read from ``paddr`` to ``prdata`` failed in neither run either. With
-       the formatter unchanged, its worst group moved by about 200 ps
-       between the two runs, so one run is not a bound. No layout of the
-       whole design has been run, so closure is not shown.
-
 Features not built
 ------------------
 
@@ -199,17 +171,18 @@ Weaknesses
    * - Columns with zero syndromes at a solver
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
+   * - Timing margin of the whole design
+     - The last two ``make synth`` runs met the clock with +66.4 ps and no
+       failing endpoint. Any change of the RTL draws the netlist anew, and
+       one path moved by about 200 ps between two runs whose RTL differed
+       only in the solvers' front stage: the APB read from ``paddr`` into
+       ``u_csr.prdata`` had +1.5 ps in one and -195.5 ps in the other. Its
+       address decode selects the counter reads one after another, so it is
+       the group most likely to fail again after an unrelated change.
    * - Detector figure under flagged bursts
      - The lowest exact count of a filled window is taken at row reports
        only. A window that fills on a missing row at block close is not
        counted.
-   * - Formatter read pipeline written by two processes
-     - ``pipe`` in ``rtl/fmt/sam_fmt_send.sv`` has its valid bits written by
-       the ``always_ff`` at line 216, with reset, and its other fields by the
-       one at line 229, without. IEEE 1800 does not allow a variable of an
-       ``always_ff`` to be written by another process. The sign-off simulator
-       warns at line 235 in every run and simulates it as written. The file
-       is left unchanged.
 
 Checks outside CI or incomplete
 -------------------------------
@@ -300,7 +273,10 @@ Checks outside CI or incomplete
        formatter's first check ended without an answer after 35 minutes,
        and after its slot indexes were clamped it passed.
        Cross-unit paths are timed only against the port budgets of the SDC,
-       because no layout of the whole design has been done.
+       because no layout of the whole design has been done. The byte flags,
+       the registered APB read and the timing changes of the whole design
+       have changed ``ing``, ``csyn``, ``kes``, ``chf``, ``seq``, ``csr`` and
+       ``fmt`` since these layouts, and none of them was laid out again.
    * - Solver and Chien units after byte flags
      - The solvers gained a front stage per solver for the byte-flag
        erasures, and the Chien unit judges each column on its own eps. Only
@@ -308,15 +284,16 @@ Checks outside CI or incomplete
        cells against 39,131 before, worst setup slack +49.3 ps, layout
        estimate 19 ps to spare; ``make synth-unit-chf``: 35,885 cells, +357.8
        ps). Neither unit was laid out or checked for equivalence again, and
-       ``make formal`` was run only for the two solver proofs.
+       ``make formal`` was run only for the two solver proofs. The solver
+       core and front stage have changed since for timing, and no unit
+       synthesis of them has been run.
    * - Byte flags at the top level
      - Until the syndrome store sends ``job.flags`` and the sequencer drives
        ``ctx.flags_en`` and ``ctx.flag_limit``, no top-level test has a
        column with flags. The solver's rule assertions run there only on
        columns decoded with E, and flagged columns are tested in the unit
-       tests alone. Because the solvers now read ``ctx.flags_en`` and
-       ``ctx.flag_limit``, ``make elab`` fails on these two undriven nets
-       until the sequencer drives them.
+       tests alone. The merged sequencer drives ``ctx.flags_en`` and
+       ``ctx.flag_limit``, and ``make elab`` passes on the merged design.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
        ``make gl-test-mode`` run the whole-design netlist from unknown

@@ -55,11 +55,12 @@ patterns, and a dead-track detector. The RTL is hand-written SystemVerilog.
 This is release 1.0. Every feature of the requirements is built and tested at
 the top level against the C reference model, in read mode, in write mode and
 across mode changes, and no test shows data corruption or a hang. Two targets
-are missed and listed with their figures in `doc/known_issues.rst`: synthesis
-of the whole design leaves negative setup slack before buffering (below), and
-the drain delivers 2,422 beats in 2,464 cycles rather than one beat in every
-cycle. Wrong bytes reported clean at eps = 32 are a limit of the code, stated
-in the algorithm specification, not of the design.
+were missed at the release: synthesis of the whole design left negative setup
+slack before buffering, which the timing changes since have closed (below),
+and the drain delivers 2,422 beats in 2,464 cycles rather than one beat in
+every cycle, which is listed with its figures in `doc/known_issues.rst`. Wrong
+bytes reported clean at eps = 32 are a limit of the code, stated in the
+algorithm specification, not of the design.
 
 ## Layout
 
@@ -118,19 +119,22 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.8% of lines, 99.0% of branches, 25 waived points; all 61 cover points of the test plan hit (read path, rewrite queue, mode changes, interrupt causes) | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps): 469,106 cells, 225,376 um2 with the 108 RAM macros. The worst setup slack
-before buffering is -103.5 ps, with 948 failing endpoints, most of them in the
-formatter's request stage (the verify row's choice into the queued maps), and
-the synthesis tool's estimate of the layout meets the clock with 8 ps to
-spare. The run before the last sequencer change met the clock with +20.0 ps.
-`build/synth/failing.txt` groups the failing endpoints by unit and by start
-and end register. This misses the requirement of no negative slack, and no
-layout of the whole design has been
-run (`doc/known_issues.rst`). The layout runs unit by unit from one config and
-SDC (`make pnr`, outside CI), because the whole design is far past 40,000
-cells: all twelve units routed with no DRC error, positive setup slack at the
-slow corner and positive hold slack at the fast corner, and every routed
-netlist was proved equal to its RTL. See `tools/README.rst` for the tools
+ps) gave the same figures in two runs of the merged design, with the byte flags
+of the sequencer and the registered APB read: 508,039 cells and 255,221 um2
+with the 117 RAM macros, a worst setup slack before buffering of +66.4 ps with
+no failing endpoint, and an estimate of the layout by the synthesis tool that
+meets the clock with 10 ps to spare. The worst path is the increment of a
+register counter. Any change of the RTL draws the netlist anew, and the worst
+group of one unit moved by up to 200 ps between runs of nearly the same RTL,
+so a small positive slack is not a bound. `build/synth/failing.txt` groups
+any failing endpoints by unit and by start and end register. No layout of the
+whole design has been run (`doc/known_issues.rst`). The layout runs unit by
+unit from one config and SDC (`make pnr`, outside CI), because the whole
+design is far past 40,000 cells: all twelve units routed with no DRC error,
+positive setup slack at the slow corner and positive hold slack at the fast
+corner, and every routed netlist was proved equal to its RTL. The ingest,
+solvers, sequencer and formatter have changed since their last layout.
+See `tools/README.rst` for the tools
 behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
