@@ -10,46 +10,8 @@ way.
 Failing tests
 -------------
 
-The byte-flag tests were written from the specification before the RTL of the
-feature was merged, and they fail on the base design, which ignores the flags:
-FLAG_LIMIT, CNT_FLAGGED and CNT_FLAG_DROP answer PSLVERR, the descriptor's
-flagged-byte and dropped-column counts are zero, and columns that the model
-decodes with flags are decoded with E alone. Every other top-level test
-reads the three new registers at its end, so on the base design it fails on
-those reads alone and on nothing else. These tests are not listed, because
-their failure must show until the register block is merged.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - State
-   * - ``top/flagb1``, ``top/flagb2``, ``top/flagb3``, ``top/flagzero``,
-       ``top/flagtwopass``, ``top/flaglimit0``, ``top/flagext``,
-       ``top/flagredecode``, ``top/flagdup``, ``top/flagdead5``,
-       ``top/flagresets``, ``top/flagmode``, ``top/wflagb1``,
-       ``top/wflagmode``
-     - Fail on the base design at the flag fields of the descriptor and the
-       new registers only, except ``flagtwopass``, whose columns at the
-       limit are decoded with flags by the model and without them by the
-       design
-   * - ``top/flagbenefit``, ``top/flagbenefit0``, ``top/flagthroughput``
-     - Long. Run on the base design, so their figures are the model's and
-       those of a decoder without flags. ``make test-top-flagbenefit``: the
-       model ends 64 of 64 blocks clean with the data written, with 265,022
-       flagged bytes and no dropped column. ``make test-top-flagbenefit0``
-       (the same stream at FLAG_LIMIT 0): the model ends 0 of 64 clean,
-       every block failed at h 3, and the base design matches it block for
-       block apart from the flagged-byte count. In both, no track was
-       declared dead and the lowest exact count of a filled window was 28
-       of 32 rows. ``make test-top-flagthroughput``: the model ends 61 of
-       64 blocks clean with the data written (the first three fail before
-       the three dead tracks are detected) with 7 dropped columns in 7
-       blocks. The base design took 16,898 cycles per block, 7,425 cycles
-       at most (7,275 mean) from block close to the end of the second
-       half-iteration and 7,567 decoder cycles per block at most, with 33.0
-       solver cycles per column job. These figures must be measured again
-       once the RTL of the flags is merged
+No test of ``make test`` or ``make test-top-long`` and no run of
+``make test-sim-assert`` is listed as failing.
 
 Missed targets
 --------------
@@ -203,6 +165,18 @@ Weaknesses
      - The lowest exact count of a filled window is taken at row reports
        only. A window that fills on a missing row at block close is not
        counted.
+   * - Dead-track detector and flagged bytes
+     - The detector counts rows that arrive exact, and a row with a flagged
+       wrong byte is not exact, so flags do not keep a track live. A track
+       whose every row carries a flagged burst is declared dead after one
+       window of 32 of its rows and its 8 rows of each block join E, which
+       can push a column over FLAG_LIMIT (then its flags are dropped) or a
+       block to eps = 32. The benefit streams therefore spread their bursts
+       over whole rows of many tracks: in ``make test-top-flagbenefit`` and
+       ``make test-top-flagbenefit0`` no track was declared dead and the
+       lowest exact count of a filled window of a live track was 28 of 32
+       rows, and in ``make test-top-flagthroughput`` 22 of 32, the model
+       matching the design in every block.
    * - Formatter read pipeline written by two processes
      - ``pipe`` in ``rtl/fmt/sam_fmt_send.sv`` has its valid bits written by
        the ``always_ff`` at line 216, with reset, and its other fields by the
@@ -309,14 +283,6 @@ Checks outside CI or incomplete
        estimate 19 ps to spare; ``make synth-unit-chf``: 35,885 cells, +357.8
        ps). Neither unit was laid out or checked for equivalence again, and
        ``make formal`` was run only for the two solver proofs.
-   * - Byte flags at the top level
-     - Until the syndrome store sends ``job.flags`` and the sequencer drives
-       ``ctx.flags_en`` and ``ctx.flag_limit``, no top-level test has a
-       column with flags. The solver's rule assertions run there only on
-       columns decoded with E, and flagged columns are tested in the unit
-       tests alone. Because the solvers now read ``ctx.flags_en`` and
-       ``ctx.flag_limit``, ``make elab`` fails on these two undriven nets
-       until the sequencer drives them.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
        ``make gl-test-mode`` run the whole-design netlist from unknown
