@@ -38,6 +38,13 @@ patterns, and a dead-track detector. The RTL is hand-written SystemVerilog.
   descriptor per block.
 - Dead-track detection with hysteresis, and erasure decoding of dead tracks
   and missing rows.
+- Per-byte reliability erasures: the read detector flags unreliable bytes in
+  TUSER, ingest keeps each row's flags in a row flag table per slot, the
+  syndrome pass builds a flag map per column, and each solver decodes a
+  column with its flagged rows as extra erasures while E and the flags
+  together stay within FLAG_LIMIT (default 30, at most 31). The descriptor
+  and two counters report the flagged bytes and the columns whose flags were
+  dropped.
 - Write path: the encoder (C1 parity on the fly, C2 parity from 175 column
   states in banked macros, host framing checks), the track distributor on
   the write channel, the read-while-write verify checker, the 64-row rewrite
@@ -111,7 +118,9 @@ targets are given beside them.
 | Host rate with the write channel at the tape rate and 8 rewrites per block | 969.6 MB/s | 1,000 x 256 / (256 + 8) = 969.7 MB/s | `make test-top-wrate` |
 | Dead-track detection of a track replaced by random bytes | 32 rows, 37 for a track dying mid-block under full slots; 63 rows worst over 96 offsets | 64 rows | `make test-top-trackdie`, `make test-unit-dtd` |
 | Live tracks at one flipped bit per row | no track declared dead in 64 blocks, nor in 65,536 rows per track | never | `make test-top-livetrack`, `make test-unit-dtd` |
-| Solver cycles per column | 33 | at most 40 | `make test-unit-coldec` |
+| Solver cycles per column | 33, and 36 for a column whose flags add rows to E | at most 40 | `make test-unit-coldec` |
+| Byte flags, 64 blocks with 17 to 30 wrong bytes in every column, most flagged | 64 of 64 blocks clean with the data written at the default FLAG_LIMIT; 0 of 64 clean at FLAG_LIMIT 0, as the model says | every block clean | `make test-top-flagbenefit`, `make test-top-flagbenefit0` |
+| Line rate with byte flags, three dead tracks, flagged bursts and one flipped bit per eight live rows, 64 blocks | no drop or early end; block close to end of the second half-iteration 7,428 cycles highest (7,289 mean); 35.5 solver cycles per column job; 61 of 64 blocks clean, the first three failing before the dead tracks are detected, as the model says | one block per 17,440 cycles, 10,000 | `make test-top-flagthroughput` |
 | Chien cycles per column | 16 | 16 | `make test-unit-coldec` |
 | Syndrome pass | 2,834 cycles | 2,816 plus a tail | `make test-unit-csyn` |
 | Drain of one block | 2,464 cycles for 2,422 beats | one beat per cycle | `make test-unit-out` |
