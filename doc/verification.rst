@@ -1029,7 +1029,10 @@ assertions: ``sam_out_queue_checker`` in ``rtl/out`` is bound in
 ``rtl/csyn`` is bound in ``make test-unit-csyn`` and the top-level tests.
 ``sam_kes_checker`` in ``rtl/kes`` holds the properties of the front-stage
 proof at the full size and is bound in ``make test-unit-kes``,
-``make test-unit-coldec`` and the top-level tests.
+``make test-unit-coldec`` and the top-level tests. ``sam_kes_core_checker``
+beside it is bound in the same runs and checks that each core's registered
+erasure test and step coefficient, formed a cycle ahead, equal the values
+that the step would form from its count, step, last locator and discrepancy.
 
 Progress
 ~~~~~~~~
@@ -1089,7 +1092,8 @@ only while CAP and DEADLINE keep the values they had when the block was taken.
        earlier. A pending entry stays live in its place between head and tail,
        a stale entry never returns, and a push is never taken while ``full``
        is reported. The head registers hold the entry at the read pointer
-       while it is live.
+       while it is live, and a live head lies inside the queue, which lets
+       the head's valid leave out the empty test.
      - Unbounded, induction at depth 3 on bitwuzla, in about 100 s of CPU.
        This covers the full queue, the refused push and the pointer wrap at
        the design's 64 entries, which the bounded proof at 10 cycles on
