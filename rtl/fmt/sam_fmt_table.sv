@@ -143,9 +143,7 @@ module sam_fmt_table
   blk_t                           s1_block;
   logic                           s2_valid;
   slot_t                          s2_slot;
-  logic                           s2_held;
-  logic                           s2_same_block;
-  logic                           s2_closed;
+  logic        [   NUM_SLOTS-1:0] s2_open;
   row_t                           s2_row;
   blk_t                           s2_block;
   logic                           s2_forward;
@@ -273,8 +271,11 @@ module sam_fmt_table
   )]) : held[slot_index(
       walk_slot
   )];
-  assign req_verified = verified[slot_index(req_slot)][req_row];
-  assign req_queued = queued[slot_index(req_slot)][req_row];
+
+  // Read and write the verify row's own bits by its registered slot and row. Only verify rows use
+  // them, and the choice of the request would otherwise sit in front of the 256-row select.
+  assign req_verified = verified[slot_index(look_slot)][look_row];
+  assign req_queued = queued[slot_index(look_slot)][look_row];
   assign req_ended = closed[slot_index(req_slot)];
 
   // The rows of a close were marked queued in the close cycle. Each is counted and pushed here,
@@ -283,7 +284,7 @@ module sam_fmt_table
   assign set_verified = req_vfy && req_held && !req_verified && look_exact && !req_ended;
   assign req_bad = req_vfy ? (req_held && !req_verified && !look_exact) : walk_take;
   assign req_queue = req_vfy ? (req_bad && !req_queued && !req_ended) : (walk_take && !req_ended);
-  assign done_set = set_verified && verified_rows[slot_index(req_slot)] == vcount_t'(NUM_ROWS - 1);
+  assign done_set = set_verified && verified_rows[slot_index(look_slot)] == vcount_t'(NUM_ROWS - 1);
   assign vfy_bad = req_bad;
 
   // retry count of the row, read while its queue decision waits
@@ -348,10 +349,15 @@ module sam_fmt_table
   end
 
   assign s2_count = s2_forward ? s2_forward_count : (s2_rewritten ? ram_rdata : '0);
-  assign s2_held = held[slot_index(s2_slot)];
-  assign s2_same_block = block_of[slot_index(s2_slot)] == s2_block;
-  assign s2_closed = closed[slot_index(s2_slot)];
-  assign s2_live = s2_valid && s2_held && s2_same_block && !s2_closed;
+
+  // Judge every slot against the row's block first, so that its slot only selects the outcome.
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      s2_open[slot] = held[slot] && block_of[slot] == s2_block && !closed[slot];
+    end
+  end
+
+  assign s2_live = s2_valid && s2_open[slot_index(s2_slot)];
   assign s2_retry = s2_live && s2_count >= cfg_retry_limit;
   assign s2_overflow = s2_live && !s2_retry && rwq_full;
 
@@ -393,7 +399,7 @@ module sam_fmt_table
       flag_slot = expired_slot;
       flag_reason.deadline = 1'b1;
     end
-    if (done_set && req_slot == flag_slot) begin
+    if (done_set && look_slot == flag_slot) begin
       flag_now = 1'b0;
     end
   end
@@ -499,11 +505,11 @@ module sam_fmt_table
 
       // verify outcome and window rows
       if (set_verified) begin
-        verified[slot_index(req_slot)][req_row] <= 1'b1;
-        verified_rows[slot_index(req_slot)] <= verified_rows[slot_index(req_slot)] + 1'b1;
+        verified[slot_index(look_slot)][look_row] <= 1'b1;
+        verified_rows[slot_index(look_slot)] <= verified_rows[slot_index(look_slot)] + 1'b1;
       end
       if (done_set) begin
-        done[slot_index(req_slot)] <= 1'b1;
+        done[slot_index(look_slot)] <= 1'b1;
       end
       if (req_bad && (!req_vfy || !req_ended) && bad_rows[slot_index(req_slot)] != '1) begin
         bad_rows[slot_index(req_slot)] <= bad_rows[slot_index(req_slot)] + 1'b1;
