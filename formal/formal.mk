@@ -4,7 +4,7 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 # mutants waived as equivalent in dv/mutants/mutants.tsv, each proved again here
-FORMAL_MUTANT_EQUIV := M17
+FORMAL_MUTANT_EQUIV := M17 M49
 
 .PHONY: formal formal-force
 
@@ -28,14 +28,14 @@ formal:
 	  fi; \
 	done; \
 	for id in $(FORMAL_MUTANT_EQUIV); do \
-	  bash formal/buf_mutant_equiv.sh $$id $(FORMAL_DIR)/mutant-$$id || failed=$$((failed + 1)); \
+	  bash formal/mutant_equiv.sh $$id $(FORMAL_DIR)/mutant-$$id || failed=$$((failed + 1)); \
 	done; \
 	echo "formal: $$failed of $(words $(FORMAL_PROOFS) $(FORMAL_MUTANT_EQUIV)) proofs failed"; \
 	test $$failed -eq 0
 
-# equivalence of one buffer mutant under the buffer's port rules
+# equivalence of one mutant with the product
 mutant-equiv-%:
-	@bash formal/buf_mutant_equiv.sh $* $(FORMAL_DIR)/mutant-$*
+	@bash formal/mutant_equiv.sh $* $(FORMAL_DIR)/mutant-$*
 
 formal-force:
 
