@@ -200,7 +200,17 @@ Checks outside CI or incomplete
        ``make mutant-equiv-M17`` proves the mutant equal to the product for
        requests that keep the buffer's port rules. M10 and M36 left the table
        because their lines are gone, so the registers and the formatter have
-       two rows each.
+       two rows each. M49 (flush term of the drop record's open flag) survives
+       and is waived, because ``make mutant-equiv-M49`` proves it equal to the
+       product at the module's ports with no constraint on the inputs.
+       M37 (reset value of the flag beat valid) survives and is not waived, so
+       ``make mutants`` fails on it. Its extra shift after reset leaves the
+       flag register before any table write, because ingest writes a row's
+       flags only after the row's 11 beats, so no test at the ingest ports
+       can see it. ``make mutant-equiv-M37`` proves it equal under that write
+       rule, but without the rule the flag vector differs from the second
+       cycle after reset. The table allows two waivers, and M17 and M49 hold
+       them.
    * - Mutant run time
      - The last full run took 821 s on 3 workers of two compile jobs each,
        with 1,921 s of CPU time, while other builds loaded the 8-core
@@ -216,9 +226,9 @@ Checks outside CI or incomplete
        order and 545 s with the longest first. No run on an idle machine has
        been timed.
    * - Formal
-     - ``make formal`` runs eight proofs and the M17 equivalence in CI. The
-       solver handshake, the port owners, the rewrite queue, the drain's
-       descriptor queue and decoder progress are proved by induction. The
+     - ``make formal`` runs eight proofs and the M17 and M49 equivalences
+       in CI. The solver handshake, the port owners, the rewrite queue, the
+       drain's descriptor queue and decoder progress are proved by induction. The
        others are bounded, because induction and PDR did not close: the
        buffer correction engine (12 cycles), the sequencer's order queue (20
        cycles, every held slot owned by exactly one queued block, pointers in

@@ -1141,14 +1141,44 @@ The target fails when a row is neither killed nor waived, when the table
 holds more than two waivers, when a waived row is killed or hangs, when a row
 does not build or its line is gone, and when a test fails on the unchanged
 tree. A waiver is written in the row's last column with its reason, and only
-for a mutant proved equivalent. M17, the default of the buffer's drain word
-select, is the one waiver. ``make mutant-equiv-M17`` reads the buffer and the
-mutant, each in a wrapper that drops requests outside the buffer's port rules
-(slot below 6, slice below 11, column below 175), with the slice banks as
-black boxes, and proves every register and output equal with Yosys's
-equivalence passes. ``make formal`` runs it again, and the same check fails on
-M16, a real fault. ``build/mutants/results.tsv`` keeps the verdicts of the
-last run.
+for a mutant proved equivalent. The table holds two waivers, M17 and M49,
+and ``make formal`` proves both again. ``make mutant-equiv-ID`` runs the proof
+of one row, picked by the file that the row mutates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Mutant
+     - Proof
+   * - M17
+     - Default of the buffer's drain word select
+     - The buffer and the mutant, each in a wrapper that drops requests
+       outside the buffer's port rules (slot below 6, slice below 11, column
+       below 175), with the slice banks as black boxes. Yosys's equivalence
+       passes prove every register and output equal. The same check fails on
+       M16, a real fault.
+   * - M49
+     - Flush term of the drop record's open flag in ``sam_seq_slots``
+     - A miter of the product and the mutant with the same inputs from reset
+       and no other constraint, proved by k-induction (SymbiYosys, smtbmc
+       with bitwuzla, depth 2). The miter asserts every output and every
+       register pair equal, except the open flag, which may differ only while
+       the spill record is valid. A valid spill record keeps the queue level
+       at 15 to 17, so neither the drain head nor a merge reads the flag
+       then, and the spill push writes it again. A version of the line that
+       drops the flush from the idle branch fails the same miter (a
+       counterexample at step 3).
+   * - M37
+     - Reset value of the flag beat valid in ``sam_ing_flag`` (not waived)
+     - A miter of the flag tables with the tables replaced by a check of
+       their inputs, proved by k-induction (depth 2) under the ingest's rule
+       that a table write follows a whole row of 11 shifts since reset. The
+       same check fails on M38 and M39. Without the rule the row flag vector
+       differs from the second cycle after reset, so the mutant is not
+       equivalent at the module's ports.
+
+``build/mutants/results.tsv`` keeps the verdicts of the last run.
 
 The table is drawn once per unit with a seeded shuffle. When the tests of the
 write path pass, ``scripts/mutants.py draw enc fmt`` adds three rows for each
