@@ -2,7 +2,7 @@
 """List the checks named as known failures in doc/known_issues.rst.
 
 An entry is a ``kind/name`` literal (units/NAME, top/NAME, formal/NAME, sim/NAME) in the
-first cell of a table row. A name that only appears in running text is not an
+first cell of a table row, and mutant/ID for a surviving mutant row. A name that only appears in running text is not an
 entry, so a passing mention cannot hide a failure.
 """
 

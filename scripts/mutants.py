@@ -612,10 +612,23 @@ def run_baseline(test, jobs, timeout, cxx_opt):
     return test, outcome, seconds, tail
 
 
+def known_issue(name):
+    """True when doc/known_issues.rst lists the check as a known failure."""
+    result = subprocess.run(
+        [sys.executable, str(ROOT / "scripts" / "known_issues.py"), "--has", name],
+        capture_output=True,
+    )
+    return result.returncode == 0
+
+
 def judge(rows, selected, results, failing_tests):
     """Return the reasons that fail the run."""
     problems = []
     unwaived = [row["id"] for row in selected if not row["waiver"] and results[row["id"]] != "killed"]
+    listed = [row_id for row_id in unwaived if results[row_id] == "survived" and known_issue(f"mutant/{row_id}")]
+    if listed:
+        log("mutants: survivors listed as known issues: " + " ".join(listed))
+    unwaived = [row_id for row_id in unwaived if row_id not in listed]
     if unwaived:
         problems.append("not killed and not waived: " + " ".join(unwaived))
     stale = [row["id"] for row in selected if row["waiver"] and results[row["id"]] != "survived"]

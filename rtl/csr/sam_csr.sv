@@ -499,10 +499,11 @@ module sam_csr
       ADDR_FLAG_LIMIT: read_value = 32'(flag_limit);
       default: ;
     endcase
+
+    // Merge the counters as an AND-OR of one-hot selects, not a chain of compares, to keep the
+    // setup-phase capture short. Their offsets are not case labels above, so at most one hits.
     for (int i = 0; i < NUM_COUNTERS; i++) begin
-      if (paddr == counter_addr(i)) begin
-        read_value[COUNT_W-1:0] = counter[i];
-      end
+      read_value[COUNT_W-1:0] |= {COUNT_W{paddr == counter_addr(i)}} & counter[i];
     end
   end
 
