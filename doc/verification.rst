@@ -1188,8 +1188,13 @@ The table is drawn once per unit with a seeded shuffle. When the tests of the
 write path pass, ``scripts/mutants.py draw enc fmt`` adds three rows for each
 (one control and two datapath lines of ``sam_enc``, two control and one
 datapath line of ``sam_fmt``) without touching the existing rows, and
-``--dry-run`` shows the draw first. A row leaves the table only if its mutant
-does not build or its line is gone (``scripts/mutants.py prune``).
+``--dry-run`` shows the draw first. A new feature adds rows over its own lines:
+``scripts/mutants.py draw --changed-since REV --seed 22 ing csyn kes chf seq
+csr`` drew M37 to M54 (each unit's usual share) from the RTL lines changed for
+byte flags, the registered APB read and the queue timing since the release.
+Numbers of rows that left the table are never used again. A row leaves the
+table only if its mutant does not build or its line is gone
+(``scripts/mutants.py prune``).
 
 Every unit testbench except fmt uses the package ``dv/unit/sam_unit_pkg.sv``
 for its seed, checks, cases, progress lines, watchdog and final verdict, and
