@@ -44,14 +44,21 @@ Missed targets
      - 2,422 beats in 2,464 cycles (``make test-unit-out``)
      - The drain reads one 16-byte word per cycle and a row holds 173 user
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
+   * - Layout of every unit with no negative slack
+     - ``buf``: -31.0 ps setup at the slow corner (``make pnr-unit-buf``),
+       every other unit met
+     - A path from a bank's correction read pointer to the drain port's
+       ready, timed against the SDC's output budget, after the buffer's
+       skid module. One layout was run and the RTL fix is not made (see
+       Layout and equivalence below).
 
 Features not built
 ------------------
 
 Every unit and feature of the requirements is built and tested at the top
-level. The later work the requirements name (per-byte reliability erasures,
-combining two reads, two blocks decoded at once, C2 syndromes at ingest and
-error histograms) is not started.
+level, and so is the first item of the later work, per-byte reliability
+erasures. The other later items (combining two reads, two blocks decoded at
+once, C2 syndromes at ingest and error histograms) are not started.
 
 Weaknesses
 ----------
@@ -152,13 +159,15 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last two ``make synth`` runs met the clock with +66.4 ps and no
-       failing endpoint. Any change of the RTL draws the netlist anew, and
-       one path moved by about 200 ps between two runs whose RTL differed
-       only in the solvers' front stage: the APB read from ``paddr`` into
-       ``u_csr.prdata`` had +1.5 ps in one and -195.5 ps in the other. Its
-       address decode selects the counter reads one after another, so it is
-       the group most likely to fail again after an unrelated change.
+     - The last two ``make synth`` runs of the final RTL met the clock with
+       +49.5 ps and no failing endpoint, and the synthesis tool's layout
+       estimate met it with 1 ps to spare. Any change of the RTL draws the
+       netlist anew, and one path moved by about 200 ps between two earlier
+       runs whose RTL differed only in the solvers' front stage: the APB read
+       from ``paddr`` into ``u_csr.prdata`` had +1.5 ps in one and -195.5 ps
+       in the other. The counters of that read are now merged as an AND-OR of
+       one-hot selects rather than a chain of compares, but a positive worst
+       slack of one run is still not a bound.
    * - Detector figure under flagged bursts
      - The lowest exact count of a filled window is taken at row reports
        only. A window that fills on a missing row at block close is not
@@ -185,8 +194,10 @@ Checks outside CI or incomplete
    * - Check
      - State
    * - Mutants
-     - ``make mutants`` runs in CI over the twelve units and their 34 rows.
-       The last run killed 33. M17 (buffer drain word default) survives and
+     - ``make mutants`` runs in CI over the twelve units and their 52 rows.
+       M37 to M54 were drawn over the lines changed for byte flags, the
+       registered APB read and the queue timing, and their run killed 16 of
+       18 (``scripts/mutants.py run``). M17 (buffer drain word default) survives and
        is waived, because no legal request reaches the default:
        ``make mutant-equiv-M17`` proves the mutant equal to the product for
        requests that keep the buffer's port rules. M10 and M36 left the table
@@ -252,40 +263,36 @@ Checks outside CI or incomplete
        checker, run in the unit and top-level tests.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and
-       SDC, outside CI. The units whose RTL changed last (``fmt`` with its
-       new window close, and ``buf``, ``chf``, ``ing``, ``kes`` and ``seq``
-       in the timing round) were laid out again, and ``csr``, ``csyn``,
-       ``dtd``, ``enc``, ``out`` and ``row`` are unchanged since their last
-       passing layout. Every unit routed with no DRC error and no unrouted
-       net, with positive setup slack at the slow corner and positive hold
-       slack at the fast corner (fast-corner hold 6.5 ps on ``fmt``, 8.0 ps
-       on ``csyn``, 8.5 ps on ``ing``, 13.2 ps on ``seq``, 13.7 ps on
-       ``chf``, 14.0 ps on ``buf``, 14.3 ps on ``kes``, 19.3 ps on ``csr``).
-       The slow-corner setup slack of the six new layouts is +696.4 ps on
-       ``fmt`` (57,569 cells), +135.5 ps on ``buf``, +796.0 ps on ``chf``,
-       +421.2 ps on ``ing``, +809.7 ps on ``kes`` and +617.3 ps on ``seq``.
-       All twelve routed netlists were proved equal to their RTL. The
-       formatter's first check ended without an answer after 35 minutes,
-       and after its slot indexes were clamped it passed.
-       Cross-unit paths are timed only against the port budgets of the SDC,
-       because no layout of the whole design has been done. The byte flags,
-       the registered APB read and the timing changes of the whole design
-       have changed ``ing``, ``csyn``, ``kes``, ``chf``, ``seq``, ``csr`` and
-       ``fmt`` since these layouts, and none of them was laid out again.
-   * - Solver and Chien units after byte flags
-     - The solvers gained a front stage per solver for the byte-flag
-       erasures, and the Chien unit judges each column on its own eps. Only
-       unit synthesis was run on the new RTL (``make synth-unit-kes``: 44,761
-       cells against 39,131 before, worst setup slack +49.3 ps, layout
-       estimate 19 ps to spare; ``make synth-unit-chf``: 35,885 cells, +357.8
-       ps). Neither unit was laid out or checked for equivalence again, and
-       ``make formal`` was run only for the two solver proofs. The solver
-       core and front stage have changed since for timing, and no unit
-       synthesis of them has been run.
+       SDC, outside CI. The eight units whose RTL changed for byte flags, the
+       registered APB read, the skid module and the timing rounds were laid
+       out again on the final RTL (``make pnr-unit-NAME``), and ``dtd``,
+       ``enc``, ``out`` and ``row`` are unchanged since their last passing
+       layout. Every unit routed with no DRC error and no unrouted net, and
+       every routed netlist was proved equal to its RTL. Slow-corner setup
+       and fast-corner hold slack of the new layouts: ``ing`` +509.8 and
+       +10.4 ps (47,830 cells), ``csyn`` +611.3 and +2.5 ps (142,371 cells),
+       ``kes`` +758.5 and +16.6 ps, ``chf`` +815.6 and +14.9 ps, ``seq``
+       +863.7 and +14.3 ps, ``csr`` +631.4 and +15.2 ps, ``fmt`` +742.9 and
+       +5.5 ps. ``buf`` (142,847 cells) misses: its slow-corner setup slack
+       is -31.0 ps, on the path from a bank's correction read pointer
+       ``g_bank[8].u_bank.u_corr.read_ptr`` through the drain clash to the
+       output ``drain_port.req_ready``, timed against the SDC's output
+       budget. Its fast-corner hold is +13.8 ps. Before the skid module the
+       same unit had +135.5 ps. One layout of the new buffer was run, and
+       the fix (the correction engine's next operation registered ahead of
+       the drain's request) is not made. In ``make synth`` of the whole
+       design this path is internal and met. Cross-unit paths are timed only
+       against the port budgets of the SDC, because no layout of the whole
+       design has been done.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
        ``make gl-test-mode`` run the whole-design netlist from unknown
-       registers, outside CI. On the netlist of the released RTL all four
+       registers, outside CI. On the netlist of the final RTL (byte flags and
+       both timing rounds) ``make gl-xreset`` passed in 655 cycles and
+       ``make gl-test`` compared 40,641 cycles of the clean channel over two
+       blocks with the RTL copy, with no difference and no unknown control
+       output. ``make gl-test-write`` and ``make gl-test-mode`` were not run
+       on it. On the netlist of the released RTL all four
        passed with no unknown control output and no difference from the RTL
        copy: the reset and register checks (634 cycles), the clean channel
        over two blocks (40,629 cycles), ``wrewrite`` over two blocks (8,732
