@@ -69,6 +69,11 @@ every cycle, which is listed with its figures in `doc/known_issues.rst`. Wrong
 bytes reported clean at eps = 32 are a limit of the code, stated in the
 algorithm specification, not of the design.
 
+Since the release, main adds per-byte reliability erasures, the first item of
+the requirements' later work, with its tests and layouts, and registers the
+APB read data. The buffer's layout after its skid module misses setup at the
+slow corner by 31.0 ps (`doc/known_issues.rst`).
+
 ## Layout
 
 | Folder | Contents |
@@ -125,24 +130,26 @@ targets are given beside them.
 | Chien cycles per column | 16 | 16 | `make test-unit-coldec` |
 | Syndrome pass | 2,834 cycles | 2,816 plus a tail | `make test-unit-csyn` |
 | Drain of one block | 2,464 cycles for 2,422 beats | one beat per cycle | `make test-unit-out` |
-| Line and branch coverage of the RTL | 99.8% of lines, 99.0% of branches, 25 waived points; all 61 cover points of the test plan hit (read path, rewrite queue, mode changes, interrupt causes) | 90%, every cover point | `make coverage` |
+| Line and branch coverage of the RTL | 99.6% of lines, 98.9% of branches; all 67 cover points of the test plan hit (read path, byte flags, rewrite queue, mode changes, interrupt causes) | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) gave the same figures in two runs of the merged design, with the byte flags
-of the sequencer and the registered APB read: 508,039 cells and 255,221 um2
-with the 117 RAM macros, a worst setup slack before buffering of +66.4 ps with
-no failing endpoint, and an estimate of the layout by the synthesis tool that
-meets the clock with 10 ps to spare. The worst path is the increment of a
-register counter. Any change of the RTL draws the netlist anew, and the worst
-group of one unit moved by up to 200 ps between runs of nearly the same RTL,
-so a small positive slack is not a bound. `build/synth/failing.txt` groups
-any failing endpoints by unit and by start and end register. No layout of the
-whole design has been run (`doc/known_issues.rst`). The layout runs unit by
-unit from one config and SDC (`make pnr`, outside CI), because the whole
-design is far past 40,000 cells: all twelve units routed with no DRC error,
-positive setup slack at the slow corner and positive hold slack at the fast
-corner, and every routed netlist was proved equal to its RTL. The ingest,
-solvers, sequencer and formatter have changed since their last layout.
+ps) gave the same figures in two runs of the final RTL: 505,540 cells and
+255,230 um2 with the RAM macros, a worst setup slack before buffering of
++49.5 ps with no failing endpoint, and an estimate of the layout by the
+synthesis tool that meets the clock with 1 ps to spare. Any change of the RTL
+draws the netlist anew, and the worst group of one unit moved by up to 200 ps
+between runs of nearly the same RTL, so a small positive slack is not a bound.
+`build/synth/failing.txt` groups any failing endpoints by unit and by start
+and end register. No layout of the whole design has been run. The layout runs
+unit by unit from one config and SDC (`make pnr`, outside CI), because the
+whole design is far past 40,000 cells. The eight units changed since the
+release were laid out again on the final RTL (`make pnr-unit-NAME`): all
+routed with no DRC error and every routed netlist was proved equal to its
+RTL, and all but the buffer have positive setup slack at the slow corner and
+positive hold slack at the fast corner. The buffer misses setup by 31.0 ps on
+a path to its drain port's ready, timed against the output budget
+(`doc/known_issues.rst`). The gate-level runs `make gl-xreset` and
+`make gl-test` pass on the netlist of the final RTL.
 See `tools/README.rst` for the tools
 behind each target.
 
