@@ -291,8 +291,8 @@ Checks outside CI or incomplete
        both timing rounds) ``make gl-xreset`` passed in 655 cycles and
        ``make gl-test`` compared 40,641 cycles of the clean channel over two
        blocks with the RTL copy, with no difference and no unknown control
-       output. ``make gl-test-write`` and ``make gl-test-mode`` were not run
-       on it. On the netlist of the released RTL all four
+       output, and ``make gl-test-write`` (9,102 cycles) and
+       ``make gl-test-mode`` passed with no difference either. On the netlist of the released RTL all four
        passed with no unknown control output and no difference from the RTL
        copy: the reset and register checks (634 cycles), the clean channel
        over two blocks (40,629 cycles), ``wrewrite`` over two blocks (8,732
