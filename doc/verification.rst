@@ -1265,10 +1265,16 @@ CPU time is given as well.
      - 39 to 43
 
 The last ``.ci/run``, on a clean clone with an empty HOME on the 8-core
-machine (load about 7 from its own jobs), passed in 1,713 s: ``make lint``
-22 s, ``make test`` 592 s, ``make elab`` 3 s, and then ``make coverage``,
-``make formal`` (439 s) and ``make mutants`` (611 s) side by side, with
-coverage the last to end at 1,713 s.
+machine (load about 2 at its start from a gate-level run), passed in 1,959 s:
+``make lint`` 22 s, ``make test`` 652 s (model check, 14 unit tests and 99
+top-level tests), ``make elab`` 2 s, and then side by side
+``make test-sim-assert`` (222 s), ``make formal`` (516 s, 11 proofs),
+``make coverage`` (1,173 s) and ``make mutants`` (1,273 s for 52 rows on two
+workers), with the mutants the last to end. This is a little over the half
+hour that CI aims at. The 18 mutant rows of byte flags and the timing work
+added about 660 s to the mutant run, and moving a share of the cores from the
+proofs to the mutants would save about 100 s. The run before, with 34 mutant
+rows and no assertion run, passed in 1,713 s.
 
 On an idle 8-core machine the CPU times above bound each target from below:
 about 6.5 minutes for ``make test``, and 12 minutes for coverage and 11 for
