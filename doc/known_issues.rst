@@ -207,10 +207,10 @@ Checks outside CI or incomplete
        product at the module's ports with no constraint on the inputs.
        M37 survives without a waiver and is listed under Failing tests.
    * - Mutant run time
-     - The last full run took 821 s on 3 workers of two compile jobs each,
-       with 1,921 s of CPU time, while other builds loaded the 8-core
-       machine to a load average of 39 to 43. The run before it took 550 s
-       on 3 workers while coverage and the proofs ran beside it.
+     - The last full run, in CI beside coverage, the proofs and the assertion
+       run, took 1,273 s for 52 rows on 2 workers of two compile jobs, with
+       2,517 s of test time and 3,355 s of CPU time. It sets the end of CI,
+       which took 1,959 s, a little over the half hour CI aims at.
    * - Coverage run time
      - The last two ``make coverage`` runs with ``JOBS=2``, on a machine
        loaded by other builds (load 30 to 44 on 8 cores), took 25 min 17 s
