@@ -4,12 +4,20 @@ set -uo pipefail
 
 id=$1
 root=$(cd "$(dirname "$0")/.." && pwd)
+work=${2:-$root/build/formal/mutant-$id}
 file=$(awk -F '\t' -v id="$id" '$1 == id { print $5 }' "$root/dv/mutants/mutants.tsv")
 
 case "$file" in
   rtl/buf/sam_buf.sv) exec bash "$root/formal/buf_mutant_equiv.sh" "$@" ;;
-  rtl/seq/sam_seq_slots.sv) exec bash "$root/formal/slots_mutant_equiv.sh" "$@" ;;
-  rtl/ing/sam_ing_flag.sv) exec bash "$root/formal/flag_mutant_equiv.sh" "$@" ;;
+  rtl/seq/sam_seq_slots.sv)
+    exec bash "$root/formal/miter_mutant_equiv.sh" "$id" "$work" "$file" sam_seq_slots_equiv_top "" \
+      "$root/rtl/pkg/sam_gf_tables_pkg.sv" "$root/rtl/pkg/sam_pkg.sv" "$root/rtl/seq/sam_seq_pkg.sv"
+    ;;
+  rtl/ing/sam_ing_flag.sv)
+    exec bash "$root/formal/miter_mutant_equiv.sh" "$id" "$work" "$file" sam_ing_flag_equiv_top \
+      ", under the ingest write rule" "$root/rtl/pkg/sam_gf_tables_pkg.sv" "$root/rtl/pkg/sam_pkg.sv" \
+      "$root/rtl/if/sam_rflag_if.sv" "$root/formal/sam_ram_sp_box.sv"
+    ;;
   *)
     echo "mutant-equiv $id: FAILED, no equivalence harness for ${file:-a missing row}"
     exit 1
