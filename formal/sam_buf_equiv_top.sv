@@ -45,6 +45,7 @@ module sam_buf_equiv_top
 
   sam_bufport_if ing ();
   sam_bufport_if syn ();
+  sam_bufport_if cmb ();
   sam_bufport_if drain ();
   sam_corr_if col ();
   sam_corr_if row ();
@@ -83,11 +84,20 @@ module sam_buf_equiv_top
     row.value = row_value;
   end
 
+  // combine port idle
+  assign cmb.req_valid = 1'b0;
+  assign cmb.req_write = 1'b0;
+  assign cmb.req_slot = '0;
+  assign cmb.req_slice = '0;
+  assign cmb.req_row = '0;
+  assign cmb.req_wdata = '0;
+
   sam_buf u_buf (
       .clk(clk),
       .rst_n(rst_n),
       .ing_port(ing.buffer),
       .syn_port(syn.buffer),
+      .cmb_port(cmb.buffer),
       .drain_port(drain.buffer),
       .col_corr(col.sink),
       .row_corr(row.sink),

@@ -7,6 +7,7 @@ module sam_buf
     input logic                 rst_n,
           sam_bufport_if.buffer ing_port,
           sam_bufport_if.buffer syn_port,
+          sam_bufport_if.buffer cmb_port,
           sam_bufport_if.buffer drain_port,
           sam_corr_if.sink      col_corr,
           sam_corr_if.sink      row_corr,
@@ -249,6 +250,13 @@ module sam_buf
   assign bufstat.corr_idle = (corr_idle == '1) && !col_in_valid && !row_in_valid;
 
   logic unused_ports;
-  assign unused_ports = ^{ing_port.req_write, drain_port.req_write, drain_port.req_wdata};
+  assign unused_ports = ^{ing_port.req_write, drain_port.req_write, drain_port.req_wdata,
+                          cmb_port.req_valid, cmb_port.req_write, cmb_port.req_slot,
+                          cmb_port.req_slice, cmb_port.req_row, cmb_port.req_wdata};
+
+  // combine writes are not served yet
+  assign cmb_port.req_ready = 1'b0;
+  assign cmb_port.rsp_valid = 1'b0;
+  assign cmb_port.rsp_rdata = '0;
 
 endmodule

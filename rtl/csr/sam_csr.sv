@@ -311,6 +311,9 @@ module sam_csr
   assign cfg.vfy_timeout  = vfy_timeout;
   assign cfg.hold_cycles  = hold;
   assign cfg.flag_limit   = flag_limit;
+  assign cfg.retain_enable = 1'b1;
+  assign cfg.retain_arm = 1'b0;
+  assign cfg.retain_release = 1'b0;
 
   // free slots and idle of the mode in force
   assign free_in_force    = mode_active ? stat.wr_free_slots : stat.free_slots;
@@ -520,5 +523,11 @@ module sam_csr
 
   logic unused_apb;
   assign unused_apb = ^pprot;
+
+  // retained-read status, not yet in the register map
+  logic unused_retain;
+  assign unused_retain = ^{stat.retain_valid, stat.retain_armed, stat.retain_combining,
+                           stat.retain_block, stat.retained, stat.combined, stat.combined_clean,
+                           stat.retain_released};
 
 endmodule

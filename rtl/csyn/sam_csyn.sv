@@ -6,6 +6,7 @@ module sam_csyn
     input logic                 clk,
     input logic                 rst_n,
           sam_bufport_if.client buf_port,
+          sam_bufport_if.client cmb_port,
           sam_synpass_if.store  pass,
           sam_blkctx_if.sink    ctx,
           sam_colreq_if.sink    req,
@@ -217,11 +218,21 @@ module sam_csyn
   end
 
   assign pass.col_nz = col_nz;
+  assign pass.done_taken = '0;
+
+  assign cmb_port.req_valid = 1'b0;
+  assign cmb_port.req_write = 1'b1;
+  assign cmb_port.req_slot = '0;
+  assign cmb_port.req_slice = '0;
+  assign cmb_port.req_row = '0;
+  assign cmb_port.req_wdata = '0;
 
   logic unused_inputs;
   assign unused_inputs = ^{row_corr.slot, verdict.num_corr, ctx.active, ctx.slot, ctx.eps,
                            ctx.erase_row, ctx.erase_map, ctx.missing_map, ctx.four_track,
-                           ctx.flags_en, ctx.flag_limit, verdict.dropped};
+                           ctx.flags_en, ctx.flag_limit, verdict.dropped, pass.start_combine,
+                           pass.start_src_slot, pass.start_take, cmb_port.req_ready,
+                           cmb_port.rsp_valid, cmb_port.rsp_rdata};
 
   // Keep the column flag maps, written only by the pass and read only by jobs. A job reads them
   // only for a column whose map has a flag, so a bank that no pass has filled since reset reads

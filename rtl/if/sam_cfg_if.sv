@@ -19,6 +19,9 @@ interface sam_cfg_if;
   logic        [DEADLINE_W-1:0] vfy_timeout;
   logic        [DEADLINE_W-1:0] hold_cycles;
   flag_limit_t                  flag_limit;
+  logic                         retain_enable;
+  logic                         retain_arm;
+  logic                         retain_release;
 
   modport source(
       output mode_write,
@@ -36,7 +39,10 @@ interface sam_cfg_if;
       output retry_limit,
       output vfy_timeout,
       output hold_cycles,
-      output flag_limit
+      output flag_limit,
+      output retain_enable,
+      output retain_arm,
+      output retain_release
   );
   modport sink(
       input mode_write,
@@ -54,6 +60,9 @@ interface sam_cfg_if;
       input retry_limit,
       input vfy_timeout,
       input hold_cycles,
-      input flag_limit
+      input flag_limit,
+      input retain_enable,
+      input retain_arm,
+      input retain_release
   );
 endinterface

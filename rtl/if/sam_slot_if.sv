@@ -9,6 +9,7 @@ interface sam_slot_if;
   blk_t       alloc_block;
   logic       drop;
   blk_t       drop_block;
+  logic       open_jump;
   logic       close_valid;
   slot_t      close_slot;
   blk_t       close_block;
@@ -30,6 +31,7 @@ interface sam_slot_if;
       output alloc_block,
       output drop,
       output drop_block,
+      output open_jump,
       output close_valid,
       output close_slot,
       output close_block,
@@ -51,6 +53,7 @@ interface sam_slot_if;
       input alloc_block,
       input drop,
       input drop_block,
+      input open_jump,
       input close_valid,
       input close_slot,
       input close_block,

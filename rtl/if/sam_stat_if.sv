@@ -37,6 +37,15 @@ interface sam_stat_if;
   logic                rd_idle;
   logic                staged;
   logic                redecoded;
+  // retained read
+  logic                retain_valid;
+  logic                retain_armed;
+  logic                retain_combining;
+  blk_t                retain_block;
+  logic                retained;
+  logic                combined;
+  logic                combined_clean;
+  logic                retain_released;
 
   modport solver(output kes_active);
   modport chien(output chf_active);
@@ -74,7 +83,15 @@ interface sam_stat_if;
       output erase_off,
       output free_slots,
       output idle,
-      output redecoded
+      output redecoded,
+      output retain_valid,
+      output retain_armed,
+      output retain_combining,
+      output retain_block,
+      output retained,
+      output combined,
+      output combined_clean,
+      output retain_released
   );
   modport csr(
       input rec_valid,
@@ -109,6 +126,14 @@ interface sam_stat_if;
       input rd_discard,
       input rd_idle,
       input staged,
-      input redecoded
+      input redecoded,
+      input retain_valid,
+      input retain_armed,
+      input retain_combining,
+      input retain_block,
+      input retained,
+      input combined,
+      input combined_clean,
+      input retain_released
   );
 endinterface

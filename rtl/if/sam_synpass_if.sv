@@ -10,10 +10,14 @@ interface sam_synpass_if;
   row_map_t    start_missing;
   logic        start_redo;
   row_map_t    start_exact;
+  logic        start_combine;
+  slot_t       start_src_slot;
+  row_map_t    start_take;
   logic        done;
   bank_t       done_bank;
   logic        done_redo;
   row_map_t    done_replaced;
+  row_map_t    done_taken;
   flag_count_t done_flagged;
   col_map_t    col_nz        [NUM_BANKS];
   logic        upd_busy;
@@ -25,11 +29,15 @@ interface sam_synpass_if;
       output start_missing,
       output start_redo,
       output start_exact,
+      output start_combine,
+      output start_src_slot,
+      output start_take,
       input start_ready,
       input done,
       input done_bank,
       input done_redo,
       input done_replaced,
+      input done_taken,
       input done_flagged,
       input col_nz,
       input upd_busy
@@ -41,11 +49,15 @@ interface sam_synpass_if;
       input start_missing,
       input start_redo,
       input start_exact,
+      input start_combine,
+      input start_src_slot,
+      input start_take,
       output start_ready,
       output done,
       output done_bank,
       output done_redo,
       output done_replaced,
+      output done_taken,
       output done_flagged,
       output col_nz,
       output upd_busy

@@ -59,6 +59,16 @@ package sam_pkg;
   localparam int DROP_COUNT_W = 8;
   localparam int RFLAG_RD_LAT = 2;
 
+  // row flag store, one 32-bit word for slices 2k and 2k+1 of a row, padded to the macro width
+  localparam int FLAG_WORDS = (NUM_SLICES + 1) / 2;
+  localparam int FLAG_WORD_W = 2 * SLICE_COLS;
+  localparam int FLAG_RAM_W = 39;
+  localparam int FLAG_RAM_DEPTH = 2048;
+
+  // combining two reads of one block
+  localparam int TAKEN_W = 9;
+  localparam int RETAIN_ENABLE_DEFAULT = 1;
+
   // widths
   localparam int HW = 10;
   localparam int PPW = 6;
@@ -95,6 +105,9 @@ package sam_pkg;
   typedef logic [FLAG_LIMIT_W-1:0] flag_limit_t;
   typedef logic [FLAG_COUNT_W-1:0] flag_count_t;
   typedef logic [DROP_COUNT_W-1:0] drop_count_t;
+  typedef logic [FLAG_WORD_W-1:0] flag_word_t;
+  typedef logic [2:0] flag_idx_t;
+  typedef logic [TAKEN_W-1:0] taken_count_t;
 
   // AXI4-Stream TUSER layout of the read, verify and write ports. The read and verify
   // ports carry the byte flags above the row fields
@@ -129,6 +142,8 @@ package sam_pkg;
   localparam int DB_UNDECODED = 24;
   localparam int DB_REDECODED = 25;
   localparam int DB_WRITE = 26;
+  localparam int DB_RETAINED = 27;
+  localparam int DB_COMBINED = 28;
   localparam int DB_H_LSB = 32;
   localparam int DB_PP_LSB = 42;
   localparam int DB_COUNT_LSB = 48;
@@ -141,6 +156,7 @@ package sam_pkg;
   localparam int DB_COL_FAIL_LSB = 6 * 64;
   localparam int DB_DROP_COLS_LSB = 8 * 64 + 48;
   localparam int DB_COL_ANCHOR_LSB = 9 * 64;
+  localparam int DB_TAKEN_LSB = 11 * 64 + 48;
   localparam int DB_ROW_EXACT_LSB = 12 * 64;
 
   // write descriptor, same 16 beats, DB_WRITE set

@@ -448,6 +448,17 @@ module sam_seq
   assign stat.deadline = deadline_q;
   assign stat.erase_off = erase_off_q;
   assign stat.redecoded = redecoded_q;
+  assign stat.retain_valid = 1'b0;
+  assign stat.retain_armed = 1'b0;
+  assign stat.retain_combining = 1'b0;
+  assign stat.retain_block = '0;
+  assign stat.retained = 1'b0;
+  assign stat.combined = 1'b0;
+  assign stat.combined_clean = 1'b0;
+  assign stat.retain_released = 1'b0;
+  assign pass.start_combine = 1'b0;
+  assign pass.start_src_slot = '0;
+  assign pass.start_take = '0;
 
   // inputs the sequencer does not use
   logic unused;
@@ -455,6 +466,7 @@ module sam_seq
                     cfg.retry_limit, cfg.vfy_timeout, cfg.dtd_window, cfg.dtd_dead_thr,
                     cfg.dtd_live_thr, cfg.dtd_restart, col_corr.slot, col_corr.col,
                     col_corr.value, row_corr.slot, row_corr.row, row_corr.value, rowres.row,
-                    rowres.failing};
+                    rowres.failing, slot.open_jump, cfg.retain_enable, cfg.retain_arm,
+                    cfg.retain_release, pass.done_taken};
 
 endmodule

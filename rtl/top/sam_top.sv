@@ -65,6 +65,7 @@ module sam_top
   sam_bufport_if fmt_buf_rd ();
   sam_bufport_if buf_drain ();
   sam_bufport_if syn_buf ();
+  sam_bufport_if cmb_buf ();
 
   sam_rstrd_if rst_rd ();
   sam_slot_if slot_bus ();
@@ -129,6 +130,7 @@ module sam_top
       .rst_n(rst_n),
       .ing_port(buf_ingest.buffer),
       .syn_port(syn_buf.buffer),
+      .cmb_port(cmb_buf.buffer),
       .drain_port(buf_drain.buffer),
       .col_corr(col_corr_buf.sink),
       .row_corr(row_corr_buf.sink),
@@ -140,6 +142,7 @@ module sam_top
       .clk(clk),
       .rst_n(rst_n),
       .buf_port(syn_buf.client),
+      .cmb_port(cmb_buf.client),
       .pass(synpass.store),
       .ctx(ctx.sink),
       .req(colreq.sink),

@@ -40,17 +40,27 @@ module tb;
 
   sam_bufport_if ing_port ();
   sam_bufport_if syn_port ();
+  sam_bufport_if cmb_port ();
   sam_bufport_if drain_port ();
   sam_corr_if col_corr ();
   sam_corr_if row_corr ();
   sam_bufstat_if bufstat ();
   sam_stat_if stat ();
 
+  // combine port idle
+  assign cmb_port.req_valid = 1'b0;
+  assign cmb_port.req_write = 1'b0;
+  assign cmb_port.req_slot = '0;
+  assign cmb_port.req_slice = '0;
+  assign cmb_port.req_row = '0;
+  assign cmb_port.req_wdata = '0;
+
   sam_buf dut (
       .clk(clk),
       .rst_n(rst_n),
       .ing_port(ing_port.buffer),
       .syn_port(syn_port.buffer),
+      .cmb_port(cmb_port.buffer),
       .drain_port(drain_port.buffer),
       .col_corr(col_corr.sink),
       .row_corr(row_corr.sink),

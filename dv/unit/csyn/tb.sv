@@ -52,6 +52,7 @@ module tb;
   always #1 clk = ~clk;
 
   sam_bufport_if buf_port ();
+  sam_bufport_if cmb_port ();
   sam_synpass_if pass ();
   sam_blkctx_if ctx ();
   sam_colreq_if req ();
@@ -66,6 +67,7 @@ module tb;
       .clk(clk),
       .rst_n(rst_n),
       .buf_port(buf_port.client),
+      .cmb_port(cmb_port.client),
       .pass(pass.store),
       .ctx(ctx.sink),
       .req(req.sink),

@@ -103,6 +103,7 @@ module tb;
   sam_bufport_if buf_wr ();
   sam_bufport_if buf_rd ();
   sam_bufport_if syn_port ();
+  sam_bufport_if cmb_port ();
   sam_corr_if col_corr ();
   sam_corr_if row_corr ();
   sam_bufstat_if bufstat ();
@@ -152,6 +153,7 @@ module tb;
       .rst_n(rst_n),
       .ing_port(buf_wr.buffer),
       .syn_port(syn_port.buffer),
+      .cmb_port(cmb_port.buffer),
       .drain_port(buf_rd.buffer),
       .col_corr(col_corr.sink),
       .row_corr(row_corr.sink),
@@ -160,6 +162,12 @@ module tb;
   );
 
   assign syn_port.req_valid = 1'b0;
+  assign cmb_port.req_valid = 1'b0;
+  assign cmb_port.req_write = 1'b0;
+  assign cmb_port.req_slot = '0;
+  assign cmb_port.req_slice = '0;
+  assign cmb_port.req_row = '0;
+  assign cmb_port.req_wdata = '0;
   assign syn_port.req_write = 1'b0;
   assign syn_port.req_slot = '0;
   assign syn_port.req_slice = '0;
