@@ -101,6 +101,36 @@ A column is dropped in a pass when it is decoded with E_c = E while F_c holds
 a row outside E. The row pass, the vote step and the stall step do not use
 the flags.
 
+Combining two reads
+-------------------
+
+A combined block takes each row from one of the two reads of the block (see
+the interface specification). Read 1 is the retained copy and read 2 the
+re-read. Each copy of row r gets a rank from its own read, the first of these
+that applies:
+
+* 0 when it is missing or malformed;
+* 1 when its track is in that read's erasure mask, whether or not track
+  erasures were disabled for that read;
+* 4 when it was exact at arrival and its row syndromes were zero at the end
+  of that read's last decode;
+* 3 when its row syndromes were zero at the end of a decode with h > 0;
+* 2 otherwise.
+
+For a read that was not decoded (h = 0), the end of its decode is its
+arrival. A staged rewritten row of read 2 that replaces its stored row (see
+Rewritten rows in the interface specification) ranks 4. The combined row is
+the copy of higher rank, and read 2's copy on a tie. Only a copy that arrived
+well-formed off its read's mask ranks above 1, so a zero-filled missing row or
+a row of a dead track is never taken as checked.
+
+The combined block's erasure mask is the set of tracks in both reads' masks
+(track erasures disabled when it holds more than four). Its missing rows are
+the rows whose chosen copy ranks 0 or 1 and are zero, and every other row
+holds its chosen copy's bytes. A row's exact-at-arrival bit and its byte flags
+are those of its chosen copy, and a staged row counts as exact. E, the flag
+rule and the decode then follow as for any block, from a clear state.
+
 Column decoding
 ---------------
 

@@ -440,6 +440,117 @@ CNT_CLEAN, CNT_FAILED and CNT_EARLY count each block once, by the outcome in
 its descriptor, so a re-decoded block counts by its second decode.
 CNT_ROW_CORR and CNT_COL_CORR count the bytes corrected by both decodes.
 
+Combining two reads
+~~~~~~~~~~~~~~~~~~~
+
+When a block fails, the drive reads it again. The block can keep the first
+read of a failed block in its slot and, when the second read fails too, build
+one block from the better copy of each row and decode that. A block that
+neither read decodes alone can then decode, for example when each read has
+five dead tracks (track erasures disabled) and only two of them are dead in
+both.
+
+Retention. A read descriptor of a slot-holding block that sets REREAD is
+retained when RETAIN.ENABLE is 1, no block is retained and no mode change is
+pending. This is judged when the descriptor is handed to the drain, after any
+release in the same cycle. The descriptor then sets RETAINED, CNT_RETAINED
+counts it, and once the descriptor has been sent the slot is not freed. The
+slot keeps the block's bytes, its row flag words and the record of each row
+taken at the end of its last decode: whether it arrived well-formed, whether
+it was exact at arrival, and whether its row syndromes were zero. At most one
+block is retained. RETAIN_STATUS shows whether one is, whether it is armed,
+whether it is being combined, and its block number. Writing RETAIN.ENABLE = 0
+stops further retention and leaves a retained block as it is.
+
+The retained slot counts as free for STATUS (free slots and IDLE), for
+preemption and for the hold's rule of two free slots, so retention never
+changes how other blocks are decoded, held, preempted or dropped. A block that
+opens takes the lowest-numbered free slot, and the retained slot only when no
+other slot is free, which releases it. A block that takes the retained slot is
+a block that takes the last free slot for the preemption rule.
+
+Arming. Firmware that decides to read the retained block again writes
+CTRL.RETAIN_ARM before it repositions the tape. A write with no block retained
+does nothing, and a write while armed arms it again. Only an armed copy is
+ever combined, so a block that merely has the same number (after a locate
+elsewhere, or after the number wraps modulo 2^16) is never combined with an
+unarmed copy. A block that opens with a slot while the copy is armed and that
+has the retained block's number is a re-read of it.
+
+.. list-table:: Release of the retained slot
+   :header-rows: 1
+
+   * - Cause
+     - Taken
+   * - Its combine
+     - At the end of the combine pass
+   * - A re-read ends clean
+     - When the re-read's decode ends clean
+   * - CTRL.RETAIN_RELEASE written as 1
+     - At the end of the access phase
+   * - A mode change is pending
+     - In every cycle in which CTRL.MODE differs from STATUS.MODE_ACTIVE
+   * - A block opens and no other slot is free
+     - When the block takes the retained slot
+   * - Unarmed, a block opens after a flush or a reposition
+     - When the first block opens (with or without a slot) after a flush
+       written since the hand-off of the retained block's descriptor, or when
+       a block opens by a reposition (d <= -4 in the ingest table)
+   * - Armed, a block 1 to 32,767 above it opens before its re-read
+     - When a block whose number minus the retained number, modulo 2^16, is
+       1 to 32,767 opens (with or without a slot) and no block of the
+       retained number has opened since the last arming
+   * - Reset
+     - At reset
+
+A flush alone never frees the retained slot, because the drive flushes before
+it repositions. CNT_RETAIN_FREED counts every release but a combine and a
+reset. From the combine decision to the end of the combine pass the retained
+slot belongs to the combine: it is not free for any rule above, no block can
+take it, and the other causes are ignored, because the combine frees the slot
+at the end of its pass.
+
+The re-read. A re-read is decoded alone first, with its own hold and staged
+rewritten rows. The combine is decided once for each re-read, in stream order,
+when all of these hold:
+
+* the re-read is the oldest block that holds a slot (every descriptor before
+  it has been handed to the drain);
+* its decode has ended failed and not early (not PREEMPT or DEADLINE), and
+  it was not decoded a second time;
+* its staging window has closed, so any hold is over.
+
+The re-read is combined when the retained copy is still armed and at least one
+slot other than the retained slot is free. Otherwise it goes on as it ended,
+with a re-decode when staged rows replaced any of its rows, and the retained
+copy stays. A re-read that ends clean releases the copy, and one that ends
+early leaves it retained and armed.
+
+A combine replaces the re-read's own re-pass. The sequencer first forms the
+source of each row from the rank rule (see Combining two reads in the
+decoding algorithm), in at most 256 cycles. The combine pass is then a re-pass
+of the re-read's slot. Each staged row that replaces a stored row (by the
+rule of Rewritten rows) is copied in, each row taken from the retained copy is
+read from the retained slot and written, bytes and flag words, into the
+re-read's slot, each missing row of the combined block is written as zeros,
+and the row and column syndromes and column flag maps are recomputed from the
+result. The pass takes at most 64 cycles more than a re-pass of the same
+slot. It ends with the retained slot freed, and the combined block then gets a
+fresh decode as in Rewritten rows, in its place in block order. A block is
+still decoded a second time at most once.
+
+The combined block's erasure mask is the set of tracks in the masks of both
+reads. When it holds more than four tracks, track erasures are disabled and
+the descriptor flags ERASE_OFF. Its missing rows are the rows whose chosen
+copy has rank 0 or 1, each row's exact-at-arrival bit and byte flags are those
+of the chosen copy (a staged row counts as exact), and E follows from these as
+for any block. The descriptor of a combined block sets COMBINED and
+REDECODED, gives the number of rows taken from the retained copy and the
+number of staged rows that replaced stored rows, and reports the fresh decode.
+CNT_COMBINED counts it, and CNT_COMBINED_CLEAN also when it ends clean. When a
+combined block ends with REREAD it is retained like any other block, unarmed,
+so a third read can be combined with it.
+
 Drain and descriptors
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -491,6 +602,13 @@ leave in block order. The slot is free once its descriptor has been sent.
      - [26]
      - WRITE, 0 in every read-mode descriptor
    * - 0
+     - [27]
+     - RETAINED, the block is kept in its slot for a combine (see Combining
+       two reads)
+   * - 0
+     - [28]
+     - COMBINED, decoded again from two reads combined
+   * - 0
      - [41:32]
      - h, half-iterations run
    * - 0
@@ -522,8 +640,11 @@ leave in block order. The slot is free once its descriptor has been sent.
      - [55:48]
      - Dropped-column count (see Byte flags)
    * - 9 to 11
-     - all
+     - [63:0], [63:0], [46:0]
      - Column anchored, column 64(b-9)+i in bit i of beat b
+   * - 11
+     - [56:48]
+     - Number of rows taken from the retained copy by a combine
    * - 12 to 15
      - all
      - Row exact at arrival, row 64(b-12)+i in bit i of beat b
@@ -762,7 +883,8 @@ CTRL.MODE selects read (0) or write (1). STATUS.MODE_ACTIVE is the mode in
 force. A written mode takes effect once every slot is free and both paths are
 idle: no block open in ingest and no row in flight, no partial block in the
 encoder, an empty rewrite queue and no written block held. Until then the old
-mode goes on, and every hold of a read block ends (see Rewritten rows). The
+mode goes on, every hold of a read block ends (see Rewritten rows), and a
+retained block is freed once no combine holds it (see Combining two reads). The
 last write descriptor can still be leaving on ``sts`` when read mode takes
 effect, because a written block's slot is freed when its descriptor is handed
 to the drain. To leave read mode with a block still open, write CTRL.FLUSH.
@@ -836,7 +958,7 @@ Registers
 
 APB4, 32-bit data, 12-bit byte address, no wait states (PREADY is high in
 every cycle out of reset and low in reset). PSLVERR is high for an access to
-an address at or above 0x0BC or not word-aligned. PPROT is ignored. PSTRB
+an address at or above 0x0D4 or not word-aligned. PPROT is ignored. PSTRB
 selects the written bytes of read-write registers. Writes to read-only
 registers are ignored.
 
@@ -858,7 +980,10 @@ registers are ignored.
      - RW
      - 0
      - [0] MODE (0 read, 1 write), [8] FLUSH (write 1 to close every open
-       block, reads 0), [9] STATS_CLR (write 1 to clear every counter, reads 0)
+       block, reads 0), [9] STATS_CLR (write 1 to clear every counter, reads 0),
+       [10] RETAIN_ARM (write 1 to arm the retained block, reads 0),
+       [11] RETAIN_RELEASE (write 1 to free the retained block's slot,
+       reads 0)
    * - 0x008
      - CAP
      - RW
@@ -906,7 +1031,7 @@ registers are ignored.
      - 0x0000_000E
      - [2:0] free slots, [3] IDLE (every slot free and no descriptor waiting for the drain), [4] MODE_ACTIVE,
        [12:8] queue level 0 to 16. Free slots and IDLE are those of the mode
-       in force
+       in force, and count a retained slot as free
    * - 0x028
      - BSQ_DATA0
      - RO
@@ -1098,6 +1223,38 @@ registers are ignored.
      - RO
      - 0
      - Dropped-column counts of read descriptors, summed
+   * - 0x0BC
+     - RETAIN
+     - RW
+     - 1
+     - [0] ENABLE, retain a block whose descriptor sets REREAD
+   * - 0x0C0
+     - RETAIN_STATUS
+     - RO
+     - 0
+     - [0] VALID, a block is retained. [1] ARMED. [2] COMBINING, the
+       retained block is being combined. [31:16] block number of the
+       retained block (0 when none is)
+   * - 0x0C4
+     - CNT_RETAINED
+     - RO
+     - 0
+     - Read descriptors with RETAINED
+   * - 0x0C8
+     - CNT_COMBINED
+     - RO
+     - 0
+     - Read descriptors with COMBINED
+   * - 0x0CC
+     - CNT_COMBINED_CLEAN
+     - RO
+     - 0
+     - Read descriptors with COMBINED and CLEAN
+   * - 0x0D0
+     - CNT_RETAIN_FREED
+     - RO
+     - 0
+     - Retained blocks freed without a combine, reset aside
 
 Counters are 32 bits and saturate. The block-status queue holds 16 records.
 A record is pushed when a descriptor is handed to the drain, so records are in
@@ -1148,6 +1305,8 @@ returns the new value.
      - The head record, when a record enters an empty queue
    * - DEAD_TRACKS
      - The dead-track state
+   * - RETAIN_STATUS
+     - A retention, an arming, a combine decision and a release
    * - WR_BLOCK
      - The number in force, which advances when a written block starts
 
@@ -1164,7 +1323,7 @@ Reset
 There is one clock domain. Reset clears all control state: open blocks,
 slots, queues, worklists, counters, registers and the dead-track state. It
 does not clear SRAM contents. Blocks in flight, written blocks, queued
-rewrites and staged rows are lost without a descriptor.
+rewrites, staged rows and a retained block are lost without a descriptor.
 No port accepts a transfer while ``rst_n`` is low: rd_tready, vfy_tready,
 hin_tready and pready are low, and hout_tvalid, sts_tvalid and wr_tvalid are
 low. Every port accepts a transfer in the first cycle after reset ends, except
