@@ -12,7 +12,7 @@ interface sam_stage_if;
   slice_t     rd_slice;
   logic       rsp_valid;
   word_t      rsp_data;
-  row_flags_t rsp_flags;
+  flag_word_t rsp_flags;
 
   modport server(
       output tag_valid,
