@@ -17,7 +17,8 @@ module sam_csyn_copy
     output logic               flag_valid,
     input  logic               flag_ready,
     output row_t               flag_row,
-    output row_flags_t         flag_data,
+    output flag_idx_t          flag_word,
+    output flag_word_t         flag_data,
     input  logic               flag_busy,
     output logic               done,
     output row_map_t           replaced
@@ -27,6 +28,8 @@ module sam_csyn_copy
   localparam int FIFO_W = $clog2(FIFO_DEPTH);
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int FLAG_DEPTH = 4;
+  localparam int FLAG_PTR_W = $clog2(FLAG_DEPTH);
   localparam slice_t LAST_SLICE = slice_t'(NUM_SLICES - 1);
   localparam stage_idx_t LAST_ENTRY = stage_idx_t'(STAGE_ROWS - 1);
 
@@ -44,6 +47,12 @@ module sam_csyn_copy
     stage_idx_t index;
     row_t       row;
   } entry_t;
+
+  typedef struct packed {
+    row_t       row;
+    flag_idx_t  word;
+    flag_word_t data;
+  } flag_item_t;
 
   logic                          active;
   slot_t                         slot;
@@ -69,9 +78,8 @@ module sam_csyn_copy
 
   logic       [STAGE_RD_LAT-1:0] flight_valid;
   place_t                        flight_place [STAGE_RD_LAT];
-  logic                          flight_first;
+  logic       [    FLAG_PTR_W:0] flight_words;
   logic                          flag_credit;
-  logic                          flag_pending;
   logic       [        FIFO_W:0] flight_count;
 
   item_t                         fifo         [  FIFO_DEPTH];
@@ -80,6 +88,13 @@ module sam_csyn_copy
   logic       [        FIFO_W:0] fifo_count;
   logic                          push;
   logic                          pop;
+
+  flag_item_t                    flag_fifo    [  FLAG_DEPTH];
+  logic       [  FLAG_PTR_W-1:0] flag_head;
+  logic       [  FLAG_PTR_W-1:0] flag_tail;
+  logic       [    FLAG_PTR_W:0] flag_count;
+  logic                          flag_push;
+  logic                          flag_pop;
 
   // Scan one entry per cycle in two steps, the tag first and the exact map next. An entry
   // enters the scan only when the row queue has room for it whatever it turns out to be.
@@ -149,14 +164,14 @@ module sam_csyn_copy
   end
 
   // Eleven reads per queued row. Reads go out only while the words in flight and queued fit
-  // the word queue, so a stalled buffer port never loses a response. A row's first read also
-  // waits until the flag vector of the previous row has left.
+  // the word queue, so a stalled buffer port never loses a response. A read of an even slice
+  // brings a flag word and also needs room in the flag queue.
   assign current = queue[queue_head];
   assign flight_count = (FIFO_W + 1)'($countones(flight_valid));
   assign credit_ok = fifo_count + flight_count < (FIFO_W + 1)'(FIFO_DEPTH);
 
   assign stage.rd_valid = rst_n && queue_count != '0 && credit_ok &&
-      (read_slice != '0 || flag_credit);
+      (read_slice[0] || flag_credit);
   assign stage.rd_index = current.index;
   assign stage.rd_slice = read_slice;
   assign read_fire = stage.rd_valid && stage.rd_ready;
@@ -225,42 +240,57 @@ module sam_csyn_copy
   assign write_row   = fifo[fifo_head].place.row;
   assign write_data  = fifo[fifo_head].data;
 
-  // hold each row's flag vector until the row flag table takes it
+  // Take the flag word that comes with each even slice, slice 2k carrying word k. The words
+  // wait in their own queue, so a busy table slows the copy but loses nothing.
   always_comb begin
-    flight_first = 1'b0;
+    flight_words = '0;
     for (int i = 0; i < STAGE_RD_LAT; i++) begin
-      flight_first |= flight_valid[i] && flight_place[i].slice == '0;
+      flight_words += (FLAG_PTR_W + 1)'(flight_valid[i] && !flight_place[i].slice[0]);
     end
   end
 
-  assign flag_credit = !flag_pending && !flight_first;
+  assign flag_credit = flag_count + flight_words < (FLAG_PTR_W + 1)'(FLAG_DEPTH);
+  assign flag_push = push && !flight_place[STAGE_RD_LAT-1].slice[0];
+  assign flag_pop = flag_valid && flag_ready;
+
+  always_ff @(posedge clk) begin
+    if (flag_push) begin
+      flag_fifo[flag_tail] <= '{
+          row: flight_place[STAGE_RD_LAT-1].row,
+          word: flight_place[STAGE_RD_LAT-1].slice[$bits(slice_t)-1:1],
+          data: stage.rsp_flags
+      };
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      flag_pending <= 1'b0;
-    end else if (push && flight_place[STAGE_RD_LAT-1].slice == '0) begin
-      flag_pending <= 1'b1;
-    end else if (flag_valid && flag_ready) begin
-      flag_pending <= 1'b0;
+      flag_head  <= '0;
+      flag_tail  <= '0;
+      flag_count <= '0;
+    end else begin
+      if (flag_push) begin
+        flag_tail <= flag_tail + 1'b1;
+      end
+      if (flag_pop) begin
+        flag_head <= flag_head + 1'b1;
+      end
+      flag_count <= flag_count + (FLAG_PTR_W + 1)'(flag_push) - (FLAG_PTR_W + 1)'(flag_pop);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (push && flight_place[STAGE_RD_LAT-1].slice == '0) begin
-      flag_row  <= flight_place[STAGE_RD_LAT-1].row;
-      flag_data <= stage.rsp_flags;
-    end
-  end
+  assign flag_valid = rst_n && flag_count != '0 && !flag_busy;
+  assign flag_row   = flag_fifo[flag_head].row;
+  assign flag_word  = flag_fifo[flag_head].word;
+  assign flag_data  = flag_fifo[flag_head].data;
 
-  assign flag_valid = rst_n && flag_pending && !flag_busy;
-
-  // done once every word and flag vector has been written
+  // done once every word and flag word has been written
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done <= 1'b0;
     end else begin
       done <= active && !done && !scan_going && !look_valid && queue_count == '0 &&
-          flight_valid == '0 && fifo_count == '0 && !push && !flag_pending;
+          flight_valid == '0 && fifo_count == '0 && !push && flag_count == '0;
     end
   end
 

@@ -21,15 +21,18 @@ module sam_csyn_copy_checker
     input logic                          qualify,
     input logic                          queue_pop,
     input logic       [             2:0] queue_count,
-    input logic                          flag_capture,
-    input logic                          flag_pending,
+    input logic                          flag_push,
+    input logic                          flag_pop,
+    input logic       [             2:0] flag_count,
     input logic                          flag_valid,
     input logic                          flag_ready,
-    input row_t                          flag_row
+    input row_t                          flag_row,
+    input flag_idx_t                     flag_word
 );
 
   localparam int FIFO_DEPTH = 4;
   localparam int QUEUE_DEPTH = 4;
+  localparam int FLAG_DEPTH = 4;
 
   // staging reads hold until taken
   a_read_hold :
@@ -56,15 +59,20 @@ module sam_csyn_copy_checker
   a_keep_exact :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !exact[write_row]);
 
-  // a row's flag vector never overwrites one that the table has not taken
+  // a flag word never overwrites one that the table has not taken
   a_flag_room :
-  assert property (@(posedge clk) disable iff (!rst_n) flag_capture |-> !flag_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) flag_push |->
+      flag_count < 3'(FLAG_DEPTH) || flag_pop);
 
   a_flag_hold :
   assert property (@(posedge clk) disable iff (!rst_n) flag_valid && !flag_ready |=>
-      flag_pending && $stable(
-      flag_row
+      flag_count != '0 && $stable(
+      {flag_row, flag_word}
   ));
+
+  a_flag_word :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_valid |->
+      flag_word < flag_idx_t'(FLAG_WORDS));
 
   a_flag_exact :
   assert property (@(posedge clk) disable iff (!rst_n) flag_valid |-> !exact[flag_row]);
@@ -72,7 +80,7 @@ module sam_csyn_copy_checker
   // the copy ends with nothing in flight
   a_done_empty :
   assert property (@(posedge clk) disable iff (!rst_n) done |->
-      fifo_count == '0 && flight_valid == '0 && queue_count == '0 && !flag_pending);
+      fifo_count == '0 && flight_valid == '0 && queue_count == '0 && flag_count == '0);
 
 endmodule
 
@@ -95,9 +103,11 @@ bind sam_csyn_copy sam_csyn_copy_checker u_checker (
     .qualify(qualify),
     .queue_pop(queue_pop),
     .queue_count(queue_count),
-    .flag_capture(push && flight_place[STAGE_RD_LAT-1].slice == '0),
-    .flag_pending(flag_pending),
+    .flag_push(flag_push),
+    .flag_pop(flag_pop),
+    .flag_count(flag_count),
     .flag_valid(flag_valid),
     .flag_ready(flag_ready),
-    .flag_row(flag_row)
+    .flag_row(flag_row),
+    .flag_word(flag_word)
 );

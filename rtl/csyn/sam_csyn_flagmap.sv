@@ -11,8 +11,9 @@ module sam_csyn_flagmap
     output logic        rd_valid,
     input  logic        rd_ready,
     output row_t        rd_row,
+    output flag_idx_t   rd_word,
     input  logic        rsp_valid,
-    input  row_flags_t  rsp_flags,
+    input  flag_word_t  rsp_flags,
     input  logic        busy,
     output logic        write_valid,
     output col_t        write_col,
@@ -25,16 +26,12 @@ module sam_csyn_flagmap
   localparam slice_t LAST_SLICE = slice_t'(NUM_SLICES - 1);
   localparam lane_t LAST_LANE = lane_t'(SLICE_COLS - 1);
   localparam lane_t LAST_LANE_OF_BLOCK = lane_t'(LAST_BEAT_BYTES - 1);
-  localparam int SLICE_CODES = 2 ** $bits(slice_t);
-  localparam int PAD_COLS = SLICE_CODES * SLICE_COLS;
 
   typedef struct packed {
     logic   missing;
     slice_t slice;
     logic   last;
   } tag_t;
-
-  typedef lane_map_t [SLICE_CODES-1:0] sliced_flags_t;
 
   logic                                 going;
   logic                                 issue_missing;
@@ -46,7 +43,6 @@ module sam_csyn_flagmap
   tag_t                                 tag           [RFLAG_RD_LAT];
   logic                                 arrival_valid;
   tag_t                                 arrival;
-  sliced_flags_t                        padded;
   lane_map_t                            lanes;
   logic                                 slice_end;
 
@@ -66,6 +62,7 @@ module sam_csyn_flagmap
   assign rd_valid = rst_n && going && !issue_missing && !busy;
   assign step = going && (issue_missing || (rd_valid && rd_ready));
   assign next_row = rd_row + 1'b1;
+  assign rd_word = issue_slice[$bits(slice_t)-1:1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,10 +111,17 @@ module sam_csyn_flagmap
   assign arrival = tag[RFLAG_RD_LAT-1];
   assign slice_end = arrival_valid && arrival.last;
 
-  // Take the slice's sixteen flags, none for a missing row or past the last column. The vector
-  // is padded to every slice code, so that no select can pass its end.
-  assign padded = sliced_flags_t'({(PAD_COLS - NUM_COLS)'(0), rsp_flags});
-  assign lanes = arrival.missing ? '0 : padded[arrival.slice];
+  // Take the slice's half of the word, none for a missing row. Ingest writes column 175 as
+  // zero, so the last slice needs no mask.
+  always_comb begin
+    if (arrival.missing) begin
+      lanes = '0;
+    end else if (arrival.slice[0]) begin
+      lanes = rsp_flags[SLICE_COLS+:SLICE_COLS];
+    end else begin
+      lanes = rsp_flags[0+:SLICE_COLS];
+    end
+  end
 
   // shift each row into its maps from the top, as rows arrive in order
   always_ff @(posedge clk) begin

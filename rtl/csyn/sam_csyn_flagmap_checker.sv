@@ -11,6 +11,8 @@ module sam_csyn_flagmap_checker
     input logic                    rsp_valid,
     input logic                    arrival_valid,
     input logic                    arrival_missing,
+    input slice_t                  arrival_slice,
+    input flag_word_t              rsp_flags,
     input logic                    slice_end,
     input logic                    drain_active,
     input logic                    drain_last,
@@ -23,6 +25,12 @@ module sam_csyn_flagmap_checker
   a_response :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == (arrival_valid &&
       !arrival_missing));
+
+  // the word of the last slice holds nothing past column 174
+  a_last_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && arrival_slice == slice_t'(NUM_SLICES - 1) |->
+      rsp_flags[FLAG_WORD_W-1:LAST_BEAT_BYTES] == '0);
 
   // no read goes out while ingest still writes the slot's table
   a_busy_quiet :
@@ -48,6 +56,8 @@ bind sam_csyn_flagmap sam_csyn_flagmap_checker u_checker (
     .rsp_valid(rsp_valid),
     .arrival_valid(arrival_valid),
     .arrival_missing(arrival.missing),
+    .arrival_slice(arrival.slice),
+    .rsp_flags(rsp_flags),
     .slice_end(slice_end),
     .drain_active(drain_active),
     .drain_last(drain_last),

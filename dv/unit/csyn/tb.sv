@@ -38,13 +38,15 @@ module tb;
   typedef struct {
     int         drive_at;
     word_t      data;
-    row_flags_t flags;
+    flag_word_t flags;
   } stage_response_t;
 
   typedef struct {
     int         drive_at;
-    row_flags_t flags;
+    flag_word_t flags;
   } flag_response_t;
+
+  typedef logic [FLAG_WORDS*FLAG_WORD_W-1:0] padded_flags_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -145,9 +147,23 @@ module tb;
   row_map_t pass_flags[NUM_COLS];
   row_flags_t replaced_flags[NUM_ROWS];
   row_map_t flag_written;
+  logic [FLAG_WORDS-1:0] flag_words_written[NUM_ROWS];
   row_map_t flag_read_rows;
 
   assign rflag.wr_busy = busy_model;
+
+  // word k of a row holds columns 32k to 32k+31, nothing past column 174
+  function automatic flag_word_t flag_word_of(input row_flags_t flags, input int word);
+    padded_flags_t padded = padded_flags_t'(flags);
+    return padded[FLAG_WORD_W*word+:FLAG_WORD_W];
+  endfunction
+
+  function automatic row_flags_t with_flag_word(input row_flags_t flags, input int word,
+                                                input flag_word_t value);
+    padded_flags_t padded = padded_flags_t'(flags);
+    padded[FLAG_WORD_W*word+:FLAG_WORD_W] = value;
+    return padded[NUM_COLS-1:0];
+  endfunction
 
   // flags of a row: mostly none, some sparse, a few dense or full
   function automatic row_flags_t random_flags();
@@ -375,8 +391,10 @@ module tb;
         check(pass_running && rflag.rd_slot == pass_slot, "flag read outside the pass's slot");
         check(!busy_model[rflag.rd_slot], "flag read while the slot's table is being written");
         check(!pass_missing[rflag.rd_row], $sformatf("flag read of missing row %0d", rflag.rd_row));
+        check(int'(rflag.rd_word) < FLAG_WORDS, $sformatf("flag read of word %0d", rflag.rd_word));
         if (rflag.rd_ready) begin
-          flag_responses.push_back('{cycle + 1, flag_table[rflag.rd_slot][rflag.rd_row]});
+          flag_responses.push_back('{cycle + 1, flag_word_of(
+                                   flag_table[rflag.rd_slot][rflag.rd_row], int'(rflag.rd_word))});
           flag_read_rows[rflag.rd_row] = 1'b1;
           pass_flag_reads++;
           flag_reads++;
@@ -385,20 +403,27 @@ module tb;
         end
       end
 
-      // flag writes of a re-pass, each replaced row once with its staged flags, before its reads
+      // flag writes of a re-pass, each word of each replaced row once with its staged flags,
+      // before the row's reads
       if (rflag.wr_valid) begin
         check(pass_running && pass_redo && rflag.wr_slot == pass_slot,
               "flag write outside a re-pass of the slot");
         check(!busy_model[rflag.wr_slot], "flag write while the slot's table is being written");
         if (rflag.wr_ready) begin
           automatic int row = int'(rflag.wr_row);
+          automatic int word = int'(rflag.wr_word);
           check(replaced_expect[row], $sformatf("flag write of row %0d, not replaced", row));
-          check(!flag_written[row], $sformatf("row %0d flags written twice", row));
+          check(word < FLAG_WORDS, $sformatf("flag write of word %0d", word));
+          check(!flag_words_written[row][word], $sformatf(
+                "row %0d flag word %0d written twice", row, word));
           check(!flag_read_rows[row], $sformatf("row %0d flags written after a read", row));
-          check(rflag.wr_flags == replaced_flags[row], $sformatf("row %0d flags written wrong", row
-                ));
-          flag_written[row] = 1'b1;
-          flag_table[rflag.wr_slot][row] = rflag.wr_flags;
+          check(rflag.wr_flags == flag_word_of(replaced_flags[row], word), $sformatf(
+                "row %0d flag word %0d written %h, expected %h", row, word, rflag.wr_flags,
+                flag_word_of(replaced_flags[row], word)));
+          flag_words_written[row][word] = 1'b1;
+          flag_written[row] = &flag_words_written[row];
+          flag_table[rflag.wr_slot][row] = with_flag_word(flag_table[rflag.wr_slot][row], word,
+                                                          rflag.wr_flags);
           flag_writes++;
         end else begin
           flag_write_stalls++;
@@ -410,7 +435,8 @@ module tb;
         check(pass_running && pass_redo, "staging read outside a re-pass");
         if (stage.rd_ready) begin
           stage_responses.push_back('{cycle + 1, stage_mem[stage.rd_index][stage.rd_slice],
-                                    stage_flags[stage.rd_index]});
+                                    flag_word_of(
+                                    stage_flags[stage.rd_index], int'(stage.rd_slice) / 2)});
           stage_reads++;
         end else begin
           stage_stalls++;
@@ -496,6 +522,7 @@ module tb;
         backs_seen = '0;
         replaced_expect = '0;
         flag_written = '0;
+        for (int row = 0; row < NUM_ROWS; row++) flag_words_written[row] = '0;
         flag_read_rows = '0;
         pass_flag_reads = 0;
         copy_expect.delete();
@@ -865,6 +892,18 @@ module tb;
     sweep_columns(0);
     report("full-rate pass");
 
+    // every row arrived, to measure the flag reads of a whole block
+    fill_slot(2, 0);
+    run_pass(2, 0, '0);
+    wait_pass();
+    $display("csyn: flag bits read per block pass %0d, %0d reads of %0d bits (at most %0d x %0d)",
+             pass_flag_reads * FLAG_RAM_W, pass_flag_reads, FLAG_RAM_W, BLOCK_WORDS, FLAG_RAM_W);
+    check(pass_flag_reads * FLAG_RAM_W <= BLOCK_WORDS * FLAG_RAM_W, "flag bits read per pass");
+    check(pass_cycles <= BLOCK_WORDS + PASS_TAIL, $sformatf("pass took %0d cycles", pass_cycles));
+    check_buffer_zeroed(2, '0);
+    sweep_columns(0);
+    report("full pass with every row");
+
     // back-pressure from the buffer and the solvers, extension row missing
     buf_ready_rate  = 60;
     job_ready_rate  = 50;
@@ -990,7 +1029,7 @@ module tb;
              back_stalls);
     check(stage_stalls > 0 && back_stalls > 0,
           "no back-pressure on the staging reads or write-backs");
-    $display("csyn: re-pass wrote %0d flag vectors, %0d of them flagged, %0d held off",
+    $display("csyn: re-pass wrote the flag words of %0d rows, %0d of them flagged, %0d held off",
              $countones(flag_written), flagged_replaced(), flag_write_stalls);
     check(flagged_replaced() > 0 && flag_write_stalls > 0,
           "no flagged replaced row or no back-pressure on the flag writes");
