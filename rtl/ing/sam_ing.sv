@@ -167,7 +167,7 @@ module sam_ing
   logic                     syn_zero;
   logic                     report;
   logic                     flag_write;
-  row_flags_t               row_flags;
+  flag_word_t               pair_flags;
 
   // block records
   logic                     free_any;
@@ -523,19 +523,24 @@ module sam_ing
       .wr(rst_wr)
   );
 
-  // Flags of a kept row go to its table as the buffer took its bytes. A malformed copy
-  // writes nothing, because its row counts as missing.
-  assign flag_write = ev1.row_end && ev1.store && ev1.well_formed;
+  // Write each flag word beside the buffer write of its pair's second beat, or of beat 10 for
+  // word 5, so the table follows the buffer. The latest copy of a duplicate row wins, and a
+  // malformed copy leaves its row missing, whose flags the syndrome pass ignores.
+  assign flag_write = buf_port.req_valid &&
+      (buf_port.req_slice[0] || buf_port.req_slice == slice_t'(LAST_BEAT));
 
   sam_ing_flag u_flag (
       .clk(clk),
       .rst_n(rst_n),
       .port_valid(rd_tvalid),
       .port_flags(rd_tuser[TU_BYTE_FLAG_LSB+:SLICE_COLS]),
-      .row_flags(row_flags),
+      .beat_odd(beat[0]),
+      .beat_last(beat == LAST_BEAT),
+      .pair_flags(pair_flags),
       .write_valid(flag_write),
-      .write_slot(ev1.slot),
-      .write_row(ev1.row),
+      .write_slot(buf_port.req_slot),
+      .write_row(buf_port.req_row),
+      .write_word(flag_idx_t'(buf_port.req_slice[$bits(slice_t)-1:1])),
       .rflag(rflag)
   );
 
@@ -659,9 +664,7 @@ module sam_ing
       .write_index(stage_write_entry),
       .write_slice(stage_write_slice),
       .write_data(s1_data),
-      .flag_write_valid(ev1.stage_end),
-      .flag_write_index(ev1.stage_entry),
-      .flag_write_data(row_flags),
+      .write_flags(pair_flags),
       .end_valid(ev3.stage_end),
       .end_index(ev3.stage_entry),
       .end_index_next(ev2.stage_entry),

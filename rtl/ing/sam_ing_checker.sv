@@ -186,5 +186,5 @@ bind sam_ing sam_ing_checker u_checker (
     .rst_write(report && ev3.store),
     .free_slot(slot.free_slot),
     .flag_write(flag_write),
-    .flag_slot(ev1.slot)
+    .flag_slot(buf_port.req_slot)
 );

@@ -8,19 +8,25 @@ module sam_ing_flag
     // flag field of the read port
     input  logic               port_valid,
     input  lane_map_t          port_flags,
-    output row_flags_t         row_flags,
-    // kept row, in the cycle after its last beat
+    // place of the handled beat in its row
+    input  logic               beat_odd,
+    input  logic               beat_last,
+    output flag_word_t         pair_flags,
+    // ingest write of a word, in the cycle after its beat
     input  logic               write_valid,
     input  slot_t              write_slot,
     input  row_t               write_row,
+    input  flag_idx_t          write_word,
            sam_rflag_if.server rflag
 );
 
-  localparam int COLLECT_W = NUM_SLICES * SLICE_COLS;
+  localparam int ADDR_W = $clog2(FLAG_RAM_DEPTH);
+  localparam lane_map_t LAST_LANES = lane_map_t'((1 << LAST_BEAT_BYTES) - 1);
+
+  typedef logic [ADDR_W-1:0] addr_t;
 
   logic                       beat_valid;
   lane_map_t                  beat_flags;
-  logic       [COLLECT_W-1:0] collect;
   logic       [NUM_SLOTS-1:0] ingest_hit;
   logic       [NUM_SLOTS-1:0] read_hit;
   logic       [NUM_SLOTS-1:0] port_hit;
@@ -28,11 +34,11 @@ module sam_ing_flag
   logic                       port_fire;
   logic                       read_pending;
   logic       [NUM_SLOTS-1:0] read_select;
-  row_flags_t                 table_rdata  [NUM_SLOTS];
-  row_flags_t                 read_flags;
+  flag_word_t                 table_rdata  [NUM_SLOTS];
+  flag_word_t                 read_flags;
 
-  // Register the field beside the row fields, with a valid of its own, so that the shift
-  // enable loads nothing on the row decision path.
+  // Register the field beside the row fields, with a valid of its own, so that the pair
+  // register loads nothing on the row decision path.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_valid <= 1'b0;
@@ -47,15 +53,18 @@ module sam_ing_flag
     end
   end
 
-  // Shift the flags of every beat in from the top. After the 11 beats of a row, beat b sits
-  // at bits 16b to 16b+15, and lane 15 of beat 10 falls off the 175 kept bits.
+  // Pair beats 2k and 2k+1 into word k. Beat 10 starts word 5 alone, without lane 15.
   always_ff @(posedge clk) begin
     if (beat_valid) begin
-      collect <= {beat_flags, collect[COLLECT_W-1:SLICE_COLS]};
+      if (beat_odd) begin
+        pair_flags <= {beat_flags, pair_flags[SLICE_COLS-1:0]};
+      end else if (beat_last) begin
+        pair_flags <= {{SLICE_COLS{1'b0}}, beat_flags & LAST_LANES};
+      end else begin
+        pair_flags <= {{SLICE_COLS{1'b0}}, beat_flags};
+      end
     end
   end
-
-  assign row_flags = collect[NUM_COLS-1:0];
 
   // ingest writes win their table, reads and writes of the other tables go on
   assign rflag.rd_ready = rst_n && !(write_valid && write_slot == rflag.rd_slot);
@@ -64,8 +73,8 @@ module sam_ing_flag
   assign port_fire = rflag.wr_valid && rflag.wr_ready;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_table
-    row_t       addr;
-    row_flags_t wdata;
+    addr_t      addr;
+    flag_word_t wdata;
 
     assign ingest_hit[s] = write_valid && write_slot == slot_t'(s);
     assign read_hit[s]   = read_fire && rflag.rd_slot == slot_t'(s);
@@ -73,20 +82,20 @@ module sam_ing_flag
 
     always_comb begin
       if (ingest_hit[s]) begin
-        addr  = write_row;
-        wdata = row_flags;
+        addr  = addr_t'({write_row, write_word});
+        wdata = pair_flags;
       end else if (port_hit[s]) begin
-        addr  = rflag.wr_row;
+        addr  = addr_t'({rflag.wr_row, rflag.wr_word});
         wdata = rflag.wr_flags;
       end else begin
-        addr  = rflag.rd_row;
+        addr  = addr_t'({rflag.rd_row, rflag.rd_word});
         wdata = rflag.wr_flags;
       end
     end
 
     sam_ram_sp #(
-        .DEPTH(NUM_ROWS),
-        .WIDTH($bits(row_flags_t))
+        .DEPTH(FLAG_RAM_DEPTH),
+        .WIDTH(FLAG_WORD_W)
     ) u_ram (
         .clk(clk),
         .ce(ingest_hit[s] || port_hit[s] || read_hit[s]),
@@ -97,8 +106,8 @@ module sam_ing_flag
     );
   end
 
-  // A table write follows its row's last beat by one cycle, and the close of the block is
-  // reported at least six cycles after that, so busy only needs to cover the write cycle.
+  // A word write follows its beat by one cycle, and the close of the block is reported at least
+  // six cycles after the last beat, so busy only needs to cover the write cycle.
   assign rflag.wr_busy = ingest_hit;
 
   // answer RFLAG_RD_LAT cycles after the request
@@ -128,8 +137,5 @@ module sam_ing_flag
       rflag.rsp_flags <= read_flags;
     end
   end
-
-  logic unused_collect;
-  assign unused_collect = ^collect[COLLECT_W-1:NUM_COLS];
 
 endmodule

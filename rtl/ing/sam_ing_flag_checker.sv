@@ -7,16 +7,20 @@ module sam_ing_flag_checker
     input logic                  rst_n,
     input logic                  write_valid,
     input slot_t                 write_slot,
+    input flag_idx_t             write_word,
+    input flag_word_t            write_flags,
     input logic  [NUM_SLOTS-1:0] ingest_hit,
     input logic  [NUM_SLOTS-1:0] read_hit,
     input logic  [NUM_SLOTS-1:0] port_hit,
     input logic                  rd_valid,
     input logic                  rd_ready,
     input slot_t                 rd_slot,
+    input flag_idx_t             rd_word,
     input logic                  rsp_valid,
     input logic                  wr_valid,
     input logic                  wr_ready,
     input slot_t                 wr_slot,
+    input flag_idx_t             wr_word,
     input logic  [NUM_SLOTS-1:0] wr_busy
 );
 
@@ -34,7 +38,28 @@ module sam_ing_flag_checker
   a_port_slot :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_slot < slot_t'(NUM_SLOTS));
 
-  // one access per macro and cycle
+  // requests name one of the six words of a row
+  a_write_word :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |->
+      write_word < flag_idx_t'(FLAG_WORDS));
+
+  a_read_word :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_word < flag_idx_t'(FLAG_WORDS));
+
+  a_port_word :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_word < flag_idx_t'(FLAG_WORDS));
+
+  // word 5 holds slice 10 without column 175
+  a_last_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && write_word == flag_idx_t'(FLAG_WORDS - 1) |->
+      write_flags[FLAG_WORD_W-1:LAST_BEAT_BYTES] == '0);
+
+  // the port never reads and writes one table in a cycle
+  a_port_one_table :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && wr_valid |-> rd_slot != wr_slot);
+
+  // no flag read and write meet on one macro in a cycle
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_table
     a_one_access :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -72,15 +97,19 @@ bind sam_ing_flag sam_ing_flag_checker u_checker (
     .rst_n(rst_n),
     .write_valid(write_valid),
     .write_slot(write_slot),
+    .write_word(write_word),
+    .write_flags(pair_flags),
     .ingest_hit(ingest_hit),
     .read_hit(read_hit),
     .port_hit(port_hit),
     .rd_valid(rflag.rd_valid),
     .rd_ready(rflag.rd_ready),
     .rd_slot(rflag.rd_slot),
+    .rd_word(rflag.rd_word),
     .rsp_valid(rflag.rsp_valid),
     .wr_valid(rflag.wr_valid),
     .wr_ready(rflag.wr_ready),
     .wr_slot(rflag.wr_slot),
+    .wr_word(rflag.wr_word),
     .wr_busy(rflag.wr_busy)
 );

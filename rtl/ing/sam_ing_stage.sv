@@ -24,10 +24,8 @@ module sam_ing_stage
     input  stage_idx_t         write_index,
     input  slice_t             write_slice,
     input  word_t              write_data,
-    // flag vector of a row, in the cycle after its last beat
-    input  logic               flag_write_valid,
-    input  stage_idx_t         flag_write_index,
-    input  row_flags_t         flag_write_data,
+    // flag word of the beat pair that ends with the beat
+    input  flag_word_t         write_flags,
     // end of a staged row, once its syndromes are known
     input  logic               end_valid,
     input  stage_idx_t         end_index,
@@ -43,8 +41,11 @@ module sam_ing_stage
   localparam int MACRO_W = $clog2(NUM_MACROS);
   localparam int LOCAL_W = $bits(stage_idx_t) - MACRO_W;
   localparam int ADDR_W = LOCAL_W + $bits(slice_t);
+  localparam int FLAG_ADDR_W = $clog2(FLAG_RAM_DEPTH);
+  localparam slice_t LAST_SLICE = slice_t'(NUM_SLICES - 1);
 
   typedef logic [MACRO_W-1:0] macro_t;
+  typedef logic [FLAG_ADDR_W-1:0] flag_addr_t;
   typedef logic [STAGE_ROWS-1:0] entry_map_t;
 
   logic                        claim_ok;
@@ -76,7 +77,8 @@ module sam_ing_stage
   logic                        read_pending;
   macro_t                      read_macro;
   word_t                       macro_rdata   [NUM_MACROS];
-  row_flags_t                  flag_rdata;
+  logic                        flag_write;
+  flag_word_t                  flag_rdata;
 
   // a window closes on its own fall, a release of its slot or a flush
   for (genvar s = 0; s < SLOT_CODES; s++) begin : g_closing
@@ -189,10 +191,13 @@ module sam_ing_stage
     end
   end
 
+  // Write a flag word with the second beat of its pair, and word 5 with beat 10
+  assign flag_write = write_valid && (write_slice[0] || write_slice == LAST_SLICE);
+
   // row writes win their macro, reads of the other macros go on
-  // Every read also takes the entry's flags, so a flag write holds off all reads for its
-  // cycle, once per staged row.
-  assign stage.rd_ready = rst_n && !flag_write_valid &&
+  // Every read also takes a flag word of its entry, so a flag write holds off all reads for its
+  // cycle, six times per staged row.
+  assign stage.rd_ready = rst_n && !flag_write &&
       !(write_valid && write_index[LOCAL_W+:MACRO_W] == stage.rd_index[LOCAL_W+:MACRO_W]);
   assign read_fire = stage.rd_valid && stage.rd_ready;
 
@@ -219,16 +224,17 @@ module sam_ing_stage
     );
   end
 
-  // flag vectors, one word per entry
+  // flag words, six per entry, a read takes the word of its slice
   sam_ram_sp #(
-      .DEPTH(STAGE_ROWS),
-      .WIDTH($bits(row_flags_t))
+      .DEPTH(FLAG_RAM_DEPTH),
+      .WIDTH(FLAG_WORD_W)
   ) u_flags (
       .clk(clk),
-      .ce(flag_write_valid || read_fire),
-      .we(flag_write_valid),
-      .addr(flag_write_valid ? flag_write_index : stage.rd_index),
-      .wdata(flag_write_data),
+      .ce(flag_write || read_fire),
+      .we(flag_write),
+      .addr(flag_write ? flag_addr_t'({write_index, write_slice[$bits(slice_t)-1:1]}) :
+          flag_addr_t'({stage.rd_index, stage.rd_slice[$bits(slice_t)-1:1]})),
+      .wdata(write_flags),
       .rdata(flag_rdata)
   );
 

@@ -43,8 +43,13 @@ module tb;
     FLAGS_RANDOM,
     FLAGS_ONES,
     FLAGS_NONE,
-    FLAGS_LANE15
+    FLAGS_LANE15,
+    FLAGS_GIVEN
   } flag_mode_e;
+
+  // a row's flags as its six table words, word k at bits 32k to 32k+31
+  typedef logic [FLAG_WORDS*FLAG_WORD_W-1:0] padded_flags_t;
+  typedef logic [FLAG_WORDS-1:0] word_map_t;
 
   typedef enum int {
     SLOT_FREE,
@@ -70,9 +75,9 @@ module tb;
     row_map_t   arrived;
     row_map_t   exact;
     int         report_index;
-    int         table_value  [NUM_ROWS];
-    row_flags_t flags        [NUM_ROWS];
-    bit         flags_known  [NUM_ROWS];
+    int            table_value [NUM_ROWS];
+    padded_flags_t flags       [NUM_ROWS];
+    word_map_t     flags_known [NUM_ROWS];
   endclass
 
   class ModelBlock;
@@ -103,45 +108,48 @@ module tb;
   class StageRow;
     int         slot;
     int         row;
-    word_t      words [NUM_SLICES];
-    row_flags_t flags;
+    word_t         words [NUM_SLICES];
+    padded_flags_t flags;
   endclass
 
   typedef struct {
     int         index;
     int         slice;
     word_t      data;
-    row_flags_t flags;
+    flag_word_t flags;
   } stage_read_t;
 
   typedef struct {
     longint     cycle;
     word_t      data;
-    row_flags_t flags;
+    flag_word_t flags;
   } stage_pending_t;
 
-  // reads of one flag table, each row checked where the model knows its vector
+  // Reads of one flag table, row by row and each row's six words in order, each word checked
+  // where the model knows it. A read is kept as row * FLAG_WORDS + word.
   class FlagJob;
-    int         slot;
-    int         rows        [       $];
-    row_flags_t flags       [NUM_ROWS];
-    bit         known       [NUM_ROWS];
-    bit         eager;
-    longint     ready_cycle;
+    int            slot;
+    int            reads       [       $];
+    padded_flags_t flags       [NUM_ROWS];
+    word_map_t     known       [NUM_ROWS];
+    bit            eager;
+    longint        ready_cycle;
   endclass
 
   typedef struct {
     longint     cycle;
     int         slot;
     int         row;
+    int         word;
     bit         check;
-    row_flags_t flags;
+    flag_word_t flags;
   } flag_pending_t;
 
   typedef struct {
     int         slot;
     int         row;
-    row_flags_t flags;
+    int         word;
+    flag_word_t flags;
   } flag_write_t;
 
   typedef struct {
@@ -221,9 +229,10 @@ module tb;
 
     // flag tables as the model expects them, and the flags of the row in progress
     flag_mode_e flag_mode = FLAGS_RANDOM;
-    row_flags_t m_row_flags;
-    row_flags_t m_table[NUM_SLOTS][NUM_ROWS];
-    bit m_table_known[NUM_SLOTS][NUM_ROWS];
+    lane_map_t given_flags[NUM_SLICES];
+    padded_flags_t m_row_flags = '0;
+    padded_flags_t m_table[NUM_SLOTS][NUM_ROWS];
+    word_map_t m_table_known[NUM_SLOTS][NUM_ROWS];
 
     // staging windows as driven, staged rows and the late row in flight
     bit w_open[NUM_SLOTS];
@@ -489,6 +498,12 @@ module tb;
         if (m_take && m_target.store) begin
           m_written[m_target.slot][beat][row] = 1'b1;
           m_word[m_target.slot][beat][row] = word;
+          // the table takes a word with the second beat of its pair, word 5 with beat 10
+          if (beat % 2 == 1 || beat == NUM_SLICES - 1) begin
+            m_table[m_target.slot][row][FLAG_WORD_W*(beat/2)+:FLAG_WORD_W] =
+                m_row_flags[FLAG_WORD_W*(beat/2)+:FLAG_WORD_W];
+            m_table_known[m_target.slot][row][beat/2] = 1'b1;
+          end
         end
       end
       m_beat_index = beat >= NUM_SLICES ? NUM_SLICES : beat + 1;
@@ -513,10 +528,6 @@ module tb;
           m_target.arrived[row] = 1'b1;
           m_target.exact[row] = syndromes == 0;
           m_target.table_value[row] = syndromes;
-          if (m_target.store) begin
-            m_table[m_target.slot][row] = m_row_flags;
-            m_table_known[m_target.slot][row] = 1'b1;
-          end
         end
         if (m_completes) begin
           m_close(m_target);
@@ -557,7 +568,7 @@ module tb;
       m_stage_cand = 1'b0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         for (int r = 0; r < NUM_ROWS; r++) begin
-          m_table_known[s][r] = 1'b0;
+          m_table_known[s][r] = '0;
         end
       end
       exp_slot_events.delete();
@@ -695,11 +706,11 @@ module tb;
       job.eager = eager_first >= 0;
       job.ready_cycle = cycle;
       if (job.eager) begin
-        job.rows.push_back(eager_first);
+        push_row_reads(job, eager_first);
       end
       for (int r = 0; r < NUM_ROWS; r++) begin
         if (r != eager_first) begin
-          job.rows.push_back(r);
+          push_row_reads(job, r);
         end
       end
       return job;
@@ -716,9 +727,19 @@ module tb;
         job.known[r] = m_table_known[slot_index][r];
       end
       for (int r = first; r < first + count; r++) begin
-        job.rows.push_back(r);
+        push_row_reads(job, r);
       end
       return job;
+    endfunction
+
+    function void push_row_reads(input FlagJob job, input int row);
+      for (int k = 0; k < FLAG_WORDS; k++) begin
+        job.reads.push_back(row * FLAG_WORDS + k);
+      end
+    endfunction
+
+    function flag_word_t word_of(input padded_flags_t flags, input int word);
+      return flags[FLAG_WORD_W*word+:FLAG_WORD_W];
     endfunction
 
     function void on_report();
@@ -969,9 +990,10 @@ module tb;
           check(cycle == pending.cycle + RFLAG_RD_LAT, "flag response latency");
           if (pending.check) begin
             check(rflag.rsp_flags == pending.flags, $sformatf(
-                  "flags of slot %0d row %0d are %h, expected %h",
+                  "flags of slot %0d row %0d word %0d are %h, expected %h",
                   pending.slot,
                   pending.row,
+                  pending.word,
                   rflag.rsp_flags,
                   pending.flags
                   ));
@@ -994,17 +1016,18 @@ module tb;
         job = flag_jobs[0];
         pending.cycle = cycle;
         pending.slot = job.slot;
-        pending.row = job.rows[0];
-        pending.check = job.known[job.rows[0]];
-        pending.flags = job.flags[job.rows[0]];
+        pending.row = job.reads[0] / FLAG_WORDS;
+        pending.word = job.reads[0] % FLAG_WORDS;
+        pending.check = job.known[pending.row][pending.word];
+        pending.flags = word_of(job.flags[pending.row], pending.word);
         flag_pending.push_back(pending);
-        if (job.eager && job.rows.size() == NUM_ROWS) begin
+        if (job.eager && job.reads.size() == NUM_ROWS * FLAG_WORDS) begin
           if (cycle - job.ready_cycle > eager_delay_max) begin
             eager_delay_max = cycle - job.ready_cycle;
           end
         end
-        void'(job.rows.pop_front());
-        if (job.rows.size() == 0) begin
+        void'(job.reads.pop_front());
+        if (job.reads.size() == 0) begin
           void'(flag_jobs.pop_front());
         end
       end
@@ -1017,7 +1040,8 @@ module tb;
         end else if (flag_jobs.size() > 0 && (flag_jobs[0].eager || ($urandom % 8) != 0)) begin
           rflag.rd_valid <= 1'b1;
           rflag.rd_slot  <= slot_t'(flag_jobs[0].slot);
-          rflag.rd_row   <= row_t'(flag_jobs[0].rows[0]);
+          rflag.rd_row   <= row_t'(flag_jobs[0].reads[0] / FLAG_WORDS);
+          rflag.rd_word  <= flag_idx_t'(flag_jobs[0].reads[0] % FLAG_WORDS);
         end else begin
           rflag.rd_valid <= 1'b0;
         end
@@ -1025,8 +1049,9 @@ module tb;
 
       // writes of the re-pass copy go into the model once accepted
       if (rflag.wr_valid && rflag.wr_ready) begin
-        m_table[flag_writes[0].slot][flag_writes[0].row] = flag_writes[0].flags;
-        m_table_known[flag_writes[0].slot][flag_writes[0].row] = 1'b1;
+        m_table[flag_writes[0].slot][flag_writes[0].row][FLAG_WORD_W*flag_writes[0].word+:
+                                                         FLAG_WORD_W] = flag_writes[0].flags;
+        m_table_known[flag_writes[0].slot][flag_writes[0].row][flag_writes[0].word] = 1'b1;
         void'(flag_writes.pop_front());
         count_flag_writes++;
       end else if (rflag.wr_valid) begin
@@ -1037,6 +1062,7 @@ module tb;
         rflag.wr_valid <= 1'b1;
         rflag.wr_slot  <= slot_t'(flag_writes[0].slot);
         rflag.wr_row   <= row_t'(flag_writes[0].row);
+        rflag.wr_word  <= flag_idx_t'(flag_writes[0].word);
         rflag.wr_flags <= flag_writes[0].flags;
       end else begin
         rflag.wr_valid <= 1'b0;
@@ -1153,6 +1179,7 @@ module tb;
       case (flag_mode)
         FLAGS_ONES: flags = '1;
         FLAGS_NONE: flags = '0;
+        FLAGS_GIVEN: flags = beat < NUM_SLICES ? given_flags[beat] : lane_map_t'($urandom);
         FLAGS_LANE15: begin
           flags = lane_map_t'($urandom);
           if (beat == NUM_SLICES - 1) begin
@@ -1649,7 +1676,8 @@ module tb;
                   ));
           end else begin
             for (int k = 0; k < NUM_SLICES; k++) begin
-              stage_reads.push_back('{e, k, m_staged[where].words[k], m_staged[where].flags});
+              stage_reads.push_back('{e, k, m_staged[where].words[k], word_of(
+                                    m_staged[where].flags, k / 2)});
             end
           end
         end
@@ -1752,7 +1780,8 @@ module tb;
             int where;
             where = m_stage_find(int'(stage.tag_slot[e]), int'(stage.tag_row[e]));
             for (int k = 0; k < NUM_SLICES; k++) begin
-              stage_reads.push_back('{e, k, m_staged[where].words[k], m_staged[where].flags});
+              stage_reads.push_back('{e, k, m_staged[where].words[k], word_of(
+                                    m_staged[where].flags, k / 2)});
             end
           end
         end
@@ -1870,8 +1899,79 @@ module tb;
       release_slots();
     endtask
 
-    function row_flags_t random_flags();
-      return row_flags_t'(random_bits(NUM_COLS));
+    // A duplicate row whose second copy differs from the first in one beat pair, once for each
+    // pair. The expected words are formed here from the beats sent.
+    task test_dup_pair();
+      lane_map_t first[NUM_SLICES];
+      lane_map_t second[NUM_SLICES];
+      lane_map_t kept[NUM_SLICES];
+      padded_flags_t expected[FLAG_WORDS];
+      FlagJob job;
+      int slot_index;
+      int checked_before;
+      report("duplicate row whose second copy changes the flags of one beat pair");
+      for (int r = 0; r < 8; r++) begin
+        send_row(5150, r, ROW_WELL, 0);
+      end
+      slot_index = m_target.slot;
+      for (int pair = 0; pair < FLAG_WORDS; pair++) begin
+        for (int b = 0; b < NUM_SLICES; b++) begin
+          first[b]  = lane_map_t'($urandom);
+          second[b] = first[b];
+        end
+        second[2*pair] = ~first[2*pair];
+        if (2 * pair + 1 < NUM_SLICES) begin
+          second[2*pair+1] = first[2*pair+1] ^ lane_map_t'($urandom | 1);
+        end
+        flag_mode = FLAGS_GIVEN;
+        given_flags = first;
+        send_row(5150, 16 + pair, ROW_WELL, 0);
+        flag_mode = FLAGS_RANDOM;
+        send_row(5150, 32 + pair, ROW_WELL, 0);
+        flag_mode = FLAGS_GIVEN;
+        given_flags = second;
+        send_row(5150, 16 + pair, ROW_WELL, 0);
+        flag_mode = FLAGS_RANDOM;
+
+        // the second copy's pair, the first copy's other words, column 175 clear
+        for (int b = 0; b < NUM_SLICES; b++) begin
+          kept[b] = (b / 2 == pair) ? second[b] : first[b];
+        end
+        kept[NUM_SLICES-1][SLICE_COLS-1] = 1'b0;
+        expected[pair] = '0;
+        for (int b = 0; b < NUM_SLICES; b++) begin
+          expected[pair][SLICE_COLS*b+:SLICE_COLS] = kept[b];
+        end
+      end
+      idle(CLOSE_SPACING);
+      flush_now();
+      settle();
+
+      // read the six rows back against the words formed above
+      job = new();
+      job.slot = slot_index;
+      job.eager = 1'b0;
+      job.ready_cycle = cycle;
+      for (int pair = 0; pair < FLAG_WORDS; pair++) begin
+        job.flags[16+pair] = expected[pair];
+        job.known[16+pair] = '1;
+        push_row_reads(job, 16 + pair);
+        for (int k = 0; k < FLAG_WORDS; k++) begin
+          check(word_of(expected[pair], k) == word_of(m_table[slot_index][16+pair], k), $sformatf(
+                "row %0d word %0d of the model %h, formed %h", 16 + pair, k,
+                word_of(m_table[slot_index][16+pair], k), word_of(expected[pair], k)));
+        end
+      end
+      checked_before = count_flag_checked;
+      flag_jobs.push_back(job);
+      wait_flag_port();
+      check_value(count_flag_checked - checked_before, FLAG_WORDS * FLAG_WORDS,
+                  "flag words checked after duplicate rows");
+      release_slots();
+    endtask
+
+    function flag_word_t random_word_flags();
+      return flag_word_t'($urandom);
     endfunction
 
     task wait_flag_port();
@@ -1896,10 +1996,14 @@ module tb;
       send_row(5200, 0, ROW_WELL, 0);
       slot_index = m_target.slot;
       for (int r = 128; r < NUM_ROWS; r++) begin
-        flag_writes.push_back('{slot_index, r, random_flags()});
+        for (int k = 0; k < FLAG_WORDS; k++) begin
+          flag_writes.push_back('{slot_index, r, k, random_word_flags()});
+        end
       end
       for (int r = 0; r < 32; r++) begin
-        flag_writes.push_back('{NUM_SLOTS - 1, r, random_flags()});
+        for (int k = 0; k < FLAG_WORDS; k++) begin
+          flag_writes.push_back('{NUM_SLOTS - 1, r, k, random_word_flags()});
+        end
       end
       for (int r = 1; r < 64; r++) begin
         send_row(5200, r, ROW_WELL, r % 2);
@@ -2110,15 +2214,18 @@ module tb;
       rflag.rd_valid = 1'b0;
       rflag.rd_slot = '0;
       rflag.rd_row = '0;
+      rflag.rd_word = '0;
       rflag.wr_valid = 1'b0;
       rflag.wr_slot = '0;
       rflag.wr_row = '0;
+      rflag.wr_word = '0;
       rflag.wr_flags = '0;
       reset_unit(4, 1'b0, 0, 0);
       idle(2);
 
       test_basic();
       test_flags();
+      test_dup_pair();
       test_malformed();
       test_dr4();
       test_half_range();
