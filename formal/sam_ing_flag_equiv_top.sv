@@ -7,40 +7,46 @@ module sam_ing_flag_equiv_top
     input logic       rst_n,
     input logic       port_valid,
     input lane_map_t  port_flags,
+    input logic       beat_odd,
+    input logic       beat_last,
     input logic       write_valid,
     input slot_t      write_slot,
     input row_t       write_row,
+    input flag_idx_t  write_word,
     input logic       rd_valid,
     input slot_t      rd_slot,
     input row_t       rd_row,
+    input flag_idx_t  rd_word,
     input logic       wr_valid,
     input slot_t      wr_slot,
     input row_t       wr_row,
-    input row_flags_t wr_flags
+    input flag_idx_t  wr_word,
+    input flag_word_t wr_flags
 );
-
-  localparam int ROW_BEATS = NUM_SLICES;
-  localparam int COLLECT_TOP = NUM_SLICES * SLICE_COLS - 1;
 
   sam_rflag_if product_if ();
   sam_rflag_if mutant_if ();
-  row_flags_t  product_flags;
-  row_flags_t  mutant_flags;
+  flag_word_t  product_pair;
+  flag_word_t  mutant_pair;
 
   // same inputs into both copies
   assign product_if.rd_valid = rd_valid;
   assign product_if.rd_slot  = rd_slot;
   assign product_if.rd_row   = rd_row;
+  assign product_if.rd_word  = rd_word;
   assign product_if.wr_valid = wr_valid;
   assign product_if.wr_slot  = wr_slot;
   assign product_if.wr_row   = wr_row;
+  assign product_if.wr_word  = wr_word;
   assign product_if.wr_flags = wr_flags;
   assign mutant_if.rd_valid  = rd_valid;
   assign mutant_if.rd_slot   = rd_slot;
   assign mutant_if.rd_row    = rd_row;
+  assign mutant_if.rd_word   = rd_word;
   assign mutant_if.wr_valid  = wr_valid;
   assign mutant_if.wr_slot   = wr_slot;
   assign mutant_if.wr_row    = wr_row;
+  assign mutant_if.wr_word   = wr_word;
   assign mutant_if.wr_flags  = wr_flags;
 
   sam_ing_flag u_product (
@@ -48,10 +54,13 @@ module sam_ing_flag_equiv_top
       .rst_n(rst_n),
       .port_valid(port_valid),
       .port_flags(port_flags),
-      .row_flags(product_flags),
+      .beat_odd(beat_odd),
+      .beat_last(beat_last),
+      .pair_flags(product_pair),
       .write_valid(write_valid),
       .write_slot(write_slot),
       .write_row(write_row),
+      .write_word(write_word),
       .rflag(product_if)
   );
 
@@ -60,38 +69,41 @@ module sam_ing_flag_equiv_top
       .rst_n(rst_n),
       .port_valid(port_valid),
       .port_flags(port_flags),
-      .row_flags(mutant_flags),
+      .beat_odd(beat_odd),
+      .beat_last(beat_last),
+      .pair_flags(mutant_pair),
       .write_valid(write_valid),
       .write_slot(write_slot),
       .write_row(write_row),
+      .write_word(write_word),
       .rflag(mutant_if)
   );
 
-  // count the product's shifts since reset, up to a whole row
-  logic       started = 1'b0;
-  logic       after_reset = 1'b0;
-  logic [3:0] shifts = '0;
+  // note an even beat of the product since reset, which loads the whole pair
+  logic started = 1'b0;
+  logic after_reset = 1'b0;
+  logic paired = 1'b0;
 
   always_ff @(posedge clk) begin
     started     <= 1'b1;
     after_reset <= !rst_n;
     if (!rst_n) begin
-      shifts <= '0;
-    end else if (u_product.beat_valid && shifts != 4'(ROW_BEATS)) begin
-      shifts <= shifts + 4'd1;
+      paired <= 1'b0;
+    end else if (u_product.beat_valid && !beat_odd) begin
+      paired <= 1'b1;
     end
   end
 
-  // Ingest writes a row's flags only after its 11 beats, so a table write follows a whole row
-  // of shifts since reset.
+  // Ingest writes a word only after the row's first beat, which is even, so every table write
+  // follows an even beat since reset.
   always_comb begin
     if (!started) begin
       assume (!rst_n);
     end
-    assume (!write_valid || !rst_n || shifts == 4'(ROW_BEATS));
+    assume (!write_valid || !rst_n || paired);
   end
 
-  // ports and table inputs agree, and the flag vector once a row has been shifted in
+  // ports and table inputs agree, and the pair word once an even beat has loaded it
   always_comb begin
     if (started) begin
       assert (product_if.rd_ready == mutant_if.rd_ready);
@@ -102,10 +114,10 @@ module sam_ing_flag_equiv_top
       assert (u_product.ingest_hit == u_mutant.ingest_hit);
       assert (u_product.port_hit == u_mutant.port_hit);
       assert (u_product.read_hit == u_mutant.read_hit);
-      assert (shifts != 4'(ROW_BEATS) || product_flags == mutant_flags);
+      assert (!paired || product_pair == mutant_pair);
 
-      // Only the valid of the first cycle after reset differs, and the extra shift that it
-      // causes leaves with the shifts of the next row.
+      // Only the valid of the first cycle after reset differs, and the extra load that it
+      // causes is replaced by the next even beat.
       assert (after_reset || !rst_n || u_product.beat_valid == u_mutant.beat_valid);
       assert (u_product.beat_flags == u_mutant.beat_flags);
       assert (u_product.read_pending == u_mutant.read_pending);
@@ -118,15 +130,6 @@ module sam_ing_flag_equiv_top
       if (started && rst_n) begin
         assert (u_product.g_table[s].addr == u_mutant.g_table[s].addr);
         assert (u_product.g_table[s].wdata == u_mutant.g_table[s].wdata);
-      end
-    end
-  end
-
-  for (genvar k = 1; k <= ROW_BEATS; k++) begin : g_beat
-    always_comb begin
-      if (started && shifts >= 4'(k)) begin
-        assert (u_product.collect[COLLECT_TOP-:SLICE_COLS*k] ==
-                u_mutant.collect[COLLECT_TOP-:SLICE_COLS*k]);
       end
     end
   end
