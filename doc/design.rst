@@ -164,39 +164,44 @@ column verdict, and so every column correction, is in.
 Byte flags in ingest
 ~~~~~~~~~~~~~~~~~~~~
 
-Ingest keeps the byte flags of every kept row in a row flag table, one per
-slot, of 256 vectors of 175 bits (bit c for column c). The flag field of TUSER
-is registered with each beat in a register of its own, with its own valid, so
-neither the TUSER compare of the row checks nor the row decision sees it. Each
-beat shifts its 16 flags into a 176-bit register from the top. After the 11
-beats of a row, beat b sits at bits 16b to 16b+15, and the flag of lane 15 of
-beat 10 lands on bit 175, which is not kept. Beats of malformed rows and of
-write mode shift too, which is harmless because a kept row overwrites all 175
-bits.
+Ingest keeps the byte flags of the rows of every slot in a row flag table,
+one 2,048 x 39 macro per slot that holds six 32-bit words per row at address
+{row, k}. Word k holds slice 2k in bits [15:0] and slice 2k+1 in bits [31:16],
+bit i of a half being the flag of lane i (column 16s + i of slice s). Word 5
+holds slice 10 in bits [15:0] and zeros in bits [31:16], and its bit 15
+(column 175) is always 0. A table uses 1,536 of the 2,048 words.
 
-The vector is written one cycle after the row's last beat is handled, when the
-row's outcome has reached the first event register, so the write uses only
-registered controls. Which rows write follows the rules for the row's bytes:
+The flag field of TUSER is registered with each beat in a register of its own,
+with its own valid, so neither the TUSER compare of the row checks nor the row
+decision sees it. A pair register takes the flags of an even beat in its low
+half and clears the high half, and the next odd beat fills the high half.
+Beat 10 loads the low half without lane 15.
+
+Word k is written in the cycle after beat 2k+1 is handled, and word 5 in the
+cycle after beat 10, beside the buffer write of that beat and with its slot
+and row. The table therefore follows the buffer's own rule:
 
 .. list-table::
    :header-rows: 1
 
    * - Row
-     - Flag table write
-   * - Well-formed row of a block that holds a slot
-     - Row r of the slot's table
+     - Flag table writes
+   * - Row of a block that holds a slot
+     - Each word as the buffer takes the last beat of its pair
    * - Duplicate row
-     - Each well-formed copy writes, so a well-formed latest copy wins
+     - Every copy writes its words, so the latest copy wins
    * - Malformed copy
-     - None. The row is missing and the syndrome pass ignores its flags
-   * - Late row, row of a dropped block, beat discarded in write mode, row
-       cut by a flush
+     - The words of the beats that the buffer takes. The row is missing, and
+       the syndrome pass ignores its flags
+   * - Late row, row of a dropped block, beat discarded in write mode, beats
+       after a flush
      - None
 
-A late row that takes a staging entry writes its vector into the staging
-flags, one word per entry, in the same cycle. Every staging read returns the
-entry's flags on ``stage.rsp_flags`` with its data word, and the flag write
-holds off all staging reads for its one cycle.
+A late row that takes a staging entry writes its words into the staging flags
+in the same way, at address {entry, k} of one 2,048 x 39 macro. A staging read
+of slice s returns word s/2 of its entry on ``stage.rsp_flags`` with the data
+word, and each flag write holds off all staging reads for its cycle, six
+times per staged row.
 
 The syndrome pass reaches the tables through ``sam_rflag_if``:
 
@@ -206,19 +211,19 @@ The syndrome pass reaches the tables through ``sam_rflag_if``:
    * - Signal
      - Dir
      - Description
-   * - rd_valid, rd_slot, rd_row
+   * - rd_valid, rd_slot, rd_row, rd_word
      - in
-     - Read of one vector, taken when rd_ready is high
+     - Read of one word, taken when rd_ready is high
    * - rd_ready
      - out
      - Low in reset and in a cycle in which ingest writes the table of
        rd_slot
    * - rsp_valid, rsp_flags
      - out
-     - The vector, RFLAG_RD_LAT (2) cycles after the read is taken, in order
-   * - wr_valid, wr_slot, wr_row, wr_flags
+     - The word, RFLAG_RD_LAT (2) cycles after the read is taken, in order
+   * - wr_valid, wr_slot, wr_row, wr_word, wr_flags
      - in
-     - Write of a staged row's flags by the re-pass copy, taken when
+     - Write of one word of a staged row by the re-pass copy, taken when
        wr_ready is high
    * - wr_ready
      - out
@@ -229,14 +234,17 @@ The syndrome pass reaches the tables through ``sam_rflag_if``:
      - One bit per slot, high in a cycle in which ingest writes that slot's
        table
 
-Ingest has priority on each table, and reads and writes of the other tables
-go on in the same cycle. Each table is a single-port macro, so you must not
-read and write one slot's table through the port in the same cycle. A bound
-assertion checks that no read and write meet on one macro.
+Ingest has priority on each table. A port read of one table and a port write
+of another are both taken in the same cycle, because the tables are separate
+macros, and each request waits only for an ingest write of its own table.
+Each table is a single-port macro, so you must not read and write one slot's
+table through the port in the same cycle. Bound assertions check that no read
+and write meet on one macro, and that the port never asks for both on one
+table.
 
 A block can close on the last beat of its last row, and the syndrome pass can
-start as soon as the close is reported. The flag write of that row comes one
-cycle after the beat is handled, while the close travels through the event
+start as soon as the close is reported. The write of word 5 of that row comes
+one cycle after the beat is handled, while the close travels through the event
 registers and the close walk, so ``slot.close_valid`` comes at least six
 cycles after the last flag write of its block. The syndrome pass issues no
 flag read of slot s while wr_busy[s] is high. Because wr_busy[s] is high with
@@ -423,9 +431,12 @@ shadow, which writes the 16 columns of the slice (15 in the last slice) into
 the bank while the next slice runs. A pass of a full block with every port
 ready takes 2,834 cycles from start to done (``make test-unit-csyn``).
 
-Beside the buffer reads, the pass reads the flag vector of row r from the
-row flag table for every word (slice s, row r) and keeps the 16 bits of the
-slice. These reads have their own counters and tags, so a row flag table that
+Beside the buffer reads, the pass reads word s/2 of row r from the row flag
+table for every word (slice s, row r) and keeps the half of the slice, bits
+[15:0] for an even slice and bits [31:16] for an odd one. Each flag word is
+read twice, once for each of its slices, because holding a word of every row
+for the next slice would take 4,096 flops. A full block takes 2,816 reads of
+39 bits (``make test-unit-csyn`` prints the count). These reads have their own counters and tags, so a row flag table that
 holds a read back never holds the buffer back. For a missing row the pass
 issues no read and takes the row as unflagged, whatever the table holds for
 it. The 16 bits of each row are shifted into 16 column maps of 256 bits, and
@@ -436,7 +447,7 @@ cycle, so the flags add no cycle to the pass. The pass is done once both
 shadows have written their last slice.
 
 A block can close on the last beat of its last row, when ingest has not yet
-written that row's flag vector. The pass therefore issues no flag read of its
+written the last word of that row. The pass therefore issues no flag read of its
 slot while ``wr_busy`` of the slot is high. It waits at the start, and the
 buffer reads go on meanwhile, so such a pass ends a few cycles late.
 
@@ -445,14 +456,15 @@ buffer reads go on meanwhile, so such a pass ends a few cycles late.
 
    * - Signal
      - Rule
-   * - ``rd_valid``, ``rd_slot``, ``rd_row``
-     - One read per word of a row that is not missing, slice-major. Low in
-       every cycle in which ``wr_busy`` of the slot is high
+   * - ``rd_valid``, ``rd_slot``, ``rd_row``, ``rd_word``
+     - One read per buffer word of a row that is not missing, slice-major,
+       with ``rd_word`` the slice halved. Low in every cycle in which
+       ``wr_busy`` of the slot is high
    * - ``rsp_valid``, ``rsp_flags``
      - Expected exactly 2 cycles (RFLAG_RD_LAT) after the read is taken
-   * - ``wr_valid``, ``wr_slot``, ``wr_row``, ``wr_flags``
-     - Re-pass only, one write per replaced row. Low while ``wr_busy`` of the
-       slot is high
+   * - ``wr_valid``, ``wr_slot``, ``wr_row``, ``wr_word``, ``wr_flags``
+     - Re-pass only, six writes per replaced row. Low while ``wr_busy`` of
+       the slot is high
    * - ``wr_busy``
      - Read every cycle. A request that is waiting is withdrawn if the bit
        rises, which ingest never does once the block has closed
@@ -461,11 +473,12 @@ Re-pass
 ~~~~~~~
 
 A re-pass first copies the staged rows of the slot that replace their stored
-rows, eleven staging reads per row. The flag vector that comes with the first
-word of each row is held and written into the row flag table with the row.
-The next row's first read waits until the held vector has been taken, so a
-busy table slows the copy but loses nothing. The read phase starts only after
-every word and every vector of the copy has been written, so the first flag
+rows, eleven staging reads per row. The flag word that comes with each even
+slice (word k with slice 2k) waits in a queue of four and is written into the
+row flag table, six writes per row. A read of an even slice goes out only
+when the queue has room for its word, so a busy table slows the copy but
+loses nothing. The read phase starts only after every word and every flag
+word of the copy has been written, so the first flag
 read follows the last flag write by at least two cycles. The replaced rows
 then leave the missing set, and the pass rebuilds the syndromes and the maps
 as a first pass does.
@@ -621,11 +634,11 @@ Memories
      - 64 x 176 bytes
      - four 256 x 128 macros, 16 entries each, 11 of 16 words used
    * - Staging flags
-     - 64 x 175 bits
-     - one 64 x 256 macro
+     - 64 x 6 x 32 bits
+     - one 2,048 x 39 macro, 384 words used
    * - Row flag tables
-     - 6 x 256 x 175 bits
-     - six 256 x 256 macros, one per slot
+     - 6 x 256 x 6 x 32 bits
+     - six 2,048 x 39 macros, one per slot, 1,536 words used
    * - Re-pass row syndromes
      - 256 x 16 bits
      - flops

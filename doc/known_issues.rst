@@ -22,12 +22,12 @@ without a waiver.
      - State
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
-       set to 1 survives ``make test-unit-ing``. The extra shift after reset
-       leaves the flag register before any table write, because ingest
-       writes a row's flags only after the row's 11 beats, so no case at the
-       ingest ports shows it. ``make mutant-equiv-M37`` proves it equal to
-       the product under that write rule. Without the rule the flag vector
-       differs from the second cycle after reset, so it is not waived as
+       set to 1 survives ``make test-unit-ing``. The extra load of the pair
+       word after reset is replaced by the row's first beat, which is even,
+       before any table write, so no case at the ingest ports shows it.
+       ``make mutant-equiv-M37`` proves it equal to the product under that
+       write rule. Without the rule the pair word differs from the second
+       cycle after reset, so it is not waived as
        equivalent, and the two waivers the table allows are held by M17 and
        M49.
 

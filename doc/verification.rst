@@ -668,7 +668,10 @@ Unit tests
        malformed, duplicate, full store, window closed and release in mid-row,
        flush in mid-row, reads held off by row writes), newest block, write
        mode discards and idle, syndrome write-backs beside table writes and
-       reads
+       reads, row flag words (changing from beat to beat, a duplicate row
+       whose second copy changes one beat pair against words formed from the
+       beats sent, port reads and writes beside ingest writes, reads right
+       after a close)
    * - dtd
      - Windows of 1 and 4,096 rows, hysteresis, restart, detection time,
        reset
@@ -689,7 +692,8 @@ Unit tests
        missing rows, back-pressure on reads and writes, replaced rows' staged
        flags written before their reads, a table still written for low rows
        at the pass start), flagged-byte counts including the first pass's
-       count on a re-pass with nothing to replace
+       count on a re-pass with nothing to replace, flag bits read in a pass
+       of a full block
    * - kes
      - Both solvers against the model over erasure sweeps and random columns,
        and byte flags: union below, at and above FLAG_LIMIT, flags inside E,
@@ -1177,10 +1181,10 @@ of one row, picked by the file that the row mutates.
      - Reset value of the flag beat valid in ``sam_ing_flag`` (not waived)
      - A miter of the flag tables with the tables replaced by a check of
        their inputs, proved by k-induction (depth 2) under the ingest's rule
-       that a table write follows a whole row of 11 shifts since reset. The
-       same check fails on M38 and M39. Without the rule the row flag vector
-       differs from the second cycle after reset, so the mutant is not
-       equivalent at the module's ports.
+       that a table write follows an even beat since reset, which loads the
+       whole pair word. The same check fails on M38 and M39. Without the rule
+       the pair word differs from the second cycle after reset, so the mutant
+       is not equivalent at the module's ports.
 
 ``build/mutants/results.tsv`` keeps the verdicts of the last run.
 
