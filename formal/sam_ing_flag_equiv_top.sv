@@ -26,8 +26,8 @@ module sam_ing_flag_equiv_top
 
   sam_rflag_if product_if ();
   sam_rflag_if mutant_if ();
-  flag_word_t  product_pair;
-  flag_word_t  mutant_pair;
+  flag_word_t product_pair;
+  flag_word_t mutant_pair;
 
   // same inputs into both copies
   assign product_if.rd_valid = rd_valid;

@@ -170,8 +170,7 @@ module sam_csyn_copy
   assign flight_count = (FIFO_W + 1)'($countones(flight_valid));
   assign credit_ok = fifo_count + flight_count < (FIFO_W + 1)'(FIFO_DEPTH);
 
-  assign stage.rd_valid = rst_n && queue_count != '0 && credit_ok &&
-      (read_slice[0] || flag_credit);
+  assign stage.rd_valid = rst_n && queue_count != '0 && credit_ok && (read_slice[0] || flag_credit);
   assign stage.rd_index = current.index;
   assign stage.rd_slice = read_slice;
   assign read_fire = stage.rd_valid && stage.rd_ready;

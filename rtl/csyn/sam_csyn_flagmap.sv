@@ -33,29 +33,29 @@ module sam_csyn_flagmap
     logic   last;
   } tag_t;
 
-  logic                                 going;
-  logic                                 issue_missing;
-  slice_t                               issue_slice;
-  row_t                                 next_row;
-  logic                                 step;
+  logic                             going;
+  logic                             issue_missing;
+  slice_t                           issue_slice;
+  row_t                             next_row;
+  logic                             step;
 
-  logic          [    RFLAG_RD_LAT-1:0] tag_valid;
-  tag_t                                 tag           [RFLAG_RD_LAT];
-  logic                                 arrival_valid;
-  tag_t                                 arrival;
-  lane_map_t                            lanes;
-  logic                                 slice_end;
+  logic      [    RFLAG_RD_LAT-1:0] tag_valid;
+  tag_t                             tag           [RFLAG_RD_LAT];
+  logic                             arrival_valid;
+  tag_t                             arrival;
+  lane_map_t                        lanes;
+  logic                             slice_end;
 
-  row_map_t                             map           [  SLICE_COLS];
-  row_map_t                             shadow        [  SLICE_COLS];
-  logic                                 drain_active;
-  slice_t                               drain_slice;
-  lane_t                                drain_lane;
-  logic                                 drain_last;
+  row_map_t                         map           [  SLICE_COLS];
+  row_map_t                         shadow        [  SLICE_COLS];
+  logic                             drain_active;
+  slice_t                           drain_slice;
+  lane_t                            drain_lane;
+  logic                             drain_last;
 
-  logic                                 held_valid;
-  lane_map_t                            held_lanes;
-  logic          [$clog2(SLICE_COLS):0] held_ones;
+  logic                             held_valid;
+  lane_map_t                        held_lanes;
+  logic      [$clog2(SLICE_COLS):0] held_ones;
 
   // Step through the block slice by slice like the buffer reads. A missing row steps without a
   // read, and no read of the slot goes out while ingest still has a flag write of it pending.

@@ -3,22 +3,22 @@
 module sam_csyn_flagmap_checker
   import sam_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    rd_valid,
-    input logic                    rd_ready,
-    input logic                    busy,
-    input logic                    rsp_valid,
-    input logic                    arrival_valid,
-    input logic                    arrival_missing,
-    input slice_t                  arrival_slice,
-    input flag_word_t              rsp_flags,
-    input logic                    slice_end,
-    input logic                    drain_active,
-    input logic                    drain_last,
-    input logic                    start,
-    input logic                    going,
-    input logic [RFLAG_RD_LAT-1:0] tag_valid
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          rd_valid,
+    input logic                          rd_ready,
+    input logic                          busy,
+    input logic                          rsp_valid,
+    input logic                          arrival_valid,
+    input logic                          arrival_missing,
+    input slice_t                        arrival_slice,
+    input flag_word_t                    rsp_flags,
+    input logic                          slice_end,
+    input logic                          drain_active,
+    input logic                          drain_last,
+    input logic                          start,
+    input logic                          going,
+    input logic       [RFLAG_RD_LAT-1:0] tag_valid
 );
 
   // a response comes exactly for each read taken

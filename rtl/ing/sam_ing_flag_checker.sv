@@ -3,25 +3,25 @@
 module sam_ing_flag_checker
   import sam_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  write_valid,
-    input slot_t                 write_slot,
-    input flag_idx_t             write_word,
-    input flag_word_t            write_flags,
-    input logic  [NUM_SLOTS-1:0] ingest_hit,
-    input logic  [NUM_SLOTS-1:0] read_hit,
-    input logic  [NUM_SLOTS-1:0] port_hit,
-    input logic                  rd_valid,
-    input logic                  rd_ready,
-    input slot_t                 rd_slot,
-    input flag_idx_t             rd_word,
-    input logic                  rsp_valid,
-    input logic                  wr_valid,
-    input logic                  wr_ready,
-    input slot_t                 wr_slot,
-    input flag_idx_t             wr_word,
-    input logic  [NUM_SLOTS-1:0] wr_busy
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       write_valid,
+    input slot_t                      write_slot,
+    input flag_idx_t                  write_word,
+    input flag_word_t                 write_flags,
+    input logic       [NUM_SLOTS-1:0] ingest_hit,
+    input logic       [NUM_SLOTS-1:0] read_hit,
+    input logic       [NUM_SLOTS-1:0] port_hit,
+    input logic                       rd_valid,
+    input logic                       rd_ready,
+    input slot_t                      rd_slot,
+    input flag_idx_t                  rd_word,
+    input logic                       rsp_valid,
+    input logic                       wr_valid,
+    input logic                       wr_ready,
+    input slot_t                      wr_slot,
+    input flag_idx_t                  wr_word,
+    input logic       [NUM_SLOTS-1:0] wr_busy
 );
 
   logic read_fire;

@@ -6,7 +6,7 @@ module sam_ing_stage
     input  logic               clk,
     input  logic               rst_n,
     // windows from the sequencer
-    input  logic               window_open     [NUM_SLOTS],
+    input  logic               window_open   [NUM_SLOTS],
     input  logic               release_valid,
     input  slot_t              release_slot,
     input  logic               flush,
@@ -78,6 +78,9 @@ module sam_ing_stage
   macro_t                      read_macro;
   word_t                       macro_rdata   [NUM_MACROS];
   logic                        flag_write;
+  flag_addr_t                  flag_addr;
+  flag_idx_t                   write_word;
+  flag_idx_t                   read_word;
   flag_word_t                  flag_rdata;
 
   // a window closes on its own fall, a release of its slot or a flush
@@ -193,6 +196,10 @@ module sam_ing_stage
 
   // Write a flag word with the second beat of its pair, and word 5 with beat 10
   assign flag_write = write_valid && (write_slice[0] || write_slice == LAST_SLICE);
+  assign write_word = write_slice[$bits(slice_t)-1:1];
+  assign read_word = stage.rd_slice[$bits(slice_t)-1:1];
+  assign flag_addr = flag_write ? flag_addr_t'({write_index, write_word}) :
+      flag_addr_t'({stage.rd_index, read_word});
 
   // row writes win their macro, reads of the other macros go on
   // Every read also takes a flag word of its entry, so a flag write holds off all reads for its
@@ -232,8 +239,7 @@ module sam_ing_stage
       .clk(clk),
       .ce(flag_write || read_fire),
       .we(flag_write),
-      .addr(flag_write ? flag_addr_t'({write_index, write_slice[$bits(slice_t)-1:1]}) :
-          flag_addr_t'({stage.rd_index, stage.rd_slice[$bits(slice_t)-1:1]})),
+      .addr(flag_addr),
       .wdata(write_flags),
       .rdata(flag_rdata)
   );

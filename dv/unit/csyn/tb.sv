@@ -393,8 +393,9 @@ module tb;
         check(!pass_missing[rflag.rd_row], $sformatf("flag read of missing row %0d", rflag.rd_row));
         check(int'(rflag.rd_word) < FLAG_WORDS, $sformatf("flag read of word %0d", rflag.rd_word));
         if (rflag.rd_ready) begin
-          flag_responses.push_back('{cycle + 1, flag_word_of(
-                                   flag_table[rflag.rd_slot][rflag.rd_row], int'(rflag.rd_word))});
+          flag_responses.push_back(
+              '{cycle + 1,
+              flag_word_of(flag_table[rflag.rd_slot][rflag.rd_row], int'(rflag.rd_word))});
           flag_read_rows[rflag.rd_row] = 1'b1;
           pass_flag_reads++;
           flag_reads++;
@@ -418,12 +419,18 @@ module tb;
                 "row %0d flag word %0d written twice", row, word));
           check(!flag_read_rows[row], $sformatf("row %0d flags written after a read", row));
           check(rflag.wr_flags == flag_word_of(replaced_flags[row], word), $sformatf(
-                "row %0d flag word %0d written %h, expected %h", row, word, rflag.wr_flags,
-                flag_word_of(replaced_flags[row], word)));
+                "row %0d flag word %0d written %h, expected %h",
+                row,
+                word,
+                rflag.wr_flags,
+                flag_word_of(
+                    replaced_flags[row], word
+                )
+                ));
           flag_words_written[row][word] = 1'b1;
           flag_written[row] = &flag_words_written[row];
-          flag_table[rflag.wr_slot][row] = with_flag_word(flag_table[rflag.wr_slot][row], word,
-                                                          rflag.wr_flags);
+          flag_table[rflag.wr_slot][row] =
+              with_flag_word(flag_table[rflag.wr_slot][row], word, rflag.wr_flags);
           flag_writes++;
         end else begin
           flag_write_stalls++;
@@ -434,9 +441,9 @@ module tb;
       if (stage.rd_valid) begin
         check(pass_running && pass_redo, "staging read outside a re-pass");
         if (stage.rd_ready) begin
-          stage_responses.push_back('{cycle + 1, stage_mem[stage.rd_index][stage.rd_slice],
-                                    flag_word_of(
-                                    stage_flags[stage.rd_index], int'(stage.rd_slice) / 2)});
+          stage_responses.push_back(
+              '{cycle + 1, stage_mem[stage.rd_index][stage.rd_slice],
+              flag_word_of(stage_flags[stage.rd_index], int'(stage.rd_slice) / 2)});
           stage_reads++;
         end else begin
           stage_stalls++;
@@ -523,7 +530,7 @@ module tb;
         replaced_expect = '0;
         flag_written = '0;
         for (int row = 0; row < NUM_ROWS; row++) flag_words_written[row] = '0;
-        flag_read_rows = '0;
+        flag_read_rows  = '0;
         pass_flag_reads = 0;
         copy_expect.delete();
         // staged rows of the slot, in entry order, where the stored row was not exact

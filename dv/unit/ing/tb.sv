@@ -70,14 +70,14 @@ module tb;
   } report_t;
 
   class CloseExpect;
-    int         slot;
-    int         block;
-    row_map_t   arrived;
-    row_map_t   exact;
-    int         report_index;
-    int            table_value [NUM_ROWS];
-    padded_flags_t flags       [NUM_ROWS];
-    word_map_t     flags_known [NUM_ROWS];
+    int            slot;
+    int            block;
+    row_map_t      arrived;
+    row_map_t      exact;
+    int            report_index;
+    int            table_value  [NUM_ROWS];
+    padded_flags_t flags        [NUM_ROWS];
+    word_map_t     flags_known  [NUM_ROWS];
   endclass
 
   class ModelBlock;
@@ -106,8 +106,8 @@ module tb;
   } read_pending_t;
 
   class StageRow;
-    int         slot;
-    int         row;
+    int            slot;
+    int            row;
     word_t         words [NUM_SLICES];
     padded_flags_t flags;
   endclass
@@ -1676,8 +1676,8 @@ module tb;
                   ));
           end else begin
             for (int k = 0; k < NUM_SLICES; k++) begin
-              stage_reads.push_back('{e, k, m_staged[where].words[k], word_of(
-                                    m_staged[where].flags, k / 2)});
+              stage_reads.push_back('{e, k, m_staged[where].words[k],
+                                    word_of(m_staged[where].flags, k / 2)});
             end
           end
         end
@@ -1780,8 +1780,8 @@ module tb;
             int where;
             where = m_stage_find(int'(stage.tag_slot[e]), int'(stage.tag_row[e]));
             for (int k = 0; k < NUM_SLICES; k++) begin
-              stage_reads.push_back('{e, k, m_staged[where].words[k], word_of(
-                                    m_staged[where].flags, k / 2)});
+              stage_reads.push_back('{e, k, m_staged[where].words[k],
+                                    word_of(m_staged[where].flags, k / 2)});
             end
           end
         end
@@ -1923,12 +1923,12 @@ module tb;
         if (2 * pair + 1 < NUM_SLICES) begin
           second[2*pair+1] = first[2*pair+1] ^ lane_map_t'($urandom | 1);
         end
-        flag_mode = FLAGS_GIVEN;
+        flag_mode   = FLAGS_GIVEN;
         given_flags = first;
         send_row(5150, 16 + pair, ROW_WELL, 0);
         flag_mode = FLAGS_RANDOM;
         send_row(5150, 32 + pair, ROW_WELL, 0);
-        flag_mode = FLAGS_GIVEN;
+        flag_mode   = FLAGS_GIVEN;
         given_flags = second;
         send_row(5150, 16 + pair, ROW_WELL, 0);
         flag_mode = FLAGS_RANDOM;
@@ -1958,8 +1958,16 @@ module tb;
         push_row_reads(job, 16 + pair);
         for (int k = 0; k < FLAG_WORDS; k++) begin
           check(word_of(expected[pair], k) == word_of(m_table[slot_index][16+pair], k), $sformatf(
-                "row %0d word %0d of the model %h, formed %h", 16 + pair, k,
-                word_of(m_table[slot_index][16+pair], k), word_of(expected[pair], k)));
+                "row %0d word %0d of the model %h, formed %h",
+                16 + pair,
+                k,
+                word_of(
+                    m_table[slot_index][16+pair], k
+                ),
+                word_of(
+                    expected[pair], k
+                )
+                ));
         end
       end
       checked_before = count_flag_checked;
