@@ -50,9 +50,15 @@
 #define SAM_FLAG_LIMIT_OFFSET     0x0B0u
 #define SAM_CNT_FLAGGED_OFFSET    0x0B4u
 #define SAM_CNT_FLAG_DROP_OFFSET  0x0B8u
+#define SAM_RETAIN_OFFSET         0x0BCu
+#define SAM_RETAIN_STATUS_OFFSET  0x0C0u
+#define SAM_CNT_RETAINED_OFFSET   0x0C4u
+#define SAM_CNT_COMBINED_OFFSET   0x0C8u
+#define SAM_CNT_COMBINED_CLEAN_OFFSET 0x0CCu
+#define SAM_CNT_RETAIN_FREED_OFFSET   0x0D0u
 
 /* Accesses at or above this offset, or not word-aligned, return PSLVERR */
-#define SAM_REG_END               0x0BCu
+#define SAM_REG_END               0x0D4u
 
 /* ID */
 #define SAM_ID_VALUE              0x53414D01u
@@ -66,6 +72,10 @@
 #define SAM_CTRL_FLUSH_MASK       0x00000100u
 #define SAM_CTRL_STATS_CLR_SHIFT  9u
 #define SAM_CTRL_STATS_CLR_MASK   0x00000200u
+#define SAM_CTRL_RETAIN_ARM_SHIFT 10u
+#define SAM_CTRL_RETAIN_ARM_MASK  0x00000400u
+#define SAM_CTRL_RETAIN_RELEASE_SHIFT 11u
+#define SAM_CTRL_RETAIN_RELEASE_MASK  0x00000800u
 
 /* CAP, half-iteration cap, a write of 0 stores 1 */
 #define SAM_CAP_SHIFT             0u
@@ -128,6 +138,8 @@
 #define SAM_BSQ_UNDECODED         0x01000000u
 #define SAM_BSQ_REDECODED         0x02000000u
 #define SAM_BSQ_WRITE             0x04000000u
+#define SAM_BSQ_RETAINED          0x08000000u
+#define SAM_BSQ_COMBINED          0x10000000u
 /* BSQ_DATA1 */
 #define SAM_BSQ_H_SHIFT           0u
 #define SAM_BSQ_H_MASK            0x000003FFu
@@ -186,6 +198,20 @@
 #define SAM_FLAG_LIMIT_WRITE_MASK 0x000000FFu
 #define SAM_FLAG_LIMIT_MAX        31u
 
+/* RETAIN, keep a block whose descriptor sets REREAD for a combine */
+#define SAM_RETAIN_ENABLE_SHIFT   0u
+#define SAM_RETAIN_ENABLE_MASK    0x00000001u
+
+/* RETAIN_STATUS, the block number is 0 while no block is retained */
+#define SAM_RETAIN_STATUS_VALID_SHIFT     0u
+#define SAM_RETAIN_STATUS_VALID_MASK      0x00000001u
+#define SAM_RETAIN_STATUS_ARMED_SHIFT     1u
+#define SAM_RETAIN_STATUS_ARMED_MASK      0x00000002u
+#define SAM_RETAIN_STATUS_COMBINING_SHIFT 2u
+#define SAM_RETAIN_STATUS_COMBINING_MASK  0x00000004u
+#define SAM_RETAIN_STATUS_BLOCK_SHIFT     16u
+#define SAM_RETAIN_STATUS_BLOCK_MASK      0xFFFF0000u
+
 /* Reset values */
 #define SAM_ID_RESET              0x53414D01u
 #define SAM_CTRL_RESET            0x00000000u
@@ -204,6 +230,8 @@
 #define SAM_VFY_TIMEOUT_RESET     8720u
 #define SAM_HOLD_RESET            34880u
 #define SAM_FLAG_LIMIT_RESET      30u
+#define SAM_RETAIN_RESET          0x00000001u
+#define SAM_RETAIN_STATUS_RESET   0x00000000u
 #define SAM_CNT_RESET             0x00000000u
 
 /* Counters are 32 bits and saturate at this value */

@@ -48,7 +48,10 @@ module sam_csr
   localparam logic [11:0] ADDR_WRITE_COUNTERS = 12'h088;
   localparam logic [11:0] ADDR_FLAG_LIMIT = 12'h0B0;
   localparam logic [11:0] ADDR_FLAG_COUNTERS = 12'h0B4;
-  localparam logic [11:0] ADDR_END = 12'h0BC;
+  localparam logic [11:0] ADDR_RETAIN = 12'h0BC;
+  localparam logic [11:0] ADDR_RETAIN_STATUS = 12'h0C0;
+  localparam logic [11:0] ADDR_RETAIN_COUNTERS = 12'h0C4;
+  localparam logic [11:0] ADDR_END = 12'h0D4;
 
   localparam logic [31:0] ID_VALUE = 32'h53414D01;
 
@@ -56,6 +59,14 @@ module sam_csr
   localparam int CTRL_MODE = 0;
   localparam int CTRL_FLUSH = 8;
   localparam int CTRL_STATS_CLR = 9;
+  localparam int CTRL_RETAIN_ARM = 10;
+  localparam int CTRL_RETAIN_RELEASE = 11;
+
+  // RETAIN_STATUS fields
+  localparam int RETAIN_VALID = 0;
+  localparam int RETAIN_ARMED = 1;
+  localparam int RETAIN_COMBINING = 2;
+  localparam int RETAIN_BLOCK_LSB = 16;
 
   // IRQ_STATUS bits
   localparam int IRQ_RECORD = 0;
@@ -102,7 +113,14 @@ module sam_csr
 
   localparam int CNT_FLAGGED = 24;
   localparam int CNT_FLAG_DROP = 25;
-  localparam int NUM_COUNTERS = 26;
+  localparam int NUM_AMOUNT_COUNTERS = 26;
+
+  localparam int CNT_RETAINED = 26;
+  localparam int CNT_COMBINED = 27;
+  localparam int CNT_COMBINED_CLEAN = 28;
+  localparam int CNT_RETAIN_FREED = 29;
+  localparam int NUM_COUNTERS = 30;
+  localparam int NUM_RETAIN_EVENTS = NUM_COUNTERS - NUM_AMOUNT_COUNTERS;
 
   // widen the saturating sum to take a flag count into a narrow counter
   localparam int AMOUNT_W = FLAG_COUNT_W;
@@ -122,7 +140,10 @@ module sam_csr
     if (index < NUM_EVENT_COUNTERS) begin
       return ADDR_WRITE_COUNTERS + 12'(4 * (index - NUM_READ_COUNTERS));
     end
-    return ADDR_FLAG_COUNTERS + 12'(4 * (index - NUM_EVENT_COUNTERS));
+    if (index < NUM_AMOUNT_COUNTERS) begin
+      return ADDR_FLAG_COUNTERS + 12'(4 * (index - NUM_EVENT_COUNTERS));
+    end
+    return ADDR_RETAIN_COUNTERS + 12'(4 * (index - NUM_AMOUNT_COUNTERS));
   endfunction
 
   // registers
@@ -140,6 +161,7 @@ module sam_csr
   logic        [DEADLINE_W-1:0] vfy_timeout;
   logic        [DEADLINE_W-1:0] hold;
   flag_limit_t                  flag_limit;
+  logic                         retain_enable;
   logic        [   COUNT_W-1:0] counter       [      NUM_COUNTERS];
 
   // block-status queue
@@ -176,6 +198,9 @@ module sam_csr
   flag_count_t                  flagged_q;
   drop_count_t                  flag_drop_q;
   logic        [  AMOUNT_W-1:0] amount        [      NUM_COUNTERS];
+  logic                         retain_event  [ NUM_RETAIN_EVENTS];
+  logic                         retain_event_q[ NUM_RETAIN_EVENTS];
+  logic        [          31:0] retain_status;
   logic        [          31:0] read_value;
 
   assign pready   = rst_n;
@@ -208,6 +233,7 @@ module sam_csr
       ADDR_VFY_TIMEOUT: merged = strobe_merge(32'(vfy_timeout));
       ADDR_HOLD:        merged = strobe_merge(32'(hold));
       ADDR_FLAG_LIMIT:  merged = strobe_merge(32'(flag_limit));
+      ADDR_RETAIN:      merged = strobe_merge(32'(retain_enable));
       default:          merged = '0;
     endcase
   end
@@ -218,18 +244,19 @@ module sam_csr
   // read-write registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mode        <= 1'b0;
-      cap         <= hcount_t'(CAP_DEFAULT);
-      deadline    <= DEADLINE_W'(DEADLINE_DEFAULT);
-      vote        <= 9'(VOTE_DEFAULT);
-      dtd_window  <= DTD_W'(DTD_WINDOW_DEFAULT);
-      dtd_dead    <= DTD_W'(DTD_DEAD_DEFAULT);
-      dtd_live    <= DTD_W'(DTD_LIVE_DEFAULT);
-      irq_en      <= '0;
-      retry       <= retry_t'(RETRY_DEFAULT);
-      vfy_timeout <= DEADLINE_W'(VFY_TIMEOUT_DEFAULT);
-      hold        <= DEADLINE_W'(HOLD_DEFAULT);
-      flag_limit  <= flag_limit_t'(FLAG_LIMIT_DEFAULT);
+      mode          <= 1'b0;
+      cap           <= hcount_t'(CAP_DEFAULT);
+      deadline      <= DEADLINE_W'(DEADLINE_DEFAULT);
+      vote          <= 9'(VOTE_DEFAULT);
+      dtd_window    <= DTD_W'(DTD_WINDOW_DEFAULT);
+      dtd_dead      <= DTD_W'(DTD_DEAD_DEFAULT);
+      dtd_live      <= DTD_W'(DTD_LIVE_DEFAULT);
+      irq_en        <= '0;
+      retry         <= retry_t'(RETRY_DEFAULT);
+      vfy_timeout   <= DEADLINE_W'(VFY_TIMEOUT_DEFAULT);
+      hold          <= DEADLINE_W'(HOLD_DEFAULT);
+      flag_limit    <= flag_limit_t'(FLAG_LIMIT_DEFAULT);
+      retain_enable <= 1'(RETAIN_ENABLE_DEFAULT);
     end else if (write_en) begin
       case (paddr)
         ADDR_CTRL: mode <= merged[CTRL_MODE];
@@ -266,6 +293,7 @@ module sam_csr
             flag_limit <= merged[FLAG_LIMIT_W-1:0];
           end
         end
+        ADDR_RETAIN: retain_enable <= merged[0];
         default: ;
       endcase
     end
@@ -285,39 +313,41 @@ module sam_csr
   // command pulses and the next written block number
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfg.flush       <= 1'b0;
-      cfg.dtd_restart <= 1'b0;
-      cfg.wr_block_we <= 1'b0;
-      cfg.wr_block    <= '0;
+      cfg.flush          <= 1'b0;
+      cfg.retain_arm     <= 1'b0;
+      cfg.retain_release <= 1'b0;
+      cfg.dtd_restart    <= 1'b0;
+      cfg.wr_block_we    <= 1'b0;
+      cfg.wr_block       <= '0;
     end else begin
-      cfg.flush       <= ctrl_write && pwdata[CTRL_FLUSH];
-      cfg.dtd_restart <= write_en && ((paddr == ADDR_DTD_WINDOW) || (paddr == ADDR_DTD_THRESH));
-      cfg.wr_block_we <= write_en && (paddr == ADDR_WR_BLOCK) && (pstrb[1:0] != 2'b00);
+      cfg.flush          <= ctrl_write && pwdata[CTRL_FLUSH];
+      cfg.retain_arm     <= ctrl_write && pwdata[CTRL_RETAIN_ARM];
+      cfg.retain_release <= ctrl_write && pwdata[CTRL_RETAIN_RELEASE];
+      cfg.dtd_restart    <= write_en && ((paddr == ADDR_DTD_WINDOW) || (paddr == ADDR_DTD_THRESH));
+      cfg.wr_block_we    <= write_en && (paddr == ADDR_WR_BLOCK) && (pstrb[1:0] != 2'b00);
       if (write_en && (paddr == ADDR_WR_BLOCK)) begin
         cfg.wr_block <= merged[15:0];
       end
     end
   end
 
-  assign cfg.mode_write   = mode_active;
-  assign cfg.mode_pending = mode != mode_active;
-  assign cfg.cap          = cap;
-  assign cfg.deadline     = deadline;
-  assign cfg.vote_thr     = vote;
-  assign cfg.dtd_window   = dtd_window;
-  assign cfg.dtd_dead_thr = dtd_dead;
-  assign cfg.dtd_live_thr = dtd_live;
-  assign cfg.retry_limit  = retry;
-  assign cfg.vfy_timeout  = vfy_timeout;
-  assign cfg.hold_cycles  = hold;
-  assign cfg.flag_limit   = flag_limit;
-  assign cfg.retain_enable = 1'b1;
-  assign cfg.retain_arm = 1'b0;
-  assign cfg.retain_release = 1'b0;
+  assign cfg.mode_write    = mode_active;
+  assign cfg.mode_pending  = mode != mode_active;
+  assign cfg.cap           = cap;
+  assign cfg.deadline      = deadline;
+  assign cfg.vote_thr      = vote;
+  assign cfg.dtd_window    = dtd_window;
+  assign cfg.dtd_dead_thr  = dtd_dead;
+  assign cfg.dtd_live_thr  = dtd_live;
+  assign cfg.retry_limit   = retry;
+  assign cfg.vfy_timeout   = vfy_timeout;
+  assign cfg.hold_cycles   = hold;
+  assign cfg.flag_limit    = flag_limit;
+  assign cfg.retain_enable = retain_enable;
 
   // free slots and idle of the mode in force
-  assign free_in_force    = mode_active ? stat.wr_free_slots : stat.free_slots;
-  assign idle_in_force    = mode_active ? stat.wr_idle : stat.idle;
+  assign free_in_force     = mode_active ? stat.wr_free_slots : stat.free_slots;
+  assign idle_in_force     = mode_active ? stat.wr_idle : stat.idle;
 
   // decode a queue pop in the setup phase
   // A pop lets a record into a full queue, which loads a 128-bit entry, so the address compare
@@ -429,6 +459,12 @@ module sam_csr
     increment[CNT_REDECODED] = INC_W'(stat.redecoded);
   end
 
+  // retention events
+  assign retain_event[CNT_RETAINED-NUM_AMOUNT_COUNTERS] = stat.retained;
+  assign retain_event[CNT_COMBINED-NUM_AMOUNT_COUNTERS] = stat.combined;
+  assign retain_event[CNT_COMBINED_CLEAN-NUM_AMOUNT_COUNTERS] = stat.combined_clean;
+  assign retain_event[CNT_RETAIN_FREED-NUM_AMOUNT_COUNTERS] = stat.retain_released;
+
   // count every event one cycle late
   // The events come from distant units and the queue overflow depends on a
   // BSQ_POP decoded from paddr in the same cycle, so none of them has time
@@ -440,12 +476,18 @@ module sam_csr
       end
       flagged_q   <= '0;
       flag_drop_q <= '0;
+      for (int i = 0; i < NUM_RETAIN_EVENTS; i++) begin
+        retain_event_q[i] <= 1'b0;
+      end
     end else begin
       for (int i = 0; i < NUM_EVENT_COUNTERS; i++) begin
         increment_q[i] <= increment[i];
       end
       flagged_q   <= read_rec ? stat.rec[DB_FLAGGED_LSB+:FLAG_COUNT_W] : '0;
       flag_drop_q <= read_rec ? stat.rec_drop_cols : '0;
+      for (int i = 0; i < NUM_RETAIN_EVENTS; i++) begin
+        retain_event_q[i] <= retain_event[i];
+      end
     end
   end
 
@@ -456,6 +498,9 @@ module sam_csr
     end
     amount[CNT_FLAGGED]   = AMOUNT_W'(flagged_q);
     amount[CNT_FLAG_DROP] = AMOUNT_W'(flag_drop_q);
+    for (int i = NUM_AMOUNT_COUNTERS; i < NUM_COUNTERS; i++) begin
+      amount[i] = AMOUNT_W'(retain_event_q[i-NUM_AMOUNT_COUNTERS]);
+    end
   end
 
   // saturating counters, a clear wins over an event in the same cycle
@@ -471,6 +516,15 @@ module sam_csr
         counter[i] <= (sum[SUM_W-1:COUNT_W] != '0) ? '1 : sum[COUNT_W-1:0];
       end
     end
+  end
+
+  // retention status, block number zero while nothing is retained
+  always_comb begin
+    retain_status = '0;
+    retain_status[RETAIN_VALID] = stat.retain_valid;
+    retain_status[RETAIN_ARMED] = stat.retain_armed;
+    retain_status[RETAIN_COMBINING] = stat.retain_combining;
+    retain_status[RETAIN_BLOCK_LSB+:$bits(blk_t)] = stat.retain_valid ? stat.retain_block : '0;
   end
 
   // read mux, write-only offsets read as zero
@@ -500,6 +554,8 @@ module sam_csr
       ADDR_VFY_TIMEOUT: read_value = 32'(vfy_timeout);
       ADDR_HOLD: read_value = 32'(hold);
       ADDR_FLAG_LIMIT: read_value = 32'(flag_limit);
+      ADDR_RETAIN: read_value = 32'(retain_enable);
+      ADDR_RETAIN_STATUS: read_value = retain_status;
       default: ;
     endcase
 
@@ -523,11 +579,5 @@ module sam_csr
 
   logic unused_apb;
   assign unused_apb = ^pprot;
-
-  // retained-read status, not yet in the register map
-  logic unused_retain;
-  assign unused_retain = ^{stat.retain_valid, stat.retain_armed, stat.retain_combining,
-                           stat.retain_block, stat.retained, stat.combined, stat.combined_clean,
-                           stat.retain_released};
 
 endmodule

@@ -9,6 +9,8 @@ module sam_csr_checker (
     input logic [31:0] prdata,
     input logic pslverr,
     input logic flush,
+    input logic retain_arm,
+    input logic retain_release,
     input logic dtd_restart,
     input logic wr_block_we,
     input logic rec_valid,
@@ -42,6 +44,12 @@ module sam_csr_checker (
   // command pulses last one cycle
   a_flush_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush);
+
+  a_retain_arm_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) retain_arm |=> !retain_arm);
+
+  a_retain_release_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) retain_release |=> !retain_release);
 
   a_restart_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dtd_restart |=> !dtd_restart);
@@ -79,6 +87,8 @@ bind sam_csr sam_csr_checker u_checker (
     .prdata(prdata),
     .pslverr(pslverr),
     .flush(cfg.flush),
+    .retain_arm(cfg.retain_arm),
+    .retain_release(cfg.retain_release),
     .dtd_restart(cfg.dtd_restart),
     .wr_block_we(cfg.wr_block_we),
     .rec_valid(stat.rec_valid),

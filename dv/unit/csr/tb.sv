@@ -6,10 +6,11 @@ module tb;
 
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int SHORT_W = 8;
-  localparam int NUM_COUNTERS = 26;
+  localparam int NUM_COUNTERS = 30;
   localparam int NUM_READ_COUNTERS = 14;
   localparam int NUM_EVENT_COUNTERS = 24;
-  localparam int NUM_REGS = 47;
+  localparam int NUM_AMOUNT_COUNTERS = 26;
+  localparam int NUM_REGS = 53;
   localparam int NUM_IRQ = 10;
   localparam logic [31:0] IRQ_ALL = 32'h3ff;
 
@@ -31,7 +32,19 @@ module tb;
   localparam logic [11:0] A_FLAG_LIMIT = 12'h0B0;
   localparam logic [11:0] A_CNT_FLAGGED = 12'h0B4;
   localparam logic [11:0] A_CNT_FLAG_DROP = 12'h0B8;
-  localparam logic [11:0] A_END = 12'h0BC;
+  localparam logic [11:0] A_RETAIN = 12'h0BC;
+  localparam logic [11:0] A_RETAIN_STATUS = 12'h0C0;
+  localparam logic [11:0] A_CNT_RETAINED = 12'h0C4;
+  localparam logic [11:0] A_CNT_COMBINED = 12'h0C8;
+  localparam logic [11:0] A_CNT_COMBINED_CLEAN = 12'h0CC;
+  localparam logic [11:0] A_CNT_RETAIN_FREED = 12'h0D0;
+  localparam logic [11:0] A_END = 12'h0D4;
+
+  // CTRL command bits
+  localparam logic [31:0] CTRL_FLUSH = 32'h100;
+  localparam logic [31:0] CTRL_STATS_CLR = 32'h200;
+  localparam logic [31:0] CTRL_RETAIN_ARM = 32'h400;
+  localparam logic [31:0] CTRL_RETAIN_RELEASE = 32'h800;
 
   // counter indices past the read counters
   localparam int C_QUEUE_OVF = 13;
@@ -47,6 +60,10 @@ module tb;
   localparam int C_REDECODED = 23;
   localparam int C_FLAGGED = 24;
   localparam int C_FLAG_DROP = 25;
+  localparam int C_RETAINED = 26;
+  localparam int C_COMBINED = 27;
+  localparam int C_COMBINED_CLEAN = 28;
+  localparam int C_RETAIN_FREED = 29;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -128,6 +145,8 @@ module tb;
   int flush_pulses = 0;
   int restart_pulses = 0;
   int wr_block_pulses = 0;
+  int arm_pulses = 0;
+  int release_pulses = 0;
 
   function automatic int reg_index(logic [11:0] addr);
     return int'(addr >> 2);
@@ -135,24 +154,27 @@ module tb;
 
   function automatic bit is_counter(logic [11:0] addr);
     return (addr >= 12'h040 && addr < A_WR_BLOCK) ||
-        (addr >= A_CNT_WR_BLOCKS && addr < A_FLAG_LIMIT) || (addr >= A_CNT_FLAGGED && addr < A_END);
+        (addr >= A_CNT_WR_BLOCKS && addr < A_FLAG_LIMIT) ||
+        (addr >= A_CNT_FLAGGED && addr < A_RETAIN) || (addr >= A_CNT_RETAINED && addr < A_END);
   endfunction
 
   function automatic int counter_index(logic [11:0] addr);
     if (addr < A_WR_BLOCK) return int'((addr - 12'h040) >> 2);
     if (addr < A_FLAG_LIMIT) return NUM_READ_COUNTERS + int'((addr - A_CNT_WR_BLOCKS) >> 2);
-    return NUM_EVENT_COUNTERS + int'((addr - A_CNT_FLAGGED) >> 2);
+    if (addr < A_RETAIN) return NUM_EVENT_COUNTERS + int'((addr - A_CNT_FLAGGED) >> 2);
+    return NUM_AMOUNT_COUNTERS + int'((addr - A_CNT_RETAINED) >> 2);
   endfunction
 
   function automatic logic [11:0] counter_addr(int index);
     if (index < NUM_READ_COUNTERS) return 12'(12'h040 + 4 * index);
     if (index < NUM_EVENT_COUNTERS) return 12'(A_CNT_WR_BLOCKS + 4 * (index - NUM_READ_COUNTERS));
-    return 12'(A_CNT_FLAGGED + 4 * (index - NUM_EVENT_COUNTERS));
+    if (index < NUM_AMOUNT_COUNTERS) return 12'(A_CNT_FLAGGED + 4 * (index - NUM_EVENT_COUNTERS));
+    return 12'(A_CNT_RETAINED + 4 * (index - NUM_AMOUNT_COUNTERS));
   endfunction
 
   function automatic bit is_read_only(logic [11:0] addr);
     return addr == 12'h000 || addr == A_STATUS || (addr >= A_BSQ_DATA0 && addr <= 12'h034) ||
-        addr == 12'h03C || is_counter(addr);
+        addr == 12'h03C || addr == A_RETAIN_STATUS || is_counter(addr);
   endfunction
 
   always @(posedge clk) begin
@@ -166,6 +188,8 @@ module tb;
       if (cfg.flush) flush_pulses++;
       if (cfg.dtd_restart) restart_pulses++;
       if (cfg.wr_block_we) wr_block_pulses++;
+      if (cfg.retain_arm) arm_pulses++;
+      if (cfg.retain_release) release_pulses++;
     end
   end
 
@@ -265,6 +289,7 @@ module tb;
       12'h080: model_reg[32] = ((merged & 32'hffffff) < 4096) ? 4096 : (merged & 32'hffffff);
       12'h084: model_reg[33] = merged & 32'hffffff;
       12'h0B0: model_reg[44] = (merged[7:0] > 31) ? 31 : 32'(merged[7:0]);
+      12'h0BC: model_reg[47] = merged & 32'h1;
       12'h038: if (model_queue.size() != 0) void'(model_queue.pop_front());
       default: ;
     endcase
@@ -291,6 +316,12 @@ module tb;
       12'h030: return (model_queue.size() != 0) ? model_queue[0][95:64] : 0;
       12'h034: return (model_queue.size() != 0) ? model_queue[0][127:96] : 0;
       12'h03C: return dtd.dead;
+      12'h0C0: begin
+        logic [31:0] status;
+        status = {29'b0, stat.retain_combining, stat.retain_armed, stat.retain_valid};
+        if (stat.retain_valid) status[31:16] = stat.retain_block;
+        return status;
+      end
       default: return model_reg[index];
     endcase
   endfunction
@@ -307,6 +338,7 @@ module tb;
     model_reg[32] = 8720;
     model_reg[33] = 34880;
     model_reg[44] = 30;
+    model_reg[47] = 1;
     for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = 0;
     model_queue.delete();
   endtask
@@ -335,6 +367,8 @@ module tb;
       fail($sformatf("cfg.hold_cycles %0d", cfg.hold_cycles));
     if (cfg.flag_limit !== model_reg[44][4:0])
       fail($sformatf("cfg.flag_limit %0d", cfg.flag_limit));
+    if (cfg.retain_enable !== model_reg[47][0])
+      fail($sformatf("cfg.retain_enable %0d", cfg.retain_enable));
   endtask
 
   task automatic idle_stat();
@@ -364,6 +398,10 @@ module tb;
     stat.rd_discard = 1'b0;
     stat.staged = 1'b0;
     stat.redecoded = 1'b0;
+    stat.retained = 1'b0;
+    stat.combined = 1'b0;
+    stat.combined_clean = 1'b0;
+    stat.retain_released = 1'b0;
   endtask
 
   function automatic logic [127:0] random_write_record();
@@ -431,6 +469,10 @@ module tb;
       stat.host_err = ($urandom_range(99) < pct / 4);
       stat.staged = ($urandom_range(99) < pct);
       stat.redecoded = ($urandom_range(99) < pct / 4);
+      stat.retained = heavy || ($urandom_range(99) < pct / 4);
+      stat.combined = heavy || ($urandom_range(99) < pct / 4);
+      stat.combined_clean = heavy || ($urandom_range(99) < pct / 4);
+      stat.retain_released = heavy || ($urandom_range(99) < pct / 4);
       stat.late_row = ($urandom_range(99) < pct);
       stat.dup_row = ($urandom_range(99) < pct);
       stat.malformed_row = ($urandom_range(99) < pct);
@@ -458,6 +500,10 @@ module tb;
       model_count[C_HOST_ERR] += stat.host_err;
       model_count[C_STAGED] += stat.staged;
       model_count[C_REDECODED] += stat.redecoded;
+      model_count[C_RETAINED] += stat.retained;
+      model_count[C_COMBINED] += stat.combined;
+      model_count[C_COMBINED_CLEAN] += stat.combined_clean;
+      model_count[C_RETAIN_FREED] += stat.retain_released;
       if (stat.full_rewrite) model_reg[8][7] = 1'b1;
       if (stat.host_err) model_reg[8][8] = 1'b1;
       if (stat.redecoded) model_reg[8][9] = 1'b1;
@@ -483,9 +529,11 @@ module tb;
 
   logic [31:0] value;
   bit error;
-  logic [11:0] bad_addresses[10] = '{
-      12'h0BC,
-      12'h0C0,
+  logic [11:0] bad_addresses[12] = '{
+      12'h0D4,
+      12'h0D8,
+      12'h0C1,
+      12'h0D2,
       12'h100,
       12'hFFC,
       12'h001,
@@ -498,8 +546,9 @@ module tb;
 
   // random address of a read-write register
   function automatic logic [11:0] random_rw_addr();
-    case ($urandom_range(4))
+    case ($urandom_range(5))
       0: return A_FLAG_LIMIT;
+      5: return A_RETAIN;
       1, 2: return 12'(4 * $urandom_range(7, 1));
       default: return 12'(A_WR_BLOCK + 4 * $urandom_range(3));
     endcase
@@ -558,6 +607,7 @@ module tb;
   typedef enum int {
     EV_DROP,
     EV_RECORD,
+    EV_RETAIN,
     EV_LATE
   } phase_event_e;
 
@@ -568,6 +618,7 @@ module tb;
         stat.rec_valid = 1'b1;
         stat.rec = random_record(1'b0);
       end
+      EV_RETAIN: stat.retained = 1'b1;
       default: stat.late_row = 1'b1;
     endcase
   endtask
@@ -579,6 +630,7 @@ module tb;
         model_count[4]++;
       end
       EV_RECORD: model_record(stat.rec, 1'b0, stat.rec_drop_cols);
+      EV_RETAIN: model_count[C_RETAINED]++;
       default: model_count[7]++;
     endcase
   endtask
@@ -636,6 +688,42 @@ module tb;
     if (pslverr) fail($sformatf("abandoned setup at %03x: pslverr held", addr));
   endtask
 
+  task automatic retain_state(bit valid, bit armed, bit combining, blk_t block);
+    stat.retain_valid = valid;
+    stat.retain_armed = armed;
+    stat.retain_combining = combining;
+    stat.retain_block = block;
+  endtask
+
+  // count the retention pulses of the next few cycles
+  task automatic expect_retain_pulses(int arms, int releases, string what);
+    arm_pulses = 0;
+    release_pulses = 0;
+    repeat (3) @(negedge clk);
+    if (arm_pulses != arms || release_pulses != releases)
+      fail($sformatf("%s: %0d arm and %0d release pulses, expected %0d and %0d", what,
+                     arm_pulses, release_pulses, arms, releases));
+  endtask
+
+  // one retention event for some cycles, then a check of every counter
+  task automatic retain_event_alone(int index, int cycles);
+    idle_stat();
+    case (index)
+      C_RETAINED: stat.retained = 1'b1;
+      C_COMBINED: stat.combined = 1'b1;
+      C_COMBINED_CLEAN: stat.combined_clean = 1'b1;
+      default: stat.retain_released = 1'b1;
+    endcase
+    model_count[index] += cycles;
+    repeat (cycles) @(negedge clk);
+    idle_stat();
+    @(negedge clk);
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      check_reg(counter_addr(c), model_read(counter_addr(c)),
+                $sformatf("%0d cycles of retention event %0d", cycles, index));
+    end
+  endtask
+
   initial begin
     unit_start("csr");
     void'($urandom(seed));
@@ -651,6 +739,7 @@ module tb;
     stat.free_slots = 3'd6;
     stat.wr_free_slots = 3'd6;
     paths(1'b1, 1'b1, 1'b1, 1'b1);
+    retain_state(1'b0, 1'b0, 1'b0, '0);
     dtd.dead = '0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -1047,6 +1136,11 @@ module tb;
     if (value != 32'hff) fail($sformatf("CNT_FLAGGED %08x, not saturated", value));
     read_reg(A_CNT_FLAG_DROP, value);
     if (value != 32'hff) fail($sformatf("CNT_FLAG_DROP %08x, not saturated", value));
+    for (int i = C_RETAINED; i <= C_RETAIN_FREED; i++) begin
+      read_reg(counter_addr(i), value);
+      if (value != 32'hff)
+        fail($sformatf("counter %03x %08x, not saturated", counter_addr(i), value));
+    end
     use_short = 1'b0;
     write_reg(12'h020, IRQ_ALL);
     case_end();
@@ -1151,6 +1245,185 @@ module tb;
     check_reg(A_CNT_FLAGGED, 0, "CNT_FLAGGED after STATS_CLR");
     empty_queue();
     write_reg(A_IRQ_STATUS, IRQ_ALL);
+    case_end();
+
+    case_begin("retention registers");
+    check_reg(A_RETAIN, 1, "RETAIN at reset");
+    if (cfg.retain_enable !== 1'b1) fail("cfg.retain_enable low at reset");
+    write_reg(A_RETAIN, 0);
+    check_reg(A_RETAIN, 0, "RETAIN write of 0");
+    check_cfg();
+    write_reg(A_RETAIN, 32'hfffffffe);
+    check_reg(A_RETAIN, 0, "RETAIN bits above ENABLE");
+    write_reg(A_RETAIN, 32'h1, 4'b1110);
+    check_reg(A_RETAIN, 0, "RETAIN with PSTRB byte 0 low");
+    write_reg(A_RETAIN, 32'hffffffff);
+    check_reg(A_RETAIN, 1, "RETAIN write of all ones");
+    check_cfg();
+    // status fields, the block number only while a block is retained
+    retain_state(1'b0, 1'b0, 1'b0, 16'hbeef);
+    check_reg(A_RETAIN_STATUS, 0, "RETAIN_STATUS with no block");
+    retain_state(1'b1, 1'b0, 1'b0, 16'h0001);
+    check_reg(A_RETAIN_STATUS, 32'h0001_0001, "RETAIN_STATUS retained");
+    retain_state(1'b1, 1'b1, 1'b0, 16'hffff);
+    check_reg(A_RETAIN_STATUS, 32'hffff_0003, "RETAIN_STATUS armed");
+    retain_state(1'b1, 1'b1, 1'b1, 16'h8000);
+    check_reg(A_RETAIN_STATUS, 32'h8000_0007, "RETAIN_STATUS combining");
+    retain_state(1'b1, 1'b0, 1'b1, 16'h1234);
+    check_reg(A_RETAIN_STATUS, 32'h1234_0005, "RETAIN_STATUS combining unarmed");
+    for (int n = 0; n < 40; n++) begin
+      retain_state(1'b1, 1'($urandom), 1'($urandom), 16'($urandom));
+      check_reg(A_RETAIN_STATUS, model_read(A_RETAIN_STATUS), "RETAIN_STATUS random");
+    end
+    write_reg(A_RETAIN_STATUS, 32'hffffffff);
+    check_reg(A_RETAIN_STATUS, model_read(A_RETAIN_STATUS), "RETAIN_STATUS after a write");
+    retain_state(1'b0, 1'b0, 1'b0, '0);
+    // the last mapped offset answers, the next returns PSLVERR
+    check_reg(A_CNT_RETAIN_FREED, model_read(A_CNT_RETAIN_FREED), "CNT_RETAIN_FREED");
+    write_reg(A_CNT_RETAIN_FREED, 32'hffffffff);
+    read_reg(A_END, value, 1'b1);
+    if (value !== 32'h0) fail($sformatf("read of %03x returned %08x", A_END, value));
+    write_reg(A_END, 32'hffffffff, 4'hf, 1'b1);
+    check_all("retention registers");
+    case_end();
+
+    case_begin("retention commands");
+    // each write 1 bit gives one pulse in the cycle after the access phase
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = A_CTRL;
+    pwdata = CTRL_RETAIN_ARM;
+    pstrb = 4'hf;
+    @(negedge clk);
+    if (cfg.retain_arm || cfg.retain_release) fail("retention pulse in the setup phase");
+    penable = 1'b1;
+    #1;
+    if (cfg.retain_arm || cfg.retain_release) fail("retention pulse in the access phase");
+    @(negedge clk);
+    bus_idle();
+    if (!cfg.retain_arm) fail("no arm pulse after the access phase");
+    if (cfg.retain_release) fail("release pulse after an arm write");
+    @(negedge clk);
+    if (cfg.retain_arm) fail("arm pulse longer than one cycle");
+    write_reg(A_CTRL, CTRL_RETAIN_ARM);
+    expect_retain_pulses(1, 0, "RETAIN_ARM");
+    write_reg(A_CTRL, CTRL_RETAIN_RELEASE);
+    expect_retain_pulses(0, 1, "RETAIN_RELEASE");
+    write_reg(A_CTRL, CTRL_RETAIN_ARM | CTRL_RETAIN_RELEASE);
+    expect_retain_pulses(1, 1, "RETAIN_ARM and RETAIN_RELEASE");
+    write_reg(A_CTRL, CTRL_RETAIN_ARM | CTRL_RETAIN_RELEASE, 4'b1101);
+    expect_retain_pulses(0, 0, "retention bits without their strobe");
+    write_reg(A_RETAIN, CTRL_RETAIN_ARM | CTRL_RETAIN_RELEASE);
+    expect_retain_pulses(0, 0, "retention bits written to RETAIN");
+    // back-to-back writes give a pulse each
+    arm_pulses = 0;
+    release_pulses = 0;
+    write_reg(A_CTRL, CTRL_RETAIN_ARM, 4'hf, 1'b0, 1'b1);
+    write_reg(A_CTRL, CTRL_RETAIN_ARM, 4'hf, 1'b0, 1'b1);
+    write_reg(A_CTRL, CTRL_RETAIN_RELEASE, 4'hf, 1'b0, 1'b1);
+    bus_idle();
+    repeat (3) @(negedge clk);
+    if (arm_pulses != 2 || release_pulses != 1)
+      fail($sformatf("back-to-back: %0d arm and %0d release pulses, expected 2 and 1", arm_pulses,
+                     release_pulses));
+    // the bits read as zero and leave MODE as written
+    write_reg(A_CTRL, 32'h00000c01);
+    check_reg(A_CTRL, 32'h1, "CTRL reads the retention bits as 0");
+    write_reg(A_CTRL, 32'h0);
+    expect_mode(1'b0, 4, "after the retention commands");
+    flush_pulses = 0;
+    write_reg(A_CTRL, CTRL_RETAIN_ARM | CTRL_FLUSH);
+    expect_retain_pulses(1, 0, "RETAIN_ARM with FLUSH");
+    if (flush_pulses != 1) fail($sformatf("%0d flush pulses with RETAIN_ARM", flush_pulses));
+    check_all("retention commands");
+    case_end();
+
+    case_begin("retention counters");
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    empty_queue();
+    check_all("retention counters cleared");
+    retain_event_alone(C_RETAINED, 1);
+    retain_event_alone(C_COMBINED, 2);
+    retain_event_alone(C_COMBINED_CLEAN, 3);
+    retain_event_alone(C_RETAIN_FREED, 4);
+    retain_event_alone(C_RETAINED, 7);
+    // all four in one cycle
+    idle_stat();
+    stat.retained = 1'b1;
+    stat.combined = 1'b1;
+    stat.combined_clean = 1'b1;
+    stat.retain_released = 1'b1;
+    for (int i = C_RETAINED; i <= C_RETAIN_FREED; i++) model_count[i]++;
+    @(negedge clk);
+    idle_stat();
+    @(negedge clk);
+    check_all("four retention events in one cycle");
+    // an event is not in a read whose setup phase is the cycle after it
+    idle_stat();
+    stat.combined = 1'b1;
+    @(negedge clk);
+    idle_stat();
+    check_reg(A_CNT_COMBINED, 32'(model_count[C_COMBINED]), "CNT_COMBINED one cycle late");
+    model_count[C_COMBINED]++;
+    check_reg(A_CNT_COMBINED, 32'(model_count[C_COMBINED]), "CNT_COMBINED counted");
+    // events in the cycle before a clear and in its cycle are lost, the next one counts
+    idle_stat();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = A_CTRL;
+    pwdata = CTRL_STATS_CLR;
+    pstrb = 4'hf;
+    stat.retained = 1'b1;
+    stat.retain_released = 1'b1;
+    @(negedge clk);
+    idle_stat();
+    penable = 1'b1;
+    stat.combined = 1'b1;
+    stat.retained = 1'b1;
+    @(negedge clk);
+    idle_stat();
+    bus_idle();
+    stat.combined_clean  = 1'b1;
+    stat.retain_released = 1'b1;
+    @(negedge clk);
+    idle_stat();
+    for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = 0;
+    model_count[C_COMBINED_CLEAN] = 1;
+    model_count[C_RETAIN_FREED]   = 1;
+    check_all("retention events around STATS_CLR");
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    check_all("retention counters after STATS_CLR");
+    // a short counter holds at its limit
+    use_short = 1'b1;
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    idle_stat();
+    stat.retained = 1'b1;
+    stat.retain_released = 1'b1;
+    repeat (254) @(negedge clk);
+    idle_stat();
+    repeat (2) @(negedge clk);
+    check_reg(A_CNT_RETAINED, 32'hfe, "short CNT_RETAINED below its limit");
+    stat.retained = 1'b1;
+    @(negedge clk);
+    idle_stat();
+    repeat (2) @(negedge clk);
+    check_reg(A_CNT_RETAINED, 32'hff, "short CNT_RETAINED at its limit");
+    check_reg(A_CNT_RETAIN_FREED, 32'hfe, "short CNT_RETAIN_FREED");
+    stat.retained = 1'b1;
+    stat.retain_released = 1'b1;
+    repeat (3) @(negedge clk);
+    idle_stat();
+    repeat (2) @(negedge clk);
+    check_reg(A_CNT_RETAINED, 32'hff, "short CNT_RETAINED held at its limit");
+    check_reg(A_CNT_RETAIN_FREED, 32'hff, "short CNT_RETAIN_FREED held at its limit");
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    check_reg(A_CNT_RETAINED, 0, "short CNT_RETAINED after STATS_CLR");
+    use_short = 1'b0;
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = 0;
+    check_all("after retention counters");
     case_end();
 
     case_begin("interrupt");
@@ -1326,6 +1599,33 @@ module tb;
     read_across_event(A_CNT_BLOCKS, EV_RECORD, 0, "CNT_BLOCKS with a record in the setup phase");
     read_across_event(12'h05C, EV_LATE, 1, "CNT_LATE with an event before the setup phase");
     read_across_event(12'h05C, EV_LATE, 0, "CNT_LATE with an event in the setup phase");
+    read_across_event(A_CNT_RETAINED, EV_RETAIN, 1,
+                      "CNT_RETAINED with an event before the setup phase");
+    read_across_event(A_CNT_RETAINED, EV_RETAIN, 0,
+                      "CNT_RETAINED with an event in the setup phase");
+    // the status changes at the edge that ends the setup phase, as the sequencer's registers do
+    for (int n = 0; n < 2; n++) begin
+      logic [31:0] old_status;
+      old_status = model_read(A_RETAIN_STATUS);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = A_RETAIN_STATUS;
+      pstrb = 4'h0;
+      @(posedge clk);
+      #1;
+      if (n == 0) retain_state(1'b1, 1'b1, 1'b0, 16'h5a5a);
+      else retain_state(1'b0, 1'b0, 1'b0, '0);
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      if (prdata !== old_status)
+        fail($sformatf("RETAIN_STATUS change %0d: read %08x, expected the setup-phase value %08x",
+                       n, prdata, old_status));
+      @(negedge clk);
+      bus_idle();
+      check_reg(A_RETAIN_STATUS, model_read(A_RETAIN_STATUS), "RETAIN_STATUS, next read");
+    end
     empty_queue();
     write_reg(A_IRQ_STATUS, IRQ_ALL);
     check_all("after changes between the phases");
@@ -1338,6 +1638,8 @@ module tb;
     flush_pulses = 0;
     restart_pulses = 0;
     wr_block_pulses = 0;
+    arm_pulses = 0;
+    release_pulses = 0;
     // reads, which take nothing in the setup phase
     abandon_setup(1'b0, A_BSQ_DATA0, 0);
     abandon_setup(1'b0, A_IRQ_STATUS, 0);
@@ -1350,6 +1652,8 @@ module tb;
     abandon_setup(1'b1, A_BSQ_POP, 0);
     abandon_setup(1'b1, A_IRQ_STATUS, IRQ_ALL);
     abandon_setup(1'b1, A_CTRL, 32'h301);
+    abandon_setup(1'b1, A_CTRL, 32'hc00);
+    abandon_setup(1'b1, A_RETAIN, 32'h0);
     abandon_setup(1'b1, 12'h008, 32'd5);
     abandon_setup(1'b1, 12'h014, 32'd64);
     abandon_setup(1'b1, A_FLAG_LIMIT, 32'd3);
@@ -1358,6 +1662,9 @@ module tb;
     if (flush_pulses != 0 || restart_pulses != 0 || wr_block_pulses != 0)
       fail($sformatf("pulses after abandoned writes: flush %0d, restart %0d, WR_BLOCK %0d",
                      flush_pulses, restart_pulses, wr_block_pulses));
+    if (arm_pulses != 0 || release_pulses != 0)
+      fail($sformatf("retention pulses after abandoned writes: arm %0d, release %0d", arm_pulses,
+                     release_pulses));
     if (cfg.mode_pending) fail("mode pending after an abandoned CTRL write");
     check_all("after abandoned setup phases");
     check_cfg();
@@ -1425,6 +1732,78 @@ module tb;
     model_reset();
     model_reg[4] = 99;
     check_all("write in the first cycle after reset");
+    // the retention registers in the first cycle after reset
+    write_reg(A_RETAIN, 0);
+    drive_events(20, 60);
+    rst_n = 1'b0;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = A_RETAIN;
+    pstrb = 4'h0;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    #1;
+    if (prdata !== 32'h1 || pslverr)
+      fail($sformatf("RETAIN in the first cycle after reset: %08x, pslverr %0d", prdata, pslverr));
+    @(negedge clk);
+    bus_idle();
+    model_reset();
+    check_all("RETAIN read in the first cycle after reset");
+    drive_events(20, 60);
+    rst_n = 1'b0;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = A_CNT_RETAIN_FREED;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    #1;
+    if (prdata !== 32'h0 || pslverr)
+      fail($sformatf("CNT_RETAIN_FREED in the first cycle after reset: %08x, pslverr %0d",
+                     prdata, pslverr));
+    @(negedge clk);
+    bus_idle();
+    rst_n = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = A_CTRL;
+    pwdata = CTRL_RETAIN_ARM | CTRL_RETAIN_RELEASE;
+    pstrb = 4'hf;
+    arm_pulses = 0;
+    release_pulses = 0;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    @(negedge clk);
+    bus_idle();
+    if (!cfg.retain_arm || !cfg.retain_release)
+      fail("no retention pulses after a write in the first cycle after reset");
+    repeat (2) @(negedge clk);
+    if (arm_pulses != 1 || release_pulses != 1)
+      fail($sformatf("%0d arm and %0d release pulses after a write in the first cycle after reset",
+                     arm_pulses, release_pulses));
+    rst_n = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = A_RETAIN;
+    pwdata = 32'h0;
+    pstrb = 4'hf;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    @(negedge clk);
+    bus_idle();
+    model_reset();
+    model_reg[47] = 0;
+    check_all("RETAIN written in the first cycle after reset");
+    check_cfg();
     case_end();
 
     repeat (4) @(negedge clk);
