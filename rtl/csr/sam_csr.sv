@@ -300,7 +300,11 @@ module sam_csr
   end
 
   // mode in force, changed only once the path it leaves is idle
-  assign paths_idle = mode_active ? (stat.wr_idle && stat.enc_idle) : (stat.idle && stat.rd_idle);
+  // Leaving read mode also waits for the retained slot to be released. IDLE counts that slot as
+  // free, but the write path takes slots without asking the sequencer, so a slot still retained
+  // when write mode starts could be written over and later combined.
+  assign paths_idle = mode_active ? (stat.wr_idle && stat.enc_idle) :
+      (stat.idle && stat.rd_idle && !stat.retain_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

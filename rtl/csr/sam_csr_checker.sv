@@ -11,6 +11,7 @@ module sam_csr_checker (
     input logic flush,
     input logic retain_arm,
     input logic retain_release,
+    input logic retain_valid,
     input logic dtd_restart,
     input logic wr_block_we,
     input logic rec_valid,
@@ -70,7 +71,7 @@ module sam_csr_checker (
 
   a_to_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && $past(rst_n) && $rose(mode_write) |-> $past(idle && rd_idle));
+      rst_n && $past(rst_n) && $rose(mode_write) |-> $past(idle && rd_idle && !retain_valid));
 
   a_to_read_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -89,6 +90,7 @@ bind sam_csr sam_csr_checker u_checker (
     .flush(cfg.flush),
     .retain_arm(cfg.retain_arm),
     .retain_release(cfg.retain_release),
+    .retain_valid(stat.retain_valid),
     .dtd_restart(cfg.dtd_restart),
     .wr_block_we(cfg.wr_block_we),
     .rec_valid(stat.rec_valid),

@@ -976,6 +976,21 @@ module tb;
     check_all("after mode changes");
     case_end();
 
+    case_begin("mode change with a retained block");
+    // IDLE counts the retained slot as free, write mode still waits for its release
+    stat.free_slots = 3'd6;
+    paths(1'b1, 1'b1, 1'b1, 1'b1);
+    retain_state(1'b1, 1'b1, 1'b0, 16'h2468);
+    write_reg(A_CTRL, 32'h1);
+    hold_mode(1'b0, 8, "read to write, block retained");
+    check_reg(A_RETAIN_STATUS, 32'h2468_0003, "RETAIN_STATUS while the change is pending");
+    retain_state(1'b0, 1'b0, 1'b0, '0);
+    expect_mode(1'b1, 3, "read to write, retained block released");
+    write_reg(A_CTRL, 32'h0);
+    expect_mode(1'b0, 3, "write to read");
+    check_all("after a mode change with a retained block");
+    case_end();
+
     case_begin("write records and events");
     write_reg(A_IRQ_STATUS, IRQ_ALL);
     write_reg(A_CTRL, 32'h200);
