@@ -62,7 +62,11 @@ module sam_csyn
       .start_missing(pass.start_missing),
       .start_redo(pass.start_redo),
       .start_exact(pass.start_exact),
+      .start_combine(pass.start_combine),
+      .start_src_slot(pass.start_src_slot),
+      .start_take(pass.start_take),
       .buf_port(buf_port),
+      .cmb_port(cmb_port),
       .stage(stage),
       .rst_wr(rst_wr),
       .rflag(rflag),
@@ -79,6 +83,7 @@ module sam_csyn
       .done_bank(pass.done_bank),
       .done_redo(pass.done_redo),
       .done_replaced(pass.done_replaced),
+      .done_taken(pass.done_taken),
       .done_flagged(pass.done_flagged)
   );
 
@@ -218,21 +223,11 @@ module sam_csyn
   end
 
   assign pass.col_nz = col_nz;
-  assign pass.done_taken = '0;
-
-  assign cmb_port.req_valid = 1'b0;
-  assign cmb_port.req_write = 1'b1;
-  assign cmb_port.req_slot = '0;
-  assign cmb_port.req_slice = '0;
-  assign cmb_port.req_row = '0;
-  assign cmb_port.req_wdata = '0;
 
   logic unused_inputs;
   assign unused_inputs = ^{row_corr.slot, verdict.num_corr, ctx.active, ctx.slot, ctx.eps,
                            ctx.erase_row, ctx.erase_map, ctx.missing_map, ctx.four_track,
-                           ctx.flags_en, ctx.flag_limit, verdict.dropped, pass.start_combine,
-                           pass.start_src_slot, pass.start_take, cmb_port.req_ready,
-                           cmb_port.rsp_valid, cmb_port.rsp_rdata};
+                           ctx.flags_en, ctx.flag_limit, verdict.dropped};
 
   // Keep the column flag maps, written only by the pass and read only by jobs. A job reads them
   // only for a column whose map has a flag, so a bank that no pass has filled since reset reads

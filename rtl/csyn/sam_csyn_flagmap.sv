@@ -8,12 +8,18 @@ module sam_csyn_flagmap
     input  logic        start,
     input  logic        start_missing,
     input  row_map_t    missing,
+    input  logic        start_take,
+    input  row_map_t    take,
     output logic        rd_valid,
     input  logic        rd_ready,
     output row_t        rd_row,
+    output logic        rd_take,
+    output logic        copy_read,
     input  logic        rsp_valid,
     input  row_flags_t  rsp_flags,
     input  logic        busy,
+    output logic        copy_valid,
+    output row_t        copy_row,
     output logic        write_valid,
     output col_t        write_col,
     output row_map_t    write_data,
@@ -27,11 +33,13 @@ module sam_csyn_flagmap
   localparam lane_t LAST_LANE_OF_BLOCK = lane_t'(LAST_BEAT_BYTES - 1);
   localparam int SLICE_CODES = 2 ** $bits(slice_t);
   localparam int PAD_COLS = SLICE_CODES * SLICE_COLS;
+  localparam slice_t COPY_SLICE = slice_t'(0);
 
   typedef struct packed {
     logic   missing;
+    logic   take;
     slice_t slice;
-    logic   last;
+    row_t   row;
   } tag_t;
 
   typedef lane_map_t [SLICE_CODES-1:0] sliced_flags_t;
@@ -85,14 +93,19 @@ module sam_csyn_flagmap
     end
   end
 
-  // look up the next row's missing bit a cycle ahead
+  // look up the next row's missing and take bits a cycle ahead
   always_ff @(posedge clk) begin
     if (start) begin
       issue_missing <= start_missing;
+      rd_take       <= start_take;
     end else if (step) begin
       issue_missing <= missing[next_row];
+      rd_take       <= take[next_row];
     end
   end
+
+  // copy the flags of a taken row once, from its read in the first slice
+  assign copy_read = rd_valid && rd_take && issue_slice == COPY_SLICE;
 
   // track each step until its flags are due
   always_ff @(posedge clk) begin
@@ -104,7 +117,7 @@ module sam_csyn_flagmap
   end
 
   always_ff @(posedge clk) begin
-    tag[0] <= '{missing: issue_missing, slice: issue_slice, last: rd_row == row_t'(EXT_ROW)};
+    tag[0] <= '{missing: issue_missing, take: rd_take, slice: issue_slice, row: rd_row};
     for (int i = 1; i < RFLAG_RD_LAT; i++) begin
       tag[i] <= tag[i-1];
     end
@@ -112,7 +125,10 @@ module sam_csyn_flagmap
 
   assign arrival_valid = tag_valid[RFLAG_RD_LAT-1];
   assign arrival = tag[RFLAG_RD_LAT-1];
-  assign slice_end = arrival_valid && arrival.last;
+  assign slice_end = arrival_valid && arrival.row == row_t'(EXT_ROW);
+  assign copy_valid = arrival_valid && arrival.take && !arrival.missing &&
+      arrival.slice == COPY_SLICE;
+  assign copy_row = arrival.row;
 
   // Take the slice's sixteen flags, none for a missing row or past the last column. The vector
   // is padded to every slice code, so that no select can pass its end.

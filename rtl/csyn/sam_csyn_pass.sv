@@ -12,7 +12,11 @@ module sam_csyn_pass
     input  row_map_t             start_missing,
     input  logic                 start_redo,
     input  row_map_t             start_exact,
+    input  logic                 start_combine,
+    input  slot_t                start_src_slot,
+    input  row_map_t             start_take,
            sam_bufport_if.client buf_port,
+           sam_bufport_if.client cmb_port,
            sam_stage_if.client   stage,
            sam_rstwr_if.client   rst_wr,
            sam_rflag_if.client   rflag,
@@ -29,6 +33,7 @@ module sam_csyn_pass
     output bank_t                done_bank,
     output logic                 done_redo,
     output row_map_t             done_replaced,
+    output row_map_t             done_taken,
     output flag_count_t          done_flagged
 );
 
@@ -38,6 +43,7 @@ module sam_csyn_pass
 
   typedef struct packed {
     logic   missing;
+    logic   take;
     slice_t slice;
     row_t   row;
   } tag_t;
@@ -74,15 +80,37 @@ module sam_csyn_pass
   row_t                         next_row;
   logic                         request_fire;
 
+  logic                         combine;
+  slot_t                        source_slot;
+  row_map_t                     take;
+  row_map_t                     read_taken;
+  row_map_t                     taken;
+  logic                         issue_take;
+  logic                         empty_end;
+  logic                         word_room;
+  logic                         flag_room;
+  logic                         flag_hold;
+  logic                         flag_take;
+  logic                         flag_copy_read;
+  logic                         flag_copy_valid;
+  row_t                         flag_copy_row;
+  logic                         take_write;
+  row_t                         take_row;
+  row_flags_t                   take_flags;
+  logic                         take_idle;
+  logic                         copy_flag_valid;
+  row_t                         copy_flag_row;
+  row_flags_t                   copy_flag_data;
+
   logic        [BUF_RD_LAT-1:0] tag_valid;
-  tag_t                         tag           [BUF_RD_LAT];
+  tag_t                         tag             [BUF_RD_LAT];
   logic                         arrival_valid;
   tag_t                         arrival;
   word_t                        word;
   logic                         slice_end;
-  csyn_vec_t                    next          [SLICE_COLS];
+  csyn_vec_t                    next            [SLICE_COLS];
 
-  csyn_vec_t                    shadow        [SLICE_COLS];
+  csyn_vec_t                    shadow          [SLICE_COLS];
   logic                         drain_active;
   slice_t                       drain_slice;
   lane_t                        drain_lane;
@@ -90,10 +118,11 @@ module sam_csyn_pass
 
   flag_count_t                  slot_count;
   logic                         slot_busy;
+  logic                         source_busy;
   logic                         flags_end;
   logic                         flags_written;
   flag_count_t                  flag_count;
-  flag_count_t                  slot_flagged  [ NUM_SLOTS];
+  flag_count_t                  slot_flagged    [ NUM_SLOTS];
 
   // start one pass at a time
   assign busy = phase != PHASE_IDLE;
@@ -101,11 +130,14 @@ module sam_csyn_pass
   assign start_fire = start_valid && start_ready;
 
   // A re-pass first copies the staged rows. With none to copy it ends at once and leaves the
-  // bank as it was, otherwise the replaced rows leave the missing set.
+  // bank as it was, otherwise the replaced rows leave the missing set. A combine always reads,
+  // and a staged row that replaces its stored row is never taken from the retained slot.
   assign copy_start = start_fire && start_redo;
   assign copy_empty = copy_replaced == '0;
-  assign read_start = (start_fire && !start_redo) || (copy_done && !copy_empty);
+  assign empty_end = copy_done && copy_empty && !combine;
+  assign read_start = (start_fire && !start_redo) || (copy_done && (!copy_empty || combine));
   assign read_missing = start_fire ? start_missing : missing & ~copy_replaced;
+  assign read_taken = (start_fire || !combine) ? '0 : take & ~copy_replaced & ~missing;
 
   sam_csyn_copy u_copy (
       .clk(clk),
@@ -119,10 +151,10 @@ module sam_csyn_pass
       .write_slice(copy_slice),
       .write_row(copy_row),
       .write_data(copy_data),
-      .flag_valid(rflag.wr_valid),
-      .flag_ready(rflag.wr_ready),
-      .flag_row(rflag.wr_row),
-      .flag_data(rflag.wr_flags),
+      .flag_valid(copy_flag_valid),
+      .flag_ready(rflag.wr_ready && phase == PHASE_COPY),
+      .flag_row(copy_flag_row),
+      .flag_data(copy_flag_data),
       .flag_busy(slot_busy),
       .done(copy_done),
       .replaced(copy_replaced)
@@ -133,7 +165,7 @@ module sam_csyn_pass
       phase <= PHASE_IDLE;
     end else if (start_fire) begin
       phase <= start_redo ? PHASE_COPY : PHASE_READ;
-    end else if (copy_done && !copy_empty) begin
+    end else if (copy_done && (!copy_empty || combine)) begin
       phase <= PHASE_READ;
     end else if (done) begin
       phase <= PHASE_IDLE;
@@ -153,7 +185,7 @@ module sam_csyn_pass
       buf_port.req_row   = copy_row;
       buf_port.req_wdata = copy_data;
     end else begin
-      buf_port.req_valid = rst_n && phase == PHASE_READ && !issue_done;
+      buf_port.req_valid = rst_n && phase == PHASE_READ && !issue_done && word_room;
       buf_port.req_write = issue_missing;
       buf_port.req_slice = issue_slice;
       buf_port.req_row   = issue_row;
@@ -161,8 +193,7 @@ module sam_csyn_pass
     end
   end
 
-  assign buf_port.req_slot = slot;
-  assign rflag.wr_slot = slot;
+  assign buf_port.req_slot = (phase == PHASE_READ && issue_take) ? source_slot : slot;
   assign request_fire = buf_port.req_valid && buf_port.req_ready && phase == PHASE_READ;
   assign next_row = issue_row + 1'b1;
 
@@ -196,10 +227,38 @@ module sam_csyn_pass
     if (read_start) begin
       missing <= read_missing;
       issue_missing <= read_missing[0];
+      issue_take <= read_taken[0];
     end else if (request_fire) begin
       issue_missing <= missing[next_row];
+      issue_take <= taken[next_row];
     end
   end
+
+  // combine request, with the rows really taken fixed when the reads begin
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      combine <= 1'b0;
+    end else if (start_fire) begin
+      combine <= start_combine;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_fire) begin
+      source_slot <= start_src_slot;
+      take <= start_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_fire) begin
+      taken <= '0;
+    end else if (read_start) begin
+      taken <= read_taken;
+    end
+  end
+
+  assign done_taken = taken;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -223,7 +282,12 @@ module sam_csyn_pass
   end
 
   always_ff @(posedge clk) begin
-    tag[0] <= '{missing: buf_port.req_write, slice: issue_slice, row: issue_row};
+    tag[0] <= '{
+        missing: buf_port.req_write,
+        take: issue_take,
+        slice: issue_slice,
+        row: issue_row
+    };
     for (int i = 1; i < BUF_RD_LAT; i++) begin
       tag[i] <= tag[i-1];
     end
@@ -273,19 +337,25 @@ module sam_csyn_pass
       .done(rows_done)
   );
 
-  // build the column flag maps beside the syndromes
+  // build the column flag maps beside the syndromes, a taken row's from the retained slot
   sam_csyn_flagmap u_flagmap (
       .clk(clk),
       .rst_n(rst_n),
       .start(read_start),
       .start_missing(read_missing[0]),
       .missing(missing),
+      .start_take(read_taken[0]),
+      .take(taken),
       .rd_valid(rflag.rd_valid),
       .rd_ready(rflag.rd_ready),
       .rd_row(rflag.rd_row),
+      .rd_take(flag_take),
+      .copy_read(flag_copy_read),
       .rsp_valid(rflag.rsp_valid),
       .rsp_flags(rflag.rsp_flags),
-      .busy(slot_busy),
+      .busy(flag_hold),
+      .copy_valid(flag_copy_valid),
+      .copy_row(flag_copy_row),
       .write_valid(flag_write_valid),
       .write_col(flag_write_col),
       .write_data(flag_write_data),
@@ -294,10 +364,52 @@ module sam_csyn_pass
       .count(flag_count)
   );
 
-  assign rflag.rd_slot = slot;
+  assign rflag.rd_slot = flag_take ? source_slot : slot;
 
-  // select the slot's busy bit and kept count by compare, so that no index passes the sixth slot
+  // write taken words and flags into read 2's slot while the reads go on
+  sam_csyn_take u_take (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start_fire),
+      .start_slot(start_slot),
+      .read_valid(buf_port.req_valid),
+      .read_ready(buf_port.req_ready),
+      .read_take(phase == PHASE_READ && issue_take),
+      .read_slot(buf_port.req_slot),
+      .read_slice(buf_port.req_slice),
+      .word_room(word_room),
+      .word_valid(arrival_valid && arrival.take),
+      .word_slice(arrival.slice),
+      .word_row(arrival.row),
+      .word_data(buf_port.rsp_rdata),
+      .cmb_port(cmb_port),
+      .flag_read_valid(rflag.rd_valid),
+      .flag_read_ready(rflag.rd_ready),
+      .flag_read_copy(flag_copy_read),
+      .flag_read_slot(rflag.rd_slot),
+      .flag_room(flag_room),
+      .flag_valid(flag_copy_valid),
+      .flag_row(flag_copy_row),
+      .flag_data(rflag.rsp_flags),
+      .write_valid(take_write),
+      .write_ready(rflag.wr_ready),
+      .write_row(take_row),
+      .write_flags(take_flags),
+      .write_busy(slot_busy),
+      .idle(take_idle)
+  );
+
+  // one flag write port, the staged copy first and the taken rows in the reads
+  assign rflag.wr_valid = (phase == PHASE_COPY) ? copy_flag_valid : take_write;
+  assign rflag.wr_slot = slot;
+  assign rflag.wr_row = (phase == PHASE_COPY) ? copy_flag_row : take_row;
+  assign rflag.wr_flags = (phase == PHASE_COPY) ? copy_flag_data : take_flags;
+
+  // Select the busy bits and kept count by compare, so that no index passes the sixth slot. A
+  // combine waits on both slots, although ingest writes neither once they are closed.
   assign slot_busy = |(rflag.wr_busy & (NUM_SLOTS'(1) << slot));
+  assign source_busy = combine && |(rflag.wr_busy & (NUM_SLOTS'(1) << source_slot));
+  assign flag_hold = slot_busy || source_busy || !flag_room;
 
   always_comb begin
     slot_count = '0;
@@ -311,8 +423,8 @@ module sam_csyn_pass
   // done once the columns and their flag maps are written and, in a re-pass, every row
   // syndrome is taken
   assign columns_end = drain_active && drain_last && drain_slice == LAST_SLICE;
-  assign finish = (copy_done && copy_empty) || (phase == PHASE_READ && !done &&
-      (columns_end || columns_done) && (flags_end || flags_written) && (!done_redo || rows_done));
+  assign finish = empty_end || (phase == PHASE_READ && !done && (columns_end || columns_done) &&
+      (flags_end || flags_written) && (!done_redo || rows_done) && take_idle);
 
   // A re-pass that replaced no row rebuilt nothing, so it reports the count of the slot's last
   // pass that did.
@@ -323,7 +435,7 @@ module sam_csyn_pass
         slot_flagged[i] <= '0;
       end
     end else if (finish) begin
-      if (copy_done && copy_empty) begin
+      if (empty_end) begin
         done_flagged <= slot_count;
       end else begin
         done_flagged <= flag_count;

@@ -15,8 +15,43 @@ module sam_csyn_pass_checker
     input logic buf_write,
     input logic done_redo,
     input logic replaced_any,
-    input logic rows_done
+    input logic rows_done,
+    input logic start_fire,
+    input logic start_redo,
+    input logic start_combine,
+    input slot_t start_slot,
+    input slot_t start_src_slot,
+    input logic read_start,
+    input logic combine,
+    input slot_t slot,
+    input slot_t source_slot,
+    input row_map_t taken,
+    input row_map_t missing,
+    input slot_t buf_slot,
+    input slice_t buf_slice,
+    input row_t buf_row,
+    input logic cmb_valid,
+    input logic cmb_ready,
+    input slot_t cmb_slot,
+    input slice_t cmb_slice,
+    input row_t cmb_row,
+    input logic flag_rd_valid,
+    input slot_t flag_rd_slot,
+    input row_t flag_rd_row,
+    input logic flag_wr_valid,
+    input logic flag_wr_ready,
+    input slot_t flag_wr_slot,
+    input row_t flag_wr_row,
+    input logic copy_phase_flag
 );
+
+  localparam int WORDS_W = $clog2(BLOCK_WORDS + 1);
+
+  logic     [NUM_SLICES-1:0] words_written [NUM_ROWS];
+  logic     [   WORDS_W-1:0] word_writes;
+  row_map_t                  flags_written;
+  logic                      cmb_fire;
+  logic                      flag_fire;
 
   // a slice never reaches the shadow before the previous one is written
   a_shadow_free :
@@ -38,6 +73,80 @@ module sam_csyn_pass_checker
   assert property (@(posedge clk) disable iff (!rst_n) done && done_redo && replaced_any |->
       rows_done);
 
+  // a combine is a re-pass of read 2's slot, with the retained slot elsewhere
+  a_combine_redo :
+  assert property (@(posedge clk) disable iff (!rst_n) start_fire && start_combine |->
+      start_redo && start_src_slot != start_slot && start_src_slot < slot_t'(NUM_SLOTS));
+
+  // a taken row is never missing
+  a_taken_present :
+  assert property (@(posedge clk) disable iff (!rst_n) (taken & missing) == '0);
+
+  a_taken_combine :
+  assert property (@(posedge clk) disable iff (!rst_n) taken != '0 |-> combine);
+
+  // the retained slot is only read, and only at taken rows
+  a_source_read :
+  assert property (@(posedge clk) disable iff (!rst_n) combine && buf_valid &&
+      buf_slot == source_slot |-> !buf_write && !copy_phase && taken[buf_row]);
+
+  a_source_flag_read :
+  assert property (@(posedge clk) disable iff (!rst_n) combine && flag_rd_valid &&
+      flag_rd_slot == source_slot |-> taken[flag_rd_row]);
+
+  a_source_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) combine |->
+      !(cmb_valid && cmb_slot == source_slot) && !(flag_wr_valid && flag_wr_slot == source_slot));
+
+  // taken words go to read 2's slot, never beside a request of the pass on the same macro
+  a_combine_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) cmb_valid |->
+      combine && cmb_slot == slot && !copy_phase);
+
+  a_combine_macro :
+  assert property (@(posedge clk) disable iff (!rst_n) cmb_valid && buf_valid |->
+      !(buf_slot == cmb_slot && buf_slice == cmb_slice));
+
+  a_combine_flag_table :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_wr_valid && flag_rd_valid |->
+      flag_wr_slot != flag_rd_slot);
+
+  // every taken word and flag vector is written exactly once
+  assign cmb_fire  = cmb_valid && cmb_ready;
+  assign flag_fire = flag_wr_valid && flag_wr_ready && !copy_phase_flag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || read_start) begin
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        words_written[row] <= '0;
+      end
+      word_writes   <= '0;
+      flags_written <= '0;
+    end else begin
+      if (cmb_fire) begin
+        words_written[cmb_row][cmb_slice] <= 1'b1;
+        word_writes <= word_writes + 1'b1;
+      end
+      if (flag_fire) begin
+        flags_written[flag_wr_row] <= 1'b1;
+      end
+    end
+  end
+
+  a_word_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cmb_fire |->
+      taken[cmb_row] && cmb_slice < slice_t'(NUM_SLICES) && !words_written[cmb_row][cmb_slice]);
+
+  a_flag_once :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_fire |->
+      taken[flag_wr_row] && !flags_written[flag_wr_row]);
+
+  a_words_all :
+  assert property (@(posedge clk) disable iff (!rst_n) done && combine |->
+      word_writes == WORDS_W'(NUM_SLICES * $countones(
+      taken
+  )) && flags_written == taken);
+
 endmodule
 
 bind sam_csyn_pass sam_csyn_pass_checker u_checker (
@@ -53,5 +162,32 @@ bind sam_csyn_pass sam_csyn_pass_checker u_checker (
     .buf_write(buf_port.req_write),
     .done_redo(done_redo),
     .replaced_any(done_replaced != '0),
-    .rows_done(rows_done)
+    .rows_done(rows_done),
+    .start_fire(start_fire),
+    .start_redo(start_redo),
+    .start_combine(start_combine),
+    .start_slot(start_slot),
+    .start_src_slot(start_src_slot),
+    .read_start(read_start),
+    .combine(combine),
+    .slot(slot),
+    .source_slot(source_slot),
+    .taken(taken),
+    .missing(missing),
+    .buf_slot(buf_port.req_slot),
+    .buf_slice(buf_port.req_slice),
+    .buf_row(buf_port.req_row),
+    .cmb_valid(cmb_port.req_valid),
+    .cmb_ready(cmb_port.req_ready),
+    .cmb_slot(cmb_port.req_slot),
+    .cmb_slice(cmb_port.req_slice),
+    .cmb_row(cmb_port.req_row),
+    .flag_rd_valid(rflag.rd_valid),
+    .flag_rd_slot(rflag.rd_slot),
+    .flag_rd_row(rflag.rd_row),
+    .flag_wr_valid(rflag.wr_valid),
+    .flag_wr_ready(rflag.wr_ready),
+    .flag_wr_slot(rflag.wr_slot),
+    .flag_wr_row(rflag.wr_row),
+    .copy_phase_flag(phase == PHASE_COPY)
 );
