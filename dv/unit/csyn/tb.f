@@ -16,6 +16,7 @@
 ../../../rtl/csyn/sam_csyn_copy.sv
 ../../../rtl/csyn/sam_csyn_rowsyn.sv
 ../../../rtl/csyn/sam_csyn_flagmap.sv
+../../../rtl/csyn/sam_csyn_take.sv
 ../../../rtl/csyn/sam_csyn_pass.sv
 ../../../rtl/csyn/sam_csyn_upd.sv
 ../../../rtl/csyn/sam_csyn_job.sv

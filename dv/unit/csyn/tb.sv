@@ -7,6 +7,7 @@ module tb;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int PASS_TAIL = 40;
   localparam int IDLE_TIMEOUT = 20_000;
+  localparam int COMBINE_EXTRA = 64;
 
   typedef gf_t column_t[NUM_ROWS];
   typedef gf_t block_t[NUM_ROWS][NUM_COLS];
@@ -115,7 +116,7 @@ module tb;
     for (int row = 0; row < NUM_ROWS; row++) begin
       for (int col = 0; col < NUM_COLS; col++) begin
         pass_block[row][col] = pass_missing[row] ? 8'h00 :
-            bufmem[pass_slot][col/SLICE_COLS][row][8*(col%SLICE_COLS)+:8];
+            bufmem[row_source(row)][col/SLICE_COLS][row][8*(col%SLICE_COLS)+:8];
       end
     end
     block_ready = 1'b1;
@@ -214,6 +215,30 @@ module tb;
   int backs_taken = 0;
   int back_stalls = 0;
 
+  // combine expectations: the rows taken from the retained slot, its content at the start, and
+  // the cmb port, refused at random and whenever the pass requests the same macro
+  logic pass_combine = 1'b0;
+  slot_t pass_source;
+  row_map_t taken_expect;
+  row_map_t take_flags_written;
+  word_t source_copy[NUM_SLICES][NUM_ROWS];
+  logic [NUM_SLICES-1:0] words_taken[NUM_ROWS];
+  int cmb_ready_rate = 100;
+  logic cmb_grant = 1'b0;
+  int cmb_writes = 0;
+  int cmb_refusals = 0;
+  int combine_flag_writes = 0;
+
+  assign cmb_port.req_ready = rst_n && cmb_grant && !(buf_port.req_valid &&
+      buf_port.req_slot == cmb_port.req_slot && buf_port.req_slice == cmb_port.req_slice);
+  assign cmb_port.rsp_valid = 1'b0;
+  assign cmb_port.rsp_rdata = '0;
+
+  // slot that holds the chosen copy of a row
+  function automatic slot_t row_source(input int row);
+    return (pass_combine && taken_expect[row]) ? pass_source : pass_slot;
+  endfunction
+
   // re-pass expectations
   logic pass_redo = 1'b0;
   copy_t copy_expect[$];
@@ -261,7 +286,8 @@ module tb;
     if (!rst_n) begin
       check(
           !pass.start_ready && !req.ready && !row_corr.ready && !buf_port.req_valid && !job.valid &&
-            !stage.rd_valid && !rst_wr.req_valid && !rflag.rd_valid && !rflag.wr_valid,
+            !stage.rd_valid && !rst_wr.req_valid && !rflag.rd_valid && !rflag.wr_valid &&
+            !cmb_port.req_valid,
           "a port is active during reset");
       stage_responses.delete();
       flag_responses.delete();
@@ -300,16 +326,15 @@ module tb;
         automatic int row = pass_index % NUM_ROWS;
         check(pass_running, "buffer request outside a pass");
         if (pass_index == 0) build_pass_block();
-        check(
-            buf_port.req_slot == pass_slot && buf_port.req_slice == slice_t'(slice) &&
-              buf_port.req_row == row_t'(row),
-            $sformatf(
-            "pass request %0d went to slot %0d slice %0d row %0d",
-            pass_index,
-            buf_port.req_slot,
-            buf_port.req_slice,
-            buf_port.req_row
-            ));
+        check(buf_port.req_slot == row_source(row
+              ) && buf_port.req_slice == slice_t'(slice) && buf_port.req_row == row_t'(row),
+              $sformatf(
+              "pass request %0d went to slot %0d slice %0d row %0d",
+              pass_index,
+              buf_port.req_slot,
+              buf_port.req_slice,
+              buf_port.req_row
+              ));
         check(buf_port.req_write == pass_missing[row],
               "pass read a missing row or wrote a good one");
         if (buf_port.req_write) begin
@@ -322,13 +347,39 @@ module tb;
         pass_index++;
       end
 
+      // taken words written into read 2's slot, once each, with the retained copy's data
+      if (cmb_port.req_valid && !cmb_port.req_ready) cmb_refusals++;
+      if (cmb_port.req_valid && cmb_port.req_ready) begin
+        automatic int row = int'(cmb_port.req_row);
+        automatic int slice = int'(cmb_port.req_slice);
+        check(pass_running && pass_combine && cmb_port.req_write && cmb_port.req_slot == pass_slot,
+              "combine write outside a combine or to the wrong slot");
+        check(slice < NUM_SLICES && taken_expect[row] && !words_taken[row][slice], $sformatf(
+              "combine write of row %0d slice %0d not taken or written twice", row, slice));
+        check(cmb_port.req_wdata == source_copy[slice][row], $sformatf(
+              "combine write of row %0d slice %0d carries the wrong data", row, slice));
+        words_taken[row][slice] = 1'b1;
+        bufmem[cmb_port.req_slot][slice][row] = cmb_port.req_wdata;
+        cmb_writes++;
+      end
+
       if (pass.done) begin
-        automatic bit empty_redo = pass_redo && replaced_expect == '0;
+        automatic bit empty_redo = pass_redo && !pass_combine && replaced_expect == '0;
         check(pass_running && pass_index == (empty_redo ? 0 : BLOCK_WORDS),
               "done before every word was requested");
         check(copy_expect.size() == 0, "done before every copy was written");
         check(pass.done_bank == pass_bank, "done names the wrong bank");
         check(pass.done_redo == pass_redo, "done_redo wrong");
+        check(pass.done_taken == (pass_combine ? taken_expect : '0), $sformatf(
+              "taken map has %0d rows, expected %0d",
+              $countones(
+                  pass.done_taken
+              ),
+              $countones(
+                  taken_expect
+              )
+              ));
+        if (pass_combine) check_combined();
         check(pass.done_replaced == (pass_redo ? replaced_expect : '0), $sformatf(
               "replaced map has %0d rows, expected %0d",
               $countones(
@@ -357,7 +408,7 @@ module tb;
           count_expect = slot_count[pass_slot];
         end
         check_value(pass.done_flagged, count_expect, "flagged bytes");
-        check(flag_written == (pass_redo ? replaced_expect : '0), $sformatf(
+        check(flag_written == (pass_redo ? replaced_expect | taken_expect : '0), $sformatf(
               "%0d flag vectors written for %0d replaced rows",
               $countones(
                   flag_written
@@ -372,7 +423,8 @@ module tb;
 
       // flag reads of the pass's slot, only of rows it keeps and never while ingest writes
       if (rflag.rd_valid) begin
-        check(pass_running && rflag.rd_slot == pass_slot, "flag read outside the pass's slot");
+        check(pass_running && rflag.rd_slot == row_source(rflag.rd_row),
+              "flag read outside the slot of the row's copy");
         check(!busy_model[rflag.rd_slot], "flag read while the slot's table is being written");
         check(!pass_missing[rflag.rd_row], $sformatf("flag read of missing row %0d", rflag.rd_row));
         if (rflag.rd_ready) begin
@@ -392,11 +444,18 @@ module tb;
         check(!busy_model[rflag.wr_slot], "flag write while the slot's table is being written");
         if (rflag.wr_ready) begin
           automatic int row = int'(rflag.wr_row);
-          check(replaced_expect[row], $sformatf("flag write of row %0d, not replaced", row));
           check(!flag_written[row], $sformatf("row %0d flags written twice", row));
-          check(!flag_read_rows[row], $sformatf("row %0d flags written after a read", row));
-          check(rflag.wr_flags == replaced_flags[row], $sformatf("row %0d flags written wrong", row
-                ));
+          if (pass_combine && taken_expect[row]) begin
+            check(rflag.wr_flags == flag_table[pass_source][row], $sformatf(
+                  "taken row %0d flags written wrong", row));
+            check(flag_read_rows[row], $sformatf("taken row %0d flags written before a read", row));
+            combine_flag_writes++;
+          end else begin
+            check(replaced_expect[row], $sformatf("flag write of row %0d, not replaced", row));
+            check(!flag_read_rows[row], $sformatf("row %0d flags written after a read", row));
+            check(rflag.wr_flags == replaced_flags[row], $sformatf(
+                  "row %0d flags written wrong", row));
+          end
           flag_written[row] = 1'b1;
           flag_table[rflag.wr_slot][row] = rflag.wr_flags;
           flag_writes++;
@@ -490,6 +549,10 @@ module tb;
         pass_bank = pass.start_bank;
         pass_missing = pass.start_missing;
         pass_redo = pass.start_redo;
+        pass_combine = pass.start_combine;
+        pass_source = pass.start_src_slot;
+        taken_expect = '0;
+        for (int row = 0; row < NUM_ROWS; row++) words_taken[row] = '0;
         pass_index = 0;
         pass_start_cycle = cycle;
         block_ready = 1'b0;
@@ -514,6 +577,14 @@ module tb;
           end
           pass_missing &= ~replaced_expect;
         end
+        // rows taken from the retained copy, where no staged row replaces them and not missing
+        if (pass_combine) begin
+          taken_expect = pass.start_take & ~replaced_expect & ~pass.start_missing;
+          for (int row = 0; row < NUM_ROWS; row++) begin
+            for (int k = 0; k < NUM_SLICES; k++) source_copy[k][row] = bufmem[pass_source][k][row];
+            if (taken_expect[row]) flag_kept[pass_slot][row] = flag_table[pass_source][row];
+          end
+        end
       end
     end
 
@@ -527,6 +598,7 @@ module tb;
       buf_port.rsp_rdata <= 'x;
     end
     buf_port.req_ready <= rst_n && ($urandom_range(99) < buf_ready_rate);
+    cmb_grant <= $urandom_range(99) < cmb_ready_rate;
     job.ready <= $urandom_range(99) < job_ready_rate;
     stage.rd_ready <= rst_n && ($urandom_range(99) < stage_ready_rate);
     rst_wr.req_ready <= rst_n && ($urandom_range(99) < back_ready_rate);
@@ -672,7 +744,9 @@ module tb;
   endfunction
 
   task automatic run_pass(input int slot, input int bank, input row_map_t missing,
-                          input bit redo = 1'b0, input row_map_t exact = '0);
+                          input bit redo = 1'b0, input row_map_t exact = '0,
+                          input bit combine = 1'b0, input int source = 0,
+                          input row_map_t take = '0);
     for (int row = 0; row < NUM_ROWS; row++) begin
       if (missing[row])
         flag_table[slot][row] = random_flags() | (row_flags_t'(1) << (row % NUM_COLS));
@@ -683,11 +757,36 @@ module tb;
     pass.start_missing <= missing;
     pass.start_redo <= redo;
     pass.start_exact <= exact;
+    pass.start_combine <= combine;
+    pass.start_src_slot <= slot_t'(source);
+    pass.start_take <= take;
     @(posedge clk);
     while (!(pass.start_valid && pass.start_ready)) @(posedge clk);
     pass.start_valid <= 1'b0;
-    pass.start_redo  <= $urandom_range(1);
+    pass.start_redo <= $urandom_range(1);
     pass.start_exact <= {8{$urandom()}};
+    pass.start_combine <= $urandom_range(1);
+    pass.start_src_slot <= slot_t'($urandom_range(7));
+    pass.start_take <= {8{$urandom()}};
+  endtask
+
+  // The combined slot holds the retained copy's rows where taken, and the retained slot is as it
+  // was at the start.
+  task automatic check_combined();
+    int wrong_taken = 0;
+    int wrong_source = 0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        if (bufmem[pass_source][k][row] != source_copy[k][row]) wrong_source++;
+        if (taken_expect[row] && (bufmem[pass_slot][k][row] != source_copy[k][row] ||
+                                  !words_taken[row][k]))
+          wrong_taken++;
+        if (taken_expect[row] && flag_table[pass_slot][row] != flag_table[pass_source][row])
+          wrong_taken++;
+      end
+    end
+    check_value(wrong_taken, 0, "taken words or flags not in the combined slot");
+    check_value(wrong_source, 0, "retained words changed");
   endtask
 
   // staged rows: some of the slot, some of other slots, the rest free
@@ -731,6 +830,15 @@ module tb;
     int rows = 0;
     for (int row = 0; row < NUM_ROWS; row++) begin
       if (replaced_expect[row] && replaced_flags[row] != '0) rows++;
+    end
+    return rows;
+  endfunction
+
+  // taken rows of the pass whose retained copy has flags
+  function automatic int flagged_taken();
+    int rows = 0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      if (taken_expect[row] && flag_kept[pass_slot][row] != '0) rows++;
     end
     return rows;
   endfunction
@@ -797,6 +905,7 @@ module tb;
 
   row_map_t missing;
   row_map_t exact;
+  row_map_t take;
   col_map_t flags_snapshot;
   int first_cycle_jobs;
   int flag_checks;
@@ -811,6 +920,9 @@ module tb;
     pass.start_missing = '0;
     pass.start_redo = 1'b0;
     pass.start_exact = '0;
+    pass.start_combine = 1'b0;
+    pass.start_src_slot = '0;
+    pass.start_take = '0;
     for (int e = 0; e < STAGE_ROWS; e++) begin
       stage.tag_valid[e] = 1'b0;
       stage.tag_slot[e]  = '0;
@@ -1038,6 +1150,71 @@ module tb;
     sweep_columns(1);
     report("normal pass after re-passes");
 
+    // combine under back-pressure: taken rows with flags, staged rows over take, take on missing
+    // rows, and rows exact at arrival that keep their stored copy against a staged one
+    stage_ready_rate = 60;
+    back_ready_rate  = 40;
+    buf_ready_rate   = 70;
+    cmb_ready_rate   = 60;
+    flag_write_rate  = 50;
+    flag_ready_rate  = 80;
+    fill_slot(0, 0);
+    fill_slot(3, 0);
+    fill_stage(3, 16, 8);
+    missing = random_missing(24) | (staged_rows(3) & random_missing(128));
+    exact   = ~missing & (random_missing(100) | (staged_rows(3) & random_missing(80)));
+    take    = random_missing(160) | staged_rows(3) | (missing & random_missing(128));
+    run_pass(3, 1, missing, 1'b1, exact, 1'b1, 0, take);
+    wait_pass();
+    check_buffer_zeroed(3, pass_missing);
+    sweep_columns(1);
+    $display("csyn: combine took %0d rows, %0d with flags, staged rows replaced %0d",
+             $countones(taken_expect), flagged_taken(), $countones(replaced_expect));
+    $display("csyn: combine dropped take on %0d replaced and %0d missing rows",
+             $countones(take & replaced_expect),
+             $countones(take & pass.start_missing & ~replaced_expect));
+    $display("csyn: combine wrote %0d words and %0d flag vectors, %0d words refused", cmb_writes,
+             combine_flag_writes, cmb_refusals);
+    check(
+        flagged_taken() > 0 && (take & replaced_expect) != '0 &&
+          (take & missing & ~replaced_expect) != '0 && (take & exact & staged_rows(
+        3)) != '0 && cmb_refusals > 0, "combine case missed a kind of row or the back-pressure");
+    stage_ready_rate = 100;
+    back_ready_rate  = 100;
+    buf_ready_rate   = 100;
+    cmb_ready_rate   = 100;
+    flag_write_rate  = 100;
+    flag_ready_rate  = 100;
+    report("combine under back-pressure");
+
+    // Full rate: a re-pass of a slot, then combines of it with take maps of several shapes, each
+    // within 64 cycles of the re-pass.
+    fill_slot(5, 0);
+    fill_slot(2, 0);
+    fill_stage(5, 8, 4);
+    missing = random_missing(6);
+    run_pass(5, 0, missing, 1'b1, '0);
+    wait_pass();
+    sweep_columns(0);
+    redo_cycles = pass_cycles;
+    for (int shape = 0; shape < 5; shape++) begin
+      case (shape)
+        0: take = random_missing(128);
+        1: take = '1;
+        2: take = '0;
+        3: for (int row = 0; row < NUM_ROWS; row++) take[row] = row % 2 == 0;
+        default: for (int row = 0; row < NUM_ROWS; row++) take[row] = row % 16 < 5;
+      endcase
+      run_pass(5, 0, missing, 1'b1, '0, 1'b1, 2, take);
+      wait_pass();
+      sweep_columns(0);
+      $display("csyn: combine of %0d taken rows took %0d cycles, the re-pass %0d (budget %0d)",
+               $countones(taken_expect), pass_cycles, redo_cycles, redo_cycles + COMBINE_EXTRA);
+      check(pass_cycles <= redo_cycles + COMBINE_EXTRA, $sformatf(
+            "combine took %0d cycles", pass_cycles));
+    end
+    report("full-rate combine");
+
     // Ingest still writes low rows of the slot's table as the pass is requested. Until the slot's
     // busy bit falls the table holds the previous block's flags there, so an early read shows in
     // the maps. The second round also starts on a missing row.
@@ -1124,6 +1301,7 @@ module tb;
     pass.start_slot <= slot_t'(0);
     pass.start_bank <= bank_t'(0);
     pass.start_missing <= '0;
+    pass.start_combine <= 1'b0;
     first_col = col_t'(9);
     first_update = '{row_t'(3), col_t'(9), 8'h77};
     reset_left = 3;
