@@ -446,13 +446,14 @@ buffer reads go on meanwhile, so such a pass ends a few cycles late.
    * - Signal
      - Rule
    * - ``rd_valid``, ``rd_slot``, ``rd_row``
-     - One read per word of a row that is not missing, slice-major. Low in
-       every cycle in which ``wr_busy`` of the slot is high
+     - One read per word of a row that is not missing, slice-major, from the
+       retained slot for a row taken by a combine. Low in every cycle in
+       which ``wr_busy`` of the slot is high
    * - ``rsp_valid``, ``rsp_flags``
      - Expected exactly 2 cycles (RFLAG_RD_LAT) after the read is taken
    * - ``wr_valid``, ``wr_slot``, ``wr_row``, ``wr_flags``
-     - Re-pass only, one write per replaced row. Low while ``wr_busy`` of the
-       slot is high
+     - Re-pass only, one write per replaced row and per taken row. Low while
+       ``wr_busy`` of the slot is high
    * - ``wr_busy``
      - Read every cycle. A request that is waiting is withdrawn if the bit
        rises, which ingest never does once the block has closed
@@ -472,6 +473,72 @@ as a first pass does.
 
 A re-pass that replaces no row ends at once and leaves the bank, its maps and
 the row status table as they were.
+
+Combine pass
+~~~~~~~~~~~~
+
+A combine is a re-pass of read 2's slot in which some rows come from the
+retained slot (read 1). The sequencer requests it with ``start_combine`` and
+``start_redo`` both set, the retained slot in ``start_src_slot``, the rows to
+take in ``start_take``, the combined block's missing rows in
+``start_missing`` and read 2's exact-at-arrival map in ``start_exact``. The
+staged rows are copied first, as in any re-pass, and a staged row that
+replaces its stored row wins over take. The rows taken are therefore
+``start_take`` without the replaced rows and without the missing rows, and
+``done_taken`` reports them with ``done``. A combine always runs its reads,
+even when no staged row replaces a stored one.
+
+In the reads, a taken row is read from the retained slot, both its buffer
+words and its flag vectors, and goes into the column syndromes, the row
+syndromes, the column flag maps and the flagged-byte count like any other
+row. Each taken word is also put in a write queue of eight words and written
+into read 2's slot through ``cmb_port``. A write waits for a cycle in which
+the pass does not request read 2's macro at the word's slice, which is every
+cycle in which the pass reads a taken row and every cycle after its slice
+has ended. Each of read 2's buffer macros thus sees one access per row: a read
+of its own word or the write of a taken one. A taken read goes out only when
+the queue has room for its word, counting the reads in flight. The flag
+vector of a taken row, read in slice 0, is copied into read 2's row flag table
+through a queue of four, in a cycle in which the pass reads no flags of read
+2's slot. The pass ends once both queues are empty.
+
+.. list-table:: Combine port of the pass
+   :header-rows: 1
+
+   * - Signal
+     - Rule
+   * - ``cmb_port.req_valid``, ``req_slot``, ``req_slice``, ``req_row``,
+       ``req_wdata``
+     - Writes only (``req_write`` high), to read 2's slot, once for each word
+       of each taken row. Low while ``buf_port`` requests the same slot and
+       slice
+   * - ``cmb_port.req_ready``
+     - The buffer refuses the write when ingest or ``buf_port`` is on the same
+       macro in that cycle
+
+The retained slot is only read. The queues add no cycle while the pass keeps
+reading, so a combine takes the time of a re-pass of the same slot and a few
+cycles more when the last slice ends with taken rows. The allowance is 64
+cycles. A pass that is not a combine never uses ``cmb_port`` and makes the
+same buffer reads as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Target run
+   * - Combine pass, every port ready, 0 to 242 rows taken
+     - 2,930 cycles, the same as the re-pass of the slot
+     - at most the re-pass plus 64 cycles
+     - ``make test-unit-csyn``
+
+The bound checker of the pass asserts that a combine never writes the
+retained slot, reads it only at taken rows, never requests a macro of read 2
+on both ports in one cycle, never reads and writes one slot's flag table in
+one cycle, and writes every word and flag vector of every taken row exactly
+once.
 
 Flagged-byte count
 ~~~~~~~~~~~~~~~~~~
@@ -628,6 +695,9 @@ Memories
      - six 256 x 256 macros, one per slot
    * - Re-pass row syndromes
      - 256 x 16 bits
+     - flops
+   * - Combine write queues
+     - 8 words of 128 bits, 4 flag vectors of 175 bits
      - flops
 
 Every array over 4,096 bits sits behind the RAM wrapper, sam_ram_sp, which
