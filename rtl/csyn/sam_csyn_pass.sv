@@ -94,13 +94,16 @@ module sam_csyn_pass
   logic                         flag_copy_read;
   logic                         flag_copy_valid;
   row_t                         flag_copy_row;
+  flag_idx_t                    flag_copy_word;
   logic                         take_write;
   row_t                         take_row;
-  row_flags_t                   take_flags;
+  flag_idx_t                    take_word;
+  flag_word_t                   take_flags;
   logic                         take_idle;
   logic                         copy_flag_valid;
   row_t                         copy_flag_row;
-  row_flags_t                   copy_flag_data;
+  flag_idx_t                    copy_flag_word;
+  flag_word_t                   copy_flag_data;
 
   logic        [BUF_RD_LAT-1:0] tag_valid;
   tag_t                         tag             [BUF_RD_LAT];
@@ -154,6 +157,7 @@ module sam_csyn_pass
       .flag_valid(copy_flag_valid),
       .flag_ready(rflag.wr_ready && phase == PHASE_COPY),
       .flag_row(copy_flag_row),
+      .flag_word(copy_flag_word),
       .flag_data(copy_flag_data),
       .flag_busy(slot_busy),
       .done(copy_done),
@@ -349,6 +353,7 @@ module sam_csyn_pass
       .rd_valid(rflag.rd_valid),
       .rd_ready(rflag.rd_ready),
       .rd_row(rflag.rd_row),
+      .rd_word(rflag.rd_word),
       .rd_take(flag_take),
       .copy_read(flag_copy_read),
       .rsp_valid(rflag.rsp_valid),
@@ -356,6 +361,7 @@ module sam_csyn_pass
       .busy(flag_hold),
       .copy_valid(flag_copy_valid),
       .copy_row(flag_copy_row),
+      .copy_word(flag_copy_word),
       .write_valid(flag_write_valid),
       .write_col(flag_write_col),
       .write_data(flag_write_data),
@@ -390,10 +396,12 @@ module sam_csyn_pass
       .flag_room(flag_room),
       .flag_valid(flag_copy_valid),
       .flag_row(flag_copy_row),
+      .flag_word(flag_copy_word),
       .flag_data(rflag.rsp_flags),
       .write_valid(take_write),
       .write_ready(rflag.wr_ready),
       .write_row(take_row),
+      .write_word(take_word),
       .write_flags(take_flags),
       .write_busy(slot_busy),
       .idle(take_idle)
@@ -403,6 +411,7 @@ module sam_csyn_pass
   assign rflag.wr_valid = (phase == PHASE_COPY) ? copy_flag_valid : take_write;
   assign rflag.wr_slot = slot;
   assign rflag.wr_row = (phase == PHASE_COPY) ? copy_flag_row : take_row;
+  assign rflag.wr_word = (phase == PHASE_COPY) ? copy_flag_word : take_word;
   assign rflag.wr_flags = (phase == PHASE_COPY) ? copy_flag_data : take_flags;
 
   // Select the busy bits and kept count by compare, so that no index passes the sixth slot. A

@@ -42,14 +42,16 @@ module sam_csyn_pass_checker
     input logic flag_wr_ready,
     input slot_t flag_wr_slot,
     input row_t flag_wr_row,
+    input flag_idx_t flag_wr_word,
     input logic copy_phase_flag
 );
 
   localparam int WORDS_W = $clog2(BLOCK_WORDS + 1);
 
-  logic     [NUM_SLICES-1:0] words_written [NUM_ROWS];
+  logic     [NUM_SLICES-1:0] words_written[NUM_ROWS];
   logic     [   WORDS_W-1:0] word_writes;
-  row_map_t                  flags_written;
+  logic     [FLAG_WORDS-1:0] flags_written[NUM_ROWS];
+  row_map_t                  flag_rows;
   logic                      cmb_fire;
   logic                      flag_fire;
 
@@ -111,7 +113,7 @@ module sam_csyn_pass_checker
   assert property (@(posedge clk) disable iff (!rst_n) flag_wr_valid && flag_rd_valid |->
       flag_wr_slot != flag_rd_slot);
 
-  // every taken word and flag vector is written exactly once
+  // every taken buffer word and flag word is written exactly once
   assign cmb_fire  = cmb_valid && cmb_ready;
   assign flag_fire = flag_wr_valid && flag_wr_ready && !copy_phase_flag;
 
@@ -119,16 +121,16 @@ module sam_csyn_pass_checker
     if (!rst_n || read_start) begin
       for (int row = 0; row < NUM_ROWS; row++) begin
         words_written[row] <= '0;
+        flags_written[row] <= '0;
       end
-      word_writes   <= '0;
-      flags_written <= '0;
+      word_writes <= '0;
     end else begin
       if (cmb_fire) begin
         words_written[cmb_row][cmb_slice] <= 1'b1;
         word_writes <= word_writes + 1'b1;
       end
       if (flag_fire) begin
-        flags_written[flag_wr_row] <= 1'b1;
+        flags_written[flag_wr_row][flag_wr_word] <= 1'b1;
       end
     end
   end
@@ -139,13 +141,20 @@ module sam_csyn_pass_checker
 
   a_flag_once :
   assert property (@(posedge clk) disable iff (!rst_n) flag_fire |->
-      taken[flag_wr_row] && !flags_written[flag_wr_row]);
+      taken[flag_wr_row] && flag_wr_word < flag_idx_t'(FLAG_WORDS) &&
+      !flags_written[flag_wr_row][flag_wr_word]);
+
+  always_comb begin
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      flag_rows[row] = &flags_written[row];
+    end
+  end
 
   a_words_all :
   assert property (@(posedge clk) disable iff (!rst_n) done && combine |->
       word_writes == WORDS_W'(NUM_SLICES * $countones(
       taken
-  )) && flags_written == taken);
+  )) && flag_rows == taken);
 
 endmodule
 
@@ -189,5 +198,6 @@ bind sam_csyn_pass sam_csyn_pass_checker u_checker (
     .flag_wr_ready(rflag.wr_ready),
     .flag_wr_slot(rflag.wr_slot),
     .flag_wr_row(rflag.wr_row),
+    .flag_wr_word(rflag.wr_word),
     .copy_phase_flag(phase == PHASE_COPY)
 );

@@ -25,18 +25,20 @@ module sam_csyn_take
     output logic                 flag_room,
     input  logic                 flag_valid,
     input  row_t                 flag_row,
-    input  row_flags_t           flag_data,
+    input  flag_idx_t            flag_word,
+    input  flag_word_t           flag_data,
     output logic                 write_valid,
     input  logic                 write_ready,
     output row_t                 write_row,
-    output row_flags_t           write_flags,
+    output flag_idx_t            write_word,
+    output flag_word_t           write_flags,
     input  logic                 write_busy,
     output logic                 idle
 );
 
   localparam int WORD_DEPTH = 8;
   localparam int WORD_W = $clog2(WORD_DEPTH);
-  localparam int FLAG_DEPTH = 4;
+  localparam int FLAG_DEPTH = 8;
   localparam int FLAG_W = $clog2(FLAG_DEPTH);
 
   typedef struct packed {
@@ -47,7 +49,8 @@ module sam_csyn_take
 
   typedef struct packed {
     row_t       row;
-    row_flags_t flags;
+    flag_idx_t  word;
+    flag_word_t flags;
   } flag_item_t;
 
   slot_t                   slot;
@@ -138,7 +141,7 @@ module sam_csyn_take
 
   always_ff @(posedge clk) begin
     if (flag_valid) begin
-      flags[flag_tail] <= '{row: flag_row, flags: flag_data};
+      flags[flag_tail] <= '{row: flag_row, word: flag_word, flags: flag_data};
     end
   end
 
@@ -164,6 +167,7 @@ module sam_csyn_take
 
   assign write_valid = rst_n && flag_count != '0 && !flag_clash && !write_busy;
   assign write_row = flags[flag_head].row;
+  assign write_word = flags[flag_head].word;
   assign write_flags = flags[flag_head].flags;
   assign flag_pop = write_valid && write_ready;
 
