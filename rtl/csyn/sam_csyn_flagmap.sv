@@ -8,13 +8,20 @@ module sam_csyn_flagmap
     input  logic        start,
     input  logic        start_missing,
     input  row_map_t    missing,
+    input  logic        start_take,
+    input  row_map_t    take,
     output logic        rd_valid,
     input  logic        rd_ready,
     output row_t        rd_row,
     output flag_idx_t   rd_word,
+    output logic        rd_take,
+    output logic        copy_read,
     input  logic        rsp_valid,
     input  flag_word_t  rsp_flags,
     input  logic        busy,
+    output logic        copy_valid,
+    output row_t        copy_row,
+    output flag_idx_t   copy_word,
     output logic        write_valid,
     output col_t        write_col,
     output row_map_t    write_data,
@@ -29,8 +36,9 @@ module sam_csyn_flagmap
 
   typedef struct packed {
     logic   missing;
+    logic   take;
     slice_t slice;
-    logic   last;
+    row_t   row;
   } tag_t;
 
   logic                             going;
@@ -82,14 +90,19 @@ module sam_csyn_flagmap
     end
   end
 
-  // look up the next row's missing bit a cycle ahead
+  // look up the next row's missing and take bits a cycle ahead
   always_ff @(posedge clk) begin
     if (start) begin
       issue_missing <= start_missing;
+      rd_take       <= start_take;
     end else if (step) begin
       issue_missing <= missing[next_row];
+      rd_take       <= take[next_row];
     end
   end
+
+  // copy each flag word of a taken row once, from its read in the even slice
+  assign copy_read = rd_valid && rd_take && !issue_slice[0];
 
   // track each step until its flags are due
   always_ff @(posedge clk) begin
@@ -101,7 +114,7 @@ module sam_csyn_flagmap
   end
 
   always_ff @(posedge clk) begin
-    tag[0] <= '{missing: issue_missing, slice: issue_slice, last: rd_row == row_t'(EXT_ROW)};
+    tag[0] <= '{missing: issue_missing, take: rd_take, slice: issue_slice, row: rd_row};
     for (int i = 1; i < RFLAG_RD_LAT; i++) begin
       tag[i] <= tag[i-1];
     end
@@ -109,7 +122,10 @@ module sam_csyn_flagmap
 
   assign arrival_valid = tag_valid[RFLAG_RD_LAT-1];
   assign arrival = tag[RFLAG_RD_LAT-1];
-  assign slice_end = arrival_valid && arrival.last;
+  assign slice_end = arrival_valid && arrival.row == row_t'(EXT_ROW);
+  assign copy_valid = arrival_valid && arrival.take && !arrival.missing && !arrival.slice[0];
+  assign copy_row = arrival.row;
+  assign copy_word = arrival.slice[$bits(slice_t)-1:1];
 
   // Take the slice's half of the word, none for a missing row. Ingest writes column 175 as
   // zero, so the last slice needs no mask.
