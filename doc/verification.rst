@@ -676,8 +676,11 @@ Unit tests
      - Bank arbitration with ingest first, correction queues, correction
        ports that refuse only behind a held correction (queue plus head and
        skid registers, 34 corrections behind a busy macro), reads after
-       writes to one word, read counts, reset with a request on every port
-       after it
+       writes to one word, read counts, combine copies of a whole slot beside
+       its syndrome reads (alone, every write taken beside a read, and with
+       ingest writes), combine writes in random traffic refused only for
+       ingest or the syndrome pass on their macro, reset with a request on
+       every port after it
    * - csyn
      - Pass timing, missing rows, updates and clears in the same cycle,
        back-pressure, reset in mid-pass, re-pass (copy order, replaced map,

@@ -16,6 +16,11 @@ module sam_buf_equiv_top
     input  slice_t syn_slice,
     input  row_t   syn_row,
     input  word_t  syn_wdata,
+    input  logic   cmb_valid,
+    input  slot_t  cmb_slot,
+    input  slice_t cmb_slice,
+    input  row_t   cmb_row,
+    input  word_t  cmb_wdata,
     input  logic   drain_valid,
     input  slot_t  drain_slot,
     input  slice_t drain_slice,
@@ -32,6 +37,7 @@ module sam_buf_equiv_top
     input  gf_t    row_value,
     output logic   ing_ready,
     output logic   syn_ready,
+    output logic   cmb_ready,
     output logic   drain_ready,
     output logic   syn_rsp_valid,
     output word_t  syn_rsp_rdata,
@@ -66,6 +72,12 @@ module sam_buf_equiv_top
     syn.req_slice = syn_slice;
     syn.req_row = syn_row;
     syn.req_wdata = syn_wdata;
+    cmb.req_valid = cmb_valid && int'(cmb_slot) < NUM_SLOTS && int'(cmb_slice) < NUM_SLICES;
+    cmb.req_write = 1'b1;
+    cmb.req_slot = cmb_slot;
+    cmb.req_slice = cmb_slice;
+    cmb.req_row = cmb_row;
+    cmb.req_wdata = cmb_wdata;
     drain.req_valid = drain_valid && int'(drain_slot) < NUM_SLOTS && int'(drain_slice) < NUM_SLICES;
     drain.req_write = 1'b0;
     drain.req_slot = drain_slot;
@@ -84,14 +96,6 @@ module sam_buf_equiv_top
     row.value = row_value;
   end
 
-  // combine port idle
-  assign cmb.req_valid = 1'b0;
-  assign cmb.req_write = 1'b0;
-  assign cmb.req_slot = '0;
-  assign cmb.req_slice = '0;
-  assign cmb.req_row = '0;
-  assign cmb.req_wdata = '0;
-
   sam_buf u_buf (
       .clk(clk),
       .rst_n(rst_n),
@@ -108,6 +112,7 @@ module sam_buf_equiv_top
   // read data only where it is valid
   assign ing_ready       = ing.req_ready;
   assign syn_ready       = syn.req_ready;
+  assign cmb_ready       = cmb.req_ready;
   assign drain_ready     = drain.req_ready;
   assign syn_rsp_valid   = syn.rsp_valid;
   assign syn_rsp_rdata   = syn.rsp_valid ? syn.rsp_rdata : '0;

@@ -31,40 +31,42 @@ module sam_buf
     gf_t   value;
   } corr_entry_t;
 
-  logic                       ing_fire;
-  logic                       syn_fire;
-  logic                       drain_fire;
-  logic                       syn_clash;
-  logic                       drain_clash;
-  logic                       drain_corr_clash;
+  logic                         ing_fire;
+  logic                         syn_fire;
+  logic                         cmb_fire;
+  logic                         drain_fire;
+  logic                         syn_clash;
+  logic                         cmb_clash;
+  logic                         drain_clash;
+  logic                         drain_corr_clash;
 
-  logic      [NUM_SLICES-1:0] corr_full;
-  logic      [BANK_CODES-1:0] queue_full;
-  logic      [NUM_SLICES-1:0] corr_idle;
-  logic      [NUM_SLICES-1:0] corr_op_valid;
-  slot_t                      corr_op_slot     [NUM_SLICES];
-  word_t                      bank_rdata       [NUM_SLICES] [NUM_SLOTS];
+  logic        [NUM_SLICES-1:0] corr_full;
+  logic        [BANK_CODES-1:0] queue_full;
+  logic        [NUM_SLICES-1:0] corr_idle;
+  logic        [NUM_SLICES-1:0] corr_op_valid;
+  slot_t                        corr_op_slot     [NUM_SLICES];
+  word_t                        bank_rdata       [NUM_SLICES] [NUM_SLOTS];
 
-  logic                       col_in_valid;
-  logic                       row_in_valid;
-  corr_entry_t                col_in;
-  corr_entry_t                row_in;
-  corr_entry_t                col_arrival;
-  corr_entry_t                row_arrival;
-  logic                       col_take;
-  logic                       row_take;
+  logic                         col_in_valid;
+  logic                         row_in_valid;
+  corr_entry_t                  col_in;
+  corr_entry_t                  row_in;
+  corr_entry_t                  col_arrival;
+  corr_entry_t                  row_arrival;
+  logic                         col_take;
+  logic                         row_take;
 
-  slice_t                     col_bank;
-  slice_t                     row_bank;
-  logic                       col_fire;
-  logic                       row_fire;
-  logic                       same_bank;
-  logic                       prefer_row;
+  slice_t                       col_bank;
+  slice_t                       row_bank;
+  logic                         col_fire;
+  logic                         row_fire;
+  logic                         same_bank;
+  logic                         prefer_row;
 
-  read_tag_t                  syn_tag;
-  word_t                      syn_word;
-  word_t                      drain_word;
-  read_tag_t                  drain_tag;
+  read_tag_t                    syn_tag;
+  word_t                        syn_word;
+  word_t                        drain_word;
+  read_tag_t                    drain_tag;
 
   // ingest is never refused
   assign ing_port.req_ready = rst_n;
@@ -76,7 +78,15 @@ module sam_buf
   assign syn_port.req_ready = rst_n && !syn_clash;
   assign syn_fire = syn_port.req_valid && syn_port.req_ready;
 
-  // drain waits for ingest, the syndrome pass and the correction engine
+  // combine writes wait for ingest and the syndrome pass on their macro
+  assign cmb_clash = (ing_port.req_valid && ing_port.req_slot == cmb_port.req_slot &&
+      ing_port.req_slice == cmb_port.req_slice) ||
+      (syn_port.req_valid && syn_port.req_slot == cmb_port.req_slot &&
+      syn_port.req_slice == cmb_port.req_slice);
+  assign cmb_port.req_ready = rst_n && !cmb_clash;
+  assign cmb_fire = cmb_port.req_valid && cmb_port.req_ready;
+
+  // drain waits for ingest, the syndrome pass, combine writes and the correction engine
   always_comb begin
     drain_corr_clash = 1'b0;
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
@@ -89,15 +99,25 @@ module sam_buf
   assign drain_clash = (ing_port.req_valid && ing_port.req_slot == drain_port.req_slot &&
       ing_port.req_slice == drain_port.req_slice) ||
       (syn_port.req_valid && syn_port.req_slot == drain_port.req_slot &&
-      syn_port.req_slice == drain_port.req_slice) || drain_corr_clash;
+      syn_port.req_slice == drain_port.req_slice) ||
+      (cmb_port.req_valid && cmb_port.req_slot == drain_port.req_slot &&
+      cmb_port.req_slice == drain_port.req_slice) || drain_corr_clash;
   assign drain_port.req_ready = rst_n && !drain_clash;
   assign drain_fire = drain_port.req_valid && drain_port.req_ready;
 
   // register each correction stream in a head and a skid register
-  assign col_arrival = '{slot: col_corr.slot, row: col_corr.row, col: col_corr.col,
-                         value: col_corr.value};
-  assign row_arrival = '{slot: row_corr.slot, row: row_corr.row, col: row_corr.col,
-                         value: row_corr.value};
+  assign col_arrival = '{
+          slot: col_corr.slot,
+          row: col_corr.row,
+          col: col_corr.col,
+          value: col_corr.value
+      };
+  assign row_arrival = '{
+          slot: row_corr.slot,
+          row: row_corr.row,
+          col: row_corr.col,
+          value: row_corr.value
+      };
 
   sam_buf_skid #(
       .WIDTH($bits(corr_entry_t))
@@ -150,12 +170,14 @@ module sam_buf
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_bank
     logic ing_hit;
     logic syn_hit;
+    logic cmb_hit;
     logic drain_hit;
     logic col_push;
     logic row_push;
 
     assign ing_hit   = ing_fire && ing_port.req_slice == slice_t'(slice);
     assign syn_hit   = syn_fire && syn_port.req_slice == slice_t'(slice);
+    assign cmb_hit   = cmb_fire && cmb_port.req_slice == slice_t'(slice);
     assign drain_hit = drain_fire && drain_port.req_slice == slice_t'(slice);
     assign col_push  = col_fire && col_bank == slice_t'(slice);
     assign row_push  = row_fire && row_bank == slice_t'(slice);
@@ -174,6 +196,10 @@ module sam_buf
         .syn_slot(syn_port.req_slot),
         .syn_row(syn_port.req_row),
         .syn_wdata(syn_port.req_wdata),
+        .cmb_fire(cmb_hit),
+        .cmb_slot(cmb_port.req_slot),
+        .cmb_row(cmb_port.req_row),
+        .cmb_wdata(cmb_port.req_wdata),
         .drain_fire(drain_hit),
         .drain_slot(drain_port.req_slot),
         .drain_row(drain_port.req_row),
@@ -247,16 +273,14 @@ module sam_buf
     end
   end
 
-  assign bufstat.corr_idle = (corr_idle == '1) && !col_in_valid && !row_in_valid;
+  assign bufstat.corr_idle  = (corr_idle == '1) && !col_in_valid && !row_in_valid;
 
-  logic unused_ports;
-  assign unused_ports = ^{ing_port.req_write, drain_port.req_write, drain_port.req_wdata,
-                          cmb_port.req_valid, cmb_port.req_write, cmb_port.req_slot,
-                          cmb_port.req_slice, cmb_port.req_row, cmb_port.req_wdata};
-
-  // combine writes are not served yet
-  assign cmb_port.req_ready = 1'b0;
+  // combine port only writes
   assign cmb_port.rsp_valid = 1'b0;
   assign cmb_port.rsp_rdata = '0;
+
+  logic unused_ports;
+  assign unused_ports = ^{ing_port.req_write, cmb_port.req_write, drain_port.req_write,
+                          drain_port.req_wdata};
 
 endmodule

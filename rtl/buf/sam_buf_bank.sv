@@ -16,6 +16,10 @@ module sam_buf_bank
     input  slot_t syn_slot,
     input  row_t  syn_row,
     input  word_t syn_wdata,
+    input  logic  cmb_fire,
+    input  slot_t cmb_slot,
+    input  row_t  cmb_row,
+    input  word_t cmb_wdata,
     input  logic  drain_fire,
     input  slot_t drain_slot,
     input  row_t  drain_row,
@@ -58,14 +62,15 @@ module sam_buf_bank
       .rdata(rdata)
   );
 
-  // the engine yields its macro to ingest and the syndrome pass
+  // the engine yields its macro to ingest, the syndrome pass and combine writes
   assign op_grant = rst_n && !(ing_fire && ing_slot == corr_op_slot) &&
-      !(syn_fire && syn_slot == corr_op_slot);
+      !(syn_fire && syn_slot == corr_op_slot) && !(cmb_fire && cmb_slot == corr_op_slot);
 
   // one macro per slot, fixed priority
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
     logic  ing_sel;
     logic  syn_sel;
+    logic  cmb_sel;
     logic  corr_sel;
     logic  drain_sel;
     logic  ce;
@@ -75,11 +80,12 @@ module sam_buf_bank
 
     assign ing_sel = ing_fire && ing_slot == slot_t'(slot);
     assign syn_sel = syn_fire && syn_slot == slot_t'(slot);
+    assign cmb_sel = cmb_fire && cmb_slot == slot_t'(slot);
     assign corr_sel = corr_op_valid && op_grant && corr_op_slot == slot_t'(slot);
     assign drain_sel = drain_fire && drain_slot == slot_t'(slot);
 
-    assign ce = ing_sel || syn_sel || corr_sel || drain_sel;
-    assign we = ing_sel || (syn_sel && syn_write) || (corr_sel && op_write);
+    assign ce = ing_sel || syn_sel || cmb_sel || corr_sel || drain_sel;
+    assign we = ing_sel || (syn_sel && syn_write) || cmb_sel || (corr_sel && op_write);
 
     always_comb begin
       if (ing_sel) begin
@@ -88,6 +94,9 @@ module sam_buf_bank
       end else if (syn_sel) begin
         addr  = syn_row;
         wdata = syn_wdata;
+      end else if (cmb_sel) begin
+        addr  = cmb_row;
+        wdata = cmb_wdata;
       end else if (corr_sel) begin
         addr  = op_row;
         wdata = op_wdata;

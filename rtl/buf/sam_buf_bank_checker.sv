@@ -9,6 +9,8 @@ module sam_buf_bank_checker
     input slot_t ing_slot,
     input logic  syn_fire,
     input slot_t syn_slot,
+    input logic  cmb_fire,
+    input slot_t cmb_slot,
     input logic  drain_fire,
     input slot_t drain_slot,
     input logic  corr_op_valid,
@@ -24,6 +26,18 @@ module sam_buf_bank_checker
   a_ing_syn :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_fire && syn_fire |-> ing_slot != syn_slot);
+
+  a_ing_cmb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_fire && cmb_fire |-> ing_slot != cmb_slot);
+
+  a_syn_cmb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syn_fire && cmb_fire |-> syn_slot != cmb_slot);
+
+  a_cmb_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmb_fire && drain_fire |-> cmb_slot != drain_slot);
 
   a_ing_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -45,6 +59,10 @@ module sam_buf_bank_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       corr_fire && syn_fire |-> corr_op_slot != syn_slot);
 
+  a_corr_cmb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_fire && cmb_fire |-> corr_op_slot != cmb_slot);
+
 endmodule
 
 bind sam_buf_bank sam_buf_bank_checker u_checker (
@@ -54,6 +72,8 @@ bind sam_buf_bank sam_buf_bank_checker u_checker (
     .ing_slot(ing_slot),
     .syn_fire(syn_fire),
     .syn_slot(syn_slot),
+    .cmb_fire(cmb_fire),
+    .cmb_slot(cmb_slot),
     .drain_fire(drain_fire),
     .drain_slot(drain_slot),
     .corr_op_valid(corr_op_valid),

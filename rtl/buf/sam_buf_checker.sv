@@ -16,6 +16,12 @@ module sam_buf_checker
     input slot_t                   syn_slot,
     input slice_t                  syn_slice,
     input logic                    syn_rsp_valid,
+    input logic                    cmb_valid,
+    input logic                    cmb_ready,
+    input logic                    cmb_write,
+    input slot_t                   cmb_slot,
+    input slice_t                  cmb_slice,
+    input logic                    cmb_rsp_valid,
     input logic                    drain_valid,
     input logic                    drain_ready,
     input logic                    drain_write,
@@ -53,11 +59,17 @@ module sam_buf_checker
   // no port accepts a request during reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |->
-      !ing_ready && !syn_ready && !drain_ready && !col_ready && !row_ready);
+      !ing_ready && !syn_ready && !cmb_ready && !drain_ready && !col_ready && !row_ready);
 
   // port usage
   a_ing_write_only :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid |-> ing_write);
+
+  a_cmb_write_only :
+  assert property (@(posedge clk) disable iff (!rst_n) cmb_valid |-> cmb_write);
+
+  a_cmb_no_response :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmb_rsp_valid);
 
   a_drain_read_only :
   assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !drain_write);
@@ -70,6 +82,10 @@ module sam_buf_checker
   a_syn_address :
   assert property (@(posedge clk) disable iff (!rst_n) syn_valid |->
       syn_slot < slot_t'(NUM_SLOTS) && syn_slice < slice_t'(NUM_SLICES));
+
+  a_cmb_address :
+  assert property (@(posedge clk) disable iff (!rst_n) cmb_valid |->
+      cmb_slot < slot_t'(NUM_SLOTS) && cmb_slice < slice_t'(NUM_SLICES));
 
   a_drain_address :
   assert property (@(posedge clk) disable iff (!rst_n) drain_valid |->
@@ -154,6 +170,12 @@ bind sam_buf sam_buf_checker u_checker (
     .syn_slot(syn_port.req_slot),
     .syn_slice(syn_port.req_slice),
     .syn_rsp_valid(syn_port.rsp_valid),
+    .cmb_valid(cmb_port.req_valid),
+    .cmb_ready(cmb_port.req_ready),
+    .cmb_write(cmb_port.req_write),
+    .cmb_slot(cmb_port.req_slot),
+    .cmb_slice(cmb_port.req_slice),
+    .cmb_rsp_valid(cmb_port.rsp_valid),
     .drain_valid(drain_port.req_valid),
     .drain_ready(drain_port.req_ready),
     .drain_write(drain_port.req_write),

@@ -31,6 +31,7 @@ module tb;
     slot_t slot;
     slice_t slice;
     row_t  row;
+    int    copy_to;
   } expect_t;
 
   logic clk = 1'b0;
@@ -46,14 +47,6 @@ module tb;
   sam_corr_if row_corr ();
   sam_bufstat_if bufstat ();
   sam_stat_if stat ();
-
-  // combine port idle
-  assign cmb_port.req_valid = 1'b0;
-  assign cmb_port.req_write = 1'b0;
-  assign cmb_port.req_slot = '0;
-  assign cmb_port.req_slice = '0;
-  assign cmb_port.req_row = '0;
-  assign cmb_port.req_wdata = '0;
 
   sam_buf dut (
       .clk(clk),
@@ -74,6 +67,8 @@ module tb;
   // stimulus queues and modes
   request_t ing_queue[$];
   request_t syn_queue[$];
+  request_t cmb_queue[$];
+  int syn_copy_to[$];
   request_t drain_queue[$];
   correction_t col_queue[$];
   correction_t row_queue[$];
@@ -82,6 +77,7 @@ module tb;
 
   int ing_rate = 0;
   int syn_rate = 0;
+  int cmb_rate = 0;
   int drain_rate = 0;
   int corr_rate = 0;
   int burst_mode = 0;
@@ -90,6 +86,12 @@ module tb;
   int corr_accepted = 0;
   int col_accepted = 0;
   int row_accepted = 0;
+  int cmb_accepted = 0;
+  int cmb_beside_syn = 0;
+  int cmb_refused = 0;
+  int cmb_refused_by_syn = 0;
+  int syn_port_copy_to = -1;
+  int copy_beside_syn = 0;
   int owed[NUM_SLICES];
   logic col_hold_cause = 1'b0;
   logic row_hold_cause = 1'b0;
@@ -105,6 +107,7 @@ module tb;
   logic first_cycle = 1'b0;
   request_t first_ing;
   request_t first_syn;
+  request_t first_cmb;
   request_t first_drain;
   correction_t first_col;
 
@@ -163,6 +166,7 @@ module tb;
   // per-cycle sampling, checking and driving
   logic ing_fire;
   logic syn_fire;
+  logic cmb_fire;
   logic drain_fire;
   logic col_fire;
   logic row_fire;
@@ -171,13 +175,15 @@ module tb;
     cycle <= cycle + 1;
     ing_fire   = ing_port.req_valid && ing_port.req_ready;
     syn_fire   = syn_port.req_valid && syn_port.req_ready;
+    cmb_fire   = cmb_port.req_valid && cmb_port.req_ready;
     drain_fire = drain_port.req_valid && drain_port.req_ready;
     col_fire   = col_corr.valid && col_corr.ready;
     row_fire   = row_corr.valid && row_corr.ready;
 
     if (!rst_n) begin
       check(
-          !ing_port.req_ready && !syn_port.req_ready && !drain_port.req_ready &&
+          !ing_port.req_ready && !syn_port.req_ready && !cmb_port.req_ready &&
+            !drain_port.req_ready &&
             !col_corr.ready && !row_corr.ready,
           "a port is ready during reset");
       syn_expect.delete();
@@ -204,13 +210,36 @@ module tb;
           syn_port.req_slot,
           syn_port.req_slice
           ));
+      check(
+          cmb_port.req_ready == !((ing_port.req_valid &&
+            ing_port.req_slot == cmb_port.req_slot && ing_port.req_slice == cmb_port.req_slice) ||
+            (syn_port.req_valid && syn_port.req_slot == cmb_port.req_slot &&
+            syn_port.req_slice == cmb_port.req_slice)),
+          $sformatf(
+          "combine port ready %b against ingest %b %h %h and syndrome pass %b %h %h at %h %h",
+          cmb_port.req_ready,
+          ing_port.req_valid,
+          ing_port.req_slot,
+          ing_port.req_slice,
+          syn_port.req_valid,
+          syn_port.req_slot,
+          syn_port.req_slice,
+          cmb_port.req_slot,
+          cmb_port.req_slice
+          ));
       if (!drain_port.req_ready) begin
         check(
             (ing_port.req_valid && ing_port.req_slot == drain_port.req_slot &&
                ing_port.req_slice == drain_port.req_slice) ||
               (syn_port.req_valid && syn_port.req_slot == drain_port.req_slot &&
-               syn_port.req_slice == drain_port.req_slice) || !bufstat.corr_idle,
+               syn_port.req_slice == drain_port.req_slice) ||
+              (cmb_port.req_valid && cmb_port.req_slot == drain_port.req_slot &&
+               cmb_port.req_slice == drain_port.req_slice) || !bufstat.corr_idle,
             "drain refused with its macro free");
+      end
+      if (cmb_port.req_valid && cmb_port.req_slot == drain_port.req_slot &&
+          cmb_port.req_slice == drain_port.req_slice) begin
+        check(!drain_port.req_ready, "drain ready on the macro of a combine write");
       end
       // a port refuses only while it holds a correction that its bank could not take
       if (!col_corr.ready) begin
@@ -220,8 +249,9 @@ module tb;
         check(row_hold_cause, "row correction refused early");
       end
       check(!ing_port.rsp_valid, "ingest port returned data");
+      check(!cmb_port.rsp_valid, "combine port returned data");
       if (first_cycle) begin
-        check(ing_fire && syn_fire && drain_fire && col_fire,
+        check(ing_fire && syn_fire && cmb_fire && drain_fire && col_fire,
               "request refused in the first cycle after reset");
       end
 
@@ -238,6 +268,11 @@ module tb;
                 expected.slice,
                 expected.row
                 ));
+          // copy the word into the other slot, as a combine pass does
+          if (expected.copy_to >= 0) begin
+            cmb_queue.push_back('{1'b1, slot_t'(expected.copy_to), expected.slice, expected.row,
+                                syn_port.rsp_rdata});
+          end
         end
       end
       if (drain_port.rsp_valid) begin
@@ -255,16 +290,28 @@ module tb;
 
       // reads see every earlier write
       if (syn_fire && !syn_port.req_write) begin
-        syn_expect.push_back('{cycle + BUF_RD_LAT,
-                             mem[syn_port.req_slot][syn_port.req_slice][syn_port.req_row],
-                             syn_port.req_slot, syn_port.req_slice, syn_port.req_row});
+        syn_expect.push_back(
+            '{cycle + BUF_RD_LAT, mem[syn_port.req_slot][syn_port.req_slice][syn_port.req_row],
+            syn_port.req_slot, syn_port.req_slice, syn_port.req_row, syn_port_copy_to});
         reads_since_reset++;
       end
       if (drain_fire) begin
         drain_expect.push_back('{cycle + BUF_RD_LAT,
                                mem[drain_port.req_slot][drain_port.req_slice][drain_port.req_row],
-                               drain_port.req_slot, drain_port.req_slice, drain_port.req_row});
+                               drain_port.req_slot, drain_port.req_slice, drain_port.req_row, -1});
         reads_since_reset++;
+      end
+      if (cmb_fire) begin
+        mem[cmb_port.req_slot][cmb_port.req_slice][cmb_port.req_row] = cmb_port.req_wdata;
+        cmb_accepted++;
+        if (syn_fire) cmb_beside_syn++;
+      end
+      if (cmb_port.req_valid && !cmb_port.req_ready) begin
+        cmb_refused++;
+        if (syn_fire && syn_port.req_slot == cmb_port.req_slot &&
+            syn_port.req_slice == cmb_port.req_slice) begin
+          cmb_refused_by_syn++;
+        end
       end
       if (ing_fire) begin
         mem[ing_port.req_slot][ing_port.req_slice][ing_port.req_row] = ing_port.req_wdata;
@@ -339,6 +386,13 @@ module tb;
       syn_port.req_slot <= first_syn.slot;
       syn_port.req_slice <= first_syn.slice;
       syn_port.req_row <= first_syn.row;
+      syn_port_copy_to <= -1;
+      cmb_port.req_valid <= reset_left == 0;
+      cmb_port.req_write <= 1'b1;
+      cmb_port.req_slot <= first_cmb.slot;
+      cmb_port.req_slice <= first_cmb.slice;
+      cmb_port.req_row <= first_cmb.row;
+      cmb_port.req_wdata <= first_cmb.wdata;
       drain_port.req_valid <= reset_left == 0;
       drain_port.req_write <= 1'b0;
       drain_port.req_slot <= first_drain.slot;
@@ -378,19 +432,40 @@ module tb;
     if (!syn_port.req_valid || syn_fire) begin
       automatic request_t request = '{1'b0, '0, '0, '0, '0};
       automatic logic valid = 1'b0;
+      automatic int copy_to = -1;
       if (syn_queue.size() != 0) begin
         request = syn_queue.pop_front();
+        copy_to = syn_copy_to.pop_front();
         valid   = 1'b1;
       end else if ($urandom_range(99) < syn_rate) begin
         request = random_port_request(1'b1);
         valid   = 1'b1;
       end
+      syn_port_copy_to   <= copy_to;
       syn_port.req_valid <= valid;
       syn_port.req_write <= request.write;
       syn_port.req_slot  <= request.slot;
       syn_port.req_slice <= request.slice;
       syn_port.req_row   <= request.row;
       syn_port.req_wdata <= request.wdata;
+    end
+
+    if (!cmb_port.req_valid || cmb_fire) begin
+      automatic request_t request = '{1'b1, '0, '0, '0, '0};
+      automatic logic valid = 1'b0;
+      if (cmb_queue.size() != 0) begin
+        request = cmb_queue.pop_front();
+        valid   = 1'b1;
+      end else if ($urandom_range(99) < cmb_rate) begin
+        request = random_port_request(1'b1);
+        valid   = 1'b1;
+      end
+      cmb_port.req_valid <= valid;
+      cmb_port.req_write <= 1'b1;
+      cmb_port.req_slot  <= request.slot;
+      cmb_port.req_slice <= request.slice;
+      cmb_port.req_row   <= request.row;
+      cmb_port.req_wdata <= request.wdata;
     end
 
     if (!drain_port.req_valid || drain_fire) begin
@@ -460,6 +535,7 @@ module tb;
   task automatic stop_random();
     ing_rate   = 0;
     syn_rate   = 0;
+    cmb_rate   = 0;
     drain_rate = 0;
     corr_rate  = 0;
   endtask
@@ -467,17 +543,19 @@ module tb;
   // wait for the stimulus queues and every outstanding transfer to finish
   task automatic wait_quiet();
     int waited = 0;
-    while (ing_queue.size() != 0 || syn_queue.size() != 0 || drain_queue.size() != 0 ||
-           col_queue.size() != 0 || row_queue.size() != 0 || ing_port.req_valid ||
-           syn_port.req_valid || drain_port.req_valid || col_corr.valid || row_corr.valid ||
+    while (ing_queue.size() != 0 || syn_queue.size() != 0 || cmb_queue.size() != 0 ||
+           drain_queue.size() != 0 || col_queue.size() != 0 || row_queue.size() != 0 ||
+           ing_port.req_valid || syn_port.req_valid || cmb_port.req_valid ||
+           drain_port.req_valid || col_corr.valid || row_corr.valid ||
            syn_expect.size() != 0 || drain_expect.size() != 0) begin
       @(posedge clk);
       waited++;
       if (waited > IDLE_TIMEOUT * 4) begin
-        $fatal(1, "buf: traffic did not drain (%0d %0d %0d %0d %0d, %b%b%b%b%b, %0d %0d)",
-               ing_queue.size(), syn_queue.size(), drain_queue.size(), col_queue.size(),
-               row_queue.size(), ing_port.req_valid, syn_port.req_valid, drain_port.req_valid,
-               col_corr.valid, row_corr.valid, syn_expect.size(), drain_expect.size());
+        $fatal(1, "buf: traffic did not drain (%0d %0d %0d %0d %0d %0d, %b%b%b%b%b%b, %0d %0d)",
+               ing_queue.size(), syn_queue.size(), cmb_queue.size(), drain_queue.size(),
+               col_queue.size(), row_queue.size(), ing_port.req_valid, syn_port.req_valid,
+               cmb_port.req_valid, drain_port.req_valid, col_corr.valid, row_corr.valid,
+               syn_expect.size(), drain_expect.size());
       end
     end
   endtask
@@ -531,8 +609,12 @@ module tb;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         for (int row = 0; row < NUM_ROWS; row++) begin
           request_t request = '{1'b0, slot_t'(slot), slice_t'(slice), row_t'(row), '0};
-          if (count % 2 == 0) drain_queue.push_back(request);
-          else syn_queue.push_back(request);
+          if (count % 2 == 0) begin
+            drain_queue.push_back(request);
+          end else begin
+            syn_queue.push_back(request);
+            syn_copy_to.push_back(-1);
+          end
           count++;
         end
       end
@@ -543,6 +625,7 @@ module tb;
   task automatic random_traffic(input int cycles, input int mode);
     ing_rate   = 30;
     syn_rate   = 50;
+    cmb_rate   = 30;
     drain_rate = 50;
     corr_rate  = 40;
     burst_mode = 0;
@@ -565,6 +648,39 @@ module tb;
     wait_quiet();
   endtask
 
+  // read every word of one slot through the syndrome port and write it into another through
+  // the combine port, as a combine pass does, with random ingest writes beside it
+  task automatic combine_copy(input int source, input int target, input int ingest_rate);
+    int accepted_before = cmb_accepted;
+    int beside_before = cmb_beside_syn;
+    int refused_before = cmb_refused;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        syn_queue.push_back('{1'b0, slot_t'(source), slice_t'(slice), row_t'(row), '0});
+        syn_copy_to.push_back(target);
+      end
+    end
+    ing_rate = ingest_rate;
+    while (syn_queue.size() != 0) @(posedge clk);
+    ing_rate = 0;
+    wait_quiet();
+    wait_cycles(4);
+    check(cmb_accepted - accepted_before == NUM_SLICES * NUM_ROWS, $sformatf(
+          "%0d combine writes for %0d words", cmb_accepted - accepted_before, NUM_SLICES * NUM_ROWS
+          ));
+    copy_beside_syn = cmb_beside_syn - beside_before;
+    if (ingest_rate == 0) begin
+      check(cmb_refused == refused_before, $sformatf(
+            "%0d combine writes refused beside reads of another slot", cmb_refused - refused_before
+            ));
+      check(cmb_beside_syn - beside_before >= NUM_SLICES * NUM_ROWS - 8, $sformatf(
+            "%0d of %0d combine writes beside a syndrome read",
+            cmb_beside_syn - beside_before,
+            NUM_SLICES * NUM_ROWS
+            ));
+    end
+  endtask
+
   int accepted_before;
   int col_before;
   int row_before;
@@ -584,6 +700,12 @@ module tb;
     syn_port.req_slice = '0;
     syn_port.req_row = '0;
     syn_port.req_wdata = '0;
+    cmb_port.req_valid = 1'b0;
+    cmb_port.req_write = 1'b1;
+    cmb_port.req_slot = '0;
+    cmb_port.req_slice = '0;
+    cmb_port.req_row = '0;
+    cmb_port.req_wdata = '0;
     drain_port.req_valid = 1'b0;
     drain_port.req_write = 1'b0;
     drain_port.req_slot = '0;
@@ -669,21 +791,49 @@ module tb;
     read_back_all();
     report("column and row streams on one bank");
 
+    // combine copies beside reads of the source, alone and with ingest writes
+    combine_copy(0, 1, 0);
+    read_back_all();
+    report(
+        $sformatf(
+        "combine copy alone, %0d of %0d writes beside reads", copy_beside_syn, NUM_SLICES * NUM_ROWS
+        ));
+    combine_copy(2, 3, 40);
+    read_back_all();
+    combine_copy(3, 0, 90);
+    read_back_all();
+    check_read_count();
+    report($sformatf("combine copies with ingest, %0d writes refused", cmb_refused));
+
+    // combine writes mixed with every port and corrections
+    random_traffic(20_000, 1);
+    wait_corr_idle();
+    read_back_all();
+    check_read_count();
+    check(cmb_refused_by_syn > 0, "no combine write met a syndrome read on its macro");
+    report($sformatf(
+           "combine writes in random traffic, %0d refused for the syndrome pass", cmb_refused_by_syn
+           ));
+
     // reset in mid-traffic, then a request on every port in the first cycle after it
     for (int round = 0; round < 3; round++) begin
       ing_rate   = 30;
       syn_rate   = 50;
+      cmb_rate   = 30;
       drain_rate = 50;
       corr_rate  = 60;
       wait_cycles($urandom_range(3000, 500));
       first_ing   = '{1'b1, slot_t'(0), slice_t'(round), row_t'(round), random_word()};
       first_syn   = '{1'b0, slot_t'(1), slice_t'(round), row_t'(7), '0};
       first_drain = '{1'b0, slot_t'(2), slice_t'(round), row_t'(9), '0};
+      first_cmb   = '{1'b1, slot_t'(3), slice_t'(round), row_t'(11), random_word()};
       first_col   = '{slot_t'(4), row_t'(round), col_t'(17), 8'h81};
       reset_left  = $urandom_range(5, 2);
       stop_random();
       ing_queue.delete();
       syn_queue.delete();
+      syn_copy_to.delete();
+      cmb_queue.delete();
       drain_queue.delete();
       col_queue.delete();
       row_queue.delete();
