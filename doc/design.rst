@@ -54,8 +54,8 @@ Units
    * - sam_buf
      - Six block slots, each 11 banks of 256 x 128 single-port macros (one
        per 16-column slice). Per-macro arbitration with ingest first, then
-       the syndrome pass, the combine writes, the correction engine and the
-       drain, a one-entry skid register on each correction input so that its
+       the syndrome pass, the combine writes, the drain and the correction
+       engine, a one-entry skid register on each correction input so that its
        ready is a register, and a correction queue per bank that turns byte
        corrections into read-modify-writes.
    * - sam_csyn

@@ -27,8 +27,6 @@ module sam_buf_bank (
     input  [  7:0] corr_value,
     output         corr_full,
     output         corr_idle,
-    output         corr_op_valid,
-    output [  2:0] corr_op_slot,
     output [767:0] rdata
 );
 endmodule

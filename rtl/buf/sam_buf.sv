@@ -38,14 +38,11 @@ module sam_buf
   logic                         syn_clash;
   logic                         cmb_clash;
   logic                         drain_clash;
-  logic                         drain_corr_clash;
 
   logic        [NUM_SLICES-1:0] corr_full;
   logic        [BANK_CODES-1:0] queue_full;
   logic        [NUM_SLICES-1:0] corr_idle;
-  logic        [NUM_SLICES-1:0] corr_op_valid;
-  slot_t                        corr_op_slot     [NUM_SLICES];
-  word_t                        bank_rdata       [NUM_SLICES] [NUM_SLOTS];
+  word_t                        bank_rdata   [NUM_SLICES][NUM_SLOTS];
 
   logic                         col_in_valid;
   logic                         row_in_valid;
@@ -86,22 +83,14 @@ module sam_buf
   assign cmb_port.req_ready = rst_n && !cmb_clash;
   assign cmb_fire = cmb_port.req_valid && cmb_port.req_ready;
 
-  // drain waits for ingest, the syndrome pass, combine writes and the correction engine
-  always_comb begin
-    drain_corr_clash = 1'b0;
-    for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      if (drain_port.req_slice == slice_t'(slice) && corr_op_valid[slice] &&
-          corr_op_slot[slice] == drain_port.req_slot) begin
-        drain_corr_clash = 1'b1;
-      end
-    end
-  end
+  // The drain waits only for the ports above it, and the correction engines yield to the drain.
+  // Its ready then depends on port requests alone, with no path from the engines' queues.
   assign drain_clash = (ing_port.req_valid && ing_port.req_slot == drain_port.req_slot &&
       ing_port.req_slice == drain_port.req_slice) ||
       (syn_port.req_valid && syn_port.req_slot == drain_port.req_slot &&
       syn_port.req_slice == drain_port.req_slice) ||
       (cmb_port.req_valid && cmb_port.req_slot == drain_port.req_slot &&
-      cmb_port.req_slice == drain_port.req_slice) || drain_corr_clash;
+      cmb_port.req_slice == drain_port.req_slice);
   assign drain_port.req_ready = rst_n && !drain_clash;
   assign drain_fire = drain_port.req_valid && drain_port.req_ready;
 
@@ -210,8 +199,6 @@ module sam_buf
         .corr_value(col_push ? col_in.value : row_in.value),
         .corr_full(corr_full[slice]),
         .corr_idle(corr_idle[slice]),
-        .corr_op_valid(corr_op_valid[slice]),
-        .corr_op_slot(corr_op_slot[slice]),
         .rdata(bank_rdata[slice])
     );
   end

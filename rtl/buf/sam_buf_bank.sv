@@ -30,11 +30,11 @@ module sam_buf_bank
     input  gf_t   corr_value,
     output logic  corr_full,
     output logic  corr_idle,
-    output logic  corr_op_valid,
-    output slot_t corr_op_slot,
-    output word_t rdata        [NUM_SLOTS]
+    output word_t rdata     [NUM_SLOTS]
 );
 
+  logic  corr_op_valid;
+  slot_t corr_op_slot;
   logic  op_write;
   row_t  op_row;
   word_t op_wdata;
@@ -62,9 +62,10 @@ module sam_buf_bank
       .rdata(rdata)
   );
 
-  // the engine yields its macro to ingest, the syndrome pass and combine writes
+  // the engine yields its macro to every port
   assign op_grant = rst_n && !(ing_fire && ing_slot == corr_op_slot) &&
-      !(syn_fire && syn_slot == corr_op_slot) && !(cmb_fire && cmb_slot == corr_op_slot);
+      !(syn_fire && syn_slot == corr_op_slot) && !(cmb_fire && cmb_slot == corr_op_slot) &&
+      !(drain_fire && drain_slot == corr_op_slot);
 
   // one macro per slot, fixed priority
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
@@ -81,8 +82,8 @@ module sam_buf_bank
     assign ing_sel = ing_fire && ing_slot == slot_t'(slot);
     assign syn_sel = syn_fire && syn_slot == slot_t'(slot);
     assign cmb_sel = cmb_fire && cmb_slot == slot_t'(slot);
-    assign corr_sel = corr_op_valid && op_grant && corr_op_slot == slot_t'(slot);
     assign drain_sel = drain_fire && drain_slot == slot_t'(slot);
+    assign corr_sel = corr_op_valid && op_grant && corr_op_slot == slot_t'(slot);
 
     assign ce = ing_sel || syn_sel || cmb_sel || corr_sel || drain_sel;
     assign we = ing_sel || (syn_sel && syn_write) || cmb_sel || (corr_sel && op_write);
@@ -97,11 +98,11 @@ module sam_buf_bank
       end else if (cmb_sel) begin
         addr  = cmb_row;
         wdata = cmb_wdata;
-      end else if (corr_sel) begin
-        addr  = op_row;
+      end else if (drain_sel) begin
+        addr  = drain_row;
         wdata = op_wdata;
       end else begin
-        addr  = drain_row;
+        addr  = op_row;
         wdata = op_wdata;
       end
     end

@@ -49,7 +49,7 @@ module sam_buf_bank_checker
 
   a_corr_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      corr_op_valid && drain_fire |-> corr_op_slot != drain_slot);
+      corr_fire && drain_fire |-> corr_op_slot != drain_slot);
 
   a_corr_ing :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -227,20 +227,15 @@ module tb;
           cmb_port.req_slot,
           cmb_port.req_slice
           ));
-      if (!drain_port.req_ready) begin
-        check(
-            (ing_port.req_valid && ing_port.req_slot == drain_port.req_slot &&
-               ing_port.req_slice == drain_port.req_slice) ||
-              (syn_port.req_valid && syn_port.req_slot == drain_port.req_slot &&
-               syn_port.req_slice == drain_port.req_slice) ||
-              (cmb_port.req_valid && cmb_port.req_slot == drain_port.req_slot &&
-               cmb_port.req_slice == drain_port.req_slice) || !bufstat.corr_idle,
-            "drain refused with its macro free");
-      end
-      if (cmb_port.req_valid && cmb_port.req_slot == drain_port.req_slot &&
-          cmb_port.req_slice == drain_port.req_slice) begin
-        check(!drain_port.req_ready, "drain ready on the macro of a combine write");
-      end
+      check(
+          drain_port.req_ready == !((ing_port.req_valid &&
+            ing_port.req_slot == drain_port.req_slot &&
+            ing_port.req_slice == drain_port.req_slice) ||
+            (syn_port.req_valid && syn_port.req_slot == drain_port.req_slot &&
+            syn_port.req_slice == drain_port.req_slice) ||
+            (cmb_port.req_valid && cmb_port.req_slot == drain_port.req_slot &&
+            cmb_port.req_slice == drain_port.req_slice)),
+          "drain ready against the ports on its macro");
       // a port refuses only while it holds a correction that its bank could not take
       if (!col_corr.ready) begin
         check(col_hold_cause, "column correction refused early");
