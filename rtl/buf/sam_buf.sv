@@ -31,9 +31,7 @@ module sam_buf
     gf_t   value;
   } corr_entry_t;
 
-  logic                         ing_fire;
   logic                         syn_fire;
-  logic                         cmb_fire;
   logic                         drain_fire;
   logic                         syn_clash;
   logic                         cmb_clash;
@@ -67,7 +65,6 @@ module sam_buf
 
   // ingest is never refused
   assign ing_port.req_ready = rst_n;
-  assign ing_fire = rst_n && ing_port.req_valid;
 
   // syndrome pass waits only for ingest on its macro
   assign syn_clash = ing_port.req_valid && ing_port.req_slot == syn_port.req_slot &&
@@ -81,7 +78,6 @@ module sam_buf
       (syn_port.req_valid && syn_port.req_slot == cmb_port.req_slot &&
       syn_port.req_slice == cmb_port.req_slice);
   assign cmb_port.req_ready = rst_n && !cmb_clash;
-  assign cmb_fire = cmb_port.req_valid && cmb_port.req_ready;
 
   // The drain waits only for the ports above it, and the correction engines yield to the drain.
   // Its ready then depends on port requests alone, with no path from the engines' queues.
@@ -155,7 +151,7 @@ module sam_buf
     end
   end
 
-  // slice banks
+  // slice banks, each given the raw requests on its slice
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_bank
     logic ing_hit;
     logic syn_hit;
@@ -164,10 +160,10 @@ module sam_buf
     logic col_push;
     logic row_push;
 
-    assign ing_hit   = ing_fire && ing_port.req_slice == slice_t'(slice);
-    assign syn_hit   = syn_fire && syn_port.req_slice == slice_t'(slice);
-    assign cmb_hit   = cmb_fire && cmb_port.req_slice == slice_t'(slice);
-    assign drain_hit = drain_fire && drain_port.req_slice == slice_t'(slice);
+    assign ing_hit   = rst_n && ing_port.req_valid && ing_port.req_slice == slice_t'(slice);
+    assign syn_hit   = rst_n && syn_port.req_valid && syn_port.req_slice == slice_t'(slice);
+    assign cmb_hit   = rst_n && cmb_port.req_valid && cmb_port.req_slice == slice_t'(slice);
+    assign drain_hit = rst_n && drain_port.req_valid && drain_port.req_slice == slice_t'(slice);
     assign col_push  = col_fire && col_bank == slice_t'(slice);
     assign row_push  = row_fire && row_bank == slice_t'(slice);
 
@@ -176,20 +172,20 @@ module sam_buf
     ) u_bank (
         .clk(clk),
         .rst_n(rst_n),
-        .ing_fire(ing_hit),
+        .ing_request(ing_hit),
         .ing_slot(ing_port.req_slot),
         .ing_row(ing_port.req_row),
         .ing_wdata(ing_port.req_wdata),
-        .syn_fire(syn_hit),
+        .syn_request(syn_hit),
         .syn_write(syn_port.req_write),
         .syn_slot(syn_port.req_slot),
         .syn_row(syn_port.req_row),
         .syn_wdata(syn_port.req_wdata),
-        .cmb_fire(cmb_hit),
+        .cmb_request(cmb_hit),
         .cmb_slot(cmb_port.req_slot),
         .cmb_row(cmb_port.req_row),
         .cmb_wdata(cmb_port.req_wdata),
-        .drain_fire(drain_hit),
+        .drain_request(drain_hit),
         .drain_slot(drain_port.req_slot),
         .drain_row(drain_port.req_row),
         .corr_push(col_push || row_push),
