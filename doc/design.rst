@@ -55,9 +55,11 @@ Units
      - Six block slots, each 11 banks of 256 x 128 single-port macros (one
        per 16-column slice). Per-macro arbitration with ingest first, then
        the syndrome pass, the combine writes, the drain and the correction
-       engine, a one-entry skid register on each correction input so that its
-       ready is a register, and a correction queue per bank that turns byte
-       corrections into read-modify-writes.
+       engine. The port readies depend on the requests alone, and each bank
+       orders the requests on its slice by the same rule, so no macro
+       control waits for a ready. A one-entry skid register on each
+       correction input makes its ready a register, and a correction queue
+       per bank turns byte corrections into read-modify-writes.
    * - sam_csyn
      - Column syndrome pass over a closed slot in 2,816 cycles, two syndrome
        banks with their column flag maps, column jobs to the solvers, and

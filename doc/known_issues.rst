@@ -44,21 +44,17 @@ Missed targets
      - 2,422 beats in 2,464 cycles (``make test-unit-out``)
      - The drain reads one 16-byte word per cycle and a row holds 173 user
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
-   * - Layout of every unit with no negative slack
-     - ``buf``: -31.0 ps setup at the slow corner (``make pnr-unit-buf``),
-       every other unit met
-     - A path from a bank's correction read pointer to the drain port's
-       ready, timed against the SDC's output budget, after the buffer's
-       skid module. One layout was run and the RTL fix is not made (see
-       Layout and equivalence below).
 
 Features not built
 ------------------
 
 Every unit and feature of the requirements is built and tested at the top
 level, and so is the first item of the later work, per-byte reliability
-erasures. The other later items (combining two reads, two blocks decoded at
-once, C2 syndromes at ingest and error histograms) are not started.
+erasures. Of combining two reads, only the buffer's combine write port is
+served and tested (``make test-unit-buf``). The syndrome pass still drives it
+idle, and the retention, arming and combine pass are not built. The other
+later items (two blocks decoded at once, C2 syndromes at ingest and error
+histograms) are not started.
 
 Weaknesses
 ----------
@@ -159,9 +155,11 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last two ``make synth`` runs of the final RTL met the clock with
-       +49.5 ps and no failing endpoint, and the synthesis tool's layout
-       estimate met it with 1 ps to spare. Any change of the RTL draws the
+     - The last ``make synth`` run, on the RTL with the buffer's combine
+       port and its bank arbitration, met the clock with +5.4 ps and no
+       failing endpoint (512,874 cells), and the synthesis tool's layout
+       estimate met it with 26 ps to spare. The two runs before it, without
+       those changes, met it with +49.5 ps and an estimate of 1 ps. Any change of the RTL draws the
        netlist anew, and one path moved by about 200 ps between two earlier
        runs whose RTL differed only in the solvers' front stage: the APB read
        from ``paddr`` into ``u_csr.prdata`` had +1.5 ps in one and -195.5 ps
@@ -263,36 +261,37 @@ Checks outside CI or incomplete
        checker, run in the unit and top-level tests.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and
-       SDC, outside CI. The eight units whose RTL changed for byte flags, the
-       registered APB read, the skid module and the timing rounds were laid
-       out again on the final RTL (``make pnr-unit-NAME``), and ``dtd``,
-       ``enc``, ``out`` and ``row`` are unchanged since their last passing
-       layout. Every unit routed with no DRC error and no unrouted net, and
-       every routed netlist was proved equal to its RTL. Slow-corner setup
-       and fast-corner hold slack of the new layouts: ``ing`` +509.8 and
+       SDC, outside CI. The units whose RTL changed for byte flags, the
+       registered APB read, the skid module, the timing rounds and the
+       combine port were laid out again on their final RTL
+       (``make pnr-unit-NAME``), and ``dtd``, ``enc``, ``out`` and ``row``
+       are unchanged since their last passing layout. Every unit routed with
+       no DRC error and no unrouted net, every routed netlist was proved
+       equal to its RTL, and every unit has positive setup slack at the slow
+       corner and positive hold slack at the fast corner: ``ing`` +509.8 and
        +10.4 ps (47,830 cells), ``csyn`` +611.3 and +2.5 ps (142,371 cells),
        ``kes`` +758.5 and +16.6 ps, ``chf`` +815.6 and +14.9 ps, ``seq``
        +863.7 and +14.3 ps, ``csr`` +631.4 and +15.2 ps, ``fmt`` +742.9 and
-       +5.5 ps. ``buf`` (142,847 cells) misses: its slow-corner setup slack
-       is -31.0 ps, on the path from a bank's correction read pointer
-       ``g_bank[8].u_bank.u_corr.read_ptr`` through the drain clash to the
-       output ``drain_port.req_ready``, timed against the SDC's output
-       budget. Its fast-corner hold is +13.8 ps. Before the skid module the
-       same unit had +135.5 ps. One layout of the new buffer was run, and
-       the fix (the correction engine's next operation registered ahead of
-       the drain's request) is not made. In ``make synth`` of the whole
-       design this path is internal and met. Cross-unit paths are timed only
-       against the port budgets of the SDC, because no layout of the whole
-       design has been done.
+       +5.5 ps, ``buf`` +170.7 and +17.5 ps (163,810 cells). The buffer's
+       earlier miss (-31.0 ps, from a bank's correction read pointer to the
+       drain port's ready against the output budget) is gone, because the
+       drain's ready no longer waits for the correction engines, which yield
+       to the drain instead. Cross-unit paths are timed only against the port
+       budgets of the SDC, because no layout of the whole design has been
+       done.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
        ``make gl-test-mode`` run the whole-design netlist from unknown
-       registers, outside CI. On the netlist of the final RTL (byte flags and
-       both timing rounds) ``make gl-xreset`` passed in 655 cycles and
-       ``make gl-test`` compared 40,641 cycles of the clean channel over two
-       blocks with the RTL copy, with no difference and no unknown control
-       output, and ``make gl-test-write`` (9,102 cycles) and
-       ``make gl-test-mode`` passed with no difference either. On the netlist of the released RTL all four
+       registers, outside CI. On the netlist of the final RTL (byte flags,
+       both timing rounds, the buffer's combine port and its bank
+       arbitration) all four passed with no unknown control output and no
+       difference from the RTL copy: ``make gl-xreset`` in 655 cycles,
+       ``make gl-test`` over 40,641 cycles of the clean channel (two blocks,
+       4,844 ``hout`` cycles compared), ``make gl-test-write`` over 9,102
+       cycles (7,387 ``wr`` cycles compared) and ``make gl-test-mode`` over
+       27,146 cycles (5,676 ``wr`` and 7,266 ``hout`` cycles compared). No
+       run drives the combine port, which the syndrome pass holds idle. On
+       the netlist of the released RTL all four
        passed with no unknown control output and no difference from the RTL
        copy: the reset and register checks (634 cycles), the clean channel
        over two blocks (40,629 cycles), ``wrewrite`` over two blocks (8,732
