@@ -4,20 +4,20 @@
 module sam_buf_bank (
     input          clk,
     input          rst_n,
-    input          ing_fire,
+    input          ing_request,
     input  [  2:0] ing_slot,
     input  [  7:0] ing_row,
     input  [127:0] ing_wdata,
-    input          syn_fire,
+    input          syn_request,
     input          syn_write,
     input  [  2:0] syn_slot,
     input  [  7:0] syn_row,
     input  [127:0] syn_wdata,
-    input          cmb_fire,
+    input          cmb_request,
     input  [  2:0] cmb_slot,
     input  [  7:0] cmb_row,
     input  [127:0] cmb_wdata,
-    input          drain_fire,
+    input          drain_request,
     input  [  2:0] drain_slot,
     input  [  7:0] drain_row,
     input          corr_push,
@@ -27,8 +27,6 @@ module sam_buf_bank (
     input  [  7:0] corr_value,
     output         corr_full,
     output         corr_idle,
-    output         corr_op_valid,
-    output [  2:0] corr_op_slot,
     output [767:0] rdata
 );
 endmodule
