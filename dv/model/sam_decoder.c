@@ -63,12 +63,31 @@ static void row_apply(decode_state *state, int row, int col, uint8_t value) {
   block->row_corrections++;
 }
 
+// Flagged rows of a column in the kept copies: the count outside E, and whether any lies on a row of E
+static int flags_outside(const sm_block *block, const uint8_t *erased, int col, int *inside) {
+  int outside = 0;
+  int row;
+
+  *inside = 0;
+  for (row = 0; row < SM_ROWS; row++) {
+    if (block->state[row] != SM_ROW_OK || !block->flags[row][col]) {
+      continue;
+    }
+    if (erased[row]) {
+      *inside = 1;
+    } else {
+      outside++;
+    }
+  }
+  return outside;
+}
+
 // Erasures of one column: E together with the flagged rows when they fit under the limit, else E alone.
 // A column decoded with E alone while a flag lies outside E is dropped.
 static int column_erasures(decode_state *state, int col, uint8_t *erase_rows) {
   sm_block *block = state->block;
-  int outside = 0;
-  int inside = 0;
+  int outside;
+  int inside;
   int count = 0;
   int row;
 
@@ -76,15 +95,7 @@ static int column_erasures(decode_state *state, int col, uint8_t *erase_rows) {
     memcpy(erase_rows, state->erase_rows, SM_CSYN);
     return state->eps;
   }
-  for (row = 0; row < SM_ROWS; row++) {
-    int flagged = block->state[row] == SM_ROW_OK && block->flags[row][col];
-    if (flagged && state->erased[row]) {
-      inside = 1;
-    }
-    if (flagged && !state->erased[row]) {
-      outside++;
-    }
-  }
+  outside = flags_outside(block, state->erased, col, &inside);
   if (inside) {
     block->flag_cases[SM_FLAG_INSIDE]++;
   }
@@ -362,6 +373,7 @@ static int decode_loaded(sm_block *block, const unsigned int *erase_map, int cap
       state.eps++;
     }
   }
+  memcpy(block->erased, state.erased, sizeof(block->erased));
   block->eps = state.eps;
   state.four_track = state.eps == SM_CSYN;
   block->four_track = state.four_track;
@@ -727,6 +739,31 @@ int sm_flag_case(int handle, int which) {
     return -1;
   }
   return block->flag_cases[which];
+}
+
+int sm_col_flag_choice(int handle, int col, int *erasures, int *inside, int *extension) {
+  sm_block *block = decoded_block(handle);
+  int outside;
+
+  if (block == NULL || col < 0 || col >= SM_COLS || block->undecoded) {
+    return -2;
+  }
+  *erasures = block->eps;
+  *inside = 0;
+  *extension = 0;
+  if (!block->flags_enabled) {
+    return -1;
+  }
+  outside = flags_outside(block, block->erased, col, inside);
+  *extension = block->state[SM_EXT_ROW] == SM_ROW_OK && block->flags[SM_EXT_ROW][col];
+  if (outside == 0) {
+    return -1;
+  }
+  if (block->eps + outside > block->flag_limit) {
+    return SM_FLAG_ABOVE;
+  }
+  *erasures = block->eps + outside;
+  return block->eps + outside == block->flag_limit ? SM_FLAG_AT : SM_FLAG_BELOW;
 }
 
 int sm_row_fail(int handle, int row) {

@@ -101,6 +101,7 @@ int sm_flags_enabled(int handle);                            // byte flags used 
 int sm_flagged_count(int handle);                            // flag bits of the kept copies of arrived rows
 int sm_dropped_count(int handle);                            // distinct columns decoded with E alone while flagged outside E
 int sm_flag_case(int handle, int which);                     // SM_FLAG_* count of the last decode
+int sm_col_flag_choice(int handle, int col, int *erasures, int *inside, int *extension); // SM_FLAG_BELOW, _AT or _ABOVE of a column by the last decode's E, flags and limit, -1 with no flag outside E or flags off, -2 when not decoded; its erasure count, a flag on a row of E, the extension row flagged
 int sm_row_fail(int handle, int row);                        // nonzero row syndromes at the end
 int sm_col_fail(int handle, int col);                        // nonzero column syndromes at the end
 int sm_col_anchor(int handle, int col);                      // anchor bit at the end

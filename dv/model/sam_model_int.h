@@ -89,6 +89,7 @@ typedef struct sm_block {
   int early_end;
   int undecoded;
   int eps;
+  uint8_t erased[SM_ROWS];
   int four_track;
   int erase_off;
 

@@ -88,6 +88,8 @@ package sam_model_pkg;
   import "DPI-C" function int sm_flagged_count(input int handle);
   import "DPI-C" function int sm_dropped_count(input int handle);
   import "DPI-C" function int sm_flag_case(input int handle, input int which);
+  import "DPI-C" function int sm_col_flag_choice(input int handle, input int col, output int erasures,
+                                                 output int in_e, output int extension);
   import "DPI-C" function int sm_row_fail(input int handle, input int row);
   import "DPI-C" function int sm_col_fail(input int handle, input int col);
   import "DPI-C" function int sm_col_anchor(input int handle, input int col);
