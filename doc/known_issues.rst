@@ -148,13 +148,6 @@ Weaknesses
        the probe saw its decode start, so a write within a cycle or two of a
        decode start can be judged either way. The tests write FLAG_LIMIT
        well away from decode starts.
-   * - Flag cover points from the model
-     - The ``cg_flags`` bins of columns below, at and above the limit, flags
-       inside E and the flagged extension row are taken from the model's
-       decode of the kept copies, and only the dropped-column bin from the
-       descriptor. The probe does not tap the solvers' per-column erasure
-       count, so a design that decodes a column with other erasures shows
-       only as a mismatch of the corrections and maps.
    * - Columns with zero syndromes at a solver
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.

@@ -68,6 +68,11 @@ start. It then compares the following.
    * - No column with zero syndromes sent to a solver in a first column pass
        (tests with flags)
      - Column jobs seen by the probe
+   * - Erasure choice of each solver for every column job: no flag outside E,
+       or E and F_c below, at or above FLAG_LIMIT, with the erasure count, the
+       dropped bit, flags inside E and the extension row flagged
+     - Model flag rule for that column (``sm_col_flag_choice``) with the E,
+       flags and FLAG_LIMIT of the model's decode of the same content
    * - Held column and row syndromes at every pass start and decode end
      - Syndromes recomputed from the buffer macros
 
@@ -82,6 +87,18 @@ counter. CNT_FLAGGED and CNT_FLAG_DROP are checked against the sums of the
 model's counts over the scored blocks, and a test with flags and ``+regs``
 also checks the FLAG_LIMIT write rules (a write of 32 or more stores 31, bits
 [7:0] are written).
+
+A second module bound into ``sam_kes``, once for each solver
+(``sam_tb_front_cover``), records the front stage's erasure choice for every
+column job with the decode in progress: the column, whether the job's flags
+add rows to E and how the union compares with FLAG_LIMIT, the count and
+dropped bit handed to the core, and whether the flags touch rows of E or the
+extension row. Once the model has decoded the same content, the scoreboard
+compares every choice of that decode with the model's rule for the column,
+the first decode and a re-decode each with its own. A choice made while no
+decode is active fails the test. The rows that the front stage then feeds to
+its core are not compared here. The ``kes_front`` proof covers them, and a
+wrong row shows as a mismatch of the corrections and maps.
 
 Late rows are kept with their block. When a block is scored, the
 scoreboard replays the staging rule of the interface specification on them:
@@ -854,13 +871,14 @@ stall0, stall24). The other points follow from how the stimulus is built.
      - ``cg_irq``, IRQ_STATUS at the end
      - wirq
    * - Flagged columns below, at and above FLAG_LIMIT
-     - ``cg_flags``, descriptor dropped-column count
+     - ``cg_flags`` in the solvers' front stage, descriptor dropped-column
+       count
      - flagb1, flagtwopass, flagb2
    * - Flags inside E, extension row flagged
-     - ``cg_flags``, descriptor flagged-byte count
+     - ``cg_flags`` in the solvers' front stage, descriptor flagged-byte count
      - flagext
    * - Dropped column
-     - ``cg_flags``, CNT_FLAG_DROP
+     - ``cg_flags`` in the solvers' front stage, CNT_FLAG_DROP
      - flagb2, flagtwopass
 
 Every top-level test also samples the cover points below in covergroups,
@@ -869,8 +887,11 @@ read-path groups are in the probe (``dv/tb/sam_tb_probe.sv``). The write-path,
 mode and interrupt groups are in a second bound module
 (``dv/tb/sam_tb_cover.sv``), which samples the formatter's queue flags, the
 mode and idle signals of the register block, IRQ_STATUS and the ``sts`` port.
+``cg_flags`` is in a third module (``dv/tb/sam_tb_front_cover.sv``), bound
+into ``sam_kes`` once for each solver, which samples the solver's front stage.
 Every test prints the hits of the second module in its figures, and the
-read-stream tests also print those of the probe.
+read-stream tests also print those of the probe and the flag hits of each
+solver.
 
 .. list-table::
    :header-rows: 1
@@ -896,11 +917,14 @@ read-stream tests also print those of the probe.
      - Each IRQ_STATUS bit, RECORD to REDECODED, raised by its event and
        cleared by a write. A reset does not count as a clear
    * - ``cg_flags``
-     - A column decoded with flags outside E below, at and above FLAG_LIMIT
-       (bins of ``limit``), flags on rows of E in a decode with flags, the
-       extension row flagged, and a block with a dropped column. Sampled per
-       scored block from the model's decode of its kept copies and from the
-       descriptor
+     - A column job with flags outside E whose union with E is below, at and
+       above FLAG_LIMIT (bins of ``limit``), a job with flags on rows of E, a
+       job with the extension row flagged, and a dropped column. Sampled in
+       each solver's front stage in the cycle it decides: as the job is taken
+       when it goes straight to its steps, else in the cycle that compares
+       the union's count with FLAG_LIMIT. The limit bins and the dropped bin
+       come from that compare, and the flags inside E and on the extension
+       row from the job's flag map while byte flags are enabled
 
 Target measurements
 -------------------

@@ -128,6 +128,51 @@ bind sam_top sam_tb_cover u_tb_cover (
     .irq_status(u_csr.irq_status)
 );
 
+// Erasure choice of each solver
+bind sam_kes sam_tb_front_cover #(
+    .SOLVER(0)
+) u_tb_front0 (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flags_en(g_core[0].u_front.flags_en),
+    .flag_limit(g_core[0].u_front.flag_limit),
+    .erase_map(g_core[0].u_front.erase_map),
+    .erase_count(g_core[0].u_front.erase_count),
+    .start(g_core[0].u_front.start),
+    .start_col(g_core[0].u_core.start_col),
+    .start_flags(g_core[0].u_front.start_flags),
+    .fast(g_core[0].u_front.fast),
+    .state(g_core[0].u_front.state),
+    .union_extra(g_core[0].u_front.union_extra),
+    .union_total(g_core[0].u_front.union_total),
+    .choose_union(g_core[0].u_front.choose_union),
+    .go(g_core[0].u_front.go),
+    .go_count(g_core[0].u_front.go_count),
+    .go_dropped(g_core[0].u_front.go_dropped)
+);
+
+bind sam_kes sam_tb_front_cover #(
+    .SOLVER(1)
+) u_tb_front1 (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flags_en(g_core[1].u_front.flags_en),
+    .flag_limit(g_core[1].u_front.flag_limit),
+    .erase_map(g_core[1].u_front.erase_map),
+    .erase_count(g_core[1].u_front.erase_count),
+    .start(g_core[1].u_front.start),
+    .start_col(g_core[1].u_core.start_col),
+    .start_flags(g_core[1].u_front.start_flags),
+    .fast(g_core[1].u_front.fast),
+    .state(g_core[1].u_front.state),
+    .union_extra(g_core[1].u_front.union_extra),
+    .union_total(g_core[1].u_front.union_total),
+    .choose_union(g_core[1].u_front.choose_union),
+    .go(g_core[1].u_front.go),
+    .go_count(g_core[1].u_front.go_count),
+    .go_dropped(g_core[1].u_front.go_dropped)
+);
+
 // Row and drain checkers, which the other units carry in their own checker files
 bind sam_row sam_row_checker u_checker (
     .clk(clk),

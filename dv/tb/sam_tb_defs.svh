@@ -65,6 +65,16 @@ localparam int END_DEADLINE = 3;
 localparam int END_UNDECODED = 4;
 localparam int END_DROPPED = 5;
 
+// erasure choices of a solver's front stage, the first three as the model's SM_FLAG_* cases
+localparam int FRONT_NONE = -1;
+localparam int FRONT_BELOW = 0;
+localparam int FRONT_AT = 1;
+localparam int FRONT_ABOVE = 2;
+localparam int FRONT_INSIDE = 3;
+localparam int FRONT_EXTENSION = 4;
+localparam int FRONT_DROPPED = 5;
+localparam int FRONT_CHOICES = 6;
+
 // moments of the syndrome invariant check
 localparam int SYN_CHECK_COLUMN = 0;
 localparam int SYN_CHECK_ROW = 1;

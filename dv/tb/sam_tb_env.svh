@@ -684,6 +684,8 @@ class sam_env extends sam_marker_sink;
                        hub.syn_checks_deferred
                        ));
     sam_report::figure({"cover points: ", hub.cover_summary()});
+    sam_report::figure($sformatf("solver erasure choices: %0d checked against the model, %0d differ",
+                                 board.choices_checked, board.choices_bad));
     sam_report::figure($sformatf(
                        "solver cycles per column job %.1f over %0d jobs",
                        hub.col_jobs_total > 0 ? real'(solver) / real'(hub.col_jobs_total) : 0.0,

@@ -1,5 +1,16 @@
 // Observations from inside sam_top, gathered by the bound probe
 
+// erasure choice of one solver's front stage for a column job
+class sam_front_choice;
+  int solver;
+  int col;
+  int choice;
+  int count;
+  bit dropped;
+  bit in_e;
+  bit extension;
+endclass
+
 class sam_decode_info;
   int unsigned number;
   int slot;
@@ -15,6 +26,7 @@ class sam_decode_info;
   logic [NUM_COLS-1:0] col_nz_end;
   logic [NUM_ROWS-1:0] row_nz_end;
   csyn_vec_t first_syn[int];
+  sam_front_choice choices[$];
   int row_corr;
   int col_corr;
   bit pushed;
@@ -33,12 +45,6 @@ class sam_cover_item;
   bit redecoded;
   bit ext_error;
   bit ext_erased;
-  bit flag_below;
-  bit flag_at;
-  bit flag_above;
-  bit flag_inside;
-  bit flag_ext;
-  bit dropped;
 endclass
 
 // held syndromes of the decoding block at one moment, compared once the buffer has settled
@@ -145,7 +151,8 @@ class sam_probe_hub;
   int hits_ext[2];
   int hits_two_open;
   int hits_redecoded;
-  int hits_flags[6];
+  int hits_choice[2][FRONT_CHOICES];
+  int front_unowned;
   longint unsigned col_jobs_total;
 
   // register shadow of IRQ_STATUS, IRQ_EN and the block-status queue
@@ -237,12 +244,6 @@ class sam_probe_hub;
     if (item.ext_error) hits_ext[0]++;
     if (item.ext_erased) hits_ext[1]++;
     if (item.redecoded) hits_redecoded++;
-    hits_flags[0] += int'(item.flag_below);
-    hits_flags[1] += int'(item.flag_at);
-    hits_flags[2] += int'(item.flag_above);
-    hits_flags[3] += int'(item.flag_inside);
-    hits_flags[4] += int'(item.flag_ext);
-    hits_flags[5] += int'(item.dropped);
   endfunction
 
   function void cover_opened(int open_count);
@@ -250,13 +251,36 @@ class sam_probe_hub;
     if (open_count == 2) hits_two_open++;
   endfunction
 
+  // Keep a solver's erasure choice with the decode in progress, which the scoreboard compares
+  // with the model once it has decoded the same content.
+  function void on_front_choice(sam_front_choice item);
+    if (item.choice >= 0) hits_choice[item.solver][item.choice]++;
+    if (item.in_e) hits_choice[item.solver][FRONT_INSIDE]++;
+    if (item.extension) hits_choice[item.solver][FRONT_EXTENSION]++;
+    if (item.dropped) hits_choice[item.solver][FRONT_DROPPED]++;
+    if (current == null) begin
+      front_unowned++;
+      sam_report::fail($sformatf("solver %0d chose the erasures of column %0d outside a decode", item.solver,
+                                 item.col));
+      return;
+    end
+    current.choices.push_back(item);
+  endfunction
+
   function string cover_summary();
-    return $sformatf(
-        "eps 0/1-31/32/above %0d/%0d/%0d/%0d, ends converged/cap/preempt/deadline/undecoded/dropped %0d/%0d/%0d/%0d/%0d/%0d, vote release on 1/2 columns %0d/%0d, stall solve on 1/2 columns %0d/%0d, extension row in error/erased %0d/%0d, two open blocks %0d, held blocks re-decoded %0d, flagged columns below/at/above the limit %0d/%0d/%0d, flags inside E %0d, extension row flagged %0d, blocks with a dropped column %0d",
+    string text;
+    text = $sformatf(
+        "eps 0/1-31/32/above %0d/%0d/%0d/%0d, ends converged/cap/preempt/deadline/undecoded/dropped %0d/%0d/%0d/%0d/%0d/%0d, vote release on 1/2 columns %0d/%0d, stall solve on 1/2 columns %0d/%0d, extension row in error/erased %0d/%0d, two open blocks %0d, held blocks re-decoded %0d",
         hits_eps[0], hits_eps[1], hits_eps[2], hits_eps[3], hits_end[0], hits_end[1], hits_end[2],
         hits_end[3], hits_end[4], hits_end[5], hits_vote[1], hits_vote[2], hits_stall[1],
-        hits_stall[2], hits_ext[0], hits_ext[1], hits_two_open, hits_redecoded, hits_flags[0], hits_flags[1],
-        hits_flags[2], hits_flags[3], hits_flags[4], hits_flags[5]);
+        hits_stall[2], hits_ext[0], hits_ext[1], hits_two_open, hits_redecoded);
+    for (int s = 0; s < 2; s++) begin
+      text = {text, $sformatf(
+              ", solver %0d flagged columns below/at/above the limit %0d/%0d/%0d, flags inside E %0d, extension row flagged %0d, dropped %0d",
+              s, hits_choice[s][FRONT_BELOW], hits_choice[s][FRONT_AT], hits_choice[s][FRONT_ABOVE],
+              hits_choice[s][FRONT_INSIDE], hits_choice[s][FRONT_EXTENSION], hits_choice[s][FRONT_DROPPED])};
+    end
+    return text;
   endfunction
 
   function sam_block_events events_of(int unsigned number);

@@ -196,15 +196,6 @@ module sam_tb_probe
     redecoded: coverpoint cover_item.redecoded {bins hit = {1};}
   endgroup
 
-  // Byte flags of a scored block: columns decoded with flags below, at and above the limit (-1 for
-  // none), flags on rows of E, the extension row flagged and a dropped column
-  covergroup cg_flags with function sample (int limit_choice, bit in_e, bit extension, bit dropped);
-    limit: coverpoint limit_choice {bins below = {0}; bins at = {1}; bins above = {2};}
-    inside_e: coverpoint in_e {bins hit = {1};}
-    extension_row: coverpoint extension {bins hit = {1};}
-    dropped_column: coverpoint dropped {bins hit = {1};}
-  endgroup
-
   covergroup cg_open;
     open: coverpoint cover_open_count {bins two = {2};}
   endgroup
@@ -218,7 +209,6 @@ module sam_tb_probe
   endgroup
 
   cg_block cover_blocks = new();
-  cg_flags cover_flags = new();
   cg_open cover_opens = new();
   cg_vote cover_votes = new();
   cg_stall cover_stalls = new();
@@ -354,11 +344,6 @@ module sam_tb_probe
       while (hub.cover_items.size() > 0) begin
         cover_item = hub.cover_items.pop_front();
         cover_blocks.sample();
-        if (cover_item.flag_below) cover_flags.sample(0, cover_item.flag_inside, cover_item.flag_ext, cover_item.dropped);
-        if (cover_item.flag_at) cover_flags.sample(1, cover_item.flag_inside, cover_item.flag_ext, cover_item.dropped);
-        if (cover_item.flag_above) cover_flags.sample(2, cover_item.flag_inside, cover_item.flag_ext, cover_item.dropped);
-        if (!cover_item.flag_below && !cover_item.flag_at && !cover_item.flag_above)
-          cover_flags.sample(-1, cover_item.flag_inside, cover_item.flag_ext, cover_item.dropped);
       end
       while (hub.cover_open.size() > 0) begin
         cover_open_count = hub.cover_open.pop_front();

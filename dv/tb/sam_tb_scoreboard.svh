@@ -60,6 +60,8 @@ class sam_scoreboard;
   int flag_blocks;
   int drop_blocks;
   int zero_jobs;
+  int choices_checked;
+  int choices_bad;
   int max_h;
   longint sum_h;
   desc_t records[$];
@@ -560,12 +562,6 @@ class sam_scoreboard;
     item.ending = got[DB_UNDECODED] ? END_UNDECODED : got[DB_PREEMPT] ? END_PREEMPT :
         got[DB_DEADLINE] ? END_DEADLINE : got[DB_CAP] ? END_CAP : END_CONVERGED;
     item.redecoded = got[DB_REDECODED];
-    item.flag_below = sm_flag_case(rec.handle, SM_FLAG_BELOW) > 0;
-    item.flag_at = sm_flag_case(rec.handle, SM_FLAG_AT) > 0;
-    item.flag_above = sm_flag_case(rec.handle, SM_FLAG_ABOVE) > 0;
-    item.flag_inside = sm_flag_case(rec.handle, SM_FLAG_INSIDE) > 0;
-    item.flag_ext = sm_flag_case(rec.handle, SM_FLAG_EXT) > 0;
-    item.dropped = got[DB_DROP_COLS_LSB+:DROP_COUNT_W] != 0;
     void'(sm_erase_rows(rec.handle, int'(rec.mask), erased));
     item.ext_erased = erased[EXT_ROW];
     if (!erased[EXT_ROW]) begin
@@ -976,6 +972,39 @@ class sam_scoreboard;
                       ));
   endfunction
 
+  // Each solver's erasure choice for a column job of the decode against the model's rule for that
+  // column, from the same E, flags and limit: below, at or above the limit, the erasure count, the
+  // dropped bit, flags inside E and the extension row flagged.
+  function void check_choices(sam_block_rec rec, sam_decode_info info, string which);
+    int bad;
+    string first;
+    int want;
+    int erasures;
+    int in_e;
+    int extension;
+    bad   = 0;
+    first = "";
+    foreach (info.choices[i]) begin
+      sam_front_choice got;
+      got  = info.choices[i];
+      want = sm_col_flag_choice(rec.handle, got.col, erasures, in_e, extension);
+      if (got.choice != want || got.count != erasures || got.dropped != (want == SM_FLAG_ABOVE)
+          || got.in_e != (in_e != 0) || got.extension != (extension != 0)) begin
+        if (bad == 0) begin
+          first = $sformatf(
+              " (first solver %0d column %0d: choice %0d count %0d dropped %0d in_e %0d extension %0d, model %0d %0d %0d %0d %0d)",
+              got.solver, got.col, got.choice, got.count, got.dropped, got.in_e, got.extension, want, erasures,
+              want == SM_FLAG_ABOVE, in_e, extension);
+        end
+        bad++;
+      end
+    end
+    choices_checked += info.choices.size();
+    choices_bad += bad;
+    sam_report::check(bad == 0, $sformatf("block %0d%s: %0d of %0d solver erasure choices differ from the model%s",
+                                          rec.number, which, bad, info.choices.size(), first));
+  endfunction
+
   // One decode seen in the decoder against the model's decode of the same content: first-pass
   // syndromes, corrections, held syndromes at the end, invariant checks and pass timing.
   function void check_decode(sam_block_rec rec, sam_decode_info info, bit first);
@@ -996,6 +1025,8 @@ class sam_scoreboard;
                         "block %0d%s: %0d columns with zero syndromes sent to a solver in the first pass",
                         rec.number, which, zero));
     end
+
+    check_choices(rec, info, which);
 
     // bytes corrected by rows and by columns, counted by the sequencer
     sam_report::check(info.row_corr == sm_row_corrections(rec.handle
