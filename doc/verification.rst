@@ -719,7 +719,10 @@ Unit tests
    * - coldec
      - Solvers and Chien-Forney chained, four-track columns, enable counts,
        the byte-flag cases of the kes test with verdicts and corrections, and
-       the solver cycles per column with and without flags outside E
+       the solver cycles per column with and without flags outside E. Both
+       testbenches take their blocks, column queues, drains and byte-flag
+       case list from one class of the coldec package (``column_feed``),
+       which each extends with its clock and the ready rates of its sinks
    * - row
      - Row table load, votes, column updates, solves, four-track rule, job
        rate, reset

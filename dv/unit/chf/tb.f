@@ -1,6 +1,7 @@
 ../../../rtl/pkg/sam_gf_tables_pkg.sv
 ../../../rtl/pkg/sam_pkg.sv
 ../../../rtl/if/sam_blkctx_if.sv
+../../../rtl/if/sam_coljob_if.sv
 ../../../rtl/if/sam_keyeq_if.sv
 ../../../rtl/if/sam_corr_if.sv
 ../../../rtl/if/sam_verdict_if.sv
@@ -8,7 +9,7 @@
 ../../../rtl/chf/sam_chf_search.sv
 ../../../rtl/chf/sam_chf.sv
 ../../../rtl/chf/sam_chf_checker.sv
-../coldec/sam_coldec_tb_pkg.sv
 ../sam_unit_pkg.sv
+../coldec/sam_coldec_tb_pkg.sv
 tb.sv
 ../coldec/sam_coldec_ref.c

@@ -1,6 +1,8 @@
 // Column decoder test cases from the C reference
 
 package sam_coldec_tb_pkg;
+  import sam_pkg::*;
+  import sam_unit_pkg::*;
 
   import "DPI-C" function void cd_seed(input int seed);
   import "DPI-C" function int cd_rand(input int n);
@@ -213,5 +215,205 @@ package sam_coldec_tb_pkg;
         c.reason
     );
   endfunction
+
+  // Column jobs of a solver testbench: the block context, the queue of columns and its drain. Each
+  // testbench extends it with its clock and the ready rates of its own sinks.
+  virtual class column_feed;
+    virtual sam_blkctx_if ctx;
+    virtual sam_coljob_if job;
+    column_case_t send_q[$];
+    column_case_t in_flight[int];
+    int next_col;
+    int slot_value;
+    int job_rate;
+    int ext_erased_count;
+    int drain_limit;
+    int drain_tail;
+
+    function new(virtual sam_blkctx_if ctx, virtual sam_coljob_if job, int drain_limit,
+                 int drain_tail);
+      this.ctx = ctx;
+      this.job = job;
+      this.drain_limit = drain_limit;
+      this.drain_tail = drain_tail;
+      next_col = 0;
+      slot_value = 0;
+      job_rate = 100;
+      ext_erased_count = 0;
+    endfunction
+
+    // wait for the next rising clock edge
+    pure virtual task tick();
+
+    // set the ready rates of the result sinks, or draw them
+    pure virtual function void set_sink_rate(input int percent);
+    pure virtual function void draw_sink_rates();
+
+    // check the sinks once the jobs have drained
+    virtual function void drained();
+    endfunction
+
+    task present(input column_case_t c);
+      job.valid <= 1'b1;
+      job.col   <= col_t'(c.col);
+      job.flags <= c.flags;
+      for (int j = 0; j < 32; j++) job.syn[j] <= c.syn[j];
+      in_flight[c.col] = c;
+    endtask
+
+    // erasure set and flag rule of the block
+    task set_block(input int mode, input int arg, input bit flags_en = 1'b1,
+                   input int flag_limit = FLAG_LIMIT_DEFAULT);
+      erase_list_t rows;
+      void'(cd_new_block(mode, arg));
+      cd_set_flag_rule(int'(flags_en), flag_limit);
+      for (int k = 0; k < 32; k++) rows[k] = row_t'(cd_erase_row(k));
+      ctx.active <= 1'b0;
+      tick();
+      slot_value = cd_rand(NUM_SLOTS);
+      ctx.eps <= eps_t'(cd_eps());
+      ctx.erase_row <= rows;
+      ctx.erase_map <= block_erase_map();
+      ctx.flags_en <= flags_en;
+      ctx.flag_limit <= flag_limit_t'(flag_limit);
+      ctx.slot <= slot_t'(slot_value);
+      ctx.active <= 1'b1;
+      tick();
+    endtask
+
+    function void push(input column_case_t c, input bit mismatch);
+      if (mismatch)
+        fail($sformatf("reference decoder disagrees with the injected pattern, %s", case_text(c)));
+      next_col = (next_col + 1) % NUM_COLS;
+      if (c.ext_erased) ext_erased_count++;
+      send_q.push_back(c);
+    endfunction
+
+    function void queue_columns(input int count, input int kind);
+      bit mismatch;
+      column_case_t c;
+      for (int n = 0; n < count; n++) begin
+        c = make_case(next_col, kind < 0 ? draw_kind() : kind, mismatch);
+        push(c, mismatch);
+      end
+    endfunction
+
+    // columns with flags: union_size rows in E and F together, erased_flags rows of E flagged too
+    function void queue_flagged(input int count, input int kind, input int union_size,
+                                input int erased_flags, input bit ext);
+      bit mismatch;
+      column_case_t c;
+      for (int n = 0; n < count; n++) begin
+        c = make_flag_case(next_col, kind < 0 ? draw_flag_kind() : kind, union_size, erased_flags,
+                           ext, mismatch);
+        push(c, mismatch);
+      end
+    endfunction
+
+    task drain();
+      int start;
+      start = int'(cycle);
+      while (send_q.size() > 0 || in_flight.size() > 0 || job.valid) begin
+        tick();
+        if (int'(cycle) - start > drain_limit) begin
+          fail($sformatf("drain timeout, %0d columns outstanding", in_flight.size()));
+          send_q.delete();
+          in_flight.delete();
+          break;
+        end
+      end
+      repeat (drain_tail) tick();
+      drained();
+    endtask
+
+    // flag rule cases, one block each
+    task flag_cases();
+      int eps;
+      int limit;
+      job_rate = 100;
+      set_sink_rate(70);
+
+      // union below, at and above the limit, with six erased rows
+      set_block(BLOCK_COUNT, 6, 1'b1, 20);
+      queue_flagged(12, -1, 12, 2, 1'b0);
+      queue_flagged(12, -1, 20, 3, 1'b0);
+      queue_flagged(12, -1, 21, 3, 1'b0);
+      queue_flagged(6, -1, 60, 6, 1'b0);
+      drain();
+      report("flags below, at and above the limit");
+
+      // flags inside E only
+      set_block(BLOCK_COUNT, 12, 1'b1, 20);
+      queue_flagged(12, -1, 12, 5, 1'b0);
+      queue_flagged(6, -1, 12, 12, 1'b0);
+      drain();
+      report("flags inside E");
+
+      // row 255 flagged, outside and inside E
+      set_block(BLOCK_COUNT, 4, 1'b1, 30);
+      queue_flagged(12, -1, 10, 0, 1'b1);
+      queue_flagged(6, -1, 31, 1, 1'b1);
+      queue_flagged(6, -1, 32, 1, 1'b1);
+      drain();
+      set_block(BLOCK_COUNT, 0, 1'b1, 30);
+      queue_flagged(8, -1, 1, 0, 1'b1);
+      drain();
+      report("row 255 flagged");
+
+      // limits 0 and 31
+      set_block(BLOCK_COUNT, 0, 1'b1, 0);
+      queue_flagged(6, -1, 0, 0, 1'b0);
+      queue_flagged(6, -1, 1, 0, 1'b0);
+      queue_flagged(6, -1, 5, 0, 1'b0);
+      drain();
+      set_block(BLOCK_COUNT, 3, 1'b1, 0);
+      queue_flagged(6, -1, 3, 2, 1'b0);
+      queue_flagged(6, -1, 8, 2, 1'b0);
+      drain();
+      set_block(BLOCK_COUNT, 10, 1'b1, 31);
+      queue_flagged(8, -1, 31, 4, 1'b0);
+      queue_flagged(8, -1, 32, 4, 1'b0);
+      drain();
+      report("limits 0 and 31");
+
+      // flags with byte flags disabled
+      set_block(BLOCK_COUNT, 8, 1'b0, 30);
+      queue_flagged(12, -1, 14, 3, 1'b0);
+      queue_flagged(6, -1, 14, 3, 1'b1);
+      drain();
+      report("byte flags disabled");
+
+      // eps_c = 31, with erasure errors only, at capacity and beyond
+      set_block(BLOCK_COUNT, 20, 1'b1, 31);
+      queue_flagged(8, COL_ERASED, 31, 5, 1'b0);
+      queue_flagged(8, COL_CAPACITY, 31, 5, 1'b0);
+      queue_flagged(8, COL_BEYOND, 31, 5, 1'b0);
+      queue_flagged(4, COL_FAR, 31, 5, 1'b0);
+      drain();
+      report("eps_c of 31");
+
+      // four dead tracks, flags never fit
+      set_block(BLOCK_TRACKS, 0, 1'b1, 31);
+      queue_flagged(10, -1, 34, 3, 1'b0);
+      queue_flagged(6, -1, 32, 8, 1'b0);
+      drain();
+      report("four dead tracks with flags");
+
+      // random maps and rules
+      for (int b = 0; b < 24; b++) begin
+        eps   = cd_rand(4) == 0 ? cd_rand(33) : cd_rand(16);
+        limit = cd_rand(4) == 0 ? 31 : cd_rand(32);
+        set_block(BLOCK_COUNT, eps, cd_rand(5) != 0, limit);
+        job_rate = 30 + cd_rand(71);
+        draw_sink_rates();
+        for (int n = 0; n < 20; n++) begin
+          queue_flagged(1, -1, eps + cd_rand(limit + 4 > eps ? limit + 4 - eps : 4), cd_rand(eps + 1),
+                        cd_rand(8) == 0);
+        end
+        drain();
+      end
+      report("random flag maps");
+    endtask
+  endclass
 
 endpackage

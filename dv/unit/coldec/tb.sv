@@ -51,15 +51,10 @@ module tb;
       .stat(stat.chien)
   );
 
-  int next_col;
-  int job_rate;
   int buf_rate;
   int row_rate;
   bit reset_request;
   int reset_hold;
-  int slot_value;
-  column_case_t send_q[$];
-  column_case_t in_flight[int];
   int keyed[$];
   corr_t buf_q[$];
   corr_t row_q[$];
@@ -92,16 +87,38 @@ module tb;
   int first_accept_cycle;
   int ok_count;
   int fail_count;
-  int ext_erased_count;
   int ext_corr_count;
 
-  task automatic present(input column_case_t c);
-    job.valid <= 1'b1;
-    job.col   <= col_t'(c.col);
-    job.flags <= c.flags;
-    for (int j = 0; j < 32; j++) job.syn[j] <= c.syn[j];
-    in_flight[c.col] = c;
-  endtask
+  // column jobs, with the sinks' ready rates and their leftovers checked after each drain
+  class coldec_feed extends column_feed;
+    function new(virtual sam_blkctx_if ctx, virtual sam_coljob_if job);
+      super.new(ctx, job, 40000, 4);
+    endfunction
+
+    task tick();
+      @(posedge clk);
+    endtask
+
+    function void set_sink_rate(input int percent);
+      buf_rate = percent;
+      row_rate = percent;
+    endfunction
+
+    function void draw_sink_rates();
+      buf_rate = 20 + cd_rand(81);
+      row_rate = 20 + cd_rand(81);
+    endfunction
+
+    function void drained();
+      if (buf_q.size() > 0 || row_q.size() > 0) begin
+        fail($sformatf("%0d and %0d corrections never sent", buf_q.size(), row_q.size()));
+        buf_q.delete();
+        row_q.delete();
+      end
+    endfunction
+  endclass
+
+  coldec_feed feed;
 
   // A column goes straight to its steps when the decode was already on in the cycle before and
   // its flags add no row to E, and through the three-cycle count otherwise.
@@ -146,11 +163,11 @@ module tb;
     column_case_t c;
     if (!(key.valid && key.ready)) return;
     col = int'(key.col);
-    if (!in_flight.exists(col)) begin
+    if (!feed.in_flight.exists(col)) begin
       fail($sformatf("key for col %0d that is not in flight", col));
       return;
     end
-    c = in_flight[col];
+    c = feed.in_flight[col];
     for (int i = 0; i < NumCores; i++) begin
       if (core_busy[i] && core_col[i] == col) begin
         core_busy[i]  = 1'b0;
@@ -197,7 +214,7 @@ module tb;
       return;
     end
     expected = queue.pop_front();
-    if (int'(slot) != slot_value || int'(row) != expected.row || int'(col) != expected.col
+    if (int'(slot) != feed.slot_value || int'(row) != expected.row || int'(col) != expected.col
         || int'(value) != expected.value) begin
       fail($sformatf(
            "%s: got slot %0d col %0d row %0d value %02h, expected col %0d row %0d value %02h",
@@ -223,8 +240,8 @@ module tb;
       return;
     end
     col = keyed.pop_front();
-    c   = in_flight[col];
-    in_flight.delete(col);
+    c   = feed.in_flight[col];
+    feed.in_flight.delete(col);
     if (int'(verdict.col) != col || verdict.ok != c.ok || int'(verdict.num_corr) != c.ncorr
         || verdict.dropped != c.dropped) begin
       fail($sformatf(
@@ -279,7 +296,7 @@ module tb;
       job.valid <= 1'b0;
       corr_buf.ready <= 1'b0;
       corr_row.ready <= 1'b0;
-      in_flight.delete();
+      feed.in_flight.delete();
       keyed.delete();
       buf_q.delete();
       row_q.delete();
@@ -290,7 +307,7 @@ module tb;
         // release reset with a job waiting in the first cycle
         reset_request = 1'b0;
         rst_n <= 1'b1;
-        if (send_q.size() > 0) present(send_q.pop_front());
+        if (feed.send_q.size() > 0) feed.present(feed.send_q.pop_front());
       end
     end else if (rst_n) begin
       accept_job();
@@ -306,8 +323,8 @@ module tb;
       end
       if (verdict.valid) check_verdict();
       if (!job.valid || job.ready) begin
-        if (send_q.size() > 0 && cd_rand(100) < job_rate) begin
-          present(send_q.pop_front());
+        if (feed.send_q.size() > 0 && cd_rand(100) < feed.job_rate) begin
+          feed.present(feed.send_q.pop_front());
         end else begin
           job.valid <= 1'b0;
         end
@@ -316,165 +333,6 @@ module tb;
       corr_row.ready <= cd_rand(100) < row_rate;
     end
   end
-
-  task automatic set_block(input int mode, input int arg, input bit flags_en = 1'b1,
-                           input int flag_limit = FLAG_LIMIT_DEFAULT);
-    erase_list_t rows;
-    void'(cd_new_block(mode, arg));
-    cd_set_flag_rule(int'(flags_en), flag_limit);
-    for (int k = 0; k < 32; k++) rows[k] = row_t'(cd_erase_row(k));
-    ctx.active <= 1'b0;
-    @(posedge clk);
-    slot_value = cd_rand(NUM_SLOTS);
-    ctx.eps <= eps_t'(cd_eps());
-    ctx.erase_row <= rows;
-    ctx.erase_map <= block_erase_map();
-    ctx.flags_en <= flags_en;
-    ctx.flag_limit <= flag_limit_t'(flag_limit);
-    ctx.slot <= slot_t'(slot_value);
-    ctx.active <= 1'b1;
-    @(posedge clk);
-  endtask
-
-  task automatic queue_columns(input int count, input int kind);
-    bit mismatch;
-    column_case_t c;
-    for (int n = 0; n < count; n++) begin
-      c = make_case(next_col, kind < 0 ? draw_kind() : kind, mismatch);
-      if (mismatch)
-        fail($sformatf("reference decoder disagrees with the injected pattern, %s", case_text(c)));
-      next_col = (next_col + 1) % NUM_COLS;
-      if (c.ext_erased) ext_erased_count++;
-      send_q.push_back(c);
-    end
-  endtask
-
-  // columns with flags: union_size rows in E and F together, erased_flags rows of E flagged too
-  task automatic queue_flagged(input int count, input int kind, input int union_size,
-                               input int erased_flags, input bit ext);
-    bit mismatch;
-    column_case_t c;
-    for (int n = 0; n < count; n++) begin
-      c = make_flag_case(next_col, kind < 0 ? draw_flag_kind() : kind, union_size, erased_flags,
-                         ext, mismatch);
-      if (mismatch)
-        fail($sformatf("reference decoder disagrees with the injected pattern, %s", case_text(c)));
-      next_col = (next_col + 1) % NUM_COLS;
-      if (c.ext_erased) ext_erased_count++;
-      send_q.push_back(c);
-    end
-  endtask
-
-  // flag rule cases, one block each
-  task automatic flag_cases();
-    int eps;
-    int limit;
-    job_rate = 100;
-    buf_rate = 70;
-    row_rate = 70;
-
-    // union below, at and above the limit, with six erased rows
-    set_block(BLOCK_COUNT, 6, 1'b1, 20);
-    queue_flagged(12, -1, 12, 2, 1'b0);
-    queue_flagged(12, -1, 20, 3, 1'b0);
-    queue_flagged(12, -1, 21, 3, 1'b0);
-    queue_flagged(6, -1, 60, 6, 1'b0);
-    drain();
-    report("flags below, at and above the limit");
-
-    // flags inside E only
-    set_block(BLOCK_COUNT, 12, 1'b1, 20);
-    queue_flagged(12, -1, 12, 5, 1'b0);
-    queue_flagged(6, -1, 12, 12, 1'b0);
-    drain();
-    report("flags inside E");
-
-    // row 255 flagged, outside and inside E
-    set_block(BLOCK_COUNT, 4, 1'b1, 30);
-    queue_flagged(12, -1, 10, 0, 1'b1);
-    queue_flagged(6, -1, 31, 1, 1'b1);
-    queue_flagged(6, -1, 32, 1, 1'b1);
-    drain();
-    set_block(BLOCK_COUNT, 0, 1'b1, 30);
-    queue_flagged(8, -1, 1, 0, 1'b1);
-    drain();
-    report("row 255 flagged");
-
-    // limits 0 and 31
-    set_block(BLOCK_COUNT, 0, 1'b1, 0);
-    queue_flagged(6, -1, 0, 0, 1'b0);
-    queue_flagged(6, -1, 1, 0, 1'b0);
-    queue_flagged(6, -1, 5, 0, 1'b0);
-    drain();
-    set_block(BLOCK_COUNT, 3, 1'b1, 0);
-    queue_flagged(6, -1, 3, 2, 1'b0);
-    queue_flagged(6, -1, 8, 2, 1'b0);
-    drain();
-    set_block(BLOCK_COUNT, 10, 1'b1, 31);
-    queue_flagged(8, -1, 31, 4, 1'b0);
-    queue_flagged(8, -1, 32, 4, 1'b0);
-    drain();
-    report("limits 0 and 31");
-
-    // flags with byte flags disabled
-    set_block(BLOCK_COUNT, 8, 1'b0, 30);
-    queue_flagged(12, -1, 14, 3, 1'b0);
-    queue_flagged(6, -1, 14, 3, 1'b1);
-    drain();
-    report("byte flags disabled");
-
-    // eps_c = 31, with erasure errors only, at capacity and beyond
-    set_block(BLOCK_COUNT, 20, 1'b1, 31);
-    queue_flagged(8, COL_ERASED, 31, 5, 1'b0);
-    queue_flagged(8, COL_CAPACITY, 31, 5, 1'b0);
-    queue_flagged(8, COL_BEYOND, 31, 5, 1'b0);
-    queue_flagged(4, COL_FAR, 31, 5, 1'b0);
-    drain();
-    report("eps_c of 31");
-
-    // four dead tracks, flags never fit
-    set_block(BLOCK_TRACKS, 0, 1'b1, 31);
-    queue_flagged(10, -1, 34, 3, 1'b0);
-    queue_flagged(6, -1, 32, 8, 1'b0);
-    drain();
-    report("four dead tracks with flags");
-
-    // random maps and rules
-    for (int b = 0; b < 24; b++) begin
-      eps   = cd_rand(4) == 0 ? cd_rand(33) : cd_rand(16);
-      limit = cd_rand(4) == 0 ? 31 : cd_rand(32);
-      set_block(BLOCK_COUNT, eps, cd_rand(5) != 0, limit);
-      job_rate = 30 + cd_rand(71);
-      buf_rate = 20 + cd_rand(81);
-      row_rate = 20 + cd_rand(81);
-      for (int n = 0; n < 20; n++) begin
-        queue_flagged(1, -1, eps + cd_rand(limit + 4 > eps ? limit + 4 - eps : 4), cd_rand(eps + 1),
-                      cd_rand(8) == 0);
-      end
-      drain();
-    end
-    report("random flag maps");
-  endtask
-
-  task automatic drain();
-    int start;
-    start = int'(cycle);
-    while (send_q.size() > 0 || in_flight.size() > 0 || job.valid) begin
-      @(posedge clk);
-      if (int'(cycle) - start > 40000) begin
-        fail($sformatf("drain timeout, %0d columns outstanding", in_flight.size()));
-        send_q.delete();
-        in_flight.delete();
-        break;
-      end
-    end
-    repeat (4) @(posedge clk);
-    if (buf_q.size() > 0 || row_q.size() > 0) begin
-      fail($sformatf("%0d and %0d corrections never sent", buf_q.size(), row_q.size()));
-      buf_q.delete();
-      row_q.delete();
-    end
-  endtask
 
   always @(posedge clk) begin
     if (cycle > CycleLimit) begin
@@ -488,8 +346,8 @@ module tb;
     longint chf_before;
     unit_start("coldec");
     cd_seed(seed);
-    next_col = 0;
-    job_rate = 100;
+    feed = new(ctx, job);
+    feed.job_rate = 100;
     buf_rate = 100;
     row_rate = 100;
     reset_request = 1'b0;
@@ -511,66 +369,65 @@ module tb;
     ctx.flag_limit = '0;
     job.flags = '0;
     settled = 1'b0;
-    slot_value = 0;
     void'(cd_new_block(BLOCK_NONE, 0));
-    queue_columns(4, COL_DECODABLE);
+    feed.queue_columns(4, COL_DECODABLE);
 
     // reset, with a job waiting in the first cycle after it
     reset_request = 1'b1;
     wait (rst_n === 1'b1);
-    drain();
+    feed.drain();
     report("first job after reset");
 
     // erasure sweep, eps 0..32
     for (int eps = 0; eps <= 32; eps++) begin
-      set_block(BLOCK_COUNT, eps);
-      job_rate = 100;
+      feed.set_block(BLOCK_COUNT, eps);
+      feed.job_rate = 100;
       buf_rate = (eps % 4 == 0) ? 100 : 40 + cd_rand(61);
       row_rate = (eps % 4 == 1) ? 100 : 40 + cd_rand(61);
-      queue_columns(40, -1);
-      drain();
+      feed.queue_columns(40, -1);
+      feed.drain();
     end
     report("erasure sweep");
 
     // random blocks with back-pressure
     for (int b = 0; b < 80; b++) begin
-      set_block(b % 4 == 0 ? BLOCK_TRACKS : BLOCK_RANDOM, 0);
-      job_rate = 20 + cd_rand(81);
+      feed.set_block(b % 4 == 0 ? BLOCK_TRACKS : BLOCK_RANDOM, 0);
+      feed.job_rate = 20 + cd_rand(81);
       buf_rate = 10 + cd_rand(91);
       row_rate = 10 + cd_rand(91);
-      queue_columns(50, -1);
-      drain();
+      feed.queue_columns(50, -1);
+      feed.drain();
     end
     report("random blocks");
 
     // reset in mid-traffic
     for (int r = 0; r < 8; r++) begin
-      set_block(BLOCK_RANDOM, 0);
-      job_rate = 100;
+      feed.set_block(BLOCK_RANDOM, 0);
+      feed.job_rate = 100;
       buf_rate = 70;
       row_rate = 50;
-      queue_columns(40, -1);
+      feed.queue_columns(40, -1);
       repeat (20 + cd_rand(300)) @(posedge clk);
       reset_request = 1'b1;
       wait (reset_hold > 0);
       wait (rst_n === 1'b1);
-      drain();
+      feed.drain();
     end
     report("mid-traffic resets");
 
-    flag_cases();
+    feed.flag_cases();
 
     // column pass with four dead tracks, 32 corrections per column
-    set_block(BLOCK_TRACKS, 0);
-    job_rate = 100;
+    feed.set_block(BLOCK_TRACKS, 0);
+    feed.job_rate = 100;
     buf_rate = 100;
     row_rate = 100;
-    queue_columns(NUM_COLS, COL_ERASED);
+    feed.queue_columns(NUM_COLS, COL_ERASED);
     corr_count = 0;
     first_accept_cycle = -1;
     kes_before = kes_active_cycles;
     chf_before = chf_active_cycles;
-    drain();
+    feed.drain();
     pass_cycles = last_verdict_cycle - first_accept_cycle;
     $display("coldec: four-track pass, %0d columns, %0d corrections in %0d cycles", NUM_COLS,
              corr_count / 2, pass_cycles);
@@ -579,22 +436,22 @@ module tb;
     if (pass_cycles > PassBudget) fail("four-track pass over budget");
 
     // light traffic, one error in each of 13 columns as at one flipped bit per 20 rows
-    set_block(BLOCK_NONE, 0);
-    queue_columns(13, COL_SINGLE);
+    feed.set_block(BLOCK_NONE, 0);
+    feed.queue_columns(13, COL_SINGLE);
     kes_before = kes_active_cycles;
     chf_before = chf_active_cycles;
-    drain();
+    feed.drain();
     $display(
         "coldec: 13 single-error columns, solver enables %0d cycles, Chien enables %0d cycles, %0.1f%% of a block period",
         kes_active_cycles - kes_before, chf_active_cycles - chf_before,
         100.0 * real'(kes_active_cycles - kes_before + chf_active_cycles - chf_before) / BLOCK_PERIOD);
 
     // the same light traffic with two flagged rows outside E in every column
-    set_block(BLOCK_NONE, 0);
-    queue_flagged(13, COL_SINGLE, 2, 0, 1'b0);
+    feed.set_block(BLOCK_NONE, 0);
+    feed.queue_flagged(13, COL_SINGLE, 2, 0, 1'b0);
     kes_before = kes_active_cycles;
     chf_before = chf_active_cycles;
-    drain();
+    feed.drain();
     $display(
         "coldec: 13 single-error columns with flags, solver enables %0d cycles, Chien enables %0d cycles",
         kes_active_cycles - kes_before, chf_active_cycles - chf_before);
@@ -620,8 +477,8 @@ module tb;
     if (chien_max > ChienBudget) fail("Chien search over 16 cycles per column");
     $display("coldec: verdicts %0d ok, %0d failed columns", ok_count, fail_count);
     $display("coldec: %0d columns with row 255 erased, %0d row 255 corrections on the two streams",
-             ext_erased_count, ext_corr_count);
-    if (ext_erased_count == 0 || ext_corr_count == 0) fail("row 255 never exercised");
+             feed.ext_erased_count, ext_corr_count);
+    if (feed.ext_erased_count == 0 || ext_corr_count == 0) fail("row 255 never exercised");
 
     unit_finish();
   end

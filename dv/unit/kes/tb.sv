@@ -30,14 +30,10 @@ module tb;
   );
 
   // test state
-  int next_col;
-  int job_rate;
   int ready_rate;
   bit measure_latency;
   bit reset_request;
   int reset_hold;
-  column_case_t send_q[$];
-  column_case_t in_flight[int];
   int accept_cycle[int];
   bit seen_valid[int];
 
@@ -60,14 +56,26 @@ module tb;
   longint latency_sum;
   int latency_count;
 
-  // present the next job
-  task automatic present(input column_case_t c);
-    job.valid <= 1'b1;
-    job.col   <= col_t'(c.col);
-    job.flags <= c.flags;
-    for (int j = 0; j < 32; j++) job.syn[j] <= c.syn[j];
-    in_flight[c.col] = c;
-  endtask
+  // column jobs, with the key sink's ready rate
+  class kes_feed extends column_feed;
+    function new(virtual sam_blkctx_if ctx, virtual sam_coljob_if job);
+      super.new(ctx, job, 20000, 2);
+    endfunction
+
+    task tick();
+      @(posedge clk);
+    endtask
+
+    function void set_sink_rate(input int percent);
+      ready_rate = percent;
+    endfunction
+
+    function void draw_sink_rates();
+      ready_rate = 20 + cd_rand(81);
+    endfunction
+  endclass
+
+  kes_feed feed;
 
   // driver, reset, accounting and key sink, in one process so their order is fixed
   always @(posedge clk) begin
@@ -80,7 +88,7 @@ module tb;
       rst_n <= 1'b0;
       job.valid <= 1'b0;
       key.ready <= 1'b0;
-      in_flight.delete();
+      feed.in_flight.delete();
       accept_cycle.delete();
       seen_valid.delete();
       for (int i = 0; i < NumCores; i++) core_busy[i] = 1'b0;
@@ -89,7 +97,7 @@ module tb;
         // release reset with a job waiting in the first cycle
         reset_request = 1'b0;
         rst_n <= 1'b1;
-        if (send_q.size() > 0) present(send_q.pop_front());
+        if (feed.send_q.size() > 0) feed.present(feed.send_q.pop_front());
       end
     end else if (rst_n) begin
       accept_job();
@@ -97,8 +105,8 @@ module tb;
       sink_key();
       settled = ctx.active;
       if (!job.valid || job.ready) begin
-        if (send_q.size() > 0 && cd_rand(100) < job_rate) begin
-          present(send_q.pop_front());
+        if (feed.send_q.size() > 0 && cd_rand(100) < feed.job_rate) begin
+          feed.present(feed.send_q.pop_front());
         end else begin
           job.valid <= 1'b0;
         end
@@ -166,12 +174,12 @@ module tb;
     int core;
     bit bad;
     col = int'(key.col);
-    if (!in_flight.exists(col)) begin
+    if (!feed.in_flight.exists(col)) begin
       fail($sformatf("key for col %0d that is not in flight", col));
       return;
     end
-    c = in_flight[col];
-    in_flight.delete(col);
+    c = feed.in_flight[col];
+    feed.in_flight.delete(col);
     seen_valid.delete(col);
     accept_cycle.delete(col);
     core = -1;
@@ -236,156 +244,6 @@ module tb;
     end
   endtask
 
-  // erasure set and flag rule of the block
-  task automatic set_block(input int mode, input int arg, input bit flags_en = 1'b1,
-                           input int flag_limit = FLAG_LIMIT_DEFAULT);
-    erase_list_t rows;
-    void'(cd_new_block(mode, arg));
-    cd_set_flag_rule(int'(flags_en), flag_limit);
-    for (int k = 0; k < 32; k++) rows[k] = row_t'(cd_erase_row(k));
-    ctx.active <= 1'b0;
-    @(posedge clk);
-    ctx.eps <= eps_t'(cd_eps());
-    ctx.erase_row <= rows;
-    ctx.erase_map <= block_erase_map();
-    ctx.flags_en <= flags_en;
-    ctx.flag_limit <= flag_limit_t'(flag_limit);
-    ctx.slot <= slot_t'(cd_rand(NUM_SLOTS));
-    ctx.active <= 1'b1;
-    @(posedge clk);
-  endtask
-
-  task automatic queue_columns(input int count, input int kind);
-    bit mismatch;
-    column_case_t c;
-    for (int n = 0; n < count; n++) begin
-      c = make_case(next_col, kind < 0 ? draw_kind() : kind, mismatch);
-      if (mismatch)
-        fail($sformatf("reference decoder disagrees with the injected pattern, %s", case_text(c)));
-      next_col = (next_col + 1) % NUM_COLS;
-      send_q.push_back(c);
-    end
-  endtask
-
-  // columns with flags: union_size rows in E and the flags, erased_flags of its rows in E
-  task automatic queue_flagged(input int count, input int kind, input int union_size,
-                               input int erased_flags, input bit ext);
-    bit mismatch;
-    column_case_t c;
-    for (int n = 0; n < count; n++) begin
-      c = make_flag_case(next_col, kind < 0 ? draw_flag_kind() : kind, union_size, erased_flags,
-                         ext, mismatch);
-      if (mismatch)
-        fail($sformatf("reference decoder disagrees with the injected pattern, %s", case_text(c)));
-      next_col = (next_col + 1) % NUM_COLS;
-      send_q.push_back(c);
-    end
-  endtask
-
-  // flag rule cases, one block each
-  task automatic flag_cases();
-    int eps;
-    int limit;
-    job_rate   = 100;
-    ready_rate = 70;
-
-    // union below, at and above the limit, with six erased rows
-    set_block(BLOCK_COUNT, 6, 1'b1, 20);
-    queue_flagged(12, -1, 12, 2, 1'b0);
-    queue_flagged(12, -1, 20, 3, 1'b0);
-    queue_flagged(12, -1, 21, 3, 1'b0);
-    queue_flagged(6, -1, 60, 6, 1'b0);
-    drain();
-    report("flags below, at and above the limit");
-
-    // flags inside E only
-    set_block(BLOCK_COUNT, 12, 1'b1, 20);
-    queue_flagged(12, -1, 12, 5, 1'b0);
-    queue_flagged(6, -1, 12, 12, 1'b0);
-    drain();
-    report("flags inside E");
-
-    // row 255 flagged, outside and inside E
-    set_block(BLOCK_COUNT, 4, 1'b1, 30);
-    queue_flagged(12, -1, 10, 0, 1'b1);
-    queue_flagged(6, -1, 31, 1, 1'b1);
-    queue_flagged(6, -1, 32, 1, 1'b1);
-    drain();
-    set_block(BLOCK_COUNT, 0, 1'b1, 30);
-    queue_flagged(8, -1, 1, 0, 1'b1);
-    drain();
-    report("row 255 flagged");
-
-    // limits 0 and 31
-    set_block(BLOCK_COUNT, 0, 1'b1, 0);
-    queue_flagged(6, -1, 0, 0, 1'b0);
-    queue_flagged(6, -1, 1, 0, 1'b0);
-    queue_flagged(6, -1, 5, 0, 1'b0);
-    drain();
-    set_block(BLOCK_COUNT, 3, 1'b1, 0);
-    queue_flagged(6, -1, 3, 2, 1'b0);
-    queue_flagged(6, -1, 8, 2, 1'b0);
-    drain();
-    set_block(BLOCK_COUNT, 10, 1'b1, 31);
-    queue_flagged(8, -1, 31, 4, 1'b0);
-    queue_flagged(8, -1, 32, 4, 1'b0);
-    drain();
-    report("limits 0 and 31");
-
-    // flags with byte flags disabled
-    set_block(BLOCK_COUNT, 8, 1'b0, 30);
-    queue_flagged(12, -1, 14, 3, 1'b0);
-    queue_flagged(6, -1, 14, 3, 1'b1);
-    drain();
-    report("byte flags disabled");
-
-    // eps_c = 31, with erasure errors only, at capacity and beyond
-    set_block(BLOCK_COUNT, 20, 1'b1, 31);
-    queue_flagged(8, COL_ERASED, 31, 5, 1'b0);
-    queue_flagged(8, COL_CAPACITY, 31, 5, 1'b0);
-    queue_flagged(8, COL_BEYOND, 31, 5, 1'b0);
-    queue_flagged(4, COL_FAR, 31, 5, 1'b0);
-    drain();
-    report("eps_c of 31");
-
-    // four dead tracks, flags never fit
-    set_block(BLOCK_TRACKS, 0, 1'b1, 31);
-    queue_flagged(10, -1, 34, 3, 1'b0);
-    queue_flagged(6, -1, 32, 8, 1'b0);
-    drain();
-    report("four dead tracks with flags");
-
-    // random maps and rules
-    for (int b = 0; b < 24; b++) begin
-      eps   = cd_rand(4) == 0 ? cd_rand(33) : cd_rand(16);
-      limit = cd_rand(4) == 0 ? 31 : cd_rand(32);
-      set_block(BLOCK_COUNT, eps, cd_rand(5) != 0, limit);
-      job_rate   = 30 + cd_rand(71);
-      ready_rate = 20 + cd_rand(81);
-      for (int n = 0; n < 20; n++) begin
-        queue_flagged(1, -1, eps + cd_rand(limit + 4 > eps ? limit + 4 - eps : 4), cd_rand(eps + 1),
-                      cd_rand(8) == 0);
-      end
-      drain();
-    end
-    report("random flag maps");
-  endtask
-
-  task automatic drain();
-    int start;
-    start = int'(cycle);
-    while (send_q.size() > 0 || in_flight.size() > 0 || job.valid) begin
-      @(posedge clk);
-      if (int'(cycle) - start > 20000) begin
-        fail("drain timeout");
-        send_q.delete();
-        in_flight.delete();
-        break;
-      end
-    end
-    repeat (2) @(posedge clk);
-  endtask
-
   // watchdog
   always @(posedge clk) begin
     if (cycle > CycleLimit) begin
@@ -397,8 +255,8 @@ module tb;
     int blocks;
     unit_start("kes");
     cd_seed(seed);
-    next_col = 0;
-    job_rate = 100;
+    feed = new(ctx, job);
+    feed.job_rate = 100;
     ready_rate = 100;
     measure_latency = 1'b0;
     reset_request = 1'b0;
@@ -418,22 +276,22 @@ module tb;
     ctx.missing_map = '0;
     ctx.four_track = 1'b0;
     void'(cd_new_block(BLOCK_NONE, 0));
-    queue_columns(4, COL_DECODABLE);
+    feed.queue_columns(4, COL_DECODABLE);
 
     // reset, with a job waiting in the first cycle after it
     reset_request = 1'b1;
     wait (rst_n === 1'b1);
-    drain();
+    feed.drain();
     report("first job after reset");
 
     // erasure sweep, eps 0..32 with row 255 in some sets
     for (int eps = 0; eps <= 32; eps++) begin
-      set_block(BLOCK_COUNT, eps);
-      job_rate = 100;
+      feed.set_block(BLOCK_COUNT, eps);
+      feed.job_rate = 100;
       ready_rate = (eps % 3 == 0) ? 100 : 60;
       measure_latency = ready_rate == 100;
-      queue_columns(24, -1);
-      drain();
+      feed.queue_columns(24, -1);
+      feed.drain();
     end
     measure_latency = 1'b0;
     report("erasure sweep");
@@ -441,37 +299,37 @@ module tb;
     // random blocks with back-pressure on both sides
     blocks = 60;
     for (int b = 0; b < blocks; b++) begin
-      set_block(b % 5 == 0 ? BLOCK_TRACKS : BLOCK_RANDOM, 0);
-      job_rate   = 30 + cd_rand(71);
+      feed.set_block(b % 5 == 0 ? BLOCK_TRACKS : BLOCK_RANDOM, 0);
+      feed.job_rate   = 30 + cd_rand(71);
       ready_rate = 20 + cd_rand(81);
-      queue_columns(40, -1);
-      drain();
+      feed.queue_columns(40, -1);
+      feed.drain();
     end
     report("random blocks");
 
     // reset in mid-traffic
     for (int r = 0; r < 6; r++) begin
-      set_block(BLOCK_RANDOM, 0);
-      job_rate   = 100;
+      feed.set_block(BLOCK_RANDOM, 0);
+      feed.job_rate   = 100;
       ready_rate = 50;
-      queue_columns(30, -1);
+      feed.queue_columns(30, -1);
       repeat (20 + cd_rand(100)) @(posedge clk);
       reset_request = 1'b1;
       wait (reset_hold > 0);
       wait (rst_n === 1'b1);
-      drain();
+      feed.drain();
     end
     report("mid-traffic resets");
 
-    flag_cases();
+    feed.flag_cases();
 
     // full rate with no back-pressure
-    set_block(BLOCK_TRACKS, 0);
-    job_rate = 100;
+    feed.set_block(BLOCK_TRACKS, 0);
+    feed.job_rate = 100;
     ready_rate = 100;
     measure_latency = 1'b1;
-    queue_columns(175, COL_ERASED);
-    drain();
+    feed.queue_columns(175, COL_ERASED);
+    feed.drain();
     measure_latency = 1'b0;
 
     for (int i = 0; i < NumCores; i++) begin
