@@ -268,7 +268,7 @@ module sam_ing
   assign slot.alloc_block = in_block;
   assign slot.drop = open_event && !new_store;
   assign slot.drop_block = in_block;
-  assign slot.open_jump = 1'b0;
+  assign slot.open_jump = open_event && newest_live && !advance && !late_window;
 
   // target of the current beat
   assign take_beat = first_beat ? (head_hit || head_open) : (row_take && !flush_pending);
