@@ -21,6 +21,7 @@ rtl/row/sam_row_checker.sv
 rtl/seq/sam_seq_bind.sv
 rtl/seq/sam_seq_checker.sv
 rtl/seq/sam_seq_flags_checker.sv
+rtl/seq/sam_seq_retain_checker.sv
 rtl/out/sam_out_checker.sv
 rtl/out/sam_out_queue_checker.sv
 rtl/csr/sam_csr_checker.sv

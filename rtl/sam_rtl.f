@@ -62,6 +62,8 @@ rtl/seq/sam_seq_post.sv
 rtl/seq/sam_seq_slots.sv
 rtl/seq/sam_seq_hold.sv
 rtl/seq/sam_seq_store.sv
+rtl/seq/sam_seq_retain.sv
+rtl/seq/sam_seq_srcmap.sv
 rtl/seq/sam_seq.sv
 rtl/out/sam_out_pack.sv
 rtl/out/sam_out_queue.sv

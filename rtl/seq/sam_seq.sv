@@ -37,6 +37,7 @@ module sam_seq
   blk_t                  slot_block;
   row_map_t              slot_exact;
   logic                  slot_redecoded;
+  logic                  slot_combined;
   logic        [    6:0] slot_replaced;
 
   // staging windows and holds
@@ -57,6 +58,36 @@ module sam_seq
   blk_t                  head_count;
   logic                  head_ended;
   logic                  hand;
+
+  // retained read and combine
+  logic                  keep_valid;
+  slot_t                 keep_slot;
+  logic                  keep_owned;
+  logic                  keep_start;
+  logic  [NUM_SLOTS-1:0] await_decision;
+  logic                  discard;
+  logic                  map_done;
+  slot_t                 map_slot;
+  row_map_t              keep_arrived;
+  row_map_t              keep_exact;
+  row_map_t              keep_zero;
+  track_map_t            keep_mask;
+  logic                  keep_decoded;
+  logic                  plain_free;
+  logic                  combine_done;
+  row_map_t              out_missing;
+  logic                  out_redo;
+  row_map_t              map_take;
+  row_map_t              map_missing;
+  track_map_t            map_mask;
+  logic                  map_erase_off;
+  logic                  retain_take;
+  taken_count_t          taken_count;
+  logic                  retain_armed;
+  blk_t                  retain_block;
+  logic                  retain_released;
+  logic                  out_await;
+  desc_t                 hand_desc;
 
   // erased rows
   logic                  ctx_start;
@@ -123,6 +154,10 @@ module sam_seq
   logic                  erase_off_q;
   logic                  redecoded_q;
   drop_count_t           rec_drop_cols_q;
+  logic                  retained_q;
+  logic                  combined_q;
+  logic                  combined_clean_q;
+  logic                  retain_released_q;
 
   sam_seq_slots u_slots (
       .clk(clk),
@@ -157,7 +192,25 @@ module sam_seq
       .pass_done_bank(pass.done_bank),
       .pass_done_redo(pass.done_redo),
       .pass_done_replaced(pass.done_replaced),
+      .pass_done_taken(pass.done_taken),
       .bank_done(bank_done),
+      .start_combine(pass.start_combine),
+      .keep_valid(keep_valid),
+      .keep_slot(keep_slot),
+      .keep_owned(keep_owned),
+      .keep_start(keep_start),
+      .keep_exact(keep_exact),
+      .await_decision(await_decision),
+      .map_done(map_done),
+      .map_slot(map_slot),
+      .map_missing(map_missing),
+      .map_mask(map_mask),
+      .map_erase_off(map_erase_off),
+      .plain_free(plain_free),
+      .combine_done(combine_done),
+      .sel_slot(out_slot),
+      .sel_missing(out_missing),
+      .sel_redo(out_redo),
       .dec_avail(dec_avail),
       .dec_slot(dec_slot),
       .dec_bank(dec_bank),
@@ -175,6 +228,7 @@ module sam_seq
       .ctx_block(slot_block),
       .ctx_exact(slot_exact),
       .ctx_redecoded(slot_redecoded),
+      .ctx_combined(slot_combined),
       .preempt_req(preempt_req),
       .head_valid(head_valid),
       .head_drop(head_drop),
@@ -219,6 +273,80 @@ module sam_seq
       .redo_replaced(pass.done_replaced),
       .ctx_replaced(slot_replaced)
   );
+
+  sam_seq_retain u_retain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .retain_enable(cfg.retain_enable),
+      .retain_arm(cfg.retain_arm),
+      .retain_release(cfg.retain_release),
+      .flush(cfg.flush),
+      .mode_pending(cfg.mode_pending),
+      .alloc(slot.alloc),
+      .alloc_block(slot.alloc_block),
+      .drop(slot.drop),
+      .drop_block(slot.drop_block),
+      .open_jump(slot.open_jump),
+      .free_slot(slot.free_slot),
+      .out_valid(out_valid),
+      .out_drop(out_drop),
+      .out_slot(out_slot),
+      .out_desc(out_desc),
+      .hand(hand),
+      .out_missing(out_missing),
+      .out_redo(out_redo),
+      .dec_finish(dec_finish),
+      .ctx_slot(ctx_slot),
+      .fin_failed(fin_failed),
+      .fin_early(fin_early),
+      .ctx_redecoded(slot_redecoded),
+      .plain_free(plain_free),
+      .combine_done(combine_done),
+      .done_taken(pass.done_taken),
+      .keep_valid(keep_valid),
+      .keep_slot(keep_slot),
+      .keep_owned(keep_owned),
+      .keep_start(keep_start),
+      .await_decision(await_decision),
+      .discard(discard),
+      .map_done(map_done),
+      .map_slot(map_slot),
+      .keep_arrived(keep_arrived),
+      .keep_exact(keep_exact),
+      .keep_zero(keep_zero),
+      .keep_mask(keep_mask),
+      .keep_decoded(keep_decoded),
+      .retain_take(retain_take),
+      .taken_count(taken_count),
+      .armed(retain_armed),
+      .keep_block(retain_block),
+      .released(retain_released)
+  );
+
+  // The re-read's descriptor sits loaded in the store while the combine is decided, and gives
+  // the map its row failing bits and h.
+  sam_seq_srcmap u_srcmap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(keep_start),
+      .arrived1(keep_arrived),
+      .exact1(keep_exact),
+      .zero1(keep_zero),
+      .mask1(keep_mask),
+      .decoded1(keep_decoded),
+      .missing2(out_missing),
+      .exact2(out_desc[DB_ROW_EXACT_LSB+:NUM_ROWS]),
+      .fail2(out_desc[DB_ROW_FAIL_LSB+:NUM_ROWS]),
+      .mask2(out_desc[DB_MASK_LSB+:NUM_TRACKS]),
+      .h2(out_desc[DB_H_LSB+:HW]),
+      .take(map_take),
+      .missing(map_missing),
+      .mask(map_mask),
+      .erase_off(map_erase_off)
+  );
+
+  assign pass.start_src_slot = keep_slot;
+  assign pass.start_take = map_take;
 
   sam_seq_ctx u_ctx (
       .clk(clk),
@@ -356,6 +484,7 @@ module sam_seq
     block_desc[DB_ERASE_OFF] = slot_erase_off;
     block_desc[DB_UNDECODED] = flag_undecoded;
     block_desc[DB_REDECODED] = slot_redecoded;
+    block_desc[DB_COMBINED] = slot_combined;
     block_desc[DB_H_LSB+:HW] = h;
     block_desc[DB_PP_LSB+:PPW] = pp_rounds;
     block_desc[DB_FLAGGED_LSB+:FLAG_COUNT_W] = flagged_count;
@@ -367,6 +496,7 @@ module sam_seq
     block_desc[DB_COL_FAIL_LSB+:NUM_COLS] = bank_col_nz;
     block_desc[DB_DROP_COLS_LSB+:DROP_COUNT_W] = drop_count;
     block_desc[DB_COL_ANCHOR_LSB+:NUM_COLS] = anchor;
+    block_desc[DB_TAKEN_LSB+:TAKEN_W] = slot_combined ? taken_count : '0;
     block_desc[DB_ROW_EXACT_LSB+:NUM_ROWS] = slot_exact;
   end
 
@@ -394,6 +524,7 @@ module sam_seq
       .load_slot(head_slot),
       .drop_desc(drop_desc),
       .taken(desc_fire),
+      .discard(discard),
       .out_valid(out_valid),
       .out_drop(out_drop),
       .out_slot(out_slot),
@@ -401,11 +532,22 @@ module sam_seq
   );
 
   // Hand entries to the drain in block order, from registers so that the ready of the drain
-  // meets no wide select.
-  assign desc.valid = out_valid;
+  // meets no wide select. A re-read waits for its combine decision.
+  always_comb begin
+    out_await = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (out_slot == slot_t'(s)) begin
+        out_await = await_decision[s];
+      end
+    end
+    hand_desc = out_desc;
+    hand_desc[DB_RETAINED] = retain_take;
+  end
+
+  assign desc.valid = out_valid && !out_await;
   assign desc.is_drop = out_drop;
   assign desc.slot = out_slot;
-  assign desc.desc = out_desc;
+  assign desc.desc = hand_desc;
   assign desc_fire = desc.valid && desc.ready;
   assign hand = desc_fire;
 
@@ -422,11 +564,15 @@ module sam_seq
       erase_off_q <= 1'b0;
       redecoded_q <= 1'b0;
       rec_drop_cols_q <= '0;
+      retained_q <= 1'b0;
+      combined_q <= 1'b0;
+      combined_clean_q <= 1'b0;
+      retain_released_q <= 1'b0;
     end else begin
       // The record follows the head every cycle and counts only with its valid, which keeps
       // the hand-off handshake off 128 enables.
       rec_valid_q <= desc_fire;
-      rec_q <= out_desc[127:0];
+      rec_q <= hand_desc[127:0];
       rec_drop_cols_q <= out_desc[DB_DROP_COLS_LSB+:DROP_COUNT_W];
       row_corr_num_q <= 2'(row_corr.valid && row_corr.ready);
       col_corr_num_q <= (verdict.valid && verdict.ok) ? verdict.num_corr : '0;
@@ -435,6 +581,10 @@ module sam_seq
       deadline_q <= end_deadline;
       erase_off_q <= slot.close_valid && slot.close_erase_off;
       redecoded_q <= dec_take && dec_redo;
+      retained_q <= desc_fire && retain_take;
+      combined_q <= desc_fire && !out_drop && out_desc[DB_COMBINED];
+      combined_clean_q <= desc_fire && !out_drop && out_desc[DB_COMBINED] && out_desc[DB_CLEAN];
+      retain_released_q <= retain_released;
     end
   end
 
@@ -448,25 +598,21 @@ module sam_seq
   assign stat.deadline = deadline_q;
   assign stat.erase_off = erase_off_q;
   assign stat.redecoded = redecoded_q;
-  assign stat.retain_valid = 1'b0;
-  assign stat.retain_armed = 1'b0;
-  assign stat.retain_combining = 1'b0;
-  assign stat.retain_block = '0;
-  assign stat.retained = 1'b0;
-  assign stat.combined = 1'b0;
-  assign stat.combined_clean = 1'b0;
-  assign stat.retain_released = 1'b0;
-  assign pass.start_combine = 1'b0;
-  assign pass.start_src_slot = '0;
-  assign pass.start_take = '0;
+  assign stat.retain_valid = keep_valid;
+  assign stat.retain_armed = retain_armed;
+  assign stat.retain_combining = keep_owned;
+  assign stat.retain_block = retain_block;
+  assign stat.retained = retained_q;
+  assign stat.combined = combined_q;
+  assign stat.combined_clean = combined_clean_q;
+  assign stat.retain_released = retain_released_q;
 
   // inputs the sequencer does not use
   logic unused;
-  assign unused = ^{slot.alloc_block, cfg.mode_write, cfg.wr_block, cfg.wr_block_we,
+  assign unused = ^{cfg.mode_write, cfg.wr_block, cfg.wr_block_we,
                     cfg.retry_limit, cfg.vfy_timeout, cfg.dtd_window, cfg.dtd_dead_thr,
                     cfg.dtd_live_thr, cfg.dtd_restart, col_corr.slot, col_corr.col,
                     col_corr.value, row_corr.slot, row_corr.row, row_corr.value, rowres.row,
-                    rowres.failing, slot.open_jump, cfg.retain_enable, cfg.retain_arm,
-                    cfg.retain_release, pass.done_taken};
+                    rowres.failing};
 
 endmodule

@@ -71,3 +71,32 @@ bind sam_seq sam_seq_checker u_checker (
     .ctx_done(ctx_done),
     .deadline(cfg.deadline)
 );
+
+bind sam_seq sam_seq_retain_checker u_retain_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc(slot.alloc),
+    .free_slot(slot.free_slot),
+    .free_ok(slot.free_ok),
+    .keep_valid(keep_valid),
+    .keep_slot(keep_slot),
+    .keep_owned(keep_owned),
+    .keep_start(keep_start),
+    .released(retain_released),
+    .combine_done(combine_done),
+    .plain_free(plain_free),
+    .slot_state(u_slots.state_q),
+    .await_decision(await_decision),
+    .start_valid(pass.start_valid),
+    .start_slot(pass.start_slot),
+    .start_redo(pass.start_redo),
+    .start_combine(pass.start_combine),
+    .start_src_slot(pass.start_src_slot),
+    .desc_valid(desc.valid),
+    .desc_ready(desc.ready),
+    .desc_is_drop(desc.is_drop),
+    .desc_slot(desc.slot),
+    .desc_desc(desc.desc),
+    .free_valid(desc.free_valid),
+    .free_slot_ret(desc.free_slot)
+);

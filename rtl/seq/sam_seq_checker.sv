@@ -119,14 +119,15 @@ module sam_seq_checker
   ) && $stable(
       rowjob_mode
   ));
+  // RETAINED is judged in the cycle of the hand-off, so it alone may change while waiting.
   a_desc_hold :
   assert property (desc_valid && !desc_ready |=> desc_valid && $stable(
       desc_is_drop
   ) && $stable(
       desc_slot
-  ) && $stable(
+  ) && ($past(
       desc_desc
-  ));
+  ) & ~(desc_t'(1) << DB_RETAINED)) == (desc_desc & ~(desc_t'(1) << DB_RETAINED)));
 
   // context static while the block decodes
   a_ctx_static :

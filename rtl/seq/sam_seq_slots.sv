@@ -39,7 +39,26 @@ module sam_seq_slots
     input  bank_t            pass_done_bank,
     input  logic             pass_done_redo,
     input  row_map_t         pass_done_replaced,
+    input  row_map_t         pass_done_taken,
     output logic             bank_done      [NUM_BANKS],
+    output logic             start_combine,
+    // retained read and combine
+    input  logic             keep_valid,
+    input  slot_t            keep_slot,
+    input  logic             keep_owned,
+    input  logic             keep_start,
+    input  row_map_t         keep_exact,
+    input  logic [NUM_SLOTS-1:0] await_decision,
+    input  logic             map_done,
+    input  slot_t            map_slot,
+    input  row_map_t         map_missing,
+    input  track_map_t       map_mask,
+    input  logic             map_erase_off,
+    output logic             plain_free,
+    output logic             combine_done,
+    input  slot_t            sel_slot,
+    output row_map_t         sel_missing,
+    output logic             sel_redo,
     // decoder
     output logic             dec_avail,
     output slot_t            dec_slot,
@@ -58,6 +77,7 @@ module sam_seq_slots
     output blk_t             ctx_block,
     output row_map_t         ctx_exact,
     output logic             ctx_redecoded,
+    output logic             ctx_combined,
     output logic             preempt_req,
     // drain
     output logic             head_valid,
@@ -90,6 +110,7 @@ module sam_seq_slots
   bank_t                       bank_q        [  NUM_SLOTS];
   ptr_t                        pos_q         [  NUM_SLOTS];
   logic                        redecoded_q   [  NUM_SLOTS];
+  logic                        combined_q    [  NUM_SLOTS];
   logic                        free_ok_q;
   slot_t                       free_slot_q;
 
@@ -124,6 +145,15 @@ module sam_seq_slots
   logic        [NUM_SLOTS-1:0] free_now;
   logic        [NUM_SLOTS-1:0] free_hold;
   logic        [NUM_SLOTS-1:0] free_take;
+  logic        [NUM_SLOTS-1:0] plain_hold;
+  logic        [NUM_SLOTS-1:0] plain_take;
+  logic        [NUM_SLOTS-1:0] kept;
+  logic        [NUM_SLOTS-1:0] kept_out;
+  logic                        plain_hold_any;
+  logic                        plain_take_any;
+  slot_t                       plain_hold_pick;
+  slot_t                       plain_take_pick;
+  logic                        combine_match [  NUM_SLOTS];
   slot_t                       hold_pick;
   slot_t                       take_pick;
   logic        [          2:0] free_count;
@@ -177,6 +207,7 @@ module sam_seq_slots
   bank_t                       bank_pick;
   logic                        replaced_any;
   logic                        redo_match    [  NUM_SLOTS];
+  logic                        redo_wait     [  NUM_SLOTS];
   logic                        redo_state    [  NUM_SLOTS];
   logic                        hold_fin;
 
@@ -197,6 +228,8 @@ module sam_seq_slots
     for (int s = 0; s < NUM_SLOTS; s++) begin
       redo_match[s] = pass_done && pass_done_redo && (state_q[s] == SLOT_REPASS) &&
           (bank_q[s] == pass_done_bank);
+      combine_match[s] = redo_match[s] && combined_q[s];
+      redo_wait[s] = (state_q[s] == SLOT_REDO) && !await_decision[s];
     end
   end
 
@@ -229,12 +262,20 @@ module sam_seq_slots
           end
         end
         SLOT_HELD: if (!window[s]) state_d[s] = SLOT_REDO;
+        SLOT_END: begin
+          if (map_done && (map_slot == slot_t'(s))) begin
+            state_d[s] = SLOT_REDO;
+          end else if (hand && !head_drop && (head_slot == slot_t'(s))) begin
+            state_d[s] = SLOT_HANDED;
+          end
+        end
         SLOT_REDO: begin
           if (start_fire && start_redo_q && (start_slot_q == slot_t'(s))) state_d[s] = SLOT_REPASS;
         end
-        SLOT_REPASS: if (redo_match[s]) state_d[s] = replaced_any ? SLOT_REWAIT : SLOT_END;
+        SLOT_REPASS: begin
+          if (redo_match[s]) state_d[s] = (replaced_any || combined_q[s]) ? SLOT_REWAIT : SLOT_END;
+        end
         SLOT_REWAIT: if (dec_take && dec_redo && (dec_slot == slot_t'(s))) state_d[s] = SLOT_DECODE;
-        SLOT_END: if (hand && !head_drop && (head_slot == slot_t'(s))) state_d[s] = SLOT_HANDED;
         SLOT_HANDED: if (free_valid && (free_slot_ret == slot_t'(s))) state_d[s] = SLOT_FREE;
         default: state_d[s] = SLOT_FREE;
       endcase
@@ -246,7 +287,9 @@ module sam_seq_slots
     any_decode = 1'b0;
     decode_offset = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      free_now[s] = (state_q[s] == SLOT_FREE);
+      kept[s] = keep_valid && (keep_slot == slot_t'(s));
+      kept_out[s] = kept[s] && (keep_owned || keep_start);
+      free_now[s] = (state_q[s] == SLOT_FREE) && !(kept[s] && keep_owned);
       held[s] = (state_q[s] == SLOT_HELD);
       redo_state[s] = (state_q[s] == SLOT_REDO) || (state_q[s] == SLOT_REPASS) ||
           (state_q[s] == SLOT_REWAIT);
@@ -263,21 +306,35 @@ module sam_seq_slots
   end
 
   // Find the free slots of the next cycle without and with this cycle's alloc, from the current
-  // states, so that the late alloc only selects between them.
+  // states, so that the late alloc only selects between them. The retained slot is offered only
+  // when no other slot is free, and never once a combine owns it.
   always_comb begin
     hold_pick = '0;
     take_pick = '0;
+    plain_hold_pick = '0;
+    plain_take_pick = '0;
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      free_hold[s] = free_now[s] ||
-          ((state_q[s] == SLOT_HANDED) && free_valid && (free_slot_ret == slot_t'(s)));
-      free_take[s] = free_hold[s] && !(free_now[s] && (free_slot_q == slot_t'(s)));
+      free_hold[s] = ((state_q[s] == SLOT_FREE) ||
+          ((state_q[s] == SLOT_HANDED) && free_valid && (free_slot_ret == slot_t'(s)))) &&
+          !kept_out[s];
+      free_take[s] = free_hold[s] && !((state_q[s] == SLOT_FREE) && (free_slot_q == slot_t'(s)));
+      plain_hold[s] = free_hold[s] && !kept[s];
+      plain_take[s] = free_take[s] && !kept[s];
       if (free_hold[s]) begin
         hold_pick = slot_t'(s);
       end
       if (free_take[s]) begin
         take_pick = slot_t'(s);
       end
+      if (plain_hold[s]) begin
+        plain_hold_pick = slot_t'(s);
+      end
+      if (plain_take[s]) begin
+        plain_take_pick = slot_t'(s);
+      end
     end
+    plain_hold_any = |plain_hold;
+    plain_take_any = |plain_take;
   end
 
   // A slot whose block opened before the decoding one and still waits for the drain, or a slot
@@ -383,7 +440,7 @@ module sam_seq_slots
     rewait_any = 1'b0;
     rewait_pick = '0;
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (state_q[s] == SLOT_REDO) begin
+      if (redo_wait[s]) begin
         redo_any  = 1'b1;
         redo_pick = slot_t'(s);
       end
@@ -427,6 +484,7 @@ module sam_seq_slots
         bank_q[s] <= '0;
         pos_q[s] <= '0;
         redecoded_q[s] <= 1'b0;
+        combined_q[s] <= 1'b0;
       end
       free_ok_q   <= 1'b1;
       free_slot_q <= '0;
@@ -461,7 +519,11 @@ module sam_seq_slots
 
       // next free slot for ingest, none while the queue has no room for the block
       free_ok_q   <= alloc ? ok_if_alloc : (drop ? ok_if_drop : ok_if_idle);
-      free_slot_q <= alloc ? take_pick : hold_pick;
+      if (alloc) begin
+        free_slot_q <= plain_take_any ? plain_take_pick : take_pick;
+      end else begin
+        free_slot_q <= plain_hold_any ? plain_hold_pick : hold_pick;
+      end
 
       // record a closed block
       if (close_valid) begin
@@ -486,6 +548,7 @@ module sam_seq_slots
       if (alloc) begin
         pos_q[free_slot_q] <= tail_q;
         redecoded_q[free_slot_q] <= 1'b0;
+        combined_q[free_slot_q] <= 1'b0;
       end
       if (push) begin
         tail_q <= tail_q + ptr_t'(1);
@@ -541,14 +604,26 @@ module sam_seq_slots
         bank_done_q[pass_done_bank] <= 1'b1;
       end
 
-      // apply the rows that the re-pass replaced
+      // take the combined maps of a re-read
+      if (map_done) begin
+        missing_q[map_slot] <= map_missing;
+        mask_q[map_slot] <= map_mask;
+        erase_off_q[map_slot] <= map_erase_off;
+        combined_q[map_slot] <= 1'b1;
+      end
+
+      // apply the rows that the re-pass replaced, and the rows a combine took
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (redo_match[s]) begin
           missing_q[s] <= missing_q[s] & ~pass_done_replaced;
           exact_q[s] <= exact_q[s] | pass_done_replaced;
-          if (replaced_any) begin
+          if (replaced_any || combined_q[s]) begin
             redecoded_q[s] <= 1'b1;
           end
+        end
+        if (combine_match[s]) begin
+          exact_q[s] <= pass_done_replaced | (pass_done_taken & keep_exact) |
+              (~pass_done_taken & exact_q[s]);
         end
       end
 
@@ -561,7 +636,7 @@ module sam_seq_slots
       if (dec_finish) begin
         bank_busy_q[ctx_bank] <= 1'b0;
       end
-      if (pass_done && pass_done_redo && !replaced_any) begin
+      if (pass_done && pass_done_redo && !replaced_any && !combine_done) begin
         bank_busy_q[pass_done_bank] <= 1'b0;
       end
 
@@ -581,6 +656,7 @@ module sam_seq_slots
   assign start_redo = start_redo_q;
 
   assign redo_done = pass_done && pass_done_redo;
+  assign plain_free = |(free_now & ~kept);
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -601,8 +677,13 @@ module sam_seq_slots
     ctx_block = '0;
     ctx_exact = '0;
     ctx_redecoded = 1'b0;
+    ctx_combined = 1'b0;
     head_ended = 1'b0;
     redo_slot = '0;
+    start_combine = 1'b0;
+    combine_done = 1'b0;
+    sel_missing = '0;
+    sel_redo = 1'b0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (entry_slot_q[pass_index] == slot_t'(s)) begin
         pass_closed = (state_q[s] == SLOT_CLOSED);
@@ -613,6 +694,7 @@ module sam_seq_slots
       if (start_slot_q == slot_t'(s)) begin
         start_missing = missing_q[s];
         start_exact = exact_q[s];
+        start_combine = start_redo_q && combined_q[s];
       end
       if (ctx_slot == slot_t'(s)) begin
         ctx_missing = missing_q[s];
@@ -621,12 +703,21 @@ module sam_seq_slots
         ctx_block = block_q[s];
         ctx_exact = exact_q[s];
         ctx_redecoded = redecoded_q[s];
+        ctx_combined = combined_q[s];
       end
       if (head_slot == slot_t'(s)) begin
-        head_ended = (state_q[s] == SLOT_END);
+        head_ended = (state_q[s] == SLOT_END) ||
+            ((state_q[s] == SLOT_REDO) && await_decision[s]);
       end
       if (redo_match[s]) begin
         redo_slot = slot_t'(s);
+      end
+      if (combine_match[s]) begin
+        combine_done = 1'b1;
+      end
+      if (sel_slot == slot_t'(s)) begin
+        sel_missing = missing_q[s];
+        sel_redo = (state_q[s] == SLOT_REDO);
       end
     end
   end

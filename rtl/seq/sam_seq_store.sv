@@ -16,6 +16,7 @@ module sam_seq_store
     input  slot_t load_slot,
     input  desc_t drop_desc,
     input  logic  taken,
+    input  logic  discard,
     output logic  out_valid,
     output logic  out_drop,
     output slot_t out_slot,
@@ -110,7 +111,7 @@ module sam_seq_store
       if (resp_valid_q && (resp_word_q == word_idx_t'(WORDS - 1))) begin
         load_busy_q <= 1'b0;
         out_valid_q <= 1'b1;
-      end else if (taken) begin
+      end else if (taken || discard) begin
         out_valid_q <= 1'b0;
       end
     end

@@ -25,11 +25,14 @@
 ../../../rtl/seq/sam_seq_slots.sv
 ../../../rtl/seq/sam_seq_hold.sv
 ../../../rtl/seq/sam_seq_store.sv
+../../../rtl/seq/sam_seq_retain.sv
+../../../rtl/seq/sam_seq_srcmap.sv
 ../../../rtl/seq/sam_seq_pass.sv
 ../../../rtl/seq/sam_seq.sv
 ../../../rtl/seq/sam_seq_checker.sv
 ../../../rtl/seq/sam_seq_bind.sv
 ../../../rtl/seq/sam_seq_flags_checker.sv
+../../../rtl/seq/sam_seq_retain_checker.sv
 ../sam_unit_pkg.sv
 seq_tb_pkg.sv
 tb.sv
