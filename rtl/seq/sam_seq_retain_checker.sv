@@ -4,36 +4,36 @@ module sam_seq_retain_checker
   import sam_pkg::*;
   import sam_seq_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
+    input logic                        clk,
+    input logic                        rst_n,
     // ingest
-    input logic                 alloc,
-    input slot_t                free_slot,
-    input logic                 free_ok,
+    input logic                        alloc,
+    input slot_t                       free_slot,
+    input logic                        free_ok,
     // retained read
-    input logic                 keep_valid,
-    input slot_t                keep_slot,
-    input logic                 keep_owned,
-    input logic                 keep_start,
-    input logic                 released,
-    input logic                 combine_done,
-    input logic                 plain_free,
-    input slot_state_e          slot_state     [NUM_SLOTS],
-    input logic [NUM_SLOTS-1:0] await_decision,
+    input logic                        keep_valid,
+    input slot_t                       keep_slot,
+    input logic                        keep_owned,
+    input logic                        keep_start,
+    input logic                        released,
+    input logic                        combine_done,
+    input logic                        plain_free,
+    input slot_state_e                 slot_state    [NUM_SLOTS],
+    input logic        [NUM_SLOTS-1:0] await_decision,
     // syndrome pass
-    input logic                 start_valid,
-    input slot_t                start_slot,
-    input logic                 start_redo,
-    input logic                 start_combine,
-    input slot_t                start_src_slot,
+    input logic                        start_valid,
+    input slot_t                       start_slot,
+    input logic                        start_redo,
+    input logic                        start_combine,
+    input slot_t                       start_src_slot,
     // hand-off
-    input logic                 desc_valid,
-    input logic                 desc_ready,
-    input logic                 desc_is_drop,
-    input slot_t                desc_slot,
-    input desc_t                desc_desc,
-    input logic                 free_valid,
-    input slot_t                free_slot_ret
+    input logic                        desc_valid,
+    input logic                        desc_ready,
+    input logic                        desc_is_drop,
+    input slot_t                       desc_slot,
+    input desc_t                       desc_desc,
+    input logic                        free_valid,
+    input slot_t                       free_slot_ret
 );
 
   default clocking cb @(posedge clk);
@@ -107,7 +107,9 @@ module sam_seq_retain_checker
   assert property (retain_hand |=> keep_valid && (keep_slot == $past(desc_slot)));
   a_free_kept :
   assert property (keep_valid && free_valid && (free_slot_ret == keep_slot) && !released |=>
-      slot_state[$past(free_slot_ret)] == SLOT_FREE);
+      slot_state[$past(
+      free_slot_ret
+  )] == SLOT_FREE);
 
   // a slot taken from the retained copy by ingest releases the copy in the same cycle
   a_take_releases :

@@ -33,16 +33,16 @@ module sam_seq_srcmap
   localparam rank_t RANK_DECODED = 3'd3;
   localparam rank_t RANK_EXACT = 3'd4;
 
-  row_map_t   take_q;
-  row_map_t   missing_q;
-  track_map_t mask_q;
-  logic       erase_off_q;
+  row_map_t         take_q;
+  row_map_t         missing_q;
+  track_map_t       mask_q;
+  logic             erase_off_q;
 
-  row_map_t   take_d;
-  row_map_t   missing_d;
-  track_map_t mask_d;
-  logic [5:0] mask_count;
-  logic       decoded2;
+  row_map_t         take_d;
+  row_map_t         missing_d;
+  track_map_t       mask_d;
+  logic       [5:0] mask_count;
+  logic             decoded2;
 
   function automatic rank_t rank(input logic arrived, input logic masked, input logic exact,
                                  input logic zero, input logic decoded);
@@ -62,7 +62,7 @@ module sam_seq_srcmap
   endfunction
 
   assign decoded2 = (h2 != '0);
-  assign mask_d = mask1 & mask2;
+  assign mask_d   = mask1 & mask2;
 
   // rank both copies of every row, the re-read winning ties
   always_comb begin
