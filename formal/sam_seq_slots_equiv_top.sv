@@ -24,6 +24,19 @@ module sam_seq_slots_equiv_top
     input bank_t                pass_done_bank,
     input logic                 pass_done_redo,
     input row_map_t             pass_done_replaced,
+    input row_map_t             pass_done_taken,
+    input logic                 keep_valid,
+    input slot_t                keep_slot,
+    input logic                 keep_owned,
+    input logic                 keep_start,
+    input row_map_t             keep_exact,
+    input logic [NUM_SLOTS-1:0] await_decision,
+    input logic                 map_done,
+    input slot_t                map_slot,
+    input row_map_t             map_missing,
+    input track_map_t           map_mask,
+    input logic                 map_erase_off,
+    input slot_t                sel_slot,
     input logic                 dec_take,
     input logic                 dec_end,
     input logic                 dec_finish,
@@ -50,6 +63,12 @@ module sam_seq_slots_equiv_top
     logic                 start_redo;
     row_map_t             start_exact;
     logic [NUM_BANKS-1:0] bank_done;
+    logic                 start_combine;
+    logic                 plain_free;
+    logic                 combine_done;
+    row_map_t             sel_missing;
+    logic                 sel_redo;
+    logic                 ctx_combined;
     logic                 dec_avail;
     slot_t                dec_slot;
     bank_t                dec_bank;
@@ -117,7 +136,25 @@ module sam_seq_slots_equiv_top
       .pass_done_bank(pass_done_bank), \
       .pass_done_redo(pass_done_redo), \
       .pass_done_replaced(pass_done_replaced), \
+      .pass_done_taken(pass_done_taken), \
       .bank_done(OUT``_bank_done), \
+      .start_combine(OUT.start_combine), \
+      .keep_valid(keep_valid), \
+      .keep_slot(keep_slot), \
+      .keep_owned(keep_owned), \
+      .keep_start(keep_start), \
+      .keep_exact(keep_exact), \
+      .await_decision(await_decision), \
+      .map_done(map_done), \
+      .map_slot(map_slot), \
+      .map_missing(map_missing), \
+      .map_mask(map_mask), \
+      .map_erase_off(map_erase_off), \
+      .plain_free(OUT.plain_free), \
+      .combine_done(OUT.combine_done), \
+      .sel_slot(sel_slot), \
+      .sel_missing(OUT.sel_missing), \
+      .sel_redo(OUT.sel_redo), \
       .dec_avail(OUT.dec_avail), \
       .dec_slot(OUT.dec_slot), \
       .dec_bank(OUT.dec_bank), \
@@ -135,6 +172,7 @@ module sam_seq_slots_equiv_top
       .ctx_block(OUT.ctx_block), \
       .ctx_exact(OUT.ctx_exact), \
       .ctx_redecoded(OUT.ctx_redecoded), \
+      .ctx_combined(OUT.ctx_combined), \
       .preempt_req(OUT.preempt_req), \
       .head_valid(OUT.head_valid), \
       .head_drop(OUT.head_drop), \
@@ -204,6 +242,7 @@ module sam_seq_slots_equiv_top
         assert (u_product.bank_q[s] == u_mutant.bank_q[s]);
         assert (u_product.pos_q[s] == u_mutant.pos_q[s]);
         assert (u_product.redecoded_q[s] == u_mutant.redecoded_q[s]);
+        assert (u_product.combined_q[s] == u_mutant.combined_q[s]);
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
         assert (u_product.bank_busy_q[b] == u_mutant.bank_busy_q[b]);

@@ -84,6 +84,12 @@ module sam_seq_slots_formal
   logic             free_valid;
   logic       [2:0] free_slots;
   logic             idle;
+  logic             start_combine;
+  logic             plain_free;
+  logic             combine_done;
+  row_map_t         sel_missing;
+  logic             sel_redo;
+  logic             ctx_combined;
 
   sam_seq_slots u_slots (
       .clk(clk),
@@ -118,7 +124,25 @@ module sam_seq_slots_formal
       .pass_done_bank(pass_done_bank),
       .pass_done_redo(pass_done_redo),
       .pass_done_replaced(pass_done_replaced),
+      .pass_done_taken('0),
       .bank_done(bank_done),
+      .start_combine(start_combine),
+      .keep_valid(1'b0),
+      .keep_slot('0),
+      .keep_owned(1'b0),
+      .keep_start(1'b0),
+      .keep_exact('0),
+      .await_decision('0),
+      .map_done(1'b0),
+      .map_slot('0),
+      .map_missing('0),
+      .map_mask('0),
+      .map_erase_off(1'b0),
+      .plain_free(plain_free),
+      .combine_done(combine_done),
+      .sel_slot('0),
+      .sel_missing(sel_missing),
+      .sel_redo(sel_redo),
       .dec_avail(dec_avail),
       .dec_slot(dec_slot),
       .dec_bank(dec_bank),
@@ -136,6 +160,7 @@ module sam_seq_slots_formal
       .ctx_block(ctx_block),
       .ctx_exact(ctx_exact),
       .ctx_redecoded(ctx_redecoded),
+      .ctx_combined(ctx_combined),
       .preempt_req(preempt_req),
       .head_valid(head_valid),
       .head_drop(head_drop),
