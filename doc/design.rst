@@ -161,6 +161,36 @@ boundary is kept on the syndromes: a column pass starts only when every row
 correction has reached the column syndromes, and a row pass only when every
 column verdict, and so every column correction, is in.
 
+Retained reads
+~~~~~~~~~~~~~~
+
+The sequencer keeps one retained read (see the interface specification,
+Combining two reads). When a descriptor with REREAD is handed to the drain and
+retention is allowed, the context of the block is taken from that descriptor
+and from the slot records: the slot, the block number, the frozen mask, h, and
+per row the arrived, exact-at-arrival and zero-syndromes-at-end bits. The slot
+then goes back to the free state when the drain frees it, and a reservation on
+it makes the slot offer to ingest pick it only when no other slot is free. It
+still counts as free for preemption, for the hold rule and for STATUS. From the
+combine decision to the end of the combine pass the reservation owns the slot,
+which then counts as busy and is never offered.
+
+A block that opens with a slot while the copy is armed and carries its number
+is marked as a re-read. When its first decode ends failed and not early, its
+descriptor is loaded from the store as for any block at the head, but the
+hand-off waits, and so does a re-pass of a held re-read. The decision is taken
+once the re-read is the head and its descriptor is loaded. A refused re-read
+is handed, or, when held, its loaded descriptor is dropped and its re-pass
+starts. A combine drops the loaded descriptor too, and in the same cycle the
+source map is formed from the context and the loaded descriptor (row failing
+bits and h) with the re-read's missing map from the slot records. The map is
+a one-cycle function of registers over all 256 rows, so the combine pass is
+requested two cycles after the decision. The re-read's slot then takes the
+combined missing map and mask, and its re-pass starts with the combine fields
+set. At the end of the pass the retained slot is freed, the taken rows are
+counted in two stages as for replaced rows, and the block waits for its fresh
+decode like a re-decoded block.
+
 Byte flags in ingest
 ~~~~~~~~~~~~~~~~~~~~
 
