@@ -536,7 +536,7 @@ module sam_seq
   always_comb begin
     out_await = 1'b0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (out_slot == slot_t'(s)) begin
+      if (!out_drop && (out_slot == slot_t'(s))) begin
         out_await = await_decision[s];
       end
     end
