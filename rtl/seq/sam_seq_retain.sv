@@ -100,6 +100,8 @@ module sam_seq_retain
   logic                         decide;
   logic                         combine;
   logic                         reread_alloc;
+  logic                         ctx_reread;
+  logic                         out_await;
   taken_count_t                 part_sum;
 
   function automatic logic [PART_W-1:0] count16(input logic [GROUP_BITS-1:0] bits);
@@ -111,6 +113,20 @@ module sam_seq_retain
     return total;
   endfunction
 
+  // Select per-slot flags with a compare per slot, because a slot number can name a seventh.
+  always_comb begin
+    ctx_reread = 1'b0;
+    out_await  = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (ctx_slot == slot_t'(s)) begin
+        ctx_reread = reread_q[s];
+      end
+      if (out_slot == slot_t'(s)) begin
+        out_await = await_q[s];
+      end
+    end
+  end
+
   // classify the opening block against the retained number
   assign opened = alloc || drop;
   assign open_block = alloc ? alloc_block : drop_block;
@@ -119,7 +135,7 @@ module sam_seq_retain
 
   // release causes other than the combine
   assign cause_take = alloc && (free_slot == slot_q);
-  assign cause_clean = dec_finish && reread_q[ctx_slot] && !fin_failed;
+  assign cause_clean = dec_finish && ctx_reread && !fin_failed;
   assign cause_open = opened && (armed_q ? (ahead_open && !seen_q) : (flushed_q || open_jump));
   assign release_now = valid_q && !owned_q &&
       (cause_take || cause_clean || cause_open || retain_release || mode_pending);
@@ -130,7 +146,7 @@ module sam_seq_retain
       !mode_pending && !kept_after;
 
   // Decide a combine once the re-read is the head and its descriptor is loaded.
-  assign decide = out_valid && !out_drop && await_q[out_slot];
+  assign decide = out_valid && !out_drop && out_await;
   assign combine = decide && kept_after && armed_q && plain_free;
 
   assign reread_alloc = alloc && kept_after && armed_q && (alloc_block == block_q);
@@ -183,7 +199,7 @@ module sam_seq_retain
       end
 
       // wait for the decision after a failed first decode of a re-read
-      if (dec_finish && reread_q[ctx_slot] && fin_failed && !fin_early && !ctx_redecoded) begin
+      if (dec_finish && ctx_reread && fin_failed && !fin_early && !ctx_redecoded) begin
         await_q[ctx_slot] <= 1'b1;
       end
       if (decide && !combine) begin
