@@ -585,6 +585,10 @@ package seq_tb_pkg;
     int exp_limit;
     bit exp_flags_en;
     bit ctx_seen;
+    // retained reads and combines
+    bit exp_retained;
+    bit combined;
+    int taken_count;
 
     function new(int number);
       this.number = number;
@@ -622,6 +626,9 @@ package seq_tb_pkg;
       exp_limit = -1;
       exp_flags_en = 0;
       ctx_seen = 0;
+      exp_retained = 0;
+      combined = 0;
+      taken_count = 0;
     endfunction
 
     function void clear_drops();
@@ -674,6 +681,58 @@ package seq_tb_pkg;
       w0 = nw.copy();
       redecoded = 1;
       replaced_count = $countones(replaced);
+      clear_drops();
+      ctx_seen = 0;
+      early_from = 0;
+      early_preempt = 0;
+      early_deadline = 0;
+      jobs_seen = 0;
+      results_seen = 0;
+      loaded = 0;
+      row2_end_cycle = -1;
+      first_col_cycle = -1;
+      last_col_cycle = -1;
+      expect_run();
+    endfunction
+
+    // Build the combined block: taken rows carry the retained copy's content, rows missing in
+    // the combined block are zero again, and a fresh decode follows.
+    function void combine(tblock first, rmap_t take, rmap_t missing, bit [31:0] both_mask);
+      world nw;
+      rmap_t emap;
+      u8 want;
+      nw = w.copy();
+      for (int r = 0; r < ROWS; r++) begin
+        for (int c = 0; c < COLS; c++) begin
+          if (missing[r]) begin
+            want = w0.err[r*COLS+c];
+          end else if (take[r]) begin
+            want = first.w.err[r*COLS+c];
+          end else begin
+            want = nw.err[r*COLS+c];
+          end
+          if (nw.err[r*COLS+c] != want) nw.apply(r, c, nw.err[r*COLS+c] ^ want);
+        end
+      end
+      exact = (take & first.exact) | (~take & exact);
+      arrived = ~missing;
+      mask = both_mask;
+      erase_off = ($countones(both_mask) > 4);
+      emap = missing;
+      if (!erase_off) begin
+        for (int r = 0; r < ROWS; r++) if (mask[r%32]) emap[r] = 1;
+      end
+      this.emap = emap;
+      eps = $countones(emap);
+      missing_count = $countones(missing);
+      undecoded = (eps > MAX_ERASED);
+      nw.set_erasures(emap);
+      w = nw;
+      w0 = nw.copy();
+      redecoded = 1;
+      combined = 1;
+      taken_count = $countones(take);
+      replaced_count = 0;
       clear_drops();
       ctx_seen = 0;
       early_from = 0;
@@ -982,6 +1041,9 @@ package seq_tb_pkg;
       d[DB_EPS_LSB+:EPS_W] = EPS_W'(b.eps);
       d[DB_MISSING_LSB+:EPS_W] = EPS_W'(b.missing_count);
       d[DB_ROW_EXACT_LSB+:NUM_ROWS] = b.exact;
+      d[DB_RETAINED] = b.exp_retained;
+      d[DB_COMBINED] = b.combined;
+      d[DB_TAKEN_LSB+:TAKEN_W] = TAKEN_W'(b.taken_count);
       return d;
     endfunction
 

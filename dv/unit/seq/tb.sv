@@ -100,25 +100,56 @@ module tb;
   // free slots as the sequencer should show them
   bit vis_free[NUM_SLOTS];
 
+  // retained block as the testbench expects it, and the retention events
+  bit tb_keep = 0;
+  int tb_keep_slot = -1;
+  tblock tb_keep_blk;
+  int kept_prev = -1;
+  bit owned_prev = 0;
+  longint ev_retained = 0;
+  longint ev_combined = 0;
+  longint ev_combined_clean = 0;
+  longint ev_released = 0;
+
+  // A slot counts as free unless a combine owns it. The retained slot is offered last.
+  function automatic bit owned_slot(int s);
+    return stat.retain_combining && s == tb_keep_slot;
+  endfunction
+
   always @(posedge clk) begin
     int lowest;
     int count;
+    int kept_now;
     if (!rst_n) begin
       for (int s = 0; s < NUM_SLOTS; s++) vis_free[s] = 1;
+      kept_prev  = -1;
+      owned_prev = 0;
     end else begin
       lowest = -1;
       count  = 0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (vis_free[s]) begin
+        if (vis_free[s] && !owned_slot(s)) begin
           count++;
-          if (lowest < 0) lowest = s;
+          if (lowest < 0 && s != kept_prev) lowest = s;
         end
       end
-      if (count == 0) check(!slot.free_ok, "free_ok with no free slot");
-      if (count != 0) check(int'(slot.free_slot) == lowest, "free_slot is not the lowest free");
+      if (lowest < 0 && kept_prev >= 0 && vis_free[kept_prev] && !owned_prev) lowest = kept_prev;
+      kept_now = stat.retain_valid ? tb_keep_slot : -1;
+      if (count == 0 && !stat.retain_combining) check(!slot.free_ok, "free_ok with no free slot");
+      // The offer follows the retained slot one cycle late, so a cycle of change is not judged.
+      if (count != 0 && lowest >= 0 && kept_now == kept_prev &&
+          owned_prev == stat.retain_combining) begin
+        check(int'(slot.free_slot) == lowest, "free_slot is not the lowest free");
+      end
       check(int'(stat.free_slots) == count, "stat free_slots");
       if (slot.alloc) vis_free[slot.free_slot] = 0;
       if (desc.free_valid) vis_free[desc.free_slot] = 1;
+      kept_prev  = kept_now;
+      owned_prev = stat.retain_combining;
+      ev_retained += stat.retained;
+      ev_combined += stat.combined;
+      ev_combined_clean += stat.combined_clean;
+      ev_released += stat.retain_released;
     end
   end
 
@@ -127,7 +158,7 @@ module tb;
     int count;
     if (rst_n) begin
       count = 0;
-      for (int s = 0; s < NUM_SLOTS; s++) count += vis_free[s];
+      for (int s = 0; s < NUM_SLOTS; s++) count += vis_free[s] && !owned_slot(s);
       check(slot.free_ok == ((count != 0) && (exp_q.size() < QUEUE_ENTRIES)), $sformatf(
             "free_ok %0d with %0d free slots and %0d queued entries", slot.free_ok, count,
             exp_q.size()));
@@ -145,6 +176,7 @@ module tb;
   endfunction
 
   int open_count = 0;
+  bit next_jump = 0;
   bit drop_open = 0;
   bit spill_pending = 0;
   bit spill_open = 0;
@@ -212,9 +244,12 @@ module tb;
       slot.newest_block = 16'(b.number);
       if (verbose > 0) $display("[%0d] drop block %0d", cycle, b.number);
     end
+    slot.open_jump = next_jump;
     @(negedge clk);
     slot.alloc = 1'b0;
     slot.drop  = 1'b0;
+    slot.open_jump = 1'b0;
+    next_jump = 0;
   endtask
 
   task automatic close_blk(tblock b);
@@ -305,6 +340,39 @@ module tb;
   int pass_count;
   int pass_bank;
   tblock pass_blk;
+  bit pass_combine;
+  rmap_t comb_take;
+  rmap_t comb_missing;
+  int combines = 0;
+
+  // rank of one copy of a row by the rule of the algorithm specification
+  function automatic int row_rank(tblock b, int r, bit extra_mask);
+    desc_t d;
+    bit zero;
+    bit decoded;
+    d = maker::expected_desc(b);
+    zero = !d[DB_ROW_FAIL_LSB+r];
+    decoded = (d[DB_H_LSB+:HW] != 0);
+    if (!b.arrived[r]) return 0;
+    if (b.mask[r%32] || extra_mask) return 1;
+    if (b.exact[r] && zero) return 4;
+    if (zero && decoded) return 3;
+    return 2;
+  endfunction
+
+  // take and missing maps of a combine of the retained copy with a re-read
+  function automatic void source_map(tblock first, tblock second, output rmap_t take,
+                                     output rmap_t missing);
+    int rank1;
+    int rank2;
+    for (int r = 0; r < ROWS; r++) begin
+      rank1 = row_rank(first, r, 0);
+      rank2 = row_rank(second, r, 0);
+      take[r] = rank1 > rank2;
+      missing[r] = rank1 <= 1 && rank2 <= 1;
+    end
+  endfunction
+
   int upd_col[$];
   int upd_bank[$];
   longint upd_due[$];
@@ -320,6 +388,7 @@ module tb;
       pass.done_bank <= '0;
       pass.done_redo <= 1'b0;
       pass.done_replaced <= '0;
+      pass.done_taken <= '0;
       pass.done_flagged <= '0;
       pass.upd_busy <= 1'b0;
       row_corr.ready <= 1'b0;
@@ -333,17 +402,31 @@ module tb;
       pass.done <= 1'b0;
       pass.done_redo <= 1'b0;
       pass.done_replaced <= '0;
+      pass.done_taken <= '0;
       pass.done_flagged <= '0;
       if (pass.start_valid && pass.start_ready) begin
         b = slot_blk[pass.start_slot];
         check(b != null && b.closed, "syndrome pass for a slot without a closed block");
-        if (b != null && pass.start_redo) begin
+        pass_combine = pass.start_redo && pass.start_combine;
+        if (b != null && pass_combine) begin
+          check(tb_keep && tb_keep_blk != null && int'(pass.start_src_slot) == tb_keep_slot,
+                "combine source slot");
+          check(b.ended && b.holdable() && !b.received, $sformatf(
+                "block %0d: combine of a block that may not be combined", b.number));
+          if (tb_keep_blk != null) source_map(tb_keep_blk, b, comb_take, comb_missing);
+          check(pass.start_take == comb_take, $sformatf(
+                "block %0d: take map %h expected %h", b.number, pass.start_take, comb_take));
+          check(pass.start_missing == comb_missing, "combine missing map");
+          check(pass.start_exact == b.exact, "combine exact map");
+        end else if (b != null && pass.start_redo) begin
           check(b.ended && b.eligible && b.holdable() && !b.received, $sformatf(
                 "block %0d: re-pass of a block that may not be held", b.number));
           check(pass.start_exact == b.exact, "re-pass exact map");
         end
-        if (b != null) begin
+        if (b != null && !pass_combine) begin
           check(pass.start_missing == ~b.arrived, "syndrome pass missing map");
+        end
+        if (b != null) begin
           check(!(ctx.active && ctx.bank == pass.start_bank), "syndrome pass into the decode bank");
           b.bank   = pass.start_bank;
           pass_blk = b;
@@ -358,7 +441,20 @@ module tb;
         if (pass_count <= 0) begin
           pass.done <= 1'b1;
           pass.done_bank <= bank_t'(pass_bank);
-          if (pass_blk != null && pass_redo) begin
+          if (pass_blk != null && pass_combine) begin
+            pass.done_redo <= 1'b1;
+            pass.done_replaced <= '0;
+            pass.done_taken <= comb_take;
+            pass_blk.flagged = flag_rng::flagged();
+            pass.done_flagged <= flag_count_t'(pass_blk.flagged);
+            pass_blk.combine(tb_keep_blk, comb_take, comb_missing,
+                             pass_blk.mask & tb_keep_blk.mask);
+            nz_tb[pass_bank] <= pass_blk.w.col_nz_map();
+            pass_blk.pass_done = 1;
+            combines++;
+            tb_keep = 0;
+            if (verbose > 0) $display("[%0d] combine done: %s", cycle, pass_blk.summary());
+          end else if (pass_blk != null && pass_redo) begin
             rmap_t replaced;
             replaced = pass_blk.staged & ~pass_blk.exact;
             pass.done_redo <= 1'b1;
@@ -809,6 +905,15 @@ module tb;
       check(int'(desc_slot) == b.slot, $sformatf("block %0d: descriptor slot", b.number));
       check(cycle >= b.buf_done_cycle, $sformatf(
             "block %0d: handed before corrections drained", b.number));
+      b.exp_retained = 0;
+      want = maker::expected_desc(b);
+      b.exp_retained = want[DB_REREAD] && cfg.retain_enable && !tb_keep && !cfg.mode_pending;
+      if (b.exp_retained) begin
+        tb_keep = 1;
+        tb_keep_slot = b.slot;
+        tb_keep_blk = b;
+        if (verbose > 0) $display("[%0d] retain block %0d slot %0d", cycle, b.number, b.slot);
+      end
       want = maker::expected_desc(b);
       compare_desc($sformatf("block %0d", b.number), d, want);
       check(!b.eligible || b.released, $sformatf("block %0d: staged rows never released",
@@ -916,6 +1021,9 @@ module tb;
     spill_pending = 0;
     spill_open = 0;
     pass_blk  = null;
+    tb_keep = 0;
+    tb_keep_slot = -1;
+    tb_keep_blk = null;
   endtask
 
   task automatic do_reset(int cycles);
@@ -2171,6 +2279,240 @@ module tb;
     end_test();
   endtask
 
+  // ------------------------------------------------------------------ retained reads
+
+  // a block left undecoded, so its descriptor asks for a re-read
+  function automatic tblock make_reread(int number);
+    return maker::make_block(number, '0, '0, 40, 6, 1);
+  endfunction
+
+  task automatic pulse_arm();
+    @(negedge clk);
+    cfg.retain_arm = 1'b1;
+    @(negedge clk);
+    cfg.retain_arm = 1'b0;
+  endtask
+
+  task automatic retain_block(tblock a, string what);
+    run_block(a, 3);
+    wait_drained(400000);
+    check(a.exp_retained, $sformatf("%s: block %0d not retained", what, a.number));
+    check(stat.retain_valid && stat.retain_block == 16'(a.number) && !stat.retain_armed &&
+          !stat.retain_combining, $sformatf("%s: retain status", what));
+  endtask
+
+  // the copy is gone and counted once as a release
+  task automatic check_released(string what, longint prior, bit counted);
+    repeat (4) @(negedge clk);
+    check(!stat.retain_valid && stat.retain_block == '0, $sformatf("%s: copy still retained",
+                                                                   what));
+    check_value(ev_released, prior + longint'(counted), $sformatf("%s: release events", what));
+    tb_keep = 0;
+    $display("  %s: released", what);
+  endtask
+
+  task automatic check_kept(string what, bit armed);
+    repeat (4) @(negedge clk);
+    check(stat.retain_valid && stat.retain_armed == armed, $sformatf("%s: copy not kept", what));
+  endtask
+
+  // each release cause of the retained slot
+  task automatic test_retain_release();
+    int n;
+    longint prior;
+    longint retained_before;
+    tblock a;
+    tblock b;
+    tblock others[$];
+    begin_test("retain_release_causes");
+    default_knobs();
+    cfg.retain_enable = 1'b1;
+    retained_before = ev_retained;
+
+    // register write
+    a = make_reread(maker::next_number());
+    retain_block(a, "register");
+    prior = ev_released;
+    @(negedge clk);
+    cfg.retain_release = 1'b1;
+    @(negedge clk);
+    cfg.retain_release = 1'b0;
+    check_released("register release", prior, 1);
+
+    // pending mode change
+    a = make_reread(maker::next_number());
+    retain_block(a, "mode");
+    prior = ev_released;
+    @(negedge clk);
+    cfg.mode_pending = 1'b1;
+    repeat (2) @(negedge clk);
+    cfg.mode_pending = 1'b0;
+    check_released("mode change", prior, 1);
+
+    // a flush alone keeps the copy, the next block to open frees it
+    a = make_reread(maker::next_number());
+    retain_block(a, "flush");
+    prior = ev_released;
+    do_flush();
+    check_kept("flush alone", 0);
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 2, 1);
+    run_block(b, 3);
+    check_released("open after a flush", prior, 1);
+    wait_drained(400000);
+
+    // reposition
+    a = make_reread(maker::next_number());
+    retain_block(a, "reposition");
+    prior = ev_released;
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 2, 1);
+    run_block(b, 3);
+    check_kept("open in order", 0);
+    wait_drained(400000);
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 2, 1);
+    next_jump = 1;
+    run_block(b, 3);
+    check_released("reposition", prior, 1);
+    wait_drained(400000);
+
+    // armed, a later block opens before the re-read
+    n = maker::next_number();
+    a = make_reread(n);
+    retain_block(a, "armed");
+    prior = ev_released;
+    pulse_arm();
+    check_kept("armed", 1);
+    do_flush();
+    check_kept("armed flush", 1);
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 2, 1);
+    next_jump = 1;
+    run_block(b, 3);
+    check_released("armed, block ahead", prior, 1);
+    wait_drained(400000);
+
+    // a re-read that ends clean
+    n = maker::next_number();
+    a = make_reread(n);
+    retain_block(a, "clean re-read");
+    prior = ev_released;
+    pulse_arm();
+    b = maker::make_block(n, '0, '0, 0, 2, 1);
+    run_block(b, 3);
+    wait_drained(400000);
+    check(b.m.clean, "re-read not clean");
+    check_released("clean re-read", prior, 1);
+
+    // a block that finds only the retained slot takes it
+    a = make_reread(maker::next_number());
+    retain_block(a, "last slot");
+    prior = ev_released;
+    desc_allow = 0;
+    for (int i = 0; i < NUM_SLOTS - 1; i++) begin
+      others.push_back(maker::make_block(maker::next_number(), '0, '0, 0, 2, 1));
+      run_block(others[$], 3);
+    end
+    foreach (others[i]) wait_ended(others[i], 400000);
+    check_kept("five slots held", 0);
+    check(slot.free_ok && int'(slot.free_slot) == a.slot, "retained slot not offered last");
+    others.push_back(maker::make_block(maker::next_number(), '0, '0, 0, 2, 1));
+    run_block(others[$], 3);
+    check(others[$].slot == a.slot, "block did not take the retained slot");
+    check_released("last slot", prior, 1);
+    desc_allow = -1;
+    wait_drained(800000);
+
+    // reset frees the copy without counting it
+    a = make_reread(maker::next_number());
+    retain_block(a, "reset");
+    prior = ev_released;
+    do_reset(4);
+    check_released("reset", prior, 0);
+    check_value(ev_retained, retained_before + 8, "retained events");
+    cfg.retain_enable = 1'b0;
+    end_test();
+  endtask
+
+  // a re-read that finds no free slot besides the copy goes on alone, and the copy stays armed
+  task automatic test_combine_refused();
+    int n;
+    tblock a;
+    tblock r;
+    tblock behind[$];
+    longint combined_before;
+    begin_test("combine_refused");
+    default_knobs();
+    cfg.retain_enable = 1'b1;
+    combined_before = ev_combined;
+    n = maker::next_number();
+    a = make_reread(n);
+    retain_block(a, "refused");
+    pulse_arm();
+    r = make_reread(n);
+    run_block(r, 3);
+    for (int i = 1; i <= 4; i++) begin
+      behind.push_back(maker::make_block(maker::next_number(), '0, '0, 0, 2, 1));
+      run_block(behind[$], 3);
+    end
+    check(free_count() == 1, "refused setup: only the retained slot free");
+    wait_drained(800000);
+    check(!r.exp_retained && !r.combined && !r.redecoded, "re-read combined or retained");
+    check_kept("refused", 1);
+    check_value(ev_combined, combined_before, "combined events");
+    @(negedge clk);
+    cfg.retain_release = 1'b1;
+    @(negedge clk);
+    cfg.retain_release = 1'b0;
+    tb_keep = 0;
+    cfg.retain_enable = 1'b0;
+    wait_drained(100000);
+    end_test();
+  endtask
+
+  // A copy ended early after one column pass is combined with an undecoded re-read. The copy has
+  // masked, corrected and exact rows, the re-read missing, failing and exact ones, so every rank
+  // of the rule takes part.
+  task automatic test_combine_taken();
+    int n;
+    int ranks[5];
+    bit [31:0] dead;
+    tblock a;
+    tblock r;
+    longint released_before;
+    longint combined_before;
+    longint clean_before;
+    begin_test("combine_taken");
+    default_knobs();
+    cfg.retain_enable = 1'b1;
+    cfg.hold_cycles = 24'd500;
+    n = maker::next_number();
+    dead = maker::random_tracks(2);
+    a = maker::make_block(n, dead, dead, 0, 12, 1);
+    cfg.deadline = 24'd400;
+    a.early_deadline = 1;
+    a.early_from = 1;
+    retain_block(a, "copy");
+    cfg.deadline = '0;
+    released_before = ev_released;
+    combined_before = ev_combined;
+    clean_before = ev_combined_clean;
+    pulse_arm();
+    r = make_reread(n);
+    run_block(r, 3);
+    wait_drained(800000);
+    check(r.combined && combines > 0, "re-read not combined");
+    foreach (ranks[k]) ranks[k] = 0;
+    for (int row = 0; row < ROWS; row++) ranks[row_rank(a, row, 0)]++;
+    $display("  copy ranks 0..4: %0d %0d %0d %0d %0d, %0d rows taken, %s", ranks[0], ranks[1],
+             ranks[2], ranks[3], ranks[4], r.taken_count, r.summary());
+    check(!stat.retain_valid, "copy kept after its combine");
+    check_value(ev_released, released_before, "release events of a combine");
+    check_value(ev_combined, combined_before + 1, "combined events");
+    check_value(ev_combined_clean, clean_before + longint'(r.m.clean && !r.undecoded),
+                "combined clean events");
+    cfg.retain_enable = 1'b0;
+    cfg.hold_cycles = '0;
+    end_test();
+  endtask
+
   // ------------------------------------------------------------------ main
 
   initial begin
@@ -2234,6 +2576,9 @@ module tb;
     test_flag_limit();
     test_flag_drops();
     test_flag_redecode();
+    test_retain_release();
+    test_combine_refused();
+    test_combine_taken();
 
     unit_finish();
   end
