@@ -128,7 +128,10 @@ The combined block's erasure mask is the set of tracks in both reads' masks
 (track erasures disabled when it holds more than four). Its missing rows are
 the rows whose chosen copy ranks 0 or 1 and are zero, and every other row
 holds its chosen copy's bytes. A row's exact-at-arrival bit and its byte flags
-are those of its chosen copy, and a staged row counts as exact. E, the flag
+are those of its chosen copy, and a staged row counts as exact. A missing row
+is not exact and has no flags, whichever copy ranked higher. A row is taken
+from the retained copy when read 1's copy ranks higher than read 2's and at
+least 2, so a missing row is never counted as taken. E, the flag
 rule and the decode then follow as for any block, from a clear state.
 
 Column decoding

@@ -485,7 +485,8 @@ has the retained block's number is a re-read of it.
    * - Its combine
      - At the end of the combine pass
    * - A re-read ends clean
-     - When the re-read's decode ends clean
+     - When a decode of the re-read ends clean (CLEAN in its descriptor, also
+       when the decode ended early with every syndrome zero)
    * - CTRL.RETAIN_RELEASE written as 1
      - At the end of the access phase
    * - A mode change is pending
@@ -499,7 +500,8 @@ has the retained block's number is a re-read of it.
    * - Armed, a block 1 to 32,767 above it opens before its re-read
      - When a block whose number minus the retained number, modulo 2^16, is
        1 to 32,767 opens (with or without a slot) and no block of the
-       retained number has opened since the last arming
+       retained number has opened (with or without a slot) since the last
+       arming
    * - Reset
      - At reset
 

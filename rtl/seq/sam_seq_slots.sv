@@ -622,8 +622,8 @@ module sam_seq_slots
           end
         end
         if (combine_match[s]) begin
-          exact_q[s] <= pass_done_replaced | (pass_done_taken & keep_exact) |
-              (~pass_done_taken & exact_q[s]);
+          exact_q[s] <= pass_done_replaced | (((pass_done_taken & keep_exact) |
+              (~pass_done_taken & exact_q[s])) & ~missing_q[s]);
         end
       end
 

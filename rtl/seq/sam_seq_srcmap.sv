@@ -71,7 +71,7 @@ module sam_seq_srcmap
     for (int r = 0; r < NUM_ROWS; r++) begin
       rank1 = rank(arrived1[r], mask1[r%NUM_TRACKS], exact1[r], zero1[r], decoded1);
       rank2 = rank(!missing2[r], mask2[r%NUM_TRACKS], exact2[r], !fail2[r], decoded2);
-      take_d[r] = (rank1 > rank2);
+      take_d[r] = (rank1 > rank2) && (rank1 > RANK_MASKED);
       missing_d[r] = (rank1 <= RANK_MASKED) && (rank2 <= RANK_MASKED);
     end
   end

@@ -714,7 +714,7 @@ package seq_tb_pkg;
           if (nw.err[r*COLS+c] != want) nw.apply(r, c, nw.err[r*COLS+c] ^ want);
         end
       end
-      exact = (take & first.exact) | (~take & exact);
+      exact = ((take & first.exact) | (~take & exact)) & ~missing;
       arrived = ~missing;
       mask = both_mask;
       erase_off = ($countones(both_mask) > 4);

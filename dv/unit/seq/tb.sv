@@ -368,7 +368,7 @@ module tb;
     for (int r = 0; r < ROWS; r++) begin
       rank1 = row_rank(first, r, 0);
       rank2 = row_rank(second, r, 0);
-      take[r] = rank1 > rank2;
+      take[r] = rank1 > rank2 && rank1 >= 2;
       missing[r] = rank1 <= 1 && rank2 <= 1;
     end
   endfunction
