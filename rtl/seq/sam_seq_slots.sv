@@ -705,9 +705,12 @@ module sam_seq_slots
         ctx_redecoded = redecoded_q[s];
         ctx_combined = combined_q[s];
       end
+      // A combined re-read keeps its decision flag up to the cycle after the map, so that its
+      // re-pass sees the combine. Keep it off the head then, or the store loads it again.
       if (head_slot == slot_t'(s)) begin
-        head_ended = (state_q[s] == SLOT_END) ||
-            ((state_q[s] == SLOT_REDO) && await_decision[s]);
+        head_ended = ((state_q[s] == SLOT_END) ||
+            ((state_q[s] == SLOT_REDO) && await_decision[s])) &&
+            !(map_done && (map_slot == slot_t'(s)));
       end
       if (redo_match[s]) begin
         redo_slot = slot_t'(s);
