@@ -11,7 +11,7 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-One unit test case fails, and no test of ``make test-top-long`` and no run of
+No unit test case, no test of ``make test-top-long`` and no run of
 ``make test-sim-assert`` is listed as failing. One mutant row survives
 without a waiver.
 
@@ -20,13 +20,6 @@ without a waiver.
 
    * - Check
      - State
-   * - ``units/seq``
-     - Case ``combine_taken`` stops on the bound assertion ``a_desc_ended``
-       about 520,000 cycles after the combine pass of the re-read (block 747
-       at seed 1) was requested, and the pass end of the testbench's
-       syndrome store is never reported for it. The earlier cases of the
-       unit, the release causes and the refused combine included, pass. The
-       cause is not yet found.
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra shift after reset
