@@ -191,6 +191,19 @@ set. At the end of the pass the retained slot is freed, the taken rows are
 counted in two stages as for replaced rows, and the block waits for its fresh
 decode like a re-decoded block.
 
+A combined re-read keeps its decision flag up to the cycle after the map, so
+that its re-pass starts with the combine fields set. In that cycle its slot
+does not count as an ended head, because the store would otherwise load the
+discarded descriptor again and offer it during the combine pass.
+
+RETAINED is judged after the releases of the same cycle and goes into the
+write data of the drain queue's RAM, so the release logic is arranged to keep
+ingest's late alloc and drop near the end of that path. Both opening blocks
+are compared with the retained number before alloc or drop selects one, and
+the clean end of a re-read is taken from a register of the cycle before the
+decode end, because the decoder holds its result still while it writes the
+descriptor. A bound assertion checks that the result is stable there.
+
 Byte flags in ingest
 ~~~~~~~~~~~~~~~~~~~~
 

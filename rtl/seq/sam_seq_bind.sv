@@ -87,6 +87,8 @@ bind sam_seq sam_seq_retain_checker u_retain_checker (
     .plain_free(plain_free),
     .slot_state(u_slots.state_q),
     .await_decision(await_decision),
+    .dec_finish(dec_finish),
+    .fin_failed(fin_failed),
     .start_valid(pass.start_valid),
     .start_slot(pass.start_slot),
     .start_redo(pass.start_redo),

@@ -88,10 +88,16 @@ module sam_seq_retain
   logic         [   PART_W-1:0] part_q        [GROUPS];
   taken_count_t                 taken_q;
 
+  logic                         clean_q;
+
   logic                         opened;
   blk_t                         open_block;
-  blk_t                         ahead;
-  logic                         ahead_open;
+  blk_t                         ahead_alloc;
+  blk_t                         ahead_drop;
+  logic                         above_alloc;
+  logic                         above_drop;
+  logic                         open_alloc;
+  logic                         open_drop;
   logic                         cause_take;
   logic                         cause_clean;
   logic                         cause_open;
@@ -127,16 +133,24 @@ module sam_seq_retain
     end
   end
 
-  // classify the opening block against the retained number
+  // Classify both opening blocks against the retained number before the late alloc and drop
+  // pick one, because RETAINED goes from here into the write data of the drain's queue RAM.
   assign opened = alloc || drop;
   assign open_block = alloc ? alloc_block : drop_block;
-  assign ahead = open_block - block_q;
-  assign ahead_open = opened && (ahead != '0) && !ahead[15];
+  assign ahead_alloc = alloc_block - block_q;
+  assign ahead_drop = drop_block - block_q;
+  assign above_alloc = (ahead_alloc != '0) && !ahead_alloc[15];
+  assign above_drop = (ahead_drop != '0) && !ahead_drop[15];
+  assign open_alloc = armed_q ? (above_alloc && !seen_q) : flushed_q;
+  assign open_drop = armed_q ? (above_drop && !seen_q) : flushed_q;
 
-  // release causes other than the combine
+  // Take the clean outcome from the cycle before the decode end. The decoder holds its
+  // result still while it writes the descriptor, so the value is the same and the wide
+  // syndrome reductions stay off the path.
   assign cause_take = alloc && (free_slot == slot_q);
-  assign cause_clean = dec_finish && ctx_reread && !fin_failed;
-  assign cause_open = opened && (armed_q ? (ahead_open && !seen_q) : (flushed_q || open_jump));
+  assign cause_clean = dec_finish && ctx_reread && clean_q;
+  assign cause_open = (alloc && open_alloc) || (drop && open_drop) ||
+      (opened && open_jump && !armed_q);
   assign release_now = valid_q && !owned_q &&
       (cause_take || cause_clean || cause_open || retain_release || mode_pending);
   assign kept_after = valid_q && !release_now;
@@ -165,6 +179,7 @@ module sam_seq_retain
       owned_q <= 1'b0;
       seen_q <= 1'b0;
       flushed_q <= 1'b0;
+      clean_q <= 1'b0;
       slot_q <= '0;
       block_q <= '0;
       arrived_q <= '0;
@@ -182,6 +197,8 @@ module sam_seq_retain
       end
       taken_q <= '0;
     end else begin
+      clean_q <= !fin_failed;
+
       // mark re-reads as they open, and forget them with their copy
       if (alloc) begin
         reread_q[free_slot] <= reread_alloc;

@@ -20,6 +20,9 @@ module sam_seq_retain_checker
     input logic                        plain_free,
     input slot_state_e                 slot_state    [NUM_SLOTS],
     input logic        [NUM_SLOTS-1:0] await_decision,
+    // decode end
+    input logic                        dec_finish,
+    input logic                        fin_failed,
     // syndrome pass
     input logic                        start_valid,
     input slot_t                       start_slot,
@@ -110,6 +113,10 @@ module sam_seq_retain_checker
       slot_state[$past(
       free_slot_ret
   )] == SLOT_FREE);
+
+  // the outcome of a decode holds still in the cycle before its end, where the release takes it
+  a_finish_stable :
+  assert property (dec_finish |-> $stable(fin_failed));
 
   // a slot taken from the retained copy by ingest releases the copy in the same cycle
   a_take_releases :
