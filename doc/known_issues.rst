@@ -11,7 +11,7 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-No test of ``make test`` or ``make test-top-long`` and no run of
+No unit test case, no test of ``make test-top-long`` and no run of
 ``make test-sim-assert`` is listed as failing. One mutant row survives
 without a waiver.
 
