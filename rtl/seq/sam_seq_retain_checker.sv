@@ -102,6 +102,11 @@ module sam_seq_retain_checker
   a_freed_after_combine :
   assert property (combine_done |=> !keep_valid);
 
+  // a retained block keeps its slot until one of its releases
+  a_kept_until_release :
+  assert property (keep_valid && !released && !combine_done |=>
+      keep_valid && (keep_slot == $past(keep_slot)));
+
   // the slot of a retained descriptor is kept when the drain frees it
   a_kept_at_free :
   assert property (retain_hand |=> keep_valid && (keep_slot == $past(desc_slot)));
