@@ -85,6 +85,9 @@ module sam_seq_retain_checker
   a_await_not_handed :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(desc_valid && !desc_is_drop && await_decision[desc_slot]));
+  a_hand_ended :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(hand && !desc_is_drop && (slot_state[desc_slot] != SLOT_END)));
 
   // a combine starts with a free slot left and reads another slot
   a_combine_free :
