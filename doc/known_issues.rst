@@ -11,9 +11,9 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-One unit test case fails, and no test of ``make test-top-long`` and no run of
-``make test-sim-assert`` is listed as failing. One mutant row survives
-without a waiver.
+One unit test case and one proof fail, and no test of ``make test-top-long``
+and no run of ``make test-sim-assert`` is listed as failing. One mutant row
+survives without a waiver.
 
 .. list-table::
    :header-rows: 1
@@ -27,6 +27,15 @@ without a waiver.
        syndrome store is never reported for it. The earlier cases of the
        unit, the release causes and the refused combine included, pass. The
        cause is not yet found.
+   * - ``formal/seq_retain``
+     - The induction fails (UNKNOWN) on the descriptor store. In the cycle
+       after a combine decision the re-read's slot still reads as ended, so
+       the store loads the re-read's first-decode descriptor again and hands
+       it to the drain while the re-read is in its combine pass or its fresh
+       decode. When the hand-off comes after the pass end it is retained and
+       the retained slot is the decoding one. See Retained slot in the
+       verification document. The case ``combine_taken`` of ``units/seq``,
+       which stops on ``a_desc_ended``, may have the same cause.
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra shift after reset

@@ -1013,6 +1013,13 @@ undecided fails the target, unless it is listed in ``doc/known_issues.rst``.
      - Descriptors leave the drain's queue in push order, with their own
        slot, drop flag and words, and the queue never overflows
      - Unbounded, induction at depth 6
+   * - ``seq_retain``
+     - The retained slot is never allocated to ingest while it is retained
+       and never offered while a combine owns it. It is released once per
+       retention, only by the end of the combine pass while a combine owns
+       it, and at most one block is retained
+     - Unbounded, induction at depth 3. Fails on the current RTL (see
+       Retained slot below)
 
 The update proof watches syndrome 0 of one column chosen by the solver, with
 one marked update of value 1 among zero-valued ones. The path is linear and
@@ -1078,6 +1085,70 @@ through the sequencer's bound checker, with figures that fit the real partners: 
 16,384 cycles, and a block ends within (4 x CAP + 3) steps, or within DEADLINE
 plus 9 steps when DEADLINE is set and that is less. The block bound is checked
 only while CAP and DEADLINE keep the values they had when the block was taken.
+
+Retained slot
+~~~~~~~~~~~~~
+
+The retention proof runs the slot module, the retained-read module and the
+descriptor store together, wired as in the sequencer, at the design's sizes
+(six slots, 16 queue entries, two banks). The store's RAM is cut out, so every
+descriptor word read back is free, REREAD bit and block number included. The
+other units are free partners that keep only the rules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Partner
+     - Rule in the proof
+   * - Ingest
+     - Opens a block only in the offered slot, drops a block in any cycle
+       without an opening (with a slot offered too, as when its four trackers
+       are busy), reports a reposition only with an opening and closes only a
+       filling slot. Block numbers are free
+   * - Syndrome pass
+     - One pass at a time, started when idle and done in any later cycle. A
+       re-pass may report a replaced row, and a combine pass any taken rows
+   * - Decoder
+     - Takes an offered block when idle, ends it once its bank is done and
+       finishes when the store has written its descriptor. Failed and early
+       are free
+   * - Drain and hold unit
+     - The descriptor is taken in any cycle it is offered, a handed slot is
+       freed in any cycle, and the staging windows are free
+   * - Registers
+     - RETAIN.ENABLE, the arm and release pulses, the flush and a pending
+       mode change are free in every cycle
+
+To close the induction, the harness also asserts how the queue, the store and
+the combine relate. Each held slot has one live queue entry, which lies in the
+region of its state (waiting for its pass, passed, or taken by the decoder). A
+pass request names the closed block at the pass pointer or a slot waiting for
+its re-pass. The store loads and holds only the head entry, whose block has
+ended or waits for its combine decision. From the decision to the end of its
+pass a combine keeps its re-read at the head with the store empty, and a
+re-pass runs in the pass engine.
+
+On the current RTL the induction fails on the store. In the cycle after a
+combine decision the re-read's slot still reads as ended (SLOT_END, or
+SLOT_REDO with its decision pending), so the store loads the re-read's
+descriptor again and offers it to the drain once the decision flag has
+cleared. The descriptor of the first decode is then handed while the re-read
+is in its combine pass or its fresh decode. When this hand-off comes after the
+combine pass has ended (a drain that stalls through the pass), it is retained,
+and the retained slot is the one being decoded. A directed simulation of the
+harness, with the pass and the decoder answering at once, shows this 65 cycles
+after reset. With ``head_ended`` of the slots module also cleared for the slot
+of ``map_done``, the proof passes in about 80 s of CPU time. Until the RTL is
+fixed, ``formal/seq_retain`` is listed in the known issues, and the proof ends
+as undecided in about 30 s.
+
+The properties are concurrent assertions in ``sam_seq_retain_checker`` in
+``rtl/seq``, which is bound in ``make test-unit-seq`` and the top-level tests.
+``a_keep_state``, ``a_keep_owned_alloc`` and ``a_owned_not_offered`` cover
+ownership, ``a_release_valid``, ``a_release_one_cause``,
+``a_owned_no_release``, ``a_combine_owned`` and ``a_kept_until_release`` the
+release, ``a_one_retained`` the single retention, and ``a_hand_ended`` the
+hand-off of an ended block only.
 
 .. list-table:: Proofs of the write path and the port owners
    :header-rows: 1
