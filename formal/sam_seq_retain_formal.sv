@@ -460,7 +460,8 @@ module sam_seq_retain_formal
       assert (!shadow_valid || shadow_slot == keep_slot);
 
       // a block descriptor is handed only for the ended block at the head
-      assert (!(hand && !out_drop && (u_slots.state_q[out_slot] != SLOT_END || out_slot != head_slot)));
+      assert (!(hand && !out_drop &&
+                (u_slots.state_q[out_slot] != SLOT_END || out_slot != head_slot)));
     end
   end
 
@@ -539,7 +540,7 @@ module sam_seq_retain_formal
         end
       end
 
-      // a pass request names the closed block at the pass pointer, or a slot waiting for its re-pass
+      // a pass request names the closed block at the pass pointer or a slot awaiting re-pass
       if (u_slots.start_valid_q && !u_slots.start_redo_q) begin
         assert (to_pass < level);
         assert (!u_slots.entry_drop_q[u_slots.pass_ptr_q[3:0]]);
