@@ -34,8 +34,9 @@ survives without a waiver.
        it to the drain while the re-read is in its combine pass or its fresh
        decode. When the hand-off comes after the pass end it is retained and
        the retained slot is the decoding one. See Retained slot in the
-       verification document. The case ``combine_taken`` of ``units/seq``,
-       which stops on ``a_desc_ended``, may have the same cause.
+       verification document. With ``head_ended`` also cleared for the
+       slot of ``map_done``, the proof passes and ``make test-unit-seq``
+       passes in full, so the failing case of ``units/seq`` has this cause.
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra shift after reset
