@@ -11,32 +11,15 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-One unit test case and one proof fail, and no test of ``make test-top-long``
-and no run of ``make test-sim-assert`` is listed as failing. One mutant row
-survives without a waiver.
+No unit test case, no test of ``make test-top-long`` and no run of
+``make test-sim-assert`` is listed as failing. One mutant row survives
+without a waiver.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - State
-   * - ``units/seq``
-     - Case ``combine_taken`` stops on the bound assertion ``a_desc_ended``
-       about 520,000 cycles after the combine pass of the re-read (block 747
-       at seed 1) was requested, and the pass end of the testbench's
-       syndrome store is never reported for it. The earlier cases of the
-       unit, the release causes and the refused combine included, pass. The
-       cause is not yet found.
-   * - ``formal/seq_retain``
-     - The induction fails (UNKNOWN) on the descriptor store. In the cycle
-       after a combine decision the re-read's slot still reads as ended, so
-       the store loads the re-read's first-decode descriptor again and hands
-       it to the drain while the re-read is in its combine pass or its fresh
-       decode. When the hand-off comes after the pass end it is retained and
-       the retained slot is the decoding one. See Retained slot in the
-       verification document. With ``head_ended`` also cleared for the
-       slot of ``map_done``, the proof passes and ``make test-unit-seq``
-       passes in full, so the failing case of ``units/seq`` has this cause.
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra shift after reset
