@@ -1018,8 +1018,7 @@ undecided fails the target, unless it is listed in ``doc/known_issues.rst``.
        and never offered while a combine owns it. It is released once per
        retention, only by the end of the combine pass while a combine owns
        it, and at most one block is retained
-     - Unbounded, induction at depth 3. Fails on the current RTL (see
-       Retained slot below)
+     - Unbounded, induction at depth 3
 
 The update proof watches syndrome 0 of one column chosen by the solver, with
 one marked update of value 1 among zero-valued ones. The path is linear and
@@ -1128,19 +1127,11 @@ ended or waits for its combine decision. From the decision to the end of its
 pass a combine keeps its re-read at the head with the store empty, and a
 re-pass runs in the pass engine.
 
-On the current RTL the induction fails on the store. In the cycle after a
-combine decision the re-read's slot still reads as ended (SLOT_END, or
-SLOT_REDO with its decision pending), so the store loads the re-read's
-descriptor again and offers it to the drain once the decision flag has
-cleared. The descriptor of the first decode is then handed while the re-read
-is in its combine pass or its fresh decode. When this hand-off comes after the
-combine pass has ended (a drain that stalls through the pass), it is retained,
-and the retained slot is the one being decoded. A directed simulation of the
-harness, with the pass and the decoder answering at once, shows this 65 cycles
-after reset. With ``head_ended`` of the slots module also cleared for the slot
-of ``map_done``, the proof passes in about 80 s of CPU time. Until the RTL is
-fixed, ``formal/seq_retain`` is listed in the known issues, and the proof ends
-as undecided in about 30 s.
+The proof passes in about 50 s of CPU time. Its store invariant fails when a
+combined re-read still counts as an ended head in the cycle after its map,
+because the store then loads the re-read's first-decode descriptor again and
+offers it to the drain during the combine pass. A drain that stalls through
+the pass then takes it and retains the slot being decoded.
 
 The properties are concurrent assertions in ``sam_seq_retain_checker`` in
 ``rtl/seq``, which is bound in ``make test-unit-seq`` and the top-level tests.
