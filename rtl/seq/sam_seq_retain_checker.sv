@@ -88,6 +88,9 @@ module sam_seq_retain_checker
   a_await_not_handed :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(desc_valid && !desc_is_drop && await_decision[desc_slot]));
+  a_hand_ended :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(hand && !desc_is_drop && (slot_state[desc_slot] != SLOT_END)));
 
   // a combine starts with a free slot left and reads another slot
   a_combine_free :
@@ -104,6 +107,11 @@ module sam_seq_retain_checker
   assert property (keep_start |=> keep_owned until_with combine_done);
   a_freed_after_combine :
   assert property (combine_done |=> !keep_valid);
+
+  // a retained block keeps its slot until one of its releases
+  a_kept_until_release :
+  assert property (keep_valid && !released && !combine_done |=>
+      keep_valid && (keep_slot == $past(keep_slot)));
 
   // the slot of a retained descriptor is kept when the drain frees it
   a_kept_at_free :
