@@ -1039,6 +1039,179 @@ static void test_syn_compare(void) {
   sm_block_free(handle);
 }
 
+static int mask_of(const int *tracks, int count) {
+  unsigned int mask = 0;
+  int k;
+  for (k = 0; k < count; k++) {
+    mask |= 1U << tracks[k];
+  }
+  return (int)mask;
+}
+
+static void kill_tracks(int handle, int mask) {
+  int t;
+  for (t = 0; t < 32; t++) {
+    if ((mask >> t) & 1) {
+      sm_ch_dead_track(handle, t, 0);
+    }
+  }
+}
+
+// The rank rule of combining two reads, row by row, then the benefit case of five dead tracks in
+// each read with two of them dead in both.
+static void test_combine(void) {
+  static const int dead_first[5] = {0, 5, 10, 15, 20};
+  static const int dead_second[5] = {0, 5, 25, 26, 27};
+  unsigned int flags[6];
+  unsigned char bytes[175];
+  int first_mask = mask_of(dead_first, 5);
+  int second_mask = mask_of(dead_second, 5);
+  int first;
+  int second;
+  int taken;
+  int wrong_alone;
+  int clean;
+  int rounds;
+  int row;
+  int col;
+  int k;
+
+  printf("selftest: combining two reads\n");
+
+  // rank of each kind of copy in one decoded read
+  first = sm_block_new(950);
+  kill_tracks(first, 1 << 7);
+  sm_ch_row_state(first, 1, SM_ROW_MISSING);
+  sm_ch_row_state(first, 2, SM_ROW_MALFORMED);
+  sm_ch_flip_bit(first, 3, 40, 2);
+  sm_ch_add_error(first, 4, 10, 0x5b);
+  sm_ch_add_error(first, 4, 90, 0x21);
+  sm_ch_add_error(first, 4, 150, 0x77);
+  sm_decode_mask(first, 1 << 7, 350, 33, 0);
+  check(sm_mask(first) == (1 << 7), "mask kept with the decode");
+  check(sm_rank(first, 1, 0) == 0 && sm_rank(first, 2, 0) == 0, "missing and malformed copies rank 0");
+  check(sm_rank(first, 7, 0) == 1 && sm_rank(first, 39, 0) == 1, "copies of a masked track rank 1");
+  check(sm_rank(first, 0, 0) == 4, "exact copy with zero syndromes at the end ranks 4");
+  check(sm_clean(first) == 1 && sm_rank(first, 3, 0) == 3 && sm_rank(first, 4, 0) == 3,
+        "copies corrected by a decode with h above 0 rank 3");
+  sm_block_free(first);
+
+  // a masked track ranks 1 also with track erasures disabled
+  first = sm_block_new(951);
+  kill_tracks(first, first_mask);
+  sm_ch_add_error(first, 33, 7, 0x5b);
+  sm_ch_add_error(first, 33, 70, 0x21);
+  sm_decode_mask(first, first_mask, 350, 33, 0);
+  check(sm_erase_off(first) == 1 && sm_rank(first, 0, 0) == 1 && sm_rank(first, 5, 0) == 1,
+        "masked tracks rank 1 with erasures off");
+  check(sm_clean(first) == 0 && sm_row_fail(first, 33) == 1 && sm_rank(first, 33, 0) == 2,
+        "a copy with nonzero syndromes at the end ranks 2");
+  sm_block_free(first);
+
+  // a read that was not decoded: its end is its arrival, so nothing ranks 3
+  first = sm_block_new(952);
+  for (row = 100; row < 140; row++) {
+    sm_ch_row_state(first, row, SM_ROW_MISSING);
+  }
+  sm_ch_flip_bit(first, 3, 40, 2);
+  sm_decode_mask(first, 0, 350, 33, 0);
+  check(sm_undecoded(first) == 1 && sm_h(first) == 0, "40 missing rows are not decoded");
+  check(sm_rank(first, 3, 0) == 2 && sm_rank(first, 4, 0) == 4 && sm_rank(first, 100, 0) == 0,
+        "undecoded read ranks 2, 4 and 0");
+  sm_block_free(first);
+
+  // choice per row, ties to the re-read, staged rows, exact bits and flags of the chosen copy
+  first = sm_block_new(953);
+  second = sm_block_reread(first);
+  check(second >= 0 && sm_sent_byte(second, 10, 10) == sm_sent_byte(first, 10, 10) &&
+            sm_get_byte(second, 10, 10) == sm_sent_byte(first, 10, 10),
+        "a re-read carries the written block on a clean channel");
+  kill_tracks(first, first_mask);
+  kill_tracks(second, second_mask);
+  sm_ch_row_state(first, 26, SM_ROW_MISSING);   // masked in the re-read, missing here: both rank 0 or 1
+  sm_ch_row_state(second, 11, SM_ROW_MALFORMED); // taken from the retained read
+  sm_ch_row_state(first, 12, SM_ROW_MISSING);    // re-read has it
+  sm_ch_flag(first, 57, 30, 1);                  // row 57 is track 25, taken with its flag
+  sm_ch_flag(first, 58, 31, 1);
+  sm_ch_flag(second, 42, 32, 1);                 // row 42 is track 10, kept with its flag
+  sm_ch_flag(first, 42, 33, 1);                  // dead in the first read, dropped
+  sm_ch_row_state(second, 60, SM_ROW_MISSING);   // staged in the re-read
+  sm_decode_mask(first, first_mask, 350, 33, 0);
+  sm_decode_mask(second, second_mask, 350, 33, 0);
+  check(sm_clean(first) == 0 && sm_clean(second) == 0 && sm_erase_off(first) == 1 && sm_erase_off(second) == 1,
+        "five dead tracks fail each read alone");
+  for (col = 0; col < 175; col++) {
+    bytes[col] = (unsigned char)sm_sent_byte(second, 60, col);
+  }
+  memset(flags, 0, sizeof(flags));
+  flags[1] = 1U << 3;
+  check(sm_stage_row_flagged(second, 60, bytes, flags) == 1, "rewritten row staged in the re-read");
+  check(sm_rank(second, 60, 1) == 4 && sm_rank(second, 60, 0) == 0, "a staged row that replaces ranks 4");
+  sm_combine(second, first, 350, 33, 0);
+  check(sm_combined(second) == 1 && sm_redecoded(second) == 1, "combined and decoded again");
+  check(sm_mask(second) == (first_mask & second_mask) && sm_erase_off(second) == 0,
+        "combined mask is the tracks in both masks");
+  check(sm_source(second, 10) == SM_SRC_OWN && sm_source(second, 25) == SM_SRC_RETAINED &&
+            sm_source(second, 0) == SM_SRC_MISSING && sm_source(second, 26) == SM_SRC_MISSING,
+        "each row from the better copy, rows of tracks dead in both missing");
+  check(sm_source(second, 11) == SM_SRC_RETAINED && sm_source(second, 12) == SM_SRC_OWN &&
+            sm_source(second, 60) == SM_SRC_STAGED && sm_replaced(second) == 1,
+        "missing and malformed copies lose, a staged row wins");
+  check(sm_source(second, 100) == SM_SRC_OWN && sm_rank(first, 100, 0) == 4, "a tie goes to the re-read");
+  taken = 0;
+  for (row = 0; row < 256; row++) {
+    taken += sm_source(second, row) == SM_SRC_RETAINED;
+  }
+  check(sm_taken(second) == taken && taken == 24, "taken count is the rows from the retained read");
+  check(sm_missing_count(second) == 17 && sm_eps(second) == 17, "missing rows and eps of the combined block");
+  check(sm_clean(second) == 1 && sm_bytes_wrong(second) == 0, "combined block ends clean with the data written");
+  check(sm_row_exact(second, 60) == 1 && sm_row_exact(second, 25) == 1 && sm_row_exact(second, 26) == 0,
+        "exact bits of the chosen copies, a staged row exact");
+  check(sm_flagged_count(second) == 4, "flags taken with their rows");
+  sm_block_free(first);
+  sm_block_free(second);
+
+  // a combined block that fails is combined again with a third read
+  first = sm_block_new(954);
+  second = sm_block_reread(first);
+  kill_tracks(first, first_mask);
+  kill_tracks(second, first_mask);
+  sm_decode_mask(first, first_mask, 350, 33, 0);
+  sm_decode_mask(second, first_mask, 350, 33, 0);
+  sm_combine(second, first, 350, 33, 0);
+  check(sm_clean(second) == 0 && sm_erase_off(second) == 1 && sm_missing_count(second) == 40,
+        "same five dead tracks in both reads: combined block fails");
+  k = sm_block_reread(first);
+  kill_tracks(k, second_mask);
+  sm_decode_mask(k, second_mask, 350, 33, 0);
+  sm_combine(k, second, 350, 33, 0);
+  check(sm_clean(k) == 1 && sm_bytes_wrong(k) == 0 && sm_mask(k) == (first_mask & second_mask),
+        "third read combined with the combined block ends clean");
+  sm_block_free(first);
+  sm_block_free(second);
+  sm_block_free(k);
+
+  // benefit: one flipped bit per eight live rows on top of the dead tracks
+  wrong_alone = 0;
+  clean = 0;
+  for (rounds = 0; rounds < 8; rounds++) {
+    first = sm_block_new(960 + rounds);
+    second = sm_block_reread(first);
+    kill_tracks(first, first_mask);
+    kill_tracks(second, second_mask);
+    sm_ch_bsc(first, 0.125, ~first_mask, 0, 255);
+    sm_ch_bsc(second, 0.125, ~second_mask, 0, 255);
+    sm_decode_mask(first, first_mask, 350, 33, 0);
+    sm_decode_mask(second, second_mask, 350, 33, 0);
+    wrong_alone += sm_clean(first) + sm_clean(second);
+    sm_combine(second, first, 350, 33, 0);
+    clean += sm_clean(second) == 1 && sm_bytes_wrong(second) == 0;
+    sm_block_free(first);
+    sm_block_free(second);
+  }
+  check(wrong_alone == 0 && clean == 8, "each read alone fails, every combined block ends clean");
+}
+
 int main(int argc, char **argv) {
   int seed = argc > 1 ? atoi(argv[1]) : 1;
 
@@ -1062,6 +1235,7 @@ int main(int argc, char **argv) {
   test_redecode();
   test_byte_flags();
   test_syn_compare();
+  test_combine();
   printf("model-selftest: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -422,6 +422,9 @@ static int decode_received(sm_block *block, const unsigned int *erase_map, int c
   block->redecoded = 0;
   block->replaced_count = 0;
   memset(block->replaced, 0, sizeof(block->replaced));
+  block->combined = 0;
+  block->taken_count = 0;
+  memset(block->source, SM_SRC_OWN, sizeof(block->source));
   load_received(block);
   return decode_loaded(block, erase_map, cap, vote_thr, stop_h, erase_off);
 }
@@ -433,6 +436,7 @@ int sm_decode(int handle, const unsigned int *erase_map, int cap, int vote_thr, 
   if (block == NULL) {
     return -1;
   }
+  block->mask = 0;
   return decode_received(block, erase_map, cap, vote_thr, stop_h, 0);
 }
 
@@ -524,6 +528,7 @@ int sm_redecode(int handle, int dead_mask, int cap, int vote_thr, int stop_h) {
   memcpy(block->exact, exact, sizeof(exact));
   sm_erase_rows(handle, dead_mask, erase_map);
   block->erase_off = dead_count(dead_mask) > 4;
+  block->mask = dead_mask;
   h = decode_loaded(block, erase_map, cap, vote_thr, stop_h, block->erase_off);
   block->redecoded = 1;
   return h;
@@ -617,6 +622,7 @@ int sm_decode_mask(int handle, int dead_mask, int cap, int vote_thr, int stop_h)
   }
   sm_erase_rows(handle, dead_mask, erase_map);
   block->erase_off = dead_count(dead_mask) > 4;
+  block->mask = dead_mask;
   return decode_received(block, erase_map, cap, vote_thr, stop_h, block->erase_off);
 }
 
@@ -877,4 +883,184 @@ int sm_rx_col_syn(int handle, int col, int j) {
   }
   sm_syndromes_col(column, syn);
   return syn[j];
+}
+
+// Combining two reads
+
+static int track_masked(int mask, int row) {
+  return ((uint32_t)mask >> (row % SM_TRACKS) & 1U) != 0;
+}
+
+static int staged_replaces(const sm_block *block, int row) {
+  return block->staged[row] && !block->exact[row];
+}
+
+// Rank of a row's copy in its own read, from the record at the end of the read's last decode. For
+// a read that was not decoded the syndromes are those of arrival.
+static int copy_rank(const sm_block *block, int row, int reread) {
+  int syn_zero;
+
+  if (reread && staged_replaces(block, row)) {
+    return 4;
+  }
+  if (block->state[row] != SM_ROW_OK) {
+    return 0;
+  }
+  if (track_masked(block->mask, row)) {
+    return 1;
+  }
+  syn_zero = block->row_s1[row] == 0 && block->row_s2[row] == 0;
+  if (block->exact[row] && syn_zero) {
+    return 4;
+  }
+  if (syn_zero && block->h > 0) {
+    return 3;
+  }
+  return 2;
+}
+
+int sm_block_reread(int handle) {
+  sm_block *source = sm_block_get(handle);
+  sm_block *block;
+  int copy;
+
+  if (source == NULL) {
+    return -1;
+  }
+  copy = sm_block_copy(handle);
+  block = sm_block_get(copy);
+  if (block == NULL) {
+    return -1;
+  }
+  memcpy(block->rx, block->sent, sizeof(block->rx));
+  memset(block->state, SM_ROW_OK, sizeof(block->state));
+  memset(block->sync, 0, sizeof(block->sync));
+  memset(block->flags, 0, sizeof(block->flags));
+  memset(block->staged, 0, sizeof(block->staged));
+  memset(block->replaced, 0, sizeof(block->replaced));
+  memset(block->source, SM_SRC_OWN, sizeof(block->source));
+  block->miscorrect_count = 0;
+  block->decoded = 0;
+  block->replaced_count = 0;
+  block->redecoded = 0;
+  block->combined = 0;
+  block->taken_count = 0;
+  block->mask = 0;
+  block->flag_limit = SM_FLAG_LIMIT_DEFAULT;
+  return copy;
+}
+
+int sm_mask(int handle) {
+  sm_block *block = sm_block_get(handle);
+  return block == NULL ? 0 : block->mask;
+}
+
+int sm_rank(int handle, int row, int reread) {
+  sm_block *block = sm_block_get(handle);
+  if (block == NULL || !block->decoded || row < 0 || row >= SM_ROWS) {
+    return -1;
+  }
+  return copy_rank(block, row, reread);
+}
+
+// The re-read (handle) after its own decode, with its staged rows, and the retained read. Each row
+// takes the copy of higher rank, the re-read's on a tie. Rows whose chosen copy ranks 0 or 1 are
+// missing, and every other row carries its copy's bytes, flags and exact bit. The erasure mask is
+// the tracks in both masks, and the decode starts from a clear state.
+int sm_combine(int handle, int retained, int cap, int vote_thr, int stop_h) {
+  sm_block *block = sm_block_get(handle);
+  sm_block *first = sm_block_get(retained);
+  static uint8_t content[SM_ROWS][SM_COLS];
+  static uint8_t flags[SM_ROWS][SM_COLS];
+  uint8_t state[SM_ROWS];
+  uint8_t exact[SM_ROWS];
+  uint8_t source[SM_ROWS];
+  uint8_t rank[SM_ROWS];
+  unsigned int erase_map[8];
+  int mask;
+  int replaced = 0;
+  int taken = 0;
+  int row;
+  int h;
+
+  if (block == NULL || first == NULL || !block->decoded || !first->decoded) {
+    return -1;
+  }
+  sm_field_setup();
+  mask = block->mask & first->mask;
+  memset(block->replaced, 0, sizeof(block->replaced));
+  for (row = 0; row < SM_ROWS; row++) {
+    int own = copy_rank(block, row, 1);
+    int other = copy_rank(first, row, 0);
+    int chosen = own >= other ? own : other;
+
+    rank[row] = (uint8_t)chosen;
+    if (own >= other && staged_replaces(block, row)) {
+      source[row] = SM_SRC_STAGED;
+      memcpy(content[row], block->staged_bytes[row], SM_COLS);
+      memcpy(flags[row], block->staged_flags[row], SM_COLS);
+      exact[row] = 1;
+      block->replaced[row] = 1;
+      replaced++;
+    } else if (own >= other) {
+      source[row] = SM_SRC_OWN;
+      memcpy(content[row], block->out[row], SM_COLS);
+      memcpy(flags[row], block->flags[row], SM_COLS);
+      exact[row] = block->exact[row];
+    } else {
+      source[row] = SM_SRC_RETAINED;
+      memcpy(content[row], first->out[row], SM_COLS);
+      memcpy(flags[row], first->flags[row], SM_COLS);
+      exact[row] = first->exact[row];
+    }
+    state[row] = SM_ROW_OK;
+    if (chosen <= 1) {
+      source[row] = SM_SRC_MISSING;
+      memset(content[row], 0, SM_COLS);
+      state[row] = SM_ROW_MISSING;
+    } else if (source[row] == SM_SRC_RETAINED) {
+      taken++;
+    }
+  }
+
+  // combined block in the re-read's handle
+  memcpy(block->rx, content, sizeof(block->rx));
+  memcpy(block->flags, flags, sizeof(block->flags));
+  memcpy(block->state, state, sizeof(block->state));
+  memset(block->sync, 0, sizeof(block->sync));
+  load_received(block);
+  memcpy(block->exact, exact, sizeof(exact));
+  sm_erase_rows(handle, mask, erase_map);
+  block->erase_off = dead_count(mask) > 4;
+  block->mask = mask;
+  h = decode_loaded(block, erase_map, cap, vote_thr, stop_h, block->erase_off);
+  memcpy(block->source, source, sizeof(source));
+  memcpy(block->rank, rank, sizeof(rank));
+  block->replaced_count = replaced;
+  block->taken_count = taken;
+  block->redecoded = 1;
+  block->combined = 1;
+  if (sm_verbosity >= 1) {
+    printf("model: block %d combined, mask %08x, %d rows taken, %d staged\n", block->block_no, (unsigned)mask,
+           taken, replaced);
+  }
+  return h;
+}
+
+int sm_combined(int handle) {
+  sm_block *block = sm_block_get(handle);
+  return block == NULL ? -1 : block->combined;
+}
+
+int sm_taken(int handle) {
+  sm_block *block = sm_block_get(handle);
+  return block == NULL ? -1 : block->taken_count;
+}
+
+int sm_source(int handle, int row) {
+  sm_block *block = sm_block_get(handle);
+  if (block == NULL || row < 0 || row >= SM_ROWS) {
+    return -1;
+  }
+  return block->source[row];
 }

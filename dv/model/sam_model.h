@@ -124,6 +124,19 @@ int sm_replaced_row(int handle, int row);                    // 1 when the row w
 int sm_redecoded(int handle);                                // 1 after a re-decode with replaced rows
 int sm_missing_count(int handle);                            // rows missing or malformed in the current content
 
+// two reads of one block combined (sam_combine.c)
+#define SM_SRC_OWN 0        // row kept from the re-read
+#define SM_SRC_RETAINED 1   // row taken from the retained read
+#define SM_SRC_STAGED 2     // staged rewritten row of the re-read
+#define SM_SRC_MISSING 3    // chosen copy ranks 0 or 1, row written as zeros
+int sm_block_reread(int handle);                             // fresh read of the same written block: clean channel, no decode; new handle
+int sm_mask(int handle);                                     // erasure mask of the last decode (0 after sm_decode)
+int sm_rank(int handle, int row, int reread);                // rank of the row's copy after the block's last decode, staged rows rank 4 when reread
+int sm_combine(int handle, int retained, int cap, int vote_thr, int stop_h); // after the re-read's decode: rows of both reads by rank, fresh decode; h
+int sm_combined(int handle);                                 // 1 after sm_combine
+int sm_taken(int handle);                                    // rows taken from the retained read
+int sm_source(int handle, int row);                          // SM_SRC_* of a combined row
+
 // buffer content against held syndromes
 int sm_syn_compare(const unsigned char *content, const unsigned char *col_syn, const unsigned char *row_syn,
                    int *first_col, int *first_row, int *nonzero); // content[256*175] by rows, held col_syn[175*32] and row_syn[256*2]; mismatching codewords (columns plus rows), first of each or -1, nonzero recomputed codewords

@@ -106,6 +106,13 @@ typedef struct sm_block {
   uint8_t replaced[SM_ROWS];
   int replaced_count;
   int redecoded;
+
+  // erasure mask of the last decode, and the combine of two reads that formed the content
+  int mask;
+  int combined;
+  int taken_count;
+  uint8_t source[SM_ROWS];
+  uint8_t rank[SM_ROWS];
 } sm_block;
 
 sm_block *sm_block_get(int handle);

@@ -193,4 +193,19 @@ package sam_model_pkg;
   import "DPI-C" function string sm_wr_message();
   import "DPI-C" function longint sm_wr_checks();
 
+
+  // two reads of one block combined
+  localparam int SM_SRC_OWN = 0;
+  localparam int SM_SRC_RETAINED = 1;
+  localparam int SM_SRC_STAGED = 2;
+  localparam int SM_SRC_MISSING = 3;
+  import "DPI-C" function int sm_block_reread(input int handle);
+  import "DPI-C" function int sm_mask(input int handle);
+  import "DPI-C" function int sm_rank(input int handle, input int row, input int reread);
+  import "DPI-C" function int sm_combine(input int handle, input int retained, input int cap, input int vote_thr,
+                                         input int stop_h);
+  import "DPI-C" function int sm_combined(input int handle);
+  import "DPI-C" function int sm_taken(input int handle);
+  import "DPI-C" function int sm_source(input int handle, input int row);
+
 endpackage
