@@ -107,6 +107,18 @@ class sam_tb_cfg;
   int flag_rewrite_pct;
   bit flags_on;
 
+  // Two reads of a block: stream entries that read an earlier entry's block again, each with its
+  // own channel, and the firmware steps placed before the rows of an entry
+  int reread_src[int];
+  int reread_dead = -1;
+  logic [31:0] dead_at[int];
+  int retain_enable = -1;
+  int malformed_at[$];
+  int flip2_at[$];
+  int flip2_col = 17;
+  string fw_ops[int][$];
+  int combine_expect[int];
+
   // run limits
   longint unsigned timeout_cycles = 0;
   int idle_limit = 200000;
@@ -229,6 +241,34 @@ class sam_tb_cfg;
         || false_flags > 0 || flag_spread.size() > 0 || flag_tracks != 0 || flag_dead_pct > 0 || flag_ext > 0
         || flag_b1 || flag_twopass > 0 || flag_at > 0 || flag_zero > 0 || flag_dups || flag_rewrite_pct > 0;
 
+    if ($value$plusargs("reread=%s", text)) begin
+      int pairs[$];
+      parse_list(text, pairs);
+      for (int i = 0; i + 1 < pairs.size(); i += 2) reread_src[pairs[i]] = pairs[i+1];
+    end
+    if ($test$plusargs("pairs")) begin
+      for (int i = 1; i < blocks; i += 2) reread_src[i] = i - 1;
+    end
+    if ($value$plusargs("reread_dead=%h", value)) reread_dead = value;
+    if ($value$plusargs("dead_at=%s", text)) parse_masks(text, dead_at);
+    void'($value$plusargs("retain=%d", retain_enable));
+    if ($value$plusargs("malformed_at=%s", text)) parse_list(text, malformed_at);
+    if ($value$plusargs("flip2_at=%s", text)) parse_list(text, flip2_at);
+    void'($value$plusargs("flip2_col=%d", flip2_col));
+    if ($value$plusargs("fw=%s", text)) parse_ops(text, fw_ops);
+    if ($test$plusargs("pairs")) begin
+      pair_ops("pair_fw", 1);
+      pair_ops("first_fw", 2);
+    end
+    if ($value$plusargs("combine_expect=%s", text)) begin
+      int pairs[$];
+      parse_list(text, pairs);
+      for (int i = 0; i + 1 < pairs.size(); i += 2) combine_expect[pairs[i]] = pairs[i+1];
+    end
+    if ($test$plusargs("pairs") && $value$plusargs("pair_combine=%d", value)) begin
+      for (int i = 1; i < blocks; i += 2) combine_expect[i] = value;
+    end
+
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = longint'(value);
     void'($value$plusargs("idle_limit=%d", idle_limit));
     void'($value$plusargs("verbose=%d", verbose));
@@ -249,6 +289,82 @@ class sam_tb_cfg;
         start = i + 1;
       end
     end
+  endfunction
+
+  // Firmware steps "entry:step[=value]" separated by commas, run in order before the rows of the
+  // stream entry, for example 5:wait=4,5:arm,5:flush
+  static function void parse_ops(string text, ref string ops[int][$]);
+    int start;
+    string item;
+    int colon;
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (i > start) begin
+          item = text.substr(start, i - 1);
+          colon = -1;
+          for (int k = 0; k < item.len(); k++) begin
+            if (item[k] == ":") begin
+              colon = k;
+              break;
+            end
+          end
+          if (colon <= 0) $fatal(1, "firmware step '%s' names no stream entry", item);
+          ops[item.substr(0, colon - 1).atoi()].push_back(item.substr(colon + 1, item.len() - 1));
+        end
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // the same firmware steps before every re-read of a paired stream, or every first read but the first
+  function void pair_ops(string name, int first);
+    string text;
+    string ops[int][$];
+    string steps;
+    if (!$value$plusargs({name, "=%s"}, text)) return;
+    steps = "";
+    for (int k = 0; k < text.len(); k++) steps = {steps, text[k] == "/" ? "," : string'(text[k])};
+    parse_ops({"0:", replace_commas(steps)}, ops);
+    for (int i = first; i < blocks; i += 2) begin
+      foreach (ops[0][k]) fw_ops[i].push_back(ops[0][k]);
+    end
+  endfunction
+
+  // every step gets the entry prefix
+  static function string replace_commas(string text);
+    string result;
+    result = "";
+    for (int k = 0; k < text.len(); k++) result = {result, text[k] == "," ? ",0:" : string'(text[k])};
+    return result;
+  endfunction
+
+  // pairs "entry:mask" with the mask in hex
+  static function void parse_masks(string text, ref logic [31:0] masks[int]);
+    int start;
+    string item;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (i > start) begin
+          item = text.substr(start, i - 1);
+          for (int k = 0; k < item.len(); k++) begin
+            if (item[k] == ":") begin
+              masks[item.substr(0, k - 1).atoi()] = item.substr(k + 1, item.len() - 1).atohex();
+              break;
+            end
+          end
+        end
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // stream entries before this one that read a block again
+  function int rereads_before(int index);
+    int count;
+    count = 0;
+    foreach (reread_src[i]) if (i < index) count++;
+    return count;
   endfunction
 
   // malformed row kinds by name

@@ -39,7 +39,19 @@ localparam logic [11:0] REG_CNT_REDECODED = 12'h0AC;
 localparam logic [11:0] REG_FLAG_LIMIT = 12'h0B0;
 localparam logic [11:0] REG_CNT_FLAGGED = 12'h0B4;
 localparam logic [11:0] REG_CNT_FLAG_DROP = 12'h0B8;
-localparam logic [11:0] REG_END = 12'h0BC;
+localparam logic [11:0] REG_RETAIN = 12'h0BC;
+localparam logic [11:0] REG_RETAIN_STATUS = 12'h0C0;
+localparam logic [11:0] REG_CNT_RETAINED = 12'h0C4;
+localparam logic [11:0] REG_CNT_COMBINED = 12'h0C8;
+localparam logic [11:0] REG_CNT_COMBINED_CLEAN = 12'h0CC;
+localparam logic [11:0] REG_CNT_RETAIN_FREED = 12'h0D0;
+localparam logic [11:0] REG_END = 12'h0D4;
+
+// CTRL command bits
+localparam int CTRL_FLUSH_BIT = 8;
+localparam int CTRL_STATS_CLR_BIT = 9;
+localparam int CTRL_RETAIN_ARM_BIT = 10;
+localparam int CTRL_RETAIN_RELEASE_BIT = 11;
 
 localparam logic [31:0] ID_VALUE = 32'h5341_4D01;
 localparam int BSQ_DEPTH = 16;

@@ -26,6 +26,9 @@ class sam_env extends sam_marker_sink;
   bit stream_done;
   longint unsigned last_progress;
   int records_before_reset;
+  int firmware_steps;
+  int combining_hits;
+  int desc_log;
 
   function new(sam_tb_cfg cfg, virtual sam_tb_if vif);
     this.cfg = cfg;
@@ -95,6 +98,7 @@ class sam_env extends sam_marker_sink;
     end
     if (cfg.deadline >= 0) apb.write(REG_DEADLINE, cfg.deadline);
     if (cfg.hold >= 0) apb.write(REG_HOLD, cfg.hold);
+    if (cfg.retain_enable >= 0) apb.write(REG_RETAIN, cfg.retain_enable);
     if (cfg.flag_limit >= 0) begin
       apb.write(REG_FLAG_LIMIT, cfg.flag_limit);
       board.note_limit(cfg.flag_limit & 8'hFF);
@@ -138,6 +142,10 @@ class sam_env extends sam_marker_sink;
       MARK_WAIT_EVENT: wait_block_event(entry.value, entry.values[0]);
       MARK_REWRITE_SENT: rewrites_sent(entry.value, entry.values[0]);
       MARK_MODE: mode_round_trip(entry.value);
+      MARK_FIRMWARE: begin
+        firmware(entry.value, entry.text);
+        driver.restart_schedule();
+      end
       MARK_FLAG_LIMIT: begin
         apb.write(REG_FLAG_LIMIT, entry.value);
         board.note_limit(entry.value & 8'hFF);
@@ -151,6 +159,117 @@ class sam_env extends sam_marker_sink;
     endcase
   endtask
 
+  // One firmware step before the rows of a stream entry
+  task firmware(int index, string step);
+    string name;
+    int value;
+    bit has_value;
+    logic [31:0] word;
+    longint unsigned since;
+    bit error;
+    name = step;
+    value = 0;
+    has_value = 1'b0;
+    for (int k = 0; k < step.len(); k++) begin
+      if (step[k] == "=") begin
+        name = step.substr(0, k - 1);
+        value = step.substr(k + 1, step.len() - 1).atoi();
+        has_value = 1'b1;
+        break;
+      end
+    end
+    firmware_steps++;
+    if (cfg.verbose > 0 || name != "gap")
+      sam_report::note($sformatf("firmware before read %0d: %s", index, step));
+    since = cycle_now;
+    case (name)
+      "flush": flush();
+      "arm": begin
+        if (cfg.retain_enable != 0) apb.write(REG_CTRL, 32'(1) << CTRL_RETAIN_ARM_BIT);
+      end
+      "release": apb.write(REG_CTRL, 32'(1) << CTRL_RETAIN_RELEASE_BIT);
+      "retain": apb.write(REG_RETAIN, value);
+      "deadline": apb.write(REG_DEADLINE, value);
+      "hold": begin
+        apb.write(REG_HOLD, value);
+        board.hold = value;
+      end
+      "stall": begin
+        host.hold_until = cycle_now + longint'(value);
+        sam_report::note($sformatf("host stalls for %0d cycles", value));
+      end
+      "gap": repeat (value) @(posedge vif.clk);
+      "mode": mode_round_trip(index);
+      "reset": mid_traffic_reset();
+
+      // the retained copy is the block of a stream entry
+      "wait": begin
+        if (cfg.retain_enable != 0) begin
+          do begin
+            repeat (16) @(posedge vif.clk);
+            apb.read(REG_RETAIN_STATUS, word);
+          end while (!(word[0] && (!has_value || word[31:16] == 16'(stimulus.number_of(value))))
+                     && cycle_now - since < longint'(cfg.idle_limit));
+          sam_report::check(word[0] && (!has_value || word[31:16] == 16'(stimulus.number_of(value))), $sformatf(
+                            "RETAIN_STATUS %08h after %0d cycles, waiting for block %0d retained", word,
+                            cycle_now - since, has_value ? int'(stimulus.number_of(value)) : -1));
+        end
+      end
+      "waitfree": begin
+        do begin
+          repeat (16) @(posedge vif.clk);
+          apb.read(REG_RETAIN_STATUS, word);
+        end while (word[0] && cycle_now - since < longint'(cfg.idle_limit));
+        sam_report::check(!word[0], $sformatf("RETAIN_STATUS %08h, waiting for the slot freed", word));
+      end
+
+      // Poll back to back so that the next step lands inside the combine pass
+      "combining": begin
+        do begin
+          apb.access(1'b0, REG_RETAIN_STATUS, 32'h0, 4'h0, word, error, 1'b1);
+        end while (!word[2] && cycle_now - since < longint'(cfg.idle_limit));
+        sam_report::check(word[2], $sformatf("RETAIN_STATUS %08h, waiting for COMBINING", word));
+        if (word[2]) combining_hits++;
+      end
+
+      // descriptors of every block opened so far
+      "drain": begin
+        while ((board.pending() > 0 || host.descriptors.size() > 0) && cycle_now - since < longint'(cfg.idle_limit))
+          @(posedge vif.clk);
+        sam_report::check(board.pending() == 0, $sformatf("drained before read %0d", index));
+      end
+
+      // blocks opened by their row 0 alone, numbered on from the newest
+      "open": begin
+        for (int k = 0; k < value; k++) begin
+          int unsigned number;
+          int handle;
+          sam_row_item item;
+          number = ingest.newest_valid ? (ingest.newest_number + 1) % 65536 : stimulus.number_of(index);
+          handle = sm_block_new(int'(number));
+          stimulus.add_read_handle(number, handle);
+          item = new(number, 0);
+          for (int c = 0; c < NUM_COLS; c++) item.data[c] = 8'(sm_get_byte(handle, 0, c));
+          item.packed_beats = 1'b1;
+          driver.drive_row(item, 0);
+          repeat (2) @(posedge vif.clk);
+        end
+      end
+
+      // IDLE with a block retained: every slot counts as free
+      "idle": begin
+        do begin
+          repeat (16) @(posedge vif.clk);
+          apb.read(REG_STATUS, word);
+        end while (!word[3] && cycle_now - since < longint'(cfg.idle_limit));
+        sam_report::check(word[3] && word[2:0] == 3'(NUM_SLOTS), $sformatf("STATUS %08h idle", word));
+        apb.read(REG_RETAIN_STATUS, word);
+        sam_report::check(word[0] == hub.retain.valid, $sformatf("RETAIN_STATUS %08h while idle", word));
+      end
+      default: $fatal(1, "unknown firmware step '%s'", step);
+    endcase
+  endtask
+
   // Wait for a moment of a block inside sam_top: 0 at once, 1 its syndrome pass started, 2 its
   // first decode started, 3 its first decode ended.
   task wait_block_event(int index, int moment);
@@ -160,7 +279,8 @@ class sam_env extends sam_marker_sink;
     number = stimulus.number_of(index);
     since = cycle_now;
     while (moment > 0) begin
-      if (hub.events.exists(number)) begin
+      // a read of a number read before: wait for this read's own close
+      if (hub.events.exists(number) && (!cfg.reread_src.exists(index) || hub.events[number].t_close + 2000 > since)) begin
         if (moment == 1 && hub.events[number].pass_started) break;
         if (moment == 2 && hub.events[number].decode_started) break;
         if (moment == 3 && hub.events[number].decode_ended) break;
@@ -349,6 +469,7 @@ class sam_env extends sam_marker_sink;
     want[REG_RETRY] = RETRY_DEFAULT;
     want[REG_VFY_TIMEOUT] = VFY_TIMEOUT_DEFAULT;
     want[REG_HOLD] = HOLD_DEFAULT;
+    want[REG_RETAIN] = RETAIN_ENABLE_DEFAULT;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
@@ -382,6 +503,7 @@ class sam_env extends sam_marker_sink;
     apb.read(REG_ID, value);
     sam_report::check(value == ID_VALUE, "writes to ID are ignored");
     if (cfg.flags_on) check_flag_limit_writes();
+    check_retain_writes();
 
     // write mode takes effect at once when every slot is free
     apb.write(REG_CTRL, 32'h0000_0001);
@@ -405,6 +527,28 @@ class sam_env extends sam_marker_sink;
     apb.write(REG_VOTE, VOTE_DEFAULT);
     apb.write(REG_DTD_WINDOW, DTD_WINDOW_DEFAULT);
     apb.write(REG_DEADLINE, DEADLINE_DEFAULT);
+  endtask
+
+  // RETAIN keeps bit 0, PSTRB selects it, the command bits read 0 and do nothing with no block retained
+  task check_retain_writes();
+    logic [31:0] value;
+    apb.write(REG_RETAIN, 32'hFFFF_FFFE);
+    apb.read(REG_RETAIN, value);
+    sam_report::check(value == 0, $sformatf("RETAIN write of FFFFFFFE reads %08h", value));
+    apb.write(REG_RETAIN, 32'h0000_0001, 4'b0000);
+    apb.read(REG_RETAIN, value);
+    sam_report::check(value == 0, $sformatf("RETAIN write without PSTRB ignored, reads %08h", value));
+    apb.write(REG_RETAIN, 32'hFFFF_FFFF);
+    apb.read(REG_RETAIN, value);
+    sam_report::check(value == 1, $sformatf("RETAIN write of FFFFFFFF reads %08h", value));
+    apb.write(REG_CTRL, (32'(1) << CTRL_RETAIN_ARM_BIT) | (32'(1) << CTRL_RETAIN_RELEASE_BIT));
+    apb.read(REG_CTRL, value);
+    sam_report::check(value == 0, $sformatf("CTRL reads %08h after RETAIN_ARM and RETAIN_RELEASE", value));
+    apb.read(REG_RETAIN_STATUS, value);
+    sam_report::check(value == 0, $sformatf("RETAIN_STATUS %08h after arming with no block retained", value));
+    apb.write(REG_RETAIN_STATUS, 32'hFFFF_FFFF);
+    apb.read(REG_RETAIN_STATUS, value);
+    sam_report::check(value == 0, $sformatf("RETAIN_STATUS ignores writes, reads %08h", value));
   endtask
 
   // FLAG_LIMIT stores bits [7:0] of a write, 31 for anything above, and reads bits [4:0]
@@ -486,6 +630,26 @@ class sam_env extends sam_marker_sink;
     check_counter(REG_CNT_REDECODED, "CNT_REDECODED", board.reg_redecoded);
     check_counter(REG_CNT_FLAGGED, "CNT_FLAGGED", int'(board.reg_flagged));
     check_counter(REG_CNT_FLAG_DROP, "CNT_FLAG_DROP", int'(board.reg_flag_drop));
+    check_counter(REG_CNT_RETAINED, "CNT_RETAINED", hub.retain.cnt_retained);
+    check_counter(REG_CNT_COMBINED, "CNT_COMBINED", hub.retain.cnt_combined);
+    check_counter(REG_CNT_COMBINED_CLEAN, "CNT_COMBINED_CLEAN", hub.retain.cnt_combined_clean);
+    check_counter(REG_CNT_RETAIN_FREED, "CNT_RETAIN_FREED", hub.retain.cnt_freed);
+    apb.read(REG_RETAIN_STATUS, value);
+    sam_report::check(value == hub.retain.status_word(), $sformatf(
+                      "RETAIN_STATUS %08h at the end, reference %08h", value, hub.retain.status_word()));
+    sam_report::figure($sformatf("retention: %s", hub.retain.summary()));
+    if (board.combined_blocks > 0) begin
+      sam_report::figure($sformatf(
+                         "combine pass: longest %0d and mean %0d cycles, plain re-pass longest %0d, window close to combine pass start longest %0d cycles",
+                         board.combine_pass_max, board.combine_pass_sum / board.combined_blocks,
+                         board.plain_repass_max, board.combine_start_max));
+    end
+    if (board.other_run.size() > 0) begin
+      sam_report::figure($sformatf("%0d descriptors equal to the run with retention off, %0d combined blocks left out",
+                                   board.compared_blocks, board.compare_skipped));
+      sam_report::check(board.compared_blocks > 0, "descriptors compared with the first run");
+    end
+    if (board.desc_file != 0) $fclose(board.desc_file);
     check_counter(REG_CNT_BUF_READS, "CNT_BUF_READS",
                   int'(hub.syn_read_total + hub.drain_read_total));
     sam_report::note($sformatf(
@@ -589,7 +753,9 @@ class sam_env extends sam_marker_sink;
     apb.read(REG_CTRL, value);
     sam_report::check(value == 0, $sformatf("CTRL reads %08h after STATS_CLR", value));
     for (logic [11:0] addr = REG_CNT_BLOCKS; addr < REG_END; addr += 4) begin
-      if ((addr >= REG_WR_BLOCK && addr < REG_CNT_WR_BLOCKS) || addr == REG_FLAG_LIMIT) continue;
+      if ((addr >= REG_WR_BLOCK && addr < REG_CNT_WR_BLOCKS) || addr == REG_FLAG_LIMIT || addr == REG_RETAIN
+          || addr == REG_RETAIN_STATUS)
+        continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("counter %03h reads %0d after STATS_CLR", addr, value
                         ));
@@ -867,7 +1033,7 @@ class sam_env extends sam_marker_sink;
     end
     foreach (names[n]) end_expectation(names[n]);
     sam_report::check(
-        board.data_blocks + board.dropped_blocks >= cfg.blocks - 2 * cfg.reset_blocks.size(),
+        board.data_blocks + board.dropped_blocks >= cfg.blocks - 2 * resets,
         $sformatf(
         "%0d blocks generated, %0d decoded and %0d dropped",
         cfg.blocks,
@@ -997,13 +1163,41 @@ class sam_env extends sam_marker_sink;
                           $sformatf("%0d of %0d blocks clean with the data written", board.exact_clean_blocks,
                                     cfg.blocks));
       end
+      "combine_benefit": begin
+        int rereads;
+        rereads = cfg.reread_src.size();
+        sam_report::figure($sformatf(
+                           "combine run (make test-top-%s, RETAIN.ENABLE %0d): %0d of %0d re-reads combined, %0d of them clean with the data written, %0d failed alone, %0d blocks retained",
+                           cfg.name, cfg.retain_enable != 0, board.combined_blocks, rereads,
+                           board.combined_exact_clean, board.reread_failed_alone, board.retained_blocks));
+        if (cfg.retain_enable == 0) begin
+          sam_report::check(board.combined_blocks == 0 && board.clean_blocks == 0, $sformatf(
+                            "retention off: no block combined, %0d of %0d reads end clean", board.clean_blocks,
+                            board.data_blocks));
+        end else begin
+          sam_report::check(board.combined_blocks == rereads && board.combined_exact_clean == rereads, $sformatf(
+                            "%0d of %0d re-reads combined and clean with the data written",
+                            board.combined_exact_clean, rereads));
+          sam_report::check(board.clean_blocks == board.combined_clean, $sformatf(
+                            "every read alone fails: %0d clean blocks, %0d of them combined", board.clean_blocks,
+                            board.combined_clean));
+        end
+      end
+      "combined":
+      sam_report::check(board.combined_blocks > 0, $sformatf("%0d blocks combined", board.combined_blocks));
+      "not_combined":
+      sam_report::check(board.combined_blocks == 0 && board.retained_blocks > 0, $sformatf(
+                        "%0d blocks retained, none combined", board.retained_blocks));
+      "combining":
+      sam_report::check(combining_hits > 0, $sformatf("%0d firmware steps taken inside the combine pass",
+                                                      combining_hits));
       "dropped":
       sam_report::check(board.dropped_total > 0, $sformatf(
                         "%0d dropped columns in %0d blocks", board.dropped_total, board.drop_blocks));
       "flagged":
       sam_report::check(board.flagged_total > 0 && board.flag_blocks > 0, $sformatf(
                         "%0d flagged bytes, %0d blocks decoded with flags", board.flagged_total, board.flag_blocks));
-      "clean", "stall_clears", "stall_fails", "vote", "eps32", "no_drop", "limit0", "twopass", "flags_inside",
+      "clean", "combined_safe", "stall_clears", "stall_fails", "vote", "eps32", "no_drop", "limit0", "twopass", "flags_inside",
           "not_wrong_clean", "ext_flagged":
       ;
       default: $fatal(1, "unknown expectation '%s'", name);

@@ -94,13 +94,6 @@ class sam_close_info;
   longint unsigned t_close;
 endclass
 
-class sam_handoff;
-  bit is_drop;
-  int slot;
-  desc_t desc;
-  longint unsigned t_handoff;
-endclass
-
 class sam_probe_hub;
   // slot bookkeeping
   int unsigned slot_block[NUM_SLOTS];
@@ -109,6 +102,11 @@ class sam_probe_hub;
   int unsigned dut_opens[$];
   bit dut_open_dropped[$];
   sam_handoff handoffs[$];
+  sam_handoff handoffs_now[$];
+
+  // retention of a failed read
+  sam_retain_ref retain = new();
+  bit mode_active;
 
   // decoder passes, and the last decode for counts that trail its end
   sam_decode_info decodes[int unsigned][$];
@@ -203,6 +201,8 @@ class sam_probe_hub;
     dut_opens.delete();
     dut_open_dropped.delete();
     handoffs.delete();
+    handoffs_now.delete();
+    retain.reset();
     decodes.delete();
     current = null;
     last_decode = null;
@@ -302,6 +302,7 @@ class sam_probe_hub;
   endfunction
 
   function void on_free_slots(int count);
+    retain.on_free_slots(count);
     if (count == free_slots) return;
     free_slots = count;
     free_change_time.push_back(cycle_now);
@@ -385,11 +386,13 @@ class sam_probe_hub;
   function void on_alloc(int unsigned number);
     dut_opens.push_back(number);
     dut_open_dropped.push_back(1'b0);
+    retain.on_open(number, 1'b1);
   endfunction
 
   function void on_drop(int unsigned number);
     dut_opens.push_back(number);
     dut_open_dropped.push_back(1'b1);
+    retain.on_open(number, 1'b0);
   endfunction
 
   function void on_close(int slot, int unsigned number, logic [255:0] arrived, logic [255:0] exact,
@@ -451,6 +454,7 @@ class sam_probe_hub;
     current.col_nz_end = col_nz;
     current.row_nz_end = row_nz;
     if (!current.h2_seen) current.t_h2 = cycle_now;
+    retain.on_decode_end(current.number, current.slot, col_nz == '0 && row_nz == '0);
     if (events.exists(current.number) && !events[current.number].decode_ended) begin
       events[current.number].decode_ended = 1'b1;
       events[current.number].t_decode_end = cycle_now;
@@ -508,6 +512,7 @@ class sam_probe_hub;
     item.desc = desc;
     item.t_handoff = cycle_now;
     handoffs.push_back(item);
+    handoffs_now.push_back(item);
     if (!is_drop) clear_drain(slot);
   endfunction
 
@@ -524,6 +529,7 @@ class sam_probe_hub;
     logic [127:0] entry_bsq_head;
     int entry_bsq_size;
     int entry_queue_ovf_count;
+    retention_cycle(done, write, addr, wdata, strb, rdata);
     if (regs_unchecked) return;
 
     // keep the state before this edge for the read whose setup phase is this cycle
@@ -626,6 +632,17 @@ class sam_probe_hub;
     setup_bsq_head = entry_bsq_head;
     setup_bsq_size = entry_bsq_size;
     setup_queue_ovf_count = entry_queue_ovf_count;
+  endfunction
+
+  // Retention in the order of one cycle: a read of RETAIN_STATUS from the setup phase, a pending
+  // mode change, the writes that end this cycle, then the hand-offs of the cycle.
+  function void retention_cycle(logic done, logic write, logic [11:0] addr, logic [31:0] wdata,
+                                logic [3:0] strb, logic [31:0] rdata);
+    retain.mode_active = mode_active;
+    if (done && !write && addr == REG_RETAIN_STATUS) retain.on_status_read(rdata);
+    retain.on_mode_cycle();
+    if (done && write) retain.on_write(addr, wdata, strb);
+    while (handoffs_now.size() > 0) retain.on_handoff(handoffs_now.pop_front());
   endfunction
 
   // cycle of the next record push when blocks take the same time from decode start to push, else 0

@@ -109,8 +109,8 @@ class sam_ingest_model;
     rec.t_close = cycle_now;
 
     // received block in the model
-    if (stimulus.sent_handle.exists(rec.number))
-      handle = sm_block_copy(stimulus.sent_handle[rec.number]);
+    handle = stimulus.handle_for_close(rec.number);
+    if (handle >= 0) handle = sm_block_copy(handle);
     else handle = sm_block_new(int'(rec.number));
     rec.handle = handle;
     for (int row = 0; row < NUM_ROWS; row++) begin

@@ -8,6 +8,7 @@ package sam_tb_pkg;
   `include "sam_tb_rand.svh"
   `include "sam_tb_cfg.svh"
   `include "sam_tb_items.svh"
+  `include "sam_tb_retain.svh"
   `include "sam_tb_hub.svh"
   `include "sam_tb_stimulus.svh"
   `include "sam_tb_rd_driver.svh"

@@ -314,6 +314,7 @@ module sam_tb_probe
       corr_idle_cycles = 0;
     end else begin
       h_before <= h;
+      hub.mode_active = mode_write;
 
       // syndrome pass starts and ends
       if (synpass_start_valid && synpass_start_ready)

@@ -31,6 +31,28 @@ class sam_scoreboard;
   int exact_clean_blocks;
   int hold;
 
+  // retained read in the model, and the combined blocks
+  int retained_handle = -1;
+  int unsigned retained_number;
+  int combined_blocks;
+  int combined_clean;
+  int combined_exact_clean;
+  int reread_failed_alone;
+  int retained_blocks;
+  int combine_taken_total;
+  longint unsigned combine_pass_max;
+  longint unsigned combine_pass_sum;
+  longint unsigned combine_start_max;
+  longint unsigned plain_repass_max;
+  int combine_expected[int];
+
+  // descriptors of a run kept in a file, or compared with those of an earlier run of the stream
+  int desc_file;
+  desc_t other_run[int];
+  bit other_combined[int];
+  int compared_blocks;
+  int compare_skipped;
+
   // staging store occupancy of scored blocks, from the row's arrival to its release
   longint unsigned stage_start[$];
   longint unsigned stage_end[$];
@@ -83,6 +105,52 @@ class sam_scoreboard;
     this.host = host;
     hold = cfg.hold >= 0 ? cfg.hold : HOLD_DEFAULT;
     note_limit(FLAG_LIMIT_DEFAULT);
+    foreach (cfg.combine_expect[index]) combine_expected[index] = cfg.combine_expect[index];
+    open_desc_files();
+  endfunction
+
+  function void open_desc_files();
+    string path;
+    int file;
+    int index;
+    desc_t value;
+    if ($value$plusargs("desc_log=%s", path)) begin
+      desc_file = $fopen(path, "w");
+      if (desc_file == 0) $fatal(1, "cannot write %s", path);
+    end
+    if ($value$plusargs("desc_compare=%s", path)) begin
+      file = $fopen(path, "r");
+      if (file == 0) $fatal(1, "no descriptors of the first run in %s", path);
+      while ($fscanf(file, "%d %h\n", index, value) == 2) begin
+        other_run[index] = value;
+        other_combined[index] = value[DB_COMBINED];
+      end
+      $fclose(file);
+      sam_report::note($sformatf("%0d descriptors of the first run read from %s", other_run.size(), path));
+    end
+  endfunction
+
+  // a block combined in either run is left out, and RETAINED may differ
+  function void log_descriptor(int index, desc_t got);
+    desc_t mine;
+    desc_t theirs;
+    if (desc_file != 0) $fwrite(desc_file, "%0d %h\n", index, got);
+    if (other_run.size() == 0) return;
+    if (!other_run.exists(index)) begin
+      sam_report::fail($sformatf("read %0d: no descriptor in the first run", index));
+      return;
+    end
+    if (got[DB_COMBINED] || other_combined[index]) begin
+      compare_skipped++;
+      return;
+    end
+    mine = got;
+    theirs = other_run[index];
+    mine[DB_RETAINED] = 1'b0;
+    theirs[DB_RETAINED] = 1'b0;
+    compared_blocks++;
+    sam_report::check(mine === theirs, $sformatf("read %0d block %0d: descriptor differs from the first run:%s",
+                                                 index, got[15:0], desc_diff(mine, theirs)));
   endfunction
 
   // a FLAG_LIMIT value takes effect, as the register stores it
@@ -128,6 +196,8 @@ class sam_scoreboard;
     reg_flagged = 0;
     reg_flag_drop = 0;
     note_limit(FLAG_LIMIT_DEFAULT);
+    if (retained_handle >= 0) sm_block_free(retained_handle);
+    retained_handle = -1;
   endfunction
 
   function int pending();
@@ -155,6 +225,8 @@ class sam_scoreboard;
     names[DB_UNDECODED] = "UNDECODED";
     names[DB_REDECODED] = "REDECODED";
     names[DB_WRITE] = "WRITE";
+    names[DB_RETAINED] = "RETAINED";
+    names[DB_COMBINED] = "COMBINED";
     text = "";
     g0 = beat_of(got, 0);
     w0 = beat_of(want, 0);
@@ -163,7 +235,7 @@ class sam_scoreboard;
       if (g0[bit_index] != w0[bit_index])
         text = {text, $sformatf(" %s %0d/%0d", names[bit_index], g0[bit_index], w0[bit_index])};
     end
-    if (g0[31:27] != w0[31:27]) text = {text, " beat0 unused bits"};
+    if (g0[31:29] != w0[31:29]) text = {text, " beat0 unused bits"};
     if (g0[41:32] != w0[41:32]) text = {text, $sformatf(" h %0d/%0d", g0[41:32], w0[41:32])};
     if (g0[47:42] != w0[47:42]) text = {text, $sformatf(" pp %0d/%0d", g0[47:42], w0[47:42])};
     if (g0[63:48] != w0[63:48]) text = {text, $sformatf(" flagged or dropped-block count %0d/%0d", g0[63:48], w0[63:48])};
@@ -204,6 +276,9 @@ class sam_scoreboard;
       text,
       map_diff("column anchored", got[DB_COL_ANCHOR_LSB+:192], want[DB_COL_ANCHOR_LSB+:192], 192)
     };
+    if (got[DB_TAKEN_LSB+:TAKEN_W] != want[DB_TAKEN_LSB+:TAKEN_W]) begin
+      text = {text, $sformatf(" rows taken %0d/%0d", got[DB_TAKEN_LSB+:TAKEN_W], want[DB_TAKEN_LSB+:TAKEN_W])};
+    end
     text = {
       text, map_diff("row exact", got[DB_ROW_EXACT_LSB+:256], want[DB_ROW_EXACT_LSB+:256], 256)
     };
@@ -233,7 +308,7 @@ class sam_scoreboard;
   endfunction
 
   // expected descriptor of a decoded block
-  function desc_t expected_desc(sam_block_rec rec, desc_t got);
+  function desc_t expected_desc(sam_block_rec rec, desc_t got, sam_handoff handoff);
     desc_t want;
     logic [255:0] map;
     logic [NUM_COLS-1:0] col_map;
@@ -251,7 +326,10 @@ class sam_scoreboard;
     want[DB_ERASE_OFF] = sm_erase_off(handle) != 0;
     want[DB_H_LSB+:HW] = HW'(sm_h(handle));
     want[DB_PP_LSB+:PPW] = PPW'(sm_pp_rounds(handle));
-    want[DB_MASK_LSB+:32] = rec.mask;
+    want[DB_MASK_LSB+:32] = sm_combined(handle) == 1 ? 32'(sm_mask(handle)) : rec.mask;
+    want[DB_RETAINED] = handoff != null ? handoff.retained_want : got[DB_RETAINED];
+    want[DB_COMBINED] = sm_combined(handle) == 1;
+    if (sm_combined(handle) == 1) want[DB_TAKEN_LSB+:TAKEN_W] = TAKEN_W'(sm_taken(handle));
     want[DB_EPS_LSB+:EPS_W] = EPS_W'(sm_eps(handle));
     want[DB_MISSING_LSB+:9] = 9'(sm_missing_count(handle));
     want[DB_REDECODED] = sm_redecoded(handle) == 1;
@@ -305,7 +383,7 @@ class sam_scoreboard;
     end
 
     if (beat0[DB_DROPPED]) take_drop(got);
-    else take_block(got, handoff == null ? -1 : handoff.slot, t_desc, handoff == null ? 0 : handoff.t_handoff);
+    else take_block(got, handoff == null ? -1 : handoff.slot, t_desc, handoff == null ? 0 : handoff.t_handoff, handoff);
   endfunction
 
   function void take_drop(desc_t got);
@@ -382,7 +460,7 @@ class sam_scoreboard;
   endfunction
 
   function void take_block(desc_t got, int slot, longint unsigned t_desc,
-                            longint unsigned t_handoff);
+                            longint unsigned t_handoff, sam_handoff handoff);
     sam_block_rec rec;
     sam_decode_info first;
     sam_decode_info final_info;
@@ -391,6 +469,7 @@ class sam_scoreboard;
     int stop_h;
     bit early;
     bit redo;
+    bit combine;
     longint unsigned window_end;
     string diff;
     number = got[15:0];
@@ -435,9 +514,32 @@ class sam_scoreboard;
     reg_col_corr += longint'(sm_col_corrections(rec.handle));
     final_info = first;
 
-    // staged rewritten rows and the re-decode they call for
+    // staged rewritten rows and the re-decode they call for, or the combine with the retained read
     redo = stage_rows(rec, first, window_end);
-    if (redo) begin
+    combine = got[DB_COMBINED];
+    if (handoff != null && handoff.reread && sm_clean(rec.handle) == 0) reread_failed_alone++;
+    if (handoff != null && (handoff.reread || combine)) check_combine_decision(rec, got, handoff);
+    if (combine && retained_handle < 0) begin
+      sam_report::fail($sformatf("block %0d: COMBINED with no retained read in the testbench", number));
+      combine = 1'b0;
+    end
+    if (combine) begin
+      stop_h = early ? int'(got[DB_H_LSB+:HW]) : 0;
+      sm_flag_limit(rec.handle, limit_at(decode_start(rec)));
+      void'(sm_combine(rec.handle, retained_handle, rec.cap, rec.vote, stop_h));
+      sm_block_free(retained_handle);
+      retained_handle = -1;
+      final_info = next_decode(rec);
+      if (final_info != null) check_decode(rec, final_info, 1'b0);
+      else sam_report::fail($sformatf("block %0d: no decode of the combined block seen", number));
+      reg_row_corr += longint'(sm_row_corrections(rec.handle));
+      reg_col_corr += longint'(sm_col_corrections(rec.handle));
+      check_redo(rec, window_end);
+      combined_blocks++;
+      combine_taken_total += sm_taken(rec.handle);
+      if (sm_clean(rec.handle) == 1) combined_clean++;
+      if (sm_clean(rec.handle) == 1 && sm_bytes_wrong(rec.handle) == 0) combined_exact_clean++;
+    end else if (redo) begin
       stop_h = early ? int'(got[DB_H_LSB+:HW]) : 0;
       sm_flag_limit(rec.handle, limit_at(decode_start(rec)));
       void'(sm_redecode(rec.handle, int'(rec.mask), rec.cap, rec.vote, stop_h));
@@ -458,7 +560,7 @@ class sam_scoreboard;
                         ));
     end
 
-    want = expected_desc(rec, got);
+    want = expected_desc(rec, got, handoff);
     diff = desc_diff(got, want);
     sam_report::check(got === want, $sformatf("block %0d descriptor (DUT/model):%s", number, diff));
     if (early && sm_early_end(rec.handle) == 0) begin
@@ -520,6 +622,7 @@ class sam_scoreboard;
     end
     last_desc_time = t_desc;
 
+    if (got[DB_RETAINED]) retained_blocks++;
     record_cover(rec, got);
     check_data(rec);
     check_close(rec);
@@ -533,7 +636,7 @@ class sam_scoreboard;
     check_expectation(rec);
 
     sam_report::note($sformatf(
-                     "block %0d: %s h %0d pp %0d eps %0d mask %08h%s%s%s",
+                     "block %0d: %s h %0d pp %0d eps %0d mask %08h%s%s%s%s",
                      number,
                      got[DB_CLEAN] ? string'("clean") : string'("failed"),
                      got[DB_H_LSB+:HW],
@@ -544,10 +647,23 @@ class sam_scoreboard;
                          ", %0d flagged bytes, %0d dropped columns, limit %0d", got[DB_FLAGGED_LSB+:FLAG_COUNT_W],
                          got[DB_DROP_COLS_LSB+:DROP_COUNT_W], limit_at(t_desc)) : string'(""),
                      early ? string'(" ended early") : string'(""),
-                     got[DB_REDECODED] ? $sformatf(
-                         ", re-decoded with %0d rewritten rows", got[DB_REPLACED_LSB+:7]) : string'("")
+                     got[DB_COMBINED] ? $sformatf(
+                         ", combined with %0d rows taken and %0d rewritten rows", got[DB_TAKEN_LSB+:TAKEN_W],
+                         got[DB_REPLACED_LSB+:7]) : (got[DB_REDECODED] ? $sformatf(
+                         ", re-decoded with %0d rewritten rows", got[DB_REPLACED_LSB+:7]) : string'("")),
+                     got[DB_RETAINED] ? string'(", retained") : string'("")
                      ));
-    sm_block_free(rec.handle);
+
+    log_descriptor(rec.open_index, got);
+
+    // the model keeps a retained read for its combine
+    if (want[DB_RETAINED]) begin
+      if (retained_handle >= 0) sm_block_free(retained_handle);
+      retained_handle = rec.handle;
+      retained_number = rec.number;
+    end else begin
+      sm_block_free(rec.handle);
+    end
     rec.handle = -1;
   endfunction
 
@@ -790,8 +906,10 @@ class sam_scoreboard;
     for (int row = 0; row < NUM_ROWS; row++) begin
       bit present;
       bit replaced;
+      bit taken;
       present  = sm_row_state(rec.handle, row) == SM_ROW_OK;
       replaced = redo && sm_replaced_row(rec.handle, row) == 1;
+      taken    = sm_combined(rec.handle) == 1 && sm_source(rec.handle, row) == SM_SRC_RETAINED;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         word_t want;
         want = '0;
@@ -799,7 +917,15 @@ class sam_scoreboard;
           if (present && slice * SLICE_COLS + k < NUM_COLS)
             want[8*k+:8] = 8'(sm_get_byte(rec.handle, row, slice * SLICE_COLS + k));
         end
-        if (replaced) begin
+        if (taken) begin
+          // a taken row may reach the slot through the buffer's combine port, unseen here
+          if (hub.syn_writes[slot][row][slice] > 1 || hub.syn_reads[slot][row][slice] > 1) begin
+            bad_count++;
+            continue;
+          end
+          if (want != '0 && hub.syn_writes[slot][row][slice] == 1) nonzero_fills++;
+          if (hub.syn_reads[slot][row][slice] == 0) continue;
+        end else if (replaced) begin
           if (want != '0) nonzero_fills++;
           if (hub.syn_writes[slot][row][slice] != 1 || hub.syn_reads[slot][row][slice] > 1) begin
             bad_count++;
@@ -1051,6 +1177,27 @@ class sam_scoreboard;
     if (info.t_end - info.t_start > decode_max) decode_max = info.t_end - info.t_start;
   endfunction
 
+  // The combine of a re-read: allowed only for the re-read of an armed copy whose decode ended failed
+  // and not early. Where the test fixes the slots the decision itself is checked too.
+  function void check_combine_decision(sam_block_rec rec, desc_t got, sam_handoff handoff);
+    int index;
+    if (got[DB_COMBINED]) begin
+      sam_report::check(handoff.combine_allowed, $sformatf(
+                        "block %0d: COMBINED where the rule does not allow it (retained %0d block %0d, re-read %0d)",
+                        rec.number, handoff.retained_valid, handoff.retained_number, handoff.reread));
+    end
+    if (handoff.combining_seen) begin
+      sam_report::check(got[DB_COMBINED], $sformatf(
+                        "block %0d: RETAIN_STATUS showed COMBINING, descriptor without COMBINED", rec.number));
+    end
+    index = rec.open_index;
+    if (combine_expected.exists(index)) begin
+      sam_report::check(got[DB_COMBINED] == combine_expected[index], $sformatf(
+                        "block %0d (read %0d): COMBINED %0d, the slots of the test give %0d", rec.number, index,
+                        got[DB_COMBINED], combine_expected[index]));
+    end
+  endfunction
+
   // the re-decode pass: rows it replaced, and its start against the close of the window
   function void check_redo(sam_block_rec rec, longint unsigned window_end);
     sam_block_events item;
@@ -1063,7 +1210,20 @@ class sam_scoreboard;
       return;
     end
     item = hub.events[rec.number];
-    sam_report::check(item.redo_done && item.replaced == want, $sformatf(
+    if (sm_combined(rec.handle) == 1) begin
+      sam_report::check(item.redo_done, $sformatf("block %0d: combine pass ended", rec.number));
+      if (item.redo_done) begin
+        combine_pass_sum += item.t_redo_done - item.t_redo_start;
+        if (item.t_redo_done - item.t_redo_start > combine_pass_max)
+          combine_pass_max = item.t_redo_done - item.t_redo_start;
+        if (window_end > 0 && item.t_redo_start > window_end && item.t_redo_start - window_end > combine_start_max)
+          combine_start_max = item.t_redo_start - window_end;
+      end
+    end else begin
+      if (item.redo_done && item.t_redo_done - item.t_redo_start > plain_repass_max)
+        plain_repass_max = item.t_redo_done - item.t_redo_start;
+    end
+    sam_report::check(item.redo_done && (item.replaced == want || sm_combined(rec.handle) == 1), $sformatf(
                       "block %0d: re-decode pass replaced rows%s",
                       rec.number,
                       map_diff(
@@ -1251,6 +1411,13 @@ class sam_scoreboard;
         sam_report::check(sm_clean(handle) == 0 || sm_bytes_wrong(handle) == 0, $sformatf(
                           "block %0d: not clean with wrong bytes (model clean %0d, %0d wrong bytes, pp %0d)",
                           rec.number, sm_clean(handle), sm_bytes_wrong(handle), sm_pp_rounds(handle)));
+      end
+      "combined_safe": begin
+        if (sm_combined(handle) == 1) begin
+          sam_report::check(sm_clean(handle) == 0 || sm_bytes_wrong(handle) == 0, $sformatf(
+                            "block %0d: combined block not clean with wrong bytes (model clean %0d, %0d wrong bytes)",
+                            rec.number, sm_clean(handle), sm_bytes_wrong(handle)));
+        end
       end
       "live": begin
         sam_report::check(rec.mask == 0, $sformatf(

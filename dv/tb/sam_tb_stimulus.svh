@@ -12,6 +12,7 @@ typedef enum int {
   MARK_REWRITE_SENT,
   MARK_MODE,
   MARK_FLAG_LIMIT,
+  MARK_FIRMWARE,
   MARK_END
 } marker_e;
 
@@ -19,6 +20,7 @@ class sam_stream_entry;
   marker_e marker = MARK_NONE;
   int value;
   int values[$];
+  string text;
   sam_row_item item;
   longint stamp;
 endclass
@@ -32,10 +34,14 @@ class sam_stimulus;
   sam_stream_entry queue[$];
   sam_stream_entry pending[$];
   int sent_handle[int unsigned];
+  int read_handles[int unsigned][$];
+  int retired_handles[$];
   int skew_of_track[NUM_TRACKS];
   int dead_rows_before[NUM_TRACKS];
   int track_rows_made[NUM_TRACKS];
   int form_serial;
+  bit own_rand;
+  longint unsigned stream_state;
 
   function new(sam_tb_cfg cfg, virtual sam_tb_if vif);
     this.cfg = cfg;
@@ -44,19 +50,49 @@ class sam_stimulus;
       skew_of_track[t] = cfg.skew_rows > 0 ? sam_rand::range(0, cfg.skew_rows) : 0;
       dead_rows_before[t] = -1;
     end
+
+    // A stream with its own random source is the same whatever the timing of the run, so two runs
+    // with different register settings see the same blocks.
+    own_rand = $test$plusargs("stream_rand");
+    stream_state = sam_rand::state ^ 64'h5DEE_CE66_D1CE_4E5B;
   endfunction
 
   function int unsigned number_of(int index);
     int value;
-    value = cfg.first_block + index;
+    if (cfg.reread_src.exists(index)) return number_of(cfg.reread_src[index]);
+    value = cfg.first_block + index - cfg.rereads_before(index);
     if (cfg.jump_block >= 0 && index >= cfg.jump_block) value += cfg.jump_by;
     if (cfg.jump2_block >= 0 && index >= cfg.jump2_block) value += cfg.jump2_by;
     value += 5000 * cfg.resets_before(index);
     return (value % 65536 + 65536) % 65536;
   endfunction
 
+  // dead tracks of one read, a re-read has its own
+  function logic [31:0] dead_mask_of(int index);
+    if (cfg.dead_at.exists(index)) return cfg.dead_at[index];
+    if (cfg.reread_src.exists(index) && cfg.reread_dead >= 0) return cfg.reread_dead;
+    return cfg.dead_tracks;
+  endfunction
+
+  function void add_read_handle(int unsigned number, int handle);
+    read_handles[number].push_back(handle);
+  endfunction
+
+  // handle of the read that closes next with this number, the latest when only one is left
+  function int handle_for_close(int unsigned number);
+    int handle;
+    if (!read_handles.exists(number) || read_handles[number].size() == 0) return -1;
+    if (read_handles[number].size() == 1) return read_handles[number][0];
+    handle = read_handles[number].pop_front();
+    retired_handles.push_back(handle);
+    return handle;
+  endfunction
+
   function bit track_dead(int index, int row);
-    if (!cfg.dead_tracks[row%NUM_TRACKS]) return 1'b0;
+    logic [31:0] dead;
+    dead = dead_mask_of(index);
+    if (!dead[row%NUM_TRACKS]) return 1'b0;
+    if (cfg.reread_src.exists(index) || cfg.dead_at.exists(index)) return 1'b1;
     if (cfg.revive_block >= 0 && index >= cfg.revive_block) return 1'b0;
     if (index > cfg.dead_block) return 1'b1;
     return index == cfg.dead_block && row >= cfg.dead_row;
@@ -70,15 +106,18 @@ class sam_stimulus;
     int rows[$];
     int col;
     int other;
+    logic [31:0] dead;
 
     number = number_of(index);
     handle = sm_block_new(int'(number));
     if (handle < 0) $fatal(1, "model refused a new block");
 
     // dead tracks and sync loss
+    dead = dead_mask_of(index);
     for (int t = 0; t < NUM_TRACKS; t++) begin
-      if (!cfg.dead_tracks[t] || (cfg.revive_block >= 0 && index >= cfg.revive_block)) continue;
-      if (index == cfg.dead_block) void'(sm_ch_dead_track(handle, t, cfg.dead_row));
+      if (!dead[t] || (cfg.revive_block >= 0 && index >= cfg.revive_block)) continue;
+      if (cfg.reread_src.exists(index) || cfg.dead_at.exists(index)) void'(sm_ch_dead_track(handle, t, 0));
+      else if (index == cfg.dead_block) void'(sm_ch_dead_track(handle, t, cfg.dead_row));
       else if (index > cfg.dead_block) void'(sm_ch_dead_track(handle, t, 0));
     end
     if (cfg.sync_dead) begin
@@ -86,8 +125,8 @@ class sam_stimulus;
         if (track_dead(index, row) && sam_rand::chance(50)) sm_ch_sync_loss(handle, row, 1);
       end
     end
-    live_tracks = ~cfg.dead_tracks;
-    if (index < cfg.dead_block || (cfg.revive_block >= 0 && index >= cfg.revive_block))
+    live_tracks = ~dead;
+    if ((index < cfg.dead_block && !cfg.reread_src.exists(index) && !cfg.dead_at.exists(index)) || (cfg.revive_block >= 0 && index >= cfg.revive_block))
       live_tracks = -1;
 
     // sync loss on live rows, which still carry good data
@@ -212,9 +251,20 @@ class sam_stimulus;
     for (int i = 0; i + 1 < cfg.missing_at.size(); i += 2) begin
       if (cfg.missing_at[i] == index) sm_ch_row_state(handle, cfg.missing_at[i+1], SM_ROW_MISSING);
     end
+    for (int i = 0; i + 1 < cfg.malformed_at.size(); i += 2) begin
+      if (cfg.malformed_at[i] == index) sm_ch_row_state(handle, cfg.malformed_at[i+1], SM_ROW_MALFORMED);
+    end
 
-    if (sent_handle.exists(number)) sm_block_free(sent_handle[number]);
+    // two flipped bits in one live row, beyond the row code
+    for (int i = 0; i + 1 < cfg.flip2_at.size(); i += 2) begin
+      if (cfg.flip2_at[i] != index) continue;
+      sm_ch_flip_bit(handle, cfg.flip2_at[i+1], (cfg.flip2_col + 13 * index) % NUM_COLS, 1);
+      sm_ch_flip_bit(handle, cfg.flip2_at[i+1], (cfg.flip2_col + 13 * index + 60) % NUM_COLS, 6);
+    end
+
+    // an earlier read of the number stays with ingest until it closes
     sent_handle[number] = handle;
+    add_read_handle(number, handle);
     return handle;
   endfunction
 
@@ -412,8 +462,10 @@ class sam_stimulus;
     sam_row_item item;
     sam_row_item copy;
     int last_row;
+    logic [31:0] dead;
 
     handle = make_block(index);
+    dead = dead_mask_of(index);
     base = longint'(index) * NUM_ROWS;
     last_row = NUM_ROWS;
     if (cfg.reset_row_of(index) >= 0) last_row = cfg.reset_row_of(index);
@@ -424,7 +476,7 @@ class sam_stimulus;
       state = sm_row_state(handle, row);
       stamp = base + row + skew_of_track[row%NUM_TRACKS];
       if (row == cfg.last_row_of(index)) stamp = base + NUM_ROWS + cfg.skew_rows;
-      if (cfg.dead_tracks[row%NUM_TRACKS] && dead_rows_before[row%NUM_TRACKS] < 0 && track_dead(
+      if (dead[row%NUM_TRACKS] && dead_rows_before[row%NUM_TRACKS] < 0 && track_dead(
               index, row
           )) begin
         dead_rows_before[row%NUM_TRACKS] = track_rows_made[row%NUM_TRACKS];
@@ -576,11 +628,25 @@ class sam_stimulus;
   task run();
     for (int index = 0; index < cfg.blocks; index++) begin
       bit after_reset;
+      longint unsigned saved_state;
       after_reset = cfg.resets_before(index) != cfg.resets_before(index - 1);
       wait_room();
+      saved_state = sam_rand::state;
+      if (own_rand) sam_rand::state = stream_state;
       if ((cfg.jump_block >= 0 && index == cfg.jump_block) || (cfg.jump2_block >= 0 && index == cfg.jump2_block)
-          || after_reset || (cfg.flush_block >= 0 && index == cfg.flush_block + 1)) begin
+          || after_reset || (cfg.flush_block >= 0 && index == cfg.flush_block + 1)
+          || cfg.reread_src.exists(index) || cfg.fw_ops.exists(index)) begin
         release_rows(RELEASE_ALL, -1);
+      end
+      if (cfg.fw_ops.exists(index)) begin
+        foreach (cfg.fw_ops[index][k]) begin
+          sam_stream_entry entry;
+          entry = new();
+          entry.marker = MARK_FIRMWARE;
+          entry.value = index;
+          entry.text = cfg.fw_ops[index][k];
+          queue.push_back(entry);
+        end
       end
       if (cfg.flush_block >= 0 && index == cfg.flush_block + 1) add_marker(MARK_FLUSH, 0);
       if (after_reset) add_marker(MARK_RESET, 0);
@@ -593,8 +659,22 @@ class sam_stimulus;
       release_rows(longint'(index + 1) * NUM_ROWS, index);
       if (index == cfg.tail_late_block) add_tail_late_rows(index);
       add_rewrites(index);
+      if (own_rand) begin
+        stream_state = sam_rand::state;
+        sam_rand::state = saved_state;
+      end
     end
     release_rows(RELEASE_ALL, -1);
+    if (cfg.fw_ops.exists(cfg.blocks)) begin
+      foreach (cfg.fw_ops[cfg.blocks][k]) begin
+        sam_stream_entry entry;
+        entry = new();
+        entry.marker = MARK_FIRMWARE;
+        entry.value = cfg.blocks;
+        entry.text = cfg.fw_ops[cfg.blocks][k];
+        queue.push_back(entry);
+      end
+    end
     add_marker(MARK_END, 0);
   endtask
 
@@ -604,7 +684,10 @@ class sam_stimulus;
   endtask
 
   function void free_all();
-    foreach (sent_handle[number]) sm_block_free(sent_handle[number]);
+    foreach (read_handles[number]) foreach (read_handles[number][k]) sm_block_free(read_handles[number][k]);
+    foreach (retired_handles[k]) sm_block_free(retired_handles[k]);
+    read_handles.delete();
+    retired_handles.delete();
     sent_handle.delete();
   endfunction
 endclass
