@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. A second review of the plan added
 cases R1 to R3, and a review of the write path and of the re-decode of
-rewritten rows added cases W1 to W5, and a review of the byte flags added cases B1 to B4. Each row gives the failing case, its severity, the fix taken
+rewritten rows added cases W1 to W5, and a review of the byte flags added cases B1 to B4. Cases C1 to C6 cover combining two reads. Each row gives the failing case, its severity, the fix taken
 into the specification, and the test or run that covers it. Tests are run by
 ``make test-top-NAME`` (top level) or ``make test-unit-NAME`` (unit).
 
@@ -220,3 +220,61 @@ into the specification, and the test or run that covers it. Tests are run by
        ``flagredecode``, ``flagdup``, unit ``seq`` (dropped map and counts,
        limit sampling, re-decode), unit ``coldec`` and ``kes`` (the limit
        choice per column against a C reference)
+   * - C1
+     - Read 1 has five dead tracks (ERASE_OFF) and a malformed row 3, read 2
+       has four of them dead (eps 32) and two flipped bits in live row 3. A
+       combine that took a zero-filled or dead-track copy as checked, or that
+       decoded at eps 32 without the four-track rule, could end clean with
+       wrong bytes.
+     - Data corruption
+     - Only a copy that arrived well-formed off its read's mask ranks above
+       1. The combined mask is the tracks in both masks, with track erasures
+       disabled above four, and E and the four-track rule follow as for any
+       block.
+     - top ``combinec1``, ``combine32``, model self-test (rank rule)
+   * - C2
+     - CTRL.RETAIN_RELEASE, a mode change or a block opening with no other
+       free slot during the combine pass freed or handed out the retained
+       slot while the pass still read it.
+     - Data corruption
+     - From the combine decision to the end of the combine pass the retained
+       slot belongs to the combine. Other release causes are ignored and the
+       combine frees the slot at the end of its pass.
+     - top ``combinec2`` (each cause timed by polling RETAIN_STATUS.COMBINING)
+   * - C3
+     - A retained slot changed how later blocks were held, preempted or
+       dropped at line rate, and a combine with no other free slot could
+       stall the stream behind the re-read.
+     - Missed target
+     - The retained slot counts as free for STATUS, preemption and the hold's
+       rule of two free slots, and a block that finds no other free slot takes
+       it. The re-read is combined only when another slot is free, otherwise
+       it goes on as it ended.
+     - top ``combinec3``, ``retaindrop``, ``retainsame`` (long)
+   * - C4
+     - After a locate elsewhere, or after the block number wrapped modulo
+       2^16, a block with the retained number was combined with an unrelated
+       copy.
+     - Data corruption
+     - Only a copy armed by CTRL.RETAIN_ARM is combined. An unarmed copy is
+       freed by the first block after a flush or by a reposition, and an armed
+       copy by a block above it opening before its re-read.
+     - top ``combinec4``
+   * - C5
+     - A retained block kept a slot across a mode change, so the change never
+       took effect, and STATUS never showed IDLE with a block retained.
+     - Hang
+     - A pending mode change frees a retained block once no combine holds it,
+       and STATUS counts the retained slot as free.
+     - top ``combinec5``
+   * - C6
+     - The source of each row had to be formed before the combine pass, which
+       could make the pass much longer than a re-pass.
+     - Missed target
+     - The sequencer forms the source map in at most 256 cycles, and the
+       combine pass takes at most 64 cycles more than a re-pass of the same
+       slot.
+     - unit ``seq`` (source map cycle count). The top-level testbench cannot
+       see the combine decision, so the combine tests report the combine pass
+       length beside the longest plain re-pass and the cycles from the
+       window's close to the combine pass start, without a check

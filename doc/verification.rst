@@ -65,6 +65,11 @@ start. It then compares the following.
    * - Late rows staged, rows replaced, re-decode and its descriptor
      - Staging rule replayed on the late rows, model re-decode (``sm_redecode``)
        with the staged copies' flags
+   * - RETAINED on every descriptor, RETAIN_STATUS, the four retention
+       counters
+     - Retention reference (see Two reads of one block)
+   * - Combined block: content, h, flags, taken-row count and descriptor
+     - Model combine (``sm_combine``) of the re-read and the retained read
    * - No column with zero syndromes sent to a solver in a first column pass
        (tests with flags)
      - Column jobs seen by the probe
@@ -94,6 +99,105 @@ decode ends and free slots come from the probe, so a row that arrives within a
 few cycles of the window's end can be judged either way, and the tests keep
 their rows clear of it. The staging store's 64 rows are counted over the
 blocks already scored.
+
+Two reads of one block
+~~~~~~~~~~~~~~~~~~~~~~
+
+The model keeps, with every decoded block, its erasure mask and the record
+that the rank rule reads: the arrival state and exact bit of each row and its
+syndromes at the end of the last decode, with h. ``sm_rank`` gives the rank of
+a row's copy, ``sm_combine`` forms the combined block in the re-read's handle
+from the re-read (with its staged rows) and the retained read, and decodes it
+from a clear state. ``sm_source`` tells where each combined row came from and
+``sm_taken`` counts the rows taken from the retained read. ``sm_block_reread``
+gives a fresh read of a written block on a clean channel. The self-test
+(``make model-check``) checks the rank of each kind of copy, the tie to the
+re-read, staged rows, exact bits and flags of the chosen copies, the mask of
+both reads, a combined block combined again, and eight blocks with five dead
+tracks in each read, two in both, where each read fails alone and every
+combined block ends clean.
+
+A test can read a block again. ``+reread=ENTRY:SOURCE`` makes a stream entry a
+new read of an earlier entry's block, with the same number and the same
+written data but a channel of its own, and ``+pairs`` makes every odd entry a
+re-read of the entry before it. The dead tracks of a re-read come from
+``+reread_dead``, and ``+dead_at=ENTRY:MASK`` sets them for any one entry.
+``+malformed_at`` and ``+flip2_at`` put a malformed row or a row with two
+flipped bits into a chosen entry. Firmware steps run over APB before the rows
+of an entry, given as ``+fw=ENTRY:STEP`` (``+pair_fw`` before every re-read
+and ``+first_fw`` before every later first read of a paired stream). Entry
+``blocks`` runs after the last entry.
+
+.. list-table:: Firmware steps
+   :header-rows: 1
+
+   * - Step
+     - Action
+   * - ``flush``, ``arm``, ``release``
+     - CTRL.FLUSH, CTRL.RETAIN_ARM or CTRL.RETAIN_RELEASE written as 1
+   * - ``retain=V``, ``deadline=V``, ``hold=V``
+     - RETAIN, DEADLINE or HOLD written
+   * - ``wait``, ``wait=ENTRY``, ``waitfree``
+     - RETAIN_STATUS polled until a block (the block of the entry) is
+       retained, or until none is
+   * - ``combining``
+     - RETAIN_STATUS polled back to back until COMBINING is set, so that the
+       next step falls inside the combine pass
+   * - ``drain``
+     - Wait until every opened block has its descriptor
+   * - ``idle``
+     - STATUS polled until IDLE, then STATUS and RETAIN_STATUS checked
+   * - ``mode``
+     - Write mode asked for, awaited, and read mode back
+   * - ``open=N``
+     - N blocks opened by their row 0 alone, numbered on from the newest
+   * - ``stall=N``, ``gap=N``, ``reset``
+     - Host stall of N cycles, a pause, a reset with an access and a row beat
+       in the first cycle after it
+
+Every read is a block of the model of its own, and ingest's close takes the
+reads of one number in stream order. Read 1 of a combine test must set REREAD
+to be retained. The interface specification sets REREAD only for early ends,
+undecoded blocks and drop records, so the tests end read 1 at a small
+DEADLINE, or leave it undecoded, and write DEADLINE back before the re-read.
+With ``+stream_rand`` the stimulus draws from a random source of its own, so
+two runs of one stream with other register settings see the same blocks.
+
+The retention reference (``sam_tb_retain.svh``) follows the retention rules
+cycle by cycle from the probe's slot openings and drops, decode ends, drain
+hand-offs and free-slot count, and from the APB writes of CTRL and RETAIN. It
+keeps which block is retained, its slot, whether it is armed, the re-read of
+an armed copy and every release cause, and it counts CNT_RETAINED,
+CNT_COMBINED, CNT_COMBINED_CLEAN and CNT_RETAIN_FREED. RETAINED is predicted
+for every hand-off, after the releases of the same cycle. A read of
+RETAIN_STATUS is compared with the reference unless a retention event came
+within six cycles of it. A retained slot taken by a block is seen as STATUS
+showing no free slot while a block is retained.
+
+The combine decision depends on whether a slot other than the retained one is
+free when the re-read's staging window closes. The testbench does not predict
+this. Once the re-read is the oldest slot holder and its decode has ended
+failed, release causes are held back. When the re-read's descriptor sets
+COMBINED they were ignored, because the combine held the slot, and otherwise
+they are applied in order. COMBINED must only be set for the re-read of an
+armed copy, with the retained number, whose decode ended failed and not
+early, and a RETAIN_STATUS read that showed COMBINING requires COMBINED.
+Where a test fixes the slots, ``+combine_expect=ENTRY:V`` checks the decision
+itself.
+
+For a COMBINED descriptor the scoreboard decodes the re-read alone in the
+model, stages its rewritten rows by the staging rule, and calls
+``sm_combine`` with the retained read kept from its own scoring. The
+descriptor (mask of both reads, missing rows, REPLACED, the taken-row count,
+h, flags and maps), the host data and the drain words are then checked
+against the combined block. The combine pass is checked like a re-pass:
+rows kept from the re-read are read once, missing rows are written once as
+zeros, and staged rows are written once. A row taken from the retained copy
+may be written through the buffer's combine port, which the probe does not
+see, so it is only checked to be written and read at most once, and its data
+where it is read. The probe's replaced-row map is not compared for a combined
+block. The test reports the combine pass length, the longest plain re-pass
+and the cycles from the window's close to the combine pass start.
 
 The syndrome invariant is checked in every top-level test. At the first job
 of each pass and at each decode end the probe copies the held syndromes of the
@@ -141,6 +245,10 @@ Running the tests
      - The long top-level tests (64 blocks each)
    * - ``make test-top-NAME``
      - One top-level test, ``dv/tests/NAME.test``
+   * - ``make test-top-retainsame``
+     - Long. The stream of ``retainsame.test`` run with RETAIN.ENABLE 0 and
+       then 1, every block that neither run combined compared descriptor by
+       descriptor, RETAINED aside
    * - ``make test-unit-NAME``
      - One unit test, ``dv/unit/NAME``
    * - ``make model-check``
@@ -477,6 +585,63 @@ Top-level tests
      - Long. 64 blocks at line rate, three dead tracks, flagged bursts that
        keep most columns within the limit and one flipped bit per eight live
        rows
+   * - combine, combine0
+     - Long. 32 blocks each read twice, five dead tracks in each read with
+       two of them dead in both and one flipped bit per eight live rows.
+       Every read alone fails, and with RETAIN.ENABLE 1 every re-read is
+       combined and ends clean with the data written. With RETAIN.ENABLE 0
+       no read ends clean. Both counts are reported
+   * - combinec1
+     - Read 1 with five dead tracks (ERASE_OFF) and a malformed row 3, read 2
+       with four of them dead (eps 32) and two flipped bits in row 3. No
+       combined block ends clean with wrong bytes (design review C1)
+   * - combinec2
+     - RETAIN_RELEASE, a mode change and two blocks opening with one slot
+       free, each inside the combine pass. Each re-read is combined, the
+       release and the mode change are ignored, and the second block is
+       dropped (C2)
+   * - combinec3
+     - A line-rate stream after a re-read with the default HOLD, where the
+       combine runs, a re-read whose window closes with no other slot free,
+       where it is refused, and a re-read with ``hout`` stalled (C3)
+   * - combinec4
+     - From block 65533: an unarmed copy freed by a flush and a block of its
+       number, an armed copy combined after a flush, an armed copy 65535
+       passed by block 0, and an unarmed copy freed by a reposition to its
+       number (C4)
+   * - combinec5
+     - IDLE and six free slots with a block retained, a mode change with an
+       unarmed and with an armed copy, and a re-read after the armed copy was
+       freed (C5)
+   * - retainclean, retainearly
+     - A re-read that ends clean alone frees the copy. A re-read ended at the
+       deadline keeps the copy armed, and a third read is combined with it
+   * - retaindrop
+     - Host stalled and five other slots held, the re-read takes the retained
+       slot and is decoded alone
+   * - retaintwo
+     - Every block ends at the deadline, only the first is retained
+   * - combine3
+     - Both reads with the same five dead tracks, so the combined block is
+       undecoded and retained, then combined again with a third read
+   * - stagedcombine
+     - Eight rewritten rows of the re-read staged during its decode and the
+       retained copy in one combine pass
+   * - undecodedcombine
+     - Read 1 with 40 missing rows, not decoded, combined with a re-read that
+       fails with five dead tracks
+   * - flagcombine
+     - Flagged bursts in both reads, flags taken with their rows, flagged-byte
+       and dropped-column counts of the combined block
+   * - combine32
+     - The same four tracks dead in both reads, combined at eps 32
+   * - retainreset
+     - Reset with a block retained and with a combine pass in flight, with an
+       access and a row beat in the first cycle after each reset
+   * - retainsame
+     - Long, run by ``make test-top-retainsame``. The ``combine`` stream with
+       RETAIN.ENABLE 0 and 1: every block not combined has the same
+       descriptor, RETAINED aside
 
 Write-path testbench
 --------------------
