@@ -223,12 +223,14 @@ module sam_seq_retain
         await_q[out_slot] <= 1'b0;
       end
 
-      // release, then take a new copy at the hand-off
+      // Release, then take a new copy at the hand-off. A re-read still waiting for its decision
+      // forgets it, so that it is never combined with a copy retained later.
       if (release_now || combine_done) begin
         valid_q  <= 1'b0;
         armed_q  <= 1'b0;
         owned_q  <= 1'b0;
         reread_q <= '0;
+        await_q  <= '0;
       end
       if (hand && retain_take) begin
         valid_q <= 1'b1;
