@@ -231,3 +231,43 @@ bind sam_out sam_out_checker u_checker (
     .sts_tdata(sts_tdata),
     .sts_tlast(sts_tlast)
 );
+
+// Retention and the combine, sampled from the sequencer's own choice
+bind sam_seq sam_tb_combine_cover u_tb_combine (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(u_retain.valid_q),
+    .armed(u_retain.armed_q),
+    .owned(u_retain.owned_q),
+    .seen(u_retain.seen_q),
+    .flushed(u_retain.flushed_q),
+    .block(u_retain.block_q),
+    .released(u_retain.release_now),
+    .combine_done(u_retain.combine_done),
+    .cause_take(u_retain.cause_take),
+    .cause_clean(u_retain.cause_clean),
+    .retain_release(u_retain.retain_release),
+    .mode_pending(u_retain.mode_pending),
+    .alloc(u_retain.alloc),
+    .drop(u_retain.drop),
+    .above_alloc(u_retain.above_alloc),
+    .above_drop(u_retain.above_drop),
+    .open_jump(u_retain.open_jump),
+    .decide(u_retain.decide),
+    .combine(u_retain.combine),
+    .kept_after(u_retain.kept_after),
+    .plain_free(u_retain.plain_free),
+    .reread_block(u_retain.out_desc[DB_BLOCK_LSB+:16]),
+    .map_start(u_srcmap.start),
+    .arrived1(u_srcmap.arrived1),
+    .exact1(u_srcmap.exact1),
+    .zero1(u_srcmap.zero1),
+    .mask1(u_srcmap.mask1),
+    .decoded1(u_srcmap.decoded1),
+    .missing2(u_srcmap.missing2),
+    .exact2(u_srcmap.exact2),
+    .fail2(u_srcmap.fail2),
+    .mask2(u_srcmap.mask2),
+    .h2(u_srcmap.h2),
+    .take(u_srcmap.take)
+);

@@ -10,5 +10,6 @@ sam_tb_pkg.sv
 sam_tb_probe.sv
 sam_tb_cover.sv
 sam_tb_front_cover.sv
+sam_tb_combine_cover.sv
 sam_tb_bind.sv
 tb.sv
