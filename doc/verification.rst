@@ -655,6 +655,14 @@ Top-level tests
    * - retainreset
      - Reset with a block retained and with a combine pass in flight, with an
        access and a row beat in the first cycle after each reset
+   * - retainrefuse
+     - The armed copy released by RETAIN_RELEASE after the re-read's decode
+       ended failed and before its window closed, so the combine is refused
+       with no copy kept
+   * - retainswap
+     - The armed copy released while the re-read waits for its decision,
+       then the undecoded block before the re-read retained when its hold
+       ends, so the combine is refused with an unarmed copy kept
    * - retainsame
      - Long, run by ``make test-top-retainsame``. The ``combine`` stream with
        RETAIN.ENABLE 0 and 1: every block not combined has the same
@@ -1064,9 +1072,11 @@ mode and interrupt groups are in a second bound module
 mode and idle signals of the register block, IRQ_STATUS and the ``sts`` port.
 ``cg_flags`` is in a third module (``dv/tb/sam_tb_front_cover.sv``), bound
 into ``sam_kes`` once for each solver, which samples the solver's front stage.
-Every test prints the hits of the second module in its figures, and the
-read-stream tests also print those of the probe and the flag hits of each
-solver.
+``cg_combine`` is in a fourth module (``dv/tb/sam_tb_combine_cover.sv``),
+bound into ``sam_seq``, which samples the retention unit and the source map of
+the combine. Every test prints the hits of the second and fourth modules in
+its figures, and the read-stream tests also print those of the probe and the
+flag hits of each solver.
 
 .. list-table::
    :header-rows: 1
@@ -1100,6 +1110,21 @@ solver.
        the union's count with FLAG_LIMIT. The limit bins and the dropped bin
        come from that compare, and the flags inside E and on the extension
        row from the job's flag map while byte flags are enabled
+   * - ``cg_combine``
+     - Release of the retained slot by each cause of the release table, taken
+       from the release pulse and the cause terms of the same cycle: its
+       combine, a re-read ending clean, RETAIN_RELEASE, a pending mode change,
+       a block taking the slot, an unarmed copy passed by an opening after a
+       flush and by a reposition (one bin each), an armed copy passed by a
+       block above it, and a reset with a block retained. A release with
+       none of these causes fails the test. The combine decision in its own
+       cycle: combined, refused with no copy kept, refused with an unarmed
+       copy kept, and refused with no other slot free. Every row of a source
+       map at its start: taken from read 1 at rank 2, 3 and 4, taken from read
+       2 at rank 0 to 4 when the ranks differ, and a tie at rank 0 to 4. The
+       ranks are computed from the map's own inputs by the rank rule, and the
+       test fails when the map's take bits differ from it. A combine with a
+       copy of another block number also fails the test
 
 Target measurements
 -------------------
