@@ -222,6 +222,7 @@ module sam_fmt_rwq_formal
         assert (head_block == u_rwq.entry_block[u_rwq.read_index]);
         assert (head_row == u_rwq.entry_row[u_rwq.read_index]);
         assert (head_count == u_rwq.entry_count[u_rwq.read_index]);
+        assert (u_rwq.head_select == NUM_SLOTS'(1) << head_slot);
       end
 
       // a tracked entry is popped only while pending, so once, never after its purge

@@ -47,12 +47,15 @@ module sam_fmt_rwq
   logic                   stay_live;
   entry_t                 follow_entry;
   entry_t                 stay_entry;
+  logic   [NUM_SLOTS-1:0] head_select;
+  logic   [NUM_SLOTS-1:0] follow_select;
+  logic   [NUM_SLOTS-1:0] stay_select;
 
   logic   [RWQ_DEPTH-1:0] live;
-  slot_t                  entry_slot   [RWQ_DEPTH];
-  blk_t                   entry_block  [RWQ_DEPTH];
-  row_t                   entry_row    [RWQ_DEPTH];
-  retry_t                 entry_count  [RWQ_DEPTH];
+  slot_t                  entry_slot    [RWQ_DEPTH];
+  blk_t                   entry_block   [RWQ_DEPTH];
+  row_t                   entry_row     [RWQ_DEPTH];
+  retry_t                 entry_count   [RWQ_DEPTH];
 
   assign write_index = write_ptr[PW-1:0];
   assign read_index = read_ptr[PW-1:0];
@@ -61,8 +64,10 @@ module sam_fmt_rwq
   assign empty = write_ptr == read_ptr;
   assign full = (write_ptr - read_ptr) == (PW + 1)'(RWQ_DEPTH);
 
-  // Leave the empty test out, because a live head entry always lies between the pointers.
-  assign head_valid = head_live && !purge_code[head_slot];
+  // Leave the empty test out, because a live head entry always lies between the pointers. The
+  // purge test reads a one-hot copy of the head slot, so that it starts at a register rather
+  // than behind the slot decode that the table's pop update also loads.
+  assign head_valid = head_live && (head_select & purge) == '0;
 
   assign purge_code = 8'(purge);
   assign accept = push && !full;
@@ -141,8 +146,14 @@ module sam_fmt_rwq
       stay_live  = push_live;
       stay_entry = '{slot: push_slot, block: push_block, row: push_row, count: push_count};
     end else begin
-      stay_live  = live != '0 && head_live && !purge_code[head_slot];
+      stay_live  = live != '0 && head_valid;
       stay_entry = '{slot: head_slot, block: head_block, row: head_row, count: head_count};
+    end
+
+    // decode the slot of each candidate head
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      follow_select[slot] = follow_entry.slot == slot_t'(slot);
+      stay_select[slot]   = push_stay ? push_slot == slot_t'(slot) : head_select[slot];
     end
   end
 
@@ -157,8 +168,10 @@ module sam_fmt_rwq
   always_ff @(posedge clk) begin
     if (head_taken) begin
       {head_slot, head_block, head_row, head_count} <= follow_entry;
+      head_select <= follow_select;
     end else begin
       {head_slot, head_block, head_row, head_count} <= stay_entry;
+      head_select <= stay_select;
     end
   end
 
