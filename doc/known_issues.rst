@@ -254,24 +254,29 @@ Checks outside CI or incomplete
        checker, run in the unit and top-level tests.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and
-       SDC, outside CI. The units whose RTL changed for byte flags, the
-       registered APB read, the skid module, the timing rounds and the
-       combine port were laid out again on their final RTL
-       (``make pnr-unit-NAME``), and ``dtd``, ``enc``, ``out`` and ``row``
-       are unchanged since their last passing layout. Every unit routed with
-       no DRC error and no unrouted net, every routed netlist was proved
-       equal to its RTL, and every unit has positive setup slack at the slow
-       corner and positive hold slack at the fast corner: ``ing`` +509.8 and
-       +10.4 ps (47,830 cells), ``csyn`` +611.3 and +2.5 ps (142,371 cells),
-       ``kes`` +758.5 and +16.6 ps, ``chf`` +815.6 and +14.9 ps, ``seq``
-       +863.7 and +14.3 ps, ``csr`` +631.4 and +15.2 ps, ``fmt`` +742.9 and
-       +5.5 ps, ``buf`` +170.7 and +17.5 ps (163,810 cells). The buffer's
-       earlier miss (-31.0 ps, from a bank's correction read pointer to the
-       drain port's ready against the output budget) is gone, because the
-       drain's ready no longer waits for the correction engines, which yield
-       to the drain instead. Cross-unit paths are timed only against the port
-       budgets of the SDC, because no layout of the whole design has been
-       done.
+       SDC, outside CI. The units changed for combining two reads were laid
+       out again on their final RTL with ``make pnr-unit-NAME``: ``ing``
+       (row flag store and the reposition bit), ``csyn`` (row flag words and
+       the combine pass), ``seq`` (retention and the combine decision),
+       ``buf`` (combine port and bank arbitration) and ``csr`` (retention
+       registers). ``fmt`` was laid out again after its rewrite queue took a
+       one-hot copy of the head slot. The own RTL of ``dtd``, ``enc``,
+       ``kes``, ``chf``, ``out`` and ``row`` is unchanged since their last
+       passing layout. Every unit routed with no DRC error and no unrouted
+       net, every routed netlist was proved equal to its RTL (eqcheck exit
+       0), and every unit has positive setup slack at the slow corner and
+       positive hold slack at the fast corner: ``ing`` +421.3 and +10.7 ps
+       (44,337 cells), ``csyn`` +609.1 and +5.3 ps (151,435 cells), ``seq``
+       +424.0 and +7.8 ps (76,722 cells), ``fmt`` +726.4 and +1.9 ps (58,999
+       cells), ``buf`` +170.7 and +17.5 ps (163,810 cells), ``csr`` +621.7
+       and +15.5 ps, ``kes`` +758.5 and +16.6 ps, ``chf`` +815.6 and +14.9
+       ps. The formatter's hold margin at the fast corner is the smallest.
+       The buffer's earlier miss (-31.0 ps, from a bank's correction read
+       pointer to the drain port's ready against the output budget) is
+       gone, because the drain's ready no longer waits for the correction
+       engines, which yield to the drain instead. Cross-unit paths are timed
+       only against the port budgets of the SDC, because no layout of the
+       whole design has been done.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
        ``make gl-test-mode`` run the whole-design netlist from unknown
