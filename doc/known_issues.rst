@@ -148,11 +148,19 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run, on the RTL with the buffer's combine
-       port and its bank arbitration, met the clock with +5.4 ps and no
-       failing endpoint (512,874 cells), and the synthesis tool's layout
-       estimate met it with 26 ps to spare. The two runs before it, without
-       those changes, met it with +49.5 ps and an estimate of 1 ps. Any change of the RTL draws the
+     - The last ``make synth`` run, on the RTL with combining two reads,
+       met the clock with +38.0 ps and no failing endpoint (533,738 cells,
+       264,003 um2), and the synthesis tool's layout estimate met it with 6
+       ps to spare. The run before it, on the same RTL without the rewrite
+       queue's one-hot head slot, left -318.3 ps and 2,499 failing endpoints
+       in the formatter and the buffer, although the formatter's RTL had not
+       changed. The worst started at the queue's head slot, whose decode fed
+       both the purge test and the table's pop update. The others, from the
+       table's verify lookup into its row bits (-122.4 ps) and from the
+       combine writes into the buffer's correction engines (-50.8 ps), closed
+       too with no change of their RTL. The run on the buffer's combine port
+       and bank arbitration met the clock with +5.4 ps, and the two before
+       it with +49.5 ps. Any change of the RTL draws the
        netlist anew, and one path moved by about 200 ps between two earlier
        runs whose RTL differed only in the solvers' front stage: the APB read
        from ``paddr`` into ``u_csr.prdata`` had +1.5 ps in one and -195.5 ps
@@ -280,15 +288,20 @@ Checks outside CI or incomplete
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
        ``make gl-test-mode`` run the whole-design netlist from unknown
-       registers, outside CI. On the netlist of the final RTL (byte flags,
-       both timing rounds, the buffer's combine port and its bank
-       arbitration) all four passed with no unknown control output and no
-       difference from the RTL copy: ``make gl-xreset`` in 655 cycles,
-       ``make gl-test`` over 40,641 cycles of the clean channel (two blocks,
-       4,844 ``hout`` cycles compared), ``make gl-test-write`` over 9,102
-       cycles (7,387 ``wr`` cycles compared) and ``make gl-test-mode`` over
-       27,146 cycles (5,676 ``wr`` and 7,266 ``hout`` cycles compared). No
-       run drives the combine port, which the syndrome pass holds idle. On
+       registers, outside CI. On the netlist of the RTL with combining two
+       reads (533,738 cells) no run saw an unknown control output or a
+       difference from the RTL copy: ``make gl-xreset`` passed in 733
+       cycles, ``make gl-test`` over 40,668 cycles of the clean channel
+       (two blocks, 4,844 ``hout`` cycles compared), ``make gl-test-write``
+       ran 9,102 cycles (7,387 ``wr`` cycles compared) and
+       ``make gl-test-mode`` 27,146 cycles (5,676 ``wr`` and 7,266 ``hout``
+       cycles compared). The write and mode runs fail on one testbench
+       check, which expects an error response at 0x0BC, the address where
+       the retention registers now begin. The RTL copy answers the same, and
+       ``make test-top-wrewrite`` fails on the RTL on the same check. No run
+       combines two reads. Before combining two reads, on the netlist of the
+       final RTL (byte flags, both timing rounds, the buffer's combine port
+       and its bank arbitration), all four passed. On
        the netlist of the released RTL all four
        passed with no unknown control output and no difference from the RTL
        copy: the reset and register checks (634 cycles), the clean channel
