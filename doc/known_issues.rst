@@ -148,11 +148,19 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run, on the RTL with the buffer's combine
-       port and its bank arbitration, met the clock with +5.4 ps and no
-       failing endpoint (512,874 cells), and the synthesis tool's layout
-       estimate met it with 26 ps to spare. The two runs before it, without
-       those changes, met it with +49.5 ps and an estimate of 1 ps. Any change of the RTL draws the
+     - The last ``make synth`` run, on the RTL with combining two reads,
+       met the clock with +38.0 ps and no failing endpoint (533,738 cells,
+       264,003 um2), and the synthesis tool's layout estimate met it with 6
+       ps to spare. The run before it, on the same RTL without the rewrite
+       queue's one-hot head slot, left -318.3 ps and 2,499 failing endpoints
+       in the formatter and the buffer, although the formatter's RTL had not
+       changed. The worst started at the queue's head slot, whose decode fed
+       both the purge test and the table's pop update. The others, from the
+       table's verify lookup into its row bits (-122.4 ps) and from the
+       combine writes into the buffer's correction engines (-50.8 ps), closed
+       too with no change of their RTL. The run on the buffer's combine port
+       and bank arbitration met the clock with +5.4 ps, and the two before
+       it with +49.5 ps. Any change of the RTL draws the
        netlist anew, and one path moved by about 200 ps between two earlier
        runs whose RTL differed only in the solvers' front stage: the APB read
        from ``paddr`` into ``u_csr.prdata`` had +1.5 ps in one and -195.5 ps
@@ -254,36 +262,46 @@ Checks outside CI or incomplete
        checker, run in the unit and top-level tests.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and
-       SDC, outside CI. The units whose RTL changed for byte flags, the
-       registered APB read, the skid module, the timing rounds and the
-       combine port were laid out again on their final RTL
-       (``make pnr-unit-NAME``), and ``dtd``, ``enc``, ``out`` and ``row``
-       are unchanged since their last passing layout. Every unit routed with
-       no DRC error and no unrouted net, every routed netlist was proved
-       equal to its RTL, and every unit has positive setup slack at the slow
-       corner and positive hold slack at the fast corner: ``ing`` +509.8 and
-       +10.4 ps (47,830 cells), ``csyn`` +611.3 and +2.5 ps (142,371 cells),
-       ``kes`` +758.5 and +16.6 ps, ``chf`` +815.6 and +14.9 ps, ``seq``
-       +863.7 and +14.3 ps, ``csr`` +631.4 and +15.2 ps, ``fmt`` +742.9 and
-       +5.5 ps, ``buf`` +170.7 and +17.5 ps (163,810 cells). The buffer's
-       earlier miss (-31.0 ps, from a bank's correction read pointer to the
-       drain port's ready against the output budget) is gone, because the
-       drain's ready no longer waits for the correction engines, which yield
-       to the drain instead. Cross-unit paths are timed only against the port
-       budgets of the SDC, because no layout of the whole design has been
-       done.
+       SDC, outside CI. The units changed for combining two reads were laid
+       out again on their final RTL with ``make pnr-unit-NAME``: ``ing``
+       (row flag store and the reposition bit), ``csyn`` (row flag words and
+       the combine pass), ``seq`` (retention and the combine decision),
+       ``buf`` (combine port and bank arbitration) and ``csr`` (retention
+       registers). ``fmt`` was laid out again after its rewrite queue took a
+       one-hot copy of the head slot. The own RTL of ``dtd``, ``enc``,
+       ``kes``, ``chf``, ``out`` and ``row`` is unchanged since their last
+       passing layout. Every unit routed with no DRC error and no unrouted
+       net, every routed netlist was proved equal to its RTL (eqcheck exit
+       0), and every unit has positive setup slack at the slow corner and
+       positive hold slack at the fast corner: ``ing`` +421.3 and +10.7 ps
+       (44,337 cells), ``csyn`` +609.1 and +5.3 ps (151,435 cells), ``seq``
+       +424.0 and +7.8 ps (76,722 cells), ``fmt`` +726.4 and +1.9 ps (58,999
+       cells), ``buf`` +170.7 and +17.5 ps (163,810 cells), ``csr`` +621.7
+       and +15.5 ps, ``kes`` +758.5 and +16.6 ps, ``chf`` +815.6 and +14.9
+       ps. The formatter's hold margin at the fast corner is the smallest.
+       The buffer's earlier miss (-31.0 ps, from a bank's correction read
+       pointer to the drain port's ready against the output budget) is
+       gone, because the drain's ready no longer waits for the correction
+       engines, which yield to the drain instead. Cross-unit paths are timed
+       only against the port budgets of the SDC, because no layout of the
+       whole design has been done.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
        ``make gl-test-mode`` run the whole-design netlist from unknown
-       registers, outside CI. On the netlist of the final RTL (byte flags,
-       both timing rounds, the buffer's combine port and its bank
-       arbitration) all four passed with no unknown control output and no
-       difference from the RTL copy: ``make gl-xreset`` in 655 cycles,
-       ``make gl-test`` over 40,641 cycles of the clean channel (two blocks,
-       4,844 ``hout`` cycles compared), ``make gl-test-write`` over 9,102
-       cycles (7,387 ``wr`` cycles compared) and ``make gl-test-mode`` over
-       27,146 cycles (5,676 ``wr`` and 7,266 ``hout`` cycles compared). No
-       run drives the combine port, which the syndrome pass holds idle. On
+       registers, outside CI. On the netlist of the RTL with combining two
+       reads (533,738 cells) no run saw an unknown control output or a
+       difference from the RTL copy: ``make gl-xreset`` passed in 733
+       cycles, ``make gl-test`` over 40,668 cycles of the clean channel
+       (two blocks, 4,844 ``hout`` cycles compared), ``make gl-test-write``
+       ran 9,102 cycles (7,387 ``wr`` cycles compared) and
+       ``make gl-test-mode`` 27,146 cycles (5,676 ``wr`` and 7,266 ``hout``
+       cycles compared). The write and mode runs fail on one testbench
+       check, which expects an error response at 0x0BC, the address where
+       the retention registers now begin. The RTL copy answers the same, and
+       ``make test-top-wrewrite`` fails on the RTL on the same check. No run
+       combines two reads. Before combining two reads, on the netlist of the
+       final RTL (byte flags, both timing rounds, the buffer's combine port
+       and its bank arbitration), all four passed. On
        the netlist of the released RTL all four
        passed with no unknown control output and no difference from the RTL
        copy: the reset and register checks (634 cycles), the clean channel
