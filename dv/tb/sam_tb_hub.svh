@@ -407,6 +407,7 @@ class sam_probe_hub;
     info.erase_off = erase_off;
     info.t_close = cycle_now;
     closes[number].push_back(info);
+    retain.on_close(slot, number);
     slot_block[slot] = number;
     slot_known[slot] = 1'b1;
     clear_syn(slot);

@@ -51,6 +51,8 @@ class sam_retain_ref;
   bit mode_active;
   longint unsigned last_event;
   longint unsigned take_watch;
+  int unsigned take_number;
+  int take_slot = -1;
 
   // counters since the last reset
   int cnt_retained;
@@ -84,6 +86,7 @@ class sam_retain_ref;
     held_numbers.delete();
     ctrl_mode = 1'b0;
     take_watch = 0;
+    take_slot = -1;
     cnt_retained = 0;
     cnt_combined = 0;
     cnt_combined_clean = 0;
@@ -106,6 +109,7 @@ class sam_retain_ref;
     sam_retain_cause cause;
     if (!valid) return;
     if (reread_window) begin
+      foreach (deferred[i]) if (deferred[i].name == name) return;
       cause = new();
       cause.name = name;
       cause.t = cycle_now;
@@ -117,6 +121,10 @@ class sam_retain_ref;
 
   function void do_release(string name);
     if (!valid) return;
+    if (name == "a block took the retained slot" && held_numbers.size() > 0) begin
+      take_number = held_numbers[held_numbers.size()-1];
+      take_slot = slot;
+    end
     valid = 1'b0;
     armed = 1'b0;
     slot = -1;
@@ -171,7 +179,6 @@ class sam_retain_ref;
   function void on_free_slots(int free_slots);
     if (!valid || free_slots != 0) return;
     if (reread_window) begin
-      foreach (deferred[i]) if (deferred[i].name == "a block took the retained slot") return;
       release_cause("a block took the retained slot");
       return;
     end
@@ -182,9 +189,19 @@ class sam_retain_ref;
     do_release("a block took the retained slot");
   endfunction
 
+  // The block taken to have opened in the retained slot closes in it, else STATUS did not count
+  // the retained slot as free.
+  function void on_close(int close_slot, int unsigned block);
+    if (take_slot < 0 || block != take_number) return;
+    sam_report::check(close_slot == take_slot, $sformatf(
+                      "block %0d closes in slot %0d, STATUS showed it taking the retained slot %0d", block,
+                      close_slot, take_slot));
+    take_slot = -1;
+  endfunction
+
   // the re-read's decode ends; a clean end frees the copy, a failed one can lead to a combine
   function void on_decode_end(int unsigned block, int decode_slot, bit clean);
-    if (!valid || !reread_open || block != number || decode_slot == slot) return;
+    if (!valid || !reread_open || reread_failed || block != number || decode_slot == slot) return;
     if (clean) begin
       do_release("the re-read ended clean");
       return;
@@ -263,6 +280,9 @@ class sam_retain_ref;
         reread_window = 1'b0;
         foreach (deferred[i]) do_release(deferred[i].name);
         deferred.delete();
+
+        // a re-decode of the re-read that ends clean counts as the re-read ending clean
+        if (item.desc[DB_REDECODED] && item.desc[DB_CLEAN]) do_release("the re-read ended clean");
       end
       reread_open = 1'b0;
       reread_window = 1'b0;
