@@ -172,7 +172,10 @@ CNT_COMBINED, CNT_COMBINED_CLEAN and CNT_RETAIN_FREED. RETAINED is predicted
 for every hand-off, after the releases of the same cycle. A read of
 RETAIN_STATUS is compared with the reference unless a retention event came
 within six cycles of it. A retained slot taken by a block is seen as STATUS
-showing no free slot while a block is retained.
+showing no free slot while a block is retained, and the block must then close
+in the retained slot. A re-read frees the copy when its first decode ends
+clean, and also when it is decoded again with rewritten rows, not combined,
+and ends clean.
 
 The combine decision depends on whether a slot other than the retained one is
 free when the re-read's staging window closes. The testbench does not predict
