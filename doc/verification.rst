@@ -73,6 +73,11 @@ start. It then compares the following.
    * - No column with zero syndromes sent to a solver in a first column pass
        (tests with flags)
      - Column jobs seen by the probe
+   * - Erasure choice of each solver for every column job: no flag outside E,
+       or E and F_c below, at or above FLAG_LIMIT, with the erasure count, the
+       dropped bit, flags inside E and the extension row flagged
+     - Model flag rule for that column (``sm_col_flag_choice``) with the E,
+       flags and FLAG_LIMIT of the model's decode of the same content
    * - Held column and row syndromes at every pass start and decode end
      - Syndromes recomputed from the buffer macros
 
@@ -87,6 +92,18 @@ counter. CNT_FLAGGED and CNT_FLAG_DROP are checked against the sums of the
 model's counts over the scored blocks, and a test with flags and ``+regs``
 also checks the FLAG_LIMIT write rules (a write of 32 or more stores 31, bits
 [7:0] are written).
+
+A second module bound into ``sam_kes``, once for each solver
+(``sam_tb_front_cover``), records the front stage's erasure choice for every
+column job with the decode in progress: the column, whether the job's flags
+add rows to E and how the union compares with FLAG_LIMIT, the count and
+dropped bit handed to the core, and whether the flags touch rows of E or the
+extension row. Once the model has decoded the same content, the scoreboard
+compares every choice of that decode with the model's rule for the column,
+the first decode and a re-decode each with its own. A choice made while no
+decode is active fails the test. The rows that the front stage then feeds to
+its core are not compared here. The ``kes_front`` proof covers them, and a
+wrong row shows as a mismatch of the corrections and maps.
 
 Late rows are kept with their block. When a block is scored, the
 scoreboard replays the staging rule of the interface specification on them:
@@ -836,7 +853,10 @@ Unit tests
        malformed, duplicate, full store, window closed and release in mid-row,
        flush in mid-row, reads held off by row writes), newest block, write
        mode discards and idle, syndrome write-backs beside table writes and
-       reads
+       reads, row flag words (changing from beat to beat, a duplicate row
+       whose second copy changes one beat pair against words formed from the
+       beats sent, port reads and writes beside ingest writes, reads right
+       after a close)
    * - dtd
      - Windows of 1 and 4,096 rows, hysteresis, restart, detection time,
        reset
@@ -844,8 +864,11 @@ Unit tests
      - Bank arbitration with ingest first, correction queues, correction
        ports that refuse only behind a held correction (queue plus head and
        skid registers, 34 corrections behind a busy macro), reads after
-       writes to one word, read counts, reset with a request on every port
-       after it
+       writes to one word, read counts, combine copies of a whole slot beside
+       its syndrome reads (alone, every write taken beside a read, and with
+       ingest writes), combine writes in random traffic refused only for
+       ingest or the syndrome pass on their macro, reset with a request on
+       every port after it
    * - csyn
      - Pass timing, missing rows, updates and clears in the same cycle,
        back-pressure, reset in mid-pass, re-pass (copy order, replaced map,
@@ -857,7 +880,8 @@ Unit tests
        missing rows, back-pressure on reads and writes, replaced rows' staged
        flags written before their reads, a table still written for low rows
        at the pass start), flagged-byte counts including the first pass's
-       count on a re-pass with nothing to replace
+       count on a re-pass with nothing to replace, flag bits read in a pass
+       of a full block
    * - kes
      - Both solvers against the model over erasure sweeps and random columns,
        and byte flags: union below, at and above FLAG_LIMIT, flags inside E,
@@ -870,7 +894,10 @@ Unit tests
    * - coldec
      - Solvers and Chien-Forney chained, four-track columns, enable counts,
        the byte-flag cases of the kes test with verdicts and corrections, and
-       the solver cycles per column with and without flags outside E
+       the solver cycles per column with and without flags outside E. Both
+       testbenches take their blocks, column queues, drains and byte-flag
+       case list from one class of the coldec package (``column_feed``),
+       which each extends with its clock and the ready rates of its sinks
    * - row
      - Row table load, votes, column updates, solves, four-track rule, job
        rate, reset
@@ -1022,13 +1049,14 @@ stall0, stall24). The other points follow from how the stimulus is built.
      - ``cg_irq``, IRQ_STATUS at the end
      - wirq
    * - Flagged columns below, at and above FLAG_LIMIT
-     - ``cg_flags``, descriptor dropped-column count
+     - ``cg_flags`` in the solvers' front stage, descriptor dropped-column
+       count
      - flagb1, flagtwopass, flagb2
    * - Flags inside E, extension row flagged
-     - ``cg_flags``, descriptor flagged-byte count
+     - ``cg_flags`` in the solvers' front stage, descriptor flagged-byte count
      - flagext
    * - Dropped column
-     - ``cg_flags``, CNT_FLAG_DROP
+     - ``cg_flags`` in the solvers' front stage, CNT_FLAG_DROP
      - flagb2, flagtwopass
 
 Every top-level test also samples the cover points below in covergroups,
@@ -1037,8 +1065,11 @@ read-path groups are in the probe (``dv/tb/sam_tb_probe.sv``). The write-path,
 mode and interrupt groups are in a second bound module
 (``dv/tb/sam_tb_cover.sv``), which samples the formatter's queue flags, the
 mode and idle signals of the register block, IRQ_STATUS and the ``sts`` port.
+``cg_flags`` is in a third module (``dv/tb/sam_tb_front_cover.sv``), bound
+into ``sam_kes`` once for each solver, which samples the solver's front stage.
 Every test prints the hits of the second module in its figures, and the
-read-stream tests also print those of the probe.
+read-stream tests also print those of the probe and the flag hits of each
+solver.
 
 .. list-table::
    :header-rows: 1
@@ -1064,11 +1095,14 @@ read-stream tests also print those of the probe.
      - Each IRQ_STATUS bit, RECORD to REDECODED, raised by its event and
        cleared by a write. A reset does not count as a clear
    * - ``cg_flags``
-     - A column decoded with flags outside E below, at and above FLAG_LIMIT
-       (bins of ``limit``), flags on rows of E in a decode with flags, the
-       extension row flagged, and a block with a dropped column. Sampled per
-       scored block from the model's decode of its kept copies and from the
-       descriptor
+     - A column job with flags outside E whose union with E is below, at and
+       above FLAG_LIMIT (bins of ``limit``), a job with flags on rows of E, a
+       job with the extension row flagged, and a dropped column. Sampled in
+       each solver's front stage in the cycle it decides: as the job is taken
+       when it goes straight to its steps, else in the cycle that compares
+       the union's count with FLAG_LIMIT. The limit bins and the dropped bin
+       come from that compare, and the flags inside E and on the extension
+       row from the job's flag map while byte flags are enabled
 
 Target measurements
 -------------------
@@ -1181,6 +1215,12 @@ undecided fails the target, unless it is listed in ``doc/known_issues.rst``.
      - Descriptors leave the drain's queue in push order, with their own
        slot, drop flag and words, and the queue never overflows
      - Unbounded, induction at depth 6
+   * - ``seq_retain``
+     - The retained slot is never allocated to ingest while it is retained
+       and never offered while a combine owns it. It is released once per
+       retention, only by the end of the combine pass while a combine owns
+       it, and at most one block is retained
+     - Unbounded, induction at depth 3
 
 The update proof watches syndrome 0 of one column chosen by the solver, with
 one marked update of value 1 among zero-valued ones. The path is linear and
@@ -1246,6 +1286,62 @@ through the sequencer's bound checker, with figures that fit the real partners: 
 16,384 cycles, and a block ends within (4 x CAP + 3) steps, or within DEADLINE
 plus 9 steps when DEADLINE is set and that is less. The block bound is checked
 only while CAP and DEADLINE keep the values they had when the block was taken.
+
+Retained slot
+~~~~~~~~~~~~~
+
+The retention proof runs the slot module, the retained-read module and the
+descriptor store together, wired as in the sequencer, at the design's sizes
+(six slots, 16 queue entries, two banks). The store's RAM is cut out, so every
+descriptor word read back is free, REREAD bit and block number included. The
+other units are free partners that keep only the rules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Partner
+     - Rule in the proof
+   * - Ingest
+     - Opens a block only in the offered slot, drops a block in any cycle
+       without an opening (with a slot offered too, as when its four trackers
+       are busy), reports a reposition only with an opening and closes only a
+       filling slot. Block numbers are free
+   * - Syndrome pass
+     - One pass at a time, started when idle and done in any later cycle. A
+       re-pass may report a replaced row, and a combine pass any taken rows
+   * - Decoder
+     - Takes an offered block when idle, ends it once its bank is done and
+       finishes when the store has written its descriptor. Failed and early
+       are free
+   * - Drain and hold unit
+     - The descriptor is taken in any cycle it is offered, a handed slot is
+       freed in any cycle, and the staging windows are free
+   * - Registers
+     - RETAIN.ENABLE, the arm and release pulses, the flush and a pending
+       mode change are free in every cycle
+
+To close the induction, the harness also asserts how the queue, the store and
+the combine relate. Each held slot has one live queue entry, which lies in the
+region of its state (waiting for its pass, passed, or taken by the decoder). A
+pass request names the closed block at the pass pointer or a slot waiting for
+its re-pass. The store loads and holds only the head entry, whose block has
+ended or waits for its combine decision. From the decision to the end of its
+pass a combine keeps its re-read at the head with the store empty, and a
+re-pass runs in the pass engine.
+
+The proof passes in about 50 s of CPU time. Its store invariant fails when a
+combined re-read still counts as an ended head in the cycle after its map,
+because the store then loads the re-read's first-decode descriptor again and
+offers it to the drain during the combine pass. A drain that stalls through
+the pass then takes it and retains the slot being decoded.
+
+The properties are concurrent assertions in ``sam_seq_retain_checker`` in
+``rtl/seq``, which is bound in ``make test-unit-seq`` and the top-level tests.
+``a_keep_state``, ``a_keep_owned_alloc`` and ``a_owned_not_offered`` cover
+ownership, ``a_release_valid``, ``a_release_one_cause``,
+``a_owned_no_release``, ``a_combine_owned`` and ``a_kept_until_release`` the
+release, ``a_one_retained`` the single retention, and ``a_hand_ended`` the
+hand-off of an ended block only.
 
 .. list-table:: Proofs of the write path and the port owners
    :header-rows: 1
@@ -1345,10 +1441,10 @@ of one row, picked by the file that the row mutates.
      - Reset value of the flag beat valid in ``sam_ing_flag`` (not waived)
      - A miter of the flag tables with the tables replaced by a check of
        their inputs, proved by k-induction (depth 2) under the ingest's rule
-       that a table write follows a whole row of 11 shifts since reset. The
-       same check fails on M38 and M39. Without the rule the row flag vector
-       differs from the second cycle after reset, so the mutant is not
-       equivalent at the module's ports.
+       that a table write follows an even beat since reset, which loads the
+       whole pair word. The same check fails on M38 and M39. Without the rule
+       the pair word differs from the second cycle after reset, so the mutant
+       is not equivalent at the module's ports.
 
 ``build/mutants/results.tsv`` keeps the verdicts of the last run.
 

@@ -40,6 +40,7 @@ rtl/csyn/sam_csyn_job.sv
 rtl/csyn/sam_csyn_copy.sv
 rtl/csyn/sam_csyn_rowsyn.sv
 rtl/csyn/sam_csyn_flagmap.sv
+rtl/csyn/sam_csyn_take.sv
 rtl/csyn/sam_csyn_pass.sv
 rtl/csyn/sam_csyn_upd.sv
 rtl/csyn/sam_csyn.sv
@@ -62,6 +63,8 @@ rtl/seq/sam_seq_post.sv
 rtl/seq/sam_seq_slots.sv
 rtl/seq/sam_seq_hold.sv
 rtl/seq/sam_seq_store.sv
+rtl/seq/sam_seq_retain.sv
+rtl/seq/sam_seq_srcmap.sv
 rtl/seq/sam_seq.sv
 rtl/out/sam_out_pack.sv
 rtl/out/sam_out_queue.sv

@@ -9,6 +9,9 @@ module sam_csr_checker (
     input logic [31:0] prdata,
     input logic pslverr,
     input logic flush,
+    input logic retain_arm,
+    input logic retain_release,
+    input logic retain_valid,
     input logic dtd_restart,
     input logic wr_block_we,
     input logic rec_valid,
@@ -43,6 +46,12 @@ module sam_csr_checker (
   a_flush_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush);
 
+  a_retain_arm_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) retain_arm |=> !retain_arm);
+
+  a_retain_release_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) retain_release |=> !retain_release);
+
   a_restart_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dtd_restart |=> !dtd_restart);
 
@@ -62,7 +71,7 @@ module sam_csr_checker (
 
   a_to_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && $past(rst_n) && $rose(mode_write) |-> $past(idle && rd_idle));
+      rst_n && $past(rst_n) && $rose(mode_write) |-> $past(idle && rd_idle && !retain_valid));
 
   a_to_read_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -79,6 +88,9 @@ bind sam_csr sam_csr_checker u_checker (
     .prdata(prdata),
     .pslverr(pslverr),
     .flush(cfg.flush),
+    .retain_arm(cfg.retain_arm),
+    .retain_release(cfg.retain_release),
+    .retain_valid(stat.retain_valid),
     .dtd_restart(cfg.dtd_restart),
     .wr_block_we(cfg.wr_block_we),
     .rec_valid(stat.rec_valid),

@@ -8,12 +8,20 @@ module sam_csyn_flagmap
     input  logic        start,
     input  logic        start_missing,
     input  row_map_t    missing,
+    input  logic        start_take,
+    input  row_map_t    take,
     output logic        rd_valid,
     input  logic        rd_ready,
     output row_t        rd_row,
+    output flag_idx_t   rd_word,
+    output logic        rd_take,
+    output logic        copy_read,
     input  logic        rsp_valid,
-    input  row_flags_t  rsp_flags,
+    input  flag_word_t  rsp_flags,
     input  logic        busy,
+    output logic        copy_valid,
+    output row_t        copy_row,
+    output flag_idx_t   copy_word,
     output logic        write_valid,
     output col_t        write_col,
     output row_map_t    write_data,
@@ -25,47 +33,44 @@ module sam_csyn_flagmap
   localparam slice_t LAST_SLICE = slice_t'(NUM_SLICES - 1);
   localparam lane_t LAST_LANE = lane_t'(SLICE_COLS - 1);
   localparam lane_t LAST_LANE_OF_BLOCK = lane_t'(LAST_BEAT_BYTES - 1);
-  localparam int SLICE_CODES = 2 ** $bits(slice_t);
-  localparam int PAD_COLS = SLICE_CODES * SLICE_COLS;
 
   typedef struct packed {
     logic   missing;
+    logic   take;
     slice_t slice;
-    logic   last;
+    row_t   row;
   } tag_t;
 
-  typedef lane_map_t [SLICE_CODES-1:0] sliced_flags_t;
+  logic                             going;
+  logic                             issue_missing;
+  slice_t                           issue_slice;
+  row_t                             next_row;
+  logic                             step;
 
-  logic                                 going;
-  logic                                 issue_missing;
-  slice_t                               issue_slice;
-  row_t                                 next_row;
-  logic                                 step;
+  logic      [    RFLAG_RD_LAT-1:0] tag_valid;
+  tag_t                             tag           [RFLAG_RD_LAT];
+  logic                             arrival_valid;
+  tag_t                             arrival;
+  lane_map_t                        lanes;
+  logic                             slice_end;
 
-  logic          [    RFLAG_RD_LAT-1:0] tag_valid;
-  tag_t                                 tag           [RFLAG_RD_LAT];
-  logic                                 arrival_valid;
-  tag_t                                 arrival;
-  sliced_flags_t                        padded;
-  lane_map_t                            lanes;
-  logic                                 slice_end;
+  row_map_t                         map           [  SLICE_COLS];
+  row_map_t                         shadow        [  SLICE_COLS];
+  logic                             drain_active;
+  slice_t                           drain_slice;
+  lane_t                            drain_lane;
+  logic                             drain_last;
 
-  row_map_t                             map           [  SLICE_COLS];
-  row_map_t                             shadow        [  SLICE_COLS];
-  logic                                 drain_active;
-  slice_t                               drain_slice;
-  lane_t                                drain_lane;
-  logic                                 drain_last;
-
-  logic                                 held_valid;
-  lane_map_t                            held_lanes;
-  logic          [$clog2(SLICE_COLS):0] held_ones;
+  logic                             held_valid;
+  lane_map_t                        held_lanes;
+  logic      [$clog2(SLICE_COLS):0] held_ones;
 
   // Step through the block slice by slice like the buffer reads. A missing row steps without a
   // read, and no read of the slot goes out while ingest still has a flag write of it pending.
   assign rd_valid = rst_n && going && !issue_missing && !busy;
   assign step = going && (issue_missing || (rd_valid && rd_ready));
   assign next_row = rd_row + 1'b1;
+  assign rd_word = issue_slice[$bits(slice_t)-1:1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -85,14 +90,19 @@ module sam_csyn_flagmap
     end
   end
 
-  // look up the next row's missing bit a cycle ahead
+  // look up the next row's missing and take bits a cycle ahead
   always_ff @(posedge clk) begin
     if (start) begin
       issue_missing <= start_missing;
+      rd_take       <= start_take;
     end else if (step) begin
       issue_missing <= missing[next_row];
+      rd_take       <= take[next_row];
     end
   end
+
+  // copy each flag word of a taken row once, from its read in the even slice
+  assign copy_read = rd_valid && rd_take && !issue_slice[0];
 
   // track each step until its flags are due
   always_ff @(posedge clk) begin
@@ -104,7 +114,7 @@ module sam_csyn_flagmap
   end
 
   always_ff @(posedge clk) begin
-    tag[0] <= '{missing: issue_missing, slice: issue_slice, last: rd_row == row_t'(EXT_ROW)};
+    tag[0] <= '{missing: issue_missing, take: rd_take, slice: issue_slice, row: rd_row};
     for (int i = 1; i < RFLAG_RD_LAT; i++) begin
       tag[i] <= tag[i-1];
     end
@@ -112,12 +122,22 @@ module sam_csyn_flagmap
 
   assign arrival_valid = tag_valid[RFLAG_RD_LAT-1];
   assign arrival = tag[RFLAG_RD_LAT-1];
-  assign slice_end = arrival_valid && arrival.last;
+  assign slice_end = arrival_valid && arrival.row == row_t'(EXT_ROW);
+  assign copy_valid = arrival_valid && arrival.take && !arrival.missing && !arrival.slice[0];
+  assign copy_row = arrival.row;
+  assign copy_word = arrival.slice[$bits(slice_t)-1:1];
 
-  // Take the slice's sixteen flags, none for a missing row or past the last column. The vector
-  // is padded to every slice code, so that no select can pass its end.
-  assign padded = sliced_flags_t'({(PAD_COLS - NUM_COLS)'(0), rsp_flags});
-  assign lanes = arrival.missing ? '0 : padded[arrival.slice];
+  // Take the slice's half of the word, none for a missing row. Ingest writes column 175 as
+  // zero, so the last slice needs no mask.
+  always_comb begin
+    if (arrival.missing) begin
+      lanes = '0;
+    end else if (arrival.slice[0]) begin
+      lanes = rsp_flags[SLICE_COLS+:SLICE_COLS];
+    end else begin
+      lanes = rsp_flags[0+:SLICE_COLS];
+    end
+  end
 
   // shift each row into its maps from the top, as rows arrive in order
   always_ff @(posedge clk) begin
