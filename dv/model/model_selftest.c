@@ -1168,6 +1168,8 @@ static void test_combine(void) {
   check(sm_row_exact(second, 60) == 1 && sm_row_exact(second, 25) == 1 && sm_row_exact(second, 26) == 0,
         "exact bits of the chosen copies, a staged row exact");
   check(sm_flagged_count(second) == 4, "flags taken with their rows");
+  check(sm_row_exact(second, 0) == 0 && sm_source(second, 0) == SM_SRC_MISSING,
+        "a missing row is not exact whichever copy ranked higher");
   sm_block_free(first);
   sm_block_free(second);
 

@@ -1002,7 +1002,8 @@ int sm_rank(int handle, int row, int reread) {
 
 // The re-read (handle) after its own decode, with its staged rows, and the retained read. Each row
 // takes the copy of higher rank, the re-read's on a tie. Rows whose chosen copy ranks 0 or 1 are
-// missing, and every other row carries its copy's bytes, flags and exact bit. The erasure mask is
+// missing, not exact and without flags, and every other row carries its copy's bytes, flags and
+// exact bit. The erasure mask is
 // the tracks in both masks, and the decode starts from a clear state.
 int sm_combine(int handle, int retained, int cap, int vote_thr, int stop_h) {
   sm_block *block = sm_block_get(handle);
@@ -1054,6 +1055,8 @@ int sm_combine(int handle, int retained, int cap, int vote_thr, int stop_h) {
     if (chosen <= 1) {
       source[row] = SM_SRC_MISSING;
       memset(content[row], 0, SM_COLS);
+      memset(flags[row], 0, SM_COLS);
+      exact[row] = 0;
       state[row] = SM_ROW_MISSING;
     } else if (source[row] == SM_SRC_RETAINED) {
       taken++;
