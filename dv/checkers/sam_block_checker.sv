@@ -96,8 +96,8 @@ module sam_block_checker
   // column maps stop at column 174
   a_column_maps_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sts_transfer && sts_beat == 4'd11 |-> sts_tdata[63:NUM_COLS-128] == '0)
-  else fail($sformatf("%m: bits past column 174 set in descriptor beat %0d", sts_beat));
+      sts_transfer && sts_beat == 4'd11 |-> sts_tdata[47:NUM_COLS-128] == '0 && sts_tdata[63:57] == '0)
+  else fail($sformatf("%m: bits past column 174 or past the taken-row count set in descriptor beat %0d", sts_beat));
 
   a_beat8_unused :
   assert property (@(posedge clk) disable iff (!rst_n)

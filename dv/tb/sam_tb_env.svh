@@ -640,7 +640,7 @@ class sam_env extends sam_marker_sink;
     sam_report::figure($sformatf("retention: %s", hub.retain.summary()));
     if (board.combined_blocks > 0) begin
       sam_report::figure($sformatf(
-                         "combine pass: longest %0d and mean %0d cycles, plain re-pass longest %0d, window close to combine pass start longest %0d cycles",
+                         "combine pass: longest %0d and mean %0d cycles, plain re-pass longest %0d, window close or decode end to combine pass start longest %0d cycles",
                          board.combine_pass_max, board.combine_pass_sum / board.combined_blocks,
                          board.plain_repass_max, board.combine_start_max));
     end
@@ -701,7 +701,7 @@ class sam_env extends sam_marker_sink;
     irq_want[IRQ_DROPPED] = board.reg_dropped > 0;
     irq_want[IRQ_PREEMPT] = board.reg_preempt > 0;
     irq_want[IRQ_DEADLINE] = board.reg_deadline > 0;
-    irq_want[IRQ_ERASE_OFF] = board.reg_erase_off > 0;
+    irq_want[IRQ_ERASE_OFF] = board.reg_erase_off > 0 || board.erase_off_decodes > 0;
     irq_want[IRQ_FAILED] = board.reg_failed > 0;
     irq_want[IRQ_REDECODED] = board.reg_redecoded > 0;
     if (cfg.irq_storm) irq_want = 32'(hub.irq_status);

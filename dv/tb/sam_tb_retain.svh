@@ -53,6 +53,7 @@ class sam_retain_ref;
   longint unsigned take_watch;
   int unsigned take_number;
   int take_slot = -1;
+  bit status_zero_seen;
 
   // counters since the last reset
   int cnt_retained;
@@ -129,6 +130,7 @@ class sam_retain_ref;
     armed = 1'b0;
     slot = -1;
     cnt_freed++;
+    status_zero_seen = 1'b0;
     if (releases.exists(name)) releases[name]++;
     else releases[name] = 1;
     event_now();
@@ -183,8 +185,12 @@ class sam_retain_ref;
       return;
     end
     if (take_watch == 0 || cycle_now > take_watch + 8) begin
-      sam_report::fail($sformatf("STATUS shows no free slot with block %0d retained and no block opening",
-                                 number));
+      if (!status_zero_seen) begin
+        sam_report::fail($sformatf("STATUS shows no free slot with block %0d retained in slot %0d and no block opening",
+                                   number, slot));
+      end
+      status_zero_seen = 1'b1;
+      return;
     end
     do_release("a block took the retained slot");
   endfunction

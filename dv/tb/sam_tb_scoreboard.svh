@@ -45,6 +45,7 @@ class sam_scoreboard;
   longint unsigned combine_start_max;
   longint unsigned plain_repass_max;
   int combine_expected[int];
+  int erase_off_decodes;
 
   // descriptors of a run kept in a file, or compared with those of an earlier run of the stream
   int desc_file;
@@ -590,6 +591,7 @@ class sam_scoreboard;
     if (got[DB_PREEMPT]) reg_preempt++;
     if (got[DB_DEADLINE]) reg_deadline++;
     if (got[DB_ERASE_OFF]) reg_erase_off++;
+    if ($countones(rec.mask) > MAX_DEAD_TRACKS) erase_off_decodes++;
     if (got[DB_REDECODED]) reg_redecoded++;
     reg_flagged += longint'(sm_flagged_count(rec.handle));
     reg_flag_drop += longint'(sm_dropped_count(rec.handle));
@@ -1247,8 +1249,9 @@ class sam_scoreboard;
         combine_pass_sum += item.t_redo_done - item.t_redo_start;
         if (item.t_redo_done - item.t_redo_start > combine_pass_max)
           combine_pass_max = item.t_redo_done - item.t_redo_start;
-        if (window_end > 0 && item.t_redo_start > window_end && item.t_redo_start - window_end > combine_start_max)
-          combine_start_max = item.t_redo_start - window_end;
+        if (item.t_redo_start > window_end && item.t_redo_start > item.t_decode_end
+            && item.t_redo_start - (window_end > item.t_decode_end ? window_end : item.t_decode_end) > combine_start_max)
+          combine_start_max = item.t_redo_start - (window_end > item.t_decode_end ? window_end : item.t_decode_end);
       end
     end else begin
       if (item.redo_done && item.t_redo_done - item.t_redo_start > plain_repass_max)
