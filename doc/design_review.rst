@@ -277,4 +277,5 @@ into the specification, and the test or run that covers it. Tests are run by
      - unit ``seq`` (source map cycle count). The top-level testbench cannot
        see the combine decision, so the combine tests report the combine pass
        length beside the longest plain re-pass and the cycles from the
-       window's close to the combine pass start, without a check
+       later of the window's close and the decode end to the combine pass
+       start, without a check

@@ -217,7 +217,10 @@ may be written through the buffer's combine port, which the probe does not
 see, so it is only checked to be written and read at most once, and its data
 where it is read. The probe's replaced-row map is not compared for a combined
 block. The test reports the combine pass length, the longest plain re-pass
-and the cycles from the window's close to the combine pass start.
+and the cycles from the later of the window's close and the re-read's
+decode end to the combine pass start. IRQ ERASE_OFF is expected when any
+block was decoded with track erasures off, also the first decode of a re-read
+that was then combined with a smaller mask.
 
 The syndrome invariant is checked in every top-level test. At the first job
 of each pass and at each decode end the probe copies the held syndromes of the
