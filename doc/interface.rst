@@ -462,8 +462,10 @@ block is retained. RETAIN_STATUS shows whether one is, whether it is armed,
 whether it is being combined, and its block number. Writing RETAIN.ENABLE = 0
 stops further retention and leaves a retained block as it is.
 
-The retained slot counts as free for STATUS (free slots and IDLE), for
-preemption and for the hold's rule of two free slots, so retention never
+Until its descriptor has been sent, a retained block's slot drains like any
+other slot and is not free. From then on, the retained slot counts as free for
+STATUS (free slots and IDLE), for preemption and for the hold's rule of two
+free slots, so retention never
 changes how other blocks are decoded, held, preempted or dropped. A block that
 opens takes the lowest-numbered free slot, and the retained slot only when no
 other slot is free, which releases it. A block that takes the retained slot is
