@@ -450,9 +450,9 @@ neither read decodes alone can then decode, for example when each read has
 five dead tracks (track erasures disabled) and only two of them are dead in
 both.
 
-Retention. A read descriptor of a slot-holding block that sets REREAD is
-retained when RETAIN.ENABLE is 1, no block is retained and no mode change is
-pending. This is judged when the descriptor is handed to the drain, after any
+Retention. A read descriptor of a slot-holding block that sets FAILED or
+REREAD is retained when RETAIN.ENABLE is 1, no block is retained and no mode
+change is pending. This is judged when the descriptor is handed to the drain, after any
 release in the same cycle. The descriptor then sets RETAINED, CNT_RETAINED
 counts it, and once the descriptor has been sent the slot is not freed. The
 slot keeps the block's bytes, its row flag words and the record of each row
@@ -552,8 +552,8 @@ for any block. The descriptor of a combined block sets COMBINED and
 REDECODED, gives the number of rows taken from the retained copy and the
 number of staged rows that replaced stored rows, and reports the fresh decode.
 CNT_COMBINED counts it, and CNT_COMBINED_CLEAN also when it ends clean. When a
-combined block ends with REREAD it is retained like any other block, unarmed,
-so a third read can be combined with it.
+combined block ends with FAILED or REREAD it is retained like any other block,
+unarmed, so a third read can be combined with it.
 
 Drain and descriptors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1231,7 +1231,7 @@ registers are ignored.
      - RETAIN
      - RW
      - 1
-     - [0] ENABLE, retain a block whose descriptor sets REREAD
+     - [0] ENABLE, retain a block whose descriptor sets FAILED or REREAD
    * - 0x0C0
      - RETAIN_STATUS
      - RO
