@@ -198,7 +198,7 @@
 #define SAM_FLAG_LIMIT_WRITE_MASK 0x000000FFu
 #define SAM_FLAG_LIMIT_MAX        31u
 
-/* RETAIN, keep a block whose descriptor sets REREAD for a combine */
+/* RETAIN, keep a block whose descriptor sets FAILED or REREAD for a combine */
 #define SAM_RETAIN_ENABLE_SHIFT   0u
 #define SAM_RETAIN_ENABLE_MASK    0x00000001u
 

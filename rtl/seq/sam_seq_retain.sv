@@ -156,8 +156,8 @@ module sam_seq_retain
   assign kept_after = valid_q && !release_now;
 
   // Judge retention at the hand-off, after a release in the same cycle.
-  assign retain_take = out_valid && !out_drop && out_desc[DB_REREAD] && retain_enable &&
-      !mode_pending && !kept_after;
+  assign retain_take = out_valid && !out_drop && (out_desc[DB_FAILED] || out_desc[DB_REREAD]) &&
+      retain_enable && !mode_pending && !kept_after;
 
   // Decide a combine once the re-read is the head and its descriptor is loaded.
   assign decide = out_valid && !out_drop && out_await;

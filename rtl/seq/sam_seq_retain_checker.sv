@@ -81,10 +81,12 @@ module sam_seq_retain_checker
   a_owned_valid :
   assert property (@(posedge clk) disable iff (!rst_n) !(keep_owned && !keep_valid));
 
-  // only a block for re-read is retained, and a re-read waiting for its decision is not handed
+  // only a failed block or one for re-read is retained, and a re-read waiting for its decision
+  // is not handed
   a_retain_reread :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(desc_valid && desc_desc[DB_RETAINED] && (desc_is_drop || !desc_desc[DB_REREAD])));
+      !(desc_valid && desc_desc[DB_RETAINED] &&
+      (desc_is_drop || !(desc_desc[DB_FAILED] || desc_desc[DB_REREAD]))));
   a_await_not_handed :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(desc_valid && !desc_is_drop && await_decision[desc_slot]));
