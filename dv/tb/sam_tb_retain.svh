@@ -302,8 +302,8 @@ class sam_retain_ref;
       void'(held_numbers.pop_front());
     end
 
-    // retention judged on the descriptor's own REREAD
-    item.retained_want = item.desc[DB_REREAD] && enable && !valid && ctrl_mode == mode_active;
+    // retention judged on the descriptor's own FAILED and REREAD
+    item.retained_want = (item.desc[DB_FAILED] || item.desc[DB_REREAD]) && enable && !valid && ctrl_mode == mode_active;
     if (item.retained_want) begin
       valid = 1'b1;
       armed = 1'b0;

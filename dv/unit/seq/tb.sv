@@ -907,7 +907,7 @@ module tb;
             "block %0d: handed before corrections drained", b.number));
       b.exp_retained = 0;
       want = maker::expected_desc(b);
-      b.exp_retained = want[DB_REREAD] && cfg.retain_enable && !tb_keep && !cfg.mode_pending;
+      b.exp_retained = (want[DB_FAILED] || want[DB_REREAD]) && cfg.retain_enable && !tb_keep && !cfg.mode_pending;
       if (b.exp_retained) begin
         tb_keep = 1;
         tb_keep_slot = b.slot;
