@@ -49,12 +49,10 @@ Features not built
 ------------------
 
 Every unit and feature of the requirements is built and tested at the top
-level, and so is the first item of the later work, per-byte reliability
-erasures. Of combining two reads, only the buffer's combine write port is
-served and tested (``make test-unit-buf``). The syndrome pass still drives it
-idle, and the retention, arming and combine pass are not built. The other
-later items (two blocks decoded at once, C2 syndromes at ingest and error
-histograms) are not started.
+level, and so are the first two items of the later work, per-byte reliability
+erasures and combining two reads of one block. The other later items (two
+blocks decoded at once, C2 syndromes at ingest and error histograms) are not
+started.
 
 Weaknesses
 ----------
@@ -149,24 +147,21 @@ Weaknesses
        from the column jobs the probe sees.
    * - Timing margin of the whole design
      - The last ``make synth`` run, on the RTL with combining two reads,
-       met the clock with +38.0 ps and no failing endpoint (533,738 cells,
-       264,003 um2), and the synthesis tool's layout estimate met it with 6
-       ps to spare. The run before it, on the same RTL without the rewrite
+       met the clock with +50.6 ps and no failing endpoint (533,056 cells,
+       263,993 um2), and the synthesis tool's layout estimate met it with 0
+       ps to spare. Its worst path runs inside the encoder. The run before
+       it, which lacked only the sequencer's release of a pending combine
+       decision, gave +38.0 ps, and the one before that, without the rewrite
        queue's one-hot head slot, left -318.3 ps and 2,499 failing endpoints
        in the formatter and the buffer, although the formatter's RTL had not
        changed. The worst started at the queue's head slot, whose decode fed
        both the purge test and the table's pop update. The others, from the
        table's verify lookup into its row bits (-122.4 ps) and from the
        combine writes into the buffer's correction engines (-50.8 ps), closed
-       too with no change of their RTL. The run on the buffer's combine port
-       and bank arbitration met the clock with +5.4 ps, and the two before
-       it with +49.5 ps. Any change of the RTL draws the
+       too with no change of their RTL. Any change of the RTL draws the
        netlist anew, and one path moved by about 200 ps between two earlier
-       runs whose RTL differed only in the solvers' front stage: the APB read
-       from ``paddr`` into ``u_csr.prdata`` had +1.5 ps in one and -195.5 ps
-       in the other. The counters of that read are now merged as an AND-OR of
-       one-hot selects rather than a chain of compares, but a positive worst
-       slack of one run is still not a bound.
+       runs whose RTL differed only in the solvers' front stage, so a
+       positive worst slack of one run is not a bound.
    * - Detector figure under flagged bursts
      - The lowest exact count of a filled window is taken at row reports
        only. A window that fills on a missing row at block close is not
@@ -289,27 +284,12 @@ Checks outside CI or incomplete
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
        ``make gl-test-mode`` run the whole-design netlist from unknown
        registers, outside CI. On the netlist of the RTL with combining two
-       reads (533,738 cells) no run saw an unknown control output or a
-       difference from the RTL copy: ``make gl-xreset`` passed in 733
+       reads (533,056 cells) all four passed with no unknown control output
+       and no difference from the RTL copy: ``make gl-xreset`` in 733
        cycles, ``make gl-test`` over 40,668 cycles of the clean channel
        (two blocks, 4,844 ``hout`` cycles compared), ``make gl-test-write``
-       ran 9,102 cycles (7,387 ``wr`` cycles compared) and
-       ``make gl-test-mode`` 27,146 cycles (5,676 ``wr`` and 7,266 ``hout``
-       cycles compared). The write and mode runs fail on one testbench
-       check, which expects an error response at 0x0BC, the address where
-       the retention registers now begin. The RTL copy answers the same, and
-       ``make test-top-wrewrite`` fails on the RTL on the same check. No run
-       combines two reads. Before combining two reads, on the netlist of the
-       final RTL (byte flags, both timing rounds, the buffer's combine port
-       and its bank arbitration), all four passed. On
-       the netlist of the released RTL all four
-       passed with no unknown control output and no difference from the RTL
-       copy: the reset and register checks (634 cycles), the clean channel
-       over two blocks (40,629 cycles), ``wrewrite`` over two blocks (8,732
-       cycles, 7,300 ``wr`` beats compared) and ``wmode`` (27,128 cycles, a
-       read block, two written blocks and both read back clean). The
-       ``wcycles``, ``wreset``, ``wloop`` and five-block ``wrewrite`` runs
-       passed every comparison on an earlier netlist, which failed only on
-       the unknown ``wr_tlast`` since fixed, and were not run again.
-       Internal events are checked on an RTL copy only, and no cell timing
-       is simulated.
+       over 9,087 cycles (7,399 ``wr`` cycles compared) and
+       ``make gl-test-mode`` over 27,175 cycles (5,676 ``wr`` and 7,266
+       ``hout`` cycles compared). No gate-level run retains or combines a
+       block. Internal events are checked on an RTL copy only, and no cell
+       timing is simulated.

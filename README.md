@@ -54,6 +54,16 @@ patterns, and a dead-track detector. The RTL is hand-written SystemVerilog.
 - Rewritten rows on read: exact late rows of a closed block are staged
   outside its slot, and a block that ends failed is held and decoded again
   from its corrected content with the rewritten rows in place.
+- Combining two reads of one block: a block that ends with REREAD keeps its
+  first read in its slot after its descriptor (at most one, RETAIN.ENABLE).
+  Firmware arms the copy with CTRL.RETAIN_ARM before it repositions, and when
+  the re-read also ends failed, the syndrome unit builds one block from the
+  better copy of each row by rank (rows, byte flags and staged rewritten rows)
+  and the block is decoded again in its place in block order. The retained
+  slot counts as free for every other rule, and is released by the causes
+  listed in the interface specification (Combining two reads). The descriptor
+  flags RETAINED and COMBINED and gives the rows taken, and four counters and
+  RETAIN_STATUS report retention to firmware.
 - APB4 registers with a 16-entry block-status queue, counters and an
   interrupt. The register header is `include/sam_regs.h`.
 
@@ -69,10 +79,9 @@ every cycle, which is listed with its figures in `doc/known_issues.rst`. Wrong
 bytes reported clean at eps = 32 are a limit of the code, stated in the
 algorithm specification, not of the design.
 
-Since the release, main adds per-byte reliability erasures, the first item of
-the requirements' later work, with its tests and layouts, and registers the
-APB read data. The buffer's layout after its skid module misses setup at the
-slow corner by 31.0 ps (`doc/known_issues.rst`).
+Since the release, main adds the first two items of the requirements' later
+work, per-byte reliability erasures and combining two reads of one block, with
+their tests and layouts, and registers the APB read data.
 
 ## Layout
 
@@ -133,25 +142,23 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.6% of lines, 99.0% of branches; all 67 cover points of the test plan hit (read path, byte flags sampled in the solvers, rewrite queue, mode changes, interrupt causes) | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) gave the same figures in two runs of the final RTL: 505,540 cells and
-255,230 um2 with the RAM macros, a worst setup slack before buffering of
-+49.5 ps with no failing endpoint, and an estimate of the layout by the
-synthesis tool that meets the clock with 1 ps to spare. Any change of the RTL
-draws the netlist anew, and the worst group of one unit moved by up to 200 ps
-between runs of nearly the same RTL, so a small positive slack is not a bound.
-`build/synth/failing.txt` groups any failing endpoints by unit and by start
-and end register. No layout of the whole design has been run. The layout runs
-unit by unit from one config and SDC (`make pnr`, outside CI), because the
-whole design is far past 40,000 cells. The eight units changed since the
-release were laid out again on the final RTL (`make pnr-unit-NAME`): all
-routed with no DRC error and every routed netlist was proved equal to its
-RTL, and all but the buffer have positive setup slack at the slow corner and
-positive hold slack at the fast corner. The buffer misses setup by 31.0 ps on
-a path to its drain port's ready, timed against the output budget
-(`doc/known_issues.rst`). The gate-level runs `make gl-xreset` and
-`make gl-test` pass on the netlist of the final RTL.
-See `tools/README.rst` for the tools
-behind each target.
+ps) of the RTL with combining two reads gave 533,056 cells and 263,993 um2
+with the RAM macros, and a worst setup slack before buffering of +50.6 ps with
+no failing endpoint. The synthesis tool's estimate of the layout meets the
+clock with 0 ps to spare. Any change of the RTL draws the netlist anew, and
+the worst group of one unit moved by up to 200 ps between runs of nearly the
+same RTL, so a small positive slack is not a bound. `build/synth/failing.txt`
+groups any failing endpoints by unit and by start and end register. No layout
+of the whole design has been run. The layout runs unit by unit from one config
+and SDC (`make pnr`, outside CI), because the whole design is far past 40,000
+cells. The units changed for combining two reads (ing, csyn, seq, buf, csr)
+and the formatter were laid out again (`make pnr-unit-NAME`): all routed with
+no DRC error, every routed netlist was proved equal to its RTL, and every unit
+has positive setup slack at the slow corner and positive hold slack at the
+fast corner (`doc/known_issues.rst` gives each figure). On the netlist of this
+RTL, `make gl-xreset`, `make gl-test`, `make gl-test-write` and
+`make gl-test-mode` pass with no unknown control output and no difference from
+the RTL copy. See `tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
 failed and some end clean with wrong bytes, because live rows with two flipped
