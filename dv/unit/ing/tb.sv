@@ -59,6 +59,7 @@ module tb;
 
   typedef struct {
     bit alloc;
+    bit jump;
     int block;
   } slot_event_t;
 
@@ -353,7 +354,7 @@ module tb;
       end
     endfunction
 
-    function ModelBlock m_open_block(input int number);
+    function ModelBlock m_open_block(input int number, input bit jump = 1'b0);
       ModelBlock   block;
       slot_event_t event_record;
       block = new();
@@ -363,6 +364,7 @@ module tb;
       block.arrived = '0;
       block.exact = '0;
       event_record.block = number;
+      event_record.jump = jump;
       if (m_free != '0) begin
         block.store = 1'b1;
         block.slot = lowest(m_free);
@@ -401,7 +403,9 @@ module tb;
       ModelBlock hit_block;
       ModelBlock closing[$];
       int distance;
+      bit jump;
       hit_block = null;
+      jump = 1'b0;
       m_completes = 1'b0;
       m_stage_cand = 1'b0;
       foreach (m_open[i]) begin
@@ -444,9 +448,10 @@ module tb;
           while (m_open.size() > 0) begin
             m_close(m_open[0]);
           end
+          jump = 1'b1;
         end
       end
-      m_target = m_open_block(number);
+      m_target = m_open_block(number, jump);
       m_target.seen[row] = 1'b1;
       m_target.count = 1;
       m_take = 1'b1;
@@ -802,6 +807,7 @@ module tb;
       if (slot.drop) begin
         count_drop++;
       end
+      check(!slot.open_jump || slot.alloc || slot.drop, "open jump without an alloc or drop");
       if (!strict || !(slot.alloc || slot.drop)) begin
         return;
       end
@@ -810,6 +816,12 @@ module tb;
         return;
       end
       expect_event = exp_slot_events.pop_front();
+      check(slot.open_jump == expect_event.jump, $sformatf(
+            "open jump %0d at block %0d, expected %0d",
+            slot.open_jump,
+            expect_event.block,
+            expect_event.jump
+            ));
       if (slot.alloc) begin
         check(expect_event.alloc && int'(slot.alloc_block) == expect_event.block, $sformatf(
               "alloc of block %0d, expected alloc %0d of block %0d",
