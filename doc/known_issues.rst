@@ -12,8 +12,9 @@ Failing tests
 -------------
 
 No unit test case, no test of ``make test-top-long`` and no run of
-``make test-sim-assert`` is listed as failing. One mutant row survives
-without a waiver.
+``make test-sim-assert`` is listed as failing. Five mutant rows survive
+without a waiver. Each is proved equal to the product, but the table allows
+two waivers, and M17 and M49 hold them.
 
 .. list-table::
    :header-rows: 1
@@ -30,6 +31,33 @@ without a waiver.
        cycle after reset, so it is not waived as
        equivalent, and the two waivers the table allows are held by M17 and
        M49.
+   * - ``mutant/M56``
+     - The upper half of the pair word set to ones on an even beat in
+       ``rtl/ing/sam_ing_flag.sv`` survives ``make test-unit-ing``. The next
+       odd beat, or the last beat, replaces the upper half before any table
+       write. ``make mutant-equiv-M56`` proves it equal to the product under
+       the rule that a table write follows an odd beat or the last beat.
+   * - ``mutant/M61``
+     - The reset value of the retained copy's exact map in
+       ``rtl/seq/sam_seq_retain.sv`` set to ones survives
+       ``make test-unit-seq``. The map is loaded with every copy, and the
+       slots read it only at the end of a combine pass, which needs a copy.
+       ``make mutant-equiv-M61`` proves every other output equal and the map
+       equal from the first copy on.
+   * - ``mutant/M62``
+     - The reset value of the retained block number in
+       ``rtl/seq/sam_seq_retain.sv`` set to ones survives
+       ``make test-unit-seq``. The number is read only while a copy is kept
+       or armed. ``make mutant-equiv-M62`` proves every output equal, with
+       no constraint on the inputs, and the exact map equal from the first
+       copy on, by the miter it shares with M61.
+   * - ``mutant/M72``
+     - The kept head's live term of the rewrite queue in
+       ``rtl/fmt/sam_fmt_rwq.sv`` with its AND made an OR survives
+       ``make test-unit-fmt``. The two forms differ only with a live head and
+       no live entry, or with a live entry in an empty queue, and the queue
+       reaches neither. ``make mutant-equiv-M72`` proves the mutant equal to
+       the product at the module's ports with no constraint on the inputs.
 
 Missed targets
 --------------
@@ -193,7 +221,7 @@ Checks outside CI or incomplete
    * - Check
      - State
    * - Mutants
-     - ``make mutants`` runs in CI over the twelve units and their 52 rows.
+     - ``make mutants`` runs in CI over the twelve units and their 70 rows.
        M37 to M54 were drawn over the lines changed for byte flags, the
        registered APB read and the queue timing, and their run killed 16 of
        18 (``scripts/mutants.py run``). M17 (buffer drain word default) survives and
@@ -205,6 +233,12 @@ Checks outside CI or incomplete
        and is waived, because ``make mutant-equiv-M49`` proves it equal to the
        product at the module's ports with no constraint on the inputs.
        M37 survives without a waiver and is listed under Failing tests.
+       M55 to M72 were drawn over the lines changed for combining two reads,
+       the row flag store, the buffer arbitration and the rewrite queue, and
+       their run killed 13 of 18. M55 was killed afterwards by a new check of
+       the open jump in ``make test-unit-ing``. M56, M61, M62 and M72 are
+       proved equivalent and listed under Failing tests, because the table
+       has no waiver left.
    * - Mutant run time
      - The last full run, in CI beside coverage, the proofs and the assertion
        run, took 1,273 s for 52 rows on 2 workers of two compile jobs, with

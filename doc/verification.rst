@@ -1473,6 +1473,29 @@ of one row, picked by the file that the row mutates.
        whole pair word. The same check fails on M38 and M39. Without the rule
        the pair word differs from the second cycle after reset, so the mutant
        is not equivalent at the module's ports.
+   * - M56
+     - Upper half of the pair word on an even beat in ``sam_ing_flag`` (not
+       waived)
+     - The M37 miter with the lower half of the pair word compared after an
+       even beat and the whole word after a later odd or last beat, proved
+       under the ingest's rule that a table write follows an odd beat or the
+       last beat.
+   * - M61, M62
+     - Reset values of the retained copy's exact map and block number in
+       ``sam_seq_retain`` (not waived)
+     - A miter of the product and the mutant, proved by k-induction (depth 2)
+       with no constraint on the inputs. It asserts every output and register
+       pair equal, except the exact map, which is compared from the first
+       copy on, and the block number, which is compared from the first copy
+       on and read only while the copy is armed. Changing the copy's slot
+       fails the same miter.
+   * - M72
+     - AND of the kept head's live term in ``sam_fmt_rwq`` (not waived)
+     - A miter of the product and the mutant, proved by k-induction (depth 2)
+       with no constraint on the inputs. Besides the register pairs, it
+       proves that the head is live exactly when its entry is, that live
+       entries lie between the pointers, and that the head's slot select
+       matches its entry, so the two forms of the term never differ.
 
 ``build/mutants/results.tsv`` keeps the verdicts of the last run.
 
@@ -1484,6 +1507,9 @@ datapath line of ``sam_fmt``) without touching the existing rows, and
 ``scripts/mutants.py draw --changed-since REV --seed 22 ing csyn kes chf seq
 csr`` drew M37 to M54 (each unit's usual share) from the RTL lines changed for
 byte flags, the registered APB read and the queue timing since the release.
+Seed 24 drew M55 to M72 over ing, csyn, seq, buf, csr and fmt from the lines
+changed for combining two reads, the row flag store, the buffer arbitration
+and the rewrite queue.
 Numbers of rows that left the table are never used again. A row leaves the
 table only if its mutant does not build or its line is gone
 (``scripts/mutants.py prune``).
