@@ -518,8 +518,9 @@ The re-read. A re-read is decoded alone first, with its own hold and staged
 rewritten rows. The combine is decided once for each re-read, in stream order,
 when all of these hold:
 
-* the re-read is the oldest block that holds a slot (every descriptor before
-  it has been handed to the drain);
+* the re-read is at the head of block order (every descriptor before it has
+  been handed to the drain, although an earlier block can still be draining
+  and so hold its slot);
 * its decode has ended failed and not early (not PREEMPT or DEADLINE), and
   it was not decoded a second time;
 * its staging window has closed, so any hold is over.
