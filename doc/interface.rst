@@ -526,7 +526,9 @@ when all of these hold:
 * its staging window has closed, so any hold is over.
 
 The re-read is combined when the retained copy is still armed and at least one
-slot other than the retained slot is free. Otherwise it goes on as it ended,
+slot other than the retained slot is free. A block that opens with a slot in
+the cycle of the decision takes its slot first, so the combine needs another
+free slot after it. Otherwise it goes on as it ended,
 with a re-decode when staged rows replaced any of its rows, and the retained
 copy stays. A re-read that ends clean releases the copy, and one that ends
 early leaves it retained and armed.
