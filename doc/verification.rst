@@ -503,6 +503,9 @@ Top-level tests
      - DEADLINE small against multi-pass blocks, ends after h 1, 3 and 5
    * - preempt
      - Stream at six times line rate, preemption of the decoding block
+   * - preempt0
+     - The preempt stream on another seed with RETAIN.ENABLE 0, so the
+       preemption bins do not rest on the retention rules alone
    * - hoststall
      - Host stalls, slots fill, drop records
    * - trackdie
@@ -663,12 +666,31 @@ Top-level tests
        access and a row beat in the first cycle after each reset
    * - retainrefuse
      - The armed copy released by RETAIN_RELEASE after the re-read's decode
-       ended failed and before its window closed, so the combine is refused
-       with no copy kept
+       ended failed and before its window closed. The reference counts a
+       refused combine, but the sequencer takes no decision for the re-read
+       once its copy is gone, so no bin of ``decision`` is hit
    * - retainswap
      - The armed copy released while the re-read waits for its decision,
        then the undecoded block before the re-read retained when its hold
-       ends, so the combine is refused with an unarmed copy kept
+       ends. As in retainrefuse the sequencer takes no decision, so the
+       unarmed refusal is not reached
+   * - retainrelease
+     - The re-read held, its window closed by a flush, and RETAIN_RELEASE
+       ending one cycle later, in the cycle of the decision, so the combine
+       is refused with no copy kept. The release is timed to the cycle
+   * - retainrelease0
+     - As retainrelease with RETAIN_RELEASE written right after the flush.
+       Listed as failing: the run ends with five free slots and IDLE low
+   * - retaintake
+     - The re-read held while four more blocks fill every other slot, so the
+       combine is refused with no other slot free, then ``hout`` stalled and
+       a sixth block takes the retained slot
+   * - combinerank
+     - Read 1 ended at the deadline after three half-iterations, so its
+       corrected rows rank 3, a row missing in both reads, a row missing in
+       read 2 on a track of read 1's mask, and two flipped bits in one row
+       of both reads. Every rank of the rule that the other tests miss is
+       taken
    * - retainsame
      - Long, run by ``make test-top-retainsame``. The ``combine`` stream with
        RETAIN.ENABLE 0 and 1: every block not combined has the same
@@ -1131,6 +1153,72 @@ flag hits of each solver.
        ranks are computed from the map's own inputs by the rank rule, and the
        test fails when the map's take bits differ from it. A combine with a
        copy of another block number also fails the test
+
+The bins of ``cg_combine`` and the short tests that hit them are listed
+below. A failing run stops before Verilator writes its coverage data, so
+retaindrop and combinec3, which aim at the slot-taken release and the
+refusal with no other slot free, count only once they pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Tests
+   * - ``release_cause.combine``
+     - combinec1, combinec2, combine3 and every combining test
+   * - ``release_cause.reread_clean``
+     - retainclean, combine32
+   * - ``release_cause.retain_release``
+     - retainrefuse, retainswap, retainrelease
+   * - ``release_cause.mode_pending``
+     - combinec5
+   * - ``release_cause.slot_taken``
+     - retaintake
+   * - ``release_cause.open_after_flush``
+     - combinec4, flush
+   * - ``release_cause.open_by_reposition``
+     - combinec4
+   * - ``release_cause.armed_block_ahead``
+     - combinec4
+   * - ``release_cause.reset``
+     - retainreset
+   * - ``decision.combined``
+     - combinec1, combinec2, combinec4 and every combining test
+   * - ``decision.refused_released``
+     - retainrelease
+   * - ``decision.refused_unarmed``
+     - None, see below
+   * - ``decision.refused_no_slot``
+     - retaintake
+   * - ``row.read1_rank2``
+     - combinec2, combinec4, flagcombine
+   * - ``row.read1_rank3``
+     - combinerank
+   * - ``row.read1_rank4``
+     - combinec2, combinec4, combine3
+   * - ``row.read2_rank0``
+     - combinerank
+   * - ``row.read2_rank1``
+     - combine3, undecodedcombine
+   * - ``row.read2_rank2``
+     - combinec1, flagcombine
+   * - ``row.read2_rank3``, ``row.read2_rank4``
+     - combinec2, combinec4, combine3
+   * - ``row.tie_rank0``
+     - combinerank
+   * - ``row.tie_rank1``, ``row.tie_rank4``
+     - combinec1, combinec2, combine3
+   * - ``row.tie_rank2``
+     - retainreset, combinerank
+   * - ``row.tie_rank3``
+     - combinerank
+
+No test reaches ``decision.refused_unarmed``. The sequencer samples a decision
+only for a re-read whose armed copy is still kept (retainrefuse and retainswap
+release the copy before the decision and show none), and a copy retained
+later is the copy of an older block, whose hand-off comes before the
+decision. The bin is left open until the design shows whether a decision can
+ever meet an unarmed copy.
 
 Target measurements
 -------------------
