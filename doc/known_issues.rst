@@ -120,7 +120,13 @@ Weaknesses
        are checked.
    * - Cover points
      - Every cover point of the test plan is a covergroup bin, and the last
-       ``make coverage`` hit all 61 bins. The rewrite queue was full and
+       ``make coverage`` hit 92 of the 93 bins. No test reaches the refusal
+       of a combine with an unarmed copy kept (``cg_combine``, see the
+       verification plan). The slot-taken release and the refusals with no
+       copy kept and with no other slot free rest on retaintake and
+       retainrelease, whose release is timed to the cycle of the decision,
+       and the ranks 3 of read 1 and 0 of read 2 rest on combinerank. The
+       rewrite queue was full and
        overflowing only in ``wovf``, and FULL_REWRITE and HOST_ERR were
        cleared only in ``wirq``, so each of these bins rests on one test.
        The queue's full bin is taken from the formatter's flag, which counts
@@ -211,10 +217,12 @@ Checks outside CI or incomplete
        2,517 s of test time and 3,355 s of CPU time. It sets the end of CI,
        which took 1,959 s, a little over the half hour CI aims at.
    * - Coverage run time
-     - The last two ``make coverage`` runs with ``JOBS=2``, on a machine
-       loaded by other builds (load 30 to 44 on 8 cores), took 25 min 17 s
-       in the old order and 23 min 2 s with the longest runs first, the unit
-       testbenches already built. The top-level testbench build (268 s to
+     - The last ``make coverage`` run with ``JOBS=3``, on a machine loaded
+       by other builds (load 10 to 30 on 8 cores), took 51 min 21 s with
+       every testbench built anew, of which the top-level build took 974 s.
+       Two earlier runs with ``JOBS=2`` took 25 min 17 s in the old order and
+       23 min 2 s with the longest runs first, the unit testbenches already
+       built. The top-level testbench build (268 s to
        454 s) and ``queuefull`` (186 s to 228 s) are the longest path. The
        run times recorded there give 591 s for the runs on 8 jobs in the old
        order and 545 s with the longest first. No run on an idle machine has
