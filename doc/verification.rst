@@ -1188,7 +1188,7 @@ refusal with no other slot free, count only once they pass.
    * - ``decision.refused_released``
      - retainrelease
    * - ``decision.refused_unarmed``
-     - None, see below
+     - Ignored, see below
    * - ``decision.refused_no_slot``
      - retaintake
    * - ``row.read1_rank2``
@@ -1214,12 +1214,12 @@ refusal with no other slot free, count only once they pass.
    * - ``row.tie_rank3``
      - combinerank
 
-No test reaches ``decision.refused_unarmed``. The sequencer samples a decision
-only for a re-read whose armed copy is still kept (retainrefuse and retainswap
-release the copy before the decision and show none), and a copy retained
-later is the copy of an older block, whose hand-off comes before the
-decision. The bin is left open until the design shows whether a decision can
-ever meet an unarmed copy.
+``decision.refused_unarmed`` is an ignored bin, because no decision can meet
+an unarmed copy. A block is a re-read only when it opens while the copy is
+armed, a copy is disarmed only by its release, and a release drops the
+decision of every re-read (retainrefuse and retainswap show none). The
+sequencer still tests ARMED at the decision, as the interface specification
+states.
 
 Target measurements
 -------------------

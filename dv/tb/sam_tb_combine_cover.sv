@@ -88,7 +88,9 @@ module sam_tb_combine_cover
     decision: coverpoint decision_made {
       bins combined = {DECISION_COMBINED};
       bins refused_released = {DECISION_RELEASED};
-      bins refused_unarmed = {DECISION_UNARMED};
+      // A re-read is marked only while the copy is armed, and only a release disarms it, which
+      // also drops the decision, so an unarmed refusal cannot be reached.
+      ignore_bins refused_unarmed = {DECISION_UNARMED};
       bins refused_no_slot = {DECISION_NO_SLOT};
     }
     row: coverpoint row_outcome {
