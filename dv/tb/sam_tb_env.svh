@@ -213,6 +213,9 @@ class sam_env extends sam_marker_sink;
           sam_report::check(word[0] && (!has_value || word[31:16] == 16'(stimulus.number_of(value))), $sformatf(
                             "RETAIN_STATUS %08h after %0d cycles, waiting for block %0d retained", word,
                             cycle_now - since, has_value ? int'(stimulus.number_of(value)) : -1));
+        end else begin
+          wait_decode_end(has_value ? value : (cfg.reread_src.exists(index) ? cfg.reread_src[index] : index - 1),
+                          since);
         end
       end
       "waitfree": begin
@@ -268,6 +271,22 @@ class sam_env extends sam_marker_sink;
       end
       default: $fatal(1, "unknown firmware step '%s'", step);
     endcase
+  endtask
+
+  // With retention off, end the wait step where the block would have been retained, at the end of
+  // its first decode. Skipping the step moves the next DEADLINE write ahead of the decode, so the
+  // run would not see the stimulus of the run with retention on.
+  task wait_decode_end(int entry, longint unsigned since);
+    int unsigned number;
+    logic [31:0] word;
+    number = stimulus.number_of(entry);
+    do begin
+      repeat (16) @(posedge vif.clk);
+      apb.read(REG_RETAIN_STATUS, word);
+    end while (!(hub.events.exists(number) && hub.events[number].decode_ended)
+               && cycle_now - since < longint'(cfg.idle_limit));
+    sam_report::check(hub.events.exists(number) && hub.events[number].decode_ended, $sformatf(
+                      "block %0d: first decode ended within %0d cycles, retention off", number, cycle_now - since));
   endtask
 
   // Wait for a moment of a block inside sam_top: 0 at once, 1 its syndrome pass started, 2 its
