@@ -130,7 +130,7 @@ targets are given beside them.
 | Stream of 64 blocks at line rate, same channel | no drop or early end; the decoder, the slowest stage, takes 9,701 cycles per block at most (9,231 mean); 48 failed blocks held for rewritten rows that never came, without a drop | one block per 17,440 cycles | `make test-top-throughput` |
 | Line rate with four dead tracks and one flipped bit in each of 28 live rows, 64 blocks | 64 of 64 blocks clean with the data written; block close to end of the second half-iteration 8,573 cycles highest, 8,562 mean; decoder 9,527 cycles per block highest, 9,457 mean | every block clean, one block per 17,440 cycles, 10,000 | `make test-top-linerate` |
 | Encoder, write channel never stalled | 3,072 cycles per block (12 per row, one bubble), 650 host wait cycles per block | 16 bytes per cycle | `make test-top-wcycles`, `make test-unit-enc` |
-| Host rate with the write channel at the tape rate and 8 rewrites per block | 969.6 MB/s | 1,000 x 256 / (256 + 8) = 969.7 MB/s | `make test-top-wrate` |
+| Host rate with the write channel at the tape rate and about 8 rewrites per block | 970.2 MB/s with 7.83 rewrites per block | 1,000 x 256 / (256 + 7.83) = 970.3 MB/s | `make test-top-wrate` |
 | Dead-track detection of a track replaced by random bytes | 32 rows, 37 for a track dying mid-block under full slots; 63 rows worst over 96 offsets | 64 rows | `make test-top-trackdie`, `make test-unit-dtd` |
 | Live tracks at one flipped bit per row | no track declared dead in 64 blocks, nor in 65,536 rows per track | never | `make test-top-livetrack`, `make test-unit-dtd` |
 | Solver cycles per column | 33, and 36 for a column whose flags add rows to E | at most 40 | `make test-unit-coldec` |
