@@ -136,6 +136,9 @@ targets are given beside them.
 | Solver cycles per column | 33, and 36 for a column whose flags add rows to E | at most 40 | `make test-unit-coldec` |
 | Byte flags, 64 blocks with 17 to 30 wrong bytes in every column, most flagged | 64 of 64 blocks clean with the data written at the default FLAG_LIMIT; 0 of 64 clean at FLAG_LIMIT 0, as the model says | every block clean | `make test-top-flagbenefit`, `make test-top-flagbenefit0` |
 | Line rate with byte flags, three dead tracks, flagged bursts and one flipped bit per eight live rows, 64 blocks | no drop or early end; block close to end of the second half-iteration 7,428 cycles highest (7,289 mean); 35.5 solver cycles per column job; 61 of 64 blocks clean, the first three failing before the dead tracks are detected, as the model says | one block per 17,440 cycles, 10,000 | `make test-top-flagthroughput` |
+| Combining two reads, 32 blocks each read twice with five dead tracks in each read (two dead in both) and one flipped bit per eight live rows | every read fails alone; 32 of 32 combined blocks clean with the data written; with RETAIN.ENABLE = 0, 64 of 64 reads fail | every combined block clean | `make test-top-combine`, `make test-top-combine0` |
+| Combine pass | 2,945 cycles, the same as a re-pass of the slot | re-pass plus 64 cycles (3,009) | `make test-unit-csyn` |
+| Row flag bits read by one syndrome pass | 109,824 (one 39-bit word per buffer word) | one flag word per buffer word | `make test-unit-csyn` |
 | Chien cycles per column | 16 | 16 | `make test-unit-coldec` |
 | Syndrome pass | 2,834 cycles | 2,816 plus a tail | `make test-unit-csyn` |
 | Drain of one block | 2,464 cycles for 2,422 beats | one beat per cycle | `make test-unit-out` |
