@@ -138,7 +138,7 @@ targets are given beside them.
 | Line rate with byte flags, three dead tracks, flagged bursts and one flipped bit per eight live rows, 64 blocks | no drop or early end; block close to end of the second half-iteration 7,428 cycles highest (7,289 mean); 35.5 solver cycles per column job; 61 of 64 blocks clean, the first three failing before the dead tracks are detected, as the model says | one block per 17,440 cycles, 10,000 | `make test-top-flagthroughput` |
 | Combining two reads, 32 blocks each read twice with five dead tracks in each read (two dead in both) and one flipped bit per eight live rows | every read fails alone; 32 of 32 combined blocks clean with the data written; with RETAIN.ENABLE = 0, 64 of 64 reads fail | every combined block clean | `make test-top-combine`, `make test-top-combine0` |
 | Combine pass | 2,945 cycles, the same as a re-pass of the slot | re-pass plus 64 cycles (3,009) | `make test-unit-csyn` |
-| Row flag bits read by one syndrome pass | 109,824 (one 39-bit word per buffer word) | one flag word per buffer word | `make test-unit-csyn` |
+| Row flag bits read by one syndrome pass | 109,824 (one 39-bit word per buffer word), 720,896 before the store was rebuilt | no target set | `make test-unit-csyn` |
 | Chien cycles per column | 16 | 16 | `make test-unit-coldec` |
 | Syndrome pass | 2,834 cycles | 2,816 plus a tail | `make test-unit-csyn` |
 | Drain of one block | 2,464 cycles for 2,422 beats | one beat per cycle | `make test-unit-out` |
