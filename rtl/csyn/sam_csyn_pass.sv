@@ -223,18 +223,26 @@ module sam_csyn_pass
 
   // look up the next row's missing bit a cycle ahead
   always_ff @(posedge clk) begin
-    if (start_fire) begin
-      slot <= start_slot;
-      write_bank <= start_bank;
-      missing <= start_missing;
-    end
-    if (read_start) begin
-      missing <= read_missing;
-      issue_missing <= read_missing[0];
-      issue_take <= read_taken[0];
-    end else if (request_fire) begin
-      issue_missing <= missing[next_row];
-      issue_take <= taken[next_row];
+    if (!rst_n) begin
+      slot          <= '0;
+      write_bank    <= '0;
+      missing       <= '0;
+      issue_missing <= 1'b0;
+      issue_take    <= 1'b0;
+    end else begin
+      if (start_fire) begin
+        slot <= start_slot;
+        write_bank <= start_bank;
+        missing <= start_missing;
+      end
+      if (read_start) begin
+        missing <= read_missing;
+        issue_missing <= read_missing[0];
+        issue_take <= read_taken[0];
+      end else if (request_fire) begin
+        issue_missing <= missing[next_row];
+        issue_take <= taken[next_row];
+      end
     end
   end
 
@@ -248,9 +256,12 @@ module sam_csyn_pass
   end
 
   always_ff @(posedge clk) begin
-    if (start_fire) begin
+    if (!rst_n) begin
+      source_slot <= '0;
+      take        <= '0;
+    end else if (start_fire) begin
       source_slot <= start_src_slot;
-      take <= start_take;
+      take        <= start_take;
     end
   end
 

@@ -74,7 +74,9 @@ module sam_csyn_take
   logic                    flag_clash;
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (!rst_n) begin
+      slot <= '0;
+    end else if (start) begin
       slot <= start_slot;
     end
   end
