@@ -25,6 +25,7 @@
 ../../../rtl/csyn/sam_csyn_pass_checker.sv
 ../../../rtl/csyn/sam_csyn_copy_checker.sv
 ../../../rtl/csyn/sam_csyn_flagmap_checker.sv
+../../../rtl/csyn/sam_csyn_take_checker.sv
 ../../../rtl/csyn/sam_csyn_rowsyn_checker.sv
 ../../../rtl/csyn/sam_csyn_upd_checker.sv
 ../../../rtl/csyn/sam_csyn_job_checker.sv
