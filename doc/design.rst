@@ -598,7 +598,14 @@ The bound checker of the pass asserts that a combine never writes the
 retained slot, reads it only at taken rows, never requests a macro of read 2
 on both ports in one cycle, never reads and writes one slot's flag table in
 one cycle, and writes every buffer word and flag word of every taken row
-exactly once.
+exactly once. A second bound checker, ``sam_csyn_take_checker``, watches the two
+write queues. It asserts that the queued and reserved entries of each queue
+never exceed its eight places, that every arriving word or flag word had a
+place reserved, that no queue is pushed when full or popped when empty, that
+the head of a waiting write keeps its address and data, and that both queues
+are empty with nothing in flight when a pass starts and when it is done. The
+valid of a waiting write may drop in a cycle with a clash, as the port rules
+allow.
 
 Flagged-byte count
 ~~~~~~~~~~~~~~~~~~
