@@ -108,6 +108,7 @@ module sam_seq_retain
   logic                         reread_alloc;
   logic                         ctx_reread;
   logic                         out_await;
+  logic                         out_reread;
   taken_count_t                 part_sum;
 
   function automatic logic [PART_W-1:0] count16(input logic [GROUP_BITS-1:0] bits);
@@ -123,12 +124,14 @@ module sam_seq_retain
   always_comb begin
     ctx_reread = 1'b0;
     out_await  = 1'b0;
+    out_reread = 1'b0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (ctx_slot == slot_t'(s)) begin
         ctx_reread = reread_q[s];
       end
       if (out_slot == slot_t'(s)) begin
-        out_await = await_q[s];
+        out_await  = await_q[s];
+        out_reread = reread_q[s];
       end
     end
   end
@@ -159,9 +162,10 @@ module sam_seq_retain
   assign retain_take = out_valid && !out_drop && (out_desc[DB_FAILED] || out_desc[DB_REREAD]) &&
       retain_enable && !mode_pending && !kept_after;
 
-  // Decide a combine once the re-read is the head and its descriptor is loaded.
+  // Decide a combine once the re-read is the head and its descriptor is loaded. A re-read whose
+  // copy was released since it opened is still decided, and refused.
   assign decide = out_valid && !out_drop && out_await;
-  assign combine = decide && kept_after && armed_q && plain_free;
+  assign combine = decide && out_reread && kept_after && armed_q && plain_free;
 
   assign reread_alloc = alloc && kept_after && armed_q && (alloc_block == block_q);
 
@@ -223,14 +227,15 @@ module sam_seq_retain
         await_q[out_slot] <= 1'b0;
       end
 
-      // Release, then take a new copy at the hand-off. A re-read still waiting for its decision
-      // forgets it, so that it is never combined with a copy retained later.
+      // Release, then take a new copy at the hand-off. A re-read waiting for its decision keeps
+      // waiting, because the store may be loading its descriptor and its re-pass must not start
+      // before the decision. It loses its re-read mark, so it is never combined with a copy
+      // retained later.
       if (release_now || combine_done) begin
         valid_q  <= 1'b0;
         armed_q  <= 1'b0;
         owned_q  <= 1'b0;
         reread_q <= '0;
-        await_q  <= '0;
       end
       if (hand && retain_take) begin
         valid_q <= 1'b1;

@@ -2513,6 +2513,57 @@ module tb;
     end_test();
   endtask
 
+  // A release that lands while a held re-read's descriptor is loaded for its combine decision.
+  // The re-read must still wait for its decision, be refused and take its re-pass after it.
+  task automatic test_release_at_load();
+    int n;
+    longint prior;
+    tblock a;
+    tblock r;
+    bit hit;
+    begin_test("release_at_load");
+    default_knobs();
+    cfg.retain_enable = 1'b1;
+    cfg.hold_cycles = 24'd500;
+    n = maker::next_number();
+    a = make_reread(n);
+    retain_block(a, "copy");
+    pulse_arm();
+    r = make_reread(n);
+    run_block(r, 3);
+
+    // wait for the load of the held re-read's descriptor
+    hit = 0;
+    for (int k = 0; k < 400000 && !hit; k++) begin
+      @(negedge clk);
+      hit = dut.u_slots.state_q[r.slot] == sam_seq_pkg::SLOT_REDO &&
+          dut.u_retain.await_q[r.slot] && dut.u_store.load_busy_q;
+    end
+    check(hit, "re-read never loaded for its decision while held");
+    $display("  [%0d] re-read in slot %0d loads for its decision: write RETAIN_RELEASE", cycle,
+             r.slot);
+
+    // release during the load
+    prior = ev_released;
+    cfg.retain_release = 1'b1;
+    @(negedge clk);
+    cfg.retain_release = 1'b0;
+    check_released("release at load", prior, 1);
+    wait_drained(400000);
+    check(!r.combined && !r.redecoded && r.exp_retained, "re-read after the release");
+
+    // release the re-read, retained in its turn
+    @(negedge clk);
+    cfg.retain_release = 1'b1;
+    @(negedge clk);
+    cfg.retain_release = 1'b0;
+    tb_keep = 0;
+    cfg.retain_enable = 1'b0;
+    cfg.hold_cycles = '0;
+    wait_drained(100000);
+    end_test();
+  endtask
+
   // ------------------------------------------------------------------ main
 
   initial begin
@@ -2579,6 +2630,7 @@ module tb;
     test_retain_release();
     test_combine_refused();
     test_combine_taken();
+    test_release_at_load();
 
     unit_finish();
   end
