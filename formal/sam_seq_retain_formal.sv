@@ -422,10 +422,22 @@ module sam_seq_retain_formal
   logic  freed;
   logic  retain_hand;
   slot_state_e keep_state;
+  logic        spare_left;
 
   assign freed = released || combine_done;
   assign retain_hand = hand && !out_drop && hand_desc[DB_RETAINED];
   assign keep_state = u_slots.state_q[keep_slot];
+
+  // a free slot besides the retained one and the one this cycle's alloc takes
+  always_comb begin
+    spare_left = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (u_slots.state_q[s] == SLOT_FREE && keep_slot != slot_t'(s) &&
+          !(alloc && free_slot == slot_t'(s))) begin
+        spare_left = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -453,6 +465,9 @@ module sam_seq_retain_formal
       assert (!(released && combine_done));
       assert (!(keep_owned && released));
       assert (!(combine_done && !keep_owned));
+
+      // a combine leaves a free slot after a block that opens in the same cycle
+      assert (!keep_start || spare_left);
 
       // one retention at a time, kept from its hand-off to its release
       assert (!(retain_hand && keep_valid && !released));

@@ -47,11 +47,23 @@ module sam_seq_retain_checker
   logic        hand;
   logic        retain_hand;
   logic        alloc_kept;
+  logic        spare_left;
 
   assign keep_state = slot_state[keep_slot];
   assign hand = desc_valid && desc_ready;
   assign retain_hand = hand && desc_desc[DB_RETAINED];
   assign alloc_kept = alloc && (free_slot == keep_slot);
+
+  // find a free slot besides the retained one and the one this cycle's alloc takes
+  always_comb begin
+    spare_left = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if ((slot_state[s] == SLOT_FREE) && (keep_slot != slot_t'(s)) &&
+          !(alloc && (free_slot == slot_t'(s)))) begin
+        spare_left = 1'b1;
+      end
+    end
+  end
 
   // Clocked forms of one expression, as the formal harness takes them
 
@@ -94,9 +106,12 @@ module sam_seq_retain_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !(hand && !desc_is_drop && (slot_state[desc_slot] != SLOT_END)));
 
-  // a combine starts with a free slot left and reads another slot
+  // a combine starts with a free slot left after a block that opens in the same cycle, and reads
+  // another slot
   a_combine_free :
   assert property (@(posedge clk) disable iff (!rst_n) !(keep_start && !plain_free));
+  a_combine_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) !(keep_start && !spare_left));
   a_combine_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(start_valid && start_combine && (!start_redo || (start_src_slot == start_slot) ||

@@ -149,6 +149,8 @@ module sam_seq_slots
   logic        [NUM_SLOTS-1:0] plain_take;
   logic        [NUM_SLOTS-1:0] kept;
   logic        [NUM_SLOTS-1:0] kept_out;
+  logic        [NUM_SLOTS-1:0] spare_hold;
+  logic        [NUM_SLOTS-1:0] spare_take;
   logic                        plain_hold_any;
   logic                        plain_take_any;
   slot_t                       plain_hold_pick;
@@ -335,6 +337,15 @@ module sam_seq_slots
     end
     plain_hold_any = |plain_hold;
     plain_take_any = |plain_take;
+  end
+
+  // Judge the combine's spare slot without and with this cycle's alloc, from the current states.
+  // A block that opens in the cycle of the decision takes its slot first.
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      spare_hold[s] = free_now[s] && !kept[s];
+      spare_take[s] = spare_hold[s] && (free_slot_q != slot_t'(s));
+    end
   end
 
   // A slot whose block opened before the decoding one and still waits for the drain, or a slot
@@ -656,7 +667,7 @@ module sam_seq_slots
   assign start_redo = start_redo_q;
 
   assign redo_done = pass_done && pass_done_redo;
-  assign plain_free = |(free_now & ~kept);
+  assign plain_free = alloc ? (|spare_take) : (|spare_hold);
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin

@@ -2564,6 +2564,82 @@ module tb;
     end_test();
   endtask
 
+  // count blocks that open in the cycle of a combine decision
+  int decision_opens = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && slot.alloc && dut.u_retain.decide) decision_opens++;
+  end
+
+  // A block that opens in the cycle of the combine decision takes its slot first, so the re-read
+  // is combined only when a slot other than the copy's is still free after it.
+  task automatic combine_at_open(string name, int behind_count, bit combined);
+    int n;
+    int opens;
+    longint combined_before;
+    tblock a;
+    tblock r;
+    tblock late;
+    tblock behind[$];
+    bit hit;
+    begin_test(name);
+    default_knobs();
+    cfg.retain_enable = 1'b1;
+    cfg.hold_cycles = 24'd500;
+    combined_before = ev_combined;
+    n = maker::next_number();
+    a = make_reread(n);
+    retain_block(a, name);
+    pulse_arm();
+    r = make_reread(n);
+    run_block(r, 3);
+    for (int i = 0; i < behind_count; i++) begin
+      behind.push_back(maker::make_block(maker::next_number(), '0, '0, 0, 2, 1));
+      run_block(behind[$], 3);
+    end
+    check_value(free_count(), NUM_SLOTS - 1 - behind_count, "free slots before the decision");
+
+    // open a block in the cycle after the last descriptor word of the re-read lands
+    hit = 0;
+    for (int k = 0; k < 400000 && !hit; k++) begin
+      @(negedge clk);
+      hit = dut.u_store.resp_valid_q && int'(dut.u_store.resp_word_q) == DESC_W / 256 - 1 &&
+          !dut.u_store.out_drop_q && int'(dut.u_store.out_slot_q) == r.slot;
+    end
+    check(hit, "re-read never loaded for its decision");
+    opens = decision_opens;
+    late = maker::make_block(maker::next_number(), '0, '0, 0, 2, 1);
+    run_block(late, 3);
+    check_value(decision_opens, opens + 1, "blocks opened in the decision cycle");
+    check(late.slot != a.slot, "block in the decision cycle took the retained slot");
+    wait_drained(800000);
+    check(r.combined == combined, $sformatf("re-read combined %0d, expected %0d", r.combined,
+                                            combined));
+    check_value(ev_combined, combined_before + longint'(combined), "combined events");
+    if (!combined) check_kept(name, 1);
+
+    // release what is retained now
+    @(negedge clk);
+    cfg.retain_release = 1'b1;
+    @(negedge clk);
+    cfg.retain_release = 1'b0;
+    tb_keep = 0;
+    cfg.retain_enable = 1'b0;
+    cfg.hold_cycles = '0;
+    wait_drained(100000);
+    end_test();
+  endtask
+
+  // the block takes the last free slot besides the copy's, so the combine is refused
+  task automatic test_combine_open_last();
+    combine_at_open("combine_open_last", 3, 0);
+  endtask
+
+  // two slots besides the copy's are free, so one is left for the combine
+  task automatic test_combine_open_spare();
+    combine_at_open("combine_open_spare", 2, 1);
+  endtask
+
   // ------------------------------------------------------------------ main
 
   initial begin
@@ -2631,6 +2707,8 @@ module tb;
     test_combine_refused();
     test_combine_taken();
     test_release_at_load();
+    test_combine_open_last();
+    test_combine_open_spare();
 
     unit_finish();
   end
