@@ -26,7 +26,7 @@ case "$id:$file" in
   *:rtl/seq/sam_seq_retain.sv)
     exec bash "$root/formal/miter_mutant_equiv.sh" "$id" "$work" "$file" sam_seq_retain_equiv_top \
       ", with the exact map compared from the first copy on" "$root/rtl/pkg/sam_gf_tables_pkg.sv" \
-      "$root/rtl/pkg/sam_pkg.sv"
+      "$root/rtl/pkg/sam_pkg.sv" "$root/rtl/seq/sam_seq_pkg.sv"
     ;;
   *:rtl/fmt/sam_fmt_rwq.sv)
     exec bash "$root/formal/miter_mutant_equiv.sh" "$id" "$work" "$file" sam_fmt_rwq_equiv_top "" \

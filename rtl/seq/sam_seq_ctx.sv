@@ -2,6 +2,7 @@
 
 module sam_seq_ctx
   import sam_pkg::*;
+  import sam_seq_pkg::*;
 (
     input  logic        clk,
     input  logic        rst_n,
@@ -49,15 +50,6 @@ module sam_seq_ctx
   logic                     list_full;
   eps_t                     erase_sum;
   eps_t                     missing_sum;
-
-  function automatic logic [PART_W-1:0] count16(input logic [GROUP_BITS-1:0] bits);
-    logic [PART_W-1:0] total;
-    total = '0;
-    for (int b = 0; b < GROUP_BITS; b++) begin
-      total = total + PART_W'(bits[b]);
-    end
-    return total;
-  endfunction
 
   // rows of the masked tracks
   always_comb begin

@@ -2,39 +2,40 @@
 
 module sam_seq_hold
   import sam_pkg::*;
+  import sam_seq_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     // configuration
-    input  logic [DEADLINE_W-1:0] hold_cycles,
-    input  logic                  flush,
-    input  logic                  mode_pending,
+    input  logic     [DEADLINE_W-1:0] hold_cycles,
+    input  logic                      flush,
+    input  logic                      mode_pending,
     // ingest
-    input  logic                  newest_valid,
-    input  blk_t                  newest_block,
-    input  logic                  close_valid,
-    input  slot_t                 close_slot,
-    input  blk_t                  close_block,
-    output logic                  stage_open     [NUM_SLOTS],
-    output blk_t                  stage_block    [NUM_SLOTS],
-    output logic                  release_valid,
-    output slot_t                 release_slot,
+    input  logic                      newest_valid,
+    input  blk_t                      newest_block,
+    input  logic                      close_valid,
+    input  slot_t                     close_slot,
+    input  blk_t                      close_block,
+    output logic                      stage_open   [NUM_SLOTS],
+    output blk_t                      stage_block  [NUM_SLOTS],
+    output logic                      release_valid,
+    output slot_t                     release_slot,
     // slots
-    input  logic                  held           [NUM_SLOTS],
-    input  logic                  filling        [NUM_SLOTS],
-    input  logic            [2:0] free_count,
-    output logic                  window         [NUM_SLOTS],
-    output logic                  eligible       [NUM_SLOTS],
+    input  logic                      held         [NUM_SLOTS],
+    input  logic                      filling      [NUM_SLOTS],
+    input  logic     [           2:0] free_count,
+    output logic                      window       [NUM_SLOTS],
+    output logic                      eligible     [NUM_SLOTS],
     // decode end and re-pass
-    input  logic                  dec_finish,
-    input  slot_t                 ctx_slot,
-    input  logic                  fin_failed,
-    input  logic                  fin_early,
-    input  logic                  ctx_redecoded,
-    input  logic                  redo_done,
-    input  slot_t                 redo_slot,
-    input  row_map_t              redo_replaced,
-    output logic            [6:0] ctx_replaced
+    input  logic                      dec_finish,
+    input  slot_t                     ctx_slot,
+    input  logic                      fin_failed,
+    input  logic                      fin_early,
+    input  logic                      ctx_redecoded,
+    input  logic                      redo_done,
+    input  slot_t                     redo_slot,
+    input  row_map_t                  redo_replaced,
+    output logic     [           6:0] ctx_replaced
 );
 
   localparam int GROUPS = 16;
@@ -44,40 +45,31 @@ module sam_seq_hold
 
   typedef logic signed [15:0] distance_t;
 
-  logic                         window_q      [NUM_SLOTS];
-  logic                         eligible_q    [NUM_SLOTS];
-  logic                         flushed_q     [NUM_SLOTS];
-  blk_t                         block_q       [NUM_SLOTS];
-  logic        [DEADLINE_W-1:0] held_for_q    [NUM_SLOTS];
-  logic                         pending_q     [NUM_SLOTS];
-  logic        [   COUNT_W-1:0] replaced_q    [NUM_SLOTS];
-  logic                         release_q;
-  slot_t                        release_slot_q;
+  logic                   window_q       [NUM_SLOTS];
+  logic                   eligible_q     [NUM_SLOTS];
+  logic                   flushed_q      [NUM_SLOTS];
+  blk_t                   block_q        [NUM_SLOTS];
+  logic  [DEADLINE_W-1:0] held_for_q     [NUM_SLOTS];
+  logic                   pending_q      [NUM_SLOTS];
+  logic  [   COUNT_W-1:0] replaced_q     [NUM_SLOTS];
+  logic                   release_q;
+  slot_t                  release_slot_q;
 
   // replaced row count, two stages
-  logic                         count_valid_q;
-  slot_t                        count_slot_q;
-  logic        [    PART_W-1:0] part_q        [   GROUPS];
+  logic                   count_valid_q;
+  slot_t                  count_slot_q;
+  logic  [    PART_W-1:0] part_q         [   GROUPS];
 
-  logic                         hold_on;
-  logic                         few_free;
-  logic                         fin_release;
-  logic                         late          [NUM_SLOTS];
-  logic                         timed_out     [NUM_SLOTS];
-  logic                         pick_valid;
-  slot_t                        pick_slot;
-  logic        [   COUNT_W-1:0] part_sum;
-  logic                         release_wait  [NUM_SLOTS];
-  logic                         ctx_eligible;
-
-  function automatic logic [PART_W-1:0] count16(input logic [GROUP_BITS-1:0] bits);
-    logic [PART_W-1:0] total;
-    total = '0;
-    for (int b = 0; b < GROUP_BITS; b++) begin
-      total = total + PART_W'(bits[b]);
-    end
-    return total;
-  endfunction
+  logic                   hold_on;
+  logic                   few_free;
+  logic                   fin_release;
+  logic                   late           [NUM_SLOTS];
+  logic                   timed_out      [NUM_SLOTS];
+  logic                   pick_valid;
+  slot_t                  pick_slot;
+  logic  [   COUNT_W-1:0] part_sum;
+  logic                   release_wait   [NUM_SLOTS];
+  logic                   ctx_eligible;
 
   assign hold_on = (hold_cycles != '0);
   assign few_free = (free_count < 3'd2);
@@ -168,9 +160,9 @@ module sam_seq_hold
         pending_q[pick_slot] <= 1'b0;
       end
       if (fin_release) begin
-        window_q[ctx_slot] <= 1'b0;
+        window_q[ctx_slot]   <= 1'b0;
         eligible_q[ctx_slot] <= 1'b0;
-        pending_q[ctx_slot] <= 1'b1;
+        pending_q[ctx_slot]  <= 1'b1;
       end
       if (redo_done) begin
         eligible_q[redo_slot] <= 1'b0;

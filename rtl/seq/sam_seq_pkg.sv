@@ -50,4 +50,14 @@ package sam_seq_pkg;
     SLOT_REWAIT = 4'd12
   } slot_state_e;
 
+  // count the ones of a 16-bit group
+  function automatic logic [4:0] count16(input logic [15:0] bits);
+    logic [4:0] total;
+    total = '0;
+    for (int b = 0; b < 16; b++) begin
+      total = total + 5'(bits[b]);
+    end
+    return total;
+  endfunction
+
 endpackage

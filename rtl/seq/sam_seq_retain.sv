@@ -2,6 +2,7 @@
 
 module sam_seq_retain
   import sam_pkg::*;
+  import sam_seq_pkg::*;
 (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -110,15 +111,6 @@ module sam_seq_retain
   logic                         out_await;
   logic                         out_reread;
   taken_count_t                 part_sum;
-
-  function automatic logic [PART_W-1:0] count16(input logic [GROUP_BITS-1:0] bits);
-    logic [PART_W-1:0] total;
-    total = '0;
-    for (int b = 0; b < GROUP_BITS; b++) begin
-      total = total + PART_W'(bits[b]);
-    end
-    return total;
-  endfunction
 
   // Select per-slot flags with a compare per slot, because a slot number can name a seventh.
   always_comb begin

@@ -127,8 +127,7 @@ module sam_seq_retain_checker
 
   // a retained block keeps its slot until one of its releases
   a_kept_until_release :
-  assert property (keep_valid && !released && !combine_done |=>
-      keep_valid && (keep_slot == $past(keep_slot)));
+  assert property (keep_valid && !released && !combine_done |=> keep_valid && $stable(keep_slot));
 
   // the slot of a retained descriptor is kept when the drain frees it
   a_kept_at_free :

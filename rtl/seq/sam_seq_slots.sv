@@ -4,94 +4,94 @@ module sam_seq_slots
   import sam_pkg::*;
   import sam_seq_pkg::*;
 (
-    input  logic             clk,
-    input  logic             rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // ingest
-    output logic             free_ok,
-    output slot_t            free_slot,
-    input  logic             alloc,
-    input  logic             drop,
-    input  blk_t             drop_block,
-    input  logic             flush,
-    input  logic             close_valid,
-    input  slot_t            close_slot,
-    input  blk_t             close_block,
-    input  row_map_t         close_arrived,
-    input  row_map_t         close_exact,
-    input  track_map_t       close_mask,
-    input  logic             close_erase_off,
+    output logic                       free_ok,
+    output slot_t                      free_slot,
+    input  logic                       alloc,
+    input  logic                       drop,
+    input  blk_t                       drop_block,
+    input  logic                       flush,
+    input  logic                       close_valid,
+    input  slot_t                      close_slot,
+    input  blk_t                       close_block,
+    input  row_map_t                   close_arrived,
+    input  row_map_t                   close_exact,
+    input  track_map_t                 close_mask,
+    input  logic                       close_erase_off,
     // staging windows
-    input  logic             window         [NUM_SLOTS],
-    input  logic             eligible       [NUM_SLOTS],
-    output logic             held           [NUM_SLOTS],
-    output logic             filling        [NUM_SLOTS],
-    output logic             redo_done,
-    output slot_t            redo_slot,
+    input  logic                       window            [NUM_SLOTS],
+    input  logic                       eligible          [NUM_SLOTS],
+    output logic                       held              [NUM_SLOTS],
+    output logic                       filling           [NUM_SLOTS],
+    output logic                       redo_done,
+    output slot_t                      redo_slot,
     // syndrome pass
-    output logic             start_valid,
-    output slot_t            start_slot,
-    output bank_t            start_bank,
-    output row_map_t         start_missing,
-    output logic             start_redo,
-    output row_map_t         start_exact,
-    input  logic             start_ready,
-    input  logic             pass_done,
-    input  bank_t            pass_done_bank,
-    input  logic             pass_done_redo,
-    input  row_map_t         pass_done_replaced,
-    input  row_map_t         pass_done_taken,
-    output logic             bank_done      [NUM_BANKS],
-    output logic             start_combine,
+    output logic                       start_valid,
+    output slot_t                      start_slot,
+    output bank_t                      start_bank,
+    output row_map_t                   start_missing,
+    output logic                       start_redo,
+    output row_map_t                   start_exact,
+    input  logic                       start_ready,
+    input  logic                       pass_done,
+    input  bank_t                      pass_done_bank,
+    input  logic                       pass_done_redo,
+    input  row_map_t                   pass_done_replaced,
+    input  row_map_t                   pass_done_taken,
+    output logic                       bank_done         [NUM_BANKS],
+    output logic                       start_combine,
     // retained read and combine
-    input  logic             keep_valid,
-    input  slot_t            keep_slot,
-    input  logic             keep_owned,
-    input  logic             keep_start,
-    input  row_map_t         keep_exact,
-    input  logic [NUM_SLOTS-1:0] await_decision,
-    input  logic             map_done,
-    input  slot_t            map_slot,
-    input  row_map_t         map_missing,
-    input  track_map_t       map_mask,
-    input  logic             map_erase_off,
-    output logic             plain_free,
-    output logic             combine_done,
-    input  slot_t            sel_slot,
-    output row_map_t         sel_missing,
-    output logic             sel_redo,
+    input  logic                       keep_valid,
+    input  slot_t                      keep_slot,
+    input  logic                       keep_owned,
+    input  logic                       keep_start,
+    input  row_map_t                   keep_exact,
+    input  logic       [NUM_SLOTS-1:0] await_decision,
+    input  logic                       map_done,
+    input  slot_t                      map_slot,
+    input  row_map_t                   map_missing,
+    input  track_map_t                 map_mask,
+    input  logic                       map_erase_off,
+    output logic                       plain_free,
+    output logic                       combine_done,
+    input  slot_t                      sel_slot,
+    output row_map_t                   sel_missing,
+    output logic                       sel_redo,
     // decoder
-    output logic             dec_avail,
-    output slot_t            dec_slot,
-    output bank_t            dec_bank,
-    output logic             dec_redo,
-    input  logic             dec_take,
-    input  logic             dec_end,
-    input  logic             dec_finish,
-    input  logic             fin_failed,
-    input  logic             fin_early,
-    input  slot_t            ctx_slot,
-    input  bank_t            ctx_bank,
-    output row_map_t         ctx_missing,
-    output track_map_t       ctx_mask,
-    output logic             ctx_erase_off,
-    output blk_t             ctx_block,
-    output row_map_t         ctx_exact,
-    output logic             ctx_redecoded,
-    output logic             ctx_combined,
-    output logic             preempt_req,
+    output logic                       dec_avail,
+    output slot_t                      dec_slot,
+    output bank_t                      dec_bank,
+    output logic                       dec_redo,
+    input  logic                       dec_take,
+    input  logic                       dec_end,
+    input  logic                       dec_finish,
+    input  logic                       fin_failed,
+    input  logic                       fin_early,
+    input  slot_t                      ctx_slot,
+    input  bank_t                      ctx_bank,
+    output row_map_t                   ctx_missing,
+    output track_map_t                 ctx_mask,
+    output logic                       ctx_erase_off,
+    output blk_t                       ctx_block,
+    output row_map_t                   ctx_exact,
+    output logic                       ctx_redecoded,
+    output logic                       ctx_combined,
+    output logic                       preempt_req,
     // drain
-    output logic             head_valid,
-    output logic             head_drop,
-    output slot_t            head_slot,
-    output blk_t             head_block,
-    output blk_t             head_count,
-    output logic             head_ended,
-    input  logic             hand,
-    input  logic             free_valid,
-    input  slot_t            free_slot_ret,
+    output logic                       head_valid,
+    output logic                       head_drop,
+    output slot_t                      head_slot,
+    output blk_t                       head_block,
+    output blk_t                       head_count,
+    output logic                       head_ended,
+    input  logic                       hand,
+    input  logic                       free_valid,
+    input  slot_t                      free_slot_ret,
     // status
-    output logic       [2:0] free_slots,
-    output logic             idle
+    output logic       [          2:0] free_slots,
+    output logic                       idle
 );
 
   localparam int QUEUE_DEPTH = 16;
@@ -100,29 +100,29 @@ module sam_seq_slots
   typedef logic [PTR_W:0] ptr_t;
 
   // slot state
-  slot_state_e                 state_q       [  NUM_SLOTS];
-  slot_state_e                 state_d       [  NUM_SLOTS];
-  row_map_t                    missing_q     [  NUM_SLOTS];
-  row_map_t                    exact_q       [  NUM_SLOTS];
-  track_map_t                  mask_q        [  NUM_SLOTS];
-  logic                        erase_off_q   [  NUM_SLOTS];
-  blk_t                        block_q       [  NUM_SLOTS];
-  bank_t                       bank_q        [  NUM_SLOTS];
-  ptr_t                        pos_q         [  NUM_SLOTS];
-  logic                        redecoded_q   [  NUM_SLOTS];
-  logic                        combined_q    [  NUM_SLOTS];
+  slot_state_e                 state_q         [  NUM_SLOTS];
+  slot_state_e                 state_d         [  NUM_SLOTS];
+  row_map_t                    missing_q       [  NUM_SLOTS];
+  row_map_t                    exact_q         [  NUM_SLOTS];
+  track_map_t                  mask_q          [  NUM_SLOTS];
+  logic                        erase_off_q     [  NUM_SLOTS];
+  blk_t                        block_q         [  NUM_SLOTS];
+  bank_t                       bank_q          [  NUM_SLOTS];
+  ptr_t                        pos_q           [  NUM_SLOTS];
+  logic                        redecoded_q     [  NUM_SLOTS];
+  logic                        combined_q      [  NUM_SLOTS];
   logic                        free_ok_q;
   slot_t                       free_slot_q;
 
   // banks
-  logic                        bank_busy_q   [  NUM_BANKS];
-  logic                        bank_done_q   [  NUM_BANKS];
+  logic                        bank_busy_q     [  NUM_BANKS];
+  logic                        bank_done_q     [  NUM_BANKS];
 
   // order queue
-  logic                        entry_drop_q  [QUEUE_DEPTH];
-  slot_t                       entry_slot_q  [QUEUE_DEPTH];
-  blk_t                        entry_block_q [QUEUE_DEPTH];
-  blk_t                        entry_count_q [QUEUE_DEPTH];
+  logic                        entry_drop_q    [QUEUE_DEPTH];
+  slot_t                       entry_slot_q    [QUEUE_DEPTH];
+  blk_t                        entry_block_q   [QUEUE_DEPTH];
+  blk_t                        entry_count_q   [QUEUE_DEPTH];
   ptr_t                        head_q;
   ptr_t                        dec_ptr_q;
   ptr_t                        pass_ptr_q;
@@ -155,7 +155,7 @@ module sam_seq_slots
   logic                        plain_take_any;
   slot_t                       plain_hold_pick;
   slot_t                       plain_take_pick;
-  logic                        combine_match [  NUM_SLOTS];
+  logic                        combine_match   [  NUM_SLOTS];
   slot_t                       hold_pick;
   slot_t                       take_pick;
   logic        [          2:0] free_count;
@@ -208,13 +208,13 @@ module sam_seq_slots
   logic                        bank_free;
   bank_t                       bank_pick;
   logic                        replaced_any;
-  logic                        redo_match    [  NUM_SLOTS];
-  logic                        redo_wait     [  NUM_SLOTS];
-  logic                        redo_state    [  NUM_SLOTS];
+  logic                        redo_match      [  NUM_SLOTS];
+  logic                        redo_wait       [  NUM_SLOTS];
+  logic                        redo_state      [  NUM_SLOTS];
   logic                        hold_fin;
 
   assign head_index = head_q[PTR_W-1:0];
-  assign dec_index  = dec_ptr_q[PTR_W-1:0];
+  assign dec_index = dec_ptr_q[PTR_W-1:0];
   assign pass_index = pass_ptr_q[PTR_W-1:0];
   assign tail_index = tail_q[PTR_W-1:0];
   assign last_index = last_ptr[PTR_W-1:0];
@@ -529,7 +529,7 @@ module sam_seq_slots
       end
 
       // next free slot for ingest, none while the queue has no room for the block
-      free_ok_q   <= alloc ? ok_if_alloc : (drop ? ok_if_drop : ok_if_idle);
+      free_ok_q <= alloc ? ok_if_alloc : (drop ? ok_if_drop : ok_if_idle);
       if (alloc) begin
         free_slot_q <= plain_take_any ? plain_take_pick : take_pick;
       end else begin
@@ -627,7 +627,7 @@ module sam_seq_slots
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (redo_match[s]) begin
           missing_q[s] <= missing_q[s] & ~pass_done_replaced;
-          exact_q[s] <= exact_q[s] | pass_done_replaced;
+          exact_q[s]   <= exact_q[s] | pass_done_replaced;
           if (replaced_any || combined_q[s]) begin
             redecoded_q[s] <= 1'b1;
           end
@@ -704,7 +704,7 @@ module sam_seq_slots
       end
       if (start_slot_q == slot_t'(s)) begin
         start_missing = missing_q[s];
-        start_exact = exact_q[s];
+        start_exact   = exact_q[s];
         start_combine = start_redo_q && combined_q[s];
       end
       if (ctx_slot == slot_t'(s)) begin
