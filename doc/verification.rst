@@ -188,9 +188,12 @@ an armed copy and every release cause, and it counts CNT_RETAINED,
 CNT_COMBINED, CNT_COMBINED_CLEAN and CNT_RETAIN_FREED. RETAINED is predicted
 for every hand-off, after the releases of the same cycle. A read of
 RETAIN_STATUS is compared with the reference unless a retention event came
-within six cycles of it. A retained slot taken by a block is seen as STATUS
-showing no free slot while a block is retained, and the block must then close
-in the retained slot. A re-read frees the copy when its first decode ends
+within six cycles of it. The reference also watches ``sts`` for the retained
+block's own descriptor, because the retained slot drains like any other slot
+until that descriptor has been sent. From then on STATUS must count the slot
+as free, within four cycles of the last beat. A retained slot taken by a block
+is seen as STATUS showing no free slot after the send while a block is
+retained, and the block must then close in the retained slot. A re-read frees the copy when its first decode ends
 clean, and also when it is decoded again with rewritten rows, not combined,
 and ends clean.
 
@@ -215,8 +218,11 @@ rows kept from the re-read are read once, missing rows are written once as
 zeros, and staged rows are written once. A row taken from the retained copy
 may be written through the buffer's combine port, which the probe does not
 see, so it is only checked to be written and read at most once, and its data
-where it is read. The probe's replaced-row map is not compared for a combined
-block. The test reports the combine pass length, the longest plain re-pass
+where it is read. Reads of a slot whose descriptor has been handed to the
+drain are the combine's reads of the retained copy. They are counted apart,
+because the retained block's own pass is checked only when its descriptor
+reaches the host, which a stalled host can delay past the combine. The
+probe's replaced-row map is not compared for a combined block. The test reports the combine pass length, the longest plain re-pass
 and the cycles from the later of the window's close and the re-read's
 decode end to the combine pass start. IRQ ERASE_OFF is expected when any
 block was decoded with track erasures off, also the first decode of a re-read
@@ -640,8 +646,13 @@ Top-level tests
      - A re-read that ends clean alone frees the copy. A re-read ended at the
        deadline keeps the copy armed, and a third read is combined with it
    * - retaindrop
-     - Host stalled and five other slots held, the re-read takes the retained
-       slot and is decoded alone
+     - Host stalled after the retained block's descriptor has been sent and
+       five other slots held, the re-read takes the retained slot and is
+       decoded alone
+   * - retainunsent
+     - Host stalled before the retained block's descriptor has been sent and
+       five other slots held. The retained slot is not free, so the re-read
+       is dropped and the copy stays retained and armed
    * - retaintwo
      - Every block ends at the deadline, only the first is retained
    * - combine3

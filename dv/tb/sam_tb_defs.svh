@@ -92,6 +92,9 @@ localparam int SYN_CHECK_COLUMN = 0;
 localparam int SYN_CHECK_ROW = 1;
 localparam int SYN_CHECK_END = 2;
 
+// cycles within which STATUS counts a slot as free after its descriptor was sent
+localparam int SENT_STATUS_LAG = 4;
+
 // buffer words of a block
 localparam int DRAIN_WORDS = NUM_DATA_ROWS * NUM_SLICES;
 localparam int CLEAN_BUF_READS = BLOCK_WORDS + DRAIN_WORDS;

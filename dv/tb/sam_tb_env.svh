@@ -653,9 +653,10 @@ class sam_env extends sam_marker_sink;
     check_counter(REG_CNT_BUF_READS, "CNT_BUF_READS",
                   int'(hub.syn_read_total + hub.drain_read_total));
     sam_report::note($sformatf(
-                     "buffer reads: %0d by the syndrome pass (last at %0d), %0d by the drain (last at %0d), %0d counted by the buffer (last at %0d)",
+                     "buffer reads: %0d by the syndrome pass (last at %0d, %0d of a retained copy), %0d by the drain (last at %0d), %0d counted by the buffer (last at %0d)",
                      hub.syn_read_total,
                      hub.last_syn_read,
+                     hub.handed_slot_reads,
                      hub.drain_read_total,
                      hub.last_drain_read,
                      hub.buf_rd_events,

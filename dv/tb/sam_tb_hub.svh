@@ -128,6 +128,7 @@ class sam_probe_hub;
   sam_block_events events[int unsigned];
   int pass_slots[$];
   bit redo_fresh[NUM_SLOTS];
+  bit slot_handed[NUM_SLOTS];
   int free_slots = NUM_SLOTS;
   longint unsigned free_change_time[$];
   int free_change_value[$];
@@ -192,6 +193,7 @@ class sam_probe_hub;
   gf_t row_s2[NUM_SLOTS][NUM_ROWS];
   byte row_loads[NUM_SLOTS][NUM_ROWS];
   longint unsigned syn_read_total;
+  longint unsigned handed_slot_reads;
   longint unsigned drain_read_total;
   longint unsigned buf_rd_events;
   longint unsigned last_syn_read;
@@ -228,6 +230,8 @@ class sam_probe_hub;
     events.delete();
     pass_slots.delete();
     foreach (redo_fresh[s]) redo_fresh[s] = 1'b0;
+    foreach (slot_handed[s]) slot_handed[s] = 1'b0;
+    handed_slot_reads = 0;
     free_slots = NUM_SLOTS;
     free_change_time.delete();
     free_change_value.delete();
@@ -436,6 +440,7 @@ class sam_probe_hub;
     slot_known[slot] = 1'b1;
     clear_syn(slot);
     redo_fresh[slot] = 1'b0;
+    slot_handed[slot] = 1'b0;
     events[number] = new();
     events[number].slot = slot;
     events[number].t_close = cycle_now;
@@ -538,7 +543,10 @@ class sam_probe_hub;
     item.t_handoff = cycle_now;
     handoffs.push_back(item);
     handoffs_now.push_back(item);
-    if (!is_drop) clear_drain(slot);
+    if (!is_drop) begin
+      clear_drain(slot);
+      slot_handed[slot] = 1'b1;
+    end
   endfunction
 
   // One cycle of the register port and the status events. IRQ_STATUS, IRQ_EN and the queue are
@@ -693,6 +701,13 @@ class sam_probe_hub;
     syn_read_total++;
     last_syn_read = cycle_now;
     if (slot >= NUM_SLOTS || slice >= NUM_SLICES) return;
+
+    // Keep a combine's reads of the retained copy out of that block's own pass counts, because
+    // its descriptor can still be waiting on a stalled host.
+    if (slot_handed[slot]) begin
+      handed_slot_reads++;
+      return;
+    end
     redo_touch(slot);
     syn_word[slot][row][slice] = data;
     if (syn_reads[slot][row][slice] < 100) syn_reads[slot][row][slice]++;

@@ -31,6 +31,11 @@ class sam_retain_ref;
   bit flush_since_handoff;
   bit reread_opened;
 
+  // the retained block's descriptor: its slot drains like any other until the descriptor is sent
+  desc_t desc;
+  bit sent;
+  longint unsigned t_sent;
+
   // the re-read of the armed copy, from its opening to its hand-off
   bit reread_open;
   int reread_serial = -1;
@@ -75,6 +80,8 @@ class sam_retain_ref;
     number = 0;
     slot = -1;
     flush_since_handoff = 1'b0;
+    sent = 1'b0;
+    t_sent = 0;
     reread_opened = 1'b0;
     reread_open = 1'b0;
     reread_serial = -1;
@@ -177,14 +184,20 @@ class sam_retain_ref;
     open_serial++;
   endfunction
 
-  // STATUS counts the retained slot as free, so none free with a slot retained means it was taken
+  // Once its descriptor has been sent, STATUS counts the retained slot as free, so none free
+  // then means that a block opening since took it. Until then the slot is busy like any other.
   function void on_free_slots(int free_slots);
-    if (!valid || free_slots != 0) return;
+    bit opened_since;
+    if (!valid || !sent || free_slots != 0) return;
+    opened_since = take_watch != 0 && take_watch >= t_sent && cycle_now <= take_watch + 8;
+
+    // STATUS follows the send a few cycles late
+    if (!opened_since && cycle_now < t_sent + SENT_STATUS_LAG) return;
     if (reread_window) begin
       release_cause("a block took the retained slot");
       return;
     end
-    if (take_watch == 0 || cycle_now > take_watch + 8) begin
+    if (!opened_since) begin
       if (!status_zero_seen) begin
         sam_report::fail($sformatf("STATUS shows no free slot with block %0d retained in slot %0d and no block opening",
                                    number, slot));
@@ -203,6 +216,14 @@ class sam_retain_ref;
                       "block %0d closes in slot %0d, STATUS showed it taking the retained slot %0d", block,
                       close_slot, take_slot));
     take_slot = -1;
+  endfunction
+
+  // the last beat of a descriptor leaves on sts
+  function void on_sent(desc_t value);
+    if (!valid || sent || value !== desc) return;
+    sent = 1'b1;
+    t_sent = cycle_now;
+    sam_report::note($sformatf("retention: descriptor of block %0d sent, slot %0d counts as free", number, slot));
   endfunction
 
   // the re-read's decode ends; a clean end frees the copy, a failed one can lead to a combine
@@ -309,6 +330,9 @@ class sam_retain_ref;
       armed = 1'b0;
       number = item.desc[15:0];
       slot = item.slot;
+      desc = item.desc;
+      sent = 1'b0;
+      t_sent = 0;
       flush_since_handoff = 1'b0;
       reread_opened = 1'b0;
       cnt_retained++;
