@@ -162,6 +162,24 @@ Weaknesses
      - The 64 rows of 11 words sit in four 256 x 128 macros, one 16-word
        block per row, so 5 of every 16 words are unused. The fixed macro
        shapes offer no closer fit.
+   * - Staging flag macro
+     - The staged rows' flags take 384 words of one 2,048 x 39 macro, the
+       same shape as a slot's row flag table (1,536 words used). A smaller
+       shape would need a macro of its own.
+   * - Late alloc in the combine decision
+     - The release of the retained copy depends on the cycle's alloc (a block
+       that takes the retained slot), and the combine decision, the next
+       free-slot picks and the load enable of the source map's 550 flops
+       depend on that release. The RETAINED bit written into the drain queue
+       RAM also depends on it. The sequencer's layout and the whole-design
+       synthesis meet the clock with these paths, which have not been
+       registered.
+   * - Combine with HOLD = 0
+     - After a combine with HOLD = 0, the hold unit offers the staged rows of
+       the re-read back to ingest for a block that never had a staging
+       window. Ingest ignores the offer, because no row of that block is
+       staged, but the sequencer's unit testbench flags it, so its combine
+       cases run with HOLD = 500. No unit case combines with HOLD = 0.
    * - Window-close area and rewrite gaps
      - The rows chosen by a verify window close wait in six 256-bit pending
        maps in flops, about 6,700 cells or 13% of the formatter. While they
