@@ -156,7 +156,8 @@ and ``+first_fw`` before every later first read of a paired stream). Entry
      - RETAIN, DEADLINE or HOLD written
    * - ``wait``, ``wait=ENTRY``, ``waitfree``
      - RETAIN_STATUS polled until a block (the block of the entry) is
-       retained, or until none is
+       retained, or until none is. With RETAIN.ENABLE 0, ``wait`` waits as
+       ``drain`` does, so that the block ends as it does with retention on
    * - ``combining``
      - RETAIN_STATUS polled back to back until COMBINING is set, so that the
        next step falls inside the combine pass
@@ -193,9 +194,18 @@ block's own descriptor, because the retained slot drains like any other slot
 until that descriptor has been sent. From then on STATUS must count the slot
 as free, within four cycles of the last beat. A retained slot taken by a block
 is seen as STATUS showing no free slot after the send while a block is
-retained, and the block must then close in the retained slot. A re-read frees the copy when its first decode ends
-clean, and also when it is decoded again with rewritten rows, not combined,
-and ends clean.
+retained, and the block must then close in the retained slot. A re-read
+frees the copy when its first decode ends clean, and also when it is decoded
+again with rewritten rows, not combined, and ends clean.
+
+In read mode the free-slot count of STATUS is also compared in every cycle
+with the slots held, counted from each opening with a slot to the last beat of
+that block's descriptor on ``sts``, the retained block's included. A cycle is
+compared only when neither event came in the eight cycles before it and when
+no combine of a re-read can be under way, from the re-read's failed decode as
+the oldest slot holder to its hand-off, because the combine owns the retained
+slot for a time that the testbench does not predict. After a mode change or a
+write-mode descriptor the comparison stops for the rest of the test.
 
 The combine decision depends on whether a slot other than the retained one is
 free when the re-read's staging window closes. The testbench does not predict

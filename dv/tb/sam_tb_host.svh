@@ -74,7 +74,7 @@ class sam_host_sink;
           value = '0;
           foreach (desc_beats[i]) if (i < DESC_BEATS) value[64*i+:64] = desc_beats[i];
           descriptors.push_back(value);
-          hub.retain.on_sent(value);
+          hub.on_desc_sent(value);
           desc_times.push_back(cycle_now);
           desc_beats.delete();
           ->descriptor_done;

@@ -130,6 +130,12 @@ class sam_probe_hub;
   bit redo_fresh[NUM_SLOTS];
   bit slot_handed[NUM_SLOTS];
   int free_slots = NUM_SLOTS;
+
+  // slots held from an opening to its descriptor's send, against STATUS in read mode
+  int slots_held;
+  longint unsigned slot_event_time;
+  bit slot_check_off;
+  int slot_count_mismatches;
   longint unsigned free_change_time[$];
   int free_change_value[$];
   int staged_events;
@@ -233,6 +239,8 @@ class sam_probe_hub;
     foreach (slot_handed[s]) slot_handed[s] = 1'b0;
     handed_slot_reads = 0;
     free_slots = NUM_SLOTS;
+    slots_held = 0;
+    slot_event_time = cycle_now;
     free_change_time.delete();
     free_change_value.delete();
     staged_events = 0;
@@ -331,10 +339,37 @@ class sam_probe_hub;
 
   function void on_free_slots(int count);
     retain.on_free_slots(count);
+    check_slots_held(count);
     if (count == free_slots) return;
     free_slots = count;
     free_change_time.push_back(cycle_now);
     free_change_value.push_back(count);
+  endfunction
+
+  // A slot is free once its descriptor has been sent, the retained slot included, and a block
+  // that opens takes one. The count is compared only when neither happened for a few cycles, and
+  // never after write mode was seen, because write blocks take slots unseen here. While the
+  // re-read's combine can be decided the retained slot may belong to the combine, which the
+  // reference does not time, so the count is left unchecked until the re-read's hand-off.
+  function void check_slots_held(int count);
+    if (mode_active || retain.ctrl_mode != mode_active) slot_check_off = 1'b1;
+    if (retain.valid && retain.reread_window) slot_event_time = cycle_now;
+    if (slot_check_off || cycle_now <= slot_event_time + 8) return;
+    if (count == NUM_SLOTS - slots_held) return;
+    if (slot_count_mismatches == 0)
+      sam_report::fail($sformatf("STATUS shows %0d free slots, %0d blocks hold a slot until their descriptors are sent",
+                                 count, slots_held));
+    slot_count_mismatches++;
+    slot_event_time = cycle_now;
+  endfunction
+
+  // the last beat of a descriptor leaves on sts
+  function void on_desc_sent(desc_t value);
+    retain.on_sent(value);
+    if (value[DB_WRITE]) slot_check_off = 1'b1;
+    if (value[DB_WRITE] || value[DB_DROPPED]) return;
+    slots_held--;
+    slot_event_time = cycle_now;
   endfunction
 
   // first cycle at or after a time with fewer than two free slots, 0 when none
@@ -414,6 +449,8 @@ class sam_probe_hub;
   function void on_alloc(int unsigned number);
     dut_opens.push_back(number);
     dut_open_dropped.push_back(1'b0);
+    slots_held++;
+    slot_event_time = cycle_now;
     retain.on_open(number, 1'b1);
   endfunction
 
