@@ -156,8 +156,9 @@ and ``+first_fw`` before every later first read of a paired stream). Entry
      - RETAIN, DEADLINE or HOLD written
    * - ``wait``, ``wait=ENTRY``, ``waitfree``
      - RETAIN_STATUS polled until a block (the block of the entry) is
-       retained, or until none is. With RETAIN.ENABLE 0, ``wait`` waits as
-       ``drain`` does, so that the block ends as it does with retention on
+       retained, or until none is. With RETAIN.ENABLE 0, ``wait`` waits for
+       the end of the block's first decode, so that the block ends as it does
+       with retention on
    * - ``combining``
      - RETAIN_STATUS polled back to back until COMBINING is set, so that the
        next step falls inside the combine pass

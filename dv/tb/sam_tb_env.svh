@@ -204,12 +204,7 @@ class sam_env extends sam_marker_sink;
 
       // the retained copy is the block of a stream entry
       "wait": begin
-        // With retention off, wait for the descriptors instead, so that the block ends as it does
-        // with retention on before the next step rewrites DEADLINE.
-        if (cfg.retain_enable == 0) begin
-          while ((board.pending() > 0 || host.descriptors.size() > 0) && cycle_now - since < longint'(cfg.idle_limit))
-            @(posedge vif.clk);
-        end else begin
+        if (cfg.retain_enable != 0) begin
           do begin
             repeat (16) @(posedge vif.clk);
             apb.read(REG_RETAIN_STATUS, word);
