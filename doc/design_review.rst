@@ -246,11 +246,14 @@ into the specification, and the test or run that covers it. Tests are run by
        dropped at line rate, and a combine with no other free slot could
        stall the stream behind the re-read.
      - Missed target
-     - The retained slot counts as free for STATUS, preemption and the hold's
-       rule of two free slots, and a block that finds no other free slot takes
-       it. The re-read is combined only when another slot is free, otherwise
-       it goes on as it ended.
-     - top ``combinec3``, ``retaindrop``, ``retainsame`` (long)
+     - Once its descriptor has been sent, the retained slot counts as free
+       for STATUS, preemption and the hold's rule of two free slots, and a
+       block that finds no other free slot takes it. The re-read is combined
+       only when another slot is free after any block opening in the same
+       cycle, otherwise it goes on as it ended.
+     - top ``combinec3``, ``retaindrop``, ``retainunsent``, ``retaintake``,
+       ``retainsame`` (long), unit ``seq`` (``combine_open_last``,
+       ``combine_open_spare``)
    * - C4
      - After a locate elsewhere, or after the block number wrapped modulo
        2^16, a block with the retained number was combined with an unrelated
