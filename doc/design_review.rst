@@ -282,3 +282,39 @@ into the specification, and the test or run that covers it. Tests are run by
        length beside the longest plain re-pass and the cycles from the
        later of the window's close and the decode end to the combine pass
        start, without a check
+
+Review of the combine RTL
+-------------------------
+
+A review of the RTL of combining two reads, against the interface
+specification, found two faults, listed here in the same form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - K1
+     - An armed re-read ends failed and waits for its combine decision at the
+       head while its descriptor is loaded. CTRL.RETAIN_RELEASE, a pending
+       mode change or a block taking the retained slot in those cycles
+       dropped the wait, the re-pass started, and the loaded descriptor was
+       then handed with the slot in its re-pass, which was never freed.
+     - Hang
+     - A release no longer drops the wait. The re-read is still decided at
+       the head and refused, because the release forgets which blocks are
+       re-reads of the copy.
+     - unit ``seq`` (``release_at_load``), top ``retainrelease``,
+       ``retainrelease0``, proof ``seq_retain``
+   * - K2
+     - A block that opened in the cycle of the combine decision took the
+       last free slot other than the retained one, and the combine still
+       ran, leaving no free slot.
+     - Missed target
+     - The opening block takes its slot first, and the combine needs another
+       free slot after it (interface specification, Combining two reads).
+     - unit ``seq`` (``combine_open_last``, ``combine_open_spare``), checker
+       assertion ``a_combine_spare``, proof ``seq_retain``
