@@ -157,11 +157,14 @@ module sam_kes_core
   // an erasure step and the discrepancy otherwise. Outside a run it is formed as if the core
   // started now, because only a start leads into a run and go arrives late.
   assign use_locator = (state == CORE_RUN) ? run_pop : go_count != '0;
-  assign coef_data = (state == CORE_RUN) ? delta_next[0] : (start ? start_syn[0] : delta[0]);
+  assign coef_data = (state == CORE_RUN) ? delta_next[0] :
+      ((state == CORE_IDLE) ? start_syn[0] : delta[0]);
 
-  // load or step the datapath
+  // Load the datapath in every idle cycle rather than on start, so that the wide load enables
+  // come from the state register and not from the job handshake, which carries the reset.
+  // Results are read only in CORE_DONE, so the idle loads disturb nothing.
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (state == CORE_IDLE) begin
       delta <= start_syn;
       theta <= start_syn;
       lambda <= lambda_t'(1);
