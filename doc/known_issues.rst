@@ -198,25 +198,25 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run, on the RTL with the sequencer's and the
-       syndrome unit's latest changes, missed the clock by 20.4 ps before
-       buffering, with 110 failing endpoints (534,976 cells, 264,259 um2),
-       while the synthesis tool's layout estimate met it with 26 ps to
-       spare. Of the failing endpoints, 96 are ``theta`` registers of the
-       second solver core, reached from ``rst_n`` (worst -20.4 ps), and 14
-       are correction write entries of a buffer bank, reached from the slot
-       register of the syndrome pass (worst -9.2 ps), which now has a
-       synchronous reset. The worst path takes the 440 ps input budget of
-       ``rst_n`` and passes two single-strength inverters that drive about
-       33 fF each, at about 300 ps apiece. The solver's RTL is unchanged
-       since the run before, which met the clock with +50.6 ps and no
-       failing endpoint (533,056 cells), and the one before that gave +38.0
-       ps. An earlier run left -318.3 ps and 2,499 failing endpoints in the
-       formatter and the buffer, which closed with no change of their RTL.
-       Any change of the RTL draws the netlist anew, and one path moved by
-       about 200 ps between two earlier runs whose RTL differed only in the
-       solvers' front stage, so a positive worst slack of one run is not a
-       bound.
+     - The last ``make synth`` run, on the RTL whose solver core loads its
+       datapath in every idle cycle instead of on start, met the clock with
+       +22.0 ps before buffering and no failing endpoint (536,472 cells, 264,325
+       um2), and the synthesis tool's layout estimate met it with 15 ps to
+       spare. Its worst path runs inside the formatter's slot table, from
+       ``look_slot`` into the ``queued`` bits. The run before it, on the same
+       RTL except that the solver loaded its datapath on start, missed the clock
+       by 20.4 ps with 110 failing endpoints (534,976 cells), while the layout
+       estimate met it with 26 ps to spare. Of those endpoints, 96 were
+       ``theta`` registers of the second solver core, reached from ``rst_n``
+       through the solver's job handshake (worst -20.4 ps), and 14 were
+       correction write entries of a buffer bank, reached from the slot register
+       of the syndrome pass (worst -9.2 ps). The second group closed with no
+       change of its RTL. Earlier runs gave +50.6 ps and +38.0 ps, and one left
+       -318.3 ps and 2,499 failing endpoints in the formatter and the buffer,
+       which closed with no change of their RTL. Any change of the RTL draws the
+       netlist anew, and one path moved by about 200 ps between two earlier runs
+       whose RTL differed only in the solvers' front stage, so a positive worst
+       slack of one run is not a bound.
    * - Detector figure under flagged bursts
      - The lowest exact count of a filled window is taken at row reports
        only. A window that fills on a missing row at block close is not
@@ -319,46 +319,48 @@ Checks outside CI or incomplete
        its close rows are counted, are assertions of the formatter's bound
        checker, run in the unit and top-level tests.
    * - Layout and equivalence
-     - ``make pnr`` lays out each of the twelve units from one config and
-       SDC, outside CI. ``seq`` and ``csyn`` were laid out again with
-       ``make pnr-unit-NAME`` on the current RTL: the sequencer with a
-       released re-read that keeps its pending combine decision, the
-       combine decision that sees an alloc of the same cycle, and failed
-       reads retained, and the syndrome unit with the control registers of
-       its take and pass blocks reset. ``ing`` (row flag store and the
-       reposition bit), ``buf`` (combine port and bank arbitration) and
-       ``csr`` (retention registers) were laid out on their RTL of combining
-       two reads, and ``fmt`` after its rewrite queue took a one-hot copy of
-       the head slot. None of these four has changed since. The own RTL of
-       ``dtd``, ``enc``, ``kes``, ``chf``, ``out`` and ``row`` is unchanged
-       since their last passing layout. Every unit routed with no DRC error
-       and no unrouted net, every routed netlist was proved equal to its RTL
-       by the equivalence checker, and every unit has positive setup slack at the slow
-       corner and positive hold slack at the fast corner: ``seq`` +426.1
-       and +13.6 ps (83,903 cells), ``csyn`` +551.8 and +2.9 ps (156,315
-       cells), ``ing`` +421.3 and +10.7 ps (44,337 cells), ``fmt`` +726.4
-       and +1.9 ps (58,999 cells), ``buf`` +170.7 and +17.5 ps (163,810
-       cells), ``csr`` +621.7 and +15.5 ps, ``kes`` +758.5 and +16.6 ps,
-       ``chf`` +815.6 and +14.9 ps. The hold margins of the formatter and
-       the syndrome unit at the fast corner are the smallest. On the RTL
-       before these changes ``csyn`` gave +609.1 and +5.3 ps (151,435 cells)
-       and ``seq`` +424.0 and +7.8 ps (76,722 cells). The buffer's earlier
-       miss (-31.0 ps, from a bank's correction read pointer to the drain
-       port's ready against the output budget) is gone, because the drain's
-       ready no longer waits for the correction engines, which yield to the
-       drain instead. Cross-unit paths are timed only against the port
-       budgets of the SDC, because no layout of the whole design has been
-       done.
+     - ``make pnr`` lays out each of the twelve units from one config and SDC,
+       outside CI. ``seq`` and ``csyn`` were laid out again with
+       ``make pnr-unit-NAME`` on the current RTL: the sequencer with a released
+       re-read that keeps its pending combine decision, the combine decision
+       that sees an alloc of the same cycle, and failed reads retained, and the
+       syndrome unit with the control registers of its take and pass blocks
+       reset. ``ing`` (row flag store and the reposition bit), ``buf`` (combine
+       port and bank arbitration) and ``csr`` (retention registers) were laid
+       out on their RTL of combining two reads, and ``fmt`` after its rewrite
+       queue took a one-hot copy of the head slot. None of these four has
+       changed since. ``kes`` was laid out again on the RTL whose solver core
+       loads its datapath in every idle cycle. The own RTL of ``dtd``, ``enc``,
+       ``chf``, ``out`` and ``row`` is unchanged since their last passing
+       layout. Every unit routed with no DRC error and no unrouted net, every
+       routed netlist was proved equal to its RTL by the equivalence checker,
+       and every unit has positive setup slack at the slow corner and positive
+       hold slack at the fast corner: ``seq`` +426.1 and +13.6 ps (83,903
+       cells), ``csyn`` +551.8 and +2.9 ps (156,315 cells), ``ing`` +421.3 and
+       +10.7 ps (44,337 cells), ``fmt`` +726.4 and +1.9 ps (58,999 cells),
+       ``buf`` +170.7 and +17.5 ps (163,810 cells), ``kes`` +839.2 and +22.0 ps
+       (50,227 cells), ``csr`` +621.7 and +15.5 ps, ``chf`` +815.6 and +14.9 ps.
+       The hold margins of the formatter and the syndrome unit at the fast
+       corner are the smallest. On the RTL before these changes ``csyn`` gave
+       +609.1 and +5.3 ps (151,435 cells) and ``seq`` +424.0 and +7.8 ps (76,722
+       cells), and on the RTL that loaded the solver datapath on start ``kes``
+       gave +758.5 and +16.6 ps (44,404 cells). The buffer's earlier miss (-31.0
+       ps, from a bank's correction read pointer to the drain port's ready
+       against the output budget) is gone, because the drain's ready no longer
+       waits for the correction engines, which yield to the drain instead.
+       Cross-unit paths are timed only against the port budgets of the SDC,
+       because no layout of the whole design has been done.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
        ``make gl-test-mode`` run the whole-design netlist from unknown
-       registers, outside CI. On the netlist of the RTL with the
-       sequencer's and the syndrome unit's latest changes (534,976 cells)
-       all four passed with no unknown control output and no difference from
-       the RTL copy: ``make gl-xreset`` in 733 cycles, ``make gl-test`` over
-       40,668 cycles of the clean channel (two blocks, 4,844 ``hout`` cycles
-       compared), ``make gl-test-write`` over 9,087 cycles (7,399 ``wr``
-       cycles compared) and ``make gl-test-mode`` over 27,175 cycles (5,676
-       ``wr`` and 7,266 ``hout`` cycles compared). No gate-level run retains
-       or combines a block. Internal events are checked on an RTL copy only,
-       and no cell timing is simulated.
+       registers, outside CI. On the netlist of the RTL whose solver core loads
+       its datapath in every idle cycle (536,472 cells) all four passed with no
+       unknown control output and no difference from the RTL copy:
+       ``make gl-xreset`` in 733 cycles, ``make gl-test`` over 40,668 cycles of
+       the clean channel (two blocks, 4,844 ``hout`` cycles compared),
+       ``make gl-test-write`` over 9,087 cycles (7,399 ``wr`` cycles compared)
+       and ``make gl-test-mode`` over 27,175 cycles (5,676 ``wr`` and 7,266
+       ``hout`` cycles compared). The netlist before, of the RTL that loaded the
+       solver datapath on start (534,976 cells), gave the same counts. No
+       gate-level run retains or combines a block. Internal events are checked
+       on an RTL copy only, and no cell timing is simulated.
