@@ -145,23 +145,26 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.4% of lines (3,927 of 3,951), 98.8% of branches (1,426 of 1,444); 92 of the 93 cover points of the test plan hit, `cg_combine.decision.refused_unarmed` missed; the failing top-level tests are not counted | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the RTL with combining two reads gave 533,056 cells and 263,993 um2
-with the RAM macros, and a worst setup slack before buffering of +50.6 ps with
+ps) of the RTL with combining two reads gave 536,472 cells and 264,325 um2
+with the RAM macros, and a worst setup slack before buffering of +22.0 ps with
 no failing endpoint. The synthesis tool's estimate of the layout meets the
-clock with 0 ps to spare. Any change of the RTL draws the netlist anew, and
-the worst group of one unit moved by up to 200 ps between runs of nearly the
-same RTL, so a small positive slack is not a bound. `build/synth/failing.txt`
+clock with 15 ps to spare. The run before it, which loaded the solver
+datapath on the job handshake rather than in every idle cycle, missed the
+clock by 20.4 ps. Any change of the RTL draws the netlist anew, and the worst
+group of one unit moved by up to 200 ps between runs of nearly the same RTL,
+so a small slack of either sign is not a bound. `build/synth/failing.txt`
 groups any failing endpoints by unit and by start and end register. No layout
-of the whole design has been run. The layout runs unit by unit from one config
-and SDC (`make pnr`, outside CI), because the whole design is far past 40,000
-cells. The units changed for combining two reads (ing, csyn, seq, buf, csr)
-and the formatter were laid out again (`make pnr-unit-NAME`): all routed with
-no DRC error, every routed netlist was proved equal to its RTL, and every unit
-has positive setup slack at the slow corner and positive hold slack at the
-fast corner (`doc/known_issues.rst` gives each figure). On the netlist of this
-RTL, `make gl-xreset`, `make gl-test`, `make gl-test-write` and
-`make gl-test-mode` pass with no unknown control output and no difference from
-the RTL copy. See `tools/README.rst` for the tools behind each target.
+of the whole design has been run. The layout runs unit by unit from one
+config and SDC (`make pnr`, outside CI), because the whole design is far past
+40,000 cells. The solver, the sequencer and the syndrome unit were laid out
+again on the current RTL, and the other units on RTL that has not changed
+since their last layout (`make pnr-unit-NAME`): all routed with no DRC error,
+every routed netlist was proved equal to its RTL, and every unit has positive
+setup slack at the slow corner and positive hold slack at the fast corner
+(`doc/known_issues.rst` gives each figure). On the netlist of this RTL,
+`make gl-xreset`, `make gl-test`, `make gl-test-write` and `make gl-test-mode`
+pass with no unknown control output and no difference from the RTL copy. See
+`tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
 failed and some end clean with wrong bytes, because live rows with two flipped
