@@ -320,7 +320,10 @@ The front stage applies the rule of the algorithm specification (Byte flags).
 When a job is taken, it checks whether the column's flags hold a row outside
 E. If they do not, or byte flags are disabled for the block, the column is
 decoded with E, and the core loads the syndromes and starts its steps in the
-same cycle. Such a column takes 33 cycles, as it did before byte flags. A
+same cycle. Such a column takes 33 cycles, as it did before byte flags. An
+idle core loads the job's syndromes in every cycle, not only when a job is
+taken, so that the wide load enables come from its state register rather
+than from the job handshake, which carries the reset. A
 column whose flags add a row to E goes through three more cycles while the
 core holds its syndromes:
 
