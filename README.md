@@ -54,14 +54,16 @@ patterns, and a dead-track detector. The RTL is hand-written SystemVerilog.
 - Rewritten rows on read: exact late rows of a closed block are staged
   outside its slot, and a block that ends failed is held and decoded again
   from its corrected content with the rewritten rows in place.
-- Combining two reads of one block: a block that ends with REREAD keeps its
-  first read in its slot after its descriptor (at most one, RETAIN.ENABLE).
+- Combining two reads of one block: a read that ends with FAILED or REREAD
+  keeps its block in its slot after its descriptor (at most one,
+  RETAIN.ENABLE).
   Firmware arms the copy with CTRL.RETAIN_ARM before it repositions, and when
   the re-read also ends failed, the syndrome unit builds one block from the
   better copy of each row by rank (rows, byte flags and staged rewritten rows)
-  and the block is decoded again in its place in block order. The retained
-  slot counts as free for every other rule, and is released by the causes
-  listed in the interface specification (Combining two reads). The descriptor
+  and the block is decoded again in its place in block order. Once its
+  descriptor has been sent, the retained slot counts as free for every other
+  rule, and it is released by the causes listed in the interface
+  specification (Combining two reads). The descriptor
   flags RETAINED and COMBINED and gives the rows taken, and four counters and
   RETAIN_STATUS report retention to firmware.
 - APB4 registers with a 16-entry block-status queue, counters and an
