@@ -278,9 +278,11 @@ Checks outside CI or incomplete
        order and 545 s with the longest first. No run on an idle machine has
        been timed.
    * - Formal
-     - ``make formal`` runs eight proofs and the M17 and M49 equivalences
-       in CI. The solver handshake, the port owners, the rewrite queue, the
-       drain's descriptor queue and decoder progress are proved by induction. The
+     - ``make formal`` runs ten proofs and the M17 and M49 equivalences
+       in CI, and in the last CI run all twelve passed in 481 s with
+       ``JOBS=2``. The solver handshake, the port owners, the rewrite queue,
+       the drain's descriptor queue, decoder progress and the retained slot's
+       ownership (``seq_retain``) are proved by induction. The
        others are bounded, because induction and PDR did not close: the
        buffer correction engine (12 cycles), the sequencer's order queue (20
        cycles, every held slot owned by exactly one queued block, pointers in
