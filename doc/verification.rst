@@ -1581,16 +1581,16 @@ of one row, picked by the file that the row mutates.
      - A miter of the flag tables with the tables replaced by a check of
        their inputs, proved by k-induction (depth 2) under the ingest's rule
        that a table write follows an even beat since reset, which loads the
-       whole pair word. The same check fails on M38 and M39. Without the rule
+       whole pair word, and then an odd beat or the last beat, which sets its
+       upper half. The lower half of the pair word is compared after an even
+       beat and the whole word after a later odd or last beat. The same check
+       fails on M38 and M39. Without the rule
        the pair word differs from the second cycle after reset, so the mutant
        is not equivalent at the module's ports.
    * - M56
      - Upper half of the pair word on an even beat in ``sam_ing_flag`` (not
        waived)
-     - The M37 miter with the lower half of the pair word compared after an
-       even beat and the whole word after a later odd or last beat, proved
-       under the ingest's rule that a table write follows an odd beat or the
-       last beat.
+     - The M37 miter, under the same write rule.
    * - M61, M62
      - Reset values of the retained copy's exact map and block number in
        ``sam_seq_retain`` (not waived)

@@ -8,11 +8,6 @@ work=${2:-$root/build/formal/mutant-$id}
 file=$(awk -F '\t' -v id="$id" '$1 == id { print $5 }' "$root/dv/mutants/mutants.tsv")
 
 case "$id:$file" in
-  M56:rtl/ing/sam_ing_flag.sv)
-    exec bash "$root/formal/miter_mutant_equiv.sh" "$id" "$work" "$file" sam_ing_flag_pair_equiv_top \
-      ", under the ingest write rule of the pair word" "$root/rtl/pkg/sam_gf_tables_pkg.sv" \
-      "$root/rtl/pkg/sam_pkg.sv" "$root/rtl/if/sam_rflag_if.sv" "$root/formal/sam_ram_sp_box.sv"
-    ;;
   *:rtl/buf/sam_buf.sv) exec bash "$root/formal/buf_mutant_equiv.sh" "$@" ;;
   *:rtl/seq/sam_seq_slots.sv)
     exec bash "$root/formal/miter_mutant_equiv.sh" "$id" "$work" "$file" sam_seq_slots_equiv_top "" \
@@ -20,7 +15,7 @@ case "$id:$file" in
     ;;
   *:rtl/ing/sam_ing_flag.sv)
     exec bash "$root/formal/miter_mutant_equiv.sh" "$id" "$work" "$file" sam_ing_flag_equiv_top \
-      ", under the ingest write rule" "$root/rtl/pkg/sam_gf_tables_pkg.sv" "$root/rtl/pkg/sam_pkg.sv" \
+      ", under the ingest write rule of the pair word" "$root/rtl/pkg/sam_gf_tables_pkg.sv" "$root/rtl/pkg/sam_pkg.sv" \
       "$root/rtl/if/sam_rflag_if.sv" "$root/formal/sam_ram_sp_box.sv"
     ;;
   *:rtl/seq/sam_seq_retain.sv)

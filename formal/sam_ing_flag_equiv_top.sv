@@ -79,28 +79,32 @@ module sam_ing_flag_equiv_top
       .rflag(mutant_if)
   );
 
-  // note an even beat of the product since reset, which loads the whole pair
+  // Note an even beat of the product since reset, which loads the whole pair, and whether the
+  // last load was an odd beat or the last beat, which set the upper half.
   logic started = 1'b0;
   logic after_reset = 1'b0;
   logic paired = 1'b0;
+  logic upper = 1'b0;
 
   always_ff @(posedge clk) begin
     started     <= 1'b1;
     after_reset <= !rst_n;
     if (!rst_n) begin
       paired <= 1'b0;
-    end else if (u_product.beat_valid && !beat_odd) begin
-      paired <= 1'b1;
+      upper  <= 1'b0;
+    end else if (u_product.beat_valid) begin
+      paired <= paired || !beat_odd;
+      upper  <= beat_odd || beat_last;
     end
   end
 
-  // Ingest writes a word only after the row's first beat, which is even, so every table write
-  // follows an even beat since reset.
+  // Ingest writes word k beside the buffer write of beat 2k+1, or of beat 10 for word 5, so
+  // every table write follows an even beat and then an odd or the last beat.
   always_comb begin
     if (!started) begin
       assume (!rst_n);
     end
-    assume (!write_valid || !rst_n || paired);
+    assume (!write_valid || !rst_n || (paired && upper));
   end
 
   // ports and table inputs agree, and the pair word once an even beat has loaded it
@@ -114,7 +118,8 @@ module sam_ing_flag_equiv_top
       assert (u_product.ingest_hit == u_mutant.ingest_hit);
       assert (u_product.port_hit == u_mutant.port_hit);
       assert (u_product.read_hit == u_mutant.read_hit);
-      assert (!paired || product_pair == mutant_pair);
+      assert (!paired || product_pair[SLICE_COLS-1:0] == mutant_pair[SLICE_COLS-1:0]);
+      assert (!paired || !upper || product_pair == mutant_pair);
 
       // Only the valid of the first cycle after reset differs, and the extra load that it
       // causes is replaced by the next even beat.
