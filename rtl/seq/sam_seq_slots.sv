@@ -290,7 +290,9 @@ module sam_seq_slots
     decode_offset = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       kept[s] = keep_valid && (keep_slot == slot_t'(s));
-      kept_out[s] = kept[s] && (keep_owned || keep_start);
+      // The slot leaves the combine's hold in the cycle the pass ends, so that the offer of the
+      // next cycle already includes it.
+      kept_out[s] = kept[s] && ((keep_owned && !combine_done) || keep_start);
       free_now[s] = (state_q[s] == SLOT_FREE) && !(kept[s] && keep_owned);
       held[s] = (state_q[s] == SLOT_HELD);
       redo_state[s] = (state_q[s] == SLOT_REDO) || (state_q[s] == SLOT_REPASS) ||

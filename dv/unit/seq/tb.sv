@@ -2640,6 +2640,63 @@ module tb;
     combine_at_open("combine_open_spare", 2, 1);
   endtask
 
+  // Fill the spare slot during a combine pass, so that the copy's slot is the only free slot
+  // once the pass ends, and check that it is offered from the first cycle after the end.
+  task automatic test_combine_end_offer();
+    int n;
+    tblock a;
+    tblock r;
+    tblock late;
+    bit hit;
+    begin_test("combine_end_offer");
+    default_knobs();
+    cfg.retain_enable = 1'b1;
+    cfg.hold_cycles = 24'd500;
+    n = maker::next_number();
+    a = make_reread(n);
+    retain_block(a, "combine_end_offer");
+    pulse_arm();
+    r = make_reread(n);
+    run_block(r, 3);
+    for (int i = 0; i < 3; i++) begin
+      run_block(maker::make_block(maker::next_number(), '0, '0, 0, 2, 1), 3);
+    end
+
+    // wait for the decision, then take the spare slot
+    hit = 0;
+    for (int k = 0; k < 400000 && !hit; k++) begin
+      @(negedge clk);
+      hit = stat.retain_combining;
+    end
+    check(hit, "combine_end_offer: no combine decided");
+    late = maker::make_block(maker::next_number(), '0, '0, 0, 2, 1);
+    run_block(late, 3);
+    check(stat.retain_combining && stat.free_slots == 0,
+          $sformatf("combine_end_offer: %0d free slots during the pass", stat.free_slots));
+
+    // the freed slot is offered in the first cycle after the pass
+    hit = 0;
+    for (int k = 0; k < 400000 && !hit; k++) begin
+      @(negedge clk);
+      hit = !stat.retain_combining;
+    end
+    check(hit, "combine_end_offer: combine pass never ended");
+    check(slot.free_ok && int'(slot.free_slot) == a.slot, $sformatf(
+          "combine_end_offer: offer %0d slot %0d after the pass, freed slot %0d", slot.free_ok,
+          slot.free_slot, a.slot));
+
+    wait_drained(800000);
+    @(negedge clk);
+    cfg.retain_release = 1'b1;
+    @(negedge clk);
+    cfg.retain_release = 1'b0;
+    tb_keep = 0;
+    cfg.retain_enable = 1'b0;
+    cfg.hold_cycles = '0;
+    wait_drained(100000);
+    end_test();
+  endtask
+
   // ------------------------------------------------------------------ main
 
   initial begin
@@ -2709,6 +2766,7 @@ module tb;
     test_release_at_load();
     test_combine_open_last();
     test_combine_open_spare();
+    test_combine_end_offer();
 
     unit_finish();
   end
