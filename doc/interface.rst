@@ -473,7 +473,16 @@ a block that takes the last free slot for the preemption rule.
 
 Arming. Firmware that decides to read the retained block again writes
 CTRL.RETAIN_ARM before it repositions the tape. A write with no block retained
-does nothing, and a write while armed arms it again. Only an armed copy is
+does nothing, and a write while armed arms it again.
+
+CTRL.RETAIN_ARM, CTRL.RETAIN_RELEASE and CTRL.FLUSH act at the end of the
+cycle after their access phase. ARM and RELEASE act on the block retained in
+that cycle, so a write whose access phase falls in the cycle in which a
+descriptor is retained arms or releases that block. A write that sets both
+releases the copy and arms nothing. An arming that acts in the cycle in which
+a block of the retained number opens comes after that opening, and a flush
+that acts in the cycle of the hand-off comes before it, so neither counts as
+since the arming or since the hand-off in the release rules below. Only an armed copy is
 ever combined, so a block that merely has the same number (after a locate
 elsewhere, or after the number wraps modulo 2^16) is never combined with an
 unarmed copy. A block that opens with a slot while the copy is armed and that
@@ -490,7 +499,7 @@ has the retained block's number is a re-read of it.
      - When a decode of the re-read ends clean (CLEAN in its descriptor, also
        when the decode ended early with every syndrome zero)
    * - CTRL.RETAIN_RELEASE written as 1
-     - At the end of the access phase
+     - At the end of the cycle after the access phase
    * - A mode change is pending
      - In every cycle in which CTRL.MODE differs from STATUS.MODE_ACTIVE
    * - A block opens and no other slot is free
@@ -526,7 +535,8 @@ when all of these hold:
 * its staging window has closed, so any hold is over.
 
 The re-read is combined when the retained copy is still armed and at least one
-slot other than the retained slot is free. A block that opens with a slot in
+slot other than the retained slot is free, judged after any release in the
+same cycle, so a release in the cycle of the decision refuses the combine. A block that opens with a slot in
 the cycle of the decision takes its slot first, so the combine needs another
 free slot after it. Otherwise it goes on as it ended,
 with a re-decode when staged rows replaced any of its rows, and the retained
@@ -604,7 +614,8 @@ leave in block order. The slot is free once its descriptor has been sent.
      - UNDECODED, more than 32 erased rows
    * - 0
      - [25]
-     - REDECODED, decoded again with rewritten rows (see Rewritten rows)
+     - REDECODED, decoded again with rewritten rows or after a combine (see
+       Rewritten rows and Combining two reads)
    * - 0
      - [26]
      - WRITE, 0 in every read-mode descriptor
@@ -1031,7 +1042,8 @@ registers are ignored.
        [2] DROPPED. [3] PREEMPT. [4] DEADLINE. [5] ERASE_OFF. [6] FAILED.
        [7] FULL_REWRITE, a written block was flagged for full rewrite.
        [8] HOST_ERR, a written block had a host framing error.
-       [9] REDECODED, a block was decoded again with rewritten rows
+       [9] REDECODED, a block was decoded again with rewritten rows or after a
+       combine
    * - 0x024
      - STATUS
      - RO
@@ -1213,7 +1225,7 @@ registers are ignored.
      - CNT_REDECODED
      - RO
      - 0
-     - Blocks decoded again with rewritten rows
+     - Blocks decoded again with rewritten rows or after a combine
    * - 0x0B0
      - FLAG_LIMIT
      - RW
@@ -1266,8 +1278,11 @@ registers are ignored.
 Counters are 32 bits and saturate. The block-status queue holds 16 records.
 A record is pushed when a descriptor is handed to the drain, so records are in
 block order. When the queue is full the new record is discarded, QUEUE_OVF is
-set and CNT_QUEUE_OVF counts it. Every counter counts its events one cycle
-later, so an event in the cycle before a STATS_CLR is not counted. ``irq`` is high while any bit of
+set and CNT_QUEUE_OVF counts it. Every counter counts an event at the end of
+the cycle after the event reaches the register block, which an event of
+another unit does up to one cycle after it happens. An event that reaches the
+register block in the access phase of a STATS_CLR or in the cycle before it is
+not counted. ``irq`` is high while any bit of
 IRQ_STATUS AND IRQ_EN is set. A write to IRQ_STATUS clears the bits written
 as 1 in the bytes that PSTRB selects. A register write and a hardware event
 that set and clear one IRQ_STATUS bit in the same cycle leave it set. A BSQ_POP and a
@@ -1301,8 +1316,11 @@ returns the new value.
    * - Register
      - Change
    * - Counters
-     - An event is counted at the end of the cycle after it, so an event in
-       the cycle before the setup phase is not yet in the value read
+     - An event is counted at the end of the cycle after it reaches the
+       register block (see Registers), so an event in the two cycles before
+       the setup phase can be missing from the value read. A release by
+       CTRL.RETAIN_RELEASE is counted at the end of the third cycle after the
+       write's access phase
    * - IRQ_STATUS
      - A bit set by an event in the setup phase
    * - STATUS
@@ -1313,7 +1331,9 @@ returns the new value.
    * - DEAD_TRACKS
      - The dead-track state
    * - RETAIN_STATUS
-     - A retention, an arming, a combine decision and a release
+     - A retention, an arming, a combine decision and a release. An arming
+       or release by a CTRL write shows in a read whose setup phase is at
+       least two cycles after the write's access phase
    * - WR_BLOCK
      - The number in force, which advances when a written block starts
 
