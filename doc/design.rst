@@ -558,12 +558,14 @@ into read 2's slot through ``cmb_port``. A write waits for a cycle in which
 the pass does not request read 2's macro at the word's slice, which is every
 cycle in which the pass reads a taken row and every cycle after its slice
 has ended. Each of read 2's buffer macros thus sees one access per row: a read
-of its own word or the write of a taken one. A taken read goes out only when
-the queue has room for its word, counting the reads in flight. The flag
-word that the pass reads for a taken row in an even slice (word k in slice 2k)
-is copied into read 2's row flag table through a queue of eight, in a cycle in
-which the pass reads no flag word of read 2's slot, so each taken row gets six
-flag writes. The pass ends once both queues are empty.
+of its own word or the write of a taken one. Every buffer request of the read
+phase, taken or not, goes out only when the queue has room for a word,
+counting the reads in flight. The flag word that the pass reads for a taken
+row in an even slice (word k in slice 2k) is copied into read 2's row flag
+table through a queue of eight, in a cycle in which the pass reads no flag
+word of read 2's slot, so each taken row gets six flag writes. Every flag read
+of the pass likewise waits for room in that queue. The queues drain faster
+than taken rows fill them, so these waits cost no cycle in the unit tests. The pass ends once both queues are empty.
 
 .. list-table:: Combine port of the pass
    :header-rows: 1

@@ -174,6 +174,30 @@ Weaknesses
        RAM also depends on it. The sequencer's layout and the whole-design
        synthesis meet the clock with these paths, which have not been
        registered.
+   * - Free-slot offer one cycle after a release
+     - The offer to ingest is picked from the retained slot of the cycle
+       before, so a block that opens in the cycle right after a release can
+       take a higher-numbered free slot instead of the slot just released.
+       Only the slot number differs. Masking the pick with the release would
+       put the late alloc on the pick path, so the sequencer's unit
+       testbench does not judge the lowest-slot rule in that cycle.
+   * - Retained slot in the cycle of the combine decision
+     - The retained slot belongs to the combine from the edge after the
+       decision, so in the decision cycle itself STATUS, preemption and the
+       hold's two-free-slot rule still count it as free. A combine leaves
+       the retained slot and a spare slot counted, so preemption cannot
+       start on it, and a held window that should close for want of free
+       slots closes one cycle later. No test shows an effect.
+   * - Combine write beside the buffer grants
+     - Every buffer request of the combine pass's read phase, taken or not,
+       waits for room in the take queue, and the combine write's valid
+       depends on that request. The path from the pass's registers through
+       the queue-room compare into each bank's correction grant and the
+       drain's ready is the longest of the syndrome unit's paths into the
+       buffer. The whole-design synthesis (``make synth``) meets the clock
+       with it, and an earlier run missed by 9.2 ps on the shorter path
+       without the combine. Gating only the taken reads would let the clash
+       be formed from registers.
    * - Combine with HOLD = 0
      - After a combine with HOLD = 0, the hold unit offers the staged rows of
        the re-read back to ingest for a block that never had a staging
