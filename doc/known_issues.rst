@@ -198,6 +198,12 @@ Weaknesses
        with it, and an earlier run missed by 9.2 ps on the shorter path
        without the combine. Gating only the taken reads would let the clash
        be formed from registers.
+   * - Flag map look-up bits after reset
+     - The two bits that the syndrome unit's flag map looks up a row ahead
+       (missing and taken) are loaded at a pass start and have no reset, so
+       the row flag table's read slot is unknown from reset to the first pass.
+       No flag read is requested then, and the gate-level run from unknown
+       registers (``make gl-xreset``) shows no unknown control output.
    * - Combine with HOLD = 0
      - After a combine with HOLD = 0, the hold unit offers the staged rows of
        the re-read back to ingest for a block that never had a staging
