@@ -92,10 +92,7 @@ module sam_csyn_flagmap
 
   // look up the next row's missing and take bits a cycle ahead
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issue_missing <= 1'b0;
-      rd_take       <= 1'b0;
-    end else if (start) begin
+    if (start) begin
       issue_missing <= start_missing;
       rd_take       <= start_take;
     end else if (step) begin
