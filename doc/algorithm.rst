@@ -119,12 +119,14 @@ that applies:
 
 For a read that was not decoded (h = 0), the end of its decode is its
 arrival. A staged rewritten row of read 2 that replaces its stored row (see
-Rewritten rows in the interface specification) ranks 4. The combined row is
-the copy of higher rank, and read 2's copy on a tie. Only a copy that arrived
-well-formed off its read's mask ranks above 1, so a zero-filled missing row or
+Rewritten rows in the interface specification) ranks 4, whatever its track.
+The combined row is the copy of higher rank, and read 2's copy on a tie.
+Apart from such a staged row, only a copy that arrived well-formed off its
+read's mask ranks above 1, so a zero-filled missing row or
 a row of a dead track is never taken as checked.
 
-The combined block's erasure mask is the set of tracks in both reads' masks
+The combined block's erasure mask is the set of tracks that are in the mask
+of read 1 and also in the mask of read 2
 (track erasures disabled when it holds more than four). Its missing rows are
 the rows whose chosen copy ranks 0 or 1 and are zero, and every other row
 holds its chosen copy's bytes. A row's exact-at-arrival bit and its byte flags

@@ -540,7 +540,7 @@ same cycle, so a release in the cycle of the decision refuses the combine. A blo
 the cycle of the decision takes its slot first, so the combine needs another
 free slot after it. Otherwise it goes on as it ended,
 with a re-decode when staged rows replaced any of its rows, and the retained
-copy stays. A re-read that ends clean releases the copy, and one that ends
+copy stays, still armed. A re-read that ends clean releases the copy, and one that ends
 early leaves it retained and armed.
 
 A combine replaces the re-read's own re-pass. The sequencer first forms the
@@ -556,8 +556,8 @@ slot. It ends with the retained slot freed, and the combined block then gets a
 fresh decode as in Rewritten rows, in its place in block order. A block is
 still decoded a second time at most once.
 
-The combined block's erasure mask is the set of tracks in the masks of both
-reads. When it holds more than four tracks, track erasures are disabled and
+The combined block's erasure mask is the set of tracks that are in the mask
+of read 1 and also in the mask of read 2. When it holds more than four tracks, track erasures are disabled and
 the descriptor flags ERASE_OFF. Its missing rows are the rows whose chosen
 copy has rank 0 or 1, each row's exact-at-arrival bit and byte flags are those
 of the chosen copy (a staged row counts as exact), and E follows from these as
