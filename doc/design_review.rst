@@ -1,12 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it
-and who worked concrete cases through it. A second review of the plan added
-cases R1 to R3, and a review of the write path and of the re-decode of
-rewritten rows added cases W1 to W5, and a review of the byte flags added cases B1 to B4. Cases C1 to C6 cover combining two reads. Each row gives the failing case, its severity, the fix taken
-into the specification, and the test or run that covers it. Tests are run by
-``make test-top-NAME`` (top level) or ``make test-unit-NAME`` (unit).
+Each row is a failing case of the plan, worked through before design work.
+Cases DR1 to DR11 cover the first plan, and R1 to R3 were added to it. Cases
+W1 to W5 cover the write path and the re-decode of rewritten rows, B1 to B4
+the byte flags and C1 to C6 combining two reads. Each row gives the failing
+case, its severity, the fix taken into the specification, and the test or run
+that covers it. Tests are run by ``make test-top-NAME`` (top level) or
+``make test-unit-NAME`` (unit).
 
 .. list-table::
    :header-rows: 1
@@ -277,17 +278,20 @@ into the specification, and the test or run that covers it. Tests are run by
      - The sequencer forms the source map in at most 256 cycles, and the
        combine pass takes at most 64 cycles more than a re-pass of the same
        slot.
-     - unit ``seq`` (source map cycle count). The top-level testbench cannot
-       see the combine decision, so the combine tests report the combine pass
-       length beside the longest plain re-pass and the cycles from the
+     - unit ``seq`` (take map at each combine start), unit ``csyn`` (combine
+       pass against a re-pass plus 64 cycles), ``cg_combine`` (take map
+       against the rank rule in every top-level combine). The source map is
+       formed in one cycle (design description, Retained reads), so there is
+       no cycle count to check. The combine tests also report the combine
+       pass length beside the longest plain re-pass and the cycles from the
        later of the window's close and the decode end to the combine pass
        start, without a check
 
 Review of the combine RTL
 -------------------------
 
-A review of the RTL of combining two reads, against the interface
-specification, found two faults, listed here in the same form.
+Each row is a fault of the RTL of combining two reads against the interface
+specification, given in the same form.
 
 .. list-table::
    :header-rows: 1
