@@ -3,14 +3,14 @@ Verification
 
 Samarinda-ECC is verified against one transaction-level reference model, a C
 library in ``dv/model`` that encodes blocks, applies channel errors, replays the
-dead-track detector and decodes by the rules of ``algorithm.rst``. The model
-and every test are written from the specification. The top-level testbench in
-``dv/tb`` drives ``sam_top`` through its ports, calls the model over DPI-C and
-checks every block against it: content, h, post-processing rounds, flags and
-the per-codeword maps of the descriptor. Ten units, the column decoder as a
-whole and the model bindings also have testbenches of their own in
-``dv/unit``. Expected values always come from the model or from an independent
-implementation in the testbench, never from the design.
+dead-track detector and decodes by the rules of the algorithm specification.
+The model and every test are written from the specification. The top-level
+testbench in ``dv/tb`` drives ``sam_top`` through its ports, calls the model
+over DPI-C and checks every block against it: content, h, post-processing
+rounds, flags and the per-codeword maps of the descriptor. Twelve units, the
+column decoder as a whole and the model bindings also have testbenches of their
+own in ``dv/unit``. Expected values always come from the model or from an
+independent implementation in the testbench, never from the design.
 
 Top-level testbench
 -------------------
@@ -349,7 +349,7 @@ The requirements ask that every proved property also runs as a concurrent
 assertion in the simulator used for sign-off. ``make test-sim-assert`` runs
 top-level tests on the RTL in that simulator with the probe, the checkers of
 ``dv/checkers``, every unit checker of ``rtl/sam_checkers.f`` and the C model
-over DPI-C. ``tools/README.rst`` names the simulator and gives the command
+over DPI-C. The tools document names the simulator and gives the command
 line of a run. The target reads its sources from
 the lists alone: ``rtl/sam_rtl.f``, ``rtl/sam_ram_models.f`` and
 ``rtl/sam_checkers.f`` from the top folder, ``dv/tb/tb.f`` from its own folder,
@@ -361,12 +361,9 @@ Each test of ``SIM_ASSERT_TESTS`` runs twice. ``NAME`` runs in four states,
 so every register and macro word of the design starts unknown and must be set
 by the reset. ``NAME-rand`` runs ``sam_top``, with everything bound into it, in
 two states from random values drawn with ``SEED``, as the Verilator runs start
-from random values. The simulator has no random start in four states, and its
-two-state mode is a trial whose results are to be checked against a four-state
-run, which is why both forms run. Each simulation takes one core. A ``unique``
-or ``priority`` case that no item matches on known values fails the run, as in
-Verilator with ``--assert``. An unknown case expression, as in the reset
-cycles of the four-state runs, is not counted.
+from random values. Each simulation takes one core. Why both forms run, and
+how a ``unique`` or ``priority`` case that no item matches is judged, is given
+in the tools document (Assertion run on the RTL).
 
 A run passes when the simulator exits 0 and the test's closing line reads
 ``NAME: N passed, 0 failed``. A unit checker reports with ``$error``, which
@@ -376,7 +373,7 @@ first by their time in the last run, and each writes
 ``build/sim-assert/NAME.log`` and prints a line as it starts and ends. At the
 end each run gets a verdict line, a failure with its error lines, and the
 last line is ``N passed, M failed``. A failing run named ``sim/NAME`` in
-``doc/known_issues.rst`` is reported as a listed known issue and not counted
+the known issues is reported as a listed known issue and not counted
 in M, as in ``make test``. The target fails when M is not 0. A run is stopped
 after ``SIM_ASSERT_TIMEOUT`` seconds (600 by default). The target fails when the
 simulator is not installed.
@@ -697,13 +694,16 @@ Top-level tests
        then the undecoded block before the re-read retained when its hold
        ends. As in retainrefuse the sequencer takes no decision, so the
        unarmed refusal is not reached
+   * - retainswaparm
+     - As retainswap, with CTRL.RETAIN_ARM written again once the undecoded
+       block is retained. That copy is armed after the re-read's decode
+       ended failed, and the re-read must not be combined with it
    * - retainrelease
      - The re-read held, its window closed by a flush, and RETAIN_RELEASE
        ending one cycle later, in the cycle of the decision, so the combine
        is refused with no copy kept. The release is timed to the cycle
    * - retainrelease0
-     - As retainrelease with RETAIN_RELEASE written right after the flush.
-       Listed as failing: the run ends with five free slots and IDLE low
+     - As retainrelease with RETAIN_RELEASE written right after the flush
    * - retaintake
      - The re-read held while four more blocks fill every other slot, so the
        combine is refused with no other slot free, then ``hout`` stalled and
@@ -1179,8 +1179,7 @@ flag hits of each solver.
 
 The bins of ``cg_combine`` and the short tests that hit them are listed
 below. A failing run stops before Verilator writes its coverage data, so
-retaindrop and combinec3, which aim at the slot-taken release and the
-refusal with no other slot free, count only once they pass.
+the bins of a test count only once it passes.
 
 .. list-table::
    :header-rows: 1
@@ -1313,15 +1312,16 @@ starts the runs that took longest first, so that a long test such as
 top-level testbench build and ``queuefull`` are the longest path of the
 target.
 
-``make formal`` runs every SymbiYosys file in ``formal/``, side by side, one
-per core (``JOBS`` defaults to the number of cores, in CI too), and judges them
-when all have ended. Each property is an immediate assertion in a small harness
-around one unit, and a bounded proof gives its depth in the first line of its
-``.sby`` file. The newer files also run a cover task, which must reach the
-cases that matter (back-to-back updates of one column, a clear while busy, a
-read of a later descriptor, a long decoder step), so that a proof cannot pass
-on assumptions that exclude them. A proof that fails, ends in an error or stays
-undecided fails the target, unless it is listed in ``doc/known_issues.rst``.
+``make formal`` runs every SymbiYosys file in ``formal/``, side by side on
+``JOBS`` workers (the number of cores by default, and its share of the cores
+in CI), and judges them when all have ended. Each property is an immediate
+assertion in a small harness around one unit, and a bounded proof gives its
+depth in the first line of its ``.sby`` file. The newer files also run a
+cover task, which must reach the cases that matter (back-to-back updates of one
+column, a clear while busy, a read of a later descriptor, a long decoder step),
+so that a proof cannot pass on assumptions that exclude them. A proof that
+fails, ends in an error or stays undecided fails the target, unless it is
+listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -1625,13 +1625,14 @@ Numbers of rows that left the table are never used again. A row leaves the
 table only if its mutant does not build or its line is gone
 (``scripts/mutants.py prune``).
 
-Every unit testbench except fmt uses the package ``dv/unit/sam_unit_pkg.sv``
-for its seed, checks, cases, progress lines, watchdog and final verdict, and
+Every unit testbench uses the package ``dv/unit/sam_unit_pkg.sv`` for its
+seed, checks, cases, progress lines, watchdog and final verdict, and
 for the stimulus and reference helpers that more than one testbench needs:
 random words, field arithmetic built from the polynomial apart from the design
 tables, the row and column locators, and the C1 syndromes and parity of a row.
-A failed check prints ``NAME: ERROR``, a hang prints ``watchdog``, and the last
-line is ``NAME: N passed, N failed``. The first figure counts the passed checks
+The fmt testbench opens its cases with a helper of its own. A failed check
+prints ``NAME: ERROR``, a hang prints ``watchdog``, and the last line is
+``NAME: N passed, N failed``. The first figure counts the passed checks
 and cases, the second the failed checks.
 
 Continuous integration
@@ -1641,13 +1642,12 @@ Continuous integration
 checks the tools. It then runs ``make lint``, ``make test``
 and ``make elab`` in turn, each with every core. ``make coverage``,
 ``make formal``, ``make mutants`` and ``make test-sim-assert`` follow side by
-side with three eighths, a quarter, a quarter and an eighth of the cores
-(``JOBS``, at least one each), because the proofs are a few long solver runs
-and the assertion run is a few minutes of simulation. The mutants gave up an
-eighth to the assertion run, since they ended well before coverage in the last runs. Each
-of the four writes its own log to ``build/ci/``, a line is printed as each one
-ends, and the four logs are then printed in full in that order. The run fails
-when any target fails or cannot run.
+side with three eighths, an eighth, three eighths and an eighth of the cores
+(``JOBS``, at least one each). The mutants get as many cores as coverage,
+because they set the end of the run. Each of the four writes its own log to
+``build/ci/``, a line is printed as each one ends, and the four logs are then
+printed in full in that order. The run fails when any target fails or cannot
+run.
 
 The requirements aim at half an hour for CI, and it must stay well inside two
 hours on a machine of any size. The last CI run before the runners were
@@ -1755,7 +1755,7 @@ Not covered
      - The netlist is checked at its ports only, against the model, against
        an RTL copy in every cycle and for unknown control outputs. The probe
        and every bound checker watch the RTL copy. No cell timing is
-       simulated (``tools/README.rst``).
+       simulated (tools document, Gate-level runs).
    * - Host data right after reset
      - ``hout`` and ``sts`` are ready in the first cycle, but no block has
        drained yet, so no beat is transferred.
