@@ -214,9 +214,9 @@ Weaknesses
        change of its RTL. Earlier runs gave +50.6 ps and +38.0 ps, and one left
        -318.3 ps and 2,499 failing endpoints in the formatter and the buffer,
        which closed with no change of their RTL. Any change of the RTL draws the
-       netlist anew, and one path moved by about 200 ps between two earlier runs
-       whose RTL differed only in the solvers' front stage, so a positive worst
-       slack of one run is not a bound.
+       netlist anew, and one path moved by about 200 ps between two earlier
+       ``make synth`` runs whose RTL differed only in the solvers' front stage,
+       so a positive worst slack of one run is not a bound.
    * - Detector figure under flagged bursts
      - The lowest exact count of a filled window is taken at row reports
        only. A window that fills on a missing row at block close is not
@@ -280,9 +280,10 @@ Checks outside CI or incomplete
    * - Formal
      - ``make formal`` runs ten proofs and the M17 and M49 equivalences
        in CI, and in the last CI run all twelve passed in 481 s with
-       ``JOBS=2``. The solver handshake, the port owners, the rewrite queue,
-       the drain's descriptor queue, decoder progress and the retained slot's
-       ownership (``seq_retain``) are proved by induction. The
+       ``JOBS=2``. The solver handshake, the solvers' front stage
+       (``kes_front``), the port owners, the rewrite queue, the drain's
+       descriptor queue, decoder progress and the retained slot's ownership
+       (``seq_retain``) are proved by induction. The
        others are bounded, because induction and PDR did not close: the
        buffer correction engine (12 cycles), the sequencer's order queue (20
        cycles, every held slot owned by exactly one queued block, pointers in
@@ -342,6 +343,8 @@ Checks outside CI or incomplete
        +10.7 ps (44,337 cells), ``fmt`` +726.4 and +1.9 ps (58,999 cells),
        ``buf`` +170.7 and +17.5 ps (163,810 cells), ``kes`` +839.2 and +22.0 ps
        (50,227 cells), ``csr`` +621.7 and +15.5 ps, ``chf`` +815.6 and +14.9 ps.
+       The slack and cell figures of ``dtd``, ``enc``, ``out`` and ``row`` from
+       their last layout, on their own RTL unchanged since, are not recorded.
        The hold margins of the formatter and the syndrome unit at the fast
        corner are the smallest. On the RTL before these changes ``csyn`` gave
        +609.1 and +5.3 ps (151,435 cells) and ``seq`` +424.0 and +7.8 ps (76,722
