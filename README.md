@@ -5,7 +5,8 @@ It decodes a Reed-Solomon product code of 256 rows of RS(175,173) by 175
 columns of extended RS(256,224) at 1,000 MB/s of user data on one 450 MHz
 clock (ASAP7), with an anchored iterative decoder that runs until nothing
 changes, the binary-image filter, post-processing for miscorrections and stall
-patterns, and a dead-track detector. The RTL is hand-written SystemVerilog.
+patterns, and a dead-track detector. The RTL is hand-written SystemVerilog,
+apart from the Galois-field tables that a committed script generates.
 
 ```
  hin ──► sam_enc ──rows──► sam_fmt ◄── vfy
@@ -77,7 +78,7 @@ across mode changes, and no test shows data corruption or a hang. Two targets
 were missed at the release: synthesis of the whole design left negative setup
 slack before buffering, which the timing changes since have closed (below),
 and the drain delivers 2,422 beats in 2,464 cycles rather than one beat in
-every cycle, which is listed with its figures in `doc/known_issues.rst`. Wrong
+every cycle, which is listed with its figures in the known issues. Wrong
 bytes reported clean at eps = 32 are a limit of the code, stated in the
 algorithm specification, not of the design.
 
@@ -129,16 +130,16 @@ targets are given beside them.
 | Buffer reads per block, clean channel | 5,280 words (2,816 syndrome pass, 2,464 drain), 0 solver and Chien cycles | two full-block reads (5,632 words), 0 solver cycles | `make test-top-clean` |
 | Solver and Chien activity, one flipped bit per 20 rows, 64 blocks | 3.78% of block time (430 solver and 228 Chien cycles per block) | at most 5% | `make test-top-activity` |
 | Block close to end of the second half-iteration, four dead tracks and one flipped bit per eight live rows | 8,576 cycles highest, 8,433 mean | 10,000 | `make test-top-throughput` |
-| Stream of 64 blocks at line rate, same channel | no drop or early end; the decoder, the slowest stage, takes 9,701 cycles per block at most (9,231 mean); 48 failed blocks held for rewritten rows that never came, without a drop | one block per 17,440 cycles | `make test-top-throughput` |
-| Line rate with four dead tracks and one flipped bit in each of 28 live rows, 64 blocks | 64 of 64 blocks clean with the data written; block close to end of the second half-iteration 8,573 cycles highest, 8,562 mean; decoder 9,527 cycles per block highest, 9,457 mean | every block clean, one block per 17,440 cycles, 10,000 | `make test-top-linerate` |
+| Stream of 64 blocks at line rate, same channel | No drop or early end. The decoder, the slowest stage, takes 9,701 cycles per block at most (9,231 mean). The 48 failed blocks were held for rewritten rows that never came, without a drop | one block per 17,440 cycles | `make test-top-throughput` |
+| Line rate with four dead tracks and one flipped bit in each of 28 live rows, 64 blocks | 64 of 64 blocks end clean with the data written. The time from block close to end of the second half-iteration is 8,573 cycles at most (8,562 mean), and the decoder takes 9,527 cycles per block at most (9,457 mean) | every block clean, one block per 17,440 cycles, 10,000 | `make test-top-linerate` |
 | Encoder, write channel never stalled | 3,072 cycles per block (12 per row, one bubble), 650 host wait cycles per block | 16 bytes per cycle | `make test-top-wcycles`, `make test-unit-enc` |
 | Host rate with the write channel at the tape rate and about 8 rewrites per block | 970.2 MB/s with 7.83 rewrites per block | 1,000 x 256 / (256 + 7.83) = 970.3 MB/s | `make test-top-wrate` |
-| Dead-track detection of a track replaced by random bytes | 32 rows, 37 for a track dying mid-block under full slots; 63 rows worst over 96 offsets | 64 rows | `make test-top-trackdie`, `make test-unit-dtd` |
+| Dead-track detection of a track replaced by random bytes | 32 rows, 37 for a track dying mid-block under full slots, and 63 rows worst over 96 offsets | 64 rows | `make test-top-trackdie`, `make test-unit-dtd` |
 | Live tracks at one flipped bit per row | no track declared dead in 64 blocks, nor in 65,536 rows per track | never | `make test-top-livetrack`, `make test-unit-dtd` |
 | Solver cycles per column | 33, and 36 for a column whose flags add rows to E | at most 40 | `make test-unit-coldec` |
-| Byte flags, 64 blocks with 17 to 30 wrong bytes in every column, most flagged | 64 of 64 blocks clean with the data written at the default FLAG_LIMIT; 0 of 64 clean at FLAG_LIMIT 0, as the model says | every block clean | `make test-top-flagbenefit`, `make test-top-flagbenefit0` |
-| Line rate with byte flags, three dead tracks, flagged bursts and one flipped bit per eight live rows, 64 blocks | no drop or early end; block close to end of the second half-iteration 7,428 cycles highest (7,289 mean); 35.5 solver cycles per column job; 61 of 64 blocks clean, the first three failing before the dead tracks are detected, as the model says | one block per 17,440 cycles, 10,000 | `make test-top-flagthroughput` |
-| Combining two reads, 32 blocks each read twice with five dead tracks in each read (two dead in both) and one flipped bit per eight live rows | every read fails alone; 32 of 32 combined blocks clean with the data written; with RETAIN.ENABLE = 0, 64 of 64 reads fail | every combined block clean | `make test-top-combine`, `make test-top-combine0` |
+| Byte flags, 64 blocks with 17 to 30 wrong bytes in every column, most flagged | 64 of 64 blocks clean with the data written at the default FLAG_LIMIT, and 0 of 64 clean at FLAG_LIMIT 0, as the model says | every block clean | `make test-top-flagbenefit`, `make test-top-flagbenefit0` |
+| Line rate with byte flags, three dead tracks, flagged bursts and one flipped bit per eight live rows, 64 blocks | No drop or early end. The time from block close to end of the second half-iteration is 7,428 cycles at most (7,289 mean), with 35.5 solver cycles per column job. 61 of 64 blocks end clean, the first three failing before the dead tracks are detected, as the model says | one block per 17,440 cycles, 10,000 | `make test-top-flagthroughput` |
+| Combining two reads, 32 blocks each read twice with five dead tracks in each read (two dead in both) and one flipped bit per eight live rows | Every read fails alone, and 32 of 32 combined blocks end clean with the data written. With RETAIN.ENABLE = 0, 64 of 64 reads fail | every combined block clean | `make test-top-combine`, `make test-top-combine0` |
 | Combine pass | 2,945 cycles, the same as a re-pass of the slot | re-pass plus 64 cycles (3,009) | `make test-unit-csyn` |
 | Row flag bits read by one syndrome pass | 109,824 (one 39-bit word per buffer word), 720,896 before the store was rebuilt | no target set | `make test-unit-csyn` |
 | Chien cycles per column | 16 | 16 | `make test-unit-coldec` |
@@ -152,24 +153,26 @@ with the RAM macros, and a worst setup slack before buffering of +22.0 ps with
 no failing endpoint. The synthesis tool's estimate of the layout meets the
 clock with 15 ps to spare. The run before it, which loaded the solver
 datapath on the job handshake rather than in every idle cycle, missed the
-clock by 20.4 ps. Any change of the RTL draws the netlist anew, and the worst
-group of one unit moved by up to 200 ps between runs of nearly the same RTL,
-so a small slack of either sign is not a bound. `build/synth/failing.txt`
-groups any failing endpoints by unit and by start and end register. No layout
-of the whole design has been run. The layout runs unit by unit from one
-config and SDC (`make pnr`, outside CI), because the whole design is far past
-40,000 cells. The solver, the sequencer and the syndrome unit were laid out
-again on the current RTL, and the other units on RTL that has not changed
-since their last layout (`make pnr-unit-NAME`): all routed with no DRC error,
-every routed netlist was proved equal to its RTL, and every unit has positive
-setup slack at the slow corner and positive hold slack at the fast corner
-(`doc/known_issues.rst` gives each figure). On the netlist of this RTL,
-`make gl-xreset`, `make gl-test`, `make gl-test-write` and `make gl-test-mode`
-pass with no unknown control output and no difference from the RTL copy. See
-`tools/README.rst` for the tools behind each target.
+clock by 20.4 ps. Any change of the RTL draws the netlist anew, and one path
+moved by about 200 ps between two earlier `make synth` runs whose RTL differed
+only in the solvers' front stage, so a small slack of either sign is not a
+bound. `build/synth/failing.txt` groups any failing endpoints by unit and by
+start and end register. No layout of the whole design has been run. The
+layout runs unit by unit from one config and SDC (`make pnr`, outside CI),
+because the whole design is far past 40,000 cells. The solver, the sequencer
+and the syndrome unit were laid out again on the current RTL, and the other
+units on their own RTL, unchanged since their last layout
+(`make pnr-unit-NAME`): all routed with no DRC error, every routed netlist was
+proved equal to its RTL, and every unit has positive setup slack at the slow
+corner and positive hold slack at the fast corner. The known issues give these
+figures for every unit except the detector, the encoder, the drain and the row
+unit (dtd, enc, out and row), whose figures are not recorded. On the netlist
+of this RTL, `make gl-xreset`, `make gl-test`, `make gl-test-write` and
+`make gl-test-mode` pass with no unknown control output and no difference from
+the RTL copy. See `tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
 failed and some end clean with wrong bytes, because live rows with two flipped
 bits are beyond the code at eps = 32. The RTL matches the reference model
-block for block there. `doc/known_issues.rst` lists this and every other known
-issue.
+block for block there (`make test-top-throughput`). The known issues list this
+and every other known issue.
