@@ -5,9 +5,9 @@ Samarinda-ECC runs on one clock, ``clk``, at 450 MHz, with one synchronous
 active-low reset, ``rst_n``. This document gives everything that is seen at the
 ports and registers: the port list, the beat formats, the block and ingest
 rules, the status descriptor, the register map and the outcome wherever two
-requests meet on one resource. The decoding algorithm is specified in
-``algorithm.rst``. Figures named here are the specification's figures and are
-defined once, in this document or in ``algorithm.rst``.
+requests meet on one resource. The decoding algorithm is specified in the
+algorithm specification. Figures named here are the specification's figures
+and are defined once, in this document or in the algorithm specification.
 
 Code and block layout
 ---------------------
