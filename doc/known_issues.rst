@@ -11,7 +11,7 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-No unit test case, no test of ``make test-top-long`` and no run of
+No unit test case, no top-level test, short or long, and no run of
 ``make test-sim-assert`` is listed as failing. Five mutant rows survive
 without a waiver. Each is proved equal to the product, but the table allows
 two waivers, and M17 and M49 hold them.
