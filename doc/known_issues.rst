@@ -228,12 +228,15 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run, on the RTL whose solver core loads its
-       datapath in every idle cycle instead of on start, met the clock with
-       +22.0 ps before buffering and no failing endpoint (536,472 cells, 264,325
-       um2), and the synthesis tool's layout estimate met it with 15 ps to
-       spare. Its worst path runs inside the formatter's slot table, from
-       ``look_slot`` into the ``queued`` bits. The run before it, on the same
+     - The last ``make synth`` run, on the RTL whose sequencer offers the
+       retained slot from the cycle after its combine pass ends, met the clock
+       with +80.1 ps before buffering and no failing endpoint (535,179 cells,
+       264,216 um2), and the synthesis tool's layout estimate met it with 4 ps
+       to spare. Its worst path runs inside a counter of the register block.
+       The run before it, on the RTL whose solver core loads its datapath in
+       every idle cycle instead of on start, met the clock with +22.0 ps
+       (536,472 cells) and an estimate of 15 ps to spare, with its worst path
+       inside the formatter's slot table. The run before that, on the same
        RTL except that the solver loaded its datapath on start, missed the clock
        by 20.4 ps with 110 failing endpoints (534,976 cells), while the layout
        estimate met it with 26 ps to spare. Of those endpoints, 96 were
@@ -356,7 +359,8 @@ Checks outside CI or incomplete
        outside CI. ``seq`` and ``csyn`` were laid out again with
        ``make pnr-unit-NAME`` on the current RTL: the sequencer with a released
        re-read that keeps its pending combine decision, the combine decision
-       that sees an alloc of the same cycle, and failed reads retained, and the
+       that sees an alloc of the same cycle, failed reads retained, and the
+       retained slot offered from the cycle after its combine pass, and the
        syndrome unit with the control registers of its take and pass blocks
        reset. ``ing`` (row flag store and the reposition bit), ``buf`` (combine
        port and bank arbitration) and ``csr`` (retention registers) were laid
@@ -368,7 +372,7 @@ Checks outside CI or incomplete
        layout. Every unit routed with no DRC error and no unrouted net, every
        routed netlist was proved equal to its RTL by the equivalence checker,
        and every unit has positive setup slack at the slow corner and positive
-       hold slack at the fast corner: ``seq`` +426.1 and +13.6 ps (83,903
+       hold slack at the fast corner: ``seq`` +421.7 and +11.9 ps (78,966
        cells), ``csyn`` +551.8 and +2.9 ps (156,315 cells), ``ing`` +421.3 and
        +10.7 ps (44,337 cells), ``fmt`` +726.4 and +1.9 ps (58,999 cells),
        ``buf`` +170.7 and +17.5 ps (163,810 cells), ``kes`` +839.2 and +22.0 ps
@@ -378,7 +382,8 @@ Checks outside CI or incomplete
        The hold margins of the formatter and the syndrome unit at the fast
        corner are the smallest. On the RTL before these changes ``csyn`` gave
        +609.1 and +5.3 ps (151,435 cells) and ``seq`` +424.0 and +7.8 ps (76,722
-       cells), and on the RTL that loaded the solver datapath on start ``kes``
+       cells), and before the retained slot was offered from the cycle after
+       the combine pass ``seq`` gave +426.1 and +13.6 ps (83,903 cells), and on the RTL that loaded the solver datapath on start ``kes``
        gave +758.5 and +16.6 ps (44,404 cells). The buffer's earlier miss (-31.0
        ps, from a bank's correction read pointer to the drain port's ready
        against the output budget) is gone, because the drain's ready no longer
@@ -388,14 +393,17 @@ Checks outside CI or incomplete
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
        ``make gl-test-mode`` run the whole-design netlist from unknown
-       registers, outside CI. On the netlist of the RTL whose solver core loads
-       its datapath in every idle cycle (536,472 cells) all four passed with no
+       registers, outside CI. On the netlist of the RTL whose sequencer offers
+       the retained slot from the cycle after its combine pass (535,179 cells)
+       all four passed with no
        unknown control output and no difference from the RTL copy:
        ``make gl-xreset`` in 733 cycles, ``make gl-test`` over 40,668 cycles of
        the clean channel (two blocks, 4,844 ``hout`` cycles compared),
        ``make gl-test-write`` over 9,087 cycles (7,399 ``wr`` cycles compared)
        and ``make gl-test-mode`` over 27,175 cycles (5,676 ``wr`` and 7,266
-       ``hout`` cycles compared). The netlist before, of the RTL that loaded the
-       solver datapath on start (534,976 cells), gave the same counts. No
+       ``hout`` cycles compared). The two netlists before, of the RTL whose
+       solver core loads its datapath in every idle cycle (536,472 cells) and
+       of the RTL that loaded it on start (534,976 cells), gave the same
+       counts. No
        gate-level run retains or combines a block. Internal events are checked
        on an RTL copy only, and no cell timing is simulated.

@@ -148,15 +148,14 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.4% of lines (3,927 of 3,951), 98.8% of branches (1,426 of 1,444); 92 of the 93 cover points of the test plan hit, `cg_combine.decision.refused_unarmed` missed; the failing top-level tests are not counted | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the RTL with combining two reads gave 536,472 cells and 264,325 um2
-with the RAM macros, and a worst setup slack before buffering of +22.0 ps with
-no failing endpoint. The synthesis tool's estimate of the layout meets the
-clock with 15 ps to spare. The run before it, which loaded the solver
-datapath on the job handshake rather than in every idle cycle, missed the
-clock by 20.4 ps. Any change of the RTL draws the netlist anew, and one path
-moved by about 200 ps between two earlier `make synth` runs whose RTL differed
-only in the solvers' front stage, so a small slack of either sign is not a
-bound. `build/synth/failing.txt` groups any failing endpoints by unit and by
+ps) of the current RTL gave 535,179 cells and 264,216 um2 with the RAM
+macros, and a worst setup slack before buffering of +80.1 ps with no failing
+endpoint. The synthesis tool's estimate of the layout meets the clock with 4
+ps to spare. An earlier run, which loaded the solver datapath on the job
+handshake rather than in every idle cycle, missed the clock by 20.4 ps. Any
+change of the RTL draws the netlist anew, and one path moved by about 200 ps
+between two earlier `make synth` runs whose RTL differed only in the solvers'
+front stage, so a small slack of either sign is not a bound. `build/synth/failing.txt` groups any failing endpoints by unit and by
 start and end register. No layout of the whole design has been run. The
 layout runs unit by unit from one config and SDC (`make pnr`, outside CI),
 because the whole design is far past 40,000 cells. The solver, the sequencer
