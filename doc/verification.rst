@@ -152,6 +152,8 @@ and ``+first_fw`` before every later first read of a paired stream). Entry
      - Action
    * - ``flush``, ``arm``, ``release``
      - CTRL.FLUSH, CTRL.RETAIN_ARM or CTRL.RETAIN_RELEASE written as 1
+   * - ``armrelease``
+     - CTRL.RETAIN_ARM and CTRL.RETAIN_RELEASE written as 1 in one write
    * - ``retain=V``, ``deadline=V``, ``hold=V``
      - RETAIN, DEADLINE or HOLD written
    * - ``wait``, ``wait=ENTRY``, ``waitfree``
@@ -286,10 +288,10 @@ Running the tests
      - The long top-level tests (64 blocks each)
    * - ``make test-top-NAME``
      - One top-level test, ``dv/tests/NAME.test``
-   * - ``make test-top-retainsame``
-     - Long. The stream of ``retainsame.test`` run with RETAIN.ENABLE 0 and
-       then 1, every block that neither run combined compared descriptor by
-       descriptor, RETAINED aside
+   * - ``make test-top-retainsame``, ``make test-top-retainsame16``
+     - The stream of ``retainsame.test`` (long) or ``retainsame16.test``
+       run with RETAIN.ENABLE 0 and then 1, every block that neither run
+       combined compared descriptor by descriptor, RETAINED aside
    * - ``make test-unit-NAME``
      - One unit test, ``dv/unit/NAME``
    * - ``make model-check``
@@ -670,6 +672,24 @@ Top-level tests
        is dropped and the copy stays retained and armed
    * - retaintwo
      - Every block ends at the deadline, only the first is retained
+   * - retainrereads
+     - Two re-reads of the armed copy pending at once, with a flush between
+       them and no drain. The first is combined, and the second finds no
+       armed copy and is not combined
+   * - retainrearm
+     - RETAIN_ARM written twice while armed, then again while the held
+       re-read waits for its decision, so the next block above the retained
+       number releases the copy and the combine is refused
+   * - retainoff
+     - RETAIN.ENABLE written as 0 with a block retained. The copy is still
+       armed and combined, and the combined block, ended at the deadline,
+       is not retained
+   * - retainboth
+     - RETAIN_ARM and RETAIN_RELEASE in one write release the copy and arm
+       nothing, so the re-read is not combined
+   * - undecodedreread
+     - A re-read with 40 missing rows, left undecoded, combined with the
+       retained copy
    * - combine3
      - Both reads with the same five dead tracks, so the combined block is
        undecoded and retained, then combined again with a third read
@@ -702,8 +722,7 @@ Top-level tests
        ending one cycle later, in the cycle of the decision, so the combine
        is refused with no copy kept. The release is timed to the cycle
    * - retainrelease0
-     - As retainrelease with RETAIN_RELEASE written right after the flush.
-       Listed as failing: the run ends with five free slots and IDLE low
+     - As retainrelease with RETAIN_RELEASE written right after the flush
    * - retaintake
      - The re-read held while four more blocks fill every other slot, so the
        combine is refused with no other slot free, then ``hout`` stalled and
@@ -718,6 +737,9 @@ Top-level tests
      - Long, run by ``make test-top-retainsame``. The ``combine`` stream with
        RETAIN.ENABLE 0 and 1: every block not combined has the same
        descriptor, RETAINED aside
+   * - retainsame16
+     - As retainsame with 16 blocks, short, run by
+       ``make test-top-retainsame16``
 
 Write-path testbench
 --------------------

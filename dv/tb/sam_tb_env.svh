@@ -188,6 +188,7 @@ class sam_env extends sam_marker_sink;
         if (cfg.retain_enable != 0) apb.write(REG_CTRL, 32'(1) << CTRL_RETAIN_ARM_BIT);
       end
       "release": apb.write(REG_CTRL, 32'(1) << CTRL_RETAIN_RELEASE_BIT);
+      "armrelease": apb.write(REG_CTRL, (32'(1) << CTRL_RETAIN_ARM_BIT) | (32'(1) << CTRL_RETAIN_RELEASE_BIT));
       "retain": apb.write(REG_RETAIN, value);
       "deadline": apb.write(REG_DEADLINE, value);
       "hold": begin

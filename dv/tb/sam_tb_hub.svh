@@ -321,6 +321,7 @@ class sam_probe_hub;
     int slot;
     if (pass_slots.size() == 0) return;
     slot = pass_slots.pop_front();
+    retain.on_pass_done(slot, redo);
     if (!slot_known[slot]) return;
     item = events_of(slot_block[slot]);
     if (redo) begin
@@ -334,7 +335,9 @@ class sam_probe_hub;
 
   // an early end belongs to the decode in progress or the one that just ended
   function void on_early();
-    if (last_decode != null) last_decode.early = 1'b1;
+    if (last_decode == null) return;
+    last_decode.early = 1'b1;
+    retain.on_early(last_decode.slot);
   endfunction
 
   function void on_free_slots(int count);
@@ -347,18 +350,19 @@ class sam_probe_hub;
   endfunction
 
   // A slot is free once its descriptor has been sent, the retained slot included, and a block
-  // that opens takes one. The count is compared only when neither happened for a few cycles, and
-  // never after write mode was seen, because write blocks take slots unseen here. While the
-  // re-read's combine can be decided the retained slot may belong to the combine, which the
-  // reference does not time, so the count is left unchecked until the re-read's hand-off.
+  // that opens takes one. From the combine decision to the end of the combine pass the retained
+  // slot is not free. The count is compared only when none of these happened for a few cycles,
+  // and never after write mode was seen, because write blocks take slots unseen here.
   function void check_slots_held(int count);
+    int owned;
     if (mode_active || retain.ctrl_mode != mode_active) slot_check_off = 1'b1;
-    if (retain.valid && retain.reread_window) slot_event_time = cycle_now;
+    if (retain.t_owned_change > slot_event_time) slot_event_time = retain.t_owned_change;
     if (slot_check_off || cycle_now <= slot_event_time + 8) return;
-    if (count == NUM_SLOTS - slots_held) return;
+    owned = retain.owned && retain.sent ? 1 : 0;
+    if (count == NUM_SLOTS - slots_held - owned) return;
     if (slot_count_mismatches == 0)
-      sam_report::fail($sformatf("STATUS shows %0d free slots, %0d blocks hold a slot until their descriptors are sent",
-                                 count, slots_held));
+      sam_report::fail($sformatf("STATUS shows %0d free slots, %0d blocks hold a slot until their descriptors are sent, %0d held by a combine",
+                                 count, slots_held, owned));
     slot_count_mismatches++;
     slot_event_time = cycle_now;
   endfunction
@@ -704,15 +708,12 @@ class sam_probe_hub;
     setup_queue_ovf_count = entry_queue_ovf_count;
   endfunction
 
-  // Retention in the order of one cycle: a read of RETAIN_STATUS from the setup phase, a pending
-  // mode change, the writes that end this cycle, then the hand-offs of the cycle.
+  // retention in the order of one cycle
   function void retention_cycle(logic done, logic write, logic [11:0] addr, logic [31:0] wdata,
                                 logic [3:0] strb, logic [31:0] rdata);
     retain.mode_active = mode_active;
-    if (done && !write && addr == REG_RETAIN_STATUS) retain.on_status_read(rdata);
-    retain.on_mode_cycle();
-    if (done && write) retain.on_write(addr, wdata, strb);
-    while (handoffs_now.size() > 0) retain.on_handoff(handoffs_now.pop_front());
+    retain.cycle(done, write, addr, wdata, strb, rdata, handoffs_now);
+    handoffs_now.delete();
   endfunction
 
   // cycle of the next record push when blocks take the same time from decode start to push, else 0

@@ -521,7 +521,7 @@ class sam_scoreboard;
     redo = stage_rows(rec, first, window_end);
     combine = got[DB_COMBINED];
     if (handoff != null && handoff.reread && sm_clean(rec.handle) == 0) reread_failed_alone++;
-    if (handoff != null && (handoff.reread || combine)) check_combine_decision(rec, got, handoff);
+    if (handoff != null && (handoff.reread || combine)) check_combine_decision(rec, got, handoff, window_end);
     if (combine && retained_handle < 0) begin
       sam_report::fail($sformatf("block %0d: COMBINED with no retained read in the testbench", number));
       combine = 1'b0;
@@ -1210,18 +1210,21 @@ class sam_scoreboard;
     if (info.t_end - info.t_start > decode_max) decode_max = info.t_end - info.t_start;
   endfunction
 
-  // The combine of a re-read: allowed only for the re-read of an armed copy whose decode ended failed
-  // and not early. Where the test fixes the slots the decision itself is checked too.
-  function void check_combine_decision(sam_block_rec rec, desc_t got, sam_handoff handoff);
+  // The combine of a re-read as the retention reference decided it, taken in the sequencer's
+  // decision cycle, which must not come before the staging window closed. Where the test fixes
+  // the slots the decision is checked against the test too.
+  function void check_combine_decision(sam_block_rec rec, desc_t got, sam_handoff handoff,
+                                       longint unsigned window_end);
     int index;
-    if (got[DB_COMBINED]) begin
-      sam_report::check(handoff.combine_allowed, $sformatf(
-                        "block %0d: COMBINED where the rule does not allow it (retained %0d block %0d, re-read %0d)",
-                        rec.number, handoff.retained_valid, handoff.retained_number, handoff.reread));
-    end
-    if (handoff.combining_seen) begin
-      sam_report::check(got[DB_COMBINED], $sformatf(
-                        "block %0d: RETAIN_STATUS showed COMBINING, descriptor without COMBINED", rec.number));
+    sam_report::check(got[DB_COMBINED] == handoff.combine_allowed, $sformatf(
+                      "block %0d: COMBINED %0d, the retention reference gives %0d (retained %0d block %0d, re-read %0d, decided at %0d%s)",
+                      rec.number, got[DB_COMBINED], handoff.combine_allowed, handoff.retained_valid,
+                      handoff.retained_number, handoff.reread, handoff.t_decide,
+                      handoff.combine_from_dut ? string'(", as the sequencer chose") : string'("")));
+    if (handoff.t_decide != 0 && window_end != 0) begin
+      sam_report::check(handoff.t_decide + 4 >= window_end, $sformatf(
+                        "block %0d: combine decided at %0d, its staging window closes at %0d", rec.number,
+                        handoff.t_decide, window_end));
     end
     index = rec.open_index;
     if (combine_expected.exists(index)) begin

@@ -31,13 +31,15 @@ $(TB_BUILD)/Vtb: $(TB_SOURCES)
 
 # One stream run twice, with retention off and then on; the second run compares every block that
 # neither run combined with the descriptor of the first.
-test-top-retainsame: $(TB_BUILD)/Vtb
-	@echo "top retainsame: running with RETAIN.ENABLE 0"
-	@cd $(TB_BUILD) && ./Vtb $(TB_RUN_FLAGS) +test=retainsame0 $$(cat $(ROOT)/dv/tests/retainsame.test) \
-	  +retain=0 +desc_log=retainsame0.desc
-	@echo "top retainsame: running with RETAIN.ENABLE 1"
-	@cd $(TB_BUILD) && ./Vtb $(TB_RUN_FLAGS) +test=retainsame $$(cat $(ROOT)/dv/tests/retainsame.test) \
-	  +retain=1 +desc_compare=retainsame0.desc
+RETAINSAME_TESTS := retainsame retainsame16
+
+$(addprefix test-top-,$(RETAINSAME_TESTS)): test-top-%: $(TB_BUILD)/Vtb
+	@echo "top $*: running with RETAIN.ENABLE 0"
+	@cd $(TB_BUILD) && ./Vtb $(TB_RUN_FLAGS) +test=$*0 $$(cat $(ROOT)/dv/tests/$*.test) \
+	  +retain=0 +desc_log=$*0.desc
+	@echo "top $*: running with RETAIN.ENABLE 1"
+	@cd $(TB_BUILD) && ./Vtb $(TB_RUN_FLAGS) +test=$* $$(cat $(ROOT)/dv/tests/$*.test) \
+	  +retain=1 +desc_compare=$*0.desc
 
 test-top-%: $(TB_BUILD)/Vtb
 	@test -f dv/tests/$*.test || { echo "no test dv/tests/$*.test"; exit 1; }
