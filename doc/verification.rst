@@ -186,41 +186,52 @@ With ``+stream_rand`` the stimulus draws from a random source of its own, so
 two runs of one stream with other register settings see the same blocks.
 
 The retention reference (``sam_tb_retain.svh``) follows the retention rules
-cycle by cycle from the probe's slot openings and drops, decode ends, drain
-hand-offs and free-slot count, and from the APB writes of CTRL and RETAIN. It
-keeps which block is retained, its slot, whether it is armed, the re-read of
-an armed copy and every release cause, and it counts CNT_RETAINED,
-CNT_COMBINED, CNT_COMBINED_CLEAN and CNT_RETAIN_FREED. RETAINED is predicted
-for every hand-off, after the releases of the same cycle. A read of
-RETAIN_STATUS is compared with the reference unless a retention event came
-within six cycles of it. The reference also watches ``sts`` for the retained
-block's own descriptor, because the retained slot drains like any other slot
-until that descriptor has been sent. From then on STATUS must count the slot
-as free, within four cycles of the last beat. A retained slot taken by a block
-is seen as STATUS showing no free slot after the send while a block is
-retained, and the block must then close in the retained slot. A re-read
-frees the copy when its first decode ends clean, and also when it is decoded
-again with rewritten rows, not combined, and ends clean.
+cycle by cycle from the probe's slot openings and drops, decode ends, pass
+ends, drain hand-offs and free-slot count, and from the APB writes of CTRL and
+RETAIN. It keeps which block is retained, its slot, whether it is armed, every
+re-read of the armed copy in open order and every release cause, and it counts
+CNT_RETAINED, CNT_COMBINED, CNT_COMBINED_CLEAN and CNT_RETAIN_FREED. Each
+release cause acts in the cycle the interface specification gives, and only
+the combine's ownership of the slot, from the decision to the end of the
+combine pass, makes the reference ignore them. CTRL.RETAIN_ARM,
+CTRL.RETAIN_RELEASE and CTRL.FLUSH act at the end of the cycle after their
+access phase, a release wins over an arming of the same write, and RETAINED
+is predicted for every hand-off after the releases of the same cycle. Where a
+RETAIN or MODE write ends in the cycle of a hand-off, the specification leaves
+the order open and the descriptor's own RETAINED is taken. Every read of
+RETAIN_STATUS is compared with the word that the reference held in the read's
+setup phase. A change by a CTRL command must show at exactly that lag, and a
+change by the sequencer's own events can show up to two cycles later.
+
+The reference also watches ``sts`` for the retained block's own descriptor,
+because the retained slot drains like any other slot until that descriptor has
+been sent. From then on STATUS must count the slot as free, within four cycles
+of the last beat. A retained slot taken by a block is seen as STATUS showing
+no free slot after the send while a block is retained, and the block must then
+close in the retained slot. Any decode of a re-read that ends clean frees the
+copy at its end.
 
 In read mode the free-slot count of STATUS is also compared in every cycle
 with the slots held, counted from each opening with a slot to the last beat of
-that block's descriptor on ``sts``, the retained block's included. A cycle is
-compared only when neither event came in the eight cycles before it and when
-no combine of a re-read can be under way, from the re-read's failed decode as
-the oldest slot holder to its hand-off, because the combine owns the retained
-slot for a time that the testbench does not predict. After a mode change or a
-write-mode descriptor the comparison stops for the rest of the test.
+that block's descriptor on ``sts``, the retained block's included, and with
+the retained slot counted as held from the combine decision to the end of the
+combine pass. A cycle is compared only when none of these events came in the
+eight cycles before it. After a mode change or a write-mode descriptor the
+comparison stops for the rest of the test.
 
-The combine decision depends on whether a slot other than the retained one is
-free when the re-read's staging window closes. The testbench does not predict
-this. Once the re-read is the oldest slot holder and its decode has ended
-failed, release causes are held back. When the re-read's descriptor sets
-COMBINED they were ignored, because the combine held the slot, and otherwise
-they are applied in order. COMBINED must only be set for the re-read of an
-armed copy, with the retained number, whose decode ended failed and not
-early, and a RETAIN_STATUS read that showed COMBINING requires COMBINED.
-Where a test fixes the slots, ``+combine_expect=ENTRY:V`` checks the decision
-itself.
+The combine decision is predicted. A bound tap (``sam_tb_retain_tap.sv``)
+gives the reference the cycle of the sequencer's decision and its outcome.
+In that cycle the reference requires a re-read of the armed copy at the head
+of block order whose first decode ended failed and not early, that was not
+decided before and whose staging window has closed. It predicts a combine
+when the copy is still armed after the releases of the cycle and a slot other
+than the retained one is free after the openings of the cycle, and fails the
+test when the sequencer chose otherwise. A descriptor sent in the last four
+cycles may not have freed its slot in STATUS yet, and only then is the
+sequencer's outcome taken, and counted in the test's summary line. COMBINED
+must match the prediction both ways, and a RETAIN_STATUS read that showed
+COMBINING requires COMBINED. Where a test fixes the slots,
+``+combine_expect=ENTRY:V`` also checks the decision itself.
 
 For a COMBINED descriptor the scoreboard decodes the re-read alone in the
 model, stages its rewritten rows by the staging rule, and calls
