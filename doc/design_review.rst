@@ -322,3 +322,25 @@ specification, given in the same form.
        free slot after it (interface specification, Combining two reads).
      - unit ``seq`` (``combine_open_last``, ``combine_open_spare``), checker
        assertion ``a_combine_spare``, proof ``seq_retain``
+   * - K3
+     - A block opened in the first cycle after a combine pass ended, with
+       every other slot held. STATUS counted the freed retained slot, but
+       ingest was not offered it until a cycle later, so the block was
+       dropped with a slot free.
+     - Missed target
+     - The retained slot leaves the combine's hold in the cycle the pass
+       ends, so the offer of the next cycle includes it.
+     - unit ``seq`` (``combine_end_offer``), mutant row M73
+   * - K4
+     - CTRL.RETAIN_ARM and CTRL.RETAIN_RELEASE act one cycle after the access
+       phase, where the specification said at its end. A release written in
+       the cycle of a retaining hand-off freed the block just retained, a
+       RETAIN_STATUS read right after the write showed the old state, and the
+       outcome of ARM with RELEASE in one write was not specified.
+     - Unclear specification
+     - The specification now gives the cycle in which the commands and
+       CTRL.FLUSH act, their outcome against a hand-off, an opening and each
+       other, and the lag of RETAIN_STATUS and the counters.
+     - top ``retainboth``, ``retainrearm``, ``retainrereads``, and the
+       retention reference's RETAIN_STATUS check at the exact lag in every
+       top-level test
