@@ -337,7 +337,7 @@ specification, given in the same form.
        the cycle of a retaining hand-off freed the block just retained, a
        RETAIN_STATUS read right after the write showed the old state, and the
        outcome of ARM with RELEASE in one write was not specified.
-     - Unclear specification
+     - Spec ambiguity
      - The specification now gives the cycle in which the commands and
        CTRL.FLUSH act, their outcome against a hand-off, an opening and each
        other, and the lag of RETAIN_STATUS and the counters.
