@@ -689,14 +689,18 @@ Top-level tests
        access and a row beat in the first cycle after each reset
    * - retainrefuse
      - The armed copy released by RETAIN_RELEASE after the re-read's decode
-       ended failed and before its window closed. The reference counts a
-       refused combine, but the sequencer takes no decision for the re-read
-       once its copy is gone, so no bin of ``decision`` is hit
+       ended failed and before its window closed. The re-read loses its mark
+       with the copy but is still decided, and the combine is refused with
+       no copy kept
    * - retainswap
      - The armed copy released while the re-read waits for its decision,
        then the undecoded block before the re-read retained when its hold
-       ends. As in retainrefuse the sequencer takes no decision, so the
-       unarmed refusal is not reached
+       ends. The decision meets the new copy, which is not armed, so the
+       combine is refused with an unarmed copy kept
+   * - retainswaparm
+     - As retainswap with RETAIN_ARM written after the new copy is retained.
+       The decision meets an armed copy that the re-read was never marked
+       against, so the combine is refused for the lost mark
    * - retainrelease
      - The re-read held, its window closed by a flush, and RETAIN_RELEASE
        ending one cycle later, in the cycle of the decision, so the combine
@@ -1167,15 +1171,45 @@ flag hits of each solver.
        combine, a re-read ending clean, RETAIN_RELEASE, a pending mode change,
        a block taking the slot, an unarmed copy passed by an opening after a
        flush and by a reposition (one bin each), an armed copy passed by a
-       block above it, and a reset with a block retained. A release with
-       none of these causes fails the test. The combine decision in its own
-       cycle: combined, refused with no copy kept, refused with an unarmed
-       copy kept, and refused with no other slot free. Every row of a source
-       map at its start: taken from read 1 at rank 2, 3 and 4, taken from read
-       2 at rank 0 to 4 when the ranks differ, and a tie at rank 0 to 4. The
-       ranks are computed from the map's own inputs by the rank rule, and the
-       test fails when the map's take bits differ from it. A combine with a
-       copy of another block number also fails the test
+       block above it, and a reset with a block retained. Each cause is also
+       crossed with a flag that it was the only cause of its release.
+       RETAIN_RELEASE and a pending mode change each have a bin for arriving
+       while the combine owns the copy, where they are ignored. The combine
+       decision in its own cycle: combined, refused with no copy kept,
+       refused with an unarmed copy kept, refused with an armed copy that the
+       re-read is not marked against, and refused with no other slot free. Every row of a combine at the end of its
+       pass: chosen from read 1 at rank 1 to 4, from read 2 at rank 1 to 4,
+       a tie at rank 0 to 4, a staged row of read 2 that wins over a higher
+       rank of read 1, and a staged row that ties with read 1 at rank 4
+
+The cause terms are the retention unit's own, so the check that every release
+pulse has at least one of them only keeps the bins complete if the release
+expression changes. Whether a release was allowed is judged by the retention
+reference, which takes the causes from the register writes, the slot events
+and the mode registers, and compares RETAINED in every descriptor and every
+RETAIN_STATUS read. The decision falls in exactly one bin, or the test fails.
+Because a re-read is marked only against a kept, armed copy, and every
+release and every new copy clears the marks, a lost mark is told apart by the
+copy that the decision meets. The first three refusals are therefore all
+refusals for a lost mark (the copy was released since the re-read opened),
+except that a release in the cycle of the decision also counts as no copy
+kept. The test fails when a marked re-read meets no armed copy.
+
+The other causes have no bin while the combine owns the copy. A block above
+the armed copy does not count once the re-read has opened, unless RETAIN_ARM
+is written during the pass, an opening after a flush or a reposition releases
+only an unarmed copy, and the owned slot is never allocated. A clean end would
+need a third read of the block decoded within the pass. Their hits are still
+printed with the test's figures.
+
+The row ranks are computed from the source map's inputs by the rank rule
+when the map starts. The test fails when the map's take or missing bits
+differ from the rule one cycle later, and when the rows that the combine pass
+takes from the retained slot differ from the rule with every row replaced by
+a staged row ranked 4. A row of read 2 cannot be chosen at rank 0, because
+read 1 then ranks at least as high, so that bin does not exist. A combine
+with a copy of another block number also fails the test. Each of these
+checks counts as an assertion failure of the testbench.
 
 The bins of ``cg_combine`` and the short tests that hit them are listed
 below. A failing run stops before Verilator writes its coverage data, so
@@ -1208,19 +1242,25 @@ refusal with no other slot free, count only once they pass.
    * - ``decision.combined``
      - combinec1, combinec2, combinec4 and every combining test
    * - ``decision.refused_released``
-     - retainrelease
+     - retainrelease, retainrefuse
    * - ``decision.refused_unarmed``
-     - Ignored, see below
+     - retainswap
+   * - ``decision.refused_not_reread``
+     - retainswaparm
    * - ``decision.refused_no_slot``
      - retaintake
+   * - ``cause_alone`` (each cause as the only one)
+     - The tests of its ``release_cause`` bin
+   * - ``ignored_while_owned``
+     - combinec2
+   * - ``row.read1_rank1``
+     - combinerank
    * - ``row.read1_rank2``
      - combinec2, combinec4, flagcombine
    * - ``row.read1_rank3``
      - combinerank
    * - ``row.read1_rank4``
      - combinec2, combinec4, combine3
-   * - ``row.read2_rank0``
-     - combinerank
    * - ``row.read2_rank1``
      - combine3, undecodedcombine
    * - ``row.read2_rank2``
@@ -1235,13 +1275,8 @@ refusal with no other slot free, count only once they pass.
      - retainreset, combinerank
    * - ``row.tie_rank3``
      - combinerank
-
-``decision.refused_unarmed`` is an ignored bin, because no decision can meet
-an unarmed copy. A block is a re-read only when it opens while the copy is
-armed, a copy is disarmed only by its release, and a release drops the
-decision of every re-read (retainrefuse and retainswap show none). The
-sequencer still tests ARMED at the decision, as the interface specification
-states.
+   * - ``row.read2_staged_over_read1``, ``row.tie_staged_rank4``
+     - stagedcombine
 
 Target measurements
 -------------------

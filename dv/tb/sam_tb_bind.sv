@@ -255,6 +255,7 @@ bind sam_seq sam_tb_combine_cover u_tb_combine (
     .open_jump(u_retain.open_jump),
     .decide(u_retain.decide),
     .combine(u_retain.combine),
+    .reread(u_retain.out_reread),
     .kept_after(u_retain.kept_after),
     .plain_free(u_retain.plain_free),
     .reread_block(u_retain.out_desc[DB_BLOCK_LSB+:16]),
@@ -269,5 +270,8 @@ bind sam_seq sam_tb_combine_cover u_tb_combine (
     .fail2(u_srcmap.fail2),
     .mask2(u_srcmap.mask2),
     .h2(u_srcmap.h2),
-    .take(u_srcmap.take)
+    .take(u_srcmap.take),
+    .missing(u_srcmap.missing),
+    .done_replaced(pass.done_replaced),
+    .done_taken(pass.done_taken)
 );
