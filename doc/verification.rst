@@ -1112,7 +1112,8 @@ stall0, stall24). The other points follow from how the stimulus is built.
      - ``cg_flags`` in the solvers' front stage, descriptor dropped-column
        count
      - flagb1, flagtwopass, flagb2
-   * - Flags inside E, extension row flagged
+   * - Flags inside E on both paths, extension row flagged, and flagged
+       outside E below and at FLAG_LIMIT
      - ``cg_flags`` in the solvers' front stage, descriptor flagged-byte count
      - flagext
    * - Dropped column
@@ -1158,13 +1159,17 @@ flag hits of each solver.
        cleared by a write. A reset does not count as a clear
    * - ``cg_flags``
      - A column job with flags outside E whose union with E is below, at and
-       above FLAG_LIMIT (bins of ``limit``), a job with flags on rows of E, a
-       job with the extension row flagged, and a dropped column. Sampled in
-       each solver's front stage in the cycle it decides: as the job is taken
-       when it goes straight to its steps, else in the cycle that compares
-       the union's count with FLAG_LIMIT. The limit bins and the dropped bin
-       come from that compare, and the flags inside E and on the extension
-       row from the job's flag map while byte flags are enabled
+       above FLAG_LIMIT (bins of ``limit``), a job with flags on rows of E on
+       each path (fast with flags on E only, and slow), a job with the
+       extension row flagged, the extension row flagged outside E with the
+       union below and at the limit, where row 255 joins the erasures, and a
+       dropped column. Sampled in each solver's front stage in the cycle the
+       core starts: as the job is taken when it goes straight to its steps,
+       else one cycle after the compare of the union's count with
+       FLAG_LIMIT. The limit bins come from that compare, the dropped bin
+       from the dropped bit handed to the core, and the flags inside E and
+       on the extension row from the job's flag map while byte flags are
+       enabled
    * - ``cg_combine``
      - Release of the retained slot by each cause of the release table, taken
        from the release pulse and the cause terms of the same cycle: its

@@ -32,11 +32,19 @@ module sam_tb_front_cover
 );
   localparam logic [1:0] FrontSum = 2'd2;
 
-  covergroup cg_flags with function sample (int limit_choice, bit in_e, bit extension, bit dropped);
+  localparam int PATH_FAST = 0;
+  localparam int PATH_SLOW = 1;
+
+  covergroup cg_flags with function sample (int limit_choice, bit in_e, bit extension, bit extension_outside,
+                                            bit dropped, int path);
     limit: coverpoint limit_choice {bins below = {FRONT_BELOW}; bins at = {FRONT_AT}; bins above = {FRONT_ABOVE};}
     inside_e: coverpoint in_e {bins hit = {1};}
     extension_row: coverpoint extension {bins hit = {1};}
+    extension_outside_e: coverpoint extension_outside {bins hit = {1};}
     dropped_column: coverpoint dropped {bins hit = {1};}
+    front_path: coverpoint path {bins fast = {PATH_FAST}; bins slow = {PATH_SLOW};}
+    extension_limit: cross extension_outside_e, limit {ignore_bins above = binsof (limit.above);}
+    inside_e_path: cross inside_e, front_path;
   endgroup
 
   cg_flags cover_flags = new();
@@ -45,6 +53,7 @@ module sam_tb_front_cover
   col_t held_col;
   logic held_in_e;
   logic held_extension;
+  logic held_outside;
   sam_front_choice pending;
 
   function automatic sam_front_choice choice_of(int choice, logic in_e, logic extension, col_t col);
@@ -68,9 +77,10 @@ module sam_tb_front_cover
       if (start && fast) begin
         item = choice_of(FRONT_NONE, flags_en && |(start_flags & erase_map), flags_en && start_flags[EXT_ROW],
                          start_col);
-        cover_flags.sample(item.choice, item.in_e, item.extension, 1'b0);
         item.count = int'(go_count);
         item.dropped = go_dropped;
+        cover_flags.sample(item.choice, item.in_e, item.extension,
+                           flags_en && start_flags[EXT_ROW] && !erase_map[EXT_ROW], go_dropped, PATH_FAST);
         hub.on_front_choice(item);
       end
 
@@ -79,19 +89,20 @@ module sam_tb_front_cover
         held_col <= start_col;
         held_in_e <= flags_en && |(start_flags & erase_map);
         held_extension <= flags_en && start_flags[EXT_ROW];
+        held_outside <= flags_en && start_flags[EXT_ROW] && !erase_map[EXT_ROW];
       end
 
-      // Take the choice from the front's own compare of the union with the limit, then the count
-      // and dropped bit from the go one cycle later.
+      // Take the choice from the front's own compare of the union with the limit, then sample it
+      // with the count and dropped bit that the go hands to the core one cycle later.
       if (state == FrontSum) begin
         int choice;
         choice = !union_extra ? FRONT_NONE : !choose_union ? FRONT_ABOVE :
             union_total == 9'(flag_limit) ? FRONT_AT : FRONT_BELOW;
         pending = choice_of(choice, held_in_e, held_extension, held_col);
-        cover_flags.sample(choice, held_in_e, held_extension, union_extra && !choose_union);
       end else if (go && pending != null) begin
         pending.count = int'(go_count);
         pending.dropped = go_dropped;
+        cover_flags.sample(pending.choice, pending.in_e, pending.extension, held_outside, go_dropped, PATH_SLOW);
         hub.on_front_choice(pending);
         pending = null;
       end
