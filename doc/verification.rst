@@ -101,7 +101,9 @@ dropped bit handed to the core, and whether the flags touch rows of E or the
 extension row. Once the model has decoded the same content, the scoreboard
 compares every choice of that decode with the model's rule for the column,
 the first decode and a re-decode each with its own. A choice made while no
-decode is active fails the test. The rows that the front stage then feeds to
+decode is active fails the test, and so does a test whose recorded choices
+are not all compared, apart from those of decodes that a reset dropped. This
+catches choices of a decode that no descriptor was paired with. The rows that the front stage then feeds to
 its core are not compared here. The ``kes_front`` proof covers them, and a
 wrong row shows as a mismatch of the corrections and maps.
 
@@ -1003,7 +1005,9 @@ Each cover point is hit by the named test with its fixed seed, and the test
 prints it among its figures. Where a seed could miss it, the test names it in
 ``+expect`` and fails when it is missed (flush, dtdwrite, malformed, resets,
 irqstorm, deadline, dead5, eps33, hoststall, preempt, cap2, miscorrect,
-stall0, stall24). The other points follow from how the stimulus is built.
+stall0, stall24, flagtwopass, flagext). The flag expectations count the
+solvers' own choices: a column dropped in two passes of one decode, flags on
+rows of E, and the extension row flagged. The other points follow from how the stimulus is built.
 
 .. list-table::
    :header-rows: 1

@@ -1054,6 +1054,16 @@ class sam_env extends sam_marker_sink;
       end
     end
     foreach (names[n]) end_expectation(names[n]);
+
+    // every choice of the solvers compared, save those of decodes a reset dropped
+    sam_report::check(
+        hub.choices_recorded == board.choices_checked + hub.choices_reset,
+        $sformatf(
+        "solver erasure choices: %0d recorded, %0d compared with the model, %0d dropped by resets",
+        hub.choices_recorded,
+        board.choices_checked,
+        hub.choices_reset
+        ));
     sam_report::check(
         board.data_blocks + board.dropped_blocks >= cfg.blocks - 2 * resets,
         $sformatf(
@@ -1067,6 +1077,17 @@ class sam_env extends sam_marker_sink;
   function void end_expectation(string name);
     case (name)
       "cap": sam_report::check(board.cap_blocks > 0, "at least one block ends at the cap");
+      "twopass":
+      sam_report::check(hub.most_dropped_passes() >= 2, $sformatf(
+                        "a column dropped by the solvers in %0d passes of one decode at most",
+                        hub.most_dropped_passes()));
+      "flags_inside":
+      sam_report::check(hub.choice_hits(FRONT_INSIDE) > 0, $sformatf(
+                        "%0d column jobs with flags on rows of E in the solvers", hub.choice_hits(FRONT_INSIDE)));
+      "ext_flagged":
+      sam_report::check(hub.choice_hits(FRONT_EXTENSION) > 0, $sformatf(
+                        "%0d column jobs with the extension row flagged in the solvers",
+                        hub.choice_hits(FRONT_EXTENSION)));
       "drops": sam_report::check(board.drop_records > 0, "host stall leads to a drop record");
       "early": sam_report::check(board.early_blocks > 0, "at least one block ends early");
       "preempt":
@@ -1219,8 +1240,8 @@ class sam_env extends sam_marker_sink;
       "flagged":
       sam_report::check(board.flagged_total > 0 && board.flag_blocks > 0, $sformatf(
                         "%0d flagged bytes, %0d blocks decoded with flags", board.flagged_total, board.flag_blocks));
-      "clean", "combined_safe", "stall_clears", "stall_fails", "vote", "eps32", "no_drop", "limit0", "twopass", "flags_inside",
-          "not_wrong_clean", "ext_flagged":
+      "clean", "combined_safe", "stall_clears", "stall_fails", "vote", "eps32", "no_drop", "limit0",
+          "not_wrong_clean":
       ;
       default: $fatal(1, "unknown expectation '%s'", name);
     endcase

@@ -158,6 +158,9 @@ class sam_probe_hub;
   int hits_redecoded;
   int hits_choice[2][FRONT_CHOICES];
   int front_unowned;
+  int choices_recorded;
+  int choices_reset;
+  int dropped_passes[string];
   longint unsigned col_jobs_total;
 
   // register shadow of IRQ_STATUS, IRQ_EN and the block-status queue
@@ -218,6 +221,7 @@ class sam_probe_hub;
     handoffs.delete();
     handoffs_now.delete();
     retain.reset();
+    foreach (decodes[number]) foreach (decodes[number][i]) choices_reset += decodes[number][i].choices.size();
     decodes.delete();
     current = null;
     last_decode = null;
@@ -277,6 +281,24 @@ class sam_probe_hub;
       return;
     end
     current.choices.push_back(item);
+    choices_recorded++;
+    if (item.dropped) begin
+      string key;
+      key = $sformatf("%0d:%0d", current.number, item.col);
+      dropped_passes[key] = dropped_passes.exists(key) ? dropped_passes[key] + 1 : 1;
+    end
+  endfunction
+
+  // choices of every solver together, and the most passes one column of a block was dropped in
+  function int choice_hits(int kind);
+    return hits_choice[0][kind] + hits_choice[1][kind];
+  endfunction
+
+  function int most_dropped_passes();
+    int most;
+    most = 0;
+    foreach (dropped_passes[key]) if (dropped_passes[key] > most) most = dropped_passes[key];
+    return most;
   endfunction
 
   function string cover_summary();

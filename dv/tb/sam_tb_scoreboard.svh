@@ -1425,21 +1425,9 @@ class sam_scoreboard;
                                     rec.number, sm_flagged_count(handle)));
       end
       "twopass": begin
-        sam_report::check(
-            sm_flag_case(handle, SM_FLAG_ABOVE) > sm_dropped_count(handle) && sm_dropped_count(handle) > 0
-            && sm_clean(handle) == 1, $sformatf(
-            "block %0d: %0d dropped column decodes over %0d distinct columns, clean %0d (model)", rec.number,
-            sm_flag_case(handle, SM_FLAG_ABOVE), sm_dropped_count(handle), sm_clean(handle)));
-      end
-      "flags_inside": begin
-        sam_report::check(sm_flag_case(handle, SM_FLAG_INSIDE) > 0 || rec.mask == 0, $sformatf(
-                          "block %0d: flags on rows of E in %0d column decodes (model)", rec.number,
-                          sm_flag_case(handle, SM_FLAG_INSIDE)));
-      end
-      "ext_flagged": begin
-        sam_report::check(sm_flag_case(handle, SM_FLAG_EXT) > 0, $sformatf(
-                          "block %0d: %0d flags on the extension row (model)", rec.number,
-                          sm_flag_case(handle, SM_FLAG_EXT)));
+        sam_report::check(sm_dropped_count(handle) > 0 && sm_clean(handle) == 1, $sformatf(
+                          "block %0d: %0d dropped columns, clean %0d (model)", rec.number,
+                          sm_dropped_count(handle), sm_clean(handle)));
       end
       "not_wrong_clean": begin
         sam_report::check(sm_clean(handle) == 0 || sm_bytes_wrong(handle) == 0, $sformatf(
