@@ -43,7 +43,9 @@ module sam_tb_front_cover
     extension_outside_e: coverpoint extension_outside {bins hit = {1};}
     dropped_column: coverpoint dropped {bins hit = {1};}
     front_path: coverpoint path {bins fast = {PATH_FAST}; bins slow = {PATH_SLOW};}
-    extension_limit: cross extension_outside_e, limit {ignore_bins above = binsof (limit.above);}
+    // The simulator keeps ignore_bins out of a cross, so the cross takes a limit point without above.
+    limit_taken: coverpoint limit_choice {bins below = {FRONT_BELOW}; bins at = {FRONT_AT};}
+    extension_limit: cross extension_outside_e, limit_taken;
     inside_e_path: cross inside_e, front_path;
   endgroup
 
