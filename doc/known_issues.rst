@@ -146,12 +146,14 @@ Weaknesses
        are checked.
    * - Cover points
      - Every cover point of the test plan is a covergroup bin, and the last
-       ``make coverage`` hit 92 of the 93 bins. No test reaches the refusal
-       of a combine with an unarmed copy kept (``cg_combine``, see the
-       verification plan). The slot-taken release and the refusals with no
-       copy kept and with no other slot free rest on retaintake and
-       retainrelease, whose release is timed to the cycle of the decision,
-       and the ranks 3 of read 1 and 0 of read 2 rest on combinerank. The
+       ``make coverage`` hit 114 of the 116 bins. It missed the extension row
+       flagged outside E with the union at FLAG_LIMIT, which flagextat was
+       then written for, and the cross cell with the union above the limit,
+       which the cross no longer has. Coverage has not been run again since.
+       The refusals with an unarmed copy kept and for a lost re-read mark
+       rest on retainswap and retainswaparm, the slot-taken release and the
+       refusal with no other slot free on retaintake, the ranks 1 and 3 of
+       read 1 on combinerank, and the staged rows on stagedcombine. The
        rewrite queue was full and
        overflowing only in ``wovf``, and FULL_REWRITE and HOST_ERR were
        cleared only in ``wirq``, so each of these bins rests on one test.

@@ -608,6 +608,10 @@ Top-level tests
    * - flagext
      - Flags on the rows of three dead tracks (inside E) and flagged errors
        on the extension row (B4)
+   * - flagextat
+     - Three dead tracks, FLAG_LIMIT 25 and flagged errors on the extension
+       row only, so that each of their columns has a union exactly at the
+       limit
    * - flagredecode
      - Re-decode with flagged rewritten rows replacing rows, and FLAG_LIMIT
        changed between the first decode and the re-decode (B4)
@@ -1119,7 +1123,7 @@ rows of E, and the extension row flagged. The other points follow from how the s
    * - Flags inside E on both paths, extension row flagged, and flagged
        outside E below and at FLAG_LIMIT
      - ``cg_flags`` in the solvers' front stage, descriptor flagged-byte count
-     - flagext
+     - flagext, flagextat
    * - Dropped column
      - ``cg_flags`` in the solvers' front stage, CNT_FLAG_DROP
      - flagb2, flagtwopass
