@@ -101,7 +101,9 @@ dropped bit handed to the core, and whether the flags touch rows of E or the
 extension row. Once the model has decoded the same content, the scoreboard
 compares every choice of that decode with the model's rule for the column,
 the first decode and a re-decode each with its own. A choice made while no
-decode is active fails the test. The rows that the front stage then feeds to
+decode is active fails the test, and so does a test whose recorded choices
+are not all compared, apart from those of decodes that a reset dropped. This
+catches choices of a decode that no descriptor was paired with. The rows that the front stage then feeds to
 its core are not compared here. The ``kes_front`` proof covers them, and a
 wrong row shows as a mismatch of the corrections and maps.
 
@@ -616,6 +618,10 @@ Top-level tests
    * - flagext
      - Flags on the rows of three dead tracks (inside E) and flagged errors
        on the extension row (B4)
+   * - flagextat
+     - Three dead tracks, FLAG_LIMIT 25 and flagged errors on the extension
+       row only, so that each of their columns has a union exactly at the
+       limit
    * - flagredecode
      - Re-decode with flagged rewritten rows replacing rows, and FLAG_LIMIT
        changed between the first decode and the re-decode (B4)
@@ -717,18 +723,18 @@ Top-level tests
        access and a row beat in the first cycle after each reset
    * - retainrefuse
      - The armed copy released by RETAIN_RELEASE after the re-read's decode
-       ended failed and before its window closed. The reference counts a
-       refused combine, but the sequencer takes no decision for the re-read
-       once its copy is gone, so no bin of ``decision`` is hit
+       ended failed and before its window closed. The re-read loses its mark
+       with the copy but is still decided, and the combine is refused with
+       no copy kept
    * - retainswap
      - The armed copy released while the re-read waits for its decision,
        then the undecoded block before the re-read retained when its hold
-       ends. As in retainrefuse the sequencer takes no decision, so the
-       unarmed refusal is not reached
+       ends. The decision meets the new copy, which is not armed, so the
+       combine is refused with an unarmed copy kept
    * - retainswaparm
-     - As retainswap, with CTRL.RETAIN_ARM written again once the undecoded
-       block is retained. That copy is armed after the re-read's decode
-       ended failed, and the re-read must not be combined with it
+     - As retainswap with RETAIN_ARM written after the new copy is retained.
+       The decision meets an armed copy that the re-read was never marked
+       against, so the combine is refused for the lost mark
    * - retainrelease
      - The re-read held, its window closed by a flush, and RETAIN_RELEASE
        ending one cycle later, in the cycle of the decision, so the combine
@@ -1033,7 +1039,9 @@ Each cover point is hit by the named test with its fixed seed, and the test
 prints it among its figures. Where a seed could miss it, the test names it in
 ``+expect`` and fails when it is missed (flush, dtdwrite, malformed, resets,
 irqstorm, deadline, dead5, eps33, hoststall, preempt, cap2, miscorrect,
-stall0, stall24). The other points follow from how the stimulus is built.
+stall0, stall24, flagtwopass, flagext). The flag expectations count the
+solvers' own choices: a column dropped in two passes of one decode, flags on
+rows of E, and the extension row flagged. The other points follow from how the stimulus is built.
 
 .. list-table::
    :header-rows: 1
@@ -1142,9 +1150,10 @@ stall0, stall24). The other points follow from how the stimulus is built.
      - ``cg_flags`` in the solvers' front stage, descriptor dropped-column
        count
      - flagb1, flagtwopass, flagb2
-   * - Flags inside E, extension row flagged
+   * - Flags inside E on both paths, extension row flagged, and flagged
+       outside E below and at FLAG_LIMIT
      - ``cg_flags`` in the solvers' front stage, descriptor flagged-byte count
-     - flagext
+     - flagext, flagextat
    * - Dropped column
      - ``cg_flags`` in the solvers' front stage, CNT_FLAG_DROP
      - flagb2, flagtwopass
@@ -1188,28 +1197,62 @@ flag hits of each solver.
        cleared by a write. A reset does not count as a clear
    * - ``cg_flags``
      - A column job with flags outside E whose union with E is below, at and
-       above FLAG_LIMIT (bins of ``limit``), a job with flags on rows of E, a
-       job with the extension row flagged, and a dropped column. Sampled in
-       each solver's front stage in the cycle it decides: as the job is taken
-       when it goes straight to its steps, else in the cycle that compares
-       the union's count with FLAG_LIMIT. The limit bins and the dropped bin
-       come from that compare, and the flags inside E and on the extension
-       row from the job's flag map while byte flags are enabled
+       above FLAG_LIMIT (bins of ``limit``), a job with flags on rows of E on
+       each path (fast with flags on E only, and slow), a job with the
+       extension row flagged, the extension row flagged outside E with the
+       union below and at the limit, where row 255 joins the erasures, and a
+       dropped column. Sampled in each solver's front stage in the cycle the
+       core starts: as the job is taken when it goes straight to its steps,
+       else one cycle after the compare of the union's count with
+       FLAG_LIMIT. The limit bins come from that compare, the dropped bin
+       from the dropped bit handed to the core, and the flags inside E and
+       on the extension row from the job's flag map while byte flags are
+       enabled
    * - ``cg_combine``
      - Release of the retained slot by each cause of the release table, taken
        from the release pulse and the cause terms of the same cycle: its
        combine, a re-read ending clean, RETAIN_RELEASE, a pending mode change,
        a block taking the slot, an unarmed copy passed by an opening after a
        flush and by a reposition (one bin each), an armed copy passed by a
-       block above it, and a reset with a block retained. A release with
-       none of these causes fails the test. The combine decision in its own
-       cycle: combined, refused with no copy kept, refused with an unarmed
-       copy kept, and refused with no other slot free. Every row of a source
-       map at its start: taken from read 1 at rank 2, 3 and 4, taken from read
-       2 at rank 0 to 4 when the ranks differ, and a tie at rank 0 to 4. The
-       ranks are computed from the map's own inputs by the rank rule, and the
-       test fails when the map's take bits differ from it. A combine with a
-       copy of another block number also fails the test
+       block above it, and a reset with a block retained. Each cause is also
+       crossed with a flag that it was the only cause of its release.
+       RETAIN_RELEASE and a pending mode change each have a bin for arriving
+       while the combine owns the copy, where they are ignored. The combine
+       decision in its own cycle: combined, refused with no copy kept,
+       refused with an unarmed copy kept, refused with an armed copy that the
+       re-read is not marked against, and refused with no other slot free. Every row of a combine at the end of its
+       pass: chosen from read 1 at rank 1 to 4, from read 2 at rank 1 to 4,
+       a tie at rank 0 to 4, a staged row of read 2 that wins over a higher
+       rank of read 1, and a staged row that ties with read 1 at rank 4
+
+The cause terms are the retention unit's own, so the check that every release
+pulse has at least one of them only keeps the bins complete if the release
+expression changes. Whether a release was allowed is judged by the retention
+reference, which takes the causes from the register writes, the slot events
+and the mode registers, and compares RETAINED in every descriptor and every
+RETAIN_STATUS read. The decision falls in exactly one bin, or the test fails.
+Because a re-read is marked only against a kept, armed copy, and every
+release and every new copy clears the marks, a lost mark is told apart by the
+copy that the decision meets. The first three refusals are therefore all
+refusals for a lost mark (the copy was released since the re-read opened),
+except that a release in the cycle of the decision also counts as no copy
+kept. The test fails when a marked re-read meets no armed copy.
+
+The other causes have no bin while the combine owns the copy. A block above
+the armed copy does not count once the re-read has opened, unless RETAIN_ARM
+is written during the pass, an opening after a flush or a reposition releases
+only an unarmed copy, and the owned slot is never allocated. A clean end would
+need a third read of the block decoded within the pass. Their hits are still
+printed with the test's figures.
+
+The row ranks are computed from the source map's inputs by the rank rule
+when the map starts. The test fails when the map's take or missing bits
+differ from the rule one cycle later, and when the rows that the combine pass
+takes from the retained slot differ from the rule with every row replaced by
+a staged row ranked 4. A row of read 2 cannot be chosen at rank 0, because
+read 1 then ranks at least as high, so that bin does not exist. A combine
+with a copy of another block number also fails the test. Each of these
+checks counts as an assertion failure of the testbench.
 
 The bins of ``cg_combine`` and the short tests that hit them are listed
 below. A failing run stops before Verilator writes its coverage data, so
@@ -1241,19 +1284,25 @@ the bins of a test count only once it passes.
    * - ``decision.combined``
      - combinec1, combinec2, combinec4 and every combining test
    * - ``decision.refused_released``
-     - retainrelease
+     - retainrelease, retainrefuse
    * - ``decision.refused_unarmed``
-     - Ignored, see below
+     - retainswap
+   * - ``decision.refused_not_reread``
+     - retainswaparm
    * - ``decision.refused_no_slot``
      - retaintake
+   * - ``cause_alone`` (each cause as the only one)
+     - The tests of its ``release_cause`` bin
+   * - ``ignored_while_owned``
+     - combinec2
+   * - ``row.read1_rank1``
+     - combinerank
    * - ``row.read1_rank2``
      - combinec2, combinec4, flagcombine
    * - ``row.read1_rank3``
      - combinerank
    * - ``row.read1_rank4``
      - combinec2, combinec4, combine3
-   * - ``row.read2_rank0``
-     - combinerank
    * - ``row.read2_rank1``
      - combine3, undecodedcombine
    * - ``row.read2_rank2``
@@ -1268,13 +1317,8 @@ the bins of a test count only once it passes.
      - retainreset, combinerank
    * - ``row.tie_rank3``
      - combinerank
-
-``decision.refused_unarmed`` is an ignored bin, because no decision can meet
-an unarmed copy. A block is a re-read only when it opens while the copy is
-armed, a copy is disarmed only by its release, and a release drops the
-decision of every re-read (retainrefuse and retainswap show none). The
-sequencer still tests ARMED at the decision, as the interface specification
-states.
+   * - ``row.read2_staged_over_read1``, ``row.tie_staged_rank4``
+     - stagedcombine
 
 Target measurements
 -------------------
