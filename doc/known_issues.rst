@@ -369,24 +369,25 @@ Checks outside CI or incomplete
        out on their RTL of combining two reads, and ``fmt`` after its rewrite
        queue took a one-hot copy of the head slot. None of these four has
        changed since. ``kes`` was laid out again on the RTL whose solver core
-       loads its datapath in every idle cycle. The own RTL of ``dtd``, ``enc``,
-       ``chf``, ``out`` and ``row`` is unchanged since their last passing
-       layout. Every unit routed with no DRC error and no unrouted net, every
+       loads its datapath in every idle cycle, and ``dtd``, ``enc``, ``out``
+       and ``row`` again on their own RTL, unchanged since their last layout.
+       The own RTL of ``chf`` is unchanged since its last passing layout.
+       Every unit routed with no DRC error and no unrouted net, every
        routed netlist was proved equal to its RTL by the equivalence checker,
        and every unit has positive setup slack at the slow corner and positive
        hold slack at the fast corner: ``seq`` +421.7 and +11.9 ps (78,966
        cells), ``csyn`` +551.8 and +2.9 ps (156,315 cells), ``ing`` +421.3 and
        +10.7 ps (44,337 cells), ``fmt`` +726.4 and +1.9 ps (58,999 cells),
        ``buf`` +170.7 and +17.5 ps (163,810 cells), ``kes`` +839.2 and +22.0 ps
-       (50,227 cells), ``csr`` +621.7 and +15.5 ps, ``chf`` +815.6 and +14.9 ps.
-       The slack and cell figures of ``dtd``, ``enc``, ``out`` and ``row`` from
-       their last layout, on their own RTL unchanged since, are not recorded.
-       The hold margins of the formatter and the syndrome unit at the fast
-       corner are the smallest. On the RTL before these changes ``csyn`` gave
+       (50,227 cells), ``csr`` +621.7 and +15.5 ps, ``chf`` +815.6 and +14.9 ps, ``dtd``
+       +964.9 and +13.6 ps (7,029 cells), ``enc`` +482.1 and +5.3 ps (66,851
+       cells), ``out`` +1,224.9 and +12.9 ps (13,247 cells) and ``row``
+       +1,067.1 and +9.1 ps (32,677 cells). The hold margins of the formatter,
+       the syndrome unit and the encoder at the fast corner are the smallest. On the RTL before these changes ``csyn`` gave
        +609.1 and +5.3 ps (151,435 cells) and ``seq`` +424.0 and +7.8 ps (76,722
        cells), and before the retained slot was offered from the cycle after
-       the combine pass ``seq`` gave +426.1 and +13.6 ps (83,903 cells), and on the RTL that loaded the solver datapath on start ``kes``
-       gave +758.5 and +16.6 ps (44,404 cells). The buffer's earlier miss (-31.0
+       the combine pass ``seq`` gave +426.1 and +13.6 ps (83,903 cells), and
+       on the RTL that loaded the solver datapath on start ``kes`` gave +758.5 and +16.6 ps (44,404 cells). The buffer's earlier miss (-31.0
        ps, from a bank's correction read pointer to the drain port's ready
        against the output budget) is gone, because the drain's ready no longer
        waits for the correction engines, which yield to the drain instead.
