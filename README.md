@@ -161,8 +161,7 @@ layout runs unit by unit from one config and SDC (`make pnr`, outside CI),
 because the whole design is far past 40,000 cells. The solver, the sequencer
 and the syndrome unit were laid out again on the current RTL, and the other
 units on their own RTL, unchanged since their last layout
-(`make pnr-unit-NAME`, the detector, the encoder, the drain and the row unit
-again in this round): all routed with no DRC error, every routed netlist was
+(`make pnr-unit-NAME`): all routed with no DRC error, every routed netlist was
 proved equal to its RTL, and every unit has positive setup slack at the slow
 corner and positive hold slack at the fast corner. The known issues give each
 unit's figures. On the netlist
