@@ -168,15 +168,17 @@ Retained reads
 ~~~~~~~~~~~~~~
 
 The sequencer keeps one retained read (see the interface specification,
-Combining two reads). When a descriptor with REREAD is handed to the drain and
-retention is allowed, the context of the block is taken from that descriptor
+Combining two reads). When a descriptor with FAILED or REREAD is handed to the drain
+and retention is allowed, the context of the block is taken from that descriptor
 and from the slot records: the slot, the block number, the frozen mask, h, and
 per row the arrived, exact-at-arrival and zero-syndromes-at-end bits. The slot
 then goes back to the free state when the drain frees it, and a reservation on
 it makes the slot offer to ingest pick it only when no other slot is free. It
 still counts as free for preemption, for the hold rule and for STATUS. From the
 combine decision to the end of the combine pass the reservation owns the slot,
-which then counts as busy and is never offered.
+which then counts as busy and is never offered. The hold ends in the cycle the
+pass ends, so the offer for the next cycle already includes the slot, and a
+block that opens then is not dropped.
 
 A block that opens with a slot while the copy is armed and carries its number
 is marked as a re-read. When its first decode ends failed and not early, its
