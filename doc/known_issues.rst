@@ -146,11 +146,7 @@ Weaknesses
        are checked.
    * - Cover points
      - Every cover point of the test plan is a covergroup bin, and the last
-       ``make coverage`` hit 114 of the 116 bins. It missed the extension row
-       flagged outside E with the union at FLAG_LIMIT, which flagextat was
-       then written for, and the cross cell with the union above the limit,
-       which the cross no longer has. Coverage has not been run again since.
-       The refusals with an unarmed copy kept and for a lost re-read mark
+       ``make coverage``, in the last CI run, hit all 117. The refusals with an unarmed copy kept and for a lost re-read mark
        rest on retainswap and retainswaparm, the slot-taken release and the
        refusal with no other slot free on retaintake, the ranks 1 and 3 of
        read 1 on combinerank, and the staged rows on stagedcombine. The
@@ -298,13 +294,18 @@ Checks outside CI or incomplete
        has no waiver left.
    * - Mutant run time
      - The last full run, in CI beside coverage, the proofs and the assertion
-       run, took 1,273 s for 52 rows on 2 workers of two compile jobs, with
-       2,517 s of test time and 3,355 s of CPU time. It sets the end of CI,
-       which took 1,959 s, a little over the half hour CI aims at.
+       run, took 2,480 s for 71 rows on 3 workers of two compile jobs, with
+       7,330 s of test time and 7,067 s of CPU time. With coverage (2,580 s)
+       it sets the end of CI, which took 3,597 s on the 8-core machine, twice
+       the half hour CI aims at though well inside its two hours. The combine
+       tests and rows doubled both runs.
    * - Coverage run time
-     - The last ``make coverage`` run with ``JOBS=3``, on a machine loaded
-       by other builds (load 10 to 30 on 8 cores), took 51 min 21 s with
-       every testbench built anew, of which the top-level build took 974 s.
+     - The last ``make coverage`` run, in CI with ``JOBS=3`` beside the
+       mutants, the proofs and the assertion run, took 2,580 s for 131
+       top-level and 14 unit runs with every testbench built anew, of which
+       the top-level build took 859 s. A run before it with ``JOBS=3``, on a
+       machine loaded by other builds (load 10 to 30 on 8 cores), took 51 min
+       21 s, of which the top-level build took 974 s.
        Two earlier runs with ``JOBS=2`` took 25 min 17 s in the old order and
        23 min 2 s with the longest runs first, the unit testbenches already
        built. The top-level testbench build (268 s to
@@ -314,8 +315,8 @@ Checks outside CI or incomplete
        been timed.
    * - Formal
      - ``make formal`` runs ten proofs and the M17 and M49 equivalences
-       in CI, and in the last CI run all twelve passed in 481 s with
-       ``JOBS=2``. The solver handshake, the solvers' front stage
+       in CI, and in the last CI run all twelve passed in 1,499 s with
+       ``JOBS=1``, their share in CI. The solver handshake, the solvers' front stage
        (``kes_front``), the port owners, the rewrite queue, the drain's
        descriptor queue, decoder progress and the retained slot's ownership
        (``seq_retain``) are proved by induction. The

@@ -1772,26 +1772,21 @@ CPU time is given as well.
      - 39 to 43
 
 The last ``.ci/run``, on a clean clone with an empty HOME on the 8-core
-machine (load about 2 at its start from a gate-level run), passed in 1,959 s:
-``make lint`` 22 s, ``make test`` 652 s (model check, 14 unit tests and 99
-top-level tests), ``make elab`` 2 s, and then side by side
-``make test-sim-assert`` (222 s), ``make formal`` (516 s, 11 proofs),
-``make coverage`` (1,173 s) and ``make mutants`` (1,273 s for 52 rows on two
-workers), with the mutants the last to end. This is a little over the half
-hour that CI aims at. The 18 mutant rows of byte flags and the timing work
-added about 660 s to the mutant run, and moving a share of the cores from the
-proofs to the mutants would save about 100 s. The run before, with 34 mutant
-rows and no assertion run, passed in 1,713 s.
+machine (load about 1 at its start), passed in 3,597 s: ``make lint`` 23 s,
+``make test`` 988 s (model check, 14 unit tests and 131 top-level tests),
+``make elab`` 4 s, and then side by side ``make test-sim-assert`` (555 s),
+``make formal`` (1,499 s, 12 proofs), ``make mutants`` (2,480 s for 71 rows on
+three workers) and ``make coverage`` (2,580 s), with coverage the last to
+end. This is twice the half hour that CI aims at, though well inside its two
+hours. The tests and mutant rows of combining two reads doubled the mutant
+and coverage runs. An earlier run, with 52 mutant rows and 99 top-level tests,
+passed in 1,959 s.
 
-On an idle 8-core machine the CPU times above bound each target from below:
-about 6.5 minutes for ``make test``, and 12 minutes for coverage and 11 for
-the mutants on their three cores. The proofs cannot end before
-``seq_slots``, which starts after the short proofs and runs about 12 minutes,
-so the targets that run side by side take about 15 minutes, and CI
-about half an hour. This is an estimate, because no run of ``.ci/run`` was
-timed on an idle machine. The CPU times add up to about 8,500 s, and
-``make test-sim-assert`` adds about 370 s, so on two cores CI cannot take less
-than about 74 minutes, which leaves less than 50 minutes of the two hours.
+The CPU times of the table above come from an earlier state of the tests.
+In the last CI run the mutants alone took 7,067 s of CPU time, and a
+``make test`` run of the same tests took 5,150 s, so CI needs about
+eight cores to stay inside its two hours. No run of ``.ci/run`` was timed on
+an idle machine.
 
 Not covered
 -----------
