@@ -96,7 +96,8 @@ and eps_c is the number of rows in E_c. Byte flags are enabled when FLAG_LIMIT
 is not 0 and track erasures are not disabled. Because FLAG_LIMIT is at most
 31, a column with flags keeps at least one check, and eps_c reaches 32 only
 when E alone holds 32 rows. The rules that key on eps (the four-track rule,
-the eps above 32 rule and the descriptor's eps) use eps, the number of rows in E, never eps_c.
+the eps above 32 rule and the descriptor's eps) use eps, the number of rows in
+E, never eps_c.
 A column is dropped in a pass when it is decoded with E_c = E while F_c holds
 a row outside E. The row pass, the vote step and the stall step do not use
 the flags.
