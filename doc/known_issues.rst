@@ -202,6 +202,17 @@ Weaknesses
        the row flag table's read slot is unknown from reset to the first pass.
        No flag read is requested then, and the gate-level run from unknown
        registers (``make gl-xreset``) shows no unknown control output.
+   * - Gaps of the combine and flag checks
+     - ``cg_combine`` bins only the rank of the chosen copy, with no cross of
+       read 1's rank with read 2's. The coverage report adds the two solvers'
+       hits of ``cg_flags``, so a bin hit by one solver only counts. Two bins
+       of ``cg_block`` (extension row erased, extension row in error) are
+       taken from the model. The retention on/off comparison compares
+       descriptors but not drop records. The top-level combine tests print
+       the combine pass length and the source map's start without checking
+       them (``make test-unit-csyn`` checks the pass bound). The retention
+       reference does not predict a preemption or the hold's two-free-slot
+       rule when a block takes the retained slot.
    * - Combine with HOLD = 0
      - After a combine with HOLD = 0, the hold unit offers the staged rows of
        the re-read back to ingest for a block that never had a staging
