@@ -2316,6 +2316,32 @@ module tb;
     check(stat.retain_valid && stat.retain_armed == armed, $sformatf("%s: copy not kept", what));
   endtask
 
+  // retain a copy, arm it, then run its re-read and plain blocks behind it
+  task automatic arm_reread(string what, int behind_count, output tblock a, output tblock r);
+    int n;
+    n = maker::next_number();
+    a = make_reread(n);
+    retain_block(a, what);
+    pulse_arm();
+    r = make_reread(n);
+    run_block(r, 3);
+    for (int i = 0; i < behind_count; i++) begin
+      run_block(maker::make_block(maker::next_number(), '0, '0, 0, 2, 1), 3);
+    end
+  endtask
+
+  // release what is retained and leave retention off for the next case
+  task automatic end_retention();
+    @(negedge clk);
+    cfg.retain_release = 1'b1;
+    @(negedge clk);
+    cfg.retain_release = 1'b0;
+    tb_keep = 0;
+    cfg.retain_enable = 1'b0;
+    cfg.hold_cycles = '0;
+    wait_drained(100000);
+  endtask
+
   // each release cause of the retained slot
   task automatic test_retain_release();
     int n;
@@ -2433,37 +2459,20 @@ module tb;
 
   // a re-read that finds no free slot besides the copy goes on alone, and the copy stays armed
   task automatic test_combine_refused();
-    int n;
     tblock a;
     tblock r;
-    tblock behind[$];
     longint combined_before;
     begin_test("combine_refused");
     default_knobs();
     cfg.retain_enable = 1'b1;
     combined_before = ev_combined;
-    n = maker::next_number();
-    a = make_reread(n);
-    retain_block(a, "refused");
-    pulse_arm();
-    r = make_reread(n);
-    run_block(r, 3);
-    for (int i = 1; i <= 4; i++) begin
-      behind.push_back(maker::make_block(maker::next_number(), '0, '0, 0, 2, 1));
-      run_block(behind[$], 3);
-    end
+    arm_reread("refused", 4, a, r);
     check(free_count() == 1, "refused setup: only the retained slot free");
     wait_drained(800000);
     check(!r.exp_retained && !r.combined && !r.redecoded, "re-read combined or retained");
     check_kept("refused", 1);
     check_value(ev_combined, combined_before, "combined events");
-    @(negedge clk);
-    cfg.retain_release = 1'b1;
-    @(negedge clk);
-    cfg.retain_release = 1'b0;
-    tb_keep = 0;
-    cfg.retain_enable = 1'b0;
-    wait_drained(100000);
+    end_retention();
     end_test();
   endtask
 
@@ -2516,7 +2525,6 @@ module tb;
   // A release that lands while a held re-read's descriptor is loaded for its combine decision.
   // The re-read must still wait for its decision, be refused and take its re-pass after it.
   task automatic test_release_at_load();
-    int n;
     longint prior;
     tblock a;
     tblock r;
@@ -2525,12 +2533,7 @@ module tb;
     default_knobs();
     cfg.retain_enable = 1'b1;
     cfg.hold_cycles = 24'd500;
-    n = maker::next_number();
-    a = make_reread(n);
-    retain_block(a, "copy");
-    pulse_arm();
-    r = make_reread(n);
-    run_block(r, 3);
+    arm_reread("copy", 0, a, r);
 
     // wait for the load of the held re-read's descriptor
     hit = 0;
@@ -2553,14 +2556,7 @@ module tb;
     check(!r.combined && !r.redecoded && r.exp_retained, "re-read after the release");
 
     // release the re-read, retained in its turn
-    @(negedge clk);
-    cfg.retain_release = 1'b1;
-    @(negedge clk);
-    cfg.retain_release = 1'b0;
-    tb_keep = 0;
-    cfg.retain_enable = 1'b0;
-    cfg.hold_cycles = '0;
-    wait_drained(100000);
+    end_retention();
     end_test();
   endtask
 
@@ -2574,29 +2570,18 @@ module tb;
   // A block that opens in the cycle of the combine decision takes its slot first, so the re-read
   // is combined only when a slot other than the copy's is still free after it.
   task automatic combine_at_open(string name, int behind_count, bit combined);
-    int n;
     int opens;
     longint combined_before;
     tblock a;
     tblock r;
     tblock late;
-    tblock behind[$];
     bit hit;
     begin_test(name);
     default_knobs();
     cfg.retain_enable = 1'b1;
     cfg.hold_cycles = 24'd500;
     combined_before = ev_combined;
-    n = maker::next_number();
-    a = make_reread(n);
-    retain_block(a, name);
-    pulse_arm();
-    r = make_reread(n);
-    run_block(r, 3);
-    for (int i = 0; i < behind_count; i++) begin
-      behind.push_back(maker::make_block(maker::next_number(), '0, '0, 0, 2, 1));
-      run_block(behind[$], 3);
-    end
+    arm_reread(name, behind_count, a, r);
     check_value(free_count(), NUM_SLOTS - 1 - behind_count, "free slots before the decision");
 
     // open a block in the cycle after the last descriptor word of the re-read lands
@@ -2619,14 +2604,7 @@ module tb;
     if (!combined) check_kept(name, 1);
 
     // release what is retained now
-    @(negedge clk);
-    cfg.retain_release = 1'b1;
-    @(negedge clk);
-    cfg.retain_release = 1'b0;
-    tb_keep = 0;
-    cfg.retain_enable = 1'b0;
-    cfg.hold_cycles = '0;
-    wait_drained(100000);
+    end_retention();
     end_test();
   endtask
 
@@ -2643,7 +2621,6 @@ module tb;
   // Fill the spare slot during a combine pass, so that the copy's slot is the only free slot
   // once the pass ends, and check that it is offered from the first cycle after the end.
   task automatic test_combine_end_offer();
-    int n;
     tblock a;
     tblock r;
     tblock late;
@@ -2652,15 +2629,7 @@ module tb;
     default_knobs();
     cfg.retain_enable = 1'b1;
     cfg.hold_cycles = 24'd500;
-    n = maker::next_number();
-    a = make_reread(n);
-    retain_block(a, "combine_end_offer");
-    pulse_arm();
-    r = make_reread(n);
-    run_block(r, 3);
-    for (int i = 0; i < 3; i++) begin
-      run_block(maker::make_block(maker::next_number(), '0, '0, 0, 2, 1), 3);
-    end
+    arm_reread("combine_end_offer", 3, a, r);
 
     // wait for the decision, then take the spare slot
     hit = 0;
@@ -2686,14 +2655,7 @@ module tb;
           slot.free_slot, a.slot));
 
     wait_drained(800000);
-    @(negedge clk);
-    cfg.retain_release = 1'b1;
-    @(negedge clk);
-    cfg.retain_release = 1'b0;
-    tb_keep = 0;
-    cfg.retain_enable = 1'b0;
-    cfg.hold_cycles = '0;
-    wait_drained(100000);
+    end_retention();
     end_test();
   endtask
 
