@@ -162,9 +162,22 @@ class sam_retain_ref;
     slot = -1;
     cnt_freed++;
     status_zero_seen = 1'b0;
+    count_release(name);
+    sam_report::note($sformatf("retention: block %0d released (%s)", number, name));
+  endfunction
+
+  function void count_release(string name);
     if (releases.exists(name)) releases[name]++;
     else releases[name] = 1;
-    sam_report::note($sformatf("retention: block %0d released (%s)", number, name));
+  endfunction
+
+  // follow a re-read of the retained number from its opening with a slot
+  function void add_reread(int unsigned block);
+    sam_reread item;
+    item = new();
+    item.serial = open_serial;
+    item.number = block;
+    rereads.push_back(item);
   endfunction
 
   function sam_reread reread_in_slot(int where);
@@ -182,7 +195,6 @@ class sam_retain_ref;
   function void on_open(int unsigned block, bit with_slot);
     int delta;
     bit reposition;
-    sam_reread item;
     reposition = newest_valid && signed_delta(block, newest_number) <= -LATE_WINDOW;
     newest_valid = 1'b1;
     newest_number = block;
@@ -200,10 +212,7 @@ class sam_retain_ref;
       end else if (block == number) begin
         reread_opened = 1'b1;
         if (with_slot) begin
-          item = new();
-          item.serial = open_serial;
-          item.number = block;
-          rereads.push_back(item);
+          add_reread(block);
           sam_report::note($sformatf("retention: re-read of block %0d opens (%0d pending)", block,
                                      rereads.size()));
         end
@@ -212,10 +221,7 @@ class sam_retain_ref;
       end
     end else if (valid && armed && block == number && with_slot) begin
       // a re-read opening during the combine finds no copy at its own decision
-      item = new();
-      item.serial = open_serial;
-      item.number = block;
-      rereads.push_back(item);
+      add_reread(block);
     end
     open_serial++;
   endfunction
@@ -297,8 +303,7 @@ class sam_retain_ref;
     owned = 1'b0;
     slot = -1;
     t_owned_change = cycle_now;
-    if (releases.exists("its combine")) releases["its combine"]++;
-    else releases["its combine"] = 1;
+    count_release("its combine");
     sam_report::note($sformatf("retention: combine pass of block %0d ended, retained slot freed", number));
     combining = null;
   endfunction
