@@ -20,7 +20,7 @@ module sam_tb_front_cover
 
     // front stage decision
     input logic       fast,
-    input logic [1:0] state,
+    input logic       summing,
     input logic       union_extra,
     input logic [8:0] union_total,
     input logic       choose_union,
@@ -30,8 +30,6 @@ module sam_tb_front_cover
     input eps_t go_count,
     input logic go_dropped
 );
-  localparam logic [1:0] FrontSum = 2'd2;
-
   localparam int PATH_FAST = 0;
   localparam int PATH_SLOW = 1;
 
@@ -96,7 +94,7 @@ module sam_tb_front_cover
 
       // Take the choice from the front's own compare of the union with the limit, then sample it
       // with the count and dropped bit that the go hands to the core one cycle later.
-      if (state == FrontSum) begin
+      if (summing) begin
         int choice;
         choice = !union_extra ? FRONT_NONE : !choose_union ? FRONT_ABOVE :
             union_total == 9'(flag_limit) ? FRONT_AT : FRONT_BELOW;
