@@ -7,6 +7,7 @@ bind sam_top sam_tb_probe u_tb_probe (
     .ctx_slot(ctx.slot),
     .ctx_eps(ctx.eps),
     .ctx_bank(ctx.bank),
+    .ctx_erase_map(ctx.erase_map),
     .colreq_valid(colreq.valid),
     .colreq_ready(colreq.ready),
     .coljob_valid(coljob.valid),

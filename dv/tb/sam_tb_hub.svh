@@ -36,6 +36,8 @@ class sam_decode_info;
   int syn_check_bad;
   bit end_checked;
   int end_nonzero;
+  bit ext_erased;
+  bit ext_error;
 endclass
 
 // one scored block for the cover points
@@ -118,6 +120,7 @@ class sam_probe_hub;
   sam_decode_info decodes[int unsigned][$];
   sam_decode_info current;
   sam_decode_info last_decode;
+  sam_decode_info slot_decode[NUM_SLOTS];
   longint unsigned row_corr_total;
   longint unsigned col_corr_total;
 
@@ -212,6 +215,7 @@ class sam_probe_hub;
   function void reset();
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_known[s] = 1'b0;
+      slot_decode[s] = null;
       clear_syn(s);
       clear_drain(s);
     end
@@ -510,10 +514,12 @@ class sam_probe_hub;
   endfunction
 
   // decoder activity
-  function void on_decode_start(int slot, int eps);
+  function void on_decode_start(int slot, int eps, bit ext_erased);
     current = new();
     current.slot = slot;
     current.eps = eps;
+    current.ext_erased = ext_erased;
+    slot_decode[slot] = current;
     current.number = slot_known[slot] ? slot_block[slot] : 32'hFFFF_FFFF;
     current.t_start = cycle_now;
     current.end_nonzero = -1;
@@ -529,6 +535,13 @@ class sam_probe_hub;
         item.t_decode_start = cycle_now;
       end
     end
+  endfunction
+
+  // Count an extension row correction as an error only when row 255 is not in E, since an erased
+  // row 255 is corrected by the same S0 residual.
+  function void on_ext_correction(int slot);
+    if (slot >= NUM_SLOTS || slot_decode[slot] == null) return;
+    if (!slot_decode[slot].ext_erased) slot_decode[slot].ext_error = 1'b1;
   endfunction
 
   // bytes corrected in a cycle, for the block in the decoder

@@ -11,6 +11,7 @@ module sam_tb_probe
     input slot_t ctx_slot,
     input eps_t ctx_eps,
     input bank_t ctx_bank,
+    input row_map_t ctx_erase_map,
     input logic colreq_valid,
     input logic colreq_ready,
     input logic coljob_valid,
@@ -323,10 +324,15 @@ module sam_tb_probe
       end
 
       // decoder start and end
-      if (ctx_active && !active_before) hub.on_decode_start(int'(ctx_slot), int'(ctx_eps));
+      if (ctx_active && !active_before)
+        hub.on_decode_start(int'(ctx_slot), int'(ctx_eps), ctx_erase_map[EXT_ROW]);
       if (colreq_valid && colreq_ready) hub.on_colreq();
       if (coljob_valid && coljob_ready) hub.on_coljob(int'(coljob_col), coljob_syn);
       if (rowjob_valid && rowjob_ready) hub.on_rowjob(rowjob_mode);
+
+      // extension row written from the S0 residual of a column
+      if (col_corr_valid && col_corr_ready && col_corr_row == row_t'(EXT_ROW) && col_corr_value != '0)
+        hub.on_ext_correction(int'(col_corr_slot));
 
       // vote releases and stall solves, once per post-processing step
       if (rowjob_valid && rowjob_ready && rowjob_mode != rowjob_mode_before) begin

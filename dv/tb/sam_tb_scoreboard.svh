@@ -627,7 +627,7 @@ class sam_scoreboard;
     last_desc_time = t_desc;
 
     if (got[DB_RETAINED]) retained_blocks++;
-    record_cover(rec, got);
+    record_cover(got, final_info);
     check_data(rec);
     check_close(rec);
     if (slot >= 0 && slot < NUM_SLOTS) begin
@@ -671,22 +671,17 @@ class sam_scoreboard;
     rec.handle = -1;
   endfunction
 
-  // cover points of a scored block, from its descriptor and the model
-  function void record_cover(sam_block_rec rec, desc_t got);
+  // cover points of a scored block, from its descriptor and its last decode
+  function void record_cover(desc_t got, sam_decode_info final_info);
     sam_cover_item item;
-    logic [255:0] erased;
     item = new();
     item.eps = int'(got[DB_EPS_LSB+:EPS_W]);
     item.ending = got[DB_UNDECODED] ? END_UNDECODED : got[DB_PREEMPT] ? END_PREEMPT :
         got[DB_DEADLINE] ? END_DEADLINE : got[DB_CAP] ? END_CAP : END_CONVERGED;
     item.redecoded = got[DB_REDECODED];
-    void'(sm_erase_rows(rec.handle, int'(rec.mask), erased));
-    item.ext_erased = erased[EXT_ROW];
-    if (!erased[EXT_ROW]) begin
-      for (int col = 0; col < NUM_COLS; col++) begin
-        if (sm_get_byte(rec.handle, EXT_ROW, col) != sm_sent_byte(rec.handle, EXT_ROW, col))
-          item.ext_error = 1'b1;
-      end
+    if (final_info != null) begin
+      item.ext_erased = final_info.ext_erased;
+      item.ext_error = final_info.ext_error;
     end
     hub.cover_block(item);
   endfunction
