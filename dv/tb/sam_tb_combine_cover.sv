@@ -84,7 +84,7 @@ module sam_tb_combine_cover
   localparam int OUTCOMES = 26;
 
   covergroup cg_combine with function sample (int release_cause, bit sole, int ignored_cause,
-                                              int decision_made, int row_outcome);
+                                              int decision_made, int row_outcome, int rank_read1, int rank_read2);
     release_cause_point: coverpoint release_cause {
       bins combine = {RELEASE_COMBINE};
       bins reread_clean = {RELEASE_CLEAN};
@@ -126,6 +126,22 @@ module sam_tb_combine_cover
       bins read2_staged_over_read1 = {STAGED_OVER_READ1};
       bins tie_staged_rank4 = {STAGED_TIE};
     }
+    // Every pair of ranks can occur, because each read ranks a row from its own arrival, mask and decode.
+    read1_rank: coverpoint rank_read1 {
+      bins rank0 = {0};
+      bins rank1 = {1};
+      bins rank2 = {2};
+      bins rank3 = {3};
+      bins rank4 = {4};
+    }
+    read2_rank: coverpoint rank_read2 {
+      bins rank0 = {0};
+      bins rank1 = {1};
+      bins rank2 = {2};
+      bins rank3 = {3};
+      bins rank4 = {4};
+    }
+    ranks: cross read1_rank, read2_rank;
   endgroup
 
   cg_combine cover_combine = new();
@@ -136,6 +152,7 @@ module sam_tb_combine_cover
   int hits_ignored[RELEASES];
   int hits_decision[DECISIONS];
   int hits_row[OUTCOMES];
+  int hits_ranks[5][5];
   int maps;
 
   bit running = 1'b0;
@@ -157,24 +174,25 @@ module sam_tb_combine_cover
   endfunction
 
   function automatic void hit_release(int cause, bit alone);
-    cover_combine.sample(cause, alone, NONE, NONE, NONE);
+    cover_combine.sample(cause, alone, NONE, NONE, NONE, NONE, NONE);
     hits_release[cause]++;
     if (alone) hits_alone[cause]++;
   endfunction
 
   function automatic void hit_ignored(int cause);
-    cover_combine.sample(NONE, 1'b0, cause, NONE, NONE);
+    cover_combine.sample(NONE, 1'b0, cause, NONE, NONE, NONE, NONE);
     hits_ignored[cause]++;
   endfunction
 
   function automatic void hit_decision(int decision_made);
-    cover_combine.sample(NONE, 1'b0, NONE, decision_made, NONE);
+    cover_combine.sample(NONE, 1'b0, NONE, decision_made, NONE, NONE, NONE);
     hits_decision[decision_made]++;
   endfunction
 
-  function automatic void hit_row(int outcome);
-    cover_combine.sample(NONE, 1'b0, NONE, NONE, outcome);
+  function automatic void hit_row(int outcome, int rank1, int rank2);
+    cover_combine.sample(NONE, 1'b0, NONE, NONE, outcome, rank1, rank2);
     hits_row[outcome]++;
+    hits_ranks[rank1][rank2]++;
   endfunction
 
   always @(posedge clk) begin
@@ -283,12 +301,12 @@ module sam_tb_combine_cover
           rank2 = rank2_of[r];
           want_taken[r] = !done_replaced[r] && rank1 > rank2 && rank1 >= 2;
           if (done_replaced[r]) begin
-            if (rank1 == 4) hit_row(STAGED_TIE);
-            else if (rank1 > rank2) hit_row(STAGED_OVER_READ1);
-            else hit_row(FROM_READ2 + 4);
-          end else if (rank1 > rank2) hit_row(FROM_READ1 + rank1);
-          else if (rank1 < rank2) hit_row(FROM_READ2 + rank2);
-          else hit_row(FROM_TIE + rank2);
+            if (rank1 == 4) hit_row(STAGED_TIE, rank1, 4);
+            else if (rank1 > rank2) hit_row(STAGED_OVER_READ1, rank1, 4);
+            else hit_row(FROM_READ2 + 4, rank1, 4);
+          end else if (rank1 > rank2) hit_row(FROM_READ1 + rank1, rank1, rank2);
+          else if (rank1 < rank2) hit_row(FROM_READ2 + rank2, rank1, rank2);
+          else hit_row(FROM_TIE + rank2, rank1, rank2);
         end
         a_taken_rule :
         assert (done_taken == want_taken)
@@ -319,6 +337,11 @@ module sam_tb_combine_cover
     for (int k = 0; k <= 4; k++) text = {text, $sformatf("%s%0d", k == 0 ? " " : "/", hits_row[FROM_TIE+k])};
     text = {text, $sformatf(", staged over read 1 %0d, staged tie at rank 4 %0d", hits_row[STAGED_OVER_READ1],
                             hits_row[STAGED_TIE])};
+    text = {text, ", rank pairs of read 1 by read 2"};
+    foreach (hits_ranks[i]) begin
+      text = {text, $sformatf(" %0d:%0d", i, hits_ranks[i][0])};
+      for (int k = 1; k <= 4; k++) text = {text, $sformatf("/%0d", hits_ranks[i][k])};
+    end
     sam_report::figure({"retention and combine cover points: ", text});
   end
 endmodule
