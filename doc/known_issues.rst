@@ -203,11 +203,11 @@ Weaknesses
        No flag read is requested then, and the gate-level run from unknown
        registers (``make gl-xreset``) shows no unknown control output.
    * - Gaps of the combine and flag checks
-     - ``cg_combine`` bins only the rank of the chosen copy, with no cross of
-       read 1's rank with read 2's. The coverage report adds the two solvers'
-       hits of ``cg_flags``, so a bin hit by one solver only counts. Two bins
-       of ``cg_block`` (extension row erased, extension row in error) are
-       taken from the model. The retention on/off comparison compares
+     - The coverage report adds the two solvers' hits of ``cg_flags``, so a
+       bin hit by one solver only counts. A correction of row 255 in a column
+       that took it as a flagged erasure counts in the ``cg_block`` bin of
+       the extension row in error, because that bin tests E and not the
+       column's E_c. The retention on/off comparison compares
        descriptors but not drop records. The top-level combine tests print
        the combine pass length and the source map's start without checking
        them (``make test-unit-csyn`` checks the pass bound). The retention

@@ -751,6 +751,10 @@ Top-level tests
        read 2 on a track of read 1's mask, and two flipped bits in one row
        of both reads. Every rank of the rule that the other tests miss is
        taken
+   * - combinemissing
+     - As combinerank, with rows of read 1 at rank 2, 3 and 4 missing in
+       read 2 and two flipped bits in read 2 on a row that read 1 corrected,
+       so read 1 ranks 2 to 4 against a lost row and 3 against rank 2
    * - retainsame
      - Long, run by ``make test-top-retainsame``. The ``combine`` stream with
        RETAIN.ENABLE 0 and 1: every block not combined has the same
@@ -1180,7 +1184,11 @@ flag hits of each solver.
    * - ``cg_block``
      - eps 0, 1 to 31, 32 and above 32. End converged, at the cap, by
        preemption, by the deadline, undecoded, and dropped (one per drop
-       record). Extension row in error, and erased. Held block re-decoded
+       record). Extension row in error, and erased. Held block re-decoded.
+       The two extension row bins come from the block's last decode: erased
+       when row 255 is in the decoder context's erasure map as the decode
+       starts, and in error when the column path writes a nonzero
+       correction to row 255 while it is not in that map
    * - ``cg_open``
      - Two blocks open in ingest at once
    * - ``cg_vote``, ``cg_stall``
@@ -1223,7 +1231,9 @@ flag hits of each solver.
        re-read is not marked against, and refused with no other slot free. Every row of a combine at the end of its
        pass: chosen from read 1 at rank 1 to 4, from read 2 at rank 1 to 4,
        a tie at rank 0 to 4, a staged row of read 2 that wins over a higher
-       rank of read 1, and a staged row that ties with read 1 at rank 4
+       rank of read 1, and a staged row that ties with read 1 at rank 4.
+       The same rows in a cross of read 1's rank (0 to 4) with read 2's
+       rank (0 to 4), where a staged row of read 2 ranks 4
 
 The cause terms are the retention unit's own, so the check that every release
 pulse has at least one of them only keeps the bins complete if the release
@@ -1250,7 +1260,12 @@ when the map starts. The test fails when the map's take or missing bits
 differ from the rule one cycle later, and when the rows that the combine pass
 takes from the retained slot differ from the rule with every row replaced by
 a staged row ranked 4. A row of read 2 cannot be chosen at rank 0, because
-read 1 then ranks at least as high, so that bin does not exist. A combine
+read 1 then ranks at least as high, so that bin does not exist. All 25 pairs
+of the rank cross can occur and none is ignored. Each read ranks its copy
+from its own arrival, its own erasure mask and its own decode, and the two
+reads of a block lose rows and tracks independently, so any rank of read 1
+can meet any rank of read 2. A staged row adds nothing unreachable, because
+it ranks 4, which an exact row of read 2 reaches as well. A combine
 with a copy of another block number also fails the test. Each of these
 checks counts as an assertion failure of the testbench.
 
@@ -1319,6 +1334,20 @@ the bins of a test count only once it passes.
      - combinerank
    * - ``row.read2_staged_over_read1``, ``row.tie_staged_rank4``
      - stagedcombine
+   * - ``ranks`` with read 1 at rank 0
+     - combinerank (against rank 0), combinec1 (against rank 2), combine3
+       and undecodedcombine (against ranks 1, 3 and 4)
+   * - ``ranks`` with read 1 at rank 1
+     - combinerank (against ranks 0, 1, 3 and 4), flagcombine (against
+       rank 2)
+   * - ``ranks`` with read 1 at rank 2
+     - combinemissing (against rank 0), combinec2 (against ranks 1, 3 and
+       4), combinerank (against rank 2)
+   * - ``ranks`` with read 1 at rank 3
+     - combinemissing (against every rank), combineplain (against ranks 1
+       to 4)
+   * - ``ranks`` with read 1 at rank 4
+     - combinemissing (against every rank), combine3 (against ranks 1 to 4)
 
 Target measurements
 -------------------
