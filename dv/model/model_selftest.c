@@ -1214,6 +1214,47 @@ static void test_combine(void) {
   check(wrong_alone == 0 && clean == 8, "each read alone fails, every combined block ends clean");
 }
 
+// Staircase blocks decode clean after one row and one column pass per link.
+static void test_long_decode(void) {
+  static const int links[] = {1, 20, 80, 110};
+  int clean = 0;
+  int exact_rows = 1;
+  int k;
+  int n;
+
+  printf("selftest: long-decode staircase\n");
+  for (n = 0; n < 4; n++) {
+    for (k = 0; k < 4; k++) {
+      int handle = sm_block_new(900 + 4 * n + k);
+      int want = sm_ch_long_decode(handle, links[n], 4);
+      int exact[32];
+      int row;
+      int track;
+      sm_decode_mask(handle, 0, 350, 33, 0);
+      clean += want == 2 * links[n] + 2 && sm_h(handle) == want && sm_clean(handle) == 1 &&
+               sm_bytes_wrong(handle) == 0 && sm_pp_rounds(handle) == 0 && !sm_cap_hit(handle) &&
+               sm_row_corrections(handle) == links[n] && sm_col_corrections(handle) == 16 * links[n];
+      memset(exact, 0, sizeof(exact));
+      for (row = 0; row < 256; row++) {
+        exact[row % 32] += sm_row_exact(handle, row);
+      }
+      for (track = 0; track < 32; track++) {
+        exact_rows &= exact[track] >= 4;
+      }
+      sm_block_free(handle);
+    }
+  }
+  printf("selftest: long decode, %d of 16 blocks clean at h = 2 links + 2\n", clean);
+  check(clean == 16, "staircase blocks end clean at h = 2 links + 2");
+  check(exact_rows, "staircase leaves at least four exact rows on every track");
+
+  // refused when the last column cannot find 16 rows
+  n = sm_block_new(930);
+  check(sm_ch_long_decode(n, 113, 4) == 0 && sm_ch_long_decode(n, 0, 4) == 0 && sm_ch_long_decode(n, 10, 8) == 0,
+        "staircase refuses links past its rows");
+  sm_block_free(n);
+}
+
 int main(int argc, char **argv) {
   int seed = argc > 1 ? atoi(argv[1]) : 1;
 
@@ -1238,6 +1279,7 @@ int main(int argc, char **argv) {
   test_byte_flags();
   test_syn_compare();
   test_combine();
+  test_long_decode();
   printf("model-selftest: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

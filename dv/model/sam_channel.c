@@ -679,3 +679,205 @@ int sm_ch_flag_spread(int handle, int min_per_col, int max_per_col, int unflagge
   }
   return changed;
 }
+
+// long decodes
+#define LONG_HEAVY 16
+
+// random byte with three or more bits set, which the row filter never applies
+static uint8_t heavy_byte(void) {
+  for (;;) {
+    uint8_t value = (uint8_t)sm_random();
+    if (!sm_weight_ok(value)) {
+      return value;
+    }
+  }
+}
+
+static void shuffle(int *items, int count) {
+  int k;
+  for (k = count - 1; k > 0; k--) {
+    int pick = sm_random_below(k + 1);
+    int swap = items[k];
+    items[k] = items[pick];
+    items[pick] = swap;
+  }
+}
+
+// Check every state of a row that still holds two or more errors. Its errors leave in chain order,
+// and a row solve of such a state must never be applied, so it may not locate a chain column with
+// a value that passes the filter. Anchored columns are safe.
+static int row_states_safe(const uint8_t *errors, const int *position) {
+  int order[SM_COLS];
+  int count = 0;
+  int first;
+  int col;
+  int k;
+
+  // list the errors by chain position
+  for (col = 0; col < SM_COLS; col++) {
+    if (errors[col] != 0) {
+      int place = count++;
+      while (place > 0 && position[order[place - 1]] > position[col]) {
+        order[place] = order[place - 1];
+        place--;
+      }
+      order[place] = col;
+    }
+  }
+
+  // solve each suffix of two or more errors
+  for (first = 0; first + 1 < count; first++) {
+    uint8_t row[SM_COLS];
+    uint8_t s1;
+    uint8_t s2;
+    int located;
+    int value;
+    memset(row, 0, sizeof(row));
+    for (k = first; k < count; k++) {
+      row[order[k]] = errors[order[k]];
+    }
+    sm_row_syndromes(row, &s1, &s2);
+    if (sm_row_solve(s1, s2, &located, &value) && position[located] >= 0 && sm_weight_ok(value)) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+// Staircase of links chain columns at eps 0. Column k of the chain carries 16 heavy errors and one
+// single-bit error in its link row, one too many for the column code. The link row of column k also
+// carries a heavy error of column k - 1, so the row pass frees column k only after column k - 1 has
+// been decoded, and each link costs a row pass and a column pass. Errors stay on 8 - exact_per_track
+// rows of each track so the detector keeps every track live.
+int sm_ch_long_decode(int handle, int links, int exact_per_track) {
+  sm_block *block = sm_block_get(handle);
+  static uint8_t errors[SM_ROWS][SM_COLS];
+  int position[SM_COLS];
+  int columns[SM_COLS];
+  int rows[SM_ROWS];
+  int link_of[SM_ROWS];
+  int load[SM_ROWS];
+  int row_count = 0;
+  int per_track;
+  int track;
+  int row;
+  int col;
+  int k;
+  int copy;
+  int h;
+  int ok;
+
+  per_track = SM_ROWS / SM_TRACKS - exact_per_track;
+  if (block == NULL || links < 1 || per_track < 1 || exact_per_track < 1) {
+    return 0;
+  }
+
+  // draw the error rows of each track, never the extension row
+  for (track = 0; track < SM_TRACKS; track++) {
+    int candidates[SM_ROWS / SM_TRACKS];
+    int available = 0;
+    for (row = track; row < SM_EXT_ROW; row += SM_TRACKS) {
+      candidates[available++] = row;
+    }
+    shuffle(candidates, available);
+    for (k = 0; k < per_track && k < available; k++) {
+      rows[row_count++] = candidates[k];
+    }
+  }
+  if (links + LONG_HEAVY > row_count) {
+    return 0;
+  }
+
+  // chain columns and link rows
+  for (col = 0; col < SM_COLS; col++) {
+    columns[col] = col;
+    position[col] = -1;
+  }
+  shuffle(columns, SM_COLS);
+  for (k = 0; k < links; k++) {
+    position[columns[k]] = k;
+  }
+  shuffle(rows, row_count);
+  for (row = 0; row < SM_ROWS; row++) {
+    link_of[row] = -1;
+    load[row] = 0;
+  }
+  for (k = 0; k < links; k++) {
+    link_of[rows[k]] = k;
+  }
+  memset(errors, 0, sizeof(errors));
+
+  // place the single-bit errors and the heavy error that ties each link row to the column before
+  for (k = 0; k < links; k++) {
+    errors[rows[k]][columns[k]] = (uint8_t)(1 << sm_random_below(8));
+    load[rows[k]]++;
+    if (k > 0) {
+      errors[rows[k]][columns[k - 1]] = heavy_byte();
+      load[rows[k]]++;
+    }
+  }
+
+  // Fill the heavy errors from the last column back, on the least loaded rows. A link row only takes
+  // errors of columns ahead of its own link, or it would hold its link back.
+  for (k = links - 1; k >= 0; k--) {
+    int choice[SM_ROWS];
+    int choices = 0;
+    int needed = k + 1 < links ? LONG_HEAVY - 1 : LONG_HEAVY;
+    for (int index = 0; index < row_count; index++) {
+      row = rows[index];
+      if (errors[row][columns[k]] == 0 && (link_of[row] < 0 || link_of[row] > k + 1)) {
+        choice[choices++] = row;
+      }
+    }
+    if (choices < needed) {
+      return 0;
+    }
+    shuffle(choice, choices);
+    for (int first = 1; first < choices; first++) {
+      int value = choice[first];
+      int place = first;
+      while (place > 0 && load[choice[place - 1]] > load[value]) {
+        choice[place] = choice[place - 1];
+        place--;
+      }
+      choice[place] = value;
+    }
+    for (int index = 0; index < needed; index++) {
+      errors[choice[index]][columns[k]] = heavy_byte();
+      load[choice[index]]++;
+    }
+  }
+
+  // draw the heavy values of a row again until no state of it can be miscorrected
+  for (int index = 0; index < row_count; index++) {
+    int tries = 0;
+    row = rows[index];
+    while (!row_states_safe(errors[row], position)) {
+      if (++tries > 1000) {
+        return 0;
+      }
+      for (col = 0; col < SM_COLS; col++) {
+        if (errors[row][col] != 0 && !sm_weight_ok(errors[row][col])) {
+          errors[row][col] = heavy_byte();
+        }
+      }
+    }
+  }
+
+  for (row = 0; row < SM_ROWS; row++) {
+    for (col = 0; col < SM_COLS; col++) {
+      block->rx[row][col] ^= errors[row][col];
+    }
+  }
+
+  // decode a copy, which must end clean after every link
+  h = 2 * links + 2;
+  copy = sm_block_copy(handle);
+  if (copy < 0) {
+    return 0;
+  }
+  sm_decode_mask(copy, 0, 350, 33, 0);
+  ok = sm_clean(copy) == 1 && sm_bytes_wrong(copy) == 0 && sm_h(copy) == h && sm_pp_rounds(copy) == 0;
+  sm_block_free(copy);
+  return ok ? h : 0;
+}

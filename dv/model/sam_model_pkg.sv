@@ -64,6 +64,9 @@ package sam_model_pkg;
                                                 input int unflagged_max, input int false_max, input int budget,
                                                 input int avoid_tracks);
 
+  // long decodes
+  import "DPI-C" function int sm_ch_long_decode(input int handle, input int links, input int exact_per_track);
+
   // erasures and decoder
   import "DPI-C" function int sm_erase_rows(input int handle, input int dead_mask, output bit [255:0] erase_map);
   import "DPI-C" function int sm_decode(input int handle, input bit [255:0] erase_map, input int cap,
