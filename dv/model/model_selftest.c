@@ -1216,9 +1216,11 @@ static void test_combine(void) {
 
 // Staircase blocks decode clean after one row and one column pass per link.
 static void test_long_decode(void) {
-  static const int links[] = {1, 20, 80, 110};
+  static const int links[] = {1, 40, 150, 170};
+  static const int exact_rows[] = {4, 2, 1, 1};
+  int avoid = track_bits(2, 4);
   int clean = 0;
-  int exact_rows = 1;
+  int exact_kept = 1;
   int k;
   int n;
 
@@ -1226,7 +1228,7 @@ static void test_long_decode(void) {
   for (n = 0; n < 4; n++) {
     for (k = 0; k < 4; k++) {
       int handle = sm_block_new(900 + 4 * n + k);
-      int want = sm_ch_long_decode(handle, links[n], 4);
+      int want = sm_ch_long_decode(handle, links[n], exact_rows[n], k % 2 ? avoid : 0);
       int exact[32];
       int row;
       int track;
@@ -1239,18 +1241,19 @@ static void test_long_decode(void) {
         exact[row % 32] += sm_row_exact(handle, row);
       }
       for (track = 0; track < 32; track++) {
-        exact_rows &= exact[track] >= 4;
+        exact_kept &= exact[track] >= ((k % 2 ? avoid : 0) >> track & 1 ? 8 : exact_rows[n]);
       }
       sm_block_free(handle);
     }
   }
   printf("selftest: long decode, %d of 16 blocks clean at h = 2 links + 2\n", clean);
   check(clean == 16, "staircase blocks end clean at h = 2 links + 2");
-  check(exact_rows, "staircase leaves at least four exact rows on every track");
+  check(exact_kept, "staircase keeps the avoided tracks and the asked rows of every track exact");
 
   // refused when the last column cannot find 16 rows
   n = sm_block_new(930);
-  check(sm_ch_long_decode(n, 113, 4) == 0 && sm_ch_long_decode(n, 0, 4) == 0 && sm_ch_long_decode(n, 10, 8) == 0,
+  check(sm_ch_long_decode(n, 113, 4, 0) == 0 && sm_ch_long_decode(n, 0, 1, 0) == 0 &&
+            sm_ch_long_decode(n, 10, 8, 0) == 0 && sm_ch_long_decode(n, 10, 1, -1) == 0,
         "staircase refuses links past its rows");
   sm_block_free(n);
 }

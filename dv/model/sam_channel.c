@@ -747,9 +747,9 @@ static int row_states_safe(const uint8_t *errors, const int *position) {
 // Staircase of links chain columns at eps 0. Column k of the chain carries 16 heavy errors and one
 // single-bit error in its link row, one too many for the column code. The link row of column k also
 // carries a heavy error of column k - 1, so the row pass frees column k only after column k - 1 has
-// been decoded, and each link costs a row pass and a column pass. Errors stay on 8 - exact_per_track
-// rows of each track so the detector keeps every track live.
-int sm_ch_long_decode(int handle, int links, int exact_per_track) {
+// been decoded, and each link costs a row pass and a column pass. The avoided tracks stay exact, and
+// exact_per_track rows of every other track too, so that the detector keeps every track live.
+int sm_ch_long_decode(int handle, int links, int exact_per_track, int avoid_tracks) {
   sm_block *block = sm_block_get(handle);
   static uint8_t errors[SM_ROWS][SM_COLS];
   int position[SM_COLS];
@@ -776,6 +776,9 @@ int sm_ch_long_decode(int handle, int links, int exact_per_track) {
   for (track = 0; track < SM_TRACKS; track++) {
     int candidates[SM_ROWS / SM_TRACKS];
     int available = 0;
+    if (((uint32_t)avoid_tracks >> track & 1U) != 0) {
+      continue;
+    }
     for (row = track; row < SM_EXT_ROW; row += SM_TRACKS) {
       candidates[available++] = row;
     }

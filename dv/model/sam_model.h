@@ -78,7 +78,7 @@ int sm_ch_flag_spread(int handle, int min_per_col, int max_per_col, int unflagge
                       int avoid_tracks); // max_per_col burst rows on distinct tracks, each column hit min..max times, at most unflagged_max errors and false_max false flags per column, flagged erasures within budget and 2v + erasures within 32; bytes changed, 0 when refused
 
 // long decodes
-int sm_ch_long_decode(int handle, int links, int exact_per_track); // staircase of links columns at eps 0 that frees one column per row pass, errors kept off exact_per_track rows of each track; the h it ends clean at (2 links + 2), 0 when refused
+int sm_ch_long_decode(int handle, int links, int exact_per_track, int avoid_tracks); // staircase of links columns at eps 0 that frees one column per row pass, errors kept off avoid_tracks and off exact_per_track rows of every other track; the h it ends clean at (2 links + 2), 0 when refused
 
 // erasures
 int sm_erase_rows(int handle, int dead_mask, unsigned int *erase_map); // E = rows of dead tracks (ignored past four) plus missing or malformed rows, into an 8-word map; returns eps

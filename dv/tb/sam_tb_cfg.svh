@@ -119,6 +119,15 @@ class sam_tb_cfg;
   string fw_ops[int][$];
   int combine_expect[int];
 
+  // Long decodes: every long_every-th block from long_offset on is a staircase of long_links chain
+  // columns, read with every track live and nothing else on its channel. Its errors stay off the
+  // dead tracks of the other blocks, so that the detector takes them back, and off long_exact rows
+  // of every other track.
+  int long_every;
+  int long_offset = 1;
+  int long_links = 150;
+  int long_exact = 1;
+
   // run limits
   longint unsigned timeout_cycles = 0;
   int idle_limit = 200000;
@@ -269,6 +278,11 @@ class sam_tb_cfg;
       for (int i = 1; i < blocks; i += 2) combine_expect[i] = value;
     end
 
+    void'($value$plusargs("long_every=%d", long_every));
+    void'($value$plusargs("long_offset=%d", long_offset));
+    void'($value$plusargs("long_links=%d", long_links));
+    void'($value$plusargs("long_exact=%d", long_exact));
+
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = longint'(value);
     void'($value$plusargs("idle_limit=%d", idle_limit));
     void'($value$plusargs("verbose=%d", verbose));
@@ -386,6 +400,10 @@ class sam_tb_cfg;
         start = i + 1;
       end
     end
+  endfunction
+
+  function bit long_block(int index);
+    return long_every > 0 && index >= long_offset && (index - long_offset) % long_every == 0;
   endfunction
 
   function bit bad_block(int index);

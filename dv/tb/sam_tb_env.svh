@@ -1241,11 +1241,83 @@ class sam_env extends sam_marker_sink;
       "flagged":
       sam_report::check(board.flagged_total > 0 && board.flag_blocks > 0, $sformatf(
                         "%0d flagged bytes, %0d blocks decoded with flags", board.flagged_total, board.flag_blocks));
+      "longdec": begin
+        long_block_figures(1'b1);
+        sam_report::check(board.exact_clean_blocks == board.data_blocks && board.data_blocks == cfg.blocks,
+                          $sformatf("%0d of %0d blocks clean with the data written", board.exact_clean_blocks,
+                                    cfg.blocks));
+      end
+      "concurrent": begin
+        long_block_figures(1'b0);
+        stream_figure();
+        sam_report::check(board.dropped_blocks == 0 && board.drop_records == 0, $sformatf(
+                          "no drop: %0d blocks dropped in %0d records", board.dropped_blocks, board.drop_records));
+        sam_report::check(board.early_blocks == 0, $sformatf(
+                          "no early end: %0d preempted, %0d at the deadline", board.preempt_blocks,
+                          board.deadline_blocks));
+        sam_report::check(board.h2_count == cfg.blocks && board.h2_over == 0, $sformatf(
+                          "h 2 within 10000 cycles of block close: %0d of %0d blocks past it, %0d measured",
+                          board.h2_over, cfg.blocks, board.h2_count));
+        sam_report::check(board.data_blocks == cfg.blocks, $sformatf(
+                          "%0d of %0d blocks decoded and matched to the model", board.data_blocks, cfg.blocks));
+      end
+      "concurrent1": begin
+        long_block_figures(1'b0);
+        stream_figure();
+      end
       "clean", "combined_safe", "stall_clears", "stall_fails", "vote", "eps32", "no_drop", "limit0",
           "not_wrong_clean":
       ;
       default: $fatal(1, "unknown expectation '%s'", name);
     endcase
+  endfunction
+
+  // Decode length and h of each long-decode block. The length runs from the start of the first pass
+  // to the end, and the construction is tuned to 1.2 to 1.5 block periods of it.
+  function void long_block_figures(bit check_length);
+    for (int index = 0; index < cfg.blocks; index++) begin
+      int unsigned number;
+      int h;
+      bit early;
+      longint unsigned length;
+      if (!cfg.long_block(index)) continue;
+      number = stimulus.number_of(index);
+      if (!hub.events.exists(number) || !hub.events[number].decode_ended) begin
+        sam_report::fail($sformatf("long block %0d: no decode end seen", number));
+        continue;
+      end
+      if (!board.long_end_h.exists(number)) begin
+        sam_report::fail($sformatf("long block %0d: no descriptor scored", number));
+        continue;
+      end
+      h = board.long_end_h[number];
+      early = board.long_end_early[number];
+      length = hub.events[number].t_decode_end - hub.events[number].t_decode_start;
+      sam_report::figure($sformatf(
+                         "long block %0d (make test-top-%s): decode %0d cycles (%.2f block periods), h %0d, %0d links built for h %0d%s",
+                         number, cfg.name, length, real'(length) / real'(BLOCK_PERIOD),
+                         h, cfg.long_links, stimulus.long_h[index],
+                         early ? string'(", ended early") : string'("")));
+      if (check_length) begin
+        sam_report::check(!early && h == stimulus.long_h[index], $sformatf(
+                          "long block %0d: ends at h %0d, built for h %0d", number, h, stimulus.long_h[index]));
+        sam_report::check(length * 5 >= 6 * BLOCK_PERIOD && length * 2 <= 3 * BLOCK_PERIOD, $sformatf(
+                          "long block %0d: decode %0d cycles, %0d to %0d wanted", number, length,
+                          6 * BLOCK_PERIOD / 5, 3 * BLOCK_PERIOD / 2));
+      end
+    end
+  endfunction
+
+  // the figures that the second decode context is meant to improve
+  function void stream_figure();
+    int long_count;
+    long_count = 0;
+    for (int index = 0; index < cfg.blocks; index++) long_count += cfg.long_block(index);
+    sam_report::figure($sformatf(
+                       "long-decode stream (make test-top-%s): %0d blocks, %0d long, %0d past 10000 cycles to h 2 (highest %0d, mean %.0f), %0d preempted, %0d at the deadline, %0d dropped in %0d records",
+                       cfg.name, cfg.blocks, long_count, board.h2_over, board.h2_latency_max,
+                       board.h2_count > 0 ? real'(board.h2_latency_sum) / real'(board.h2_count) : 0.0,
+                       board.preempt_blocks, board.deadline_blocks, board.dropped_blocks, board.drop_records));
   endfunction
 
   function void finish_test();

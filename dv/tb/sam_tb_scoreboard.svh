@@ -47,6 +47,10 @@ class sam_scoreboard;
   int combine_expected[int];
   int erase_off_decodes;
 
+  // model h and early end of each long-decode block, by block number
+  int long_end_h[int unsigned];
+  bit long_end_early[int unsigned];
+
   // descriptors of a run kept in a file, or compared with those of an earlier run of the stream
   int desc_file;
   desc_t other_run[int];
@@ -1442,6 +1446,17 @@ class sam_scoreboard;
           sam_report::check(sm_clean(handle) == 0 || sm_bytes_wrong(handle) == 0, $sformatf(
                             "block %0d: combined block not clean with wrong bytes (model clean %0d, %0d wrong bytes)",
                             rec.number, sm_clean(handle), sm_bytes_wrong(handle)));
+        end
+      end
+      "longdec", "concurrent", "concurrent1": begin
+        if (cfg.long_block(rec.open_index)) begin
+          long_end_h[rec.number] = sm_h(handle);
+          long_end_early[rec.number] = sm_early_end(handle) != 0;
+        end
+        if (name == "longdec") begin
+          sam_report::check(sm_clean(handle) == 1 && sm_bytes_wrong(handle) == 0 && rec.mask == 0, $sformatf(
+                            "block %0d: clean with the data written at mask 0 (model clean %0d, %0d wrong bytes, mask %08h)",
+                            rec.number, sm_clean(handle), sm_bytes_wrong(handle), rec.mask));
         end
       end
       "live": begin

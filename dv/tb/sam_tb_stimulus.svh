@@ -42,6 +42,7 @@ class sam_stimulus;
   int form_serial;
   bit own_rand;
   longint unsigned stream_state;
+  int long_h[int];
 
   function new(sam_tb_cfg cfg, virtual sam_tb_if vif);
     this.cfg = cfg;
@@ -69,6 +70,7 @@ class sam_stimulus;
 
   // dead tracks of one read, a re-read has its own
   function logic [31:0] dead_mask_of(int index);
+    if (cfg.long_block(index)) return '0;
     if (cfg.dead_at.exists(index)) return cfg.dead_at[index];
     if (cfg.reread_src.exists(index) && cfg.reread_dead >= 0) return cfg.reread_dead;
     return cfg.dead_tracks;
@@ -111,6 +113,15 @@ class sam_stimulus;
     number = number_of(index);
     handle = sm_block_new(int'(number));
     if (handle < 0) $fatal(1, "model refused a new block");
+
+    // long-decode block on its own channel
+    if (cfg.long_block(index)) begin
+      long_h[index] = sm_ch_long_decode(handle, cfg.long_links, cfg.long_exact, cfg.dead_tracks);
+      if (long_h[index] == 0) $fatal(1, "long-decode pattern of %0d links refused", cfg.long_links);
+      sent_handle[number] = handle;
+      add_read_handle(number, handle);
+      return handle;
+    end
 
     // dead tracks and sync loss
     dead = dead_mask_of(index);
