@@ -11,7 +11,9 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-No unit test case, no top-level test, short or long, and no run of
+Two top-level tests are listed as failing, ``concurrent8`` in ``make test``
+and the long ``concurrent``, because they test the second decode context,
+which is not built yet. No unit test case and no run of
 ``make test-sim-assert`` is listed as failing. Five mutant rows survive
 without a waiver. Each is proved equal to the product, but the table allows
 two waivers, and M17 and M49 hold them.
@@ -21,6 +23,22 @@ two waivers, and M17 and M49 hold them.
 
    * - Check
      - State
+   * - ``top/concurrent8``
+     - Fails until the second decode context is built. With one context the
+       block behind each long-decode block waits for the decoder, so 2 of 8
+       blocks reach h = 2 later than 10,000 cycles after block close (11,989
+       cycles highest). No block is dropped or ended early, and every block
+       matches the model. The long-decode blocks take 23,415 and 23,429
+       cycles of decode
+   * - ``top/concurrent``
+     - Fails until the second decode context is built, as ``concurrent8``
+       does. 16 of 64 blocks reach h = 2 later than 10,000 cycles after block
+       close, which are the blocks right behind the 16 long-decode blocks
+       (12,028 cycles highest, 8,692 mean over all blocks). No block is
+       dropped or ended early, and every block matches the model. Each
+       long-decode block takes 23,394 to 23,428 cycles of decode at h = 302.
+       ``make test-top-concurrent1`` runs the same stream and reports the
+       same figures without requiring them
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair

@@ -119,6 +119,46 @@ few cycles of the window's end can be judged either way, and the tests keep
 their rows clear of it. The staging store's 64 rows are counted over the
 blocks already scored.
 
+Long-decode blocks
+~~~~~~~~~~~~~~~~~~
+
+A block that needs many half-iterations is built by ``sm_ch_long_decode`` in
+the channel model as a staircase of L chain columns at eps = 0. Chain column k
+holds 16 errors of three or more bits and one single-bit error in its link
+row, one error more than the column code corrects, so the first column pass
+fails on it. The link row of column k also holds one of the heavy errors of
+column k - 1. The first row pass corrects link row 0, and from then on each
+column pass decodes the next chain column and each row pass corrects the link
+row that this column has just cleaned. A heavy error left alone in a row is
+located but refused by the two-bit filter. A row that still holds two or more
+errors must never be corrected, so the heavy values of each row are drawn
+again until no such state of the row locates a chain column with a value that
+passes the filter. The block ends clean without post-processing at
+h = 2 L + 2, after L row corrections and 16 L column corrections. The function
+decodes a copy in the model and returns 0, which stops the test, when the
+pattern does not end that way. A self-test in ``make model-check`` builds 16
+such blocks of 1 to 170 links.
+
+The staircase needs a column check, and at eps = 32 none is left, so a long
+block must be decoded with an empty mask. The function therefore keeps its
+errors off a set of avoided tracks and off a number of rows of every other
+track (``+long_exact``, default 1), and the dead-track detector declares no
+track dead on a long block. The stream passes its dead tracks as the avoided
+ones. With ``+dtd_window=8`` a window holds one block's rows of a track, so
+the detector takes those tracks back on the long block, and the next block has
+its four tracks dead again. With the default window of 32 rows the long block
+would keep the mask of the blocks before it and end after a few passes.
+
+``+long_every=N`` makes every Nth stream entry from ``+long_offset`` (default 1)
+a long-decode block of ``+long_links`` links (default 150). Nothing else of the
+test's channel is applied to it. One link costs about 137 cycles of decode on
+the single-context design, from the ``longdec`` test run at 20, 80, 110 and
+150 links (5,675, 13,855, 17,956 and 23,417 cycles), and the default
+of 150 links decodes in 23,417 cycles from the start of the first pass to the
+end, 1.34 block periods, at h = 302 (``make test-top-longdec``). This stays below
+DEADLINE (34,880 cycles from the first pass) and below 29,000 cycles counted
+from the end of the syndrome pass, as the two-context design counts it.
+
 Two reads of one block
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -592,6 +632,24 @@ Top-level tests
      - Long. 64 blocks at one flipped bit per 20 rows
    * - livetrack
      - Long. 64 blocks at one flipped bit per row on every track
+   * - longdec
+     - One long-decode block of 150 links alone. It must end clean at h = 302
+       with the data written, and its decode must last 1.2 to 1.5 block
+       periods
+   * - concurrent8
+     - Eight blocks at line rate, entries 1 and 5 long-decode blocks, the
+       others with four dead tracks and one flipped bit per eight live rows.
+       The test requires no drop, no early end, h = 2 within 10,000 cycles of
+       block close for every block, and every block matched to the model. It
+       fails until the second decode context is built (see the known issues)
+   * - concurrent
+     - Long. The same stream over 64 blocks, every fourth block long, with the
+       checks of ``concurrent8``
+   * - concurrent1
+     - Long. The stream of ``concurrent``, which reports the blocks past
+       10,000 cycles, the early ends and the drops without requiring any of
+       them. Every block is still matched to the model. Once DECODE.CONTEXTS
+       exists, this test must write it to 1
    * - flagb1
      - Flags that change from beat to beat, byte 3 of beat 4 of row 40
        flagged and lane 15 of beat 10 set in every row, with malformed,
