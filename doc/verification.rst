@@ -147,7 +147,8 @@ track dead on a long block. The stream passes its dead tracks as the avoided
 ones. With ``+dtd_window=8`` a window holds one block's rows of a track, so
 the detector takes those tracks back on the long block, and the next block has
 its four tracks dead again. With the default window of 32 rows the long block
-would keep the mask of the blocks before it and end after a few passes.
+would keep the mask of the blocks before it and be decoded at eps = 32, which
+was not run.
 
 ``+long_every=N`` makes every Nth stream entry from ``+long_offset`` (default 1)
 a long-decode block of ``+long_links`` links (default 150). Nothing else of the
