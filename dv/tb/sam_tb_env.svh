@@ -1311,8 +1311,23 @@ class sam_env extends sam_marker_sink;
   // the figures that the second decode context is meant to improve
   function void stream_figure();
     int long_count;
+    int behind_long;
+    string late;
     long_count = 0;
-    for (int index = 0; index < cfg.blocks; index++) long_count += cfg.long_block(index);
+    behind_long = 0;
+    late = "";
+    for (int index = 0; index < cfg.blocks; index++) begin
+      int unsigned number;
+      long_count += cfg.long_block(index);
+      number = stimulus.number_of(index);
+      if (!board.h2_latency_of.exists(number) || board.h2_latency_of[number] <= 10000) continue;
+      late = {late, $sformatf(" %0d (%0d)", number, board.h2_latency_of[number])};
+      if (index > 0 && cfg.long_block(index - 1)) behind_long++;
+    end
+    if (late != "") begin
+      sam_report::figure($sformatf("blocks past 10000 cycles to h 2 (cycles):%s, %0d of them right behind a long block",
+                                   late, behind_long));
+    end
     sam_report::figure($sformatf(
                        "long-decode stream (make test-top-%s): %0d blocks, %0d long, %0d past 10000 cycles to h 2 (highest %0d, mean %.0f), %0d preempted, %0d at the deadline, %0d dropped in %0d records",
                        cfg.name, cfg.blocks, long_count, board.h2_over, board.h2_latency_max,

@@ -50,6 +50,7 @@ class sam_scoreboard;
   // model h and early end of each long-decode block, by block number
   int long_end_h[int unsigned];
   bit long_end_early[int unsigned];
+  longint unsigned h2_latency_of[int unsigned];
 
   // descriptors of a run kept in a file, or compared with those of an earlier run of the stream
   int desc_file;
@@ -1204,6 +1205,7 @@ class sam_scoreboard;
                       ));
     if (first) begin
       latency = info.t_h2 > rec.t_close ? info.t_h2 - rec.t_close : 0;
+      h2_latency_of[rec.number] = latency;
       h2_latency_sum += latency;
       h2_count++;
       if (latency > h2_latency_max) h2_latency_max = latency;
