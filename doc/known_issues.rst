@@ -24,18 +24,17 @@ two waivers, and M17 and M49 hold them.
    * - Check
      - State
    * - ``top/concurrent8``
-     - Fails until the second decode context is built. With one context a
-       block behind a long-decode block waits for the decoder, and 2 of 8
-       blocks reach h = 2 later than 10,000 cycles after block close (11,989
-       cycles highest). No block is dropped or ended early, and every block
+     - Fails until the second decode context is built. With one context the
+       block right behind each long-decode block waits for the decoder, so 2
+       of 8 blocks reach h = 2 later than 10,000 cycles after block close
+       (11,984 and 11,989 cycles). No block is dropped or ended early, and every block
        matches the model. The long-decode blocks take 23,415 and 23,429
        cycles of decode
    * - ``top/concurrent``
      - Fails until the second decode context is built, as ``concurrent8``
-       does. 16 of 64 blocks, as many as there are long-decode blocks, reach
-       h = 2 later than 10,000 cycles after block close (12,028 cycles
-       highest, 8,692 mean over all blocks). The test does not report which
-       blocks these are. No block is
+       does. 16 of 64 blocks reach h = 2 later than 10,000 cycles after block
+       close, each the block right behind a long-decode block (11,976 to
+       12,028 cycles, and 8,692 mean over all blocks). No block is
        dropped or ended early, and every block matches the model. Each
        long-decode block takes 23,394 to 23,428 cycles of decode at h = 302.
        ``make test-top-concurrent1`` runs the same stream and reports the
