@@ -47,6 +47,11 @@ class sam_scoreboard;
   int combine_expected[int];
   int erase_off_decodes;
 
+  // model h and early end of each long-decode block, by block number
+  int long_end_h[int unsigned];
+  bit long_end_early[int unsigned];
+  longint unsigned h2_latency_of[int unsigned];
+
   // descriptors of a run kept in a file, or compared with those of an earlier run of the stream
   int desc_file;
   desc_t other_run[int];
@@ -1195,6 +1200,7 @@ class sam_scoreboard;
                       ));
     if (first) begin
       latency = info.t_h2 > rec.t_close ? info.t_h2 - rec.t_close : 0;
+      h2_latency_of[rec.number] = latency;
       h2_latency_sum += latency;
       h2_count++;
       if (latency > h2_latency_max) h2_latency_max = latency;
@@ -1437,6 +1443,17 @@ class sam_scoreboard;
           sam_report::check(sm_clean(handle) == 0 || sm_bytes_wrong(handle) == 0, $sformatf(
                             "block %0d: combined block not clean with wrong bytes (model clean %0d, %0d wrong bytes)",
                             rec.number, sm_clean(handle), sm_bytes_wrong(handle)));
+        end
+      end
+      "longdec", "concurrent", "concurrent1": begin
+        if (cfg.long_block(rec.open_index)) begin
+          long_end_h[rec.number] = sm_h(handle);
+          long_end_early[rec.number] = sm_early_end(handle) != 0;
+        end
+        if (name == "longdec") begin
+          sam_report::check(sm_clean(handle) == 1 && sm_bytes_wrong(handle) == 0 && rec.mask == 0, $sformatf(
+                            "block %0d: clean with the data written at mask 0 (model clean %0d, %0d wrong bytes, mask %08h)",
+                            rec.number, sm_clean(handle), sm_bytes_wrong(handle), rec.mask));
         end
       end
       "live": begin
