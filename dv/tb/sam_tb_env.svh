@@ -664,10 +664,12 @@ class sam_env extends sam_marker_sink;
                          board.combine_pass_max, board.combine_pass_sum / board.combined_blocks,
                          board.plain_repass_max, board.combine_start_max));
     end
-    if (board.other_run.size() > 0) begin
-      sam_report::figure($sformatf("%0d descriptors equal to the run with retention off, %0d combined blocks left out",
-                                   board.compared_blocks, board.compare_skipped));
+    if (board.comparing()) begin
+      sam_report::figure($sformatf(
+                         "%0d descriptors and %0d drop records equal to the run with retention off, %0d combined blocks left out",
+                         board.compared_blocks, board.compared_drops, board.compare_skipped));
       sam_report::check(board.compared_blocks > 0, "descriptors compared with the first run");
+      board.check_other_seen();
     end
     if (board.desc_file != 0) $fclose(board.desc_file);
     check_counter(REG_CNT_BUF_READS, "CNT_BUF_READS",

@@ -47,12 +47,16 @@ class sam_scoreboard;
   int combine_expected[int];
   int erase_off_decodes;
 
-  // descriptors of a run kept in a file, or compared with those of an earlier run of the stream
+  // descriptors and drop records of a run kept in a file, or compared with those of an earlier
+  // run of the stream, by the open index of the block (the first block of a drop record)
   int desc_file;
   desc_t other_run[int];
   bit other_combined[int];
+  desc_t other_drops[int];
+  bit other_seen[string];
   int compared_blocks;
   int compare_skipped;
+  int compared_drops;
 
   // staging store occupancy of scored blocks, from the row's arrival to its release
   longint unsigned stage_start[$];
@@ -116,6 +120,7 @@ class sam_scoreboard;
     string path;
     int file;
     int index;
+    string kind;
     desc_t value;
     if ($value$plusargs("desc_log=%s", path)) begin
       desc_file = $fopen(path, "w");
@@ -124,12 +129,17 @@ class sam_scoreboard;
     if ($value$plusargs("desc_compare=%s", path)) begin
       file = $fopen(path, "r");
       if (file == 0) $fatal(1, "no descriptors of the first run in %s", path);
-      while ($fscanf(file, "%d %h\n", index, value) == 2) begin
-        other_run[index] = value;
-        other_combined[index] = value[DB_COMBINED];
+      while ($fscanf(file, "%s %d %h\n", kind, index, value) == 3) begin
+        if (kind == "drop") begin
+          other_drops[index] = value;
+        end else begin
+          other_run[index] = value;
+          other_combined[index] = value[DB_COMBINED];
+        end
       end
       $fclose(file);
-      sam_report::note($sformatf("%0d descriptors of the first run read from %s", other_run.size(), path));
+      sam_report::note($sformatf("%0d descriptors and %0d drop records of the first run read from %s",
+                                 other_run.size(), other_drops.size(), path));
     end
   endfunction
 
@@ -137,10 +147,11 @@ class sam_scoreboard;
   function void log_descriptor(int index, desc_t got);
     desc_t mine;
     desc_t theirs;
-    if (desc_file != 0) $fwrite(desc_file, "%0d %h\n", index, got);
-    if (other_run.size() == 0) return;
+    if (desc_file != 0) $fwrite(desc_file, "block %0d %h\n", index, got);
+    if (!comparing()) return;
+    other_seen[$sformatf("block %0d", index)] = 1'b1;
     if (!other_run.exists(index)) begin
-      sam_report::fail($sformatf("read %0d: no descriptor in the first run", index));
+      sam_report::fail($sformatf("read %0d block %0d: no descriptor in the first run", index, got[15:0]));
       return;
     end
     if (got[DB_COMBINED] || other_combined[index]) begin
@@ -154,6 +165,46 @@ class sam_scoreboard;
     compared_blocks++;
     sam_report::check(mine === theirs, $sformatf("read %0d block %0d: descriptor differs from the first run:%s",
                                                  index, got[15:0], desc_diff(mine, theirs)));
+  endfunction
+
+  function bit comparing();
+    return other_run.size() > 0 || other_drops.size() > 0;
+  endfunction
+
+  // Retention never changes which blocks are dropped, so every drop record matches the first run
+  function void log_drop(int index, desc_t got);
+    if (desc_file != 0) $fwrite(desc_file, "drop %0d %h\n", index, got);
+    if (!comparing()) return;
+    other_seen[$sformatf("drop %0d", index)] = 1'b1;
+    if (!other_drops.exists(index)) begin
+      sam_report::fail($sformatf("drop record from read %0d block %0d: none in the first run", index, got[15:0]));
+      return;
+    end
+    compared_drops++;
+    sam_report::check(got === other_drops[index], $sformatf(
+                      "drop record from read %0d block %0d differs from the first run:%s", index, got[15:0],
+                      desc_diff(got, other_drops[index])));
+  endfunction
+
+  // every descriptor and drop record of the first run came again
+  function void check_other_seen();
+    int missing;
+    missing = 0;
+    foreach (other_run[index]) begin
+      if (other_seen.exists($sformatf("block %0d", index))) continue;
+      if (missing == 0)
+        sam_report::fail($sformatf("read %0d block %0d: descriptor of the first run not sent again", index,
+                                   other_run[index][15:0]));
+      missing++;
+    end
+    foreach (other_drops[index]) begin
+      if (other_seen.exists($sformatf("drop %0d", index))) continue;
+      if (missing == 0)
+        sam_report::fail($sformatf("drop record from read %0d block %0d of the first run not sent again", index,
+                                   other_drops[index][15:0]));
+      missing++;
+    end
+    if (missing > 1) sam_report::note($sformatf("%0d records of the first run not sent again", missing));
   endfunction
 
   // a FLAG_LIMIT value takes effect, as the register stores it
@@ -397,6 +448,7 @@ class sam_scoreboard;
     first = got[15:0];
     count = got[DB_COUNT_LSB+:16];
     drop_records++;
+    log_drop(next_open < ingest.opened.size() ? ingest.opened[next_open].open_index : -1, got);
     want = '0;
     want[DB_BLOCK_LSB+:16] = 16'(first);
     want[DB_DROPPED] = 1'b1;

@@ -31,7 +31,7 @@ $(TB_BUILD)/Vtb: $(TB_SOURCES)
 
 # One stream run twice, with retention off and then on; the second run compares every block that
 # neither run combined with the descriptor of the first.
-RETAINSAME_TESTS := retainsame retainsame16
+RETAINSAME_TESTS := retainsame retainsame16 retainsamedrop
 
 $(addprefix test-top-,$(RETAINSAME_TESTS)): test-top-%: $(TB_BUILD)/Vtb
 	@echo "top $*: running with RETAIN.ENABLE 0"
