@@ -1231,6 +1231,23 @@ class sam_env extends sam_marker_sink;
       end
       "combined":
       sam_report::check(board.combined_blocks > 0, $sformatf("%0d blocks combined", board.combined_blocks));
+      "retained_taken":
+      sam_report::check(hub.retain.releases.exists("a block took the retained slot"), "a block took the retained slot");
+      "preempt_retained":
+      sam_report::check(hub.retain.preempts_by_take > 0 && board.preempt_blocks > 0, $sformatf(
+                        "%0d preemptions predicted where a block took the retained slot, %0d blocks preempted",
+                        hub.retain.preempts_by_take, board.preempt_blocks));
+      "no_preempt":
+      sam_report::check(hub.retain.preempts_predicted == 0 && board.preempt_blocks == 0, $sformatf(
+                        "%0d preemptions predicted, %0d blocks preempted", hub.retain.preempts_predicted,
+                        board.preempt_blocks));
+      "hold_slots":
+      sam_report::check(board.hold_ends_by_slots > 0, $sformatf(
+                        "%0d holds ended by the two-free-slot rule", board.hold_ends_by_slots));
+      "not_staged":
+      sam_report::check(board.staged_rows == 0 && board.redecoded_blocks == 0 && ingest.late_rows > 0, $sformatf(
+                        "%0d late rows, %0d staged, %0d blocks re-decoded", ingest.late_rows, board.staged_rows,
+                        board.redecoded_blocks));
       "not_combined":
       sam_report::check(board.combined_blocks == 0 && board.retained_blocks > 0, $sformatf(
                         "%0d blocks retained, none combined", board.retained_blocks));

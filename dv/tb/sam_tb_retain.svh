@@ -3,6 +3,10 @@
 // cycles by which RETAIN_STATUS may trail an event inside the sequencer
 localparam int STATUS_EVENT_LAG = 2;
 
+// combine budgets of the interface specification
+localparam int COMBINE_MAP_CYCLES = 256;
+localparam int COMBINE_EXTRA_CYCLES = 64;
+
 class sam_handoff;
   bit is_drop;
   int slot;
@@ -31,6 +35,30 @@ class sam_reread;
   bit combine;
   bit from_dut;
   longint unsigned t_decide;
+endclass
+
+// one decode, and whether a block taking the last free slot should end it early
+class sam_preempt_call;
+  int unsigned number;
+  int slot;
+  longint unsigned t_start;
+  bit predicted;
+  bit uncertain;
+  longint unsigned t_predicted;
+  int h_predicted;
+  int unsigned opener;
+  bit ended;
+endclass
+
+// one run of the syndrome pass engine
+class sam_pass_run;
+  int slot;
+  bit redo;
+  bit combine;
+  longint unsigned t_start;
+  longint unsigned t_first_read;
+  longint unsigned t_last_copy;
+  int refused;
 endclass
 
 class sam_retain_ref;
@@ -103,6 +131,34 @@ class sam_retain_ref;
   int decisions;
   int decisions_from_dut;
 
+  // free slots as the preemption and hold rules count them, from each time on
+  longint unsigned free_time[$];
+  int free_value[$];
+
+  // the decoder and the preemption rule
+  sam_preempt_call decoder_call;
+  sam_preempt_call calls[int unsigned];
+  int decoder_h;
+  int preempts_predicted;
+  int preempts_uncertain;
+  int preempts_seen;
+  int retained_takes_predicted;
+  int preempts_by_take;
+
+  // pass engine and the combine bounds
+  sam_pass_run passes[$];
+  longint unsigned first_pass_net[NUM_SLOTS];
+  longint unsigned first_pass_time[NUM_SLOTS];
+  bit first_pass_seen[NUM_SLOTS];
+  bit map_waiting;
+  longint unsigned map_max;
+  int combine_checks;
+  longint unsigned combine_net_max;
+  longint unsigned combine_margin_min = 64'hFFFF_FFFF;
+  longint unsigned combine_lead_max;
+  longint unsigned repass_lead_max;
+  int repass_runs;
+
   function void reset();
     enable = 1'b1;
     valid = 1'b0;
@@ -137,6 +193,14 @@ class sam_retain_ref;
     cnt_combined = 0;
     cnt_combined_clean = 0;
     cnt_freed = 0;
+    free_time.delete();
+    free_value.delete();
+    note_free();
+    decoder_call = null;
+    calls.delete();
+    passes.delete();
+    foreach (first_pass_seen[s]) first_pass_seen[s] = 1'b0;
+    map_waiting = 1'b0;
   endfunction
 
   function logic [31:0] status_word();
@@ -171,6 +235,171 @@ class sam_retain_ref;
     else releases[name] = 1;
   endfunction
 
+  // Free slots for the preemption and hold rules. The retained slot counts as free once its
+  // descriptor has been sent, until a combine takes it.
+  function int free_for_rules();
+    return NUM_SLOTS - slots_held - (owned && sent ? 1 : 0);
+  endfunction
+
+  function void note_free();
+    int value;
+    value = free_for_rules();
+    if (free_value.size() > 0 && free_value[free_value.size()-1] == value) return;
+    free_time.push_back(cycle_now);
+    free_value.push_back(value);
+  endfunction
+
+  // first cycle at or after a time with fewer than two slots free by the rules, 0 when none
+  function longint unsigned short_after(longint unsigned since);
+    int level;
+    level = NUM_SLOTS;
+    foreach (free_time[i]) if (free_time[i] <= since) level = free_value[i];
+    if (level < 2) return since;
+    foreach (free_time[i]) if (free_time[i] > since && free_value[i] < 2) return free_time[i];
+    return 0;
+  endfunction
+
+  // decodes as the decoder runs them
+  function void on_decoder_start(int slot, int unsigned block);
+    sam_preempt_call call;
+    call = new();
+    call.number = block;
+    call.slot = slot;
+    call.t_start = cycle_now;
+    calls[block] = call;
+    decoder_call = call;
+  endfunction
+
+  function void on_decoder_end();
+    if (decoder_call != null) decoder_call.ended = 1'b1;
+  endfunction
+
+  // The last decode of a block in a slot that started before a time, null when none
+  function sam_preempt_call preempt_call(int unsigned block, int where, longint unsigned t_latest);
+    if (!calls.exists(block)) return null;
+    if (calls[block].slot != where || calls[block].t_start > t_latest) return null;
+    return calls[block];
+  endfunction
+
+  // A block that takes the last free slot ends the decode at its next pass boundary when no block
+  // that opened before the decoding one still holds a slot. Openings near a send, a decode start
+  // or a change of the combine's hold on the retained slot can be judged either way.
+  function void judge_preempt(int unsigned block, bit takes_retained);
+    sam_preempt_call call;
+    bit oldest;
+    call = decoder_call;
+    if (call == null || call.ended || free_for_rules() > 1) return;
+    if (cycle_now <= t_last_send + SENT_STATUS_LAG || cycle_now <= call.t_start + 4
+        || cycle_now < t_owned_change + 8) begin
+      if (!call.uncertain) preempts_uncertain++;
+      call.uncertain = 1'b1;
+    end
+    if (free_for_rules() != 0) return;
+    oldest = slots_held == held_serials.size() && held_numbers.size() > 0 && held_numbers[0] == call.number;
+    if (!oldest || call.predicted) return;
+    call.predicted = 1'b1;
+    call.t_predicted = cycle_now;
+    call.h_predicted = decoder_h;
+    call.opener = block;
+    preempts_predicted++;
+    if (takes_retained) preempts_by_take++;
+    sam_report::note($sformatf("slots: block %0d takes the last free slot, block %0d decoding at h %0d is to be preempted",
+                               block, call.number, decoder_h));
+  endfunction
+
+  // PREEMPT raised by the sequencer for the decode in progress or the one that just ended
+  function void on_preempt();
+    sam_preempt_call call;
+    call = decoder_call;
+    preempts_seen++;
+    if (call == null) begin
+      sam_report::fail("PREEMPT with no decode seen");
+      return;
+    end
+    if (call.predicted || call.uncertain) return;
+    sam_report::fail($sformatf(
+                     "block %0d preempted at h %0d, but no block took the last free slot while it was the oldest block holding a slot (%0d slots free by the rules, %0d held, block %0d retained %0d sent %0d combining %0d)",
+                     call.number, decoder_h, free_for_rules(), slots_held, number, valid, sent, owned));
+  endfunction
+
+  // One cycle of the syndrome pass engine: the combine's request, pass starts and ends, and the
+  // buffer requests of the pass in flight
+  function void on_pass_cycle(bit start_valid, bit start_ready, int start_slot, bit start_redo, bit done,
+                              bit req_valid, bit req_ready, bit req_write);
+    sam_pass_run run;
+    bit combine_slot;
+    longint unsigned wait_cycles;
+    combine_slot = owned && combining != null && start_slot == combining.slot;
+
+    // the source map ends with the request of the combine pass
+    if (start_valid && start_redo && combine_slot && map_waiting) begin
+      map_waiting = 1'b0;
+      wait_cycles = cycle_now - combining.t_decide;
+      if (wait_cycles > map_max) map_max = wait_cycles;
+      sam_report::check(wait_cycles <= COMBINE_MAP_CYCLES, $sformatf(
+                        "block %0d: combine pass requested %0d cycles after the combine decision, the source map may take %0d",
+                        combining.number, wait_cycles, COMBINE_MAP_CYCLES));
+    end
+
+    // Time the reads of a pass from its first read, net of requests the buffer refused. The
+    // staged rows that a re-pass copies come before the first read.
+    if (passes.size() > 0 && req_valid) begin
+      run = passes[passes.size()-1];
+      if (!req_write && run.t_first_read == 0) run.t_first_read = cycle_now;
+      if (req_write && run.t_first_read == 0) run.t_last_copy = cycle_now;
+      if (!req_ready && run.t_first_read != 0) run.refused++;
+    end
+    if (done && passes.size() > 0) pass_end(passes.pop_front());
+    if (start_valid && start_ready) begin
+      run = new();
+      run.slot = start_slot;
+      run.redo = start_redo;
+      run.combine = start_redo && combine_slot;
+      run.t_start = cycle_now;
+      passes.push_back(run);
+    end
+  endfunction
+
+  // A combine pass may take COMBINE_EXTRA_CYCLES more than a re-pass of the same slot. The reads
+  // of that re-pass are timed by the slot's own first pass, which read the same slot.
+  function void pass_end(sam_pass_run run);
+    longint unsigned net;
+    longint unsigned first_net;
+    if (run.t_first_read == 0) begin
+      if (run.combine) sam_report::fail($sformatf("combine pass of slot %0d read nothing", run.slot));
+      return;
+    end
+    net = cycle_now - run.t_first_read - longint'(run.refused);
+    if (!run.redo) begin
+      first_pass_net[run.slot] = net;
+      first_pass_time[run.slot] = cycle_now - run.t_start;
+      first_pass_seen[run.slot] = 1'b1;
+      return;
+    end
+    if (!run.combine) begin
+      repass_runs++;
+      if (run.t_first_read - run.t_start > repass_lead_max) repass_lead_max = run.t_first_read - run.t_start;
+      return;
+    end
+    combine_checks++;
+    if (run.t_first_read - run.t_start > combine_lead_max) combine_lead_max = run.t_first_read - run.t_start;
+    if (!first_pass_seen[run.slot]) begin
+      sam_report::fail($sformatf("combine pass of slot %0d with no first pass of the slot to time it by", run.slot));
+      return;
+    end
+    first_net = first_pass_net[run.slot];
+    if (net > combine_net_max) combine_net_max = net;
+    if (first_net + COMBINE_EXTRA_CYCLES >= net && first_net + COMBINE_EXTRA_CYCLES - net < combine_margin_min)
+      combine_margin_min = first_net + COMBINE_EXTRA_CYCLES - net;
+    sam_report::check(net <= first_net + COMBINE_EXTRA_CYCLES, $sformatf(
+                      "combine pass of slot %0d reads for %0d cycles (%0d refused by the buffer left out), the first pass of the slot for %0d, at most %0d more allowed",
+                      run.slot, net, run.refused, first_net, COMBINE_EXTRA_CYCLES));
+    sam_report::note($sformatf("combine pass of slot %0d: %0d cycles from start to end and %0d to the first read (%0d after the last staged-row write), reads %0d cycles net, first pass of the slot %0d cycles and %0d net",
+                               run.slot, cycle_now - run.t_start, run.t_first_read - run.t_start,
+                               run.t_first_read - (run.t_last_copy != 0 ? run.t_last_copy : run.t_start), net,
+                               first_pass_time[run.slot], first_net));
+  endfunction
+
   // follow a re-read of the retained number from its opening with a slot
   function void add_reread(int unsigned block);
     sam_reread item;
@@ -194,15 +423,20 @@ class sam_retain_ref;
   // a block opens in ingest, with a slot or dropped
   function void on_open(int unsigned block, bit with_slot);
     int delta;
+    bit takes_retained;
     bit reposition;
     reposition = newest_valid && signed_delta(block, newest_number) <= -LATE_WINDOW;
     newest_valid = 1'b1;
     newest_number = block;
     if (with_slot) begin
+      takes_retained = valid && sent && !owned && NUM_SLOTS - slots_held - 1 <= 0;
+      if (takes_retained) retained_takes_predicted++;
       held_serials.push_back(open_serial);
       held_numbers.push_back(block);
       slots_held++;
       take_watch = cycle_now;
+      note_free();
+      judge_preempt(block, takes_retained);
     end
     if (valid && !owned) begin
       delta = signed_delta(block, number);
@@ -269,9 +503,11 @@ class sam_retain_ref;
       slots_held--;
       t_last_send = cycle_now;
     end
+    note_free();
     if (!valid || sent || value !== desc) return;
     sent = 1'b1;
     t_sent = cycle_now;
+    note_free();
     sam_report::note($sformatf("retention: descriptor of block %0d sent, slot %0d counts as free", number, slot));
   endfunction
 
@@ -303,6 +539,7 @@ class sam_retain_ref;
     owned = 1'b0;
     slot = -1;
     t_owned_change = cycle_now;
+    note_free();
     count_release("its combine");
     sam_report::note($sformatf("retention: combine pass of block %0d ended, retained slot freed", number));
     combining = null;
@@ -355,6 +592,8 @@ class sam_retain_ref;
       ignored.delete();
       combining = item;
       t_owned_change = cycle_now;
+      map_waiting = 1'b1;
+      note_free();
       sam_report::note($sformatf("retention: block %0d combined with the retained copy", decide_block));
     end else begin
       combines_refused++;
@@ -505,7 +744,17 @@ class sam_retain_ref;
     text = $sformatf("%0d retained, %0d combined (%0d clean), %0d freed, %0d combines refused;",
                      cnt_retained, cnt_combined, cnt_combined_clean, cnt_freed, combines_refused);
     foreach (releases[name]) text = {text, $sformatf(" %s %0d,", name, releases[name])};
-    return {text, $sformatf(" %0d decisions (%0d taken from the sequencer with a slot freed in the same cycles), RETAIN_STATUS reads %0d (%0d matched a sequencer event late)",
+    text = {text, $sformatf(" %0d decisions (%0d taken from the sequencer with a slot freed in the same cycles), RETAIN_STATUS reads %0d (%0d matched a sequencer event late);",
                             decisions, decisions_from_dut, status_reads, status_late)};
+    text = {text, $sformatf(" preemptions %0d predicted, %0d raised, %0d judged either way, %0d openings took the retained slot",
+                            preempts_predicted, preempts_seen, preempts_uncertain, retained_takes_predicted)};
+    if (combine_checks > 0) begin
+      text = {text, $sformatf("; %0d combine passes checked, pass requested at most %0d cycles after the decision (budget %0d), reads at most %0d cycles net and at least %0d cycles under the first pass plus %0d, start to first read at most %0d cycles",
+                              combine_checks, map_max, COMBINE_MAP_CYCLES, combine_net_max, combine_margin_min,
+                              COMBINE_EXTRA_CYCLES, combine_lead_max)};
+    end
+    if (repass_runs > 0)
+      text = {text, $sformatf("; %0d plain re-passes with reads, start to first read at most %0d cycles", repass_runs, repass_lead_max)};
+    return text;
   endfunction
 endclass

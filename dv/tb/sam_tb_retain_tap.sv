@@ -1,4 +1,4 @@
-// Combine decision tap for the retention reference
+// Taps for the retention reference
 
 module sam_tb_retain_tap
   import sam_pkg::*;
@@ -20,10 +20,68 @@ module sam_tb_retain_tap
   end
 endmodule
 
+module sam_tb_pass_tap
+  import sam_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic start_valid,
+    input logic start_ready,
+    input slot_t start_slot,
+    input logic start_redo,
+    input logic done,
+    input logic req_valid,
+    input logic req_ready,
+    input logic req_write,
+    input logic decoding,
+    input slot_t decode_slot,
+    input hcount_t h,
+    input logic preempt
+);
+  import sam_tb_pkg::*;
+
+  logic decoding_before;
+
+  // Sample at the falling edge, as above, so that each event is taken in the cycle it belongs to
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      decoding_before <= 1'b0;
+    end else begin
+      hub.retain.on_pass_cycle(start_valid, start_ready, int'(start_slot), start_redo, done, req_valid,
+                               req_ready, req_write);
+      if (decoding && !decoding_before) begin
+        hub.retain.on_decoder_start(int'(decode_slot),
+                                    hub.slot_known[decode_slot] ? hub.slot_block[decode_slot] : 32'hFFFF_FFFF);
+      end
+      if (!decoding && decoding_before) hub.retain.on_decoder_end();
+      if (decoding) hub.retain.decoder_h = int'(h);
+      if (preempt) hub.retain.on_preempt();
+      decoding_before <= decoding;
+    end
+  end
+endmodule
+
 bind sam_seq sam_tb_retain_tap u_tb_retain_tap (
     .clk(clk),
     .rst_n(rst_n),
     .decide(u_retain.decide),
     .combine(u_retain.combine),
     .block(u_retain.out_desc[DB_BLOCK_LSB+:16])
+);
+
+bind sam_top sam_tb_pass_tap u_tb_pass_tap (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start_valid(synpass.start_valid),
+    .start_ready(synpass.start_ready),
+    .start_slot(synpass.start_slot),
+    .start_redo(synpass.start_redo),
+    .done(synpass.done),
+    .req_valid(syn_buf.req_valid),
+    .req_ready(syn_buf.req_ready),
+    .req_write(syn_buf.req_write),
+    .decoding(ctx.active),
+    .decode_slot(ctx.slot),
+    .h(u_seq.u_pass.h_q),
+    .preempt(stat.preempt)
 );

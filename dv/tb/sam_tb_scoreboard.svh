@@ -46,6 +46,7 @@ class sam_scoreboard;
   longint unsigned plain_repass_max;
   int combine_expected[int];
   int erase_off_decodes;
+  int hold_ends_by_slots;
 
   // descriptors and drop records of a run kept in a file, or compared with those of an earlier
   // run of the stream, by the open index of the block (the first block of a drop record)
@@ -591,6 +592,9 @@ class sam_scoreboard;
       reg_col_corr += longint'(sm_col_corrections(rec.handle));
       check_redo(rec, window_end);
       combined_blocks++;
+      sam_report::check(hub.retain.combine_checks >= combined_blocks, $sformatf(
+                        "block %0d: combine bounds checked for %0d of %0d combined blocks", number,
+                        hub.retain.combine_checks, combined_blocks));
       combine_taken_total += sm_taken(rec.handle);
       if (sm_clean(rec.handle) == 1) combined_clean++;
       if (sm_clean(rec.handle) == 1 && sm_bytes_wrong(rec.handle) == 0) combined_exact_clean++;
@@ -615,6 +619,7 @@ class sam_scoreboard;
                         ));
     end
 
+    check_preempt(rec, got, slot, t_handoff);
     want = expected_desc(rec, got, handoff);
     diff = desc_diff(got, want);
     sam_report::check(got === want, $sformatf("block %0d descriptor (DUT/model):%s", number, diff));
@@ -795,7 +800,7 @@ class sam_scoreboard;
         if (t_end < window) window = t_end;
       end else begin
         if (hold > 0 && t_end + longint'(hold) < window) window = t_end + longint'(hold);
-        short_time = hub.slots_short_after(t_end);
+        short_time = two_free_end(rec, t_end);
         if (short_time > 0 && short_time < window) window = short_time;
       end
     end
@@ -842,6 +847,23 @@ class sam_scoreboard;
     if (redo && item != null && item.redo_done) release_time = item.t_redo_done;
     for (int i = first_index; i < stage_start.size(); i++) stage_end[i] = release_time;
     return redo;
+  endfunction
+
+  // End of a hold by the rule of two free slots, predicted by the retention reference with the
+  // retained slot counted as free until a combine takes it. Write blocks take slots that the
+  // reference does not see, so after a mode change the STATUS count is taken instead.
+  function longint unsigned two_free_end(sam_block_rec rec, longint unsigned t_end);
+    longint unsigned predicted;
+    longint unsigned status;
+    status = hub.slots_short_after(t_end);
+    if (hub.slot_check_off) return status;
+    predicted = hub.retain.short_after(t_end);
+    if (predicted + SENT_STATUS_LAG < status || status + SENT_STATUS_LAG < predicted) begin
+      sam_report::note($sformatf("block %0d: hold ends by the two-free-slot rule at %0d, STATUS shows it at %0d",
+                                 rec.number, predicted, status));
+    end
+    if (predicted != 0 && predicted > t_end) hold_ends_by_slots++;
+    return predicted;
   endfunction
 
   // where a block that ends clean differs from what was sent
@@ -1260,6 +1282,27 @@ class sam_scoreboard;
     decode_sum += info.t_end - info.t_start;
     decode_count++;
     if (info.t_end - info.t_start > decode_max) decode_max = info.t_end - info.t_start;
+  endfunction
+
+  // PREEMPT against the slot rules of the retention reference. A predicted preemption may still
+  // find the decode ending by itself at the next pass boundary, or later when post-processing had
+  // started.
+  function void check_preempt(sam_block_rec rec, desc_t got, int slot, longint unsigned t_handoff);
+    sam_preempt_call call;
+    int h;
+    call = hub.retain.preempt_call(rec.number, slot, t_handoff);
+    if (call == null || call.uncertain) return;
+    h = int'(got[DB_H_LSB+:HW]);
+    if (got[DB_PREEMPT]) begin
+      sam_report::check(call.predicted, $sformatf(
+                        "block %0d: PREEMPT at h %0d, but no block took the last free slot while it was the oldest decoding",
+                        rec.number, h));
+      return;
+    end
+    if (!call.predicted || got[DB_DEADLINE]) return;
+    sam_report::check(h <= call.h_predicted + 1 || got[DB_PP_LSB+:PPW] != 0, $sformatf(
+                      "block %0d: not preempted, but block %0d took the last free slot at %0d while it decoded at h %0d, and it ran to h %0d",
+                      rec.number, call.opener, call.t_predicted, call.h_predicted, h));
   endfunction
 
   // The combine of a re-read as the retention reference decided it, taken in the sequencer's
