@@ -207,12 +207,21 @@ Weaknesses
        read 1's rank with read 2's. The coverage report adds the two solvers'
        hits of ``cg_flags``, so a bin hit by one solver only counts. Two bins
        of ``cg_block`` (extension row erased, extension row in error) are
-       taken from the model. The retention on/off comparison compares
-       descriptors but not drop records. The top-level combine tests print
-       the combine pass length and the source map's start without checking
-       them (``make test-unit-csyn`` checks the pass bound). The retention
-       reference does not predict a preemption or the hold's two-free-slot
-       rule when a block takes the retained slot.
+       taken from the model.
+   * - Limits of the slot-rule and combine-budget checks
+     - A combine replaces the re-read's own re-pass, so no plain re-pass of
+       that slot runs in the same test. The combine budget is therefore
+       checked on the reads alone, against the reads of the slot's first
+       pass, and the cycles before the first read are only reported. A
+       combine with no staged row spends 68 to 69 cycles there, and one with
+       eight staged rows 123 (``make test-top-stagedcombine``), against 437
+       to 448 cycles for a plain re-pass that copies 39 or 40 staged rows
+       (``make test-top-retainhold``, ``make test-top-holdslots``). An
+       opening within four cycles of a descriptor's last beat or of a decode
+       start, or within eight cycles of the combine taking or freeing the
+       retained slot, is not checked against the preemption rule. A predicted
+       preemption may end without PREEMPT when the decode ended by itself at
+       the next pass boundary or ran post-processing.
    * - Combine with HOLD = 0
      - After a combine with HOLD = 0, the hold unit offers the staged rows of
        the re-read back to ingest for a block that never had a staging

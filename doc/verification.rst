@@ -70,6 +70,11 @@ start. It then compares the following.
      - Retention reference (see Two reads of one block)
    * - Combined block: content, h, flags, taken-row count and descriptor
      - Model combine (``sm_combine``) of the re-read and the retained read
+   * - PREEMPT, and the end of a hold by the rule of two free slots
+     - Free slots counted by the retention reference
+   * - Combine pass request and combine pass length
+     - Combine budgets of the interface specification, the first pass of the
+       same slot
    * - No column with zero syndromes sent to a solver in a first column pass
        (tests with flags)
      - Column jobs seen by the probe
@@ -221,6 +226,29 @@ combine pass. A cycle is compared only when none of these events came in the
 eight cycles before it. After a mode change or a write-mode descriptor the
 comparison stops for the rest of the test.
 
+The reference also counts the free slots as the preemption rule and the hold
+rule see them. A second bound tap (``sam_tb_pass_tap``) gives it the start
+and end of every decode with its h, PREEMPT, and the starts, buffer requests
+and ends of the syndrome pass engine. A slot is held from the opening of its block to the last beat
+of that block's descriptor, and the retained slot is free once its descriptor
+has been sent, until a combine takes it. A block that opens with a slot and
+brings the count to zero has taken the last free slot, whether it took the
+retained slot or another one. When no block that opened before the decoding
+block still holds a slot, the reference then predicts a preemption of that
+decode. PREEMPT without a prediction fails the test. A predicted decode that
+ends without PREEMPT or DEADLINE fails the test when its h is more than one
+above the h at the opening and no post-processing round ran, because the
+early end is due at the next pass boundary. An opening within four cycles of
+a descriptor's last beat or of the decode start, or within eight cycles of the
+combine taking or freeing the retained slot, can be judged either way and is
+not checked. The scoreboard takes the end of a hold by the two-free-slot rule
+from the same count and notes any block for which STATUS shows that end more
+than four cycles away. After a mode change it takes the STATUS count, because
+write blocks take slots that the reference does not see. Note that a block
+that takes the retained slot never ends a hold itself, because the retained
+slot was then the only free slot and the hold had already ended when the
+last other slot was taken.
+
 The combine decision is predicted. A bound tap (``sam_tb_retain_tap.sv``)
 gives the reference the cycle of the sequencer's decision and its outcome.
 In that cycle the reference requires a re-read of the armed copy at the head
@@ -249,9 +277,21 @@ where it is read. Reads of a slot whose descriptor has been handed to the
 drain are the combine's reads of the retained copy. They are counted apart,
 because the retained block's own pass is checked only when its descriptor
 reaches the host, which a stalled host can delay past the combine. The
-probe's replaced-row map is not compared for a combined block. The test reports the combine pass length, the longest plain re-pass
-and the cycles from the later of the window's close and the re-read's
-decode end to the combine pass start. IRQ ERASE_OFF is expected when any
+probe's replaced-row map is not compared for a combined block.
+
+Both combine budgets of the interface specification are checked in every
+test that combines, from the pass engine that the second tap follows. The
+sequencer must request the combine pass within 256
+cycles of the combine decision, which bounds the source map. The reads of the
+combine pass, timed from its first buffer read to its end and net of the
+cycles in which the buffer refused a request, may take at most 64 cycles more
+than the reads of the first pass of the same slot in the same run, which read
+that slot whole. The cycles before the first read, in which a re-pass copies
+its staged rows, are left out on both sides and reported in the summary line.
+A combined block whose pass was not checked fails the test. The test also
+reports the combine pass length, the longest plain re-pass and the cycles
+from the later of the window's close and the re-read's decode end to the
+combine pass start. IRQ ERASE_OFF is expected when any
 block was decoded with track erasures off, also the first decode of a re-read
 that was then combined with a smaller mask.
 
@@ -301,10 +341,13 @@ Running the tests
      - The long top-level tests (64 blocks each)
    * - ``make test-top-NAME``
      - One top-level test, ``dv/tests/NAME.test``
-   * - ``make test-top-retainsame``, ``make test-top-retainsame16``
-     - The stream of ``retainsame.test`` (long) or ``retainsame16.test``
-       run with RETAIN.ENABLE 0 and then 1, every block that neither run
-       combined compared descriptor by descriptor, RETAINED aside
+   * - ``make test-top-retainsame``, ``make test-top-retainsame16``,
+       ``make test-top-retainsamedrop``
+     - The stream of ``retainsame.test`` (long), ``retainsame16.test`` or
+       ``retainsamedrop.test`` run with RETAIN.ENABLE 0 and then 1. Every
+       block that neither run combined is compared descriptor by descriptor,
+       RETAINED aside, every drop record is compared whole, and each run must
+       send every record of the other
    * - ``make test-unit-NAME``
      - One unit test, ``dv/unit/NAME``
    * - ``make model-check``
@@ -758,6 +801,31 @@ Top-level tests
    * - retainsame16
      - As retainsame with 16 blocks, short, run by
        ``make test-top-retainsame16``
+   * - retainsamedrop
+     - Run by ``make test-top-retainsamedrop``. Every block ends at the
+       deadline, and two host stalls fill the slots, so a block takes the
+       retained slot and others are dropped. Descriptors and drop records
+       must match the run with retention off
+   * - retainpreempt
+     - The retained block's descriptor sent, then five blocks opened while
+       the next block decodes with four dead tracks. The fourth takes the last
+       other slot and preempts nothing, and the fifth takes the retained slot
+       and preempts the decoding block, which is the oldest holding a slot
+   * - retainpreempt0
+     - As retainpreempt, with four blocks opened while the host stalls, so a
+       block decoded before the decoding one still holds its slot. The block
+       that takes the retained slot preempts nothing
+   * - retainhold
+     - The retained block's descriptor sent and four later blocks held behind
+       a stalled host, the last of them failed and held with one other slot
+       and the retained slot free. Its rewritten rows are staged, a block
+       that takes the last other slot ends the hold, and the next block takes
+       the retained slot. The held block is decoded again with the staged rows
+   * - retainhold0
+     - As retainhold with the host stalled before the retained block's
+       descriptor has been sent, so the retained slot is not free. The hold
+       ends when the failed block's decode ends, its rewritten rows are
+       discarded, and the last block is dropped
 
 Write-path testbench
 --------------------
