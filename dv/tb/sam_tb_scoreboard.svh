@@ -46,18 +46,23 @@ class sam_scoreboard;
   longint unsigned plain_repass_max;
   int combine_expected[int];
   int erase_off_decodes;
+  int hold_ends_by_slots;
 
   // model h and early end of each long-decode block, by block number
   int long_end_h[int unsigned];
   bit long_end_early[int unsigned];
   longint unsigned h2_latency_of[int unsigned];
 
-  // descriptors of a run kept in a file, or compared with those of an earlier run of the stream
+  // descriptors and drop records of a run kept in a file, or compared with those of an earlier
+  // run of the stream, by the open index of the block (the first block of a drop record)
   int desc_file;
   desc_t other_run[int];
   bit other_combined[int];
+  desc_t other_drops[int];
+  bit other_seen[string];
   int compared_blocks;
   int compare_skipped;
+  int compared_drops;
 
   // staging store occupancy of scored blocks, from the row's arrival to its release
   longint unsigned stage_start[$];
@@ -121,6 +126,7 @@ class sam_scoreboard;
     string path;
     int file;
     int index;
+    string kind;
     desc_t value;
     if ($value$plusargs("desc_log=%s", path)) begin
       desc_file = $fopen(path, "w");
@@ -129,12 +135,17 @@ class sam_scoreboard;
     if ($value$plusargs("desc_compare=%s", path)) begin
       file = $fopen(path, "r");
       if (file == 0) $fatal(1, "no descriptors of the first run in %s", path);
-      while ($fscanf(file, "%d %h\n", index, value) == 2) begin
-        other_run[index] = value;
-        other_combined[index] = value[DB_COMBINED];
+      while ($fscanf(file, "%s %d %h\n", kind, index, value) == 3) begin
+        if (kind == "drop") begin
+          other_drops[index] = value;
+        end else begin
+          other_run[index] = value;
+          other_combined[index] = value[DB_COMBINED];
+        end
       end
       $fclose(file);
-      sam_report::note($sformatf("%0d descriptors of the first run read from %s", other_run.size(), path));
+      sam_report::note($sformatf("%0d descriptors and %0d drop records of the first run read from %s",
+                                 other_run.size(), other_drops.size(), path));
     end
   endfunction
 
@@ -142,10 +153,11 @@ class sam_scoreboard;
   function void log_descriptor(int index, desc_t got);
     desc_t mine;
     desc_t theirs;
-    if (desc_file != 0) $fwrite(desc_file, "%0d %h\n", index, got);
-    if (other_run.size() == 0) return;
+    if (desc_file != 0) $fwrite(desc_file, "block %0d %h\n", index, got);
+    if (!comparing()) return;
+    other_seen[$sformatf("block %0d", index)] = 1'b1;
     if (!other_run.exists(index)) begin
-      sam_report::fail($sformatf("read %0d: no descriptor in the first run", index));
+      sam_report::fail($sformatf("read %0d block %0d: no descriptor in the first run", index, got[15:0]));
       return;
     end
     if (got[DB_COMBINED] || other_combined[index]) begin
@@ -159,6 +171,46 @@ class sam_scoreboard;
     compared_blocks++;
     sam_report::check(mine === theirs, $sformatf("read %0d block %0d: descriptor differs from the first run:%s",
                                                  index, got[15:0], desc_diff(mine, theirs)));
+  endfunction
+
+  function bit comparing();
+    return other_run.size() > 0 || other_drops.size() > 0;
+  endfunction
+
+  // Retention never changes which blocks are dropped, so every drop record matches the first run
+  function void log_drop(int index, desc_t got);
+    if (desc_file != 0) $fwrite(desc_file, "drop %0d %h\n", index, got);
+    if (!comparing()) return;
+    other_seen[$sformatf("drop %0d", index)] = 1'b1;
+    if (!other_drops.exists(index)) begin
+      sam_report::fail($sformatf("drop record from read %0d block %0d: none in the first run", index, got[15:0]));
+      return;
+    end
+    compared_drops++;
+    sam_report::check(got === other_drops[index], $sformatf(
+                      "drop record from read %0d block %0d differs from the first run:%s", index, got[15:0],
+                      desc_diff(got, other_drops[index])));
+  endfunction
+
+  // every descriptor and drop record of the first run came again
+  function void check_other_seen();
+    int missing;
+    missing = 0;
+    foreach (other_run[index]) begin
+      if (other_seen.exists($sformatf("block %0d", index))) continue;
+      if (missing == 0)
+        sam_report::fail($sformatf("read %0d block %0d: descriptor of the first run not sent again", index,
+                                   other_run[index][15:0]));
+      missing++;
+    end
+    foreach (other_drops[index]) begin
+      if (other_seen.exists($sformatf("drop %0d", index))) continue;
+      if (missing == 0)
+        sam_report::fail($sformatf("drop record from read %0d block %0d of the first run not sent again", index,
+                                   other_drops[index][15:0]));
+      missing++;
+    end
+    if (missing > 1) sam_report::note($sformatf("%0d records of the first run not sent again", missing));
   endfunction
 
   // a FLAG_LIMIT value takes effect, as the register stores it
@@ -402,6 +454,7 @@ class sam_scoreboard;
     first = got[15:0];
     count = got[DB_COUNT_LSB+:16];
     drop_records++;
+    log_drop(next_open < ingest.opened.size() ? ingest.opened[next_open].open_index : -1, got);
     want = '0;
     want[DB_BLOCK_LSB+:16] = 16'(first);
     want[DB_DROPPED] = 1'b1;
@@ -544,6 +597,9 @@ class sam_scoreboard;
       reg_col_corr += longint'(sm_col_corrections(rec.handle));
       check_redo(rec, window_end);
       combined_blocks++;
+      sam_report::check(hub.retain.combine_checks >= combined_blocks, $sformatf(
+                        "block %0d: combine bounds checked for %0d of %0d combined blocks", number,
+                        hub.retain.combine_checks, combined_blocks));
       combine_taken_total += sm_taken(rec.handle);
       if (sm_clean(rec.handle) == 1) combined_clean++;
       if (sm_clean(rec.handle) == 1 && sm_bytes_wrong(rec.handle) == 0) combined_exact_clean++;
@@ -568,6 +624,7 @@ class sam_scoreboard;
                         ));
     end
 
+    check_preempt(rec, got, slot, t_handoff);
     want = expected_desc(rec, got, handoff);
     diff = desc_diff(got, want);
     sam_report::check(got === want, $sformatf("block %0d descriptor (DUT/model):%s", number, diff));
@@ -743,7 +800,7 @@ class sam_scoreboard;
         if (t_end < window) window = t_end;
       end else begin
         if (hold > 0 && t_end + longint'(hold) < window) window = t_end + longint'(hold);
-        short_time = hub.slots_short_after(t_end);
+        short_time = two_free_end(rec, t_end);
         if (short_time > 0 && short_time < window) window = short_time;
       end
     end
@@ -790,6 +847,23 @@ class sam_scoreboard;
     if (redo && item != null && item.redo_done) release_time = item.t_redo_done;
     for (int i = first_index; i < stage_start.size(); i++) stage_end[i] = release_time;
     return redo;
+  endfunction
+
+  // End of a hold by the rule of two free slots, predicted by the retention reference with the
+  // retained slot counted as free until a combine takes it. Write blocks take slots that the
+  // reference does not see, so after a mode change the STATUS count is taken instead.
+  function longint unsigned two_free_end(sam_block_rec rec, longint unsigned t_end);
+    longint unsigned predicted;
+    longint unsigned status;
+    status = hub.slots_short_after(t_end);
+    if (hub.slot_check_off) return status;
+    predicted = hub.retain.short_after(t_end);
+    if (predicted + SENT_STATUS_LAG < status || status + SENT_STATUS_LAG < predicted) begin
+      sam_report::note($sformatf("block %0d: hold ends by the two-free-slot rule at %0d, STATUS shows it at %0d",
+                                 rec.number, predicted, status));
+    end
+    if (predicted != 0 && predicted > t_end) hold_ends_by_slots++;
+    return predicted;
   endfunction
 
   // where a block that ends clean differs from what was sent
@@ -1209,6 +1283,27 @@ class sam_scoreboard;
     decode_sum += info.t_end - info.t_start;
     decode_count++;
     if (info.t_end - info.t_start > decode_max) decode_max = info.t_end - info.t_start;
+  endfunction
+
+  // PREEMPT against the slot rules of the retention reference. A predicted preemption may still
+  // find the decode ending by itself at the next pass boundary, or later when post-processing had
+  // started.
+  function void check_preempt(sam_block_rec rec, desc_t got, int slot, longint unsigned t_handoff);
+    sam_preempt_call call;
+    int h;
+    call = hub.retain.preempt_call(rec.number, slot, t_handoff);
+    if (call == null || call.uncertain) return;
+    h = int'(got[DB_H_LSB+:HW]);
+    if (got[DB_PREEMPT]) begin
+      sam_report::check(call.predicted, $sformatf(
+                        "block %0d: PREEMPT at h %0d, but no block took the last free slot while it was the oldest decoding",
+                        rec.number, h));
+      return;
+    end
+    if (!call.predicted || got[DB_DEADLINE]) return;
+    sam_report::check(h <= call.h_predicted + 1 || got[DB_PP_LSB+:PPW] != 0, $sformatf(
+                      "block %0d: not preempted, but block %0d took the last free slot at %0d while it decoded at h %0d, and it ran to h %0d",
+                      rec.number, call.opener, call.t_predicted, call.h_predicted, h));
   endfunction
 
   // The combine of a re-read as the retention reference decided it, taken in the sequencer's
