@@ -67,6 +67,7 @@ module sam_kes_formal
   assign job.col = job_col;
   assign job.syn = job_syn;
   assign job.flags = job_flags;
+  assign job.slot = '0;
   assign key.ready = key_ready;
 
   // Reset first, then no reset

@@ -199,6 +199,7 @@ module sam_seq_progress_formal
   assign verdict.col = verdict_col;
   assign verdict.ok = verdict_ok;
   assign verdict.num_corr = verdict_num;
+  assign verdict.slot = ctx_slot;
   assign col_corr.valid = col_corr_in;
   assign col_corr.ready = col_corr_ready;
   assign col_corr.slot = '0;
@@ -215,6 +216,7 @@ module sam_seq_progress_formal
   assign rowjob.load_done = load_done_in;
   assign rowres.valid = rowres_in;
   assign rowres.row = '0;
+  assign rowres.slot = ctx_slot;
   assign rowres.failing = 1'b0;
   assign rowres.located = rowres_located;
   assign rowres.col = rowres_col;

@@ -5,7 +5,6 @@ module sam_chf
 (
     input logic                 clk,
     input logic                 rst_n,
-          sam_blkctx_if.sink    ctx,
           sam_keyeq_if.sink     key,
           sam_corr_if.source    corr_buf,
           sam_corr_if.source    corr_row,
@@ -55,6 +54,7 @@ module sam_chf
   // column pages
   page_state_e  page_state       [ NumPages];
   col_t         page_col         [ NumPages];
+  slot_t        page_slot        [ NumPages];
   len_t         page_len         [ NumPages];
   eps_t         page_eps         [ NumPages];
   logic         page_dropped     [ NumPages];
@@ -98,6 +98,7 @@ module sam_chf
   row_t         out_row;
   gf_t          out_value;
   col_t         out_col;
+  slot_t        out_slot;
   logic         out_free;
   logic         current_ready;
   logic         current_done;
@@ -110,6 +111,7 @@ module sam_chf
   entry_t       load_entry;
   logic         verdict_valid;
   col_t         verdict_col;
+  slot_t        verdict_slot;
   logic         verdict_ok;
   count_t       verdict_num;
   logic         verdict_dropped;
@@ -205,6 +207,7 @@ module sam_chf
     for (int p = 0; p < NumPages; p++) begin
       if (key_accept && fill_page == 1'(p)) begin
         page_col[p] <= key.col;
+        page_slot[p] <= key.slot;
         page_len[p] <= key.len;
         page_eps[p] <= key.eps;
         page_dropped[p] <= key.dropped;
@@ -255,9 +258,11 @@ module sam_chf
       out_row   <= load_entry.row;
       out_value <= load_entry.value;
       out_col   <= page_col[load_page];
+      out_slot  <= page_slot[load_page];
     end
     if (finish) begin
       verdict_col <= page_col[release_page];
+      verdict_slot <= page_slot[release_page];
       verdict_ok <= page_ok[release_page];
       verdict_num <= page_items[release_page];
       verdict_dropped <= page_dropped[release_page];
@@ -319,12 +324,12 @@ module sam_chf
 
   // drive the outputs
   assign corr_buf.valid = buf_valid;
-  assign corr_buf.slot = ctx.slot;
+  assign corr_buf.slot = out_slot;
   assign corr_buf.row = out_row;
   assign corr_buf.col = out_col;
   assign corr_buf.value = out_value;
   assign corr_row.valid = row_valid;
-  assign corr_row.slot = ctx.slot;
+  assign corr_row.slot = out_slot;
   assign corr_row.row = out_row;
   assign corr_row.col = out_col;
   assign corr_row.value = out_value;
@@ -334,6 +339,7 @@ module sam_chf
   assign verdict.ok = verdict_ok;
   assign verdict.num_corr = verdict_num;
   assign verdict.dropped = verdict_dropped;
+  assign verdict.slot = verdict_slot;
 
   // report activity
   assign stat.chf_active = search_active || found_valid || close_any || load_current || load_next

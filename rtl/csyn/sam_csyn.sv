@@ -124,6 +124,7 @@ module sam_csyn
       .req_valid(req.valid),
       .req_ready(req.ready),
       .req_col(req.col),
+      .req_slot(req.slot),
       .bank(ctx.bank),
       .col_nz(col_nz),
       .macro_free(job_macro_free),
@@ -137,7 +138,8 @@ module sam_csyn
       .job_ready(job.ready),
       .job_col(job.col),
       .job_syn(job.syn),
-      .job_flags(job.flags)
+      .job_flags(job.flags),
+      .job_slot(job.slot)
   );
 
   // pass writes first, then updates, then job reads, which take both macros of the bank
@@ -227,7 +229,7 @@ module sam_csyn
   logic unused_inputs;
   assign unused_inputs = ^{row_corr.slot, verdict.num_corr, ctx.active, ctx.slot, ctx.eps,
                            ctx.erase_row, ctx.erase_map, ctx.missing_map, ctx.four_track,
-                           ctx.flags_en, ctx.flag_limit, verdict.dropped};
+                           ctx.flags_en, ctx.flag_limit, verdict.dropped, verdict.slot};
 
   // Keep the column flag maps, written only by the pass and read only by jobs. A job reads them
   // only for a column whose map has a flag, so a bank that no pass has filled since reset reads

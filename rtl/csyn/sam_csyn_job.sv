@@ -10,6 +10,7 @@ module sam_csyn_job
     input  logic      req_valid,
     output logic      req_ready,
     input  col_t      req_col,
+    input  slot_t     req_slot,
     input  bank_t     bank,
     input  col_map_t  col_nz         [NUM_BANKS],
     input  logic      macro_free,
@@ -23,7 +24,8 @@ module sam_csyn_job
     input  logic      job_ready,
     output col_t      job_col,
     output csyn_vec_t job_syn,
-    output row_map_t  job_flags
+    output row_map_t  job_flags,
+    output slot_t     job_slot
 );
 
   localparam int PTR_W = $clog2(DEPTH);
@@ -32,6 +34,7 @@ module sam_csyn_job
     col_t      col;
     csyn_vec_t syn;
     row_map_t  flags;
+    slot_t     slot;
   } entry_t;
 
   localparam int COL_CODES = 2 ** $bits(col_t);
@@ -41,6 +44,7 @@ module sam_csyn_job
   logic                   request_fire;
   logic                   fetch_valid;
   col_t                   fetch_col;
+  slot_t                  fetch_slot;
   bank_t                  fetch_bank;
   logic                   fetch_nonzero;
   logic   [COL_CODES-1:0] flagged;
@@ -78,6 +82,7 @@ module sam_csyn_job
   always_ff @(posedge clk) begin
     if (request_fire) begin
       fetch_col <= req_col;
+      fetch_slot <= req_slot;
       fetch_bank <= bank;
       fetch_nonzero <= nonzero;
       fetch_flagged <= flagged[req_col];
@@ -109,7 +114,8 @@ module sam_csyn_job
       fifo[write_ptr] <= '{
           col: fetch_col,
           syn: fetch_nonzero ? rdata[fetch_bank] : '0,
-          flags: fetch_flagged ? flag_rdata[fetch_bank] : '0
+          flags: fetch_flagged ? flag_rdata[fetch_bank] : '0,
+          slot: fetch_slot
       };
     end
   end
@@ -118,5 +124,6 @@ module sam_csyn_job
   assign job_col   = fifo[read_ptr].col;
   assign job_syn   = fifo[read_ptr].syn;
   assign job_flags = fifo[read_ptr].flags;
+  assign job_slot  = fifo[read_ptr].slot;
 
 endmodule

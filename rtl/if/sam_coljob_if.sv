@@ -8,8 +8,9 @@ interface sam_coljob_if;
   col_t      col;
   csyn_vec_t syn;
   row_map_t  flags;
+  slot_t     slot;
 
-  modport source(output valid, output col, output syn, output flags, input ready);
-  modport sink(input valid, input col, input syn, input flags, output ready);
-  modport monitor(input valid, input col, input syn, input flags, input ready);
+  modport source(output valid, output col, output syn, output flags, output slot, input ready);
+  modport sink(input valid, input col, input syn, input flags, input slot, output ready);
+  modport monitor(input valid, input col, input syn, input flags, input slot, input ready);
 endinterface

@@ -3,11 +3,12 @@
 interface sam_colreq_if;
   import sam_pkg::*;
 
-  logic valid;
-  logic ready;
-  col_t col;
+  logic  valid;
+  logic  ready;
+  col_t  col;
+  slot_t slot;
 
-  modport source(output valid, output col, input ready);
-  modport sink(input valid, input col, output ready);
-  modport monitor(input valid, input col, input ready);
+  modport source(output valid, output col, output slot, input ready);
+  modport sink(input valid, input col, input slot, output ready);
+  modport monitor(input valid, input col, input slot, input ready);
 endinterface

@@ -12,6 +12,7 @@ interface sam_keyeq_if;
   gf_t     s0;
   eps_t    eps;
   logic    dropped;
+  slot_t   slot;
 
   modport source(
       output valid,
@@ -22,6 +23,7 @@ interface sam_keyeq_if;
       output s0,
       output eps,
       output dropped,
+      output slot,
       input ready
   );
   modport sink(
@@ -33,6 +35,7 @@ interface sam_keyeq_if;
       input s0,
       input eps,
       input dropped,
+      input slot,
       output ready
   );
   modport monitor(
@@ -44,6 +47,7 @@ interface sam_keyeq_if;
       input s0,
       input eps,
       input dropped,
+      input slot,
       input ready
   );
 endinterface

@@ -6,6 +6,7 @@ interface sam_rowjob_if;
   logic      valid;
   logic      ready;
   row_t      row;
+  slot_t     slot;
   row_mode_e mode;
   col_map_t  anchor;
   col_map_t  judged;
@@ -18,6 +19,7 @@ interface sam_rowjob_if;
   modport source(
       output valid,
       output row,
+      output slot,
       output mode,
       output anchor,
       output judged,
@@ -31,6 +33,7 @@ interface sam_rowjob_if;
   modport sink(
       input valid,
       input row,
+      input slot,
       input mode,
       input anchor,
       input judged,

@@ -8,7 +8,10 @@ interface sam_verdict_if;
   logic       ok;
   logic [5:0] num_corr;
   logic       dropped;
+  slot_t      slot;
 
-  modport source(output valid, output col, output ok, output num_corr, output dropped);
-  modport sink(input valid, input col, input ok, input num_corr, input dropped);
+  modport source(output valid, output col, output ok, output num_corr, output dropped,
+                 output slot);
+  modport sink(input valid, input col, input ok, input num_corr, input dropped,
+               input slot);
 endinterface

@@ -27,6 +27,7 @@ module sam_kes
   gf_t                    core_s0         [NumCores];
   eps_t                   core_eps        [NumCores];
   logic    [NumCores-1:0] core_dropped;
+  slot_t                  core_slot       [NumCores];
 
   logic    [NumCores-1:0] front_go;
   eps_t                   front_count     [NumCores];
@@ -106,6 +107,15 @@ module sam_kes
     );
   end
 
+  // keep each job's slot beside its solver
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumCores; i++) begin
+      if (core_start[i]) begin
+        core_slot[i] <= job.slot;
+      end
+    end
+  end
+
   // hand off results
   // A presented result stays selected until it is taken, whichever core finishes meanwhile.
   assign key_pick = key_lock ? key_locked_core : (core_done[key_next] ? key_next : !key_next);
@@ -117,6 +127,7 @@ module sam_kes
   assign key.s0 = core_s0[key_pick];
   assign key.eps = core_eps[key_pick];
   assign key.dropped = core_dropped[key_pick];
+  assign key.slot = core_slot[key_pick];
 
   always_comb begin
     for (int i = 0; i < NumCores; i++) begin

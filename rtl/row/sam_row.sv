@@ -43,6 +43,7 @@ module sam_row
   logic [        QW-1:0] queue_count;
   logic                  decided_valid;
   row_t                  decided_row;
+  slot_t                 decided_slot;
   logic                  decided_failing;
   logic                  decided_located;
   col_t                  decided_col;
@@ -153,6 +154,7 @@ module sam_row
       .rst_n(rst_n),
       .in_valid(job_fire),
       .in_row(job.row),
+      .in_slot(job.slot),
       .in_mode(job.mode),
       .in_stall_num(job.stall_num),
       .in_stall_col0(job.stall_col0),
@@ -167,6 +169,7 @@ module sam_row
       .in_flight(in_flight),
       .out_valid(decided_valid),
       .out_row(decided_row),
+      .out_slot(decided_slot),
       .out_failing(decided_failing),
       .out_located(decided_located),
       .out_col(decided_col),
@@ -185,6 +188,7 @@ module sam_row
       .rst_n(rst_n),
       .in_valid(decided_valid),
       .in_row(decided_row),
+      .in_slot(decided_slot),
       .in_failing(decided_failing),
       .in_located(decided_located),
       .in_col(decided_col),
@@ -195,7 +199,6 @@ module sam_row
       .in_col1(decided_col1),
       .in_value1(decided_value1),
       .count(queue_count),
-      .slot(ctx.slot),
       .buf_valid(corr_buf.valid),
       .buf_ready(corr_buf.ready),
       .buf_slot(corr_buf.slot),
@@ -210,6 +213,7 @@ module sam_row
       .syn_value(corr_syn.value),
       .res_valid(res.valid),
       .res_row(res.row),
+      .res_slot(res.slot),
       .res_failing(res.failing),
       .res_located(res.located),
       .res_col(res.col),

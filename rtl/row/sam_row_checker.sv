@@ -12,6 +12,7 @@ module sam_row_checker
     input logic            job_valid,
     input logic            job_ready,
     input row_t            job_row,
+    input slot_t           job_slot,
     input row_mode_e       job_mode,
     input logic      [1:0] job_stall_num,
     input col_t            job_stall_col0,
@@ -20,17 +21,20 @@ module sam_row_checker
     input logic            job_load_done,
     input logic            res_valid,
     input row_t            res_row,
+    input slot_t           res_slot,
     input logic            col_valid,
     input logic            col_ready,
     input slot_t           col_slot,
     input col_t            col_col,
     input logic            buf_valid,
     input logic            buf_ready,
+    input slot_t           buf_slot,
     input row_t            buf_row,
     input col_t            buf_col,
     input gf_t             buf_value,
     input logic            syn_valid,
     input logic            syn_ready,
+    input slot_t           syn_slot,
     input row_t            syn_row,
     input col_t            syn_col,
     input gf_t             syn_value
@@ -42,6 +46,7 @@ module sam_row_checker
   logic     [ 1:0] read_delay;
   row_map_t        rows_open;
   logic     [15:0] jobs_open;
+  slot_t           job_slots [NUM_ROWS];
 
   assign job_fire = job_valid && job_ready;
   assign col_fire = col_valid && col_ready;
@@ -68,6 +73,13 @@ module sam_row_checker
         end
       end
       jobs_open <= jobs_open + 16'(job_fire) - 16'(res_valid);
+    end
+  end
+
+  // note the slot each open row job was issued with
+  always_ff @(posedge clk) begin
+    if (job_fire) begin
+      job_slots[job_row] <= job_slot;
     end
   end
 
@@ -101,6 +113,18 @@ module sam_row_checker
   a_res_order :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> rows_open[res_row]);
 
+  // results and corrections keep the slot of their job
+  a_res_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> res_slot == job_slots[res_row]);
+
+  a_buf_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_valid |-> rows_open[buf_row] && buf_slot == job_slots[buf_row]);
+
+  a_syn_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syn_valid |-> rows_open[syn_row] && syn_slot == job_slots[syn_row]);
+
   a_stall_cols :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_fire && job_mode == ROW_STALL && job_stall_num == 2'd2
@@ -116,12 +140,16 @@ module sam_row_checker
       job_valid && !job_ready |=> job_valid && $stable(
       job_row
   ) && $stable(
+      job_slot
+  ) && $stable(
       job_mode
   ));
 
   a_buf_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       buf_valid && !buf_ready |=> buf_valid && $stable(
+      buf_slot
+  ) && $stable(
       buf_row
   ) && $stable(
       buf_col
@@ -132,6 +160,8 @@ module sam_row_checker
   a_syn_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       syn_valid && !syn_ready |=> syn_valid && $stable(
+      syn_slot
+  ) && $stable(
       syn_row
   ) && $stable(
       syn_col

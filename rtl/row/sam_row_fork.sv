@@ -9,6 +9,7 @@ module sam_row_fork
     input  logic                        rst_n,
     input  logic                        in_valid,
     input  row_t                        in_row,
+    input  slot_t                       in_slot,
     input  logic                        in_failing,
     input  logic                        in_located,
     input  col_t                        in_col,
@@ -19,7 +20,6 @@ module sam_row_fork
     input  col_t                        in_col1,
     input  gf_t                         in_value1,
     output logic  [$clog2(DEPTH+1)-1:0] count,
-    input  slot_t                       slot,
     output logic                        buf_valid,
     input  logic                        buf_ready,
     output slot_t                       buf_slot,
@@ -34,6 +34,7 @@ module sam_row_fork
     output gf_t                         syn_value,
     output logic                        res_valid,
     output row_t                        res_row,
+    output slot_t                       res_slot,
     output logic                        res_failing,
     output logic                        res_located,
     output col_t                        res_col,
@@ -50,6 +51,7 @@ module sam_row_fork
 
   typedef struct packed {
     row_t       row;
+    slot_t      slot;
     logic       failing;
     logic       located;
     col_t       col;
@@ -81,8 +83,8 @@ module sam_row_fork
   // fork the head correction, each side holds until its own handshake
   assign buf_valid  = head_valid && (head.num != '0) && !buf_sent;
   assign syn_valid  = head_valid && (head.num != '0) && !syn_sent;
-  assign buf_slot   = slot;
-  assign syn_slot   = slot;
+  assign buf_slot   = head.slot;
+  assign syn_slot   = head.slot;
   assign buf_row    = head.row;
   assign syn_row    = head.row;
   assign buf_col    = part ? head.col1 : head.col0;
@@ -101,6 +103,7 @@ module sam_row_fork
     if (in_valid) begin
       entries[write_ptr] <= '{
           row: in_row,
+          slot: in_slot,
           failing: in_failing,
           located: in_located,
           col: in_col,
@@ -155,6 +158,7 @@ module sam_row_fork
   always_ff @(posedge clk) begin
     if (pop) begin
       res_row     <= head.row;
+      res_slot    <= head.slot;
       res_failing <= head.failing;
       res_located <= head.located;
       res_col     <= head.col;

@@ -7,6 +7,7 @@ module sam_row_solve
     input  logic            rst_n,
     input  logic            in_valid,
     input  row_t            in_row,
+    input  slot_t           in_slot,
     input  row_mode_e       in_mode,
     input  logic      [1:0] in_stall_num,
     input  col_t            in_stall_col0,
@@ -21,6 +22,7 @@ module sam_row_solve
     output logic      [2:0] in_flight,
     output logic            out_valid,
     output row_t            out_row,
+    output slot_t           out_slot,
     output logic            out_failing,
     output logic            out_located,
     output col_t            out_col,
@@ -37,6 +39,7 @@ module sam_row_solve
   // fields carried down the whole pipeline
   typedef struct packed {
     row_t       row;
+    slot_t      slot;
     row_mode_e  mode;
     logic [1:0] stall_num;
     col_t       col0;
@@ -135,6 +138,7 @@ module sam_row_solve
     if (in_valid) begin
       job0 <= '{
           row: in_row,
+          slot: in_slot,
           mode: in_mode,
           stall_num: in_stall_num,
           col0: in_stall_col0,
@@ -244,6 +248,7 @@ module sam_row_solve
 
     out_valid   = valid4;
     out_row     = job4.row;
+    out_slot    = job4.slot;
     out_failing = failing4;
     out_located = located4;
     out_col     = col4;

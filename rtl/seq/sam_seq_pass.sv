@@ -499,9 +499,11 @@ module sam_seq_pass
 
   assign colreq.valid = col_valid;
   assign colreq.col = col_t'({col_slice, col_lane});
+  assign colreq.slot = ctx_slot_q;
 
   assign rowjob.valid = row_valid;
   assign rowjob.row = row_t'({row_group, row_bit});
+  assign rowjob.slot = ctx_slot_q;
   assign rowjob.mode = mode_q;
   assign rowjob.anchor = anchor_q;
   assign rowjob.judged = judged;
@@ -524,5 +526,9 @@ module sam_seq_pass
   assign anchor = anchor_q;
   assign end_preempt = dec_end && end_early_now && early_preempt_q;
   assign end_deadline = dec_end && end_early_now && early_deadline_q;
+
+  // Results carry their job's slot for the checkers. One context has nothing to select with it.
+  logic unused_result_slots;
+  assign unused_result_slots = ^{verdict.slot, rowres.slot};
 
 endmodule

@@ -167,7 +167,6 @@ module sam_top
   sam_chf u_chf (
       .clk(clk),
       .rst_n(rst_n),
-      .ctx(ctx.sink),
       .key(keyeq.sink),
       .corr_buf(col_corr_buf.source),
       .corr_row(col_corr_row.source),

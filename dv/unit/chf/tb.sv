@@ -10,12 +10,14 @@ module tb;
   localparam int PassBudget = 5800;
 
   typedef struct {
+    int slot;
     int col;
     int row;
     int value;
   } corr_t;
 
   typedef struct {
+    int slot;
     int col;
     bit ok;
     int num;
@@ -27,7 +29,6 @@ module tb;
   logic rst_n = 1'b0;
   always #5 clk = !clk;
 
-  sam_blkctx_if ctx ();
   sam_keyeq_if key ();
   sam_corr_if corr_buf ();
   sam_corr_if corr_row ();
@@ -37,7 +38,6 @@ module tb;
   sam_chf u_dut (
       .clk(clk),
       .rst_n(rst_n),
-      .ctx(ctx.sink),
       .key(key.sink),
       .corr_buf(corr_buf.source),
       .corr_row(corr_row.source),
@@ -56,6 +56,8 @@ module tb;
   corr_t row_q[$];
   verdict_t verdict_q[$];
   int slot_value;
+  int slot_mix;
+  int presented_slot;
   column_case_t presented;
 
   // measurements
@@ -68,9 +70,13 @@ module tb;
   int corr_count;
   int last_verdict_cycle;
 
+  // Draw the key's slot. With slot_mix set, keys of other slots are mixed in to show that every
+  // correction keeps the slot of its own key.
   task automatic present(input column_case_t c);
     presented = c;
+    presented_slot = (cd_rand(100) < slot_mix) ? cd_rand(NUM_SLOTS) : slot_value;
     key.valid <= 1'b1;
+    key.slot <= slot_t'(presented_slot);
     key.col   <= col_t'(c.col);
     for (int k = 0; k <= 32; k++) key.lambda[k] <= c.key_lambda[k];
     for (int k = 0; k < 32; k++) key.omega[k] <= c.key_omega[k];
@@ -81,12 +87,13 @@ module tb;
   endtask
 
   // expected output of an accepted key
-  function automatic void expect_column(input column_case_t c);
+  function automatic void expect_column(input column_case_t c, input int slot);
     verdict_t v;
     for (int i = 0; i < c.ncorr; i++) begin
-      buf_q.push_back('{col: c.col, row: c.row[i], value: int'(c.value[i])});
-      row_q.push_back('{col: c.col, row: c.row[i], value: int'(c.value[i])});
+      buf_q.push_back('{slot: slot, col: c.col, row: c.row[i], value: int'(c.value[i])});
+      row_q.push_back('{slot: slot, col: c.col, row: c.row[i], value: int'(c.value[i])});
     end
+    v.slot = slot;
     v.col = c.col;
     v.ok = c.ok;
     v.num = c.ncorr;
@@ -104,15 +111,16 @@ module tb;
       return;
     end
     expected = queue.pop_front();
-    if (int'(slot) != slot_value || int'(row) != expected.row || int'(col) != expected.col
+    if (int'(slot) != expected.slot || int'(row) != expected.row || int'(col) != expected.col
         || int'(value) != expected.value) begin
       fail($sformatf(
-           "%s: got slot %0d col %0d row %0d value %02h, expected col %0d row %0d value %02h",
+           "%s: got slot %0d col %0d row %0d value %02h, expected slot %0d col %0d row %0d value %02h",
            name,
            slot,
            col,
            row,
            value,
+           expected.slot,
            expected.col,
            expected.row,
            expected.value
@@ -128,14 +136,17 @@ module tb;
       return;
     end
     expected = verdict_q.pop_front();
-    if (int'(verdict.col) != expected.col || verdict.ok != expected.ok
+    if (int'(verdict.slot) != expected.slot || int'(verdict.col) != expected.col
+        || verdict.ok != expected.ok
         || int'(verdict.num_corr) != expected.num || verdict.dropped != expected.dropped) begin
       fail($sformatf(
-           "verdict col %0d ok %0d num %0d dropped %0d, expected %s",
+           "verdict slot %0d col %0d ok %0d num %0d dropped %0d, expected slot %0d %s",
+           verdict.slot,
            verdict.col,
            verdict.ok,
            verdict.num_corr,
            verdict.dropped,
+           expected.slot,
            expected.text
            ));
     end else begin
@@ -194,7 +205,7 @@ module tb;
     end else if (rst_n) begin
       count_chien();
       if (key.valid && key.ready) begin
-        expect_column(presented);
+        expect_column(presented, presented_slot);
       end
       if (corr_buf.valid && corr_buf.ready) begin
         check_corr("corr_buf", buf_q, corr_buf.slot, corr_buf.row, corr_buf.col, corr_buf.value);
@@ -221,12 +232,8 @@ module tb;
                            input int flag_limit = FLAG_LIMIT_DEFAULT);
     void'(cd_new_block(mode, arg));
     cd_set_flag_rule(int'(flags_en), flag_limit);
-    ctx.active <= 1'b0;
     @(posedge clk);
     slot_value = cd_rand(NUM_SLOTS);
-    ctx.eps <= eps_t'(cd_eps());
-    ctx.slot <= slot_t'(slot_value);
-    ctx.active <= 1'b1;
     @(posedge clk);
   endtask
 
@@ -303,15 +310,10 @@ module tb;
     corr_row.ready = 1'b0;
     key.eps = '0;
     key.dropped = 1'b0;
-    ctx.active = 1'b0;
-    ctx.eps = '0;
-    ctx.erase_row = '0;
-    ctx.slot = '0;
-    ctx.bank = '0;
-    ctx.erase_map = '0;
-    ctx.missing_map = '0;
-    ctx.four_track = 1'b0;
+    key.slot = '0;
     slot_value = 0;
+    slot_mix = 0;
+    presented_slot = 0;
     void'(cd_new_block(BLOCK_NONE, 0));
     queue_columns(4, COL_DECODABLE);
 
@@ -361,6 +363,19 @@ module tb;
       drain();
     end
     report("random blocks");
+
+    // keys of mixed slots back to back, as when a block's columns trail into the next block's
+    for (int b = 0; b < 10; b++) begin
+      set_block(BLOCK_RANDOM, 0);
+      slot_mix = 50;
+      key_rate = 100;
+      buf_rate = 30 + cd_rand(71);
+      row_rate = 30 + cd_rand(71);
+      queue_columns(30, -1);
+      drain();
+    end
+    slot_mix = 0;
+    report("mixed slots");
 
     // reset in mid-traffic
     for (int r = 0; r < 6; r++) begin

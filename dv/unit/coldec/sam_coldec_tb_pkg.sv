@@ -63,6 +63,7 @@ package sam_coldec_tb_pkg;
 
   typedef struct {
     int           col;
+    int           slot;
     int           kind;
     int           eps;
     int           eps_c;
@@ -225,6 +226,7 @@ package sam_coldec_tb_pkg;
     column_case_t in_flight[int];
     int next_col;
     int slot_value;
+    int slot_mix;
     int job_rate;
     int ext_erased_count;
     int drain_limit;
@@ -238,6 +240,7 @@ package sam_coldec_tb_pkg;
       this.drain_tail = drain_tail;
       next_col = 0;
       slot_value = 0;
+      slot_mix = 0;
       job_rate = 100;
       ext_erased_count = 0;
     endfunction
@@ -253,9 +256,13 @@ package sam_coldec_tb_pkg;
     virtual function void drained();
     endfunction
 
+    // Give the job the block's slot, or with slot_mix percent another one, so that results of
+    // several slots are in flight together.
     task present(input column_case_t c);
+      c.slot = (cd_rand(100) < slot_mix) ? cd_rand(NUM_SLOTS) : slot_value;
       job.valid <= 1'b1;
       job.col   <= col_t'(c.col);
+      job.slot  <= slot_t'(c.slot);
       job.flags <= c.flags;
       for (int j = 0; j < 32; j++) job.syn[j] <= c.syn[j];
       in_flight[c.col] = c;

@@ -14,6 +14,7 @@ module tb;
   localparam int PassBudget = 5800;
 
   typedef struct {
+    int slot;
     int col;
     int row;
     int value;
@@ -43,7 +44,6 @@ module tb;
   sam_chf u_chf (
       .clk(clk),
       .rst_n(rst_n),
-      .ctx(ctx.sink),
       .key(key.sink),
       .corr_buf(corr_buf.source),
       .corr_row(corr_row.source),
@@ -199,8 +199,8 @@ module tb;
     if (c.eps_c != c.eps) union_count++;
     if (c.dropped) dropped_count++;
     for (int i = 0; i < c.ncorr; i++) begin
-      buf_q.push_back('{col: c.col, row: c.row[i], value: int'(c.value[i])});
-      row_q.push_back('{col: c.col, row: c.row[i], value: int'(c.value[i])});
+      buf_q.push_back('{slot: c.slot, col: c.col, row: c.row[i], value: int'(c.value[i])});
+      row_q.push_back('{slot: c.slot, col: c.col, row: c.row[i], value: int'(c.value[i])});
     end
     keyed.push_back(col);
   endtask
@@ -214,15 +214,16 @@ module tb;
       return;
     end
     expected = queue.pop_front();
-    if (int'(slot) != feed.slot_value || int'(row) != expected.row || int'(col) != expected.col
+    if (int'(slot) != expected.slot || int'(row) != expected.row || int'(col) != expected.col
         || int'(value) != expected.value) begin
       fail($sformatf(
-           "%s: got slot %0d col %0d row %0d value %02h, expected col %0d row %0d value %02h",
+           "%s: got slot %0d col %0d row %0d value %02h, expected slot %0d col %0d row %0d value %02h",
            name,
            slot,
            col,
            row,
            value,
+           expected.slot,
            expected.col,
            expected.row,
            expected.value
@@ -242,14 +243,16 @@ module tb;
     col = keyed.pop_front();
     c   = feed.in_flight[col];
     feed.in_flight.delete(col);
-    if (int'(verdict.col) != col || verdict.ok != c.ok || int'(verdict.num_corr) != c.ncorr
+    if (int'(verdict.col) != col || int'(verdict.slot) != c.slot || verdict.ok != c.ok || int'(verdict.num_corr) != c.ncorr
         || verdict.dropped != c.dropped) begin
       fail($sformatf(
-           "verdict col %0d ok %0d num %0d dropped %0d, expected %s",
+           "verdict col %0d slot %0d ok %0d num %0d dropped %0d, expected slot %0d %s",
            verdict.col,
+           verdict.slot,
            verdict.ok,
            verdict.num_corr,
            verdict.dropped,
+           c.slot,
            case_text(
                c
            )
@@ -389,7 +392,8 @@ module tb;
     end
     report("erasure sweep");
 
-    // random blocks with back-pressure
+    // random blocks with back-pressure, jobs of mixed slots
+    feed.slot_mix = 50;
     for (int b = 0; b < 80; b++) begin
       feed.set_block(b % 4 == 0 ? BLOCK_TRACKS : BLOCK_RANDOM, 0);
       feed.job_rate = 20 + cd_rand(81);
@@ -398,6 +402,7 @@ module tb;
       feed.queue_columns(50, -1);
       feed.drain();
     end
+    feed.slot_mix = 0;
     report("random blocks");
 
     // reset in mid-traffic

@@ -22,6 +22,7 @@ module tb;
     col_t      col;
     csyn_vec_t syn;
     row_map_t  flags;
+    slot_t     slot;
   } job_expect_t;
 
   typedef struct {
@@ -554,6 +555,8 @@ module tb;
         end else begin
           automatic job_expect_t expected = job_expect.pop_front();
           check(job.col == expected.col, "column job out of order");
+          check(job.slot == expected.slot, $sformatf(
+                "column %0d job slot %0d, expected %0d", job.col, job.slot, expected.slot));
           check(job.syn == expected.syn, $sformatf(
                 "column %0d syndromes %h, expected %h", job.col, job.syn, expected.syn));
           check(job.flags == expected.flags, $sformatf(
@@ -564,7 +567,7 @@ module tb;
       end
       if (req_fire) begin
         job_expect.push_back('{req.col, column_syndromes(ctx.bank, req.col),
-                             held_flags[ctx.bank][req.col]});
+                             held_flags[ctx.bank][req.col], req.slot});
       end
 
       // a clear applies before an update taken in the same cycle
@@ -667,6 +670,7 @@ module tb;
       first_cycle <= reset_left == 0;
       req.valid <= reset_left == 0;
       req.col <= first_col;
+      req.slot <= slot_t'($urandom_range(NUM_SLOTS - 1));
       row_corr.valid <= reset_left == 0;
       row_corr.row <= first_update.row;
       row_corr.col <= first_update.col;
@@ -682,9 +686,11 @@ module tb;
       if (req_queue.size() != 0) begin
         req.valid <= 1'b1;
         req.col   <= req_queue.pop_front();
+        req.slot  <= slot_t'($urandom_range(NUM_SLOTS - 1));
       end else if ($urandom_range(99) < req_rate) begin
         req.valid <= 1'b1;
         req.col   <= pick_column();
+        req.slot  <= slot_t'($urandom_range(NUM_SLOTS - 1));
       end else begin
         req.valid <= 1'b0;
       end
@@ -721,6 +727,7 @@ module tb;
     end else begin
       verdict.valid <= 1'b0;
     end
+    verdict.slot <= ctx.slot;
     verdict.num_corr <= '0;
   endtask
 
@@ -972,6 +979,7 @@ module tb;
     rflag.wr_ready = 1'b0;
     req.valid = 1'b0;
     req.col = '0;
+    req.slot = '0;
     job.ready = 1'b0;
     row_corr.valid = 1'b0;
     row_corr.slot = '0;

@@ -180,6 +180,9 @@ module tb;
     end
     c = feed.in_flight[col];
     feed.in_flight.delete(col);
+    if (int'(key.slot) != c.slot) begin
+      fail($sformatf("key slot %0d, expected %0d, %s", key.slot, c.slot, case_text(c)));
+    end
     seen_valid.delete(col);
     accept_cycle.delete(col);
     core = -1;
@@ -298,6 +301,7 @@ module tb;
 
     // random blocks with back-pressure on both sides
     blocks = 60;
+    feed.slot_mix = 50;
     for (int b = 0; b < blocks; b++) begin
       feed.set_block(b % 5 == 0 ? BLOCK_TRACKS : BLOCK_RANDOM, 0);
       feed.job_rate   = 30 + cd_rand(71);
@@ -305,6 +309,7 @@ module tb;
       feed.queue_columns(40, -1);
       feed.drain();
     end
+    feed.slot_mix = 0;
     report("random blocks");
 
     // reset in mid-traffic

@@ -15,12 +15,14 @@ module tb;
     int num;
     int cols[2];
     int values[2];
+    int slot;
   } expect_t;
 
   typedef struct {
     int row;
     int col;
     int value;
+    int slot;
   } corr_t;
 
   logic clk = 1'b0;
@@ -57,6 +59,7 @@ module tb;
       .job_valid(job.valid),
       .job_ready(job.ready),
       .job_row(job.row),
+      .job_slot(job.slot),
       .job_mode(job.mode),
       .job_stall_num(job.stall_num),
       .job_stall_col0(job.stall_col0),
@@ -65,17 +68,20 @@ module tb;
       .job_load_done(job.load_done),
       .res_valid(res.valid),
       .res_row(res.row),
+      .res_slot(res.slot),
       .col_valid(col_corr.valid),
       .col_ready(col_corr.ready),
       .col_slot(col_corr.slot),
       .col_col(col_corr.col),
       .buf_valid(corr_buf.valid),
       .buf_ready(corr_buf.ready),
+      .buf_slot(corr_buf.slot),
       .buf_row(corr_buf.row),
       .buf_col(corr_buf.col),
       .buf_value(corr_buf.value),
       .syn_valid(corr_syn.valid),
       .syn_ready(corr_syn.ready),
+      .syn_slot(corr_syn.slot),
       .syn_row(corr_syn.row),
       .syn_col(corr_syn.col),
       .syn_value(corr_syn.value)
@@ -98,6 +104,7 @@ module tb;
   int server_ready_pct = 70;
   bit abort = 1'b0;
   int busy_cycles;
+  int slot_mix = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -150,16 +157,19 @@ module tb;
         end else begin
           expect_t e;
           e = expect_q.pop_front();
-          if (int'(res.row) != e.row || res.failing != e.failing || res.located != e.located
+          if (int'(res.row) != e.row || int'(res.slot) != e.slot || res.failing != e.failing
+              || res.located != e.located
               || res.applied != e.applied || (e.located && int'(res.col) != e.col)) begin
             fail($sformatf(
-                 "result row %0d fail %0d loc %0d col %0d app %0d, expected row %0d fail %0d loc %0d col %0d app %0d",
+                 "result row %0d slot %0d fail %0d loc %0d col %0d app %0d, expected row %0d slot %0d fail %0d loc %0d col %0d app %0d",
                  res.row,
+                 res.slot,
                  res.failing,
                  res.located,
                  res.col,
                  res.applied,
                  e.row,
+                 e.slot,
                  e.failing,
                  e.located,
                  e.col,
@@ -183,14 +193,15 @@ module tb;
       return;
     end
     c = queue.pop_front();
-    if (slot != ctx.slot || int'(row) != c.row || int'(col) != c.col || int'(value) != c.value) begin
+    if (int'(slot) != c.slot || int'(row) != c.row || int'(col) != c.col || int'(value) != c.value) begin
       fail($sformatf(
-           "%s correction slot %0d row %0d col %0d value %02x, expected row %0d col %0d value %02x",
+           "%s correction slot %0d row %0d col %0d value %02x, expected slot %0d row %0d col %0d value %02x",
            stream,
            slot,
            row,
            col,
            value,
+           c.slot,
            c.row,
            c.col,
            c.value
@@ -449,6 +460,7 @@ module tb;
       if (abort) return;
       while ($urandom_range(99) < gap_pct) @(negedge clk);
       e = model_job(rows[i], mode);
+      e.slot = ($urandom_range(99) < slot_mix) ? $urandom_range(NUM_SLOTS - 1) : int'(ctx.slot);
 
       // the model must find every row built with a single error
       if (built_col[rows[i]] >= 0 && !(ctx.four_track && ctx.erase_map[rows[i]])) begin
@@ -462,8 +474,8 @@ module tb;
 
       expect_q.push_back(e);
       for (int n = 0; n < e.num; n++) begin
-        buf_q.push_back('{rows[i], e.cols[n], e.values[n]});
-        syn_q.push_back('{rows[i], e.cols[n], e.values[n]});
+        buf_q.push_back('{rows[i], e.cols[n], e.values[n], e.slot});
+        syn_q.push_back('{rows[i], e.cols[n], e.values[n], e.slot});
       end
       if (e.applied) begin
         built_col[rows[i]] = -1;
@@ -473,6 +485,7 @@ module tb;
       end
       job.valid = 1'b1;
       job.row   = row_t'(rows[i]);
+      job.slot  = slot_t'(e.slot);
       forever begin
         bit accepted;
         accepted = job.ready;
@@ -551,6 +564,7 @@ module tb;
     job.valid = 1'b0;
     job.load_start = 1'b0;
     job.row = '0;
+    job.slot = '0;
     job.mode = ROW_SOLVE;
     job.anchor = '0;
     job.judged = '0;
@@ -595,8 +609,9 @@ module tb;
     run_pass(ROW_VOTE, rows, 10);
     case_end();
 
-    // single errors with anchors and the two-bit filter
+    // single errors with anchors and the two-bit filter, the later ones with jobs of mixed slots
     for (int iteration = 0; iteration < 4; iteration++) begin
+      slot_mix = 30 * iteration;
       case_begin($sformatf("solve %0d", iteration));
       buf_ready_pct = 100 - 20 * iteration;
       syn_ready_pct = 100 - 25 * iteration;
@@ -610,6 +625,7 @@ module tb;
     end
     buf_ready_pct = 100;
     syn_ready_pct = 100;
+    slot_mix = 0;
 
     // column updates, then a vote pass reads back
     case_begin("column updates");

@@ -544,6 +544,7 @@ module tb;
       col_corr.ready <= 1'b0;
       verdict.valid <= 1'b0;
       verdict.col <= '0;
+      verdict.slot <= '0;
       verdict.ok <= 1'b0;
       verdict.num_corr <= '0;
       verdict.dropped <= 1'b0;
@@ -558,6 +559,7 @@ module tb;
               "column request %0d with zero syndromes", colreq.col));
         check(upd_due.size() == 0, "column request while syndrome updates are pending");
         check_job(0, colreq.col, 0);
+        check(dec_blk != null && int'(colreq.slot) == dec_blk.slot, "column request slot");
         if (dec_blk != null) begin
           if (dec_blk.first_col_cycle < 0) dec_blk.first_col_cycle = cycle;
           if (last_job_pass == 0) dec_blk.last_col_cycle = cycle;
@@ -575,6 +577,7 @@ module tb;
       if (cd_active) begin
         if (cd_idx >= cd_rows.size()) begin
           verdict.valid <= 1'b1;
+          verdict.slot <= slot_t'(dec_blk.slot);
           verdict.col <= col_t'(cd_col);
           verdict.ok <= cd_ok;
           verdict.num_corr <= 6'(cd_rows.size());
@@ -658,6 +661,7 @@ module tb;
       rowjob.load_done <= 1'b0;
       rowres.valid <= 1'b0;
       rowres.row <= '0;
+      rowres.slot <= '0;
       rowres.failing <= 1'b0;
       rowres.located <= 1'b0;
       rowres.col <= '0;
@@ -711,6 +715,7 @@ module tb;
         check(!cd_active && cq_col.size() == 0 && !col_corr.valid,
               "row job while column corrections are pending");
         check_job(1, rowjob.row, int'(rowjob.mode));
+        check(dec_blk != null && int'(rowjob.slot) == dec_blk.slot, "row job slot");
         if (dec_blk != null) begin
           dec_blk.w.row_rule(rowjob.row, int'(rowjob.mode), rowjob.anchor, rowjob.judged,
                              int'(rowjob.stall_num), int'(rowjob.stall_col0),
@@ -743,6 +748,7 @@ module tb;
       if (rp_row.size() > 0 && rp_due[0] <= cycle) begin
         rowres.valid <= 1'b1;
         rowres.row <= row_t'(rp_row[0]);
+        rowres.slot <= (dec_blk != null) ? slot_t'(dec_blk.slot) : '0;
         rowres.failing <= rp_failing[0];
         rowres.located <= rp_located[0];
         rowres.col <= col_t'(rp_col[0]);
