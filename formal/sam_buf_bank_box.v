@@ -26,7 +26,7 @@ module sam_buf_bank (
     input  [  3:0] corr_lane,
     input  [  7:0] corr_value,
     output         corr_full,
-    output         corr_idle,
+    output [  5:0] corr_slot_busy,
     output [767:0] rdata
 );
 endmodule

@@ -25,7 +25,7 @@ module sam_buf_corr_formal
   localparam word_t BASE_MASK = word_t'(16'h0101);
 
   logic  full;
-  logic  idle;
+  logic  [NUM_SLOTS-1:0] slot_busy;
   logic  op_valid;
   logic  op_write;
   slot_t op_slot;
@@ -50,7 +50,7 @@ module sam_buf_corr_formal
       .push_lane(push_lane),
       .push_value(push_value),
       .full(full),
-      .idle(idle),
+      .slot_busy(slot_busy),
       .op_valid(op_valid),
       .op_write(op_write),
       .op_slot(op_slot),
@@ -138,9 +138,10 @@ module sam_buf_corr_formal
     end
   end
 
-  // Once idle, the marked correction was applied exactly once and nothing else changed
+  // Once the watched slot has nothing pending, whatever other slots hold, the marked correction
+  // was applied exactly once and nothing else changed
   always_comb begin
-    if (cycle != 2'd0 && idle) begin
+    if (cycle != 2'd0 && !slot_busy[watch_slot]) begin
       assert (memory_word == expected);
     end
   end

@@ -45,7 +45,7 @@ module sam_buf_equiv_top
     output word_t  drain_rsp_rdata,
     output logic   col_ready,
     output logic   row_ready,
-    output logic   corr_idle,
+    output logic [NUM_SLOTS-1:0] slot_idle,
     output logic [1:0] buf_rd
 );
 
@@ -120,7 +120,7 @@ module sam_buf_equiv_top
   assign drain_rsp_rdata = drain.rsp_valid ? drain.rsp_rdata : '0;
   assign col_ready       = col.ready;
   assign row_ready       = row.ready;
-  assign corr_idle       = bufstat.corr_idle;
+  assign slot_idle       = bufstat.slot_idle;
   assign buf_rd          = stat.buf_rd;
 
 endmodule

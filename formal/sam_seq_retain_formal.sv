@@ -22,6 +22,7 @@ module sam_seq_retain_formal
     // staging windows
     input logic [NUM_SLOTS-1:0] window_in,
     input logic [NUM_SLOTS-1:0] eligible_in,
+    input logic [NUM_SLOTS-1:0] slot_idle_in,
     // syndrome pass
     input logic             start_try,
     input logic             done_try,
@@ -178,6 +179,7 @@ module sam_seq_retain_formal
       .keep_start(keep_start),
       .keep_exact(keep_exact),
       .await_decision(await_decision),
+      .slot_idle(slot_idle_in),
       .map_done(map_done),
       .map_slot(map_slot),
       .map_missing(map_missing),

@@ -31,6 +31,7 @@ module sam_seq_slots_equiv_top
     input logic                 keep_start,
     input row_map_t             keep_exact,
     input logic [NUM_SLOTS-1:0] await_decision,
+    input logic [NUM_SLOTS-1:0] slot_idle,
     input logic                 map_done,
     input slot_t                map_slot,
     input row_map_t             map_missing,
@@ -145,6 +146,7 @@ module sam_seq_slots_equiv_top
       .keep_start(keep_start), \
       .keep_exact(keep_exact), \
       .await_decision(await_decision), \
+      .slot_idle(slot_idle), \
       .map_done(map_done), \
       .map_slot(map_slot), \
       .map_missing(map_missing), \

@@ -27,6 +27,7 @@ module sam_seq_slots_formal
     input slot_t      free_slot_ret,
     input logic [5:0] window_in,
     input logic [5:0] eligible_in,
+    input logic [5:0] slot_idle_in,
     input logic       fin_failed,
     input logic       fin_early,
     input logic       replaced_in
@@ -133,6 +134,7 @@ module sam_seq_slots_formal
       .keep_start(1'b0),
       .keep_exact('0),
       .await_decision('0),
+      .slot_idle(slot_idle_in),
       .map_done(1'b0),
       .map_slot('0),
       .map_missing('0),

@@ -39,13 +39,19 @@ module sam_buf
 
   logic        [NUM_SLICES-1:0] corr_full;
   logic        [BANK_CODES-1:0] queue_full;
-  logic        [NUM_SLICES-1:0] corr_idle;
+  logic        [ NUM_SLOTS-1:0] bank_slot_busy [NUM_SLICES];
+  logic        [ NUM_SLOTS-1:0] slot_busy;
+  logic        [ NUM_SLOTS-1:0] slot_idle_q;
   word_t                        bank_rdata   [NUM_SLICES][NUM_SLOTS];
 
   logic                         col_in_valid;
   logic                         row_in_valid;
   corr_entry_t                  col_in;
   corr_entry_t                  row_in;
+  logic                         col_skid_valid;
+  logic                         row_skid_valid;
+  corr_entry_t                  col_skid;
+  corr_entry_t                  row_skid;
   corr_entry_t                  col_arrival;
   corr_entry_t                  row_arrival;
   logic                         col_take;
@@ -114,7 +120,9 @@ module sam_buf
       .arrival(col_arrival),
       .head_valid(col_in_valid),
       .head(col_in),
-      .head_take(col_fire)
+      .head_take(col_fire),
+      .skid_valid(col_skid_valid),
+      .skid(col_skid)
   );
 
   sam_buf_skid #(
@@ -127,7 +135,9 @@ module sam_buf
       .arrival(row_arrival),
       .head_valid(row_in_valid),
       .head(row_in),
-      .head_take(row_fire)
+      .head_take(row_fire),
+      .skid_valid(row_skid_valid),
+      .skid(row_skid)
   );
 
   // correction intake, round robin when both target one bank
@@ -194,7 +204,7 @@ module sam_buf
         .corr_lane(col_push ? lane_t'(col_in.col) : lane_t'(row_in.col)),
         .corr_value(col_push ? col_in.value : row_in.value),
         .corr_full(corr_full[slice]),
-        .corr_idle(corr_idle[slice]),
+        .corr_slot_busy(bank_slot_busy[slice]),
         .rdata(bank_rdata[slice])
     );
   end
@@ -256,7 +266,33 @@ module sam_buf
     end
   end
 
-  assign bufstat.corr_idle  = (corr_idle == '1) && !col_in_valid && !row_in_valid;
+  // find every slot with a correction at a port, in a skid register or in a bank
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_busy[slot] = (col_corr.valid && col_corr.slot == slot_t'(slot)) ||
+          (row_corr.valid && row_corr.slot == slot_t'(slot)) ||
+          (col_in_valid && col_in.slot == slot_t'(slot)) ||
+          (row_in_valid && row_in.slot == slot_t'(slot)) ||
+          (col_skid_valid && col_skid.slot == slot_t'(slot)) ||
+          (row_skid_valid && row_skid.slot == slot_t'(slot));
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        slot_busy[slot] = slot_busy[slot] || bank_slot_busy[slice][slot];
+      end
+    end
+  end
+
+  // Report a slot idle one cycle late. The ports are included, so a correction taken in the
+  // cycle it is sampled still counts.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_idle_q <= '1;
+    end else begin
+      slot_idle_q <= ~slot_busy;
+    end
+  end
+
+  assign bufstat.slot_idle = slot_idle_q;
+  assign bufstat.corr_idle = &slot_idle_q;
 
   // combine port only writes
   assign cmb_port.rsp_valid = 1'b0;
@@ -264,6 +300,7 @@ module sam_buf
 
   logic unused_ports;
   assign unused_ports = ^{ing_port.req_write, cmb_port.req_write, drain_port.req_write,
-                          drain_port.req_wdata};
+                          drain_port.req_wdata, col_skid.row, col_skid.col, col_skid.value,
+                          row_skid.row, row_skid.col, row_skid.value};
 
 endmodule

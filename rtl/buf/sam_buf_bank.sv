@@ -29,7 +29,7 @@ module sam_buf_bank
     input  lane_t corr_lane,
     input  gf_t   corr_value,
     output logic  corr_full,
-    output logic  corr_idle,
+    output logic  [NUM_SLOTS-1:0] corr_slot_busy,
     output word_t rdata        [NUM_SLOTS]
 );
 
@@ -58,7 +58,7 @@ module sam_buf_bank
       .push_lane(corr_lane),
       .push_value(corr_value),
       .full(corr_full),
-      .idle(corr_idle),
+      .slot_busy(corr_slot_busy),
       .op_valid(corr_op_valid),
       .op_write(op_write),
       .op_slot(corr_op_slot),

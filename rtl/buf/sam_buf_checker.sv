@@ -42,8 +42,15 @@ module sam_buf_checker
     input logic                    row_skid_valid,
     input logic                    col_fire,
     input logic                    row_fire,
-    input logic                    corr_idle_out,
-    input logic   [NUM_SLICES-1:0] corr_idle
+    input logic   [ NUM_SLOTS-1:0] slot_idle,
+    input logic   [ NUM_SLOTS-1:0] slot_busy,
+    input logic   [ NUM_SLOTS-1:0] bank_slot_busy [NUM_SLICES],
+    input logic                    col_head_valid,
+    input slot_t                   col_head_slot,
+    input logic                    row_head_valid,
+    input slot_t                   row_head_slot,
+    input slot_t                   col_skid_slot,
+    input slot_t                   row_skid_slot
 );
 
   logic syn_read_fire;
@@ -149,10 +156,31 @@ module sam_buf_checker
       drain_read_fire, BUF_RD_LAT
   ));
 
-  // idle means every engine is empty
-  a_corr_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) corr_idle_out |->
-      corr_idle == '1 && !col_skid_valid && !row_skid_valid);
+  // A slot reported idle holds nothing past the ports, because whatever it holds now was
+  // already inside or at a port in the cycle that was sampled.
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+    logic banks_busy;
+
+    always_comb begin
+      banks_busy = 1'b0;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        banks_busy = banks_busy || bank_slot_busy[slice][slot];
+      end
+    end
+
+    a_slot_idle_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_idle[slot] |->
+        !banks_busy && !(col_head_valid && col_head_slot == slot_t'(slot)) &&
+        !(row_head_valid && row_head_slot == slot_t'(slot)) &&
+        !(col_skid_valid && col_skid_slot == slot_t'(slot)) &&
+        !(row_skid_valid && row_skid_slot == slot_t'(slot)));
+
+    // The sampled rst_n is part of the antecedent, because the register takes its reset value
+    // at the edge that ends a one-cycle reset.
+    a_slot_idle_late :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && slot_busy[slot] |=> !slot_idle[slot]);
+  end
 
 endmodule
 
@@ -196,6 +224,13 @@ bind sam_buf sam_buf_checker u_checker (
     .row_skid_valid(u_row_skid.skid_valid),
     .col_fire(col_fire),
     .row_fire(row_fire),
-    .corr_idle_out(bufstat.corr_idle),
-    .corr_idle(corr_idle)
+    .slot_idle(bufstat.slot_idle),
+    .slot_busy(slot_busy),
+    .bank_slot_busy(bank_slot_busy),
+    .col_head_valid(col_in_valid),
+    .col_head_slot(col_in.slot),
+    .row_head_valid(row_in_valid),
+    .row_head_slot(row_in.slot),
+    .col_skid_slot(col_skid.slot),
+    .row_skid_slot(row_skid.slot)
 );

@@ -13,7 +13,7 @@ module sam_buf_corr
     input  lane_t push_lane,
     input  gf_t   push_value,
     output logic  full,
-    output logic  idle,
+    output logic  [NUM_SLOTS-1:0] slot_busy,
     output logic  op_valid,
     output logic  op_write,
     output slot_t op_slot,
@@ -25,6 +25,7 @@ module sam_buf_corr
 
   localparam int PTR_W = $clog2(DEPTH);
   localparam int WRITE_DEPTH = 2;
+  localparam int PENDING_W = $clog2(DEPTH + WRITE_DEPTH + 2);
 
   typedef struct packed {
     slot_t slot;
@@ -63,6 +64,9 @@ module sam_buf_corr
   word_t                      captured;
   logic     [WRITE_DEPTH-1:0] write_valid_next;
   pending_t                   write_entry_next [WRITE_DEPTH];
+
+  // corrections per slot in the queue, the read and the write buffer
+  logic     [  PENDING_W-1:0] pending          [  NUM_SLOTS];
 
   // queue head and its byte mask
   assign head = queue[read_ptr];
@@ -166,6 +170,24 @@ module sam_buf_corr
     write_entry <= write_entry_next;
   end
 
-  assign idle = !head_valid && !read_valid && !write_valid[0];
+  // Count a word in flight once per slot. A merge retires its correction into a word already
+  // counted, and a write retires the word.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        pending[slot] <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        pending[slot] <= pending[slot] + PENDING_W'(push && push_slot == slot_t'(slot))
+            - PENDING_W'(merge && head.slot == slot_t'(slot))
+            - PENDING_W'(write_done && write_entry[0].slot == slot_t'(slot));
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_busy
+    assign slot_busy[slot] = pending[slot] != '0;
+  end
 
 endmodule

@@ -12,11 +12,12 @@ module sam_buf_skid #(
     // head register towards the banks
     output logic             head_valid,
     output logic [WIDTH-1:0] head,
-    input  logic             head_take
+    input  logic             head_take,
+    // second register, for the pending state
+    output logic             skid_valid,
+    output logic [WIDTH-1:0] skid
 );
 
-  logic             skid_valid;
-  logic [WIDTH-1:0] skid;
   logic             accept;
   logic             advance;
 

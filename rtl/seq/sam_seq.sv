@@ -201,6 +201,7 @@ module sam_seq
       .keep_start(keep_start),
       .keep_exact(keep_exact),
       .await_decision(await_decision),
+      .slot_idle(bufstat.slot_idle),
       .map_done(map_done),
       .map_slot(map_slot),
       .map_missing(map_missing),

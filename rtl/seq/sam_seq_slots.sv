@@ -49,6 +49,8 @@ module sam_seq_slots
     input  logic                       keep_start,
     input  row_map_t                   keep_exact,
     input  logic       [NUM_SLOTS-1:0] await_decision,
+    // buffer
+    input  logic       [NUM_SLOTS-1:0] slot_idle,
     input  logic                       map_done,
     input  slot_t                      map_slot,
     input  row_map_t                   map_missing,
@@ -231,7 +233,7 @@ module sam_seq_slots
       redo_match[s] = pass_done && pass_done_redo && (state_q[s] == SLOT_REPASS) &&
           (bank_q[s] == pass_done_bank);
       combine_match[s] = redo_match[s] && combined_q[s];
-      redo_wait[s] = (state_q[s] == SLOT_REDO) && !await_decision[s];
+      redo_wait[s] = (state_q[s] == SLOT_REDO) && !await_decision[s] && slot_idle[s];
     end
   end
 
@@ -723,7 +725,7 @@ module sam_seq_slots
       if (head_slot == slot_t'(s)) begin
         head_ended = ((state_q[s] == SLOT_END) ||
             ((state_q[s] == SLOT_REDO) && await_decision[s])) &&
-            !(map_done && (map_slot == slot_t'(s)));
+            !(map_done && (map_slot == slot_t'(s))) && slot_idle[s];
       end
       if (redo_match[s]) begin
         redo_slot = slot_t'(s);

@@ -93,6 +93,9 @@ module tb;
   int syn_port_copy_to = -1;
   int copy_beside_syn = 0;
   int owed[NUM_SLICES];
+  logic [NUM_SLOTS-1:0] idle_before = '1;
+  bit idle_check_on = 1'b0;
+  int idle_checks = 0;
   logic col_hold_cause = 1'b0;
   logic row_hold_cause = 1'b0;
   logic col_held_valid = 1'b0;
@@ -163,6 +166,50 @@ module tb;
     mem[correction.slot][slice][correction.row][8*lane+:8] ^= correction.value;
   endfunction
 
+  // macro words of a slot, one function per slice
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+    function automatic word_t word(int slot, int row);
+      case (slot)
+        0: return dut.g_bank[slice].u_bank.g_slot[0].u_ram.g_256x128.u_macro.u_model.mem[row];
+        1: return dut.g_bank[slice].u_bank.g_slot[1].u_ram.g_256x128.u_macro.u_model.mem[row];
+        2: return dut.g_bank[slice].u_bank.g_slot[2].u_ram.g_256x128.u_macro.u_model.mem[row];
+        3: return dut.g_bank[slice].u_bank.g_slot[3].u_ram.g_256x128.u_macro.u_model.mem[row];
+        4: return dut.g_bank[slice].u_bank.g_slot[4].u_ram.g_256x128.u_macro.u_model.mem[row];
+        default: return dut.g_bank[slice].u_bank.g_slot[5].u_ram.g_256x128.u_macro.u_model.mem[row];
+      endcase
+    endfunction
+  end
+
+  function automatic word_t macro_word(int slot, int slice, int row);
+    case (slice)
+      0: return g_slice[0].word(slot, row);
+      1: return g_slice[1].word(slot, row);
+      2: return g_slice[2].word(slot, row);
+      3: return g_slice[3].word(slot, row);
+      4: return g_slice[4].word(slot, row);
+      5: return g_slice[5].word(slot, row);
+      6: return g_slice[6].word(slot, row);
+      7: return g_slice[7].word(slot, row);
+      8: return g_slice[8].word(slot, row);
+      9: return g_slice[9].word(slot, row);
+      default: return g_slice[10].word(slot, row);
+    endcase
+  endfunction
+
+  // A slot that turns idle has every correction taken two cycles ago or earlier in its macros.
+  // Corrections taken in the last cycle kept it busy, so the model is compared before this
+  // cycle's corrections are applied.
+  function automatic void check_idle_slot(int slot);
+    int wrong = 0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int row = 0; row < CORR_ROWS; row++) begin
+        if (macro_word(slot, slice, row) !== mem[slot][slice][row]) wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf("slot %0d idle with %0d words not yet corrected", slot, wrong));
+    idle_checks++;
+  endfunction
+
   // per-cycle sampling, checking and driving
   logic ing_fire;
   logic syn_fire;
@@ -190,6 +237,8 @@ module tb;
       drain_expect.delete();
       reads_since_reset  = 0;
       pulses_since_reset = 0;
+      idle_check_on = 1'b0;
+      idle_before = '1;
       foreach (owed[i]) owed[i] = 0;
       col_hold_cause = 1'b0;
       row_hold_cause = 1'b0;
@@ -249,6 +298,12 @@ module tb;
         check(ing_fire && syn_fire && cmb_fire && drain_fire && col_fire,
               "request refused in the first cycle after reset");
       end
+
+      // slots that turned idle
+      for (int slot = CORR_SLOT_FIRST; slot < NUM_SLOTS; slot++) begin
+        if (idle_check_on && bufstat.slot_idle[slot] && !idle_before[slot]) check_idle_slot(slot);
+      end
+      idle_before = bufstat.slot_idle;
 
       // responses
       if (syn_port.rsp_valid) begin
@@ -315,7 +370,7 @@ module tb;
         mem[syn_port.req_slot][syn_port.req_slice][syn_port.req_row] = syn_port.req_wdata;
       end
       // an idle buffer owes nothing, before this cycle's corrections count
-      if (bufstat.corr_idle) begin
+      if (bufstat.slot_idle == '1) begin
         foreach (owed[i]) owed[i] = 0;
         col_held_valid = 1'b0;
         row_held_valid = 1'b0;
@@ -555,10 +610,20 @@ module tb;
     end
   endtask
 
+  task automatic wait_slot_idle(input int slot);
+    int waited = 0;
+    @(posedge clk);
+    while (!bufstat.slot_idle[slot]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > IDLE_TIMEOUT) $fatal(1, "buf: corrections of slot %0d never went idle", slot);
+    end
+  endtask
+
   task automatic wait_corr_idle();
     int waited = 0;
     @(posedge clk);
-    while (!bufstat.corr_idle) begin
+    while (bufstat.slot_idle != '1) begin
       @(posedge clk);
       waited++;
       if (waited > IDLE_TIMEOUT) $fatal(1, "buf: corrections never went idle");
@@ -725,6 +790,7 @@ module tb;
     fill_all();
     read_back_all();
     check_read_count();
+    idle_check_on = 1'b1;
     report("fill and read back");
 
     // random traffic on all ports
@@ -740,14 +806,39 @@ module tb;
     check_read_count();
     report("bursts to one word and one bank");
 
-    // corr_idle drops while a correction is pending
+    // a slot turns busy while a correction of it is pending
     col_queue.push_back('{slot_t'(4), row_t'(5), col_t'(33), 8'h5a});
     @(posedge clk);
     while (!col_corr.valid || !col_corr.ready) @(posedge clk);
     @(posedge clk);
-    check(!bufstat.corr_idle, "corr_idle high with a correction queued");
+    check(!bufstat.slot_idle[4] && bufstat.slot_idle[3:0] == '1 && bufstat.slot_idle[5],
+          "slot idle bits wrong with one correction queued");
     wait_corr_idle();
-    report("corr_idle");
+    report("slot idle");
+
+    // Per-slot idle: ingest holds bank 3 of slot 5, so slot 5 stays pending there while slot 4
+    // drains in bank 5 and reads back corrected.
+    for (int i = 0; i < 2000; i++) begin
+      ing_queue.push_back('{1'b1, slot_t'(5), slice_t'(3), row_t'(CORR_ROWS + (i % CORR_ROWS)),
+                          random_word()});
+    end
+    for (int i = 0; i < 20; i++) begin
+      col_queue.push_back('{slot_t'(5), row_t'(i), col_t'(48 + (i % 16)), gf_t'(i + 1)});
+      row_queue.push_back('{slot_t'(4), row_t'(i), col_t'(80 + (i % 16)), gf_t'(i + 2)});
+    end
+    wait_cycles(20);
+    check(!bufstat.slot_idle[5] && !bufstat.slot_idle[4], "slot idle with corrections queued");
+    wait_slot_idle(4);
+    check(ing_queue.size() > 0, "ingest stopped before slot 4 went idle");
+    check(!bufstat.slot_idle[5], "slot 5 idle behind a busy macro");
+    check(bufstat.slot_idle[3:0] == '1, "slot without corrections reported busy");
+    for (int row = 0; row < 20; row++) begin
+      drain_queue.push_back('{1'b0, slot_t'(4), slice_t'(5), row_t'(row), '0});
+    end
+    wait_slot_idle(5);
+    wait_quiet();
+    read_back_all();
+    report($sformatf("per-slot idle, %0d idle slots compared with the model", idle_checks));
 
     // queue depth: ingest holds the macro, so exactly one queue fills
     accepted_before = corr_accepted;
@@ -839,6 +930,7 @@ module tb;
 
       // corrections cut by the reset leave their rows undefined, so rewrite them
       fill_correction_rows();
+      idle_check_on = 1'b1;
       read_back_all();
       check_read_count();
       report($sformatf("reset in mid-traffic, round %0d", round));

@@ -423,6 +423,10 @@ module tb;
                 "block %0d: re-pass of a block that may not be held", b.number));
           check(pass.start_exact == b.exact, "re-pass exact map");
         end
+        if (b != null && pass.start_redo) begin
+          check(cycle >= b.buf_done_cycle, $sformatf(
+                "block %0d: re-pass before its corrections drained", b.number));
+        end
         if (b != null && !pass_combine) begin
           check(pass.start_missing == ~b.arrived, "syndrome pass missing map");
         end
@@ -803,17 +807,38 @@ module tb;
 
   // ------------------------------------------------------------------ buffer
 
-  longint buf_last_due = 0;
+  // each slot stays busy for buf_lat cycles after its last correction
+  longint buf_due[NUM_SLOTS];
+  int trail_starts = 0;
+  bit trail_ctx_last = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      bufstat.slot_idle <= '1;
       bufstat.corr_idle <= 1'b1;
-      buf_last_due = 0;
+      foreach (buf_due[s]) buf_due[s] = 0;
+      trail_ctx_last = 0;
     end else begin
-      if ((col_corr.valid && col_corr.ready) || (row_corr.valid && row_corr.ready)) begin
-        if (cycle + buf_lat > buf_last_due) buf_last_due = cycle + buf_lat;
+      if (col_corr.valid && col_corr.ready && cycle + buf_lat > buf_due[col_corr.slot]) begin
+        buf_due[col_corr.slot] = cycle + buf_lat;
       end
-      bufstat.corr_idle <= (cycle >= buf_last_due);
+      if (row_corr.valid && row_corr.ready && cycle + buf_lat > buf_due[row_corr.slot]) begin
+        buf_due[row_corr.slot] = cycle + buf_lat;
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) bufstat.slot_idle[s] <= (cycle >= buf_due[s]);
+      bufstat.corr_idle <= 1'b1;
+      for (int s = 0; s < NUM_SLOTS; s++) if (cycle < buf_due[s]) bufstat.corr_idle <= 1'b0;
+
+      // count decode starts while another slot still has corrections in the buffer
+      if (ctx.active && !trail_ctx_last) begin
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (s != int'(ctx.slot) && cycle < buf_due[s]) begin
+            trail_starts++;
+            break;
+          end
+        end
+      end
+      trail_ctx_last = ctx.active;
     end
   end
 
