@@ -59,7 +59,8 @@ Units
        orders the requests on its slice by the same rule, so no macro
        control waits for a ready. A one-entry skid register on each
        correction input makes its ready a register, and a correction queue
-       per bank turns byte corrections into read-modify-writes.
+       per bank turns byte corrections into read-modify-writes. Reports a
+       registered idle bit per slot for the corrections it still holds.
    * - sam_csyn
      - Column syndrome pass over a closed slot in 2,816 cycles, two syndrome
        banks with their column flag maps, column jobs to the solvers, and
@@ -107,8 +108,8 @@ Chien-Forney unit, and a successful column sends its corrections to the buffer
 and to the row unit, which updates the row syndromes. In a row pass the
 sequencer sends each listed row to the row unit, which solves it and sends an
 accepted correction to the buffer and to the syndrome store. Once the decode
-has ended and every queued correction is written, the drain reads rows 0 to
-223 once and sends the user bytes and the descriptor.
+has ended and the buffer reports the block's slot idle, the drain reads rows
+0 to 223 once and sends the user bytes and the descriptor.
 
 Rewritten rows arrive after their block has closed (see the interface
 specification, Rewritten rows). While a block's staging window is open,
@@ -163,6 +164,45 @@ The decoder never reads the buffer, so buffer writes may trail it. The pass
 boundary is kept on the syndromes: a column pass starts only when every row
 correction has reached the column syndromes, and a row pass only when every
 column verdict, and so every column correction, is in.
+
+Correction slots
+~~~~~~~~~~~~~~~~
+
+A buffer correction takes its slot when its job is issued, never from the
+decode context at the time of the correction. The sequencer puts the slot of
+the block in the decoder on every column request and row job. The syndrome
+store passes it on with the column job, each solver keeps it beside its job,
+and the Chien-Forney unit keeps one per column page and labels the page's
+corrections and verdict with it. In the row unit the slot runs down the solve
+pipeline into the result queue, so both corrections of a row and its result
+carry it. A correction that is still queued after the decoder has taken the
+next block therefore lands in its own block's slot.
+
+The decode end waits only for the syndrome updates to settle, not for the
+buffer. The buffer keeps its pending corrections per slot instead, and the
+slot's drain and its re-pass or combine pass wait for them. A slot is busy
+while any of the following holds a correction of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Held state
+   * - Correction ports
+     - A valid correction on either port, taken or not
+   * - Head and skid registers
+     - Each valid entry of the two registers of each stream
+   * - Bank queue and read-modify-write
+     - A 6-bit count per slot in each of the 11 banks, of queue entries and
+       words in the read and write stages. A merged correction retires into
+       its word, and the word's write retires it.
+
+The busy bits of a slot are ORed and the inverse is registered as the slot's
+idle bit, one cycle late. The ports are part of the OR, so a correction taken
+in the sampled cycle still counts. The sequencer ANDs the idle bit into the
+hand-off of an ended head block and into the start of a re-pass. Every term
+comes from a register, so the path is a 6-bit zero test, a 17-input OR and
+the idle register.
 
 Retained reads
 ~~~~~~~~~~~~~~

@@ -398,9 +398,10 @@ ended. Otherwise the block is decoded again:
 3. A fresh decode runs, with every anchor clear and h counting from 0,
    exactly as a first decode of that content with that E.
 
-The syndrome pass of a re-decode starts only after every correction of the
-first decode has been written to the buffer, because it reads the slot, and
-the staging window of the block must stay closed until the pass has ended.
+The syndrome pass of a re-decode, and the combine pass of a re-read, start
+only when the buffer has no pending correction for the block's slot, because
+they read the slot. The staging window of the block must stay closed until
+the pass has ended.
 The copy takes the staged rows of the slot in staging-entry order. When no
 row is replaced, the pass ends at once and leaves the syndrome bank, its
 nonzero-column map and the row status table as they were. Otherwise the pass
@@ -571,8 +572,11 @@ unarmed, so a third read can be combined with it.
 Drain and descriptors
 ~~~~~~~~~~~~~~~~~~~~~
 
-A decoded block drains once every queued correction of it has been written to
-the buffer. Its 2,422 data beats leave on ``hout``, followed by its 16-beat
+A decoded block drains once the buffer has no pending correction for its slot.
+The decoder does not wait for these writes, because it never reads the buffer,
+so it can take the next block while corrections of the last one are still
+queued. Every correction carries the slot of the block whose job produced it.
+The block's 2,422 data beats leave on ``hout``, followed by its 16-beat
 descriptor on ``sts``. A dropped-block descriptor has no data. Descriptors
 leave in block order. The slot is free once its descriptor has been sent.
 

@@ -129,7 +129,25 @@ Weaknesses
        not check that every correction of the first decode has been written
        to the buffer, or that the block's staging window stays closed during
        the copy. Both are the sequencer's to ensure (interface specification,
-       Rewritten rows).
+       Rewritten rows). Only the top level checks the first. There
+       ``sam_corr_slot_checker`` fails any syndrome pass or combine access to
+       a slot that still has a pending correction.
+   * - Expected slot of a correction by column and row
+     - ``sam_corr_slot_checker`` looks up the slot a correction should carry
+       in a table per column and per row, written when the job is issued. This
+       holds because a column or row is issued again only in a later pass,
+       after every correction of its last job has been taken, and because
+       one block decodes at a time. With two decode contexts the tables need
+       the context as a key. From the buffer's intake on, the checker carries
+       the slot itself, so a slot changed inside the buffer is caught.
+   * - Slot gating in the proofs
+     - The ``seq_slots`` and ``seq_retain`` harnesses take the buffer's
+       per-slot idle bits as free inputs, so their properties hold whatever
+       the buffer reports. No proof states that a hand-off or a re-pass waits
+       for its slot. That rule is checked in simulation, by the sequencer unit
+       test and by ``sam_corr_slot_checker`` in every top-level test. The
+       ``seq_progress`` harness no longer models a buffer wait, because the
+       decode end no longer has one.
    * - Staging prediction by observed times
      - The top-level scoreboard closes a block's staging window at the
        decode end and free-slot changes seen inside ``sam_top``, so a late
@@ -143,7 +161,10 @@ Weaknesses
        from late ones of the pass before by kind (row or column), which
        assumes a buffer correction never trails by a whole pass of its
        kind. For a re-decoded block only the re-decode's syndrome pass words
-       are checked.
+       are checked. A copy is compared once every slot is idle, so
+       corrections that trail into the next block's decode delay the
+       comparison. They never enter it, because an open copy takes only
+       corrections of its own slot.
    * - Cover points
      - Every cover point of the test plan is a covergroup bin, and the last
        ``make coverage``, in the last CI run, hit all 117. The refusals with an unarmed copy kept and for a lost re-read mark
@@ -356,7 +377,12 @@ Checks outside CI or incomplete
        induction, ``out_queue`` 12 bounded and 32 by induction. The new
        ``seq_progress`` takes 215 for its induction and 103 for its cover
        task, which run side by side, and sets the time of the whole run. The
-       others are unchanged at 13 to 36 each.
+       others are unchanged at 13 to 36 each. With the per-slot pending
+       counts, ``buf_corr`` alone took 161 CPU seconds (6 min 55 s of wall
+       time at a load of about 25), and ``seq_progress`` 195, ``seq_slots``
+       77, ``seq_retain`` 44 and ``kes_handshake`` 28, each run by itself
+       through its ``build/formal/NAME.result`` target. The whole
+       ``make formal`` was not run again.
    * - Formal proofs of the write path
      - ``port_owner`` and ``fmt_rwq`` are proved by induction. ``fmt_rwq``
        closed at depth 3 once it ran on bitwuzla (it did not close in 6

@@ -80,6 +80,10 @@ start. It then compares the following.
        flags and FLAG_LIMIT of the model's decode of the same content
    * - Held column and row syndromes at every pass start and decode end
      - Syndromes recomputed from the buffer macros
+   * - Slot of every buffer correction at the buffer's intake, at its bank
+       queue and at its macro write
+     - Block in the decoder when the correction's job was issued
+       (``sam_corr_slot_checker``)
 
 A passive probe bound into ``sam_top`` (``sam_tb_probe``) watches the internal
 interfaces that these checks need. It also keeps a cycle-by-cycle shadow of
@@ -275,6 +279,19 @@ too, and a failing unit assertion stops the run. The row and drain checkers,
 which have no bind of their own, are bound in ``dv/tb/sam_tb_bind.sv`` as in
 their unit testbenches.
 
+``sam_corr_slot_checker`` in ``rtl/top`` is bound into ``sam_top`` and follows
+every buffer correction from its job to its macro write. At each column request
+and row job it notes the slot of the block in the decoder for that column or
+row. A correction taken by the buffer must carry that slot, and the checker
+then carries the slot itself through the skid registers and the bank queue in
+the order the buffer takes them. Every macro write of a correction engine must
+land on a word that an issued correction of that slot targets. The checker
+also asserts that no port of the buffer touches a slot with a pending
+correction and that a slot is freed only with nothing pending. The buffer's own
+checkers assert that the per-slot counts never underflow, add up to the
+entries and words held, and that a slot reported idle holds nothing past the
+ports.
+
 A checker must not depend on the start state of its own registers, and must
 hold after a reset of one cycle. The AXI4-Stream checks that an output is low
 in reset apply from the second clock edge with ``rst_n`` sampled low, because
@@ -430,9 +447,12 @@ assertion with one of these operators has no instance under ``tb``. Its
 result is ``sim/scan`` in the verdicts, and the assertions it finds are
 written to ``build/sim-assert/operators.tsv``.
 
-At this commit the scan finds 278 concurrent assertions in 29 modules,
-597 instances under ``tb``, and no assertion in ``rtl/`` or ``dv/`` uses these
-operators. The formal harnesses in ``formal/`` hold immediate assertions only.
+The scan of this target, run alone at this commit, finds 404 concurrent
+assertions in 36 modules, 1,292 instances under ``tb``, and no assertion in
+``rtl/`` or ``dv/`` uses these operators. Before the per-slot correction
+checks it found 389 in 35 modules and 1,062 instances. The simulation runs of
+the target were not repeated for those checks. The formal harnesses in
+``formal/`` hold immediate assertions only.
 
 .. list-table:: Assertions with ``or``, ``within`` or ``[->N]``
    :header-rows: 1
@@ -533,6 +553,17 @@ Top-level tests
      - DEADLINE small against multi-pass blocks, ends after h 1, 3 and 5
    * - preempt
      - Stream at six times line rate, preemption of the decoding block
+   * - trail
+     - Stream at six times line rate with rows sent without gaps, CAP 1 and
+       16 errors in each of the 16 columns of bank 3. Each decode ends right
+       after a column pass that leaves corrections queued in that bank, while
+       the next block's syndrome pass is already running, so the decoder
+       takes the next block before they are written. The test fails unless
+       that happens, and it reports how long the corrections trail. In
+       ``make test-top-trail`` at this commit 7 of the 8 blocks were taken
+       with corrections of the block before still in the buffer, for 47
+       cycles past the take, and all 8 blocks and all 16 held-syndrome checks
+       matched
    * - preempt0
      - The preempt stream on another seed with RETAIN.ENABLE 0, so the
        preemption bins do not rest on the retention rules alone
@@ -964,7 +995,10 @@ Unit tests
        its syndrome reads (alone, every write taken beside a read, and with
        ingest writes), combine writes in random traffic refused only for
        ingest or the syndrome pass on their macro, reset with a request on
-       every port after it
+       every port after it, and the per-slot idle bits (one slot kept busy
+       behind a macro that ingest holds while another slot drains and reads
+       back corrected, and every correction slot that turns idle compared
+       word for word with the model)
    * - csyn
      - Pass timing, missing rows, updates and clears in the same cycle,
        back-pressure, reset in mid-pass, re-pass (copy order, replaced map,
@@ -983,20 +1017,26 @@ Unit tests
        and byte flags: union below, at and above FLAG_LIMIT, flags inside E,
        row 255 flagged, limits 0 and 31, flags disabled, eps_c = 31 with
        errors, four dead tracks with flags, random maps. Each column's eps,
-       dropped bit and exact cycle count are checked
+       dropped bit and exact cycle count are checked, and the slot of each
+       result against its job, with jobs of mixed slots
    * - chf
      - Chien search, Forney values, extension row and verdict, with the fits
-       check and the dropped bit taken from each key's own eps
+       check and the dropped bit taken from each key's own eps, and each
+       correction and verdict with its own key's slot, with keys of mixed
+       slots back to back
    * - coldec
      - Solvers and Chien-Forney chained, four-track columns, enable counts,
        the byte-flag cases of the kes test with verdicts and corrections, and
        the solver cycles per column with and without flags outside E. Both
        testbenches take their blocks, column queues, drains and byte-flag
        case list from one class of the coldec package (``column_feed``),
-       which each extends with its clock and the ready rates of its sinks
+       which each extends with its clock and the ready rates of its sinks.
+       Jobs of mixed slots check that every correction and verdict keeps its
+       job's slot
    * - row
      - Row table load, votes, column updates, solves, four-track rule, job
-       rate, reset
+       rate, reset, and the job's slot on each result and correction, with
+       jobs of mixed slots
    * - seq
      - Passes, erasures, post-processing, cap, deadline, preemption, stream,
        reset, throughput, a full order queue with its spill record, holds of
@@ -1007,7 +1047,11 @@ Unit tests
        counts (the limit sampled at decode and re-decode start, limit 0 and
        ERASE_OFF, a column dropped in several passes counted once, all 175
        columns dropped, undecoded blocks, re-decodes and re-passes that
-       replace no row, the counts in descriptors and status records)
+       replace no row, the counts in descriptors and status records), the
+       slot on column requests and row jobs, and buffer corrections that
+       trail their decode end by 2,500 to 3,000 cycles, so that the decoder
+       takes the next block at once while each hand-off and re-pass waits for
+       its own slot
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr
@@ -1408,7 +1452,8 @@ listed in the known issues.
      - Property
      - Kind
    * - ``buf_corr``
-     - Every correction of the buffer's correction engine lands exactly once
+     - Every correction of the buffer's correction engine lands exactly once,
+       and has landed once its slot's pending count is zero
      - Bounded, 12 cycles
    * - ``kes_handshake``
      - A solver result is held, unchanged, until taken

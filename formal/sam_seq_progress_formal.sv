@@ -37,7 +37,6 @@ module sam_seq_progress_formal
     input row_map_t              row_nz,
     input col_map_t              col_nz,
     input logic                  upd_busy_in,
-    input logic                  corr_idle_in,
     // registers
     input logic [DEADLINE_W-1:0] deadline,
     input logic        [8:0]     vote_thr
@@ -150,7 +149,6 @@ module sam_seq_progress_formal
       .rowres(rowres),
       .col_nz(col_nz),
       .upd_busy(upd_busy_in),
-      .corr_idle(corr_idle_in),
       .cap(CAP),
       .deadline(deadline),
       .vote_clear(vote_clear),
@@ -333,7 +331,6 @@ module sam_seq_progress_formal
     assume (!col_corr_in || (cols_out != '0) || (quiet_age < wait_t'(LATENCY)));
     assume (!row_corr_in || (rows_out != '0) || (quiet_age < wait_t'(LATENCY)));
     assume (!upd_busy_in || (quiet_age < wait_t'(LATENCY)));
-    assume (corr_idle_in || (quiet_age < wait_t'(LATENCY)));
   end
 
   // Count the steps and cycles of the block in the decoder, from its take to its end

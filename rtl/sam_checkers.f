@@ -29,5 +29,6 @@ rtl/csr/sam_csr_checker.sv
 rtl/enc/sam_enc_checker.sv
 rtl/top/sam_bufport_mux_checker.sv
 rtl/top/sam_desc_mux_checker.sv
+rtl/top/sam_corr_slot_checker.sv
 rtl/fmt/sam_fmt_checker.sv
 rtl/csyn/sam_csyn_flow_checker.sv

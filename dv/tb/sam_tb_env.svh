@@ -870,6 +870,10 @@ class sam_env extends sam_marker_sink;
                        hub.syn_check_corrections,
                        hub.syn_checks_deferred
                        ));
+    sam_report::figure($sformatf(
+                       "trailing corrections: %0d blocks taken by the decoder with corrections of another block in the buffer, longest trail %0d cycles past the take, mean %0d",
+                       hub.trail_starts, hub.trail_longest,
+                       hub.trail_starts > 0 ? hub.trail_total / longint'(hub.trail_starts) : 0));
     sam_report::figure({"cover points: ", hub.cover_summary()});
     sam_report::figure($sformatf("solver erasure choices: %0d checked against the model, %0d differ",
                                  board.choices_checked, board.choices_bad));
@@ -1090,6 +1094,10 @@ class sam_env extends sam_marker_sink;
                         "%0d column jobs with the extension row flagged in the solvers",
                         hub.choice_hits(FRONT_EXTENSION)));
       "drops": sam_report::check(board.drop_records > 0, "host stall leads to a drop record");
+      "trail":
+      sam_report::check(hub.trail_starts > 0 && hub.trail_longest > 0, $sformatf(
+                        "%0d blocks taken by the decoder with corrections of the previous block still in the buffer",
+                        hub.trail_starts));
       "early": sam_report::check(board.early_blocks > 0, "at least one block ends early");
       "preempt":
       sam_report::check(board.preempt_blocks > 0,

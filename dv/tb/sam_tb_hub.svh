@@ -146,6 +146,12 @@ class sam_probe_hub;
   int syn_checks_deferred;
   longint unsigned syn_check_corrections;
 
+  // blocks taken by the decoder with corrections of another still in the buffer, and how long
+  // those trail
+  int trail_starts;
+  longint unsigned trail_longest;
+  longint unsigned trail_total;
+
   // cover points waiting for the probe's covergroups, and their hits
   sam_cover_item cover_items[$];
   int cover_open[$];

@@ -8,6 +8,7 @@ module sam_tb_probe
 
     // decoder context and passes
     input logic ctx_active,
+    input logic decode_take,
     input slot_t ctx_slot,
     input eps_t ctx_eps,
     input bank_t ctx_bank,
@@ -39,7 +40,7 @@ module sam_tb_probe
     input logic synpass_upd_busy,
 
     // corrections into the buffer
-    input logic buf_corr_idle,
+    input logic [NUM_SLOTS-1:0] buf_slot_idle,
     input logic col_corr_valid,
     input logic col_corr_ready,
     input slot_t col_corr_slot,
@@ -158,6 +159,8 @@ module sam_tb_probe
   sam_syn_check checks_open[$];
   bit syn_check_armed;
   int corr_idle_cycles;
+  logic [NUM_SLOTS-1:0] trail_mask;
+  longint unsigned trail_begin;
 
   always_comb begin
     regs_events = '0;
@@ -302,6 +305,7 @@ module sam_tb_probe
       checks_open.delete();
       syn_check_armed = 1'b0;
       corr_idle_cycles = 0;
+      trail_mask = '0;
     end else begin
       h_before <= h;
       hub.mode_active = mode_write;
@@ -324,6 +328,18 @@ module sam_tb_probe
 
       // decoder start and end
       if (ctx_active && !active_before) hub.on_decode_start(int'(ctx_slot), int'(ctx_eps));
+
+      // time the corrections still in the buffer when the decoder takes the next block
+      if (trail_mask != '0 && (u_buf.slot_busy & trail_mask) == '0) begin
+        if (cycle_now - trail_begin > hub.trail_longest) hub.trail_longest = cycle_now - trail_begin;
+        hub.trail_total += cycle_now - trail_begin;
+        trail_mask = '0;
+      end
+      if (decode_take && trail_mask == '0) begin
+        trail_mask = u_buf.slot_busy;
+        trail_begin = cycle_now;
+        if (trail_mask != '0) hub.trail_starts++;
+      end
       if (colreq_valid && colreq_ready) hub.on_colreq();
       if (coljob_valid && coljob_ready) hub.on_coljob(int'(coljob_col), coljob_syn);
       if (rowjob_valid && rowjob_ready) hub.on_rowjob(rowjob_mode);
@@ -385,7 +401,7 @@ module sam_tb_probe
         end
 
         // the buffer has settled once its queues stayed empty for a few cycles
-        if (buf_corr_idle && !col_corr_valid && !row_corr_valid && !synpass_upd_busy) corr_idle_cycles++;
+        if ((&buf_slot_idle) && !col_corr_valid && !row_corr_valid && !synpass_upd_busy) corr_idle_cycles++;
         else corr_idle_cycles = 0;
         if (corr_idle_cycles >= 3) begin
           foreach (checks_open[i]) finish_check(checks_open[i]);

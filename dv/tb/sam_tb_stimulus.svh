@@ -165,10 +165,12 @@ class sam_stimulus;
       end
     end
 
-    // errors spread over a few columns
+    // errors spread over a few columns, or over the columns of one buffer bank in turn
     for (int i = 0; i < cfg.colerr_cols; i++) begin
       col = sam_rand::range(0, NUM_COLS - 1);
-      sam_rand::pick_rows(sam_rand::range(1, cfg.colerr_max), 0, NUM_ROWS - 1, ~live_tracks, rows);
+      if (cfg.colerr_bank >= 0) col = (cfg.colerr_bank * SLICE_COLS + i % SLICE_COLS) % NUM_COLS;
+      sam_rand::pick_rows(sam_rand::range(cfg.colerr_min, cfg.colerr_max), 0, NUM_ROWS - 1, ~live_tracks,
+                          rows);
       foreach (rows[k]) sm_ch_add_error(handle, rows[k], col, int'(sam_rand::nonzero_byte()));
     end
 
@@ -275,7 +277,7 @@ class sam_stimulus;
     for (int c = 0; c < NUM_COLS; c++) item.data[c] = 8'(sm_get_byte(handle, row, c));
     item.flag = sm_row_sync(handle, row) != 0;
     item.pad = sam_rand::chance(50) ? sam_rand::nonzero_byte() : 8'h00;
-    item.packed_beats = sam_rand::chance(50);
+    item.packed_beats = cfg.packed_rows || sam_rand::chance(50);
     if (cfg.flags_on) begin
       void'(sm_row_flags(handle, row, item.flags));
       add_junk_flags(item);

@@ -292,7 +292,6 @@ module sam_buf
   end
 
   assign bufstat.slot_idle = slot_idle_q;
-  assign bufstat.corr_idle = &slot_idle_q;
 
   // combine port only writes
   assign cmb_port.rsp_valid = 1'b0;

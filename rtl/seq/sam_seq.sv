@@ -415,7 +415,6 @@ module sam_seq
       .rowres(rowres),
       .col_nz(bank_col_nz),
       .upd_busy(pass.upd_busy),
-      .corr_idle(bufstat.corr_idle),
       .cap(cfg.cap),
       .deadline(cfg.deadline),
       .vote_clear(vote_clear),

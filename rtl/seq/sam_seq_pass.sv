@@ -37,7 +37,6 @@ module sam_seq_pass
            sam_rowres_if.sink                    rowres,
     input  col_map_t                             col_nz,
     input  logic                                 upd_busy,
-    input  logic                                 corr_idle,
     input  hcount_t                              cap,
     input  logic                [DEADLINE_W-1:0] deadline,
     // post-processing
@@ -469,9 +468,10 @@ module sam_seq_pass
           end
         end
 
-        // wait for the last corrections
+        // Settle the syndrome updates only. Buffer corrections may still be queued, and the
+        // slot's drain and re-pass wait for them on the buffer's per-slot idle.
         DEC_DRAIN: begin
-          if (settled && corr_idle) begin
+          if (settled) begin
             state_q <= DEC_HAND;
           end
         end

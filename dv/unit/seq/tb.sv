@@ -815,7 +815,6 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       bufstat.slot_idle <= '1;
-      bufstat.corr_idle <= 1'b1;
       foreach (buf_due[s]) buf_due[s] = 0;
       trail_ctx_last = 0;
     end else begin
@@ -826,8 +825,6 @@ module tb;
         buf_due[row_corr.slot] = cycle + buf_lat;
       end
       for (int s = 0; s < NUM_SLOTS; s++) bufstat.slot_idle[s] <= (cycle >= buf_due[s]);
-      bufstat.corr_idle <= 1'b1;
-      for (int s = 0; s < NUM_SLOTS; s++) if (cycle < buf_due[s]) bufstat.corr_idle <= 1'b0;
 
       // count decode starts while another slot still has corrections in the buffer
       if (ctx.active && !trail_ctx_last) begin
@@ -2071,6 +2068,37 @@ module tb;
     end_test();
   endtask
 
+  // Buffer corrections that trail each block's decode end by thousands of cycles. The decoder
+  // takes the next block at once, and each slot's hand-off and re-pass wait for its own slot.
+  task automatic test_trail();
+    tblock b;
+    int starts_before;
+    begin_test("trailing_corrections");
+    starts_before = trail_starts;
+    for (int segment = 0; segment < 3; segment++) begin
+      default_knobs();
+      buf_lat = 3000;
+      pass_lat = 60;
+      free_lat = 0;
+      for (int i = 0; i < 4; i++) begin
+        b = maker::make_block(maker::next_number(), '0, '0, 0, $urandom_range(40, 10), 1);
+        run_block(b, 2);
+      end
+      wait_drained(400000);
+    end
+    default_knobs();
+    buf_lat = 2500;
+    cfg.hold_cycles = 24'($urandom_range(4000, 500));
+    hold_stream = 1;
+    stream(8, 0);
+    hold_stream = 0;
+    wait_drained(4000000);
+    cfg.hold_cycles = '0;
+    $display("  %0d decode starts with another slot's corrections pending", trail_starts - starts_before);
+    check(trail_starts - starts_before >= 3, "the decoder never took a block while corrections trailed");
+    end_test();
+  endtask
+
   // drop records after flushes with every slot held fill the order queue
   task automatic test_queue_full();
     tblock b;
@@ -2750,6 +2778,7 @@ module tb;
     test_hold_slots();
     test_hold_off();
     test_hold_stream();
+    test_trail();
     test_flag_limit();
     test_flag_drops();
     test_flag_redecode();
