@@ -37,7 +37,6 @@ module sam_seq_progress_formal
     input row_map_t              row_nz,
     input col_map_t              col_nz,
     input logic                  upd_busy_in,
-    input logic                  corr_idle_in,
     // registers
     input logic [DEADLINE_W-1:0] deadline,
     input logic        [8:0]     vote_thr
@@ -150,7 +149,6 @@ module sam_seq_progress_formal
       .rowres(rowres),
       .col_nz(col_nz),
       .upd_busy(upd_busy_in),
-      .corr_idle(corr_idle_in),
       .cap(CAP),
       .deadline(deadline),
       .vote_clear(vote_clear),
@@ -199,6 +197,7 @@ module sam_seq_progress_formal
   assign verdict.col = verdict_col;
   assign verdict.ok = verdict_ok;
   assign verdict.num_corr = verdict_num;
+  assign verdict.slot = ctx_slot;
   assign col_corr.valid = col_corr_in;
   assign col_corr.ready = col_corr_ready;
   assign col_corr.slot = '0;
@@ -215,6 +214,7 @@ module sam_seq_progress_formal
   assign rowjob.load_done = load_done_in;
   assign rowres.valid = rowres_in;
   assign rowres.row = '0;
+  assign rowres.slot = ctx_slot;
   assign rowres.failing = 1'b0;
   assign rowres.located = rowres_located;
   assign rowres.col = rowres_col;
@@ -331,7 +331,6 @@ module sam_seq_progress_formal
     assume (!col_corr_in || (cols_out != '0) || (quiet_age < wait_t'(LATENCY)));
     assume (!row_corr_in || (rows_out != '0) || (quiet_age < wait_t'(LATENCY)));
     assume (!upd_busy_in || (quiet_age < wait_t'(LATENCY)));
-    assume (corr_idle_in || (quiet_age < wait_t'(LATENCY)));
   end
 
   // Count the steps and cycles of the block in the decoder, from its take to its end

@@ -423,6 +423,10 @@ module tb;
                 "block %0d: re-pass of a block that may not be held", b.number));
           check(pass.start_exact == b.exact, "re-pass exact map");
         end
+        if (b != null && pass.start_redo) begin
+          check(cycle >= b.buf_done_cycle, $sformatf(
+                "block %0d: re-pass before its corrections drained", b.number));
+        end
         if (b != null && !pass_combine) begin
           check(pass.start_missing == ~b.arrived, "syndrome pass missing map");
         end
@@ -544,6 +548,7 @@ module tb;
       col_corr.ready <= 1'b0;
       verdict.valid <= 1'b0;
       verdict.col <= '0;
+      verdict.slot <= '0;
       verdict.ok <= 1'b0;
       verdict.num_corr <= '0;
       verdict.dropped <= 1'b0;
@@ -558,6 +563,7 @@ module tb;
               "column request %0d with zero syndromes", colreq.col));
         check(upd_due.size() == 0, "column request while syndrome updates are pending");
         check_job(0, colreq.col, 0);
+        check(dec_blk != null && int'(colreq.slot) == dec_blk.slot, "column request slot");
         if (dec_blk != null) begin
           if (dec_blk.first_col_cycle < 0) dec_blk.first_col_cycle = cycle;
           if (last_job_pass == 0) dec_blk.last_col_cycle = cycle;
@@ -575,6 +581,7 @@ module tb;
       if (cd_active) begin
         if (cd_idx >= cd_rows.size()) begin
           verdict.valid <= 1'b1;
+          verdict.slot <= slot_t'(dec_blk.slot);
           verdict.col <= col_t'(cd_col);
           verdict.ok <= cd_ok;
           verdict.num_corr <= 6'(cd_rows.size());
@@ -658,6 +665,7 @@ module tb;
       rowjob.load_done <= 1'b0;
       rowres.valid <= 1'b0;
       rowres.row <= '0;
+      rowres.slot <= '0;
       rowres.failing <= 1'b0;
       rowres.located <= 1'b0;
       rowres.col <= '0;
@@ -711,6 +719,7 @@ module tb;
         check(!cd_active && cq_col.size() == 0 && !col_corr.valid,
               "row job while column corrections are pending");
         check_job(1, rowjob.row, int'(rowjob.mode));
+        check(dec_blk != null && int'(rowjob.slot) == dec_blk.slot, "row job slot");
         if (dec_blk != null) begin
           dec_blk.w.row_rule(rowjob.row, int'(rowjob.mode), rowjob.anchor, rowjob.judged,
                              int'(rowjob.stall_num), int'(rowjob.stall_col0),
@@ -743,6 +752,7 @@ module tb;
       if (rp_row.size() > 0 && rp_due[0] <= cycle) begin
         rowres.valid <= 1'b1;
         rowres.row <= row_t'(rp_row[0]);
+        rowres.slot <= (dec_blk != null) ? slot_t'(dec_blk.slot) : '0;
         rowres.failing <= rp_failing[0];
         rowres.located <= rp_located[0];
         rowres.col <= col_t'(rp_col[0]);
@@ -797,17 +807,35 @@ module tb;
 
   // ------------------------------------------------------------------ buffer
 
-  longint buf_last_due = 0;
+  // each slot stays busy for buf_lat cycles after its last correction
+  longint buf_due[NUM_SLOTS];
+  int trail_starts = 0;
+  bit trail_ctx_last = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bufstat.corr_idle <= 1'b1;
-      buf_last_due = 0;
+      bufstat.slot_idle <= '1;
+      foreach (buf_due[s]) buf_due[s] = 0;
+      trail_ctx_last = 0;
     end else begin
-      if ((col_corr.valid && col_corr.ready) || (row_corr.valid && row_corr.ready)) begin
-        if (cycle + buf_lat > buf_last_due) buf_last_due = cycle + buf_lat;
+      if (col_corr.valid && col_corr.ready && cycle + buf_lat > buf_due[col_corr.slot]) begin
+        buf_due[col_corr.slot] = cycle + buf_lat;
       end
-      bufstat.corr_idle <= (cycle >= buf_last_due);
+      if (row_corr.valid && row_corr.ready && cycle + buf_lat > buf_due[row_corr.slot]) begin
+        buf_due[row_corr.slot] = cycle + buf_lat;
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) bufstat.slot_idle[s] <= (cycle >= buf_due[s]);
+
+      // count decode starts while another slot still has corrections in the buffer
+      if (ctx.active && !trail_ctx_last) begin
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (s != int'(ctx.slot) && cycle < buf_due[s]) begin
+            trail_starts++;
+            break;
+          end
+        end
+      end
+      trail_ctx_last = ctx.active;
     end
   end
 
@@ -2040,6 +2068,37 @@ module tb;
     end_test();
   endtask
 
+  // Buffer corrections that trail each block's decode end by thousands of cycles. The decoder
+  // takes the next block at once, and each slot's hand-off and re-pass wait for its own slot.
+  task automatic test_trail();
+    tblock b;
+    int starts_before;
+    begin_test("trailing_corrections");
+    starts_before = trail_starts;
+    for (int segment = 0; segment < 3; segment++) begin
+      default_knobs();
+      buf_lat = 3000;
+      pass_lat = 60;
+      free_lat = 0;
+      for (int i = 0; i < 4; i++) begin
+        b = maker::make_block(maker::next_number(), '0, '0, 0, $urandom_range(40, 10), 1);
+        run_block(b, 2);
+      end
+      wait_drained(400000);
+    end
+    default_knobs();
+    buf_lat = 2500;
+    cfg.hold_cycles = 24'($urandom_range(4000, 500));
+    hold_stream = 1;
+    stream(8, 0);
+    hold_stream = 0;
+    wait_drained(4000000);
+    cfg.hold_cycles = '0;
+    $display("  %0d decode starts with another slot's corrections pending", trail_starts - starts_before);
+    check(trail_starts - starts_before >= 3, "the decoder never took a block while corrections trailed");
+    end_test();
+  endtask
+
   // drop records after flushes with every slot held fill the order queue
   task automatic test_queue_full();
     tblock b;
@@ -2719,6 +2778,7 @@ module tb;
     test_hold_slots();
     test_hold_off();
     test_hold_stream();
+    test_trail();
     test_flag_limit();
     test_flag_drops();
     test_flag_redecode();
