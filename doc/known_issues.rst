@@ -213,12 +213,6 @@ Weaknesses
        them (``make test-unit-csyn`` checks the pass bound). The retention
        reference does not predict a preemption or the hold's two-free-slot
        rule when a block takes the retained slot.
-   * - Combine with HOLD = 0
-     - After a combine with HOLD = 0, the hold unit offers the staged rows of
-       the re-read back to ingest for a block that never had a staging
-       window. Ingest ignores the offer, because no row of that block is
-       staged, but the sequencer's unit testbench flags it, so its combine
-       cases run with HOLD = 500. No unit case combines with HOLD = 0.
    * - Window-close area and rewrite gaps
      - The rows chosen by a verify window close wait in six 256-bit pending
        maps in flops, about 6,700 cells or 13% of the formatter. While they

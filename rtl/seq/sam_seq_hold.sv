@@ -164,9 +164,14 @@ module sam_seq_hold
         eligible_q[ctx_slot] <= 1'b0;
         pending_q[ctx_slot]  <= 1'b1;
       end
-      if (redo_done) begin
-        eligible_q[redo_slot] <= 1'b0;
-        pending_q[redo_slot]  <= 1'b1;
+      // A re-pass owes ingest a release only when its block had a staging window. A combined
+      // re-read closed with HOLD = 0, in a flush or with a mode change pending never had one.
+      // Compare per slot, because the slot number can name an entry past the sixth.
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (redo_done && (redo_slot == slot_t'(s)) && eligible_q[s]) begin
+          eligible_q[s] <= 1'b0;
+          pending_q[s]  <= 1'b1;
+        end
       end
 
       // count the replaced rows

@@ -2478,20 +2478,22 @@ module tb;
 
   // A copy ended early after one column pass is combined with an undecoded re-read. The copy has
   // masked, corrected and exact rows, the re-read missing, failing and exact ones, so every rank
-  // of the rule takes part.
-  task automatic test_combine_taken();
+  // of the rule takes part. With HOLD = 0 the re-read never had a staging window, so its combine
+  // pass must give nothing back to ingest.
+  task automatic combine_taken(string name, int hold);
     int n;
     int ranks[5];
+    int releases_before;
     bit [31:0] dead;
     tblock a;
     tblock r;
     longint released_before;
     longint combined_before;
     longint clean_before;
-    begin_test("combine_taken");
+    begin_test(name);
     default_knobs();
     cfg.retain_enable = 1'b1;
-    cfg.hold_cycles = 24'd500;
+    cfg.hold_cycles = 24'(hold);
     n = maker::next_number();
     dead = maker::random_tracks(2);
     a = maker::make_block(n, dead, dead, 0, 12, 1);
@@ -2503,11 +2505,13 @@ module tb;
     released_before = ev_released;
     combined_before = ev_combined;
     clean_before = ev_combined_clean;
+    releases_before = releases;
     pulse_arm();
     r = make_reread(n);
     run_block(r, 3);
     wait_drained(800000);
     check(r.combined && combines > 0, "re-read not combined");
+    check_value(releases, releases_before + int'(hold != 0), "staged-row releases of the re-read");
     foreach (ranks[k]) ranks[k] = 0;
     for (int row = 0; row < ROWS; row++) ranks[row_rank(a, row, 0)]++;
     $display("  copy ranks 0..4: %0d %0d %0d %0d %0d, %0d rows taken, %s", ranks[0], ranks[1],
@@ -2520,6 +2524,14 @@ module tb;
     cfg.retain_enable = 1'b0;
     cfg.hold_cycles = '0;
     end_test();
+  endtask
+
+  task automatic test_combine_taken();
+    combine_taken("combine_taken", 500);
+  endtask
+
+  task automatic test_combine_taken_hold0();
+    combine_taken("combine_taken_hold0", 0);
   endtask
 
   // A release that lands while a held re-read's descriptor is loaded for its combine decision.
@@ -2569,7 +2581,7 @@ module tb;
 
   // A block that opens in the cycle of the combine decision takes its slot first, so the re-read
   // is combined only when a slot other than the copy's is still free after it.
-  task automatic combine_at_open(string name, int behind_count, bit combined);
+  task automatic combine_at_open(string name, int behind_count, bit combined, int hold);
     int opens;
     longint combined_before;
     tblock a;
@@ -2579,7 +2591,7 @@ module tb;
     begin_test(name);
     default_knobs();
     cfg.retain_enable = 1'b1;
-    cfg.hold_cycles = 24'd500;
+    cfg.hold_cycles = 24'(hold);
     combined_before = ev_combined;
     arm_reread(name, behind_count, a, r);
     check_value(free_count(), NUM_SLOTS - 1 - behind_count, "free slots before the decision");
@@ -2610,26 +2622,30 @@ module tb;
 
   // the block takes the last free slot besides the copy's, so the combine is refused
   task automatic test_combine_open_last();
-    combine_at_open("combine_open_last", 3, 0);
+    combine_at_open("combine_open_last", 3, 0, 500);
   endtask
 
   // two slots besides the copy's are free, so one is left for the combine
   task automatic test_combine_open_spare();
-    combine_at_open("combine_open_spare", 2, 1);
+    combine_at_open("combine_open_spare", 2, 1, 500);
+  endtask
+
+  task automatic test_combine_open_spare_hold0();
+    combine_at_open("combine_open_spare_hold0", 2, 1, 0);
   endtask
 
   // Fill the spare slot during a combine pass, so that the copy's slot is the only free slot
   // once the pass ends, and check that it is offered from the first cycle after the end.
-  task automatic test_combine_end_offer();
+  task automatic combine_end_offer(string name, int hold);
     tblock a;
     tblock r;
     tblock late;
     bit hit;
-    begin_test("combine_end_offer");
+    begin_test(name);
     default_knobs();
     cfg.retain_enable = 1'b1;
-    cfg.hold_cycles = 24'd500;
-    arm_reread("combine_end_offer", 3, a, r);
+    cfg.hold_cycles = 24'(hold);
+    arm_reread(name, 3, a, r);
 
     // wait for the decision, then take the spare slot
     hit = 0;
@@ -2637,11 +2653,11 @@ module tb;
       @(negedge clk);
       hit = stat.retain_combining;
     end
-    check(hit, "combine_end_offer: no combine decided");
+    check(hit, $sformatf("%s: no combine decided", name));
     late = maker::make_block(maker::next_number(), '0, '0, 0, 2, 1);
     run_block(late, 3);
     check(stat.retain_combining && stat.free_slots == 0,
-          $sformatf("combine_end_offer: %0d free slots during the pass", stat.free_slots));
+          $sformatf("%s: %0d free slots during the pass", name, stat.free_slots));
 
     // the freed slot is offered in the first cycle after the pass
     hit = 0;
@@ -2649,14 +2665,22 @@ module tb;
       @(negedge clk);
       hit = !stat.retain_combining;
     end
-    check(hit, "combine_end_offer: combine pass never ended");
+    check(hit, $sformatf("%s: combine pass never ended", name));
     check(slot.free_ok && int'(slot.free_slot) == a.slot, $sformatf(
-          "combine_end_offer: offer %0d slot %0d after the pass, freed slot %0d", slot.free_ok,
+          "%s: offer %0d slot %0d after the pass, freed slot %0d", name, slot.free_ok,
           slot.free_slot, a.slot));
 
     wait_drained(800000);
     end_retention();
     end_test();
+  endtask
+
+  task automatic test_combine_end_offer();
+    combine_end_offer("combine_end_offer", 500);
+  endtask
+
+  task automatic test_combine_end_offer_hold0();
+    combine_end_offer("combine_end_offer_hold0", 0);
   endtask
 
   // ------------------------------------------------------------------ main
@@ -2729,6 +2753,9 @@ module tb;
     test_combine_open_last();
     test_combine_open_spare();
     test_combine_end_offer();
+    test_combine_taken_hold0();
+    test_combine_open_spare_hold0();
+    test_combine_end_offer_hold0();
 
     unit_finish();
   end
