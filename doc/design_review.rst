@@ -344,3 +344,15 @@ specification, given in the same form.
      - top ``retainboth``, ``retainrearm``, ``retainrereads``, and the
        retention reference's RETAIN_STATUS check at the exact lag in every
        top-level test
+   * - K5
+     - A re-read that closed with HOLD = 0, in a flush or with a mode change
+       pending had no staging window, yet the end of its combine pass offered
+       ingest the release of its staged rows. Ingest found no staged row of
+       the slot and ignored the offer, but the slot's release was not owed.
+     - Spurious release
+     - The end of a re-pass, and so of a combine pass, releases the slot's
+       staged rows only when the block's window opened at its close, as the
+       end of a decode already did.
+     - unit ``seq`` (``combine_taken_hold0``, ``combine_open_spare_hold0``,
+       ``combine_end_offer_hold0``). The top-level test ``combinehold0``
+       combines with HOLD = 0 but cannot see the offer, which ingest ignores

@@ -707,6 +707,12 @@ Top-level tests
    * - combine3
      - Both reads with the same five dead tracks, so the combined block is
        undecoded and retained, then combined again with a third read
+   * - combinehold0
+     - As combine3 with HOLD = 0 and eight rewritten rows of the first
+       re-read, which arrive late and are not staged. Both re-reads are
+       combined. The test cannot see a release of staged rows, which ingest
+       ignores when none is staged, so the unit cases with HOLD = 0 check
+       that none is offered
    * - stagedcombine
      - Eight rewritten rows of the re-read staged during its decode and the
        retained copy in one combine pass
@@ -1007,7 +1013,15 @@ Unit tests
        counts (the limit sampled at decode and re-decode start, limit 0 and
        ERASE_OFF, a column dropped in several passes counted once, all 175
        columns dropped, undecoded blocks, re-decodes and re-passes that
-       replace no row, the counts in descriptors and status records)
+       replace no row, the counts in descriptors and status records). The
+       retention cases cover each release cause of the retained slot, a
+       refused combine, a release while the re-read's descriptor is loaded,
+       a block opening in the cycle of the combine decision and the freed
+       slot offered right after the combine pass. The combine cases run with
+       HOLD = 500 and again with HOLD = 0 (``combine_taken_hold0``,
+       ``combine_open_spare_hold0``, ``combine_end_offer_hold0``), where the
+       re-read never had a staging window and its combine pass must release
+       no staged rows
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr
