@@ -231,15 +231,19 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run, on the RTL whose sequencer offers the
-       retained slot from the cycle after its combine pass ends, met the clock
-       with +80.1 ps before buffering and no failing endpoint (535,179 cells,
-       264,216 um2), and the synthesis tool's layout estimate met it with 4 ps
-       to spare. Its worst path runs inside a counter of the register block.
-       The run before it, on the RTL whose solver core loads its datapath in
-       every idle cycle instead of on start, met the clock with +22.0 ps
-       (536,472 cells) and an estimate of 15 ps to spare, with its worst path
-       inside the formatter's slot table. The run before that, on the same
+     - The last ``make synth`` run, on the RTL whose hold unit releases a
+       slot's staged rows at the end of a re-pass only when its block had a
+       staging window, met the clock with +58.1 ps before buffering and no
+       failing endpoint (535,170 cells, 264,178 um2), and the synthesis
+       tool's layout estimate met it with 7 ps to spare. Its worst path runs
+       inside a correction engine of the buffer. The run before it, on the
+       RTL whose sequencer offers the retained slot from the cycle after its
+       combine pass ends, met the clock with +80.1 ps (535,179 cells) and an
+       estimate of 4 ps to spare, with its worst path inside a counter of the
+       register block. An earlier run, on the RTL whose solver core loads
+       its datapath in every idle cycle instead of on start, met the clock
+       with +22.0 ps (536,472 cells) and an estimate of 15 ps to spare, with
+       its worst path inside the formatter's slot table. The run before that, on the same
        RTL except that the solver loaded its datapath on start, missed the clock
        by 20.4 ps with 110 failing endpoints (534,976 cells), while the layout
        estimate met it with 26 ps to spare. Of those endpoints, 96 were
@@ -400,19 +404,21 @@ Checks outside CI or incomplete
        Cross-unit paths are timed only against the port budgets of the SDC,
        because no layout of the whole design has been done.
    * - Gate level
-     - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
-       ``make gl-test-mode`` run the whole-design netlist from unknown
-       registers, outside CI. On the netlist of the RTL whose sequencer offers
-       the retained slot from the cycle after its combine pass (535,179 cells)
-       all four passed with no
-       unknown control output and no difference from the RTL copy:
-       ``make gl-xreset`` in 733 cycles, ``make gl-test`` over 40,668 cycles of
-       the clean channel (two blocks, 4,844 ``hout`` cycles compared),
-       ``make gl-test-write`` over 9,087 cycles (7,399 ``wr`` cycles compared)
-       and ``make gl-test-mode`` over 27,175 cycles (5,676 ``wr`` and 7,266
-       ``hout`` cycles compared). The two netlists before, of the RTL whose
-       solver core loads its datapath in every idle cycle (536,472 cells) and
-       of the RTL that loaded it on start (534,976 cells), gave the same
-       counts. No
-       gate-level run retains or combines a block. Internal events are checked
-       on an RTL copy only, and no cell timing is simulated.
+     - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
+       ``make gl-test-mode`` and ``make gl-test-combine`` run the
+       whole-design netlist from unknown registers, outside CI. On the
+       netlist of the RTL whose hold unit releases staged rows at the end of
+       a re-pass only for a block that had a staging window (535,170 cells)
+       all five passed with no unknown control output and no difference from
+       the RTL copy: ``make gl-xreset`` in 733 cycles, ``make gl-test`` over
+       40,668 cycles of the clean channel (two blocks, 4,844 ``hout`` cycles
+       compared), ``make gl-test-write`` over 9,087 cycles (7,399 ``wr``
+       cycles compared), ``make gl-test-mode`` over 27,175 cycles (5,676
+       ``wr`` and 7,266 ``hout`` cycles compared), and
+       ``make gl-test-combine`` over 50,660 cycles (``undecodedcombine``, a
+       retained, armed and combined block, 4,844 ``hout`` cycles compared).
+       The first four gave the same counts on the three netlists before. The
+       same target with ``GL_COMBINE_TEST=combinerank`` also passed (58,242
+       cycles). Internal
+       events are checked on an RTL copy only, and no cell timing is
+       simulated.

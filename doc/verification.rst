@@ -321,6 +321,13 @@ Running the tests
      - Outside CI. The mode test ``wmode`` with two blocks on the synthesized
        netlist: a read block, two written blocks and the written blocks read
        back
+   * - ``make gl-test-combine``
+     - Outside CI. The combine test ``undecodedcombine`` on the synthesized
+       netlist: read 1 is left undecoded and retained, firmware arms it, and
+       the failed re-read is combined with it and decoded again, compared in
+       the same way. On the netlist of the current RTL it passed over 50,660
+       cycles with no difference from the RTL copy and the same 295 checks
+       as the RTL run (tools document, Gate-level runs)
    * - ``make gl-xreset``
      - Outside CI. The synthesized netlist from unknown registers through a
        10-cycle reset, the register reset values and error responses, with
@@ -1017,11 +1024,11 @@ Unit tests
        retention cases cover each release cause of the retained slot, a
        refused combine, a release while the re-read's descriptor is loaded,
        a block opening in the cycle of the combine decision and the freed
-       slot offered right after the combine pass. The combine cases run with
-       HOLD = 500 and again with HOLD = 0 (``combine_taken_hold0``,
-       ``combine_open_spare_hold0``, ``combine_end_offer_hold0``), where the
-       re-read never had a staging window and its combine pass must release
-       no staged rows
+       slot offered right after the combine pass. The cases that combine run
+       with HOLD = 500, and three of them again with HOLD = 0
+       (``combine_taken_hold0``, ``combine_open_spare_hold0``,
+       ``combine_end_offer_hold0``), where the re-read never had a staging
+       window and its combine pass must release no staged rows
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr

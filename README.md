@@ -118,6 +118,7 @@ make gl-test     # clean-channel test on the synthesized netlist, outside CI
 make gl-xreset   # synthesized netlist from unknown registers through reset
 make gl-test-write   # write mode with rewrites on the synthesized netlist
 make gl-test-mode    # read, write and read again on the synthesized netlist
+make gl-test-combine # a failed block retained, armed, read again and combined on the synthesized netlist
 ```
 
 ## Measured results
@@ -148,9 +149,9 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.4% of lines (3,928 of 3,952), 98.8% of branches (1,430 of 1,448), and all 117 cover points of the test plan hit | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the current RTL gave 535,179 cells and 264,216 um2 with the RAM
-macros, and a worst setup slack before buffering of +80.1 ps with no failing
-endpoint. The synthesis tool's estimate of the layout meets the clock with 4
+ps) of the current RTL gave 535,170 cells and 264,178 um2 with the RAM
+macros, and a worst setup slack before buffering of +58.1 ps with no failing
+endpoint. The synthesis tool's estimate of the layout meets the clock with 7
 ps to spare. An earlier run, which loaded the solver datapath on the job
 handshake rather than in every idle cycle, missed the clock by 20.4 ps. Any
 change of the RTL draws the netlist anew, and one path moved by about 200 ps
@@ -165,9 +166,11 @@ units on their own RTL, unchanged since their last layout
 proved equal to its RTL, and every unit has positive setup slack at the slow
 corner and positive hold slack at the fast corner. The known issues give each
 unit's figures. On the netlist
-of this RTL, `make gl-xreset`, `make gl-test`, `make gl-test-write` and
-`make gl-test-mode` pass with no unknown control output and no difference from
-the RTL copy. See `tools/README.rst` for the tools behind each target.
+of this RTL, `make gl-xreset`, `make gl-test`, `make gl-test-write`,
+`make gl-test-mode` and `make gl-test-combine` pass with no unknown control
+output and no difference from the RTL copy. The last of these retains a failed
+block, arms it and combines it with its failed re-read (`undecodedcombine`,
+50,660 cycles). See `tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
 failed and some end clean with wrong bytes, because live rows with two flipped
