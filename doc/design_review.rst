@@ -354,5 +354,6 @@ specification, given in the same form.
        staged rows only when the block's window opened at its close, as the
        end of a decode already did.
      - unit ``seq`` (``combine_taken_hold0``, ``combine_open_spare_hold0``,
-       ``combine_end_offer_hold0``). The top-level test ``combinehold0``
+       ``combine_end_offer_hold0``, and ``combine_flushed`` for a re-read
+       flushed while it fills). The top-level test ``combinehold0``
        combines with HOLD = 0 but cannot see the offer, which ingest ignores

@@ -1028,7 +1028,9 @@ Unit tests
        with HOLD = 500, and three of them again with HOLD = 0
        (``combine_taken_hold0``, ``combine_open_spare_hold0``,
        ``combine_end_offer_hold0``), where the re-read never had a staging
-       window and its combine pass must release no staged rows
+       window and its combine pass must release no staged rows. In
+       ``combine_flushed`` the re-read is flushed while it fills, with HOLD
+       = 500, so it has no window either
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr

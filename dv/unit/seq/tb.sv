@@ -2534,6 +2534,37 @@ module tb;
     combine_taken("combine_taken_hold0", 0);
   endtask
 
+  // A re-read still filling at a flush closes with no staging window even with HOLD set, so its
+  // combine pass must release no staged rows either.
+  task automatic test_combine_flushed();
+    int n;
+    int releases_before;
+    tblock a;
+    tblock r;
+    begin_test("combine_flushed");
+    default_knobs();
+    cfg.retain_enable = 1'b1;
+    cfg.hold_cycles = 24'd500;
+    n = maker::next_number();
+    a = make_reread(n);
+    retain_block(a, "copy");
+    pulse_arm();
+    releases_before = releases;
+
+    // flush while the re-read fills
+    r = make_reread(n);
+    open_blk(r);
+    do_flush();
+    close_blk(r);
+    check(!r.eligible, "flushed re-read eligible");
+    wait_drained(800000);
+    check(r.combined, "flushed re-read not combined");
+    check_value(releases, releases_before, "staged-row releases of the flushed re-read");
+    $display("  flushed re-read: %0d rows taken, %s", r.taken_count, r.summary());
+    end_retention();
+    end_test();
+  endtask
+
   // A release that lands while a held re-read's descriptor is loaded for its combine decision.
   // The re-read must still wait for its decision, be refused and take its re-pass after it.
   task automatic test_release_at_load();
@@ -2756,6 +2787,7 @@ module tb;
     test_combine_taken_hold0();
     test_combine_open_spare_hold0();
     test_combine_end_offer_hold0();
+    test_combine_flushed();
 
     unit_finish();
   end
