@@ -212,7 +212,10 @@ Weaknesses
        the combine pass length and the source map's start without checking
        them (``make test-unit-csyn`` checks the pass bound). The retention
        reference does not predict a preemption or the hold's two-free-slot
-       rule when a block takes the retained slot.
+       rule when a block takes the retained slot. A release of staged rows
+       offered for a slot with none staged is ignored by ingest, so no
+       top-level test can see it. Only the sequencer's unit test checks that
+       releases go to blocks that had a staging window.
    * - Window-close area and rewrite gaps
      - The rows chosen by a verify window close wait in six 256-bit pending
        maps in flops, about 6,700 cells or 13% of the formatter. While they
