@@ -246,7 +246,10 @@ Weaknesses
        bin hit by one solver only counts. A correction of row 255 in a column
        that took it as a flagged erasure counts in the ``cg_block`` bin of
        the extension row in error, because that bin tests E and not the
-       column's E_c.
+       column's E_c. A release of staged rows
+       offered for a slot with none staged is ignored by ingest, so no
+       top-level test can see it. Only the sequencer's unit test checks that
+       releases go to blocks that had a staging window.
    * - Limits of the slot-rule and combine-budget checks
      - A combine replaces the re-read's own re-pass, so no plain re-pass of
        that slot runs in the same test. The combine budget is therefore
@@ -261,12 +264,6 @@ Weaknesses
        retained slot, is not checked against the preemption rule. A predicted
        preemption may end without PREEMPT when the decode ended by itself at
        the next pass boundary or ran post-processing.
-   * - Combine with HOLD = 0
-     - After a combine with HOLD = 0, the hold unit offers the staged rows of
-       the re-read back to ingest for a block that never had a staging
-       window. Ingest ignores the offer, because no row of that block is
-       staged, but the sequencer's unit testbench flags it, so its combine
-       cases run with HOLD = 500. No unit case combines with HOLD = 0.
    * - Window-close area and rewrite gaps
      - The rows chosen by a verify window close wait in six 256-bit pending
        maps in flops, about 6,700 cells or 13% of the formatter. While they
@@ -285,15 +282,19 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run, on the RTL whose sequencer offers the
-       retained slot from the cycle after its combine pass ends, met the clock
-       with +80.1 ps before buffering and no failing endpoint (535,179 cells,
-       264,216 um2), and the synthesis tool's layout estimate met it with 4 ps
-       to spare. Its worst path runs inside a counter of the register block.
-       The run before it, on the RTL whose solver core loads its datapath in
-       every idle cycle instead of on start, met the clock with +22.0 ps
-       (536,472 cells) and an estimate of 15 ps to spare, with its worst path
-       inside the formatter's slot table. The run before that, on the same
+     - The last ``make synth`` run, on the RTL whose hold unit releases a
+       slot's staged rows at the end of a re-pass only when its block had a
+       staging window, met the clock with +58.1 ps before buffering and no
+       failing endpoint (535,170 cells, 264,178 um2), and the synthesis
+       tool's layout estimate met it with 7 ps to spare. Its worst path runs
+       inside a correction engine of the buffer. The run before it, on the
+       RTL whose sequencer offers the retained slot from the cycle after its
+       combine pass ends, met the clock with +80.1 ps (535,179 cells) and an
+       estimate of 4 ps to spare, with its worst path inside a counter of the
+       register block. An earlier run, on the RTL whose solver core loads
+       its datapath in every idle cycle instead of on start, met the clock
+       with +22.0 ps (536,472 cells) and an estimate of 15 ps to spare, with
+       its worst path inside the formatter's slot table. The run before that, on the same
        RTL except that the solver loaded its datapath on start, missed the clock
        by 20.4 ps with 110 failing endpoints (534,976 cells), while the layout
        estimate met it with 26 ps to spare. Of those endpoints, 96 were
@@ -459,19 +460,21 @@ Checks outside CI or incomplete
        Cross-unit paths are timed only against the port budgets of the SDC,
        because no layout of the whole design has been done.
    * - Gate level
-     - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write`` and
-       ``make gl-test-mode`` run the whole-design netlist from unknown
-       registers, outside CI. On the netlist of the RTL whose sequencer offers
-       the retained slot from the cycle after its combine pass (535,179 cells)
-       all four passed with no
-       unknown control output and no difference from the RTL copy:
-       ``make gl-xreset`` in 733 cycles, ``make gl-test`` over 40,668 cycles of
-       the clean channel (two blocks, 4,844 ``hout`` cycles compared),
-       ``make gl-test-write`` over 9,087 cycles (7,399 ``wr`` cycles compared)
-       and ``make gl-test-mode`` over 27,175 cycles (5,676 ``wr`` and 7,266
-       ``hout`` cycles compared). The two netlists before, of the RTL whose
-       solver core loads its datapath in every idle cycle (536,472 cells) and
-       of the RTL that loaded it on start (534,976 cells), gave the same
-       counts. No
-       gate-level run retains or combines a block. Internal events are checked
-       on an RTL copy only, and no cell timing is simulated.
+     - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
+       ``make gl-test-mode`` and ``make gl-test-combine`` run the
+       whole-design netlist from unknown registers, outside CI. On the
+       netlist of the RTL whose hold unit releases staged rows at the end of
+       a re-pass only for a block that had a staging window (535,170 cells)
+       all five passed with no unknown control output and no difference from
+       the RTL copy: ``make gl-xreset`` in 733 cycles, ``make gl-test`` over
+       40,668 cycles of the clean channel (two blocks, 4,844 ``hout`` cycles
+       compared), ``make gl-test-write`` over 9,087 cycles (7,399 ``wr``
+       cycles compared), ``make gl-test-mode`` over 27,175 cycles (5,676
+       ``wr`` and 7,266 ``hout`` cycles compared), and
+       ``make gl-test-combine`` over 50,660 cycles (``undecodedcombine``, a
+       retained, armed and combined block, 4,844 ``hout`` cycles compared).
+       The first four gave the same counts on the three netlists before. The
+       same target with ``GL_COMBINE_TEST=combinerank`` also passed (58,242
+       cycles). Internal
+       events are checked on an RTL copy only, and no cell timing is
+       simulated.

@@ -422,6 +422,13 @@ Running the tests
      - Outside CI. The mode test ``wmode`` with two blocks on the synthesized
        netlist: a read block, two written blocks and the written blocks read
        back
+   * - ``make gl-test-combine``
+     - Outside CI. The combine test ``undecodedcombine`` on the synthesized
+       netlist: read 1 is left undecoded and retained, firmware arms it, and
+       the failed re-read is combined with it and decoded again, compared in
+       the same way. On the netlist of the current RTL it passed over 50,660
+       cycles with no difference from the RTL copy and the same 295 checks
+       as the RTL run (tools document, Gate-level runs)
    * - ``make gl-xreset``
      - Outside CI. The synthesized netlist from unknown registers through a
        10-cycle reset, the register reset values and error responses, with
@@ -840,6 +847,12 @@ Top-level tests
    * - combine3
      - Both reads with the same five dead tracks, so the combined block is
        undecoded and retained, then combined again with a third read
+   * - combinehold0
+     - As combine3 with HOLD = 0 and eight rewritten rows of the first
+       re-read, which arrive late and are not staged. Both re-reads are
+       combined. The test cannot see a release of staged rows, which ingest
+       ignores when none is staged, so the unit cases with HOLD = 0 check
+       that none is offered
    * - stagedcombine
      - Eight rewritten rows of the re-read staged during its decode and the
        retained copy in one combine pass
@@ -1182,7 +1195,17 @@ Unit tests
        slot on column requests and row jobs, and buffer corrections that
        trail their decode end by 2,500 to 3,000 cycles, so that the decoder
        takes the next block at once while each hand-off and re-pass waits for
-       its own slot
+       its own slot. The
+       retention cases cover each release cause of the retained slot, a
+       refused combine, a release while the re-read's descriptor is loaded,
+       a block opening in the cycle of the combine decision and the freed
+       slot offered right after the combine pass. The cases that combine run
+       with HOLD = 500, and three of them again with HOLD = 0
+       (``combine_taken_hold0``, ``combine_open_spare_hold0``,
+       ``combine_end_offer_hold0``), where the re-read never had a staging
+       window and its combine pass must release no staged rows. In
+       ``combine_flushed`` the re-read is flushed while it fills, with HOLD
+       = 500, so it has no window either
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr
