@@ -590,20 +590,20 @@ module sam_seq_retain_formal
         assert (!u_store.load_busy_q && !u_store.out_valid_q);
         assert (level != 5'd0 && !head_drop);
         assert (head_entry_slot != keep_slot);
-        assert (u_retain.map_q || (u_slots.combined_q[head_entry_slot] &&
+        assert (u_retain.map_q || (u_slots.combined[head_entry_slot] &&
                 (u_slots.state_q[head_entry_slot] == SLOT_REDO ||
                  u_slots.state_q[head_entry_slot] == SLOT_REPASS)));
       end
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (u_slots.state_q[s] == SLOT_HELD) begin
-          assert (!u_slots.redecoded_q[s]);
+          assert (!u_slots.redecoded[s]);
         end
-        if (u_slots.combined_q[s]) begin
+        if (u_slots.combined[s]) begin
           assert (!await_decision[s]);
           if (u_slots.state_q[s] == SLOT_REDO || u_slots.state_q[s] == SLOT_REPASS) begin
             assert (keep_owned && !u_retain.map_q && head_entry_slot == slot_t'(s));
           end else if (u_slots.state_q[s] != SLOT_FREE && u_slots.state_q[s] != SLOT_HANDED) begin
-            assert (u_slots.redecoded_q[s]);
+            assert (u_slots.redecoded[s]);
           end
         end
       end
@@ -629,7 +629,7 @@ module sam_seq_retain_formal
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (u_slots.state_q[s] == SLOT_REPASS) begin
           assert (pass_running && pass_redo && u_slots.bank_q[s] == pass_bank);
-          assert (pass_combine == u_slots.combined_q[s]);
+          assert (pass_combine == u_slots.combined[s]);
         end
       end
     end

@@ -234,15 +234,15 @@ module sam_seq_slots_equiv_top
     if (started) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         assert (u_product.state_q[s] == u_mutant.state_q[s]);
-        assert (u_product.missing_q[s] == u_mutant.missing_q[s]);
-        assert (u_product.exact_q[s] == u_mutant.exact_q[s]);
-        assert (u_product.mask_q[s] == u_mutant.mask_q[s]);
-        assert (u_product.erase_off_q[s] == u_mutant.erase_off_q[s]);
-        assert (u_product.block_q[s] == u_mutant.block_q[s]);
+        assert (u_product.u_record.missing_q[s] == u_mutant.u_record.missing_q[s]);
+        assert (u_product.u_record.exact_q[s] == u_mutant.u_record.exact_q[s]);
+        assert (u_product.u_record.mask_q[s] == u_mutant.u_record.mask_q[s]);
+        assert (u_product.u_record.erase_off_q[s] == u_mutant.u_record.erase_off_q[s]);
+        assert (u_product.u_record.block_q[s] == u_mutant.u_record.block_q[s]);
         assert (u_product.bank_q[s] == u_mutant.bank_q[s]);
         assert (u_product.pos_q[s] == u_mutant.pos_q[s]);
-        assert (u_product.redecoded_q[s] == u_mutant.redecoded_q[s]);
-        assert (u_product.combined_q[s] == u_mutant.combined_q[s]);
+        assert (u_product.u_record.redecoded_q[s] == u_mutant.u_record.redecoded_q[s]);
+        assert (u_product.u_record.combined_q[s] == u_mutant.u_record.combined_q[s]);
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
         assert (u_product.bank_busy_q[b] == u_mutant.bank_busy_q[b]);

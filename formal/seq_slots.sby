@@ -9,7 +9,7 @@ depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang --top sam_seq_slots_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_pkg.sv sam_seq_slots.sv sam_seq_slots_formal.sv
+read_slang --top sam_seq_slots_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_pkg.sv sam_seq_record.sv sam_seq_offer.sv sam_seq_slots.sv sam_seq_slots_formal.sv
 prep -top sam_seq_slots_formal
 flatten
 memory_map
@@ -21,5 +21,7 @@ opt -fast
 ../rtl/pkg/sam_gf_tables_pkg.sv
 ../rtl/pkg/sam_pkg.sv
 ../rtl/seq/sam_seq_pkg.sv
+../rtl/seq/sam_seq_record.sv
+../rtl/seq/sam_seq_offer.sv
 ../rtl/seq/sam_seq_slots.sv
 sam_seq_slots_formal.sv

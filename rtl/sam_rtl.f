@@ -60,6 +60,8 @@ rtl/seq/sam_seq_flags.sv
 rtl/seq/sam_seq_ffs.sv
 rtl/seq/sam_seq_pass.sv
 rtl/seq/sam_seq_post.sv
+rtl/seq/sam_seq_record.sv
+rtl/seq/sam_seq_offer.sv
 rtl/seq/sam_seq_slots.sv
 rtl/seq/sam_seq_hold.sv
 rtl/seq/sam_seq_store.sv

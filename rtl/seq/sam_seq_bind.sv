@@ -22,7 +22,7 @@ bind sam_seq sam_seq_checker u_checker (
     .hold_cycles(cfg.hold_cycles),
     .held_slot(u_slots.held),
     .redo_slot(u_slots.redo_state),
-    .redecoded_slot(u_slots.redecoded_q),
+    .redecoded_slot(u_slots.redecoded),
     .head_ended(u_slots.head_ended),
     .free_valid(desc.free_valid),
     .free_slot(desc.free_slot),

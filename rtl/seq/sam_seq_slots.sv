@@ -102,17 +102,11 @@ module sam_seq_slots
   // slot state
   slot_state_e                 state_q         [  NUM_SLOTS];
   slot_state_e                 state_d         [  NUM_SLOTS];
-  row_map_t                    missing_q       [  NUM_SLOTS];
-  row_map_t                    exact_q         [  NUM_SLOTS];
-  track_map_t                  mask_q          [  NUM_SLOTS];
-  logic                        erase_off_q     [  NUM_SLOTS];
-  blk_t                        block_q         [  NUM_SLOTS];
   bank_t                       bank_q          [  NUM_SLOTS];
   ptr_t                        pos_q           [  NUM_SLOTS];
-  logic                        redecoded_q     [  NUM_SLOTS];
-  logic                        combined_q      [  NUM_SLOTS];
+  logic                        redecoded       [  NUM_SLOTS];
+  logic                        combined        [  NUM_SLOTS];
   logic                        free_ok_q;
-  slot_t                       free_slot_q;
 
   // banks
   logic                        bank_busy_q     [  NUM_BANKS];
@@ -142,22 +136,11 @@ module sam_seq_slots
   bank_t                       start_bank_q;
   logic                        start_redo_q;
 
-  logic        [NUM_SLOTS-1:0] free_now;
-  logic        [NUM_SLOTS-1:0] free_hold;
-  logic        [NUM_SLOTS-1:0] free_take;
-  logic        [NUM_SLOTS-1:0] plain_hold;
-  logic        [NUM_SLOTS-1:0] plain_take;
-  logic        [NUM_SLOTS-1:0] kept;
-  logic        [NUM_SLOTS-1:0] kept_out;
-  logic        [NUM_SLOTS-1:0] spare_hold;
-  logic        [NUM_SLOTS-1:0] spare_take;
-  logic                        plain_hold_any;
-  logic                        plain_take_any;
-  slot_t                       plain_hold_pick;
-  slot_t                       plain_take_pick;
+  slot_t                       free_slot_q;
+  logic                        any_hold;
+  logic                        any_take;
+  logic                        all_free;
   logic                        combine_match   [  NUM_SLOTS];
-  slot_t                       hold_pick;
-  slot_t                       take_pick;
   logic        [          2:0] free_count;
   logic                        any_decode;
   logic                        older_busy;
@@ -230,7 +213,7 @@ module sam_seq_slots
     for (int s = 0; s < NUM_SLOTS; s++) begin
       redo_match[s] = pass_done && pass_done_redo && (state_q[s] == SLOT_REPASS) &&
           (bank_q[s] == pass_done_bank);
-      combine_match[s] = redo_match[s] && combined_q[s];
+      combine_match[s] = redo_match[s] && combined[s];
       redo_wait[s] = (state_q[s] == SLOT_REDO) && !await_decision[s];
     end
   end
@@ -256,7 +239,7 @@ module sam_seq_slots
         SLOT_DECODE: if (dec_end && (ctx_slot == slot_t'(s))) state_d[s] = SLOT_ENDING;
         SLOT_ENDING: begin
           if (dec_finish && (ctx_slot == slot_t'(s))) begin
-            if (hold_fin && eligible[s] && !redecoded_q[s]) begin
+            if (hold_fin && eligible[s] && !redecoded[s]) begin
               state_d[s] = window[s] ? SLOT_HELD : SLOT_REDO;
             end else begin
               state_d[s] = SLOT_END;
@@ -275,7 +258,7 @@ module sam_seq_slots
           if (start_fire && start_redo_q && (start_slot_q == slot_t'(s))) state_d[s] = SLOT_REPASS;
         end
         SLOT_REPASS: begin
-          if (redo_match[s]) state_d[s] = (replaced_any || combined_q[s]) ? SLOT_REWAIT : SLOT_END;
+          if (redo_match[s]) state_d[s] = (replaced_any || combined[s]) ? SLOT_REWAIT : SLOT_END;
         end
         SLOT_REWAIT: if (dec_take && dec_redo && (dec_slot == slot_t'(s))) state_d[s] = SLOT_DECODE;
         SLOT_HANDED: if (free_valid && (free_slot_ret == slot_t'(s))) state_d[s] = SLOT_FREE;
@@ -284,16 +267,31 @@ module sam_seq_slots
     end
   end
 
-  // free slots, lowest first
+  sam_seq_offer u_offer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state(state_q),
+      .alloc(alloc),
+      .free_valid(free_valid),
+      .free_slot_ret(free_slot_ret),
+      .keep_valid(keep_valid),
+      .keep_slot(keep_slot),
+      .keep_owned(keep_owned),
+      .keep_start(keep_start),
+      .combine_done(combine_done),
+      .free_slot(free_slot_q),
+      .any_hold(any_hold),
+      .any_take(any_take),
+      .plain_free(plain_free),
+      .free_count(free_count),
+      .all_free(all_free)
+  );
+
+  // slots by state, and the place of the decoding block
   always_comb begin
     any_decode = 1'b0;
     decode_offset = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      kept[s] = keep_valid && (keep_slot == slot_t'(s));
-      // The slot leaves the combine's hold in the cycle the pass ends, so that the offer of the
-      // next cycle already includes it.
-      kept_out[s] = kept[s] && ((keep_owned && !combine_done) || keep_start);
-      free_now[s] = (state_q[s] == SLOT_FREE) && !(kept[s] && keep_owned);
       held[s] = (state_q[s] == SLOT_HELD);
       redo_state[s] = (state_q[s] == SLOT_REDO) || (state_q[s] == SLOT_REPASS) ||
           (state_q[s] == SLOT_REWAIT);
@@ -302,51 +300,6 @@ module sam_seq_slots
         any_decode = 1'b1;
         decode_offset = pos_q[s] - head_q;
       end
-    end
-    free_count = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      free_count = free_count + 3'(free_now[s]);
-    end
-  end
-
-  // Find the free slots of the next cycle without and with this cycle's alloc, from the current
-  // states, so that the late alloc only selects between them. The retained slot is offered only
-  // when no other slot is free, and never once a combine owns it.
-  always_comb begin
-    hold_pick = '0;
-    take_pick = '0;
-    plain_hold_pick = '0;
-    plain_take_pick = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      free_hold[s] = ((state_q[s] == SLOT_FREE) ||
-          ((state_q[s] == SLOT_HANDED) && free_valid && (free_slot_ret == slot_t'(s)))) &&
-          !kept_out[s];
-      free_take[s] = free_hold[s] && !((state_q[s] == SLOT_FREE) && (free_slot_q == slot_t'(s)));
-      plain_hold[s] = free_hold[s] && !kept[s];
-      plain_take[s] = free_take[s] && !kept[s];
-      if (free_hold[s]) begin
-        hold_pick = slot_t'(s);
-      end
-      if (free_take[s]) begin
-        take_pick = slot_t'(s);
-      end
-      if (plain_hold[s]) begin
-        plain_hold_pick = slot_t'(s);
-      end
-      if (plain_take[s]) begin
-        plain_take_pick = slot_t'(s);
-      end
-    end
-    plain_hold_any = |plain_hold;
-    plain_take_any = |plain_take;
-  end
-
-  // Judge the combine's spare slot without and with this cycle's alloc, from the current states.
-  // A block that opens in the cycle of the decision takes its slot first.
-  always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      spare_hold[s] = free_now[s] && !kept[s];
-      spare_take[s] = spare_hold[s] && (free_slot_q != slot_t'(s));
     end
   end
 
@@ -397,10 +350,10 @@ module sam_seq_slots
 
   // Offer a slot only while the queue and the spill record leave room for the block, judged for
   // each outcome of this cycle's request.
-  assign ok_if_alloc = (|free_take) && !full_after_push && !spill_hold;
-  assign ok_if_drop = (|free_hold) && !spill_if_drop && !spill_hold &&
+  assign ok_if_alloc = any_take && !full_after_push && !spill_hold;
+  assign ok_if_drop = any_hold && !spill_if_drop && !spill_hold &&
       !((new_if_drop || spill_push) ? full_after_push : full_after_hold);
-  assign ok_if_idle = (|free_hold) && !spill_hold &&
+  assign ok_if_idle = any_hold && !spill_hold &&
       !(spill_push ? full_after_push : full_after_hold);
 
   // Prepare the tail record and the drop record's count for every outcome, because alloc and
@@ -489,18 +442,10 @@ module sam_seq_slots
     if (!rst_n) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         state_q[s] <= SLOT_FREE;
-        missing_q[s] <= '0;
-        exact_q[s] <= '0;
-        mask_q[s] <= '0;
-        erase_off_q[s] <= 1'b0;
-        block_q[s] <= '0;
         bank_q[s] <= '0;
         pos_q[s] <= '0;
-        redecoded_q[s] <= 1'b0;
-        combined_q[s] <= 1'b0;
       end
-      free_ok_q   <= 1'b1;
-      free_slot_q <= '0;
+      free_ok_q <= 1'b1;
       for (int b = 0; b < NUM_BANKS; b++) begin
         bank_busy_q[b] <= 1'b0;
         bank_done_q[b] <= 1'b0;
@@ -530,22 +475,8 @@ module sam_seq_slots
         state_q[s] <= state_d[s];
       end
 
-      // next free slot for ingest, none while the queue has no room for the block
+      // no free slot for ingest while the queue has no room for the block
       free_ok_q <= alloc ? ok_if_alloc : (drop ? ok_if_drop : ok_if_idle);
-      if (alloc) begin
-        free_slot_q <= plain_take_any ? plain_take_pick : take_pick;
-      end else begin
-        free_slot_q <= plain_hold_any ? plain_hold_pick : hold_pick;
-      end
-
-      // record a closed block
-      if (close_valid) begin
-        missing_q[close_slot] <= ~close_arrived;
-        exact_q[close_slot] <= close_exact;
-        mask_q[close_slot] <= close_mask;
-        erase_off_q[close_slot] <= close_erase_off;
-        block_q[close_slot] <= close_block;
-      end
 
       // Write the tail entry in every cycle with room, and let a push only move the tail. The
       // entry lies outside the queue until then, so no reader sees the records of other cycles.
@@ -560,8 +491,6 @@ module sam_seq_slots
       end
       if (alloc) begin
         pos_q[free_slot_q] <= tail_q;
-        redecoded_q[free_slot_q] <= 1'b0;
-        combined_q[free_slot_q] <= 1'b0;
       end
       if (push) begin
         tail_q <= tail_q + ptr_t'(1);
@@ -617,29 +546,6 @@ module sam_seq_slots
         bank_done_q[pass_done_bank] <= 1'b1;
       end
 
-      // take the combined maps of a re-read
-      if (map_done) begin
-        missing_q[map_slot] <= map_missing;
-        mask_q[map_slot] <= map_mask;
-        erase_off_q[map_slot] <= map_erase_off;
-        combined_q[map_slot] <= 1'b1;
-      end
-
-      // apply the rows that the re-pass replaced, and the rows a combine took
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (redo_match[s]) begin
-          missing_q[s] <= missing_q[s] & ~pass_done_replaced;
-          exact_q[s]   <= exact_q[s] | pass_done_replaced;
-          if (replaced_any || combined_q[s]) begin
-            redecoded_q[s] <= 1'b1;
-          end
-        end
-        if (combine_match[s]) begin
-          exact_q[s] <= pass_done_replaced | (((pass_done_taken & keep_exact) |
-              (~pass_done_taken & exact_q[s])) & ~missing_q[s]);
-        end
-      end
-
       // hand blocks to the decoder in order
       if (dec_skip || (dec_take && !dec_redo)) begin
         dec_ptr_q <= dec_ptr_q + ptr_t'(1);
@@ -669,7 +575,6 @@ module sam_seq_slots
   assign start_redo = start_redo_q;
 
   assign redo_done = pass_done && pass_done_redo;
-  assign plain_free = alloc ? (|spare_take) : (|spare_hold);
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -677,25 +582,55 @@ module sam_seq_slots
     end
   end
 
-  // Select slot records with a compare per slot, because a slot number can name an entry past
+  sam_seq_record u_record (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc(alloc),
+      .alloc_slot(free_slot_q),
+      .close_valid(close_valid),
+      .close_slot(close_slot),
+      .close_block(close_block),
+      .close_arrived(close_arrived),
+      .close_exact(close_exact),
+      .close_mask(close_mask),
+      .close_erase_off(close_erase_off),
+      .redo_match(redo_match),
+      .combine_match(combine_match),
+      .pass_done_replaced(pass_done_replaced),
+      .pass_done_taken(pass_done_taken),
+      .keep_exact(keep_exact),
+      .map_done(map_done),
+      .map_slot(map_slot),
+      .map_missing(map_missing),
+      .map_mask(map_mask),
+      .map_erase_off(map_erase_off),
+      .redecoded(redecoded),
+      .combined(combined),
+      .start_slot(start_slot_q),
+      .start_redo(start_redo_q),
+      .start_missing(start_missing),
+      .start_exact(start_exact),
+      .start_combine(start_combine),
+      .ctx_slot(ctx_slot),
+      .ctx_missing(ctx_missing),
+      .ctx_mask(ctx_mask),
+      .ctx_erase_off(ctx_erase_off),
+      .ctx_block(ctx_block),
+      .ctx_exact(ctx_exact),
+      .ctx_redecoded(ctx_redecoded),
+      .ctx_combined(ctx_combined),
+      .sel_slot(sel_slot),
+      .sel_missing(sel_missing)
+  );
+
+  // Select slot states with a compare per slot, because a slot number can name an entry past
   // the sixth.
   always_comb begin
     pass_closed = 1'b0;
     dec_bank = '0;
-    start_missing = '0;
-    start_exact = '0;
-    ctx_missing = '0;
-    ctx_mask = '0;
-    ctx_erase_off = 1'b0;
-    ctx_block = '0;
-    ctx_exact = '0;
-    ctx_redecoded = 1'b0;
-    ctx_combined = 1'b0;
     head_ended = 1'b0;
     redo_slot = '0;
-    start_combine = 1'b0;
     combine_done = 1'b0;
-    sel_missing = '0;
     sel_redo = 1'b0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (entry_slot_q[pass_index] == slot_t'(s)) begin
@@ -703,20 +638,6 @@ module sam_seq_slots
       end
       if (dec_slot == slot_t'(s)) begin
         dec_bank = bank_q[s];
-      end
-      if (start_slot_q == slot_t'(s)) begin
-        start_missing = missing_q[s];
-        start_exact   = exact_q[s];
-        start_combine = start_redo_q && combined_q[s];
-      end
-      if (ctx_slot == slot_t'(s)) begin
-        ctx_missing = missing_q[s];
-        ctx_mask = mask_q[s];
-        ctx_erase_off = erase_off_q[s];
-        ctx_block = block_q[s];
-        ctx_exact = exact_q[s];
-        ctx_redecoded = redecoded_q[s];
-        ctx_combined = combined_q[s];
       end
       // A combined re-read keeps its decision flag up to the cycle after the map, so that its
       // re-pass sees the combine. Keep it off the head then, or the store loads it again.
@@ -732,7 +653,6 @@ module sam_seq_slots
         combine_done = 1'b1;
       end
       if (sel_slot == slot_t'(s)) begin
-        sel_missing = missing_q[s];
         sel_redo = (state_q[s] == SLOT_REDO);
       end
     end
@@ -741,6 +661,6 @@ module sam_seq_slots
   assign free_slots = free_count;
   // A drop record holds no slot, so idle also waits for the order queue to empty. Otherwise a
   // mode change could strand the record behind the descriptor mux.
-  assign idle = &free_now && (head_q == tail_q) && !spill_valid_q;
+  assign idle = all_free && (head_q == tail_q) && !spill_valid_q;
 
 endmodule

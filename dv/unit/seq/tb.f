@@ -22,6 +22,8 @@
 ../../../rtl/seq/sam_seq_ctx.sv
 ../../../rtl/seq/sam_seq_flags.sv
 ../../../rtl/seq/sam_seq_post.sv
+../../../rtl/seq/sam_seq_record.sv
+../../../rtl/seq/sam_seq_offer.sv
 ../../../rtl/seq/sam_seq_slots.sv
 ../../../rtl/seq/sam_seq_hold.sv
 ../../../rtl/seq/sam_seq_store.sv
