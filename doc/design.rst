@@ -209,6 +209,65 @@ the clean end of a re-read is taken from a register of the cycle before the
 decode end, because the decoder holds its result still while it writes the
 descriptor. A bound assertion checks that the result is stable there.
 
+Sequencer
+~~~~~~~~~
+
+The sequencer, sam_seq, is split by job into the modules below. Each file
+holds one module, and every port is connected by name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - sam_seq_slots
+     - Slot states, the block order queue with its drop and spill records,
+       the syndrome banks and the start of syndrome passes
+   * - sam_seq_record
+     - Slot records: arrival and exact-at-arrival maps, erasure mask, block
+       number, and the re-decoded and combined flags (instantiated in
+       sam_seq_slots)
+   * - sam_seq_offer
+     - The free slot offered to ingest and the combine's spare slot
+       (instantiated in sam_seq_slots)
+   * - sam_seq_hold
+     - Staging windows and holds of failed blocks
+   * - sam_seq_retain
+     - The retained read, its release and the combine decision
+   * - sam_seq_srcmap
+     - The source map of a combine
+   * - sam_seq_deadline
+     - The deadline count of each syndrome bank
+   * - sam_seq_pass
+     - Pass control, worklists, anchors and early ends
+   * - sam_seq_ctx
+     - The erased row set of the block in the decoder
+   * - sam_seq_flags
+     - The byte-flag context and counts
+   * - sam_seq_post
+     - Votes and the judge of post-processing
+   * - sam_seq_store
+     - The finished descriptor of each slot
+   * - sam_seq_ffs
+     - The find-first-set scanner of the worklists
+
+The deadline is counted per syndrome bank. A bank's count restarts when a
+syndrome pass takes the bank and runs from the end of that pass until the
+bank is taken again, saturating at 2^24 - 1. A block keeps its bank from the
+start of its syndrome pass to the end of its decode, and a re-pass or combine
+pass takes a bank of its own, so the bank's count is the block's count from
+the end of its last pass, whether the block still waits for the decoder or is
+decoding. Two banks need two counters where a count per slot would need six.
+The compare with DEADLINE is registered per bank, and the decoder takes the
+bit of its own bank in every cycle in which it holds a block, so a write to
+DEADLINE also applies to blocks that already wait. An expired deadline acts
+at the next column or row pass boundary as before. A block whose deadline
+passed while it waited therefore runs its first column pass and ends with
+h = 1, which the model reproduces with ``stop_h`` = 1. The default of 29,000
+cycles leaves a block at its deadline time for its last column pass (about
+5,700 cycles with four dead tracks), its descriptor write and the next row
+table load within two block periods (34,880 cycles).
+
 Byte flags in ingest
 ~~~~~~~~~~~~~~~~~~~~
 

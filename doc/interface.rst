@@ -297,10 +297,13 @@ syndrome banks.
      - That block is ended at its next pass boundary, flagged PREEMPT and
        REREAD. IRQ PREEMPT. When the oldest block is decoded and waiting for
        the host, nothing is ended
-   * - A decode runs longer than DEADLINE cycles from the start of its first
-       pass
+   * - DEADLINE cycles have passed since the end of the block's syndrome
+       pass (of its re-pass for a re-decode, of the combine pass for a
+       combined block)
      - The block is ended at its next pass boundary, flagged DEADLINE and
-       REREAD. IRQ DEADLINE
+       REREAD. IRQ DEADLINE. The time the block waits for the decoder counts.
+       A block whose deadline has passed before its decode starts is still
+       decoded, and is ended after its first column pass (h = 1)
    * - Host stalls hout or sts
      - Drains stop, slots fill, and the rules above apply. Ingest never stalls
    * - Ingest writes a word while another unit uses the same buffer macro
@@ -1010,9 +1013,10 @@ registers are ignored.
    * - 0x00C
      - DEADLINE
      - RW
-     - 34,880
-     - [23:0] slot deadline in cycles from the start of the first pass.
-       0 disables it
+     - 29,000
+     - [23:0] block deadline in cycles. A read block counts from the end of
+       its syndrome pass and a written block from the first send of its row
+       255. 0 disables it
    * - 0x010
      - VOTE
      - RW

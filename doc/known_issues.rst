@@ -80,7 +80,8 @@ Every unit and feature of the requirements is built and tested at the top
 level, and so are the first two items of the later work, per-byte reliability
 erasures and combining two reads of one block. The other later items (two
 blocks decoded at once, C2 syndromes at ingest and error histograms) are not
-started.
+built. For two blocks decoded at once, the sequencer already counts DEADLINE
+from the end of each block's syndrome pass, with one decode context.
 
 Weaknesses
 ----------
@@ -284,6 +285,14 @@ Checks outside CI or incomplete
 
    * - Check
      - State
+   * - Deadline stream of two decode contexts
+     - The stream that the deadline rule was set for (a run of blocks that
+       decode to DEADLINE followed by four-dead-track blocks, each block's
+       wait and time to h = 2 reported against 10,000 cycles) needs two
+       decode contexts and is not built. With one context the rule is tested
+       by unit ``seq`` (``deadline_counter``, ``deadline_while_waiting``) and
+       top-level ``deadline``, and no top-level test waits long enough for a
+       block's deadline to pass before its decode starts.
    * - Mutants
      - ``make mutants`` runs in CI over the twelve units and their 70 rows.
        M37 to M54 were drawn over the lines changed for byte flags, the

@@ -998,7 +998,8 @@ Unit tests
      - Row table load, votes, column updates, solves, four-track rule, job
        rate, reset
    * - seq
-     - Passes, erasures, post-processing, cap, deadline, preemption, stream,
+     - Passes, erasures, post-processing, cap, deadline (also one that passes
+       while the block waits for the decoder), preemption, stream,
        reset, throughput, a full order queue with its spill record, holds of
        failed blocks (window closed by a newer block, a flush, a mode change,
        the HOLD bound and full slots), re-passes with and without replaced

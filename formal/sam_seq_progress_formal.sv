@@ -39,7 +39,7 @@ module sam_seq_progress_formal
     input logic                  upd_busy_in,
     input logic                  corr_idle_in,
     // registers
-    input logic [DEADLINE_W-1:0] deadline,
+    input logic                  deadline_hit,
     input logic        [8:0]     vote_thr
 );
 
@@ -152,7 +152,7 @@ module sam_seq_progress_formal
       .upd_busy(upd_busy_in),
       .corr_idle(corr_idle_in),
       .cap(CAP),
-      .deadline(deadline),
+      .deadline_hit(deadline_hit),
       .vote_clear(vote_clear),
       .vote_valid(vote_valid),
       .vote_col(vote_col),
@@ -290,12 +290,10 @@ module sam_seq_progress_formal
   end
 
   // Reset first, then partners that keep the interface rules and answer within LATENCY cycles
-  logic [DEADLINE_W-1:0] deadline_q;
   logic [8:0] vote_thr_q;
 
   always_ff @(posedge clk) begin
     if (cycle == 2'd0) begin
-      deadline_q <= deadline;
       vote_thr_q <= vote_thr;
     end
   end
@@ -305,7 +303,6 @@ module sam_seq_progress_formal
       assume (!rst_n);
     end else begin
       assume (rst_n);
-      assume (deadline == deadline_q);
       assume (vote_thr == vote_thr_q);
     end
     assume (dec_slot < slot_t'(NUM_SLOTS));

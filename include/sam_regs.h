@@ -81,7 +81,8 @@
 #define SAM_CAP_SHIFT             0u
 #define SAM_CAP_MASK              0x000003FFu
 
-/* DEADLINE, cycles from decode start, 0 disables it */
+/* DEADLINE, cycles from the end of a read block's syndrome pass, or from the first send of a
+   written block's row 255, 0 disables it */
 #define SAM_DEADLINE_SHIFT        0u
 #define SAM_DEADLINE_MASK         0x00FFFFFFu
 
@@ -216,7 +217,7 @@
 #define SAM_ID_RESET              0x53414D01u
 #define SAM_CTRL_RESET            0x00000000u
 #define SAM_CAP_RESET             350u
-#define SAM_DEADLINE_RESET        34880u
+#define SAM_DEADLINE_RESET        29000u
 #define SAM_VOTE_RESET            33u
 #define SAM_DTD_WINDOW_RESET      32u
 #define SAM_DTD_THRESH_RESET      0x00040000u

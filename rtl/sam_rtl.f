@@ -58,6 +58,7 @@ rtl/row/sam_row.sv
 rtl/seq/sam_seq_ctx.sv
 rtl/seq/sam_seq_flags.sv
 rtl/seq/sam_seq_ffs.sv
+rtl/seq/sam_seq_deadline.sv
 rtl/seq/sam_seq_pass.sv
 rtl/seq/sam_seq_post.sv
 rtl/seq/sam_seq_record.sv

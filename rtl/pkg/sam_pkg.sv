@@ -33,7 +33,7 @@ package sam_pkg;
   // register defaults
   localparam int CAP_DEFAULT = 350;
   localparam int VOTE_DEFAULT = 33;
-  localparam int DEADLINE_DEFAULT = 2 * BLOCK_PERIOD;
+  localparam int DEADLINE_DEFAULT = 29_000;
   localparam int DTD_WINDOW_DEFAULT = 32;
   localparam int DTD_DEAD_DEFAULT = 0;
   localparam int DTD_LIVE_DEFAULT = 4;

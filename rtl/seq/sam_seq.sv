@@ -132,6 +132,8 @@ module sam_seq
   logic                         end_preempt;
   logic                         end_deadline;
   col_map_t                     bank_col_nz;
+  logic                         bank_expired      [NUM_BANKS];
+  logic                         deadline_hit;
 
   // finished descriptors
   logic                         write_done;
@@ -385,6 +387,19 @@ module sam_seq
 
   assign bank_col_nz = pass.col_nz[ctx_bank];
 
+  sam_seq_deadline u_deadline (
+      .clk(clk),
+      .rst_n(rst_n),
+      .deadline(cfg.deadline),
+      .start_fire(pass.start_valid && pass.start_ready),
+      .start_bank(pass.start_bank),
+      .pass_done(pass.done),
+      .pass_done_bank(pass.done_bank),
+      .expired(bank_expired)
+  );
+
+  assign deadline_hit = bank_expired[ctx_bank];
+
   sam_seq_pass u_pass (
       .clk(clk),
       .rst_n(rst_n),
@@ -416,7 +431,7 @@ module sam_seq
       .upd_busy(pass.upd_busy),
       .corr_idle(bufstat.corr_idle),
       .cap(cfg.cap),
-      .deadline(cfg.deadline),
+      .deadline_hit(deadline_hit),
       .vote_clear(vote_clear),
       .vote_valid(vote_valid),
       .vote_col(vote_col),

@@ -39,7 +39,7 @@ module sam_seq_pass
     input  logic                                 upd_busy,
     input  logic                                 corr_idle,
     input  hcount_t                              cap,
-    input  logic                [DEADLINE_W-1:0] deadline,
+    input  logic                                 deadline_hit,
     // post-processing
     output logic                                 vote_clear,
     output logic                                 vote_valid,
@@ -90,8 +90,6 @@ module sam_seq_pass
   bank_t                       ctx_bank_q;
   logic                        load_start_q;
   logic                        load_seen_q;
-  logic                        running_q;
-  logic       [DEADLINE_W-1:0] elapsed_q;
   logic                        early_preempt_q;
   logic                        early_deadline_q;
   logic                        flag_cap_q;
@@ -297,8 +295,6 @@ module sam_seq_pass
       ctx_bank_q <= '0;
       load_start_q <= 1'b0;
       load_seen_q <= 1'b0;
-      running_q <= 1'b0;
-      elapsed_q <= '0;
       early_preempt_q <= 1'b0;
       early_deadline_q <= 1'b0;
       flag_cap_q <= 1'b0;
@@ -349,13 +345,8 @@ module sam_seq_pass
       if (preempt_req && in_block) begin
         early_preempt_q <= 1'b1;
       end
-      if (running_q) begin
-        if (elapsed_q != '1) begin
-          elapsed_q <= elapsed_q + DEADLINE_W'(1);
-        end
-        if ((deadline != '0) && (elapsed_q >= deadline)) begin
-          early_deadline_q <= 1'b1;
-        end
+      if (deadline_hit && in_block) begin
+        early_deadline_q <= 1'b1;
       end
 
       if (step_h) begin
@@ -382,7 +373,6 @@ module sam_seq_pass
           next_col_q <= 1'b0;
           changed_q <= 1'b0;
           kind_q <= PASS_COL;
-          running_q <= 1'b1;
           state_q <= DEC_PASS;
         end
 
@@ -418,7 +408,6 @@ module sam_seq_pass
           flag_preempt_q <= end_early_now && early_preempt_q;
           flag_deadline_q <= end_early_now && early_deadline_q;
           flag_undecoded_q <= end_undecoded_now;
-          running_q <= 1'b0;
           state_q <= DEC_DRAIN;
         end
 
@@ -442,7 +431,6 @@ module sam_seq_pass
             anchor_q <= '0;
             row_list_q <= '0;
             col_list_q <= '0;
-            elapsed_q <= '0;
             early_preempt_q <= 1'b0;
             early_deadline_q <= 1'b0;
             flag_cap_q <= 1'b0;

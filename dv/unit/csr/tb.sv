@@ -330,7 +330,7 @@ module tb;
     for (int i = 0; i < NUM_REGS; i++) model_reg[i] = 0;
     model_reg[0] = 32'h53414D01;
     model_reg[2] = 350;
-    model_reg[3] = 34880;
+    model_reg[3] = 29000;
     model_reg[4] = 33;
     model_reg[5] = 32;
     model_reg[6] = 32'h00040000;

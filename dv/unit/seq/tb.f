@@ -29,6 +29,7 @@
 ../../../rtl/seq/sam_seq_store.sv
 ../../../rtl/seq/sam_seq_retain.sv
 ../../../rtl/seq/sam_seq_srcmap.sv
+../../../rtl/seq/sam_seq_deadline.sv
 ../../../rtl/seq/sam_seq_pass.sv
 ../../../rtl/seq/sam_seq.sv
 ../../../rtl/seq/sam_seq_checker.sv

@@ -1502,6 +1502,37 @@ module tb;
     end_test();
   endtask
 
+  // A block whose deadline passes while it waits for the decoder still gets its first column
+  // pass and ends after it, because the count runs from the end of its own syndrome pass. The
+  // second block converges in a few hundred cycles, so counted from its decode start it would
+  // end clean without DEADLINE.
+  task automatic test_deadline_wait();
+    tblock a;
+    tblock b;
+    bit [31:0] dead;
+    begin_test("deadline_while_waiting");
+    default_knobs();
+    col_lat = 40;
+    cfg.deadline = 24'd1000;
+    dead = maker::random_tracks(4);
+    a = maker::make_block(maker::next_number(), dead, dead, 0, 0, 1);
+    a.early_deadline = 1;
+    a.early_from = 1;
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 6, 1);
+    b.early_deadline = 1;
+    b.early_from = 1;
+    run_block(a, 3);
+    run_block(b, 3);
+    wait_drained(800000);
+    check(a.m.h == 1 && a.m.early && b.m.h == 1 && b.m.early, "model: blocks not ended at h 1");
+    check(b.first_col_cycle - b.close_cycle > 1000 + pass_lat, $sformatf(
+          "block %0d waited only %0d cycles", b.number, b.first_col_cycle - b.close_cycle));
+    $display("  block %0d closed at %0d, first column job at %0d: %s", b.number, b.close_cycle,
+             b.first_col_cycle, b.summary());
+    cfg.deadline = '0;
+    end_test();
+  endtask
+
   // DR8: host stalled, the oldest block is decoded, slots run out and drops merge
   task automatic test_dr8();
     tblock blocks[$];
@@ -2729,6 +2760,7 @@ module tb;
     test_combine_open_last();
     test_combine_open_spare();
     test_combine_end_offer();
+    test_deadline_wait();
 
     unit_finish();
   end
