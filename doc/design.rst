@@ -268,6 +268,30 @@ cycles leaves a block at its deadline time for its last column pass (about
 5,700 cycles with four dead tracks), its descriptor write and the next row
 table load within two block periods (34,880 cycles).
 
+The combine ranks each read by the state at the end of its last decode, and
+that state is kept per slot as the decode-end record. Per row it holds three
+bits (arrived well-formed, exact at arrival, failing at the end), 768 bits per
+slot, in two places that already exist:
+
+* the arrival and exact maps are the slot record of sam_seq_record, in flops,
+  because every syndrome pass and every decode start reads them whole in one
+  cycle. They change only at the block's close, at its combine decision and
+  at the end of its re-pass or combine pass, never during a decode;
+* the failing map is a field of the slot's finished descriptor, which also
+  carries a copy of the exact map, h and the mask, and is written into the
+  descriptor macro of sam_seq_store while the decoder waits in its hand-over
+  state.
+
+The source map takes read 2's failing and exact maps, mask and h from its
+loaded descriptor and its arrival map from the slot record, and the retained
+copy is taken from the same two at the hand-off. Nothing reads the decoder's
+working row table after the descriptor write, so the decoder can take the next
+block as soon as the write is done, which is what a second decode context
+needs. Six separate
+records of 768 flops would add about 4,600 flops to hold copies of these bits.
+The descriptor is loaded in about six cycles before the decision and the map
+is formed in one, well inside the source map's 256 cycles.
+
 Byte flags in ingest
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -548,7 +548,9 @@ early leaves it retained and armed.
 
 A combine replaces the re-read's own re-pass. The sequencer first forms the
 source of each row from the rank rule (see Combining two reads in the
-decoding algorithm), in at most 256 cycles. The combine pass is then a re-pass
+decoding algorithm), in at most 256 cycles. Read 2 is ranked from its own
+record of the end of its decode, like read 1, so a later block that the
+decoder has taken since then does not change the result. The combine pass is then a re-pass
 of the re-read's slot. Each staged row that replaces a stored row (by the
 rule of Rewritten rows) is copied in, each row taken from the retained copy is
 read from the retained slot and written, bytes and flag words, into the

@@ -81,7 +81,8 @@ level, and so are the first two items of the later work, per-byte reliability
 erasures and combining two reads of one block. The other later items (two
 blocks decoded at once, C2 syndromes at ingest and error histograms) are not
 built. For two blocks decoded at once, the sequencer already counts DEADLINE
-from the end of each block's syndrome pass, with one decode context.
+from the end of each block's syndrome pass and keeps a decode-end record per
+slot, with one decode context.
 
 Weaknesses
 ----------

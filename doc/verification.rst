@@ -1008,7 +1008,9 @@ Unit tests
        counts (the limit sampled at decode and re-decode start, limit 0 and
        ERASE_OFF, a column dropped in several passes counted once, all 175
        columns dropped, undecoded blocks, re-decodes and re-passes that
-       replace no row, the counts in descriptors and status records)
+       replace no row, the counts in descriptors and status records), and a
+       combine decided while the decoder works on the next block, whose rows
+       would rank differently (``combine_after_decoder_reuse``)
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr

@@ -2690,6 +2690,75 @@ module tb;
     end_test();
   endtask
 
+  // decoder state at the combine decision
+  tblock decision_blk;
+  rmap_t decision_row_nz;
+  bit decision_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_retain.combine) begin
+      decision_blk = ctx.active ? dec_blk : null;
+      decision_row_nz = rowres.row_nz;
+      decision_seen = 1;
+    end
+  end
+
+  // The re-read ends failed and is held, and the decoder takes the next block before the combine
+  // decision. The source map must rank the re-read's rows from its own decode-end record, not
+  // from the row state of the block now in the decoder.
+  task automatic test_combine_after_reuse();
+    int n;
+    int rank1;
+    int rank2;
+    int differ;
+    desc_t d2;
+    tblock a;
+    tblock r;
+    tblock next;
+    rmap_t take_working;
+    bit [31:0] dead;
+    begin_test("combine_after_decoder_reuse");
+    default_knobs();
+    cfg.retain_enable = 1'b1;
+    n = maker::next_number();
+    a = make_failed(n);
+    a.staged = '0;
+    retain_block(a, "copy");
+    pulse_arm();
+    cfg.hold_cycles = 24'd1000;
+    r = make_failed(n);
+    r.staged = '0;
+    dead = maker::random_tracks(4);
+    next = maker::make_block(maker::next_number(), dead, dead, 0, 0, 1);
+    decision_seen = 0;
+    run_block(r, 3);
+    run_block(next, 3);
+    wait_drained(2000000);
+    check(r.combined && combines > 0, "re-read not combined");
+    check(decision_seen && decision_blk == next,
+          "the next block was not in the decoder at the decision");
+
+    // rank the re-read from the row state the decoder held, to show that it would change the map
+    d2 = maker::expected_desc(r);
+    take_working = '0;
+    for (int row = 0; row < ROWS; row++) begin
+      rank1 = row_rank(a, row, 0);
+      if (!r.arrived[row]) rank2 = 0;
+      else if (r.mask[row%32]) rank2 = 1;
+      else if (r.exact[row] && !decision_row_nz[row]) rank2 = 4;
+      else if (!decision_row_nz[row] && d2[DB_H_LSB+:HW] != 0) rank2 = 3;
+      else rank2 = 2;
+      take_working[row] = rank1 > rank2 && rank1 >= 2;
+    end
+    differ = $countones(take_working ^ comb_take);
+    $display("  %0d rows taken from the copy, %0d rows would differ if ranked from block %0d",
+             $countones(comb_take), differ, next.number);
+    check(differ > 0, "the working row state at the decision equals the re-read's record");
+    cfg.hold_cycles = '0;
+    end_retention();
+    end_test();
+  endtask
+
   // ------------------------------------------------------------------ main
 
   initial begin
@@ -2761,6 +2830,7 @@ module tb;
     test_combine_open_spare();
     test_combine_end_offer();
     test_deadline_wait();
+    test_combine_after_reuse();
 
     unit_finish();
   end
