@@ -383,12 +383,14 @@ Checks outside CI or incomplete
        outside CI. ``seq`` and ``csyn`` were laid out again with
        ``make pnr-unit-NAME`` on the current RTL: the sequencer with a released
        re-read that keeps its pending combine decision, the combine decision
-       that sees an alloc of the same cycle, failed reads retained, and the
-       retained slot offered from the cycle after its combine pass, and the
+       that sees an alloc of the same cycle, failed reads retained, the
+       retained slot offered from the cycle after its combine pass, its files
+       split and DEADLINE counted per syndrome bank, and the
        syndrome unit with the control registers of its take and pass blocks
-       reset. ``ing`` (row flag store and the reposition bit), ``buf`` (combine
-       port and bank arbitration) and ``csr`` (retention registers) were laid
-       out on their RTL of combining two reads, and ``fmt`` after its rewrite
+       reset. ``ing`` (row flag store and the reposition bit) and ``buf``
+       (combine port and bank arbitration) were laid out on their RTL of
+       combining two reads, ``csr`` again after its DEADLINE reset value
+       became 29,000, and ``fmt`` after its rewrite
        queue took a one-hot copy of the head slot. None of these four has
        changed since. ``kes`` was laid out again on the RTL whose solver core
        loads its datapath in every idle cycle, and ``dtd``, ``enc``, ``out``
@@ -397,15 +399,17 @@ Checks outside CI or incomplete
        Every unit routed with no DRC error and no unrouted net, every
        routed netlist was proved equal to its RTL by the equivalence checker,
        and every unit has positive setup slack at the slow corner and positive
-       hold slack at the fast corner: ``seq`` +421.7 and +11.9 ps (78,966
+       hold slack at the fast corner: ``seq`` +352.9 and +12.1 ps (77,171
        cells), ``csyn`` +551.8 and +2.9 ps (156,315 cells), ``ing`` +421.3 and
        +10.7 ps (44,337 cells), ``fmt`` +726.4 and +1.9 ps (58,999 cells),
        ``buf`` +170.7 and +17.5 ps (163,810 cells), ``kes`` +839.2 and +22.0 ps
-       (50,227 cells), ``csr`` +621.7 and +15.5 ps, ``chf`` +815.6 and +14.9 ps, ``dtd``
+       (50,227 cells), ``csr`` +588.1 and +15.5 ps (15,636 cells), ``chf`` +815.6 and +14.9 ps, ``dtd``
        +964.9 and +13.6 ps (7,029 cells), ``enc`` +482.1 and +5.3 ps (66,851
        cells), ``out`` +1,224.9 and +12.9 ps (13,247 cells) and ``row``
        +1,067.1 and +9.1 ps (32,677 cells). The hold margins of the formatter,
-       the syndrome unit and the encoder at the fast corner are the smallest. On the RTL before these changes ``csyn`` gave
+       the syndrome unit and the encoder at the fast corner are the smallest.
+       Before DEADLINE was counted per syndrome bank ``seq`` gave +421.7 and
+       +11.9 ps (78,966 cells). On the RTL before these changes ``csyn`` gave
        +609.1 and +5.3 ps (151,435 cells) and ``seq`` +424.0 and +7.8 ps (76,722
        cells), and before the retained slot was offered from the cycle after
        the combine pass ``seq`` gave +426.1 and +13.6 ps (83,903 cells), and

@@ -181,7 +181,7 @@ and ``+first_fw`` before every later first read of a paired stream). Entry
 Every read is a block of the model of its own, and ingest's close takes the
 reads of one number in stream order. Read 1 of a combine test must set FAILED
 or REREAD to be retained. Most combine tests end read 1 at a small DEADLINE,
-or leave it undecoded, and write DEADLINE back before the re-read, so that
+or leave it undecoded, and write DEADLINE to 34,880 before the re-read, so that
 read 1 fails whatever its channel. ``combineplain`` lets read 1 fail its
 decode on the channel alone.
 With ``+stream_rand`` the stimulus draws from a random source of its own, so
