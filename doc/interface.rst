@@ -297,10 +297,13 @@ syndrome banks.
      - That block is ended at its next pass boundary, flagged PREEMPT and
        REREAD. IRQ PREEMPT. When the oldest block is decoded and waiting for
        the host, nothing is ended
-   * - A decode runs longer than DEADLINE cycles from the start of its first
-       pass
+   * - DEADLINE cycles have passed since the end of the block's syndrome
+       pass (of its re-pass for a re-decode, of the combine pass for a
+       combined block)
      - The block is ended at its next pass boundary, flagged DEADLINE and
-       REREAD. IRQ DEADLINE
+       REREAD. IRQ DEADLINE. The time the block waits for the decoder counts.
+       A block whose deadline has passed before its decode starts is still
+       decoded, and is ended after its first column pass (h = 1)
    * - Host stalls hout or sts
      - Drains stop, slots fill, and the rules above apply. Ingest never stalls
    * - Ingest writes a word while another unit uses the same buffer macro
@@ -546,7 +549,9 @@ early leaves it retained and armed.
 
 A combine replaces the re-read's own re-pass. The sequencer first forms the
 source of each row from the rank rule (see Combining two reads in the
-decoding algorithm), in at most 256 cycles. The combine pass is then a re-pass
+decoding algorithm), in at most 256 cycles. Read 2 is ranked from its own
+record of the end of its decode, like read 1, so a later block that the
+decoder has taken since then does not change the result. The combine pass is then a re-pass
 of the re-read's slot. Each staged row that replaces a stored row (by the
 rule of Rewritten rows) is copied in, each row taken from the retained copy is
 read from the retained slot and written, bytes and flag words, into the
@@ -1014,9 +1019,10 @@ registers are ignored.
    * - 0x00C
      - DEADLINE
      - RW
-     - 34,880
-     - [23:0] slot deadline in cycles from the start of the first pass.
-       0 disables it
+     - 29,000
+     - [23:0] block deadline in cycles. A read block counts from the end of
+       its syndrome pass and a written block from the first send of its row
+       255. 0 disables it
    * - 0x010
      - VOTE
      - RW

@@ -98,7 +98,9 @@ Every unit and feature of the requirements is built and tested at the top
 level, and so are the first two items of the later work, per-byte reliability
 erasures and combining two reads of one block. The other later items (two
 blocks decoded at once, C2 syndromes at ingest and error histograms) are not
-started.
+built. For two blocks decoded at once, the sequencer already counts DEADLINE
+from the end of each block's syndrome pass and keeps a decode-end record per
+slot, with one decode context.
 
 Weaknesses
 ----------
@@ -333,6 +335,14 @@ Checks outside CI or incomplete
 
    * - Check
      - State
+   * - Deadline stream of two decode contexts
+     - The stream that the deadline rule was set for (a run of blocks that
+       decode to DEADLINE followed by four-dead-track blocks, each block's
+       wait and time to h = 2 reported against 10,000 cycles) needs two
+       decode contexts and is not built. With one context the rule is tested
+       by unit ``seq`` (``deadline_counter``, ``deadline_while_waiting``) and
+       top-level ``deadline``, and no top-level test waits long enough for a
+       block's deadline to pass before its decode starts.
    * - Mutants
      - ``make mutants`` runs in CI over the twelve units and their 70 rows.
        M37 to M54 were drawn over the lines changed for byte flags, the
@@ -427,12 +437,14 @@ Checks outside CI or incomplete
        outside CI. ``seq`` and ``csyn`` were laid out again with
        ``make pnr-unit-NAME`` on the current RTL: the sequencer with a released
        re-read that keeps its pending combine decision, the combine decision
-       that sees an alloc of the same cycle, failed reads retained, and the
-       retained slot offered from the cycle after its combine pass, and the
+       that sees an alloc of the same cycle, failed reads retained, the
+       retained slot offered from the cycle after its combine pass, its files
+       split and DEADLINE counted per syndrome bank, and the
        syndrome unit with the control registers of its take and pass blocks
-       reset. ``ing`` (row flag store and the reposition bit), ``buf`` (combine
-       port and bank arbitration) and ``csr`` (retention registers) were laid
-       out on their RTL of combining two reads, and ``fmt`` after its rewrite
+       reset. ``ing`` (row flag store and the reposition bit) and ``buf``
+       (combine port and bank arbitration) were laid out on their RTL of
+       combining two reads, ``csr`` again after its DEADLINE reset value
+       became 29,000, and ``fmt`` after its rewrite
        queue took a one-hot copy of the head slot. None of these four has
        changed since. ``kes`` was laid out again on the RTL whose solver core
        loads its datapath in every idle cycle, and ``dtd``, ``enc``, ``out``
@@ -441,15 +453,17 @@ Checks outside CI or incomplete
        Every unit routed with no DRC error and no unrouted net, every
        routed netlist was proved equal to its RTL by the equivalence checker,
        and every unit has positive setup slack at the slow corner and positive
-       hold slack at the fast corner: ``seq`` +421.7 and +11.9 ps (78,966
+       hold slack at the fast corner: ``seq`` +352.9 and +12.1 ps (77,171
        cells), ``csyn`` +551.8 and +2.9 ps (156,315 cells), ``ing`` +421.3 and
        +10.7 ps (44,337 cells), ``fmt`` +726.4 and +1.9 ps (58,999 cells),
        ``buf`` +170.7 and +17.5 ps (163,810 cells), ``kes`` +839.2 and +22.0 ps
-       (50,227 cells), ``csr`` +621.7 and +15.5 ps, ``chf`` +815.6 and +14.9 ps, ``dtd``
+       (50,227 cells), ``csr`` +588.1 and +15.5 ps (15,636 cells), ``chf`` +815.6 and +14.9 ps, ``dtd``
        +964.9 and +13.6 ps (7,029 cells), ``enc`` +482.1 and +5.3 ps (66,851
        cells), ``out`` +1,224.9 and +12.9 ps (13,247 cells) and ``row``
        +1,067.1 and +9.1 ps (32,677 cells). The hold margins of the formatter,
-       the syndrome unit and the encoder at the fast corner are the smallest. On the RTL before these changes ``csyn`` gave
+       the syndrome unit and the encoder at the fast corner are the smallest.
+       Before DEADLINE was counted per syndrome bank ``seq`` gave +421.7 and
+       +11.9 ps (78,966 cells). On the RTL before these changes ``csyn`` gave
        +609.1 and +5.3 ps (151,435 cells) and ``seq`` +424.0 and +7.8 ps (76,722
        cells), and before the retained slot was offered from the cycle after
        the combine pass ``seq`` gave +426.1 and +13.6 ps (83,903 cells), and

@@ -231,7 +231,7 @@ and ``+first_fw`` before every later first read of a paired stream). Entry
 Every read is a block of the model of its own, and ingest's close takes the
 reads of one number in stream order. Read 1 of a combine test must set FAILED
 or REREAD to be retained. Most combine tests end read 1 at a small DEADLINE,
-or leave it undecoded, and write DEADLINE back before the re-read, so that
+or leave it undecoded, and write DEADLINE to 34,880 before the re-read, so that
 read 1 fails whatever its channel. ``combineplain`` lets read 1 fail its
 decode on the channel alone.
 With ``+stream_rand`` the stimulus draws from a random source of its own, so
@@ -1182,7 +1182,8 @@ Unit tests
        rate, reset, and the job's slot on each result and correction, with
        jobs of mixed slots
    * - seq
-     - Passes, erasures, post-processing, cap, deadline, preemption, stream,
+     - Passes, erasures, post-processing, cap, deadline (also one that passes
+       while the block waits for the decoder), preemption, stream,
        reset, throughput, a full order queue with its spill record, holds of
        failed blocks (window closed by a newer block, a flush, a mode change,
        the HOLD bound and full slots), re-passes with and without replaced
@@ -1192,7 +1193,9 @@ Unit tests
        ERASE_OFF, a column dropped in several passes counted once, all 175
        columns dropped, undecoded blocks, re-decodes and re-passes that
        replace no row, the counts in descriptors and status records), the
-       slot on column requests and row jobs, and buffer corrections that
+       slot on column requests and row jobs, a combine decided while the
+       decoder works on the next block, whose rows would rank differently
+       (``combine_after_decoder_reuse``), and buffer corrections that
        trail their decode end by 2,500 to 3,000 cycles, so that the decoder
        takes the next block at once while each hand-off and re-pass waits for
        its own slot. The

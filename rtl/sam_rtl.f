@@ -58,8 +58,11 @@ rtl/row/sam_row.sv
 rtl/seq/sam_seq_ctx.sv
 rtl/seq/sam_seq_flags.sv
 rtl/seq/sam_seq_ffs.sv
+rtl/seq/sam_seq_deadline.sv
 rtl/seq/sam_seq_pass.sv
 rtl/seq/sam_seq_post.sv
+rtl/seq/sam_seq_record.sv
+rtl/seq/sam_seq_offer.sv
 rtl/seq/sam_seq_slots.sv
 rtl/seq/sam_seq_hold.sv
 rtl/seq/sam_seq_store.sv

@@ -38,7 +38,7 @@ module sam_seq_pass
     input  col_map_t                             col_nz,
     input  logic                                 upd_busy,
     input  hcount_t                              cap,
-    input  logic                [DEADLINE_W-1:0] deadline,
+    input  logic                                 deadline_hit,
     // post-processing
     output logic                                 vote_clear,
     output logic                                 vote_valid,
@@ -89,8 +89,6 @@ module sam_seq_pass
   bank_t                       ctx_bank_q;
   logic                        load_start_q;
   logic                        load_seen_q;
-  logic                        running_q;
-  logic       [DEADLINE_W-1:0] elapsed_q;
   logic                        early_preempt_q;
   logic                        early_deadline_q;
   logic                        flag_cap_q;
@@ -296,8 +294,6 @@ module sam_seq_pass
       ctx_bank_q <= '0;
       load_start_q <= 1'b0;
       load_seen_q <= 1'b0;
-      running_q <= 1'b0;
-      elapsed_q <= '0;
       early_preempt_q <= 1'b0;
       early_deadline_q <= 1'b0;
       flag_cap_q <= 1'b0;
@@ -348,13 +344,8 @@ module sam_seq_pass
       if (preempt_req && in_block) begin
         early_preempt_q <= 1'b1;
       end
-      if (running_q) begin
-        if (elapsed_q != '1) begin
-          elapsed_q <= elapsed_q + DEADLINE_W'(1);
-        end
-        if ((deadline != '0) && (elapsed_q >= deadline)) begin
-          early_deadline_q <= 1'b1;
-        end
+      if (deadline_hit && in_block) begin
+        early_deadline_q <= 1'b1;
       end
 
       if (step_h) begin
@@ -381,7 +372,6 @@ module sam_seq_pass
           next_col_q <= 1'b0;
           changed_q <= 1'b0;
           kind_q <= PASS_COL;
-          running_q <= 1'b1;
           state_q <= DEC_PASS;
         end
 
@@ -417,7 +407,6 @@ module sam_seq_pass
           flag_preempt_q <= end_early_now && early_preempt_q;
           flag_deadline_q <= end_early_now && early_deadline_q;
           flag_undecoded_q <= end_undecoded_now;
-          running_q <= 1'b0;
           state_q <= DEC_DRAIN;
         end
 
@@ -441,7 +430,6 @@ module sam_seq_pass
             anchor_q <= '0;
             row_list_q <= '0;
             col_list_q <= '0;
-            elapsed_q <= '0;
             early_preempt_q <= 1'b0;
             early_deadline_q <= 1'b0;
             flag_cap_q <= 1'b0;

@@ -22,11 +22,14 @@
 ../../../rtl/seq/sam_seq_ctx.sv
 ../../../rtl/seq/sam_seq_flags.sv
 ../../../rtl/seq/sam_seq_post.sv
+../../../rtl/seq/sam_seq_record.sv
+../../../rtl/seq/sam_seq_offer.sv
 ../../../rtl/seq/sam_seq_slots.sv
 ../../../rtl/seq/sam_seq_hold.sv
 ../../../rtl/seq/sam_seq_store.sv
 ../../../rtl/seq/sam_seq_retain.sv
 ../../../rtl/seq/sam_seq_srcmap.sv
+../../../rtl/seq/sam_seq_deadline.sv
 ../../../rtl/seq/sam_seq_pass.sv
 ../../../rtl/seq/sam_seq.sv
 ../../../rtl/seq/sam_seq_checker.sv
