@@ -22,16 +22,28 @@ export CCACHE_BASEDIR ?= $(ROOT)
 export CCACHE_NOHASHDIR ?= 1
 endif
 
-# C++ optimization of the simulators. The mutant runner lowers it, because each of its runs
-# builds a testbench for a few seconds of simulation.
-SIM_CXX_OPT ?= -O2
-
-# The macro models share one module, which unit lists find by library search.
-VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
+# Every test runs on one simulator build per testbench, with assertions, line and branch
+# coverage and the covergroups, and leaves its coverage data for make coverage. The one-time
+# setup code registers thousands of cover points in one function, so it compiles at -O0.
+VL_FLAGS := --cc --exe --main --timing --assert -j $(JOBS) \
   -y $(ROOT)/rtl/ram/models -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --x-assign unique --x-initial unique -O2 \
-  -CFLAGS "$(SIM_CXX_OPT) -std=gnu++17 -I$(ROOT)/dv/model"
+  -CFLAGS "-std=gnu++17 -I$(ROOT)/dv/model"
+VL_COV_FLAGS := --coverage-line --coverage-user
+SIM_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Compile the generated C++ in the job server of a calling make, or with JOBS jobs alone
+SIM_MAKE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
+
+# Mutant rows build their unit testbench without coverage and at -O0, because each
+# row's build takes longer than its run.
+MUTANT_CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+MUTANT_BUILD := $(BUILD)/mutant
+
+COV_BUILD := $(BUILD)/cov
+COV_DATA := $(COV_BUILD)/data
+COV_TIMES := $(COV_BUILD)/times
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS := $(sort $(notdir $(basename $(wildcard dv/tests/*.test))))
@@ -41,7 +53,7 @@ TOP_TESTS := $(sort $(notdir $(basename $(wildcard dv/tests/*.test))))
 all: lint test elab
 
 help:
-	@echo "targets: lint test elab test-units test-top test-unit-NAME model-check clean"
+	@echo "targets: lint test elab coverage formal mutants test-units test-top test-unit-NAME model-check clean"
 	@echo "unit tests: $(UNIT_TESTS)"
 
 # lint, Verilator -Wall and slang on the shipped build
@@ -52,14 +64,48 @@ lint:
 	$(SLANG) -f $(RTL_F) -f $(MODELS_F) --top $(TOP) -Wextra
 	@echo "lint: passed"
 
-# unit tests
-test-unit-%:
+# unit tests, each built once with coverage
+UNIT_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*/*.sv include/* dv/unit/*.sv dv/model/*.c dv/model/*.h \
+  dv/model/*.sv) Makefile
+.PRECIOUS: $(BUILD)/unit/%/Vtb
+.SECONDEXPANSION:
+
+$(BUILD)/unit/%/Vtb: $$(wildcard dv/unit/$$*/*) $(UNIT_SOURCES)
 	@mkdir -p $(BUILD)/unit/$*
 	@echo "unit $*: building"
-	@$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb -Mdir $(BUILD)/unit/$* -F dv/unit/$*/tb.f \
+	@$(VERILATOR) $(VL_FLAGS) $(VL_COV_FLAGS) --top-module tb -Mdir $(BUILD)/unit/$* -F dv/unit/$*/tb.f \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	@$(MAKE) --no-print-directory -C $(BUILD)/unit/$* -f Vtb.mk $(SIM_MAKE_JOBS) $(SIM_CXX_OPT) \
+	  >> $(BUILD)/unit/$*/build.log 2>&1 || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	@touch $@
+
+# Run one unit test into COV_DATA. The log, exit code, time and coverage data are kept, and
+# the recipe ends with the test's own exit code.
+define unit_run
+mkdir -p $(COV_DATA) $(COV_TIMES); \
+rm -f $(COV_DATA)/unit-$1.rc; \
+start=$$(date +%s); \
+(cd $(BUILD)/unit/$1 && ./Vtb $(VL_RUN_FLAGS) +seed=$(SEED) \
+  +verilator+coverage+file+$(COV_DATA)/unit-$1.dat) 2>&1 | tee $(COV_DATA)/unit-$1.log; \
+status=$${PIPESTATUS[0]}; \
+echo $$status > $(COV_DATA)/unit-$1.rc; \
+echo $$(($$(date +%s) - start)) > $(COV_TIMES)/unit-$1; \
+exit $$status
+endef
+
+test-unit-%: $(BUILD)/unit/%/Vtb
 	@echo "unit $*: running"
-	@cd $(BUILD)/unit/$* && ./Vtb $(VL_RUN_FLAGS) +seed=$(SEED)
+	@$(call unit_run,$*)
+
+# The same test on a build without coverage, which stops at its first failed check
+mutant-unit-%:
+	@mkdir -p $(MUTANT_BUILD)/$*
+	@echo "unit $*: building without coverage"
+	@$(VERILATOR) $(VL_FLAGS) --build --build-jobs $(JOBS) $(foreach flag,$(MUTANT_CXX_OPT),-MAKEFLAGS $(flag)) --top-module tb \
+	  -Mdir $(MUTANT_BUILD)/$* -F dv/unit/$*/tb.f \
+	  > $(MUTANT_BUILD)/$*/build.log 2>&1 || { tail -40 $(MUTANT_BUILD)/$*/build.log; exit 1; }
+	@echo "unit $*: running"
+	@cd $(MUTANT_BUILD)/$* && ./Vtb $(VL_RUN_FLAGS) +seed=$(SEED) +stop_on_fail
 
 test-units:
 	@bash scripts/run_tests.sh units $(UNIT_TESTS)

@@ -4,6 +4,7 @@
 import argparse
 import collections
 import functools
+import glob
 import os
 import re
 import subprocess
@@ -103,6 +104,7 @@ def collect_runs(options, errors, notes):
     known = known_issues.entries(options.known)
 
     merged = []
+    passed = 0
     for run in options.runs:
         kind, name = run.split("-", 1)
         label = f"{'units' if kind == 'unit' else 'top'}/{name}"
@@ -110,8 +112,14 @@ def collect_runs(options, errors, notes):
         if not os.path.exists(stem + ".rc"):
             errors.append(f"{label} did not run, see its build log")
             continue
-        with open(stem + ".rc") as code:
-            status = code.read().strip()
+
+        # A test that runs twice leaves its first run as RUN.PART.rc and RUN.PART.dat
+        parts = sorted(path[:-3] for path in glob.glob(glob.escape(stem) + ".*.rc"))
+        statuses = []
+        for part in parts + [stem]:
+            with open(part + ".rc") as code:
+                statuses.append(code.read().strip())
+        status = next((status for status in statuses if status != "0"), "0")
         if status != "0":
             text = f"{label} failed (exit {status}) and is not counted"
             if label in known:
@@ -119,16 +127,19 @@ def collect_runs(options, errors, notes):
             else:
                 errors.append(text + f", see {os.path.relpath(stem)}.log")
             continue
-        if not os.path.exists(stem + ".dat"):
-            errors.append(f"{label} passed but wrote no coverage data")
+        missing = [part for part in parts + [stem] if not os.path.exists(part + ".dat")]
+        if missing:
+            errors.append(f"{label} passed but wrote no coverage data ({os.path.relpath(missing[0])}.dat)")
             continue
-        target = os.path.join(merge_dir, run + ".dat")
-        with open(stem + ".dat", encoding="utf-8", errors="replace") as data, open(target, "w") as out:
-            for text in data:
-                out.write(re.sub(r"\x01f\x02([^\x01']*)",
-                                 lambda match: "\x01f\x02" + os.path.normpath(match.group(1)), text))
-        merged.append(target)
-    say(f"{len(merged)} of {len(options.runs)} runs passed and are merged")
+        for part in parts + [stem]:
+            target = os.path.join(merge_dir, os.path.basename(part) + ".dat")
+            with open(part + ".dat", encoding="utf-8", errors="replace") as data, open(target, "w") as out:
+                for text in data:
+                    out.write(re.sub(r"\x01f\x02([^\x01']*)",
+                                     lambda match: "\x01f\x02" + os.path.normpath(match.group(1)), text))
+            merged.append(target)
+        passed += 1
+    say(f"{passed} of {len(options.runs)} runs passed and are merged ({len(merged)} data files)")
     return merged
 
 
