@@ -14,6 +14,7 @@ package sam_unit_pkg;
   int failed = 0;
   int seed = 1;
   int error_limit = 20;
+  bit stop_on_fail = 0;
 
   string case_name = "";
   int case_failed = 0;
@@ -24,6 +25,7 @@ package sam_unit_pkg;
   function automatic void unit_start(input string name);
     unit_name = name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    stop_on_fail = $test$plusargs("stop_on_fail");
     $display("%s: seed %0d", unit_name, seed);
   endfunction
 
@@ -36,6 +38,12 @@ package sam_unit_pkg;
       $display("%s: ERROR cycle %0d: %s", unit_name, cycle, what);
     end else if (failed == error_limit + 1) begin
       $display("%s: more errors, not printed", unit_name);
+    end
+
+    // The mutant runner asks for +stop_on_fail, because its verdict needs only the first failure
+    if (stop_on_fail) begin
+      $display("%s: %0d passed, %0d failed", unit_name, passed, failed);
+      $fatal(1, "%s: stopped at the first failed check", unit_name);
     end
   endfunction
 
