@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import hashlib
 import os
+import queue
 import random
 import re
 import resource
@@ -541,7 +542,7 @@ def copy_tree(target):
 
 
 def build_env():
-    """Share compiled objects between the trees and with the main build when ccache is installed."""
+    """Share compiled objects between the trees when ccache is installed."""
     env = dict(os.environ)
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
@@ -552,14 +553,40 @@ def build_env():
     return env
 
 
+class Slots:
+    """One copy of the tree per worker, kept for the whole run.
+
+    Each row changes one line in its worker's copy and puts it back afterwards. The copies keep
+    their builds, and ccache then compiles again only the generated files that the row changed.
+    """
+
+    def __init__(self, count):
+        self.free = queue.Queue()
+        for index in range(count):
+            tree = WORK / f"slot-{index}"
+            copy_tree(tree)
+            self.free.put(tree)
+
+    def take(self):
+        return self.free.get()
+
+    def give(self, tree):
+        self.free.put(tree)
+
+
 def run_test(tree, test, jobs, timeout, cxx_opt):
     """Run one test in a tree; returns a verdict, seconds and the output tail."""
     start = time.time()
-    unit_dir = tree / "build" / "unit" / test.removeprefix("test-unit-")
+    unit = test.removeprefix("test-unit-")
+    unit_dir = tree / "build" / "mutant" / unit
+    (unit_dir / "Vtb").unlink(missing_ok=True)
+    command = ["make", "-C", str(tree), "--no-print-directory", f"mutant-unit-{unit}", f"JOBS={jobs}", "SEED=1"]
+    if cxx_opt:
+        command.append(f"MUTANT_CXX_OPT={cxx_opt}")
+
     # Run in a session of its own, so that a time-out ends the simulator too
     process = subprocess.Popen(
-        ["make", "-C", str(tree), "--no-print-directory", test, f"JOBS={jobs}", "SEED=1",
-         f"SIM_CXX_OPT={cxx_opt}"],
+        command,
         stdout=subprocess.PIPE,
         stderr=subprocess.STDOUT,
         text=True,
@@ -585,30 +612,40 @@ def run_test(tree, test, jobs, timeout, cxx_opt):
     return "failed", seconds, tail
 
 
-def run_mutant(row, jobs, timeout, keep, cxx_opt):
-    tree = WORK / row["id"]
-    copy_tree(tree)
-    lines, index = locate(row, tree)
-    if index is None:
-        shutil.rmtree(tree)
-        return row, "gone", 0.0, ""
-    original = lines[index]
-    indent = original[: len(original) - len(original.lstrip())]
-    ending = "\n" if original.endswith("\n") else ""
-    lines[index] = indent + row["new"] + ending
-    (tree / row["file"]).write_text("".join(lines))
-    outcome, seconds, tail = run_test(tree, row["test"], jobs, timeout, cxx_opt)
-    if not keep:
-        shutil.rmtree(tree)
+def run_mutant(slots, row, jobs, timeout, keep, cxx_opt):
+    tree = slots.take()
+    try:
+        lines, index = locate(row, tree)
+        if index is None:
+            return row, "gone", 0.0, ""
+        path = tree / row["file"]
+        original_text = path.read_text()
+        original = lines[index]
+        indent = original[: len(original) - len(original.lstrip())]
+        ending = "\n" if original.endswith("\n") else ""
+        lines[index] = indent + row["new"] + ending
+        path.write_text("".join(lines))
+        try:
+            outcome, seconds, tail = run_test(tree, row["test"], jobs, timeout, cxx_opt)
+            if keep:
+                kept = WORK / row["id"]
+                if kept.exists():
+                    shutil.rmtree(kept)
+                shutil.copytree(tree, kept, symlinks=True)
+        finally:
+            path.write_text(original_text)
+    finally:
+        slots.give(tree)
     verdict = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
     return row, verdict, seconds, tail
 
 
-def run_baseline(test, jobs, timeout, cxx_opt):
-    tree = WORK / f"baseline-{test}"
-    copy_tree(tree)
-    outcome, seconds, tail = run_test(tree, test, jobs, timeout, cxx_opt)
-    shutil.rmtree(tree)
+def run_baseline(slots, test, jobs, timeout, cxx_opt):
+    tree = slots.take()
+    try:
+        outcome, seconds, tail = run_test(tree, test, jobs, timeout, cxx_opt)
+    finally:
+        slots.give(tree)
     return test, outcome, seconds, tail
 
 
@@ -660,6 +697,7 @@ def run(arguments):
     jobs = max(1, arguments.jobs)
     busy = 0.0
     log(f"mutants: {parallel} workers, {jobs} compile jobs each")
+    slots = Slots(parallel)
 
     # Each test must pass on the unchanged tree first, and its time sets the limit of its mutants.
     # The baselines go first. A test's mutants are ready once its baseline has passed, and a free
@@ -678,10 +716,10 @@ def run(arguments):
                 queue.sort(key=lambda task: (-task[0], task[1]))
                 _, _, role, item = queue.pop(0)
                 if role == "baseline":
-                    future = pool.submit(run_baseline, item, jobs, arguments.timeout, arguments.cxx_opt)
+                    future = pool.submit(run_baseline, slots, item, jobs, arguments.timeout, arguments.cxx_opt)
                 else:
                     row, limit = item
-                    future = pool.submit(run_mutant, row, jobs, limit, arguments.keep, arguments.cxx_opt)
+                    future = pool.submit(run_mutant, slots, row, jobs, limit, arguments.keep, arguments.cxx_opt)
                 running[future] = role
             finished, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
@@ -809,7 +847,8 @@ def main():
     run_parser.add_argument("--min-timeout", type=float, default=300, help="least wall-clock seconds per test")
     run_parser.add_argument("--timeout-factor", type=float, default=4,
                             help="limit of a mutant's test as a multiple of its baseline time")
-    run_parser.add_argument("--cxx-opt", default="-O1", help="C++ optimization of the test builds")
+    run_parser.add_argument("--cxx-opt", help="C++ optimization of the test builds, as make variables "
+                            "(MUTANT_CXX_OPT of the Makefile by default)")
     run_parser.add_argument("--keep", action="store_true", help="keep the mutated trees")
     run_parser.add_argument("--verbose", action="store_true")
     apply_parser = commands.add_parser("apply", help="write one row's mutated file")
