@@ -5,15 +5,17 @@ FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 # mutants waived as equivalent in dv/mutants/mutants.tsv, each proved again here
 FORMAL_MUTANT_EQUIV := M17 M49
+FORMAL_EQUIV_RESULTS := $(addprefix $(FORMAL_DIR)/mutant-,$(addsuffix .result,$(FORMAL_MUTANT_EQUIV)))
 
 .PHONY: formal formal-force
 
-# Run every proof, then judge them all. A proof without a result failed to run.
+# Run every proof and mutant equivalence side by side, then judge them all. A proof without a
+# result failed to run.
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@rm -f $(FORMAL_RESULTS)
+	@rm -f $(FORMAL_RESULTS) $(FORMAL_EQUIV_RESULTS)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(JOBS) $(FORMAL_RESULTS) \
-	  || echo "formal: a proof did not run"
+	  $(FORMAL_EQUIV_RESULTS) || echo "formal: a proof did not run"
 	@failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  echo "formal: $$proof"; \
@@ -28,7 +30,8 @@ formal:
 	  fi; \
 	done; \
 	for id in $(FORMAL_MUTANT_EQUIV); do \
-	  bash formal/mutant_equiv.sh $$id $(FORMAL_DIR)/mutant-$$id || failed=$$((failed + 1)); \
+	  cat $(FORMAL_DIR)/mutant-$$id.log 2>/dev/null; \
+	  test "$$(cat $(FORMAL_DIR)/mutant-$$id.result 2>/dev/null)" = pass || failed=$$((failed + 1)); \
 	done; \
 	echo "formal: $$failed of $(words $(FORMAL_PROOFS) $(FORMAL_MUTANT_EQUIV)) proofs failed"; \
 	test $$failed -eq 0
@@ -38,6 +41,14 @@ mutant-equiv-%:
 	@bash formal/mutant_equiv.sh $* $(FORMAL_DIR)/mutant-$*
 
 formal-force:
+
+$(FORMAL_DIR)/mutant-%.result: formal-force
+	@echo "formal: mutant $* equivalence running"
+	@if bash formal/mutant_equiv.sh $* $(FORMAL_DIR)/mutant-$* > $(FORMAL_DIR)/mutant-$*.log 2>&1; then \
+	  echo pass > $@; \
+	else \
+	  echo fail > $@; \
+	fi
 
 $(FORMAL_DIR)/%.result: formal-force
 	@echo "formal: $* running"
