@@ -36,9 +36,11 @@ VL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Compile the generated C++ in the job server of a calling make, or with JOBS jobs alone
 SIM_MAKE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 
-# Mutant rows build their unit testbench without coverage and at -O0, because each
-# row's build takes longer than its run.
+# Mutant rows build their unit testbench without coverage and at -O0, because most rows end
+# at an early failed check. Each generated file compiles alone, so that ccache compiles again
+# only the files that the row changed.
 MUTANT_CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+MUTANT_VL_FLAGS := --output-groups 0
 MUTANT_BUILD := $(BUILD)/mutant
 
 COV_BUILD := $(BUILD)/cov
@@ -101,7 +103,8 @@ test-unit-%: $(BUILD)/unit/%/Vtb
 mutant-unit-%:
 	@mkdir -p $(MUTANT_BUILD)/$*
 	@echo "unit $*: building without coverage"
-	@$(VERILATOR) $(VL_FLAGS) --build --build-jobs $(JOBS) $(foreach flag,$(MUTANT_CXX_OPT),-MAKEFLAGS $(flag)) --top-module tb \
+	@$(VERILATOR) $(VL_FLAGS) $(MUTANT_VL_FLAGS) --build --build-jobs $(JOBS) \
+	  $(foreach flag,$(MUTANT_CXX_OPT),-MAKEFLAGS $(flag)) --top-module tb \
 	  -Mdir $(MUTANT_BUILD)/$* -F dv/unit/$*/tb.f \
 	  > $(MUTANT_BUILD)/$*/build.log 2>&1 || { tail -40 $(MUTANT_BUILD)/$*/build.log; exit 1; }
 	@echo "unit $*: running"
