@@ -72,7 +72,11 @@ UNIT_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*/*.sv include/* dv/unit/*.sv dv/mod
 .PRECIOUS: $(BUILD)/unit/%/Vtb
 .SECONDEXPANSION:
 
-$(BUILD)/unit/%/Vtb: $$(wildcard dv/unit/$$*/*) $(UNIT_SOURCES)
+# Files that a unit list names outside its own folder, such as a reference model shared
+# between units
+unit_list_files = $(addprefix dv/unit/$1/,$(shell sed -e 's/\#.*//' -e '/^[[:space:]]*[-+]/d' dv/unit/$1/tb.f))
+
+$(BUILD)/unit/%/Vtb: $$(wildcard dv/unit/$$*/*) $$(call unit_list_files,$$*) $(UNIT_SOURCES)
 	@mkdir -p $(BUILD)/unit/$*
 	@echo "unit $*: building"
 	@$(VERILATOR) $(VL_FLAGS) $(VL_COV_FLAGS) --top-module tb -Mdir $(BUILD)/unit/$* -F dv/unit/$*/tb.f \
