@@ -1716,77 +1716,106 @@ and cases, the second the failed checks.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the Debian and Python packages that the build needs and
-checks the tools. It then runs ``make lint``, ``make test``
-and ``make elab`` in turn, each with every core. ``make coverage``,
-``make formal``, ``make mutants`` and ``make test-sim-assert`` follow side by
-side with three eighths, an eighth, three eighths and an eighth of the cores
-(``JOBS``, at least one each). The mutants get as many cores as coverage,
-because they set the end of the run. Each of the four writes its own log to
-``build/ci/``, a line is printed as each one ends, and the four logs are then
-printed in full in that order. The run fails when any target fails or cannot
-run.
+``.ci/run`` installs the Debian and Python packages that the build needs,
+checks the tools and prints the number of cores and the load. It then runs
+``make lint``, ``make elab``, ``make test`` and ``make coverage`` in turn, each
+with every core. ``make formal``, ``make mutants`` and ``make test-sim-assert``
+follow side by side, the mutants with every core and the other two with a
+quarter of the cores each (at least one job). These three write their logs to
+``build/ci/``, and the logs are printed in full when all three have ended. The
+wall and CPU time (user and system, children included) of every stage is
+printed as the stage ends and again at the end of the run, followed by the
+CPU time of the whole run. The run fails when any target fails or cannot run.
 
-The requirements aim at half an hour for CI, and it must stay well inside two
-hours on a machine of any size. The last CI run before the runners were
-changed took 2,506 s. The table gives the time of each target on the 8-core
-machine, run one at a time beside other builds that loaded it far beyond its
-cores, with the load average at the start and the end of each run. The wall
-times are therefore upper bounds and say little about an idle machine, so the
-CPU time is given as well.
+CI stops a run after two hours, and a CI machine can have two cores, so the
+whole run must stay within three CPU-hours. Each simulator is therefore built
+once per run:
+
+* ``make test`` runs every unit test and short top-level test on one build
+  per testbench with assertions, the bound checkers and coverage
+  (``build/tb`` and ``build/unit/NAME``). Each run leaves its log, exit code,
+  time and coverage data in ``build/cov/data``.
+* ``make coverage`` first runs every test whose data is missing or older than
+  its testbench build or its test file, then merges and checks the data. On
+  its own it runs every test, and after ``make test`` on the same tree it only
+  merges. ``make coverage-clean`` drops the data.
+* ``make mutants`` keeps one copy of the tree per worker. A row changes its
+  line in that copy and puts it back afterwards. The unit testbench of the row
+  is built without coverage at ``-O0``, with every generated C++ file compiled
+  alone, so that ccache compiles again only the files that the row changed.
+  The test ends at its first failed check (``+stop_on_fail``), which is all
+  that the verdict needs. A surviving row runs its test to the end.
+* ``make formal`` runs the two mutant equivalence proofs beside the other
+  proofs.
+
+No test, unit case, proof, mutant row or cover point was dropped, and the
+goals and kill rules are unchanged.
+
+Measurements
+~~~~~~~~~~~~
+
+The earlier layout built the top-level and unit testbenches twice (once for
+``make test`` and once with coverage), copied the tree and built its unit
+testbench from scratch for every mutant row, and ran every mutant's test to
+its end. Its last CI run on a clean clone with an empty HOME took 45.9 minutes
+on the 8-core machine and 4.8 CPU-hours, with 7,067 s of CPU time in the
+mutants and 5,150 s in a ``make test`` run of the same tests. It could not end
+within two hours on two cores.
+
+The figures below were measured on the 8-core machine while other builds
+loaded it to between 10 and 28, so the wall times are upper bounds and the
+CPU times are the figures to compare.
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
-     - Before
-     - After
-     - Load
+   * - Measurement
+     - Earlier layout
+     - This layout
    * - ``make lint``
-     - 23 s
-     - 25 s, unchanged
-     - 3 to 9
-   * - ``make test``
-     - 5,131 s for the model cross-check and the unit tests alone, one at a
-       time. The run was stopped before the top-level build
-     - 2,858 s for all, 3,067 s of CPU time. The top-level build took
-       2,588 s, and the unit tests ran beside it
-     - 22 to 48
+     - 16 s wall, 15 s CPU
+     - 75 s wall, 19 s CPU (two-core run)
    * - ``make elab``
-     - 37 s
-     - unchanged
-     - 40
-   * - ``make coverage``
      - not measured
-     - 830 s with ``JOBS=3``, its share in CI, and 2,106 s of CPU time,
-       with part of the objects in the cache from a stopped run
-     - 8 to 16
-   * - ``make formal``
-     - 1,050 s with every core, as last recorded
-     - 5,801 s with ``JOBS=2``, its share in CI, and 1,377 s of CPU time.
-       ``seq_slots`` took 706 s of process time and ``buf_corr`` 457 s
-     - 9 to 48
-   * - ``make mutants``
-     - 550 s on 3 workers, beside coverage and the proofs
-     - 821 s on 3 workers, 1,921 s of CPU time
-     - 39 to 43
+     - 9 s wall, 2 s CPU (two-core run)
+   * - CPU time of a top-level test, for example ``make test-top-irqstorm``
+       and ``make test-top-queuefull``
+     - 9 s and 47 s on the build without coverage, plus the same test again
+       in ``make coverage``
+     - 23 s and 133 s, once, on the coverage build. Over the first 64
+       top-level tests a run takes 2.4 times its CPU time on the build without
+       coverage
+   * - Top-level testbench build
+     - one build without coverage and one with coverage
+     - one build with coverage, 290 s of CPU time. A build with every C++
+       file at ``-O2`` took 999 s and ran ``irqstorm`` in 21 s, so the
+       coverage counters, not the optimization, set the run time
+   * - A mutant row of ``dtd`` (``make mutants`` on M28 to M30)
+     - a copy of the tree, a full build and a full run, 100 s of CPU time
+       a row on average (7,067 s for 71 rows)
+     - 5 to 7 s a row after the baseline build of the unit
 
-The last ``.ci/run``, on a clean clone with an empty HOME on the 8-core
-machine (load about 1 at its start), passed in 3,597 s: ``make lint`` 23 s,
-``make test`` 988 s (model check, 14 unit tests and 131 top-level tests),
-``make elab`` 4 s, and then side by side ``make test-sim-assert`` (555 s),
-``make formal`` (1,499 s, 12 proofs), ``make mutants`` (2,480 s for 71 rows on
-three workers) and ``make coverage`` (2,580 s), with coverage the last to
-end. This is twice the half hour that CI aims at, though well inside its two
-hours. The tests and mutant rows of combining two reads doubled the mutant
-and coverage runs. An earlier run, with 52 mutant rows and 99 top-level tests,
-passed in 1,959 s.
+The baseline ``make test`` of the earlier layout (``JOBS=4``) was stopped
+after 2,832 s, with 2,469 s of CPU time spent on the model cross-check, the
+top-level build, 9 of the 14 unit tests and 63 of the 131 top-level tests.
+Its ``make coverage``, ``make formal``, ``make mutants`` and
+``make test-sim-assert`` were not run again.
 
-The CPU times of the table above come from an earlier state of the tests.
-In the last CI run the mutants alone took 7,067 s of CPU time, and a
-``make test`` run of the same tests took 5,150 s, so CI needs about
-eight cores to stay inside its two hours. No run of ``.ci/run`` was timed on
-an idle machine.
+The whole run of this layout was started once on two cores, on a clean clone
+with an empty HOME::
+
+   git clone -q REPOSITORY CLONE && cd CLONE && \
+     env -i HOME=$(mktemp -d) PATH=$PATH TERM=dumb TMPDIR=/tmp CI=true \
+     taskset -c 0,1 bash .ci/run
+
+The load of the machine was between 10 and 28 during the run. Its
+``make lint`` and ``make elab`` figures are in the table above. Its
+``make test`` stage had run the top-level build (1,108 s wall) and 54 of the
+131 top-level tests after 3,000 s, beside four unit tests. The run had not
+ended when this section was written, so its figures for ``make test``,
+``make coverage``, ``make formal``, ``make mutants`` and
+``make test-sim-assert``, its total CPU time and whether it stays within
+three CPU-hours and two hours are not recorded here.
 
 Not covered
 -----------
