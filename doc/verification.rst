@@ -1790,10 +1790,13 @@ CPU times are the figures to compare.
      - one build with coverage, 290 s of CPU time. A build with every C++
        file at ``-O2`` took 999 s and ran ``irqstorm`` in 21 s, so the
        coverage counters, not the optimization, set the run time
-   * - A mutant row of ``dtd`` (``make mutants`` on M28 to M30)
+   * - Mutant rows (``scripts/mutants.py run`` on M28 to M30 of ``dtd``
+       and M22 to M24 of ``seq``)
      - a copy of the tree, a full build and a full run, 100 s of CPU time
        a row on average (7,067 s for 71 rows)
-     - 5 to 7 s a row after the baseline build of the unit
+     - ``dtd``: 5 to 7 s a row after a baseline of 47 s, 58 s of CPU time
+       in all. ``seq``: 12 to 51 s a row after a baseline of 184 s, 386 s of
+       CPU time in all
 
 The baseline ``make test`` of the earlier layout (``JOBS=4``) was stopped
 after 2,832 s, with 2,469 s of CPU time spent on the model cross-check, the
