@@ -1772,12 +1772,6 @@ CPU times are the figures to compare.
    * - Measurement
      - Earlier layout
      - This layout
-   * - ``make lint``
-     - 16 s wall, 15 s CPU
-     - 75 s wall, 19 s CPU (two-core run)
-   * - ``make elab``
-     - not measured
-     - 9 s wall, 2 s CPU (two-core run)
    * - CPU time of a top-level test, for example ``make test-top-irqstorm``
        and ``make test-top-queuefull``
      - 9 s and 47 s on the build without coverage, plus the same test again
@@ -1787,9 +1781,7 @@ CPU times are the figures to compare.
        coverage
    * - Top-level testbench build
      - one build without coverage and one with coverage
-     - one build with coverage, 290 s of CPU time. A build with every C++
-       file at ``-O2`` took 999 s and ran ``irqstorm`` in 21 s, so the
-       coverage counters, not the optimization, set the run time
+     - one build with coverage, 290 s of CPU time
    * - Mutant rows (``scripts/mutants.py run`` on M28 to M30 of ``dtd``
        and M22 to M24 of ``seq``)
      - a copy of the tree, a full build and a full run, 100 s of CPU time
@@ -1798,8 +1790,8 @@ CPU times are the figures to compare.
        in all. ``seq``: 12 to 51 s a row after a baseline of 184 s, 386 s of
        CPU time in all
 
-The baseline ``make test`` of the earlier layout (``JOBS=4``) was stopped
-after 2,832 s, with 2,469 s of CPU time spent on the model cross-check, the
+The baseline ``make lint`` of the earlier layout took 16 s of wall time and
+15 s of CPU time. Its ``make test`` (``JOBS=4``) was stopped after 2,832 s, with 2,469 s of CPU time spent on the model cross-check, the
 top-level build, 9 of the 14 unit tests and 63 of the 131 top-level tests.
 Its ``make coverage``, ``make formal``, ``make mutants`` and
 ``make test-sim-assert`` were not run again.
@@ -1811,14 +1803,49 @@ with an empty HOME::
      env -i HOME=$(mktemp -d) PATH=$PATH TERM=dumb TMPDIR=/tmp CI=true \
      taskset -c 0,1 bash .ci/run
 
-The load of the machine was between 10 and 28 during the run. Its
-``make lint`` and ``make elab`` figures are in the table above. Its
-``make test`` stage had run the top-level build (1,108 s wall) and 54 of the
-131 top-level tests after 3,000 s, beside four unit tests. The run had not
-ended when this section was written, so its figures for ``make test``,
-``make coverage``, ``make formal``, ``make mutants`` and
-``make test-sim-assert``, its total CPU time and whether it stays within
-three CPU-hours and two hours are not recorded here.
+The load of the machine was between 7 and 28 during the run. The table gives
+the stages that had ended when this section was written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - CPU time
+     - Result
+   * - ``make lint``
+     - 75 s
+     - 19 s
+     - passed
+   * - ``make elab``
+     - 9 s
+     - 2 s
+     - passed
+   * - ``make test``
+     - 3,997 s
+     - 4,536 s
+     - model cross-check, 14 of 14 unit tests and 131 of 131 top-level tests
+       passed. The top-level build took 1,108 s of wall time on the two
+       cores
+   * - ``make coverage``
+     - 9 s
+     - 8 s
+     - passed on the data of all 145 runs of ``make test``: 99.4% of the RTL
+       lines (3,928 of 3,952), 98.8% of the branches (1,430 of 1,448) and
+       117 of 117 cover points hit
+
+``make formal``, ``make mutants`` and ``make test-sim-assert`` had started
+side by side after 4,096 s and had not ended, so their figures, the total CPU
+time of the run and whether it stays within three CPU-hours and two hours
+are not recorded here. The load of the machine alone puts the wall time of
+this run beyond two hours.
+
+The coverage counters, not the C++ optimization, set the run time of a
+top-level test on the coverage build. ``irqstorm`` took 22 s of CPU time
+with line coverage alone (no covergroups), 26 s with the line coverage
+limited to the RTL, and 21 s with every C++ file at ``-O2``, at a build of
+999 s of CPU time. The top-level tests are therefore the largest share of
+``make test``.
 
 Not covered
 -----------
