@@ -1833,12 +1833,19 @@ the stages that had ended when this section was written.
      - passed on the data of all 145 runs of ``make test``: 99.4% of the RTL
        lines (3,928 of 3,952), 98.8% of the branches (1,430 of 1,448) and
        117 of 117 cover points hit
+   * - ``make test-sim-assert``
+     - 464 s
+     - 199 s
+     - 15 passed, 0 failed (the source scan and 14 runs)
 
-``make formal``, ``make mutants`` and ``make test-sim-assert`` had started
-side by side after 4,096 s and had not ended, so their figures, the total CPU
-time of the run and whether it stays within three CPU-hours and two hours
-are not recorded here. The load of the machine alone puts the wall time of
-this run beyond two hours.
+``make formal``, ``make mutants`` and ``make test-sim-assert`` started side
+by side after 4,096 s. After 5,300 s the run had spent 6,435 s of CPU time,
+of which 421 s in ``make formal`` (8 of its 10 proofs ended, the two mutant
+equivalence proofs not started) and 1,249 s in
+``make mutants`` (all 12 baselines and 5 of the 71 rows). Neither had ended
+when this section was written, so their figures, the total CPU time of the
+run and whether it stays within three CPU-hours are not recorded here. The
+load of the machine alone puts the wall time of this run beyond two hours.
 
 The coverage counters, not the C++ optimization, set the run time of a
 top-level test on the coverage build. ``irqstorm`` took 22 s of CPU time
