@@ -681,7 +681,6 @@ int sm_ch_flag_spread(int handle, int min_per_col, int max_per_col, int unflagge
 }
 
 // long decodes
-#define LONG_HEAVY 16
 
 // random byte with three or more bits set, which the row filter never applies
 static uint8_t heavy_byte(void) {
@@ -750,6 +749,15 @@ static int row_states_safe(const uint8_t *errors, const int *position) {
 // been decoded, and each link costs a row pass and a column pass. The avoided tracks stay exact, and
 // exact_per_track rows of every other track too, so that the detector keeps every track live.
 int sm_ch_long_decode(int handle, int links, int exact_per_track, int avoid_tracks) {
+  return sm_ch_long_decode_erased(handle, links, exact_per_track, avoid_tracks, 0);
+}
+
+// The same staircase with the rows of erased_tracks, a subset of the avoided tracks, written over
+// with random bytes, so the block is decoded at eps = 8 per erased track. A chain column then carries
+// (32 - eps) / 2 heavy errors, and every column decode of a link also fills the erased rows, which
+// go on the row list. The erased bytes of the chain columns are heavy and drawn from the last link
+// back, so that no state of an erased row can be miscorrected by a row solve.
+int sm_ch_long_decode_erased(int handle, int links, int exact_per_track, int avoid_tracks, int erased_tracks) {
   sm_block *block = sm_block_get(handle);
   static uint8_t errors[SM_ROWS][SM_COLS];
   int position[SM_COLS];
@@ -766,9 +774,23 @@ int sm_ch_long_decode(int handle, int links, int exact_per_track, int avoid_trac
   int copy;
   int h;
   int ok;
+  int eps = 0;
+  int heavy_count;
 
   per_track = SM_ROWS / SM_TRACKS - exact_per_track;
   if (block == NULL || links < 1 || per_track < 1 || exact_per_track < 1) {
+    return 0;
+  }
+
+  // erased tracks must be avoided ones, and the extension row stays out of E
+  for (track = 0; track < SM_TRACKS; track++) {
+    if (((uint32_t)erased_tracks >> track & 1U) != 0) {
+      eps += SM_ROWS / SM_TRACKS;
+    }
+  }
+  heavy_count = (SM_CSYN - eps) / 2;
+  if (((uint32_t)erased_tracks & ~(uint32_t)avoid_tracks) != 0 || (erased_tracks >> (SM_EXT_ROW % SM_TRACKS) & 1) != 0 ||
+      heavy_count < 1) {
     return 0;
   }
 
@@ -787,7 +809,7 @@ int sm_ch_long_decode(int handle, int links, int exact_per_track, int avoid_trac
       rows[row_count++] = candidates[k];
     }
   }
-  if (links + LONG_HEAVY > row_count) {
+  if (links + heavy_count > row_count) {
     return 0;
   }
 
@@ -825,7 +847,7 @@ int sm_ch_long_decode(int handle, int links, int exact_per_track, int avoid_trac
   for (k = links - 1; k >= 0; k--) {
     int choice[SM_ROWS];
     int choices = 0;
-    int needed = k + 1 < links ? LONG_HEAVY - 1 : LONG_HEAVY;
+    int needed = k + 1 < links ? heavy_count - 1 : heavy_count;
     for (int index = 0; index < row_count; index++) {
       row = rows[index];
       if (errors[row][columns[k]] == 0 && (link_of[row] < 0 || link_of[row] > k + 1)) {
@@ -867,6 +889,35 @@ int sm_ch_long_decode(int handle, int links, int exact_per_track, int avoid_trac
     }
   }
 
+  // random bytes over the erased rows, heavy ones on the chain columns
+  for (row = 0; row < SM_EXT_ROW; row++) {
+    if (((uint32_t)erased_tracks >> (row % SM_TRACKS) & 1U) == 0) {
+      continue;
+    }
+    for (col = 0; col < SM_COLS; col++) {
+      errors[row][col] = position[col] < 0 ? (uint8_t)sm_random() : 0;
+    }
+    for (k = links - 1; k >= 0; k--) {
+      uint8_t state[SM_COLS];
+      uint8_t s1;
+      uint8_t s2;
+      int located;
+      int value;
+      int tries = 0;
+      do {
+        if (++tries > 1000) {
+          return 0;
+        }
+        errors[row][columns[k]] = heavy_byte();
+        memset(state, 0, sizeof(state));
+        for (int later = k; later < links; later++) {
+          state[columns[later]] = errors[row][columns[later]];
+        }
+        sm_row_syndromes(state, &s1, &s2);
+      } while (sm_row_solve(s1, s2, &located, &value) && position[located] >= 0 && sm_weight_ok(value));
+    }
+  }
+
   for (row = 0; row < SM_ROWS; row++) {
     for (col = 0; col < SM_COLS; col++) {
       block->rx[row][col] ^= errors[row][col];
@@ -879,7 +930,7 @@ int sm_ch_long_decode(int handle, int links, int exact_per_track, int avoid_trac
   if (copy < 0) {
     return 0;
   }
-  sm_decode_mask(copy, 0, 350, 33, 0);
+  sm_decode_mask(copy, erased_tracks, 350, 33, 0);
   ok = sm_clean(copy) == 1 && sm_bytes_wrong(copy) == 0 && sm_h(copy) == h && sm_pp_rounds(copy) == 0;
   sm_block_free(copy);
   return ok ? h : 0;

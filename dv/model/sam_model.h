@@ -79,6 +79,7 @@ int sm_ch_flag_spread(int handle, int min_per_col, int max_per_col, int unflagge
 
 // long decodes
 int sm_ch_long_decode(int handle, int links, int exact_per_track, int avoid_tracks); // staircase of links columns at eps 0 that frees one column per row pass, errors kept off avoid_tracks and off exact_per_track rows of every other track; the h it ends clean at (2 links + 2), 0 when refused
+int sm_ch_long_decode_erased(int handle, int links, int exact_per_track, int avoid_tracks, int erased_tracks); // the same with the rows of erased_tracks (avoided ones) overwritten, decoded at eps 8 per erased track with (32 - eps) / 2 heavy errors per chain column
 
 // erasures
 int sm_erase_rows(int handle, int dead_mask, unsigned int *erase_map); // E = rows of dead tracks (ignored past four) plus missing or malformed rows, into an 8-word map; returns eps

@@ -67,6 +67,9 @@ package sam_model_pkg;
   // long decodes
   import "DPI-C" function int sm_ch_long_decode(input int handle, input int links, input int exact_per_track,
                                                 input int avoid_tracks);
+  import "DPI-C" function int sm_ch_long_decode_erased(input int handle, input int links,
+                                                       input int exact_per_track, input int avoid_tracks,
+                                                       input int erased_tracks);
 
   // erasures and decoder
   import "DPI-C" function int sm_erase_rows(input int handle, input int dead_mask, output bit [255:0] erase_map);

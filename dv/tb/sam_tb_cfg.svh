@@ -125,11 +125,14 @@ class sam_tb_cfg;
   // Long decodes: every long_every-th block from long_offset on is a staircase of long_links chain
   // columns, read with every track live and nothing else on its channel. Its errors stay off the
   // dead tracks of the other blocks, so that the detector takes them back, and off long_exact rows
-  // of every other track.
+  // of every other track. With long_count only the first long_count of them are long, and the rows of
+  // the long_erased tracks, a subset of the dead ones, are overwritten so that the chain runs at eps > 0.
   int long_every;
   int long_offset = 1;
   int long_links = 150;
   int long_exact = 1;
+  int long_count;
+  int long_erased;
 
   // run limits
   longint unsigned timeout_cycles = 0;
@@ -288,6 +291,8 @@ class sam_tb_cfg;
     void'($value$plusargs("long_offset=%d", long_offset));
     void'($value$plusargs("long_links=%d", long_links));
     void'($value$plusargs("long_exact=%d", long_exact));
+    void'($value$plusargs("long_count=%d", long_count));
+    if ($value$plusargs("long_erased=%h", value)) long_erased = value;
 
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = longint'(value);
     void'($value$plusargs("idle_limit=%d", idle_limit));
@@ -409,6 +414,7 @@ class sam_tb_cfg;
   endfunction
 
   function bit long_block(int index);
+    if (long_count > 0 && index >= long_offset + long_every * long_count) return 1'b0;
     return long_every > 0 && index >= long_offset && (index - long_offset) % long_every == 0;
   endfunction
 

@@ -116,7 +116,11 @@ class sam_stimulus;
 
     // long-decode block on its own channel
     if (cfg.long_block(index)) begin
-      long_h[index] = sm_ch_long_decode(handle, cfg.long_links, cfg.long_exact, cfg.dead_tracks);
+      if (cfg.long_erased != 0)
+        long_h[index] = sm_ch_long_decode_erased(handle, cfg.long_links, cfg.long_exact, cfg.dead_tracks,
+                                                 cfg.long_erased);
+      else
+        long_h[index] = sm_ch_long_decode(handle, cfg.long_links, cfg.long_exact, cfg.dead_tracks);
       if (long_h[index] == 0) $fatal(1, "long-decode pattern of %0d links refused", cfg.long_links);
       sent_handle[number] = handle;
       add_read_handle(number, handle);
