@@ -134,6 +134,12 @@ class sam_tb_cfg;
   int long_count;
   int long_erased;
 
+  // A DEADLINE write while the block of one stream entry waits for the decoder, and the value put
+  // back once that block's decode has ended
+  int deadwait_entry = -1;
+  int deadwait_value = 2000;
+  int deadwait_delay = 3000;
+
   // run limits
   longint unsigned timeout_cycles = 0;
   int idle_limit = 200000;
@@ -293,6 +299,9 @@ class sam_tb_cfg;
     void'($value$plusargs("long_exact=%d", long_exact));
     void'($value$plusargs("long_count=%d", long_count));
     if ($value$plusargs("long_erased=%h", value)) long_erased = value;
+    void'($value$plusargs("deadwait=%d", deadwait_entry));
+    void'($value$plusargs("deadwait_value=%d", deadwait_value));
+    void'($value$plusargs("deadwait_delay=%d", deadwait_delay));
 
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = longint'(value);
     void'($value$plusargs("idle_limit=%d", idle_limit));

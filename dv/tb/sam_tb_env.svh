@@ -30,6 +30,10 @@ class sam_env extends sam_marker_sink;
   int combining_hits;
   int desc_log;
 
+  // DEADLINE lowered while one block waits for the decoder
+  bit deadwait_written;
+  longint unsigned deadwait_count;
+
   function new(sam_tb_cfg cfg, virtual sam_tb_if vif);
     this.cfg = cfg;
     this.vif = vif;
@@ -1292,11 +1296,198 @@ class sam_env extends sam_marker_sink;
         long_block_figures(1'b0);
         stream_figure();
       end
+      "deadchain": begin
+        long_block_figures(1'b0);
+        deadline_chain();
+      end
+      "deadwait": begin
+        long_block_figures(1'b0);
+        deadline_wait();
+      end
       "clean", "combined_safe", "stall_clears", "stall_fails", "vote", "eps32", "no_drop", "limit0",
           "not_wrong_clean":
       ;
       default: $fatal(1, "unknown expectation '%s'", name);
     endcase
+  endfunction
+
+  // Lower DEADLINE below the count of a block that waits for the decoder, and put it back once that
+  // block's decode has ended. The block in the decoder has the larger count, so it ends by DEADLINE
+  // too unless it ends by itself first.
+  task deadline_while_waiting();
+    int unsigned number;
+    sam_block_events item;
+    int restored;
+
+    // wait for the end of its syndrome pass
+    wait (vif.rst_n === 1'b1);
+    number = stimulus.number_of(cfg.deadwait_entry);
+    while (!(hub.events.exists(number) && hub.events[number].t_pass_done != 0)) @(posedge vif.clk);
+    item = hub.events[number];
+    sam_report::note($sformatf("block %0d: syndrome pass ended, DEADLINE %0d is written %0d cycles later",
+                               number, cfg.deadwait_value, cfg.deadwait_delay));
+
+    // lower DEADLINE while the block still waits
+    while (cycle_now < item.t_pass_done + longint'(cfg.deadwait_delay) && !item.decode_started)
+      @(posedge vif.clk);
+    sam_report::check(!item.decode_started, $sformatf(
+                      "block %0d: still waits for the decoder %0d cycles after its syndrome pass", number,
+                      cycle_now - item.t_pass_done));
+    apb.write(REG_DEADLINE, cfg.deadwait_value);
+    deadwait_written = 1'b1;
+    deadwait_count = cycle_now - item.t_pass_done;
+    sam_report::note($sformatf("DEADLINE written with %0d, block %0d has waited %0d cycles", cfg.deadwait_value,
+                               number, deadwait_count));
+
+    // put the value back after its decode
+    while (!item.decode_ended) @(posedge vif.clk);
+    restored = cfg.deadline >= 0 ? cfg.deadline : DEADLINE_DEFAULT;
+    apb.write(REG_DEADLINE, restored);
+    sam_report::note($sformatf("block %0d: decode ended, DEADLINE written back with %0d", number, restored));
+  endtask
+
+  // Cycles from the end of a block's syndrome pass to its decode start, -1 when not seen. The
+  // decoder takes an idle block at the start of its syndrome pass, which counts as no wait.
+  function longint wait_of(int unsigned number);
+    if (!hub.events.exists(number) || !hub.events[number].decode_started || hub.events[number].t_pass_done == 0)
+      return -1;
+    if (hub.events[number].t_decode_start <= hub.events[number].t_pass_done) return 0;
+    return longint'(hub.events[number].t_decode_start - hub.events[number].t_pass_done);
+  endfunction
+
+  // cycles from the end of a block's syndrome pass to its decode end, -1 when not seen
+  function longint count_at_end(int unsigned number);
+    if (!hub.events.exists(number) || !hub.events[number].decode_ended || hub.events[number].t_pass_done == 0)
+      return -1;
+    return longint'(hub.events[number].t_decode_end) - longint'(hub.events[number].t_pass_done);
+  endfunction
+
+  // cycles from a block's last row to the end of its half-iteration 2, -1 when it ended below h 2
+  function longint h2_after_last_row(int unsigned number);
+    if (!board.end_desc.exists(number) || !board.h2_from_last_row.exists(number)) return -1;
+    if (board.end_desc[number][DB_H_LSB+:HW] < 2) return -1;
+    return board.h2_from_last_row[number];
+  endfunction
+
+  function string end_name(int unsigned number);
+    desc_t got;
+    if (!board.end_desc.exists(number)) return "no descriptor";
+    got = board.end_desc[number];
+    if (got[DB_PREEMPT]) return "PREEMPT";
+    if (got[DB_DEADLINE]) return "DEADLINE";
+    if (got[DB_CLEAN]) return "clean";
+    if (got[DB_FAILED]) return "failed";
+    return "undecoded";
+  endfunction
+
+  // One line per block: its wait, its time to h 2, its end and h. Check the early-end rules of the
+  // specification, which hold with one decode context. A block may end one column pass after its
+  // deadline, and 6,000 cycles cover a column pass with four dead tracks.
+  function void deadline_block_lines(output int over_h2, output int deadline_ends);
+    int deadline;
+    int lowest;
+    deadline = cfg.deadline >= 0 ? cfg.deadline : DEADLINE_DEFAULT;
+    lowest = deadwait_written && cfg.deadwait_value < deadline ? cfg.deadwait_value : deadline;
+    over_h2 = 0;
+    deadline_ends = 0;
+    for (int index = 0; index < cfg.blocks; index++) begin
+      int unsigned number;
+      longint waited;
+      longint to_h2;
+      longint count;
+      int h;
+      bit flagged;
+
+      number = stimulus.number_of(index);
+      waited = wait_of(number);
+      to_h2 = h2_after_last_row(number);
+      count = count_at_end(number);
+      h = board.end_desc.exists(number) ? int'(board.end_desc[number][DB_H_LSB+:HW]) : -1;
+      flagged = board.end_desc.exists(number) && board.end_desc[number][DB_DEADLINE];
+      sam_report::figure($sformatf(
+                         "block %0d (%s): wait %0d cycles, last row to h 2 %s, decode end %0d cycles after its syndrome pass, ends %s at h %0d",
+                         number, cfg.long_block(index) ? string'("long") : string'("four dead tracks"), waited,
+                         to_h2 >= 0 ? $sformatf("%0d cycles", to_h2) : string'("not reached"), count,
+                         end_name(number), h));
+      sam_report::check(board.end_desc.exists(number) && waited >= 0 && count >= 0, $sformatf(
+                        "block %0d: descriptor, decode start and decode end seen", number));
+      if (flagged) deadline_ends++;
+      if (!cfg.long_block(index) && (to_h2 < 0 || to_h2 > 10000)) over_h2++;
+
+      // DEADLINE only past the count, and never later than one column pass after it
+      if (board.end_desc.exists(number) && count >= 0) begin
+        sam_report::check(!flagged || count >= longint'(lowest), $sformatf(
+                          "block %0d: DEADLINE only once its count has reached %0d (%0d cycles at its end)",
+                          number, lowest, count));
+        sam_report::check(flagged || count < longint'(deadline) + 6000, $sformatf(
+                          "block %0d: no decode runs more than one column pass past its deadline (%0d cycles at its end)",
+                          number, count));
+        sam_report::check(!board.end_desc[number][DB_PREEMPT], $sformatf("block %0d: not preempted", number));
+      end
+    end
+  endfunction
+
+  // A run of deadline-bound long-decode blocks ahead of four-dead-track blocks
+  function void deadline_chain();
+    int over_h2;
+    int deadline_ends;
+    int long_count;
+    int dead4_count;
+    deadline_block_lines(over_h2, deadline_ends);
+    long_count = 0;
+    for (int index = 0; index < cfg.blocks; index++) long_count += cfg.long_block(index);
+    dead4_count = cfg.blocks - long_count;
+    sam_report::figure($sformatf(
+                       "deadline chain (make test-top-%s): %0d long-decode blocks of %0d links, %0d four-dead-track blocks, %0d ended by DEADLINE, %0d four-dead-track blocks past 10000 cycles to h 2",
+                       cfg.name, long_count, cfg.long_links, dead4_count, deadline_ends, over_h2));
+    sam_report::check(board.data_blocks == cfg.blocks && board.dropped_blocks == 0, $sformatf(
+                      "%0d of %0d blocks decoded and matched to the model, %0d dropped", board.data_blocks,
+                      cfg.blocks, board.dropped_blocks));
+
+    // the two-context target, failing with one decode context
+    sam_report::check(over_h2 == 0, $sformatf(
+                      "h 2 within 10000 cycles of the last row: %0d of %0d four-dead-track blocks past it",
+                      over_h2, dead4_count));
+  endfunction
+
+  // A block whose deadline passed while it waited ends after its first column pass
+  function void deadline_wait();
+    int over_h2;
+    int deadline_ends;
+    int unsigned number;
+    desc_t got;
+    deadline_block_lines(over_h2, deadline_ends);
+    number = stimulus.number_of(cfg.deadwait_entry);
+    sam_report::check(deadwait_written && deadwait_count > longint'(cfg.deadwait_value), $sformatf(
+                      "block %0d: DEADLINE %0d written after %0d cycles of wait", number, cfg.deadwait_value,
+                      deadwait_count));
+    sam_report::check(board.end_desc.exists(number), $sformatf("block %0d: descriptor scored", number));
+    if (board.end_desc.exists(number)) begin
+      got = board.end_desc[number];
+      sam_report::check(got[DB_DEADLINE] && got[DB_REREAD] && !got[DB_PREEMPT] && got[DB_H_LSB+:HW] == 1,
+                        $sformatf("block %0d: ends at h 1 flagged DEADLINE and REREAD (h %0d, DEADLINE %0d, REREAD %0d)",
+                                  number, got[DB_H_LSB+:HW], got[DB_DEADLINE], got[DB_REREAD]));
+    end
+
+    // every block before it ends clean or by DEADLINE, every block after it decodes normally
+    for (int index = 0; index < cfg.blocks; index++) begin
+      int unsigned other;
+      if (index == cfg.deadwait_entry) continue;
+      other = stimulus.number_of(index);
+      if (!board.end_desc.exists(other)) continue;
+      got = board.end_desc[other];
+      if (index < cfg.deadwait_entry) begin
+        sam_report::check(got[DB_CLEAN] || got[DB_DEADLINE], $sformatf(
+                          "block %0d ahead of the waiting block: ends %s", other, end_name(other)));
+      end else begin
+        sam_report::check(!got[DB_DEADLINE] && !got[DB_PREEMPT] && got[DB_H_LSB+:HW] >= 2, $sformatf(
+                          "block %0d after the waiting block: ends %s at h %0d", other, end_name(other),
+                          got[DB_H_LSB+:HW]));
+      end
+    end
+    sam_report::check(board.data_blocks == cfg.blocks && board.dropped_blocks == 0, $sformatf(
+                      "%0d of %0d blocks decoded and matched to the model, %0d dropped", board.data_blocks,
+                      cfg.blocks, board.dropped_blocks));
   endfunction
 
   // Decode length and h of each long-decode block. The length runs from the start of the first pass
@@ -1434,6 +1625,11 @@ class sam_env extends sam_marker_sink;
     if (cfg.irq_storm) begin
       fork
         irq_storm();
+      join_none
+    end
+    if (cfg.deadwait_entry >= 0) begin
+      fork
+        deadline_while_waiting();
       join_none
     end
     driver.run();

@@ -53,6 +53,10 @@ class sam_scoreboard;
   bit long_end_early[int unsigned];
   longint unsigned h2_latency_of[int unsigned];
 
+  // descriptor of each scored block, and its time from the last row to the end of h 2, by block number
+  desc_t end_desc[int unsigned];
+  longint h2_from_last_row[int unsigned];
+
   // descriptors and drop records of a run kept in a file, or compared with those of an earlier
   // run of the stream, by the open index of the block (the first block of a drop record)
   int desc_file;
@@ -700,6 +704,7 @@ class sam_scoreboard;
       check_drain_words(rec, slot);
     end
     check_expectation(rec);
+    end_desc[number] = got;
 
     sam_report::note($sformatf(
                      "block %0d: %s h %0d pp %0d eps %0d mask %08h%s%s%s%s",
@@ -1275,6 +1280,7 @@ class sam_scoreboard;
     if (first) begin
       latency = info.t_h2 > rec.t_close ? info.t_h2 - rec.t_close : 0;
       h2_latency_of[rec.number] = latency;
+      h2_from_last_row[rec.number] = longint'(info.t_h2) - longint'(rec.t_last_row);
       h2_latency_sum += latency;
       h2_count++;
       if (latency > h2_latency_max) h2_latency_max = latency;
@@ -1540,7 +1546,7 @@ class sam_scoreboard;
                             rec.number, sm_clean(handle), sm_bytes_wrong(handle)));
         end
       end
-      "longdec", "concurrent", "concurrent1": begin
+      "longdec", "concurrent", "concurrent1", "deadchain", "deadwait": begin
         if (cfg.long_block(rec.open_index)) begin
           long_end_h[rec.number] = sm_h(handle);
           long_end_early[rec.number] = sm_early_end(handle) != 0;
