@@ -11,9 +11,9 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-Two top-level tests are listed as failing, ``concurrent8`` in ``make test``
-and the long ``concurrent``, because they test the second decode context,
-which is not built yet. No unit test case and no run of
+Three top-level tests are listed as failing, ``concurrent8`` in ``make test``
+and the long ``concurrent`` and ``deadchain``, because they test the second
+decode context, which is not built yet. No unit test case and no run of
 ``make test-sim-assert`` is listed as failing. Five mutant rows survive
 without a waiver. Each is proved equal to the product, but the table allows
 two waivers, and M17 and M49 hold them.
@@ -39,6 +39,18 @@ two waivers, and M17 and M49 hold them.
        long-decode block takes 23,394 to 23,428 cycles of decode at h = 302.
        ``make test-top-concurrent1`` runs the same stream and reports the
        same figures without requiring them
+   * - ``top/deadchain``
+     - Fails until the second decode context is built. Three long-decode
+       blocks of 172 links at eps = 16 are followed by eight four-dead-track
+       blocks. The first long block ends clean at h = 346, 26,379 cycles
+       after its syndrome pass. The second and third wait 8,968 and 11,625
+       cycles for the decoder and end by DEADLINE at h = 248 and h = 208,
+       29,047 and 29,032 cycles after their syndrome passes. The first
+       four-dead-track block then waits 11,636 cycles and reaches h = 2
+       20,467 cycles after its last row, and the second waits 1,257 cycles
+       and reaches it after 10,075. The other six wait for nothing and reach
+       it within 8,576 cycles. Every block matches the model, and no block is
+       dropped or preempted
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
@@ -335,14 +347,20 @@ Checks outside CI or incomplete
 
    * - Check
      - State
-   * - Deadline stream of two decode contexts
-     - The stream that the deadline rule was set for (a run of blocks that
-       decode to DEADLINE followed by four-dead-track blocks, each block's
-       wait and time to h = 2 reported against 10,000 cycles) needs two
-       decode contexts and is not built. With one context the rule is tested
-       by unit ``seq`` (``deadline_counter``, ``deadline_while_waiting``) and
-       top-level ``deadline``, and no top-level test waits long enough for a
-       block's deadline to pass before its decode starts.
+   * - Deadline stream
+     - ``make test-top-deadchain`` runs the stream that the deadline rule was
+       set for, outside CI because it is long, and fails as listed above. Its
+       long-decode blocks reach DEADLINE only by waiting behind the long block
+       before them, because no block that the channel model builds decodes
+       past DEADLINE = 29,000 alone (see the verification guide, Long-decode
+       blocks). The review's rule that deadline-bound blocks end by DEADLINE
+       is therefore checked by the probe times of every block (DEADLINE set
+       only once a block's count has reached it, and no block running more
+       than a column pass past it), not by naming the long blocks.
+       ``make test-top-deadwait`` lets a block's deadline pass before its
+       decode starts only by writing DEADLINE down to 2,000 while the block
+       waits, because with one context the block in the decoder reaches an
+       unchanged DEADLINE first.
    * - Mutants
      - ``make mutants`` runs in CI over the twelve units and their 70 rows.
        M37 to M54 were drawn over the lines changed for byte flags, the

@@ -169,6 +169,30 @@ end, 1.34 block periods, at h = 302 (``make test-top-longdec``). This stays belo
 DEADLINE (34,880 cycles from the first pass) and below 29,000 cycles counted
 from the end of the syndrome pass, as the two-context design counts it.
 
+The probe's decode start is the decoder's take, and an idle decoder takes a
+block at the start of its syndrome pass, 2,794 to 2,827 cycles before the pass
+ends in ``make test-top-deadwait`` and ``make test-top-deadchain``. The decode
+lengths above therefore include the syndrome pass, and a block's wait for the
+decoder is counted as 0 when it was taken before its pass ended.
+
+``+long_count=N`` keeps only the first N long-decode blocks of the stream.
+``+long_erased=MASK`` builds them with ``sm_ch_long_decode_erased``, which
+overwrites every row of the given tracks with random bytes, so that the block
+is decoded at eps = 8 per track. The tracks must be among the dead tracks of
+the stream, so the detector declares them dead on the long block and the
+other dead tracks live. A chain column then holds (32 - eps) / 2 heavy errors,
+and each link also fills the erased rows and puts them on the row list. The
+erased bytes of the chain columns are heavy and drawn from the last link back,
+so that no state of an erased row is miscorrected by a row solve. At eps = 16
+a link costs about 16 cycles more than at eps = 0, and 172 links decode in
+26,379 cycles from the end of the syndrome pass (``make test-top-deadchain``).
+The staircase is bounded by the 175 columns and by CAP, since h = 2 L + 2, so
+no long-decode block decodes past DEADLINE = 29,000 alone. A one-block run of
+``longdec`` with ``+long_links=174 +long_erased=00002004
++dead_tracks=10022004 +dtd_window=8`` took 29,441 cycles from the take, about
+26,600 from the end of the syndrome pass. At eps = 24 (``+long_erased=00022004``)
+the construction was refused for 172 and 174 links.
+
 Two reads of one block
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -396,7 +420,7 @@ Running the tests
    * - ``make test-top``
      - Every short top-level test, ``LONG=1`` adds the long ones
    * - ``make test-top-long``
-     - The long top-level tests (64 blocks each)
+     - The long top-level tests (64 blocks each, 11 in ``deadchain``)
    * - ``make test-top-NAME``
      - One top-level test, ``dv/tests/NAME.test``
    * - ``make test-top-retainsame``, ``make test-top-retainsame16``,
@@ -732,6 +756,26 @@ Top-level tests
        10,000 cycles, the early ends and the drops without requiring any of
        them. Every block is still matched to the model. Once DECODE.CONTEXTS
        exists, this test must write it to 1
+   * - deadwait
+     - Four blocks at line rate, entry 0 a long-decode block of 150 links and
+       the others with four dead tracks and one flipped bit per eight live
+       rows. DEADLINE is written to 2,000 once block 1 has waited 3,000
+       cycles after its syndrome pass, and written back to 29,000 after its
+       decode. Block 1 must end at h = 1 flagged DEADLINE and REREAD, the
+       long block clean or by DEADLINE, and blocks 2 and 3 at h 2 or more
+       without an early end. The lowering is needed because with one context
+       the block in the decoder always reaches an unchanged DEADLINE first
+   * - deadchain
+     - Long. Three long-decode blocks of 172 links at eps = 16, then eight
+       four-dead-track blocks with one flipped bit per eight live rows, at
+       line rate with the default DEADLINE. Each block's wait for the
+       decoder, its time from its last row to h = 2, its end and h are
+       reported. No block may be preempted, DEADLINE may be set only once a
+       block's count from the end of its syndrome pass has reached DEADLINE,
+       and a block not ended by DEADLINE must end within 6,000 cycles (one
+       column pass) of it. The test requires h = 2 within 10,000 cycles of the
+       last row for every four-dead-track block, and fails until the second
+       decode context is built (see the known issues)
    * - flagb1
      - Flags that change from beat to beat, byte 3 of beat 4 of row 40
        flagged and lane 15 of beat 10 set in every row, with malformed,
