@@ -171,7 +171,7 @@ from the end of the syndrome pass, as the two-context design counts it.
 
 The probe's decode start is the decoder's take, and an idle decoder takes a
 block at the start of its syndrome pass, 2,794 to 2,827 cycles before the pass
-ends in ``make test-top-deadwait`` and ``make test-top-deadchain``. The decode
+ends in ``make test-top-deadwait``. The decode
 lengths above therefore include the syndrome pass, and a block's wait for the
 decoder is counted as 0 when it was taken before its pass ended.
 
