@@ -24,8 +24,7 @@ module sam_tb_probe
     input logic [1:0] rowjob_stall_num,
     input logic rowres_valid,
     input row_map_t rowres_row_nz,
-    input col_map_t col_nz_bank0,
-    input col_map_t col_nz_bank1,
+    input col_map_t col_nz_banks[NUM_BANKS],
     input hcount_t h,
 
     // syndrome pass control
@@ -243,6 +242,15 @@ module sam_tb_probe
     endcase
   endfunction
 
+  // column syndromes of a bank
+  function automatic csyn_vec_t bank_entry(bank_t bank, int col);
+    case (bank)
+      0: return u_csyn.g_bank[0].u_ram.g_256x256.u_macro.u_model.mem[col];
+      1: return u_csyn.g_bank[1].u_ram.g_256x256.u_macro.u_model.mem[col];
+      default: return u_csyn.g_bank[2].u_ram.g_256x256.u_macro.u_model.mem[col];
+    endcase
+  endfunction
+
   // Held syndromes: a column bank entry counts only while its nonzero flag is set, because the
   // flag alone may carry a clear.
   function automatic sam_syn_check held_syndromes(int kind, int types);
@@ -257,10 +265,9 @@ module sam_tb_probe
     check.h = int'(h);
     check.t_snap = cycle_now;
     check.decode = hub.last_decode;
-    flags = ctx_bank ? col_nz_bank1 : col_nz_bank0;
+    flags = col_nz_banks[ctx_bank];
     for (int col = 0; col < NUM_COLS; col++) begin
-      entry = ctx_bank ? u_csyn.g_bank[1].u_ram.g_256x256.u_macro.u_model.mem[col] :
-          u_csyn.g_bank[0].u_ram.g_256x256.u_macro.u_model.mem[col];
+      entry = bank_entry(ctx_bank, col);
       for (int j = 0; j < NUM_CSYN; j++) check.col_syn[col*NUM_CSYN+j] = flags[col] ? entry[j] : 8'h00;
     end
     for (int row = 0; row < NUM_ROWS; row++) begin
@@ -352,7 +359,7 @@ module sam_tb_probe
       end
       if (rowres_valid) hub.on_rowres();
       if (!ctx_active && active_before)
-        hub.on_decode_end(ctx_bank ? col_nz_bank1 : col_nz_bank0, rowres_row_nz);
+        hub.on_decode_end(col_nz_banks[ctx_bank], rowres_row_nz);
       active_before <= ctx_active;
 
       // syndrome invariant: held syndromes at each pass start and at the decode end

@@ -377,8 +377,9 @@ module tb;
   int upd_bank[$];
   longint upd_due[$];
 
-  assign pass.col_nz[0] = nz_tb[0];
-  assign pass.col_nz[1] = nz_tb[1];
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_nz
+    assign pass.col_nz[bank] = nz_tb[bank];
+  end
 
   always @(posedge clk) begin
     tblock b;
@@ -392,8 +393,7 @@ module tb;
       pass.done_flagged <= '0;
       pass.upd_busy <= 1'b0;
       row_corr.ready <= 1'b0;
-      nz_tb[0] <= '0;
-      nz_tb[1] <= '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) nz_tb[bank] <= '0;
       pass_busy = 0;
       upd_col.delete();
       upd_bank.delete();
