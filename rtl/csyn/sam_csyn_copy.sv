@@ -6,6 +6,7 @@ module sam_csyn_copy
     input  logic               clk,
     input  logic               rst_n,
     input  logic               start,
+    input  logic               hold,
     input  slot_t              start_slot,
     input  row_map_t           start_exact,
            sam_stage_if.client stage,
@@ -74,6 +75,7 @@ module sam_csyn_copy
   entry_t                        current;
   slice_t                        read_slice;
   logic                          read_fire;
+  logic                          read_wait;
   logic                          credit_ok;
 
   logic       [STAGE_RD_LAT-1:0] flight_valid;
@@ -98,7 +100,7 @@ module sam_csyn_copy
 
   // Scan one entry per cycle in two steps, the tag first and the exact map next. An entry
   // enters the scan only when the row queue has room for it whatever it turns out to be.
-  assign scan_step = active && scan_going &&
+  assign scan_step = active && scan_going && !hold &&
       queue_count + (QUEUE_W + 1)'(look_valid) < (QUEUE_W + 1)'(QUEUE_DEPTH);
 
   always_ff @(posedge clk) begin
@@ -170,10 +172,20 @@ module sam_csyn_copy
   assign flight_count = (FIFO_W + 1)'($countones(flight_valid));
   assign credit_ok = fifo_count + flight_count < (FIFO_W + 1)'(FIFO_DEPTH);
 
-  assign stage.rd_valid = rst_n && queue_count != '0 && credit_ok && (read_slice[0] || flag_credit);
+  // A hold stops new staging reads but keeps a read that is already waiting for the store.
+  assign stage.rd_valid = rst_n && (!hold || read_wait) && queue_count != '0 && credit_ok &&
+      (read_slice[0] || flag_credit);
   assign stage.rd_index = current.index;
   assign stage.rd_slice = read_slice;
   assign read_fire = stage.rd_valid && stage.rd_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_wait <= 1'b0;
+    end else begin
+      read_wait <= stage.rd_valid && !stage.rd_ready;
+    end
+  end
   assign queue_pop = read_fire && read_slice == LAST_SLICE;
 
   always_ff @(posedge clk) begin
@@ -288,7 +300,7 @@ module sam_csyn_copy
     if (!rst_n) begin
       done <= 1'b0;
     end else begin
-      done <= active && !done && !scan_going && !look_valid && queue_count == '0 &&
+      done <= active && !done && !hold && !scan_going && !look_valid && queue_count == '0 &&
           flight_valid == '0 && fifo_count == '0 && !push && flag_count == '0;
     end
   end

@@ -6,6 +6,10 @@ module sam_csyn_flagmap
     input  logic        clk,
     input  logic        rst_n,
     input  logic        start,
+    input  logic        resume,
+    input  slice_t      resume_slice,
+    input  flag_count_t resume_count,
+    input  logic        pause,
     input  logic        start_missing,
     input  row_map_t    missing,
     input  logic        start_take,
@@ -13,6 +17,8 @@ module sam_csyn_flagmap
     output logic        rd_valid,
     input  logic        rd_ready,
     output row_t        rd_row,
+    output slice_t      rd_slice,
+    output logic        rd_going,
     output flag_idx_t   rd_word,
     output logic        rd_take,
     output logic        copy_read,
@@ -27,7 +33,8 @@ module sam_csyn_flagmap
     output row_map_t    write_data,
     output logic        last_write,
     output logic        written,
-    output flag_count_t count
+    output flag_count_t count,
+    output logic        quiet
 );
 
   localparam slice_t LAST_SLICE = slice_t'(NUM_SLICES - 1);
@@ -67,8 +74,8 @@ module sam_csyn_flagmap
 
   // Step through the block slice by slice like the buffer reads. A missing row steps without a
   // read, and no read of the slot goes out while ingest still has a flag write of it pending.
-  assign rd_valid = rst_n && going && !issue_missing && !busy;
-  assign step = going && (issue_missing || (rd_valid && rd_ready));
+  assign rd_valid = rst_n && going && !issue_missing && !busy && !pause;
+  assign step = going && !pause && (issue_missing || (rd_valid && rd_ready));
   assign next_row = rd_row + 1'b1;
   assign rd_word = issue_slice[$bits(slice_t)-1:1];
 
@@ -81,6 +88,10 @@ module sam_csyn_flagmap
       going       <= 1'b1;
       issue_slice <= '0;
       rd_row      <= '0;
+    end else if (resume) begin
+      going       <= 1'b1;
+      issue_slice <= resume_slice;
+      rd_row      <= '0;
     end else if (step) begin
       rd_row <= next_row;
       if (rd_row == row_t'(EXT_ROW)) begin
@@ -92,7 +103,7 @@ module sam_csyn_flagmap
 
   // look up the next row's missing and take bits a cycle ahead
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (start || resume) begin
       issue_missing <= start_missing;
       rd_take       <= start_take;
     end else if (step) begin
@@ -184,7 +195,7 @@ module sam_csyn_flagmap
   assign last_write  = drain_active && drain_last && drain_slice == LAST_SLICE;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
+    if (!rst_n || start || resume) begin
       written <= 1'b0;
     end else if (last_write) begin
       written <= 1'b1;
@@ -193,7 +204,7 @@ module sam_csyn_flagmap
 
   // count the flagged bytes a cycle behind the maps
   always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
+    if (!rst_n || start || resume) begin
       held_valid <= 1'b0;
     end else begin
       held_valid <= arrival_valid;
@@ -211,10 +222,16 @@ module sam_csyn_flagmap
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       count <= '0;
+    end else if (resume) begin
+      count <= resume_count;
     end else if (held_valid) begin
       count <= count + flag_count_t'(held_ones);
     end
   end
+
+  assign rd_slice = issue_slice;
+  assign rd_going = going;
+  assign quiet = tag_valid == '0 && !drain_active && !held_valid;
 
   logic unused_response;
   assign unused_response = rsp_valid;

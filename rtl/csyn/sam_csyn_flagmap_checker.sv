@@ -17,6 +17,9 @@ module sam_csyn_flagmap_checker
     input logic                          drain_active,
     input logic                          drain_last,
     input logic                          start,
+    input logic                          resume,
+    input logic                          pause,
+    input logic                          quiet,
     input logic                          going,
     input logic       [RFLAG_RD_LAT-1:0] tag_valid
 );
@@ -40,10 +43,14 @@ module sam_csyn_flagmap_checker
   a_shadow_free :
   assert property (@(posedge clk) disable iff (!rst_n) slice_end |-> !drain_active || drain_last);
 
-  // a pass starts with nothing in flight
+  // A pass starts with nothing in flight. A first pass in a yield starts where the re-pass
+  // stopped at a slice boundary, and the re-pass resumes after it.
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |->
-      !going && tag_valid == '0 && !drain_active);
+      (!going || pause) && tag_valid == '0 && !drain_active);
+
+  a_resume_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) resume |-> !going && quiet && !start);
 
 endmodule
 
@@ -62,6 +69,9 @@ bind sam_csyn_flagmap sam_csyn_flagmap_checker u_checker (
     .drain_active(drain_active),
     .drain_last(drain_last),
     .start(start),
+    .resume(resume),
+    .pause(pause),
+    .quiet(quiet),
     .going(going),
     .tag_valid(tag_valid)
 );

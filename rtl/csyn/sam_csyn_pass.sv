@@ -57,6 +57,9 @@ module sam_csyn_pass
   phase_e                       phase;
   logic                         busy;
   logic                         start_fire;
+  logic                         fresh_fire;
+  logic                         queue_fire;
+  logic                         accept_first;
   logic                         copy_start;
   logic                         copy_write;
   slice_t                       copy_slice;
@@ -105,6 +108,43 @@ module sam_csyn_pass
   flag_idx_t                    copy_flag_word;
   flag_word_t                   copy_flag_data;
 
+  // first pass waiting for, or running in, a yield of the re-pass
+  logic                         first_pending;
+  slot_t                        first_slot;
+  bank_t                        first_bank;
+  row_map_t                     first_missing;
+  logic                         yielded;
+  logic                         yield_go;
+  logic                         plain_go;
+  logic                         launch;
+  logic                         resume;
+  logic                         req_wait;
+  logic                         copy_hold;
+  logic                         lock;
+  logic                         buf_pause;
+  logic                         flag_pause;
+  logic                         quiet;
+  logic                         at_copy_boundary;
+  logic                         at_read_boundary;
+  row_t                         flag_row;
+  slice_t                       flag_slice;
+  logic                         flag_going;
+  logic                         flag_quiet;
+  logic                         flag_start;
+  logic                         flag_start_missing;
+  logic                         flag_start_take;
+
+  // re-pass kept over a yield
+  phase_e                       saved_phase;
+  slot_t                        saved_slot;
+  bank_t                        saved_bank;
+  row_map_t                     saved_missing;
+  row_map_t                     saved_taken;
+  row_map_t                     saved_replaced;
+  logic                         saved_combine;
+  slice_t                       saved_slice;
+  flag_count_t                  saved_count;
+
   logic        [BUF_RD_LAT-1:0] tag_valid;
   tag_t                         tag             [BUF_RD_LAT];
   logic                         arrival_valid;
@@ -127,35 +167,116 @@ module sam_csyn_pass
   flag_count_t                  flag_count;
   flag_count_t                  slot_flagged    [ NUM_SLOTS];
 
-  // start one pass at a time
+  // One pass at a time, except that a first pass is taken while a re-pass still has a slice
+  // boundary ahead, and then runs in a yield of the re-pass.
   assign busy = phase != PHASE_IDLE;
-  assign start_ready = rst_n && !busy;
+  assign accept_first = busy && done_redo && !yielded && !first_pending && !start_redo &&
+      (phase == PHASE_COPY || (phase == PHASE_READ && !issue_done &&
+      issue_slice < LAST_SLICE && flag_slice < LAST_SLICE));
+  assign start_ready = rst_n && ((!busy && !first_pending) || accept_first);
   assign start_fire = start_valid && start_ready;
+  assign fresh_fire = start_fire && !busy;
+  assign queue_fire = start_fire && busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_pending <= 1'b0;
+    end else if (queue_fire) begin
+      first_pending <= 1'b1;
+    end else if (launch) begin
+      first_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_fire) begin
+      first_slot    <= start_slot;
+      first_bank    <= start_bank;
+      first_missing <= start_missing;
+    end
+  end
+
+  // Yield at the next slice boundary that both the word reads and the flag reads have reached,
+  // once every word of the slice is in the bank, or at once during the copy of staged rows. A
+  // first pass taken in the last cycles of a re-pass that then ends starts as a plain pass.
+  assign quiet = tag_valid == '0 && !drain_active && flag_quiet && take_idle;
+  assign at_copy_boundary = phase == PHASE_COPY && !copy_done && !buf_port.req_valid;
+  assign at_read_boundary = phase == PHASE_READ && !issue_done && issue_row == '0 && !req_wait &&
+      flag_going && flag_row == '0 && flag_slice == issue_slice && quiet;
+  assign yield_go = first_pending && !yielded && !finish && !done &&
+      (at_copy_boundary || at_read_boundary);
+  assign plain_go = first_pending && !busy;
+  assign launch = yield_go || plain_go;
+  assign resume = done && yielded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      yielded <= 1'b0;
+    end else if (yield_go) begin
+      yielded <= 1'b1;
+    end else if (resume) begin
+      yielded <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (yield_go) begin
+      saved_phase    <= phase;
+      saved_slot     <= slot;
+      saved_bank     <= write_bank;
+      saved_missing  <= missing;
+      saved_taken    <= taken;
+      saved_replaced <= done_replaced;
+      saved_combine  <= combine;
+      saved_slice    <= issue_slice;
+      saved_count    <= flag_count;
+    end
+  end
+
+  // In a re-pass the word and flag reads begin each slice together, so that a yield waits for at
+  // most one slice of either. For a yield each side then stops at the first row of the next
+  // slice. A request already waiting for the buffer is never withdrawn.
+  assign lock = done_redo && phase == PHASE_READ;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_wait <= 1'b0;
+    end else begin
+      req_wait <= buf_port.req_valid && !buf_port.req_ready;
+    end
+  end
+
+  assign buf_pause = issue_row == '0 && !req_wait && ((lock && issue_slice > flag_slice) ||
+      (first_pending && issue_slice >= flag_slice));
+  assign flag_pause = flag_row == '0 && ((lock && flag_slice > issue_slice) ||
+      (first_pending && flag_slice >= issue_slice));
+  assign copy_hold = (first_pending || yielded) && !req_wait;
 
   // A re-pass first copies the staged rows. With none to copy it ends at once and leaves the
   // bank as it was, otherwise the replaced rows leave the missing set. A combine always reads,
   // and a staged row that replaces its stored row is never taken from the retained slot.
-  assign copy_start = start_fire && start_redo;
+  assign copy_start = fresh_fire && start_redo;
   assign copy_empty = copy_replaced == '0;
   assign empty_end = copy_done && copy_empty && !combine;
-  assign read_start = (start_fire && !start_redo) || (copy_done && (!copy_empty || combine));
-  assign read_missing = start_fire ? start_missing : missing & ~copy_replaced;
-  assign read_taken = (start_fire || !combine) ? '0 : take & ~copy_replaced & ~missing;
+  assign read_start = (fresh_fire && !start_redo) || (copy_done && (!copy_empty || combine));
+  assign read_missing = fresh_fire ? start_missing : missing & ~copy_replaced;
+  assign read_taken = (fresh_fire || !combine) ? '0 : take & ~copy_replaced & ~missing;
 
   sam_csyn_copy u_copy (
       .clk(clk),
       .rst_n(rst_n),
       .start(copy_start),
+      .hold(copy_hold),
       .start_slot(start_slot),
       .start_exact(start_exact),
       .stage(stage),
       .write_valid(copy_write),
-      .write_ready(buf_port.req_ready),
+      .write_ready(buf_port.req_ready && phase == PHASE_COPY && !copy_hold),
       .write_slice(copy_slice),
       .write_row(copy_row),
       .write_data(copy_data),
       .flag_valid(copy_flag_valid),
-      .flag_ready(rflag.wr_ready && phase == PHASE_COPY),
+      .flag_ready(rflag.wr_ready && phase == PHASE_COPY && !copy_hold),
       .flag_row(copy_flag_row),
       .flag_word(copy_flag_word),
       .flag_data(copy_flag_data),
@@ -167,7 +288,11 @@ module sam_csyn_pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase <= PHASE_IDLE;
-    end else if (start_fire) begin
+    end else if (launch) begin
+      phase <= PHASE_READ;
+    end else if (resume) begin
+      phase <= saved_phase;
+    end else if (fresh_fire) begin
       phase <= start_redo ? PHASE_COPY : PHASE_READ;
     end else if (copy_done && (!copy_empty || combine)) begin
       phase <= PHASE_READ;
@@ -177,19 +302,19 @@ module sam_csyn_pass
   end
 
   // the bank's flags clear when its reads begin
-  assign clear_valid = read_start;
-  assign clear_bank  = start_fire ? start_bank : write_bank;
+  assign clear_valid = read_start || launch;
+  assign clear_bank  = fresh_fire ? start_bank : (launch ? first_bank : write_bank);
 
   // requests, copy writes first, then slice-major reads with zero writes for missing rows
   always_comb begin
     if (phase == PHASE_COPY) begin
-      buf_port.req_valid = copy_write;
+      buf_port.req_valid = copy_write && !copy_hold;
       buf_port.req_write = 1'b1;
       buf_port.req_slice = copy_slice;
       buf_port.req_row   = copy_row;
       buf_port.req_wdata = copy_data;
     end else begin
-      buf_port.req_valid = rst_n && phase == PHASE_READ && !issue_done && word_room;
+      buf_port.req_valid = rst_n && phase == PHASE_READ && !issue_done && word_room && !buf_pause;
       buf_port.req_write = issue_missing;
       buf_port.req_slice = issue_slice;
       buf_port.req_row   = issue_row;
@@ -207,9 +332,13 @@ module sam_csyn_pass
       issue_slice <= '0;
       issue_row   <= '0;
     end else begin
-      if (read_start) begin
+      if (read_start || launch) begin
         issue_done  <= 1'b0;
         issue_slice <= '0;
+        issue_row   <= '0;
+      end else if (resume) begin
+        issue_done  <= 1'b0;
+        issue_slice <= saved_slice;
         issue_row   <= '0;
       end else if (request_fire) begin
         issue_row <= next_row;
@@ -230,12 +359,24 @@ module sam_csyn_pass
       issue_missing <= 1'b0;
       issue_take    <= 1'b0;
     end else begin
-      if (start_fire) begin
+      if (fresh_fire) begin
         slot <= start_slot;
         write_bank <= start_bank;
         missing <= start_missing;
       end
-      if (read_start) begin
+      if (launch) begin
+        slot <= first_slot;
+        write_bank <= first_bank;
+        missing <= first_missing;
+        issue_missing <= first_missing[0];
+        issue_take <= 1'b0;
+      end else if (resume) begin
+        slot <= saved_slot;
+        write_bank <= saved_bank;
+        missing <= saved_missing;
+        issue_missing <= saved_missing[0];
+        issue_take <= saved_taken[0];
+      end else if (read_start) begin
         missing <= read_missing;
         issue_missing <= read_missing[0];
         issue_take <= read_taken[0];
@@ -250,7 +391,11 @@ module sam_csyn_pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       combine <= 1'b0;
-    end else if (start_fire) begin
+    end else if (launch) begin
+      combine <= 1'b0;
+    end else if (resume) begin
+      combine <= saved_combine;
+    end else if (fresh_fire) begin
       combine <= start_combine;
     end
   end
@@ -259,15 +404,17 @@ module sam_csyn_pass
     if (!rst_n) begin
       source_slot <= '0;
       take        <= '0;
-    end else if (start_fire) begin
+    end else if (fresh_fire) begin
       source_slot <= start_src_slot;
       take        <= start_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || start_fire) begin
+    if (!rst_n || fresh_fire || launch) begin
       taken <= '0;
+    end else if (resume) begin
+      taken <= saved_taken;
     end else if (read_start) begin
       taken <= read_taken;
     end
@@ -279,9 +426,15 @@ module sam_csyn_pass
     if (!rst_n) begin
       done_redo     <= 1'b0;
       done_replaced <= '0;
-    end else if (start_fire) begin
+    end else if (fresh_fire) begin
       done_redo     <= start_redo;
       done_replaced <= '0;
+    end else if (launch) begin
+      done_redo     <= 1'b0;
+      done_replaced <= '0;
+    end else if (resume) begin
+      done_redo     <= 1'b1;
+      done_replaced <= saved_replaced;
     end else if (copy_done) begin
       done_replaced <= copy_replaced;
     end
@@ -353,17 +506,28 @@ module sam_csyn_pass
   );
 
   // build the column flag maps beside the syndromes, a taken row's from the retained slot
+  assign flag_start = read_start || launch;
+  assign flag_start_missing = launch ? first_missing[0] :
+      (resume ? saved_missing[0] : read_missing[0]);
+  assign flag_start_take = launch ? 1'b0 : (resume ? saved_taken[0] : read_taken[0]);
+
   sam_csyn_flagmap u_flagmap (
       .clk(clk),
       .rst_n(rst_n),
-      .start(read_start),
-      .start_missing(read_missing[0]),
+      .start(flag_start),
+      .resume(resume && saved_phase == PHASE_READ),
+      .resume_slice(saved_slice),
+      .resume_count(saved_count),
+      .pause(flag_pause),
+      .start_missing(flag_start_missing),
       .missing(missing),
-      .start_take(read_taken[0]),
+      .start_take(flag_start_take),
       .take(taken),
       .rd_valid(rflag.rd_valid),
       .rd_ready(rflag.rd_ready),
-      .rd_row(rflag.rd_row),
+      .rd_row(flag_row),
+      .rd_slice(flag_slice),
+      .rd_going(flag_going),
       .rd_word(rflag.rd_word),
       .rd_take(flag_take),
       .copy_read(flag_copy_read),
@@ -378,8 +542,11 @@ module sam_csyn_pass
       .write_data(flag_write_data),
       .last_write(flags_end),
       .written(flags_written),
-      .count(flag_count)
+      .count(flag_count),
+      .quiet(flag_quiet)
   );
+
+  assign rflag.rd_row = flag_row;
 
   assign rflag.rd_slot = flag_take ? source_slot : slot;
 
@@ -387,7 +554,7 @@ module sam_csyn_pass
   sam_csyn_take u_take (
       .clk(clk),
       .rst_n(rst_n),
-      .start(start_fire),
+      .start(fresh_fire),
       .start_slot(start_slot),
       .read_valid(buf_port.req_valid),
       .read_ready(buf_port.req_ready),
@@ -419,7 +586,7 @@ module sam_csyn_pass
   );
 
   // one flag write port, the staged copy first and the taken rows in the reads
-  assign rflag.wr_valid = (phase == PHASE_COPY) ? copy_flag_valid : take_write;
+  assign rflag.wr_valid = (phase == PHASE_COPY) ? copy_flag_valid && !copy_hold : take_write;
   assign rflag.wr_slot = slot;
   assign rflag.wr_row = (phase == PHASE_COPY) ? copy_flag_row : take_row;
   assign rflag.wr_word = (phase == PHASE_COPY) ? copy_flag_word : take_word;
@@ -469,7 +636,7 @@ module sam_csyn_pass
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || start_fire) begin
+    if (!rst_n || fresh_fire || launch || resume) begin
       columns_done <= 1'b0;
     end else if (columns_end) begin
       columns_done <= 1'b1;

@@ -43,7 +43,14 @@ module sam_csyn_pass_checker
     input slot_t flag_wr_slot,
     input row_t flag_wr_row,
     input flag_idx_t flag_wr_word,
-    input logic copy_phase_flag
+    input logic copy_phase_flag,
+    input logic yielded,
+    input logic yield_go,
+    input logic resume,
+    input logic quiet,
+    input slot_t saved_slot,
+    input logic saved_combine,
+    input logic read_phase
 );
 
   localparam int WORDS_W = $clog2(BLOCK_WORDS + 1);
@@ -112,6 +119,30 @@ module sam_csyn_pass_checker
   a_combine_flag_table :
   assert property (@(posedge clk) disable iff (!rst_n) flag_wr_valid && flag_rd_valid |->
       flag_wr_slot != flag_rd_slot);
+
+  // A first pass in a yield touches neither slot of the re-pass, and the re-pass writes nothing
+  // meanwhile, so no word of a combine is split by the yield.
+  a_yield_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) yielded && buf_valid |->
+      buf_slot != saved_slot && !(saved_combine && buf_slot == source_slot));
+
+  a_yield_flag_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) yielded && flag_rd_valid |->
+      flag_rd_slot != saved_slot && !(saved_combine && flag_rd_slot == source_slot));
+
+  a_yield_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) yielded |->
+      !cmb_valid && !flag_wr_valid);
+
+  // the re-pass hands over with nothing of its own in flight
+  a_yield_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) yield_go && read_phase |-> quiet);
+
+  a_yield_once :
+  assert property (@(posedge clk) disable iff (!rst_n) yield_go |-> !yielded && done_redo);
+
+  a_resume_done :
+  assert property (@(posedge clk) disable iff (!rst_n) resume |-> yielded && !done_redo);
 
   // every taken buffer word and flag word is written exactly once
   assign cmb_fire  = cmb_valid && cmb_ready;
@@ -199,5 +230,12 @@ bind sam_csyn_pass sam_csyn_pass_checker u_checker (
     .flag_wr_slot(rflag.wr_slot),
     .flag_wr_row(rflag.wr_row),
     .flag_wr_word(rflag.wr_word),
-    .copy_phase_flag(phase == PHASE_COPY)
+    .copy_phase_flag(phase == PHASE_COPY),
+    .yielded(yielded),
+    .yield_go(yield_go),
+    .resume(resume),
+    .quiet(quiet),
+    .saved_slot(saved_slot),
+    .saved_combine(saved_combine),
+    .read_phase(phase == PHASE_READ)
 );

@@ -99,7 +99,7 @@ endmodule
 bind sam_csyn_pass sam_csyn_take_checker u_take_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .start(start_fire),
+    .start(fresh_fire || launch),
     .done(done),
     .word_issue(u_take.word_issue),
     .word_room(word_room),

@@ -141,6 +141,7 @@ module sam_seq_slots
   slot_t                       start_slot_q;
   bank_t                       start_bank_q;
   logic                        start_redo_q;
+  logic                        repass_q;
 
   logic        [NUM_SLOTS-1:0] free_now;
   logic        [NUM_SLOTS-1:0] free_hold;
@@ -464,11 +465,13 @@ module sam_seq_slots
     end
   end
 
-  // A re-pass goes ahead of the in-order pass pointer for the bank and the pass engine.
-  assign redo_request = redo_any && !start_valid_q && bank_free;
+  // A waiting re-pass starts before the in-order pass, as the older block. While a re-pass runs,
+  // no other re-pass is requested, so that the next first pass can be offered to the pass unit,
+  // which takes it in a yield of the re-pass.
+  assign redo_request = redo_any && !repass_q && !start_valid_q && bank_free;
   assign pass_skip = (pass_ptr_q != tail_q) && entry_drop_q[pass_index];
   assign pass_request = (pass_ptr_q != tail_q) && !entry_drop_q[pass_index] && pass_closed &&
-      !start_valid_q && bank_free && !redo_any;
+      !start_valid_q && bank_free && !(redo_any && !repass_q);
   assign start_fire = start_valid_q && start_ready;
 
   // A re-decode goes ahead of the in-order decoder pointer.
@@ -525,6 +528,7 @@ module sam_seq_slots
       start_slot_q <= '0;
       start_bank_q <= '0;
       start_redo_q <= 1'b0;
+      repass_q <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         state_q[s] <= state_d[s];
@@ -615,6 +619,11 @@ module sam_seq_slots
 
       if (pass_done) begin
         bank_done_q[pass_done_bank] <= 1'b1;
+      end
+      if (start_fire && start_redo_q) begin
+        repass_q <= 1'b1;
+      end else if (pass_done && pass_done_redo) begin
+        repass_q <= 1'b0;
       end
 
       // take the combined maps of a re-read

@@ -279,6 +279,25 @@ module tb;
   int pass_cycles = 0;
   int pass_done_count = 0;
 
+  // first pass taken while a re-pass runs, and served in a yield of it
+  logic yield_running = 1'b0;
+  logic yield_started = 1'b0;
+  slot_t yield_slot;
+  bank_t yield_bank;
+  row_map_t yield_missing;
+  block_t yield_block;
+  int yield_index = 0;
+  int yield_accept_cycle = 0;
+  int yield_accept_index = 0;
+  int yield_stop_index = 0;
+  int yield_hold_from = 0;
+  int yield_delay = 0;
+  int yield_flag_reads = 0;
+  int yield_count = 0;
+  int pass_yield_cycles = 0;
+  int last_pass_request = 0;
+  logic yield_after_end = 1'b0;
+
   function automatic col_t pick_column();
     if (hot_columns != 0) return hot[$urandom_range(2)];
     return col_t'($urandom_range(NUM_COLS - 1));
@@ -321,9 +340,41 @@ module tb;
         end
       end
     end else begin
-      // pass requests arrive slice-major with zero writes for missing rows
-      if (buf_fire && copy_expect.size() != 0) begin
+      // The first pass of a yield reads its own slot slice-major. It starts at a slice boundary
+      // of the re-pass, no later than the one after the slice in progress when it was taken.
+      if (buf_fire && yield_running && buf_port.req_slot == yield_slot) begin
+        automatic int slice = yield_index / NUM_ROWS;
+        automatic int row = yield_index % NUM_ROWS;
+        if (yield_index == 0) begin
+          yield_started = 1'b1;
+          yield_stop_index = pass_index;
+          yield_hold_from = last_pass_request + 1;
+          yield_delay = cycle - yield_accept_cycle;
+          if (pass_running) begin
+            check(pass_index % NUM_ROWS == 0, $sformatf(
+                  "yield after re-pass request %0d, not at a slice boundary", pass_index));
+            check(pass_index / NUM_ROWS <= yield_accept_index / NUM_ROWS + 1, $sformatf(
+                  "yield at re-pass request %0d, taken at %0d", pass_index, yield_accept_index));
+          end
+          check(pass_running != yield_after_end, pass_running ?
+                "first pass yielded to in the last slice" : "first pass waited for the re-pass end");
+        end
+        check(buf_port.req_slice == slice_t'(slice) && buf_port.req_row == row_t'(row), $sformatf(
+              "first pass request %0d went to slice %0d row %0d", yield_index, buf_port.req_slice,
+              buf_port.req_row));
+        check(buf_port.req_write == yield_missing[row], "first pass read a missing row");
+        if (buf_port.req_write) begin
+          check(buf_port.req_wdata == '0, "missing row written with nonzero data");
+          bufmem[buf_port.req_slot][buf_port.req_slice][buf_port.req_row] = buf_port.req_wdata;
+        end else begin
+          responses.push_back('{cycle + 1,
+                              bufmem[buf_port.req_slot][buf_port.req_slice][buf_port.req_row]});
+        end
+        yield_index++;
+      end else if (buf_fire && copy_expect.size() != 0) begin
         automatic copy_t expected = copy_expect.pop_front();
+        check(!(yield_running && yield_started), "copy write during its yield");
+        last_pass_request = cycle;
         check(
             buf_port.req_write && buf_port.req_slot == pass_slot &&
               buf_port.req_slice == expected.slice && buf_port.req_row == expected.row &&
@@ -341,6 +392,8 @@ module tb;
         automatic int slice = pass_index / NUM_ROWS;
         automatic int row = pass_index % NUM_ROWS;
         check(pass_running, "buffer request outside a pass");
+        check(!(yield_running && yield_started), "re-pass request during its yield");
+        last_pass_request = cycle;
         if (pass_index == 0) build_pass_block();
         check(buf_port.req_slot == row_source(row
               ) && buf_port.req_slice == slice_t'(slice) && buf_port.req_row == row_t'(row),
@@ -370,6 +423,7 @@ module tb;
         automatic int slice = int'(cmb_port.req_slice);
         check(pass_running && pass_combine && cmb_port.req_write && cmb_port.req_slot == pass_slot,
               "combine write outside a combine or to the wrong slot");
+        check(!(yield_running && yield_started), "combine write during its yield");
         check(slice < NUM_SLICES && taken_expect[row] && !words_taken[row][slice], $sformatf(
               "combine write of row %0d slice %0d not taken or written twice", row, slice));
         check(cmb_port.req_wdata == source_copy[slice][row], $sformatf(
@@ -379,7 +433,18 @@ module tb;
         cmb_writes++;
       end
 
-      if (pass.done) begin
+      if (pass.done && yield_running && pass.done_bank == yield_bank) begin
+        check(yield_started && yield_index == BLOCK_WORDS, "first pass done before its reads");
+        check(!pass.done_redo && pass.done_taken == '0 && pass.done_replaced == '0,
+              "first pass reported re-pass results");
+        yield_expect();
+        check_value(pass.done_flagged, slot_count[yield_slot], "flagged bytes of the first pass");
+        check_value(yield_flag_reads, NUM_SLICES * (NUM_ROWS - $countones(yield_missing)),
+                    "flag reads of the first pass");
+        if (pass_running) pass_yield_cycles += cycle + 1 - yield_hold_from;
+        yield_running = 1'b0;
+        yield_count++;
+      end else if (pass.done) begin
         automatic bit empty_redo = pass_redo && !pass_combine && replaced_expect == '0;
         check(pass_running && pass_index == (empty_redo ? 0 : BLOCK_WORDS),
               "done before every word was requested");
@@ -409,7 +474,7 @@ module tb;
           check(backs_seen == '1, $sformatf(
                 "done after %0d of 256 row write-backs", $countones(backs_seen)));
         end
-        pass_cycles = cycle - pass_start_cycle;
+        pass_cycles = cycle - pass_start_cycle - pass_yield_cycles;
         if (!empty_redo) begin
           for (int row = 0; row < NUM_ROWS; row++) begin
             for (int col = 0; col < NUM_COLS; col++)
@@ -437,8 +502,19 @@ module tb;
         pass_done_count++;
       end
 
-      // flag reads of the pass's slot, only of rows it keeps and never while ingest writes
-      if (rflag.rd_valid) begin
+      // flag reads of a first pass in a yield
+      if (rflag.rd_valid && yield_running && rflag.rd_slot == yield_slot) begin
+        check(!yield_missing[rflag.rd_row], $sformatf(
+              "first pass flag read of missing row %0d", rflag.rd_row));
+        if (rflag.rd_ready) begin
+          flag_responses.push_back(
+              '{cycle + 1,
+              flag_word_of(flag_table[rflag.rd_slot][rflag.rd_row], int'(rflag.rd_word))});
+          yield_flag_reads++;
+          flag_reads++;
+        end
+      end else if (rflag.rd_valid) begin
+        // flag reads of the pass's slot, only of rows it keeps and never while ingest writes
         check(pass_running && rflag.rd_slot == row_source(rflag.rd_row),
               "flag read outside the slot of the row's copy");
         check(!busy_model[rflag.rd_slot], "flag read while the slot's table is being written");
@@ -461,6 +537,7 @@ module tb;
       if (rflag.wr_valid) begin
         check(pass_running && pass_redo && rflag.wr_slot == pass_slot,
               "flag write outside a re-pass of the slot");
+        check(!(yield_running && yield_started), "flag write during a yield");
         check(!busy_model[rflag.wr_slot], "flag write while the slot's table is being written");
         if (rflag.wr_ready) begin
           automatic int row = int'(rflag.wr_row);
@@ -576,8 +653,27 @@ module tb;
         updates_accepted++;
       end
 
-      if (start_fire) begin
+      if (start_fire && pass_running) begin
+        check(!yield_running && !pass.start_redo, "second pass taken beside a first pass");
+        yield_running = 1'b1;
+        yield_started = 1'b0;
+        yield_slot = pass.start_slot;
+        yield_bank = pass.start_bank;
+        yield_missing = pass.start_missing;
+        yield_index = 0;
+        yield_flag_reads = 0;
+        yield_accept_cycle = cycle;
+        yield_accept_index = pass_index;
+        for (int row = 0; row < NUM_ROWS; row++) begin
+          for (int col = 0; col < NUM_COLS; col++) begin
+            yield_block[row][col] = yield_missing[row] ? 8'h00 :
+                bufmem[yield_slot][col/SLICE_COLS][row][8*(col%SLICE_COLS)+:8];
+          end
+        end
+      end else if (start_fire) begin
         pass_running = 1'b1;
+        pass_yield_cycles = 0;
+        last_pass_request = cycle;
         pass_slot = pass.start_slot;
         pass_bank = pass.start_bank;
         pass_missing = pass.start_missing;
@@ -882,6 +978,48 @@ module tb;
     return (pass_slot == slot_t'(slot)) ? pass_flag_reads : 0;
   endfunction
 
+  // content, flag maps and count of the first pass of a yield
+  task automatic yield_expect();
+    flag_count_t count = '0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      for (int col = 0; col < NUM_COLS; col++) held[yield_bank][row][col] = yield_block[row][col];
+    end
+    for (int col = 0; col < NUM_COLS; col++) held_flags[yield_bank][col] = '0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      if (!yield_missing[row]) begin
+        count += flag_count_t'($countones(flag_kept[yield_slot][row]));
+        for (int col = 0; col < NUM_COLS; col++)
+        held_flags[yield_bank][col][row] = flag_kept[yield_slot][row][col];
+      end
+    end
+    slot_count[yield_slot] = count;
+  endtask
+
+  // Offer a first pass once the running pass has made the given number of requests, and wait
+  // until both are done.
+  task automatic yield_at(input int index, input int slot, input int bank,
+                          input row_map_t missing, input bit after_end = 1'b0);
+    int waited = 0;
+    yield_after_end = after_end;
+    @(posedge clk);
+    while (pass_running && pass_index < index) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4 * BLOCK_WORDS * 10) $fatal(1, "csyn: pass never reached the yield point");
+    end
+    check(pass_running, "re-pass ended before the first pass was offered");
+    fill_slot(slot, 0);
+    run_pass(slot, bank, missing);
+    if (after_end) check(!yield_running, "first pass taken in the last slice of a re-pass");
+    wait_pass();
+    waited = 0;
+    while (yield_running) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4 * BLOCK_WORDS * 10) $fatal(1, "csyn: first pass never finished");
+    end
+  endtask
+
   task automatic wait_pass();
     int waited = 0;
     @(posedge clk);
@@ -943,6 +1081,7 @@ module tb;
   col_map_t flags_snapshot;
   int first_cycle_jobs;
   int flag_checks;
+  int yield_points[5] = '{0, 100, 5 * NUM_ROWS + 77, 9 * NUM_ROWS + 200, 10 * NUM_ROWS + 50};
 
   initial begin
     unit_start("csyn");
@@ -1260,6 +1399,85 @@ module tb;
             "combine took %0d cycles", pass_cycles));
     end
     report("full-rate combine");
+
+    // A first pass offered to a full-rate re-pass in its copy, in its first slice, mid-pass and
+    // just before its last slice boundary takes the pass unit at the next boundary. One offered
+    // in the last slice waits for the re-pass to end.
+    for (int point = 0; point < 5; point++) begin
+      automatic int index = yield_points[point];
+      fill_slot(4, 0);
+      fill_stage(4, 8, 4);
+      run_pass(4, 0, random_missing(6), 1'b1, '0);
+      yield_at(index, 1, 2, random_missing(5), point == 4);
+      if (point < 4) begin
+        $display("csyn: first pass offered at re-pass request %0d started at %0d, %0d cycles later",
+                 index, yield_stop_index, yield_delay);
+        check(yield_delay <= NUM_ROWS + PASS_TAIL, $sformatf(
+              "first pass waited %0d cycles for the yield", yield_delay));
+      end
+      $display("csyn: re-pass took %0d cycles less its yield", pass_cycles);
+      check(pass_cycles <= BLOCK_WORDS + NUM_SLICES * 8 + STAGE_ROWS + 2 * PASS_TAIL, $sformatf(
+            "re-pass took %0d cycles less its yield", pass_cycles));
+      sweep_columns(0);
+      sweep_columns(2);
+    end
+    report("re-pass yields");
+
+    // Combines yield the same way and stay within 64 cycles of the re-pass, without the cycles
+    // spent yielded.
+    fill_slot(5, 0);
+    fill_slot(2, 0);
+    fill_stage(5, 8, 4);
+    missing = random_missing(6);
+    run_pass(5, 0, missing, 1'b1, '0);
+    wait_pass();
+    sweep_columns(0);
+    redo_cycles = pass_cycles;
+    for (int point = 1; point < 4; point++) begin
+      take = random_missing(128);
+      run_pass(5, 0, missing, 1'b1, '0, 1'b1, 2, take);
+      yield_at(yield_points[point], 0, 1, random_missing(5));
+      $display("csyn: combine of %0d taken rows yielded at request %0d after %0d cycles, took %0d cycles less its yield, the re-pass %0d",
+               $countones(taken_expect), yield_stop_index, yield_delay, pass_cycles, redo_cycles);
+      check(yield_delay <= NUM_ROWS + PASS_TAIL, $sformatf(
+            "first pass waited %0d cycles for the yield", yield_delay));
+      check(pass_cycles <= redo_cycles + COMBINE_EXTRA, $sformatf(
+            "combine took %0d cycles less its yield", pass_cycles));
+      sweep_columns(0);
+      sweep_columns(1);
+    end
+    report("combine yields");
+
+    // a combine under back-pressure yields mid-pass and once in its copy
+    stage_ready_rate = 60;
+    back_ready_rate  = 40;
+    buf_ready_rate   = 70;
+    cmb_ready_rate   = 60;
+    flag_write_rate  = 50;
+    flag_ready_rate  = 80;
+    for (int point = 0; point < 3; point++) begin
+      fill_slot(3, 0);
+      fill_slot(1, 0);
+      fill_stage(3, 16, 8);
+      missing = random_missing(24) | (staged_rows(3) & random_missing(128));
+      exact   = ~missing & random_missing(100);
+      take    = random_missing(160) | (missing & random_missing(128));
+      run_pass(3, 2, missing, 1'b1, exact, 1'b1, 1, take);
+      yield_at(yield_points[point], 4, 0, random_missing(9));
+      check_buffer_zeroed(3, pass_missing);
+      $display("csyn: combine under back-pressure yielded at request %0d after %0d cycles",
+               yield_stop_index, yield_delay);
+      sweep_columns(2);
+      sweep_columns(0);
+    end
+    stage_ready_rate = 100;
+    back_ready_rate  = 100;
+    buf_ready_rate   = 100;
+    cmb_ready_rate   = 100;
+    flag_write_rate  = 100;
+    flag_ready_rate  = 100;
+    check(yield_count == 10, $sformatf("%0d yields seen, 10 expected", yield_count));
+    report("combine yields under back-pressure");
 
     // Ingest still writes low rows of the slot's table as the pass is requested. Until the slot's
     // busy bit falls the table holds the previous block's flags there, so an early read shows in
