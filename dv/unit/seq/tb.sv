@@ -341,7 +341,28 @@ module tb;
   int pass_bank;
   tblock pass_blk;
   bit pass_combine;
+  // a first pass taken while a re-pass runs, which the re-pass waits for
+  bit yield_busy;
+  int yield_count;
+  int yield_bank;
+  tblock yield_blk;
+  int yields = 0;
+  int bank_waits = 0;
   rmap_t comb_take;
+
+  // A pass never takes a bank that a block still holds: its pass runs, or it waits for the
+  // decoder or decodes.
+  function automatic void check_bank_free(tblock b, int bank);
+    tblock other;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      other = slot_blk[s];
+      if (other == null || other == b) continue;
+      if (other.bank == bank && !other.ended &&
+          (other.pass_done || other == pass_blk && pass_busy || other == yield_blk && yield_busy))
+        check(0, $sformatf("block %0d: pass into bank %0d, held by block %0d", b.number, bank,
+              other.number));
+    end
+  endfunction
   rmap_t comb_missing;
   int combines = 0;
 
@@ -393,6 +414,7 @@ module tb;
       pass.done_flagged <= '0;
       pass.upd_busy <= 1'b0;
       row_corr.ready <= 1'b0;
+      yield_busy = 0;
       for (int bank = 0; bank < NUM_BANKS; bank++) nz_tb[bank] <= '0;
       pass_busy = 0;
       upd_col.delete();
@@ -404,7 +426,37 @@ module tb;
       pass.done_replaced <= '0;
       pass.done_taken <= '0;
       pass.done_flagged <= '0;
-      if (pass.start_valid && pass.start_ready) begin
+      if (pass.start_valid && pass.start_ready && pass_busy) begin
+        b = slot_blk[pass.start_slot];
+        check(pass_redo && !yield_busy, "second pass taken beside a first pass");
+        check(!pass.start_redo, "second re-pass requested while one runs");
+        check(b != null && b.closed && !b.pass_done, "yield to a slot without a closed block");
+        check(int'(pass.start_bank) != pass_bank, "first pass into the bank of the re-pass");
+        if (b != null) begin
+          check(pass.start_missing == ~b.arrived, "syndrome pass missing map");
+          check(!(ctx.active && ctx.bank == pass.start_bank), "syndrome pass into the decode bank");
+          b.bank = pass.start_bank;
+        end
+        if (b != null) check_bank_free(b, int'(pass.start_bank));
+        yield_blk = b;
+        yield_busy = 1;
+        yield_count = pass_lat;
+        yield_bank = pass.start_bank;
+        yields++;
+        if (verbose > 0) $display("[%0d] first pass slot %0d in a yield", cycle, pass.start_slot);
+      end else if (yield_busy) begin
+        yield_count--;
+        if (yield_count <= 0) begin
+          pass.done <= 1'b1;
+          pass.done_bank <= bank_t'(yield_bank);
+          if (yield_blk != null) begin
+            pass.done_flagged <= flag_count_t'(yield_blk.flagged);
+            nz_tb[yield_bank] <= yield_blk.w.col_nz_map();
+            yield_blk.pass_done = 1;
+          end
+          yield_busy = 0;
+        end
+      end else if (pass.start_valid && pass.start_ready) begin
         b = slot_blk[pass.start_slot];
         check(b != null && b.closed, "syndrome pass for a slot without a closed block");
         pass_combine = pass.start_redo && pass.start_combine;
@@ -428,6 +480,7 @@ module tb;
         end
         if (b != null) begin
           check(!(ctx.active && ctx.bank == pass.start_bank), "syndrome pass into the decode bank");
+          check_bank_free(b, int'(pass.start_bank));
           b.bank   = pass.start_bank;
           pass_blk = b;
         end
@@ -505,7 +558,14 @@ module tb;
       end
       pass.upd_busy <= (upd_due.size() > 0);
       row_corr.ready <= chance(p_row_corr);
-      pass.start_ready <= !pass_busy && chance(p_start);
+      // count the cycles in which a closed block waits for a bank with all three held
+      if (dut.u_slots.pass_closed && dut.u_slots.pass_ptr_q != dut.u_slots.tail_q &&
+          !dut.u_slots.bank_free && !dut.u_slots.start_valid_q)
+        bank_waits++;
+
+      // A re-pass takes a first pass in a yield, not in its last tenth.
+      pass.start_ready <= (!pass_busy || (pass_redo && !yield_busy && pass_count > pass_lat / 10))
+          && chance(p_start);
     end
   end
 
@@ -2036,6 +2096,9 @@ module tb;
     end
     $display("  %0d re-passes, %0d re-decodes, %0d redecoded events, %0d releases", redo_passes,
              redecodes, redecoded_events, releases);
+    $display("  %0d first passes taken in a yield of a re-pass, %0d cycles of a pass waiting for a bank",
+             yields, bank_waits);
+    check(yields > 0 && bank_waits > 0, "no yield or no wait for a bank in the stream");
     check(redecoded_events == redecodes, "redecoded events");
     end_test();
   endtask
