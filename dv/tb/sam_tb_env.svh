@@ -1229,6 +1229,9 @@ class sam_env extends sam_marker_sink;
       end
       "combined":
       sam_report::check(board.combined_blocks > 0, $sformatf("%0d blocks combined", board.combined_blocks));
+      "yield":
+      sam_report::check(hub.pass_yields > 0, $sformatf("%0d first passes begun in a yield of a re-pass",
+                                                       hub.pass_yields));
       "not_combined":
       sam_report::check(board.combined_blocks == 0 && board.retained_blocks > 0, $sformatf(
                         "%0d blocks retained, none combined", board.retained_blocks));

@@ -85,6 +85,9 @@ class sam_block_events;
   int decodes;
   bit redo_started;
   bit redo_done;
+  bit pass_waited;
+  bit pass_yield;
+  longint unsigned t_pass_launch;
   longint unsigned t_redo_start;
   longint unsigned t_redo_done;
   logic [255:0] replaced;
@@ -127,6 +130,8 @@ class sam_probe_hub;
   // syndrome passes, free slots and the syndrome invariant
   sam_block_events events[int unsigned];
   int pass_slots[$];
+  bit pass_redos[$];
+  int pass_yields;
   bit redo_fresh[NUM_SLOTS];
   bit slot_handed[NUM_SLOTS];
   int free_slots = NUM_SLOTS;
@@ -239,6 +244,7 @@ class sam_probe_hub;
     buf_rd_events = 0;
     events.delete();
     pass_slots.delete();
+    pass_redos.delete();
     foreach (redo_fresh[s]) redo_fresh[s] = 1'b0;
     foreach (slot_handed[s]) slot_handed[s] = 1'b0;
     handed_slot_reads = 0;
@@ -326,6 +332,7 @@ class sam_probe_hub;
   function void on_pass_start(int slot, bit redo);
     sam_block_events item;
     pass_slots.push_back(slot);
+    pass_redos.push_back(redo);
     if (!slot_known[slot]) return;
     item = events_of(slot_block[slot]);
     if (redo) begin
@@ -338,11 +345,29 @@ class sam_probe_hub;
     end
   endfunction
 
+  // a first pass taken beside a running re-pass begins its reads here
+  function void on_pass_launch(int slot, bit yield);
+    sam_block_events item;
+    if (!slot_known[slot]) return;
+    item = events_of(slot_block[slot]);
+    item.pass_waited = 1'b1;
+    item.pass_yield = yield;
+    if (yield) pass_yields++;
+    item.t_pass_launch = cycle_now;
+  endfunction
+
   function void on_pass_done(bit redo, logic [255:0] replaced);
     sam_block_events item;
     int slot;
+    int index;
     if (pass_slots.size() == 0) return;
-    slot = pass_slots.pop_front();
+    // A first pass taken in a yield of a re-pass ends before it, so a pass end belongs to the
+    // oldest running pass of its kind.
+    index = 0;
+    while (index + 1 < pass_slots.size() && pass_redos[index] != redo) index++;
+    slot = pass_slots[index];
+    pass_slots.delete(index);
+    pass_redos.delete(index);
     retain.on_pass_done(slot, redo);
     if (!slot_known[slot]) return;
     item = events_of(slot_block[slot]);

@@ -32,6 +32,9 @@ module sam_tb_probe
     input logic synpass_start_ready,
     input slot_t synpass_start_slot,
     input logic synpass_start_redo,
+    input logic synpass_launch,
+    input logic synpass_yield,
+    input slot_t synpass_launch_slot,
     input logic synpass_done,
     input logic synpass_done_redo,
     input row_map_t synpass_done_replaced,
@@ -316,6 +319,7 @@ module sam_tb_probe
       // syndrome pass starts and ends
       if (synpass_start_valid && synpass_start_ready)
         hub.on_pass_start(int'(synpass_start_slot), synpass_start_redo);
+      if (synpass_launch) hub.on_pass_launch(int'(synpass_launch_slot), synpass_yield);
       if (synpass_done) hub.on_pass_done(synpass_done_redo, synpass_done_replaced);
       hub.on_free_slots(int'(stat_free_slots));
       if (stat_staged) hub.staged_events++;

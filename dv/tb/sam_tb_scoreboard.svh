@@ -1204,6 +1204,22 @@ class sam_scoreboard;
       h2_count++;
       if (latency > h2_latency_max) h2_latency_max = latency;
       if (latency > 10000) h2_over++;
+      // report where a first pass began its reads, always after a wait for a re-pass
+      if (hub.events.exists(rec.number) &&
+          (hub.events[rec.number].pass_waited || $test$plusargs("pass_delays"))) begin
+        sam_block_events item;
+        longint unsigned begun;
+        item = hub.events[rec.number];
+        begun = item.pass_waited ? item.t_pass_launch : item.t_pass_start + 1;
+        sam_report::figure($sformatf(
+                           "block %0d: syndrome pass reads begun %0d cycles after close%s, half-iteration 2 at %0d cycles after close",
+                           rec.number, begun - rec.t_close,
+                           !item.pass_waited ? "" : item.pass_yield ?
+                           $sformatf(", %0d after the pass was taken in a yield of a re-pass",
+                                     item.t_pass_launch - item.t_pass_start) :
+                           ", once a re-pass ended",
+                           latency));
+      end
     end
     decode_sum += info.t_end - info.t_start;
     decode_count++;
