@@ -61,8 +61,8 @@ Units
        correction input makes its ready a register, and a correction queue
        per bank turns byte corrections into read-modify-writes.
    * - sam_csyn
-     - Column syndrome pass over a closed slot in 2,816 cycles, two syndrome
-       banks with their column flag maps, column jobs to the solvers, and
+     - Column syndrome pass over a closed slot in 2,816 cycles, three
+       syndrome banks with their column flag maps, column jobs to the solvers, and
        incremental updates from row corrections.
    * - sam_kes
      - Two errors-and-erasures solvers, reformulated inversionless
@@ -98,7 +98,7 @@ Read path
 A block flows through a slot. Ingest fills a free slot and closes the block.
 The syndrome pass then reads the slot once, slice by slice, writing zeros in
 place of rows that did not arrive, and leaves the column syndromes and a
-nonzero-column map in one of the two syndrome banks. The row unit loads the
+nonzero-column map in a free one of the three syndrome banks. The row unit loads the
 block's row syndromes from the row status table written by ingest. The
 sequencer then runs passes until the decode ends. In a column pass it asks the
 syndrome store for each listed column with nonzero syndromes, the store hands
@@ -119,8 +119,11 @@ syndrome store for a re-pass. The re-pass copies each staged row whose stored
 copy was not exact at arrival into the slot, runs the normal syndrome pass over
 the slot and recomputes the S1 and S2 of every row from the content into the
 row status table, so the re-decode starts from the content after the first
-decode. The decoder then takes the block ahead of the next block in order, for
-a fresh decode with every anchor clear. If no row was replaced, the block
+decode. A re-pass starts ahead of the next first pass, and the sequencer asks
+for no second re-pass while one runs, so that the next first pass can be
+offered and taken in a yield (see Yield to a first pass). The decoder then
+takes the block ahead of the next block in order, for a fresh decode with
+every anchor clear. If no row was replaced, the block
 drains as it ended. Blocks behind a held block still get their syndrome pass
 and decode, but drain after it.
 
@@ -467,10 +470,14 @@ the last row.
 Syndrome store
 --------------
 
-The syndrome store, sam_csyn, keeps two banks. Each bank holds the column
-syndromes in one macro and the column flag maps in another, both addressed by
-column, and a nonzero-column map and a flagged-column map in flops. A pass
-fills one bank while the decoder reads and updates the other.
+The syndrome store, sam_csyn, keeps three banks (NUM_BANKS). Each bank holds
+the column syndromes in one macro and the column flag maps in another, both
+addressed by column, and a nonzero-column map and a flagged-column map in
+flops. A pass fills one bank while the decoder reads and updates another, and
+the third holds the block that waits for the decoder. The sequencer gives a
+pass the lowest-numbered bank that is free, marks it busy when the pass
+starts and frees it when the decode of its block has finished, or at once
+after a re-pass that replaced no row.
 
 Syndrome pass
 ~~~~~~~~~~~~~
@@ -614,6 +621,76 @@ are empty with nothing in flight when a pass starts and when it is done. The
 valid of a waiting write may drop in a cycle with a clash, as the port rules
 allow.
 
+Yield to a first pass
+~~~~~~~~~~~~~~~~~~~~~
+
+The interface specification (Syndrome pass order) gives the rule. While a
+re-pass or combine pass runs, ``start_ready`` is also high for a request
+without ``start_redo`` as long as the pass is in its copy or neither its word
+reads nor its flag reads have reached slice 10. The request is taken into a
+waiting register (slot, bank and missing map), so the sequencer marks the
+bank busy and moves its pass pointer as for any start. In a re-pass the word
+reads and the flag reads wait for each other at the first row of every slice,
+so neither runs a slice ahead. With a first pass waiting, both stop at the
+first row of the next slice. A buffer request that is already waiting is
+never withdrawn, so the stop may come one slice later for the word reads
+when the pause meets a waiting request on row 0, and the flag reads then
+follow to the same slice.
+
+The hand-over takes one cycle once both sides have stopped, no word read is in
+flight, both shadows have written their slice and the combine queues are
+empty. In that cycle the phase, slot, bank, missing map, taken map, replaced
+map, combine flag, next slice and flagged-byte count of the re-pass move to a
+set of saved registers, and the first pass is loaded in their place and
+starts as a plain pass, its bank's flags cleared. The copy, the combine
+queues and the row syndrome sums are not touched: the copy is held, nothing
+is queued and the row sums take words only while ``done_redo`` is set, which
+is low during the first pass. In the cycle of the first pass's ``done`` the
+saved registers move back and the word and flag reads restart at the first
+row of the saved slice, the flag map unit with its saved count. A yield in
+the copy stops the staging reads (one that is waiting completes), the copy's
+buffer and flag writes and its end, and the copy goes on after the resume.
+A first pass taken just before a re-pass ends, which can only happen in the
+copy of an empty re-pass, starts from the waiting register once the unit is
+idle.
+
+The added logic is a 4-bit compare and a few gates on the request valid of
+each side and one more source for the registers loaded at a start, all from
+registers, so no new long path is made. The saved registers hold 796 bits
+(three 256-bit maps among them) and the waiting register 261 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Target run
+   * - First pass offered to a re-pass with every port ready, cycles from
+       its start to its first read
+     - 2 in the copy, 174, 197 and 74 when offered at reads 100, 1,357 and
+       2,504
+     - one slice and its pipeline (296)
+     - ``make test-unit-csyn``
+   * - Combine pass with a yield, less the yielded cycles
+     - 2,939, the same as the re-pass of the slot, at each of the three
+       offers
+     - at most the re-pass plus 64 cycles
+     - ``make test-unit-csyn``
+   * - Block with four dead tracks behind a hold that ends about 600
+       cycles before its last row: cycles from its pass being taken to its
+       first read, and from its close to the end of half-iteration 2
+     - 274 and 8,840 behind a re-pass of eight rewritten rows, 39 and 8,577
+       behind a combine pass
+     - one slice and its pipeline (296), and 10,000 (a target for two
+       decode contexts)
+     - ``make test-top-yieldrewrite``, ``make test-top-yieldcombine``
+
+The bound checker of the pass asserts that a first pass in a yield never
+requests the re-pass's slot or the retained slot, on the buffer or the flag
+table, that no combine or flag write happens during it, that the hand-over
+finds nothing in flight and that each yield is followed by one resume.
+
 Flagged-byte count
 ~~~~~~~~~~~~~~~~~~
 
@@ -732,10 +809,10 @@ Memories
      - 6 x 44,800 bytes
      - 66 macros of 256 x 128 (slot x slice)
    * - Column syndromes
-     - 2 x 175 x 256 bits
+     - 3 x 175 x 256 bits
      - one 256 x 256 macro per bank
    * - Column flag maps
-     - 2 x 175 x 256 bits
+     - 3 x 175 x 256 bits
      - one 256 x 256 macro per bank
    * - Row status
      - 6 x 256 x 16 bits

@@ -277,9 +277,14 @@ Slots and order
 Six slots hold blocks from their opening until their descriptor has been sent.
 Blocks are decoded and drained in the order in which they opened, one block in
 the decoder at a time. A slot's life is: filling, closed, syndrome pass,
-waiting, decoding, corrections draining, drain, free. The syndrome pass of the
-next block runs while the current block decodes, in the other of the two
-syndrome banks.
+waiting, decoding, corrections draining, drain, free.
+
+The syndrome store has three banks. A syndrome pass (first pass, re-pass or
+combine pass) fills a free bank, the block keeps that bank through its decode,
+and the bank is freed when the decode has ended. The syndrome pass of block
+N+2 can therefore run while block N decodes and block N+1 waits for the
+decoder with its bank. A pass that finds all three banks held waits for one
+(see Syndrome pass order).
 
 .. list-table:: Resource conflicts and their outcome
    :header-rows: 1
@@ -423,10 +428,10 @@ The following rules complete the ones above.
 * A window that closes before the decode ends does not hold the block. When
   that decode ends failed and not early, its re-pass is requested at once,
   because rows may have been staged before the close.
-* A re-pass takes the next free syndrome bank and the pass engine ahead of
-  the in-order syndrome pass, and a re-decode takes the decoder ahead of the
-  next in-order block. Neither interrupts a pass or a decode that has
-  started.
+* A re-pass takes a free syndrome bank and the pass unit ahead of the next
+  first pass, and gives the pass unit up to a first pass as described in
+  Syndrome pass order. A re-decode takes the decoder ahead of the next
+  in-order block and never interrupts a decode that has started.
 * A held block whose re-pass replaced no row sends the descriptor of its
   first decode, with REDECODED clear and a replaced count of 0.
 * CNT_REDECODED and IRQ REDECODED count a block when its second decode
@@ -552,7 +557,8 @@ read from the retained slot and written, bytes and flag words, into the
 re-read's slot, each missing row of the combined block is written as zeros,
 and the row and column syndromes and column flag maps are recomputed from the
 result. The pass takes at most 64 cycles more than a re-pass of the same
-slot. It ends with the retained slot freed, and the combined block then gets a
+slot, not counting the cycles in which it has yielded the pass unit to a first
+pass (see Syndrome pass order). It ends with the retained slot freed, and the combined block then gets a
 fresh decode as in Rewritten rows, in its place in block order. A block is
 still decoded a second time at most once.
 
@@ -567,6 +573,51 @@ number of staged rows that replaced stored rows, and reports the fresh decode.
 CNT_COMBINED counts it, and CNT_COMBINED_CLEAN also when it ends clean. When a
 combined block ends with FAILED or REREAD it is retained like any other block,
 unarmed, so a third read can be combined with it.
+
+Syndrome pass order
+~~~~~~~~~~~~~~~~~~~
+
+One pass unit runs first passes, re-passes and combine passes, and a pass
+starts only with a free bank. First passes start in block order, each once its
+block has closed. A re-pass or combine pass that waits starts before the next
+first pass, because its block is older, and only one of them runs at a time.
+
+A running re-pass or combine pass yields the pass unit to a first pass that
+becomes ready, and then resumes. The first pass is ready when its block is
+next in block order and has closed, and a bank other than the one the re-pass
+fills is free. The yield takes place as follows:
+
+* During the copy of staged rows, the copy stops at once. A buffer write of
+  the copy that is already waiting is completed first.
+* During the reads, the re-pass reads the words and the flag words of each
+  slice in step. It finishes the slice it is reading and stops at the first
+  row of the next one, or of the one after when the buffer is already
+  holding back its request for that row. The first pass starts once every column of the
+  finished slice is in the bank and, in a combine, every taken word and flag
+  word read so far has been written into the re-read's slot. A (slice, row)
+  word is therefore never split between its read and its write by a yield.
+* A first pass that becomes ready while the re-pass reads its last slice
+  (slice 10) starts when the re-pass ends.
+
+The first pass runs in full into its own bank and ends as any first pass
+does. It never reads or writes the re-pass's slot or the retained slot of a
+combine, and the re-pass writes nothing while it runs. The re-pass then
+resumes at the first row of the slice at which it stopped. Its staged rows
+and taken rows, its row syndrome sums, the columns and flag maps of its
+finished slices and its flagged-byte count are kept over the yield, so it ends
+with exactly the results of a pass without a yield. A re-pass yields once for
+each first pass that becomes ready while it runs.
+
+A first pass is thus delayed by at most the rest of one slice of the re-pass
+and the pipeline of that slice. With every port ready this is at most 296
+cycles from the cycle in which the first pass is taken.
+
+The bound of a combine pass (the re-pass time of the slot plus 64 cycles)
+excludes the cycles from the first cycle in which it holds its requests for a
+yield to the cycle after the first pass ends. Its source map is formed before
+the combine pass is requested and is kept by the pass unit over the yield, so a yield changes
+neither the rows taken nor the combined missing rows, and the retained slot
+stays with the combine until the combine pass ends.
 
 Drain and descriptors
 ~~~~~~~~~~~~~~~~~~~~~

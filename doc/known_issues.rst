@@ -11,8 +11,8 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-No unit test case, no top-level test, short or long, and no run of
-``make test-sim-assert`` is listed as failing. Five mutant rows survive
+One top-level test fails and is listed below. No unit test case and no run
+of ``make test-sim-assert`` is listed as failing. Five mutant rows survive
 without a waiver. Each is proved equal to the product, but the table allows
 two waivers, and M17 and M49 hold them.
 
@@ -21,6 +21,19 @@ two waivers, and M17 and M49 hold them.
 
    * - Check
      - State
+   * - ``top/irqstorm``
+     - Fails since the syndrome store has three banks and re-passes yield to
+       first passes. Its three storm expectations see no event: no
+       IRQ_STATUS clear meets a set, no pop meets a push and no record is
+       lost to a full queue (24 decoded blocks and 4 drop records, so 14
+       records after the pops stop, fewer than the 16 entries). The accesses
+       are aimed at push times predicted from the previous block, and the
+       stream's timing has changed, so the storm no longer meets its events.
+       The checkers and the scoreboard report no error. The same run shows
+       first passes of undecoded blocks that begin their reads 233 to 566
+       cycles after their close, behind the empty re-passes of held blocks
+       whose windows the opening of the next block closed, which is more than
+       one slice in total although each re-pass is shorter than one.
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
@@ -78,9 +91,10 @@ Features not built
 
 Every unit and feature of the requirements is built and tested at the top
 level, and so are the first two items of the later work, per-byte reliability
-erasures and combining two reads of one block. The other later items (two
-blocks decoded at once, C2 syndromes at ingest and error histograms) are not
-started.
+erasures and combining two reads of one block. Of the third item, two blocks
+decoded at once, the syndrome store's third bank and the yield of a re-pass
+to a first pass are built, and the second decode context is not. The other
+later items (C2 syndromes at ingest and error histograms) are not started.
 
 Weaknesses
 ----------
@@ -130,6 +144,18 @@ Weaknesses
        to the buffer, or that the block's staging window stays closed during
        the copy. Both are the sequencer's to ensure (interface specification,
        Rewritten rows).
+   * - Yield outside the proofs
+     - The proofs of the sequencer's slots and of retention model a pass unit
+       that runs one pass at a time, so no proof covers a first pass taken
+       while a re-pass runs. The yield is checked by the unit testbenches of
+       the syndrome store and the sequencer, the pass checker's assertions and
+       the top-level tests ``yieldrewrite`` and ``yieldcombine``.
+   * - First pass with every bank held
+     - A first pass yields only with a free bank. When a held block's re-pass
+       takes the last free bank while one block decodes and the next waits
+       with its bank, the block after them waits for the decode to end, not
+       for one slice, as the interface specification (Syndrome pass order)
+       allows.
    * - Staging prediction by observed times
      - The top-level scoreboard closes a block's staging window at the
        decode end and free-slot changes seen inside ``sam_top``, so a late

@@ -713,6 +713,15 @@ Top-level tests
    * - undecodedcombine
      - Read 1 with 40 missing rows, not decoded, combined with a re-read that
        fails with five dead tracks
+   * - yieldrewrite
+     - A failed block with eight rewritten rows whose hold ends by HOLD about
+       600 cycles before the last row of a block with four dead tracks. That
+       block's syndrome pass is taken during the re-pass and begins its reads
+       in a yield, and the test fails without a yield. The figures of the
+       block are printed with ``+pass_delays``
+   * - yieldcombine
+     - The same with a combine pass (41 rows taken from the retained copy
+       and eight staged rows) in place of the re-pass
    * - flagcombine
      - Flagged bursts in both reads, flags taken with their rows, flagged-byte
        and dropped-column counts of the combined block
@@ -972,12 +981,20 @@ Unit tests
        S1 and S2 against the content, with back-pressure on staging reads,
        buffer and write-backs), re-pass with nothing to replace, nonzero flags
        against the syndromes after a zero write, column flag maps on the jobs
-       of both banks against a model of the row flag table (stale flags of
+       of the banks against a model of the row flag table (stale flags of
        missing rows, back-pressure on reads and writes, replaced rows' staged
        flags written before their reads, a table still written for low rows
        at the pass start), flagged-byte counts including the first pass's
        count on a re-pass with nothing to replace, flag bits read in a pass
-       of a full block
+       of a full block, and yields: a first pass offered to a re-pass in its
+       copy, in its first slice, mid-pass and just before its last slice
+       boundary starts at the next boundary (within 296 cycles with every
+       port ready), one offered in the last slice waits for the re-pass to
+       end, the first pass's results are checked as for any pass, and the
+       resumed re-pass's are checked against the content as for a pass
+       without a yield. Combines yield in the same places, with and without
+       back-pressure, and stay within their bound less the yielded cycles.
+       The first passes fill the third bank
    * - kes
      - Both solvers against the model over erasure sweeps and random columns,
        and byte flags: union below, at and above FLAG_LIMIT, flags inside E,
@@ -1007,7 +1024,10 @@ Unit tests
        counts (the limit sampled at decode and re-decode start, limit 0 and
        ERASE_OFF, a column dropped in several passes counted once, all 175
        columns dropped, undecoded blocks, re-decodes and re-passes that
-       replace no row, the counts in descriptors and status records)
+       replace no row, the counts in descriptors and status records). The
+       testbench's pass unit takes a first pass while a re-pass runs, as in
+       a yield, and checks that no second re-pass is requested meanwhile and
+       that the first pass never gets the re-pass's bank
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr
@@ -1509,7 +1529,7 @@ Retained slot
 
 The retention proof runs the slot module, the retained-read module and the
 descriptor store together, wired as in the sequencer, at the design's sizes
-(six slots, 16 queue entries, two banks). The store's RAM is cut out, so every
+(six slots, 16 queue entries, three banks). The store's RAM is cut out, so every
 descriptor word read back is free, REREAD bit and block number included. The
 other units are free partners that keep only the rules below.
 
@@ -1819,6 +1839,13 @@ Not covered
        flush.
    * - Counter saturation
      - Unit test ``csr`` only.
+   * - Yield timing at the top level
+     - The HOLD values of ``yieldrewrite`` and ``yieldcombine`` are set from
+       the decode ends that the RTL reaches today. A change of decode timing
+       can move the hold end away from the next block's last row, and the
+       tests then fail on their expectation of a yield. The top-level
+       scoreboard's combine pass figure counts the yielded cycles, so its
+       bound is judged in ``make test-unit-csyn`` only.
    * - MODE change with slots busy
      - A change requested while the old path is busy is tested in both
        directions (``wmode`` and ``wmodepend``, and towards write also
