@@ -591,11 +591,12 @@ fills is free. The yield takes place as follows:
   the copy that is already waiting is completed first.
 * During the reads, the re-pass reads the words and the flag words of each
   slice in step. It finishes the slice it is reading and stops at the first
-  row of the next one, or of the one after when the buffer is already
-  holding back its request for that row. The first pass starts once every column of the
-  finished slice is in the bank and, in a combine, every taken word and flag
-  word read so far has been written into the re-read's slot. A (slice, row)
-  word is therefore never split between its read and its write by a yield.
+  row of the next one, or of the one after when the buffer is already holding
+  back its request for that row. The first pass starts once every column of
+  the finished slice is in the bank and, in a combine, every taken word and
+  flag word read so far has been written into the re-read's slot. A (slice,
+  row) word is therefore never split between its read and its write by a
+  yield.
 * A first pass that becomes ready while the re-pass reads its last slice
   (slice 10) starts when the re-pass ends.
 
