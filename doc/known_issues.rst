@@ -29,11 +29,11 @@ two waivers, and M17 and M49 hold them.
        records after the pops stop, fewer than the 16 entries). The accesses
        are aimed at push times predicted from the previous block, and the
        stream's timing has changed, so the storm no longer meets its events.
-       The checkers and the scoreboard report no error. The same run shows
-       first passes of undecoded blocks that begin their reads 233 to 566
-       cycles after their close, behind the empty re-passes of held blocks
-       whose windows the opening of the next block closed, which is more than
-       one slice in total although each re-pass is shorter than one.
+       The checkers and the scoreboard report no error. The cause in the
+       stream has not been traced further. In this stream a block of 16 rows
+       closes every 2,725 cycles, faster than a pass of 2,834 cycles, so each
+       first pass waits for the one before it (233 to 566 cycles after its
+       close) and then yields to nothing longer than an empty re-pass.
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
