@@ -250,7 +250,8 @@ module sam_csyn_pass
       (first_pending && issue_slice >= flag_slice));
   assign flag_pause = flag_row == '0 && ((lock && flag_slice > issue_slice) ||
       (first_pending && flag_slice >= issue_slice));
-  assign copy_hold = (first_pending || yielded) && !req_wait;
+  // The copy stays held through the whole yield, or its end could come in the first pass.
+  assign copy_hold = yielded || (first_pending && !req_wait);
 
   // A re-pass first copies the staged rows. With none to copy it ends at once and leaves the
   // bank as it was, otherwise the replaced rows leave the missing set. A combine always reads,

@@ -50,7 +50,8 @@ module sam_csyn_pass_checker
     input logic quiet,
     input slot_t saved_slot,
     input logic saved_combine,
-    input logic read_phase
+    input logic read_phase,
+    input logic copy_done
 );
 
   localparam int WORDS_W = $clog2(BLOCK_WORDS + 1);
@@ -137,6 +138,10 @@ module sam_csyn_pass_checker
   // the re-pass hands over with nothing of its own in flight
   a_yield_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) yield_go && read_phase |-> quiet);
+
+  // the copy and the reads of the re-pass stay put during a yield
+  a_yield_copy_held :
+  assert property (@(posedge clk) disable iff (!rst_n) yielded |-> !copy_done && !read_start);
 
   a_yield_once :
   assert property (@(posedge clk) disable iff (!rst_n) yield_go |-> !yielded && done_redo);
@@ -237,5 +242,6 @@ bind sam_csyn_pass sam_csyn_pass_checker u_checker (
     .quiet(quiet),
     .saved_slot(saved_slot),
     .saved_combine(saved_combine),
-    .read_phase(phase == PHASE_READ)
+    .read_phase(phase == PHASE_READ),
+    .copy_done(copy_done)
 );

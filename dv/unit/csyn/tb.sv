@@ -290,6 +290,7 @@ module tb;
   int yield_accept_cycle = 0;
   int yield_accept_index = 0;
   int yield_stop_index = 0;
+  int yield_copies_left = 0;
   int yield_hold_from = 0;
   int yield_delay = 0;
   int yield_flag_reads = 0;
@@ -348,6 +349,7 @@ module tb;
         if (yield_index == 0) begin
           yield_started = 1'b1;
           yield_stop_index = pass_index;
+          yield_copies_left = copy_expect.size();
           yield_hold_from = last_pass_request + 1;
           yield_delay = cycle - yield_accept_cycle;
           if (pass_running) begin
@@ -998,7 +1000,8 @@ module tb;
   // Offer a first pass once the running pass has made the given number of requests, and wait
   // until both are done.
   task automatic yield_at(input int index, input int slot, input int bank,
-                          input row_map_t missing, input bit after_end = 1'b0);
+                          input row_map_t missing, input bit after_end = 1'b0,
+                          input int delay = 0);
     int waited = 0;
     yield_after_end = after_end;
     @(posedge clk);
@@ -1007,6 +1010,7 @@ module tb;
       waited++;
       if (waited > 4 * BLOCK_WORDS * 10) $fatal(1, "csyn: pass never reached the yield point");
     end
+    wait_cycles(delay);
     check(pass_running, "re-pass ended before the first pass was offered");
     fill_slot(slot, 0);
     run_pass(slot, bank, missing);
@@ -1423,6 +1427,29 @@ module tb;
     end
     report("re-pass yields");
 
+    // A yield in the copy after its last write but before its end, while the buffer holds back
+    // the first pass's requests, keeps the copy from ending inside the yield.
+    buf_ready_rate = 60;
+    fill_slot(4, 0);
+    fill_stage(4, 0, 2);
+    for (int e = 0; e < STAGE_ROWS; e++) stage.tag_valid[e] = 1'b0;
+    stage.tag_valid[0] = 1'b1;
+    stage.tag_slot[0] = slot_t'(4);
+    stage.tag_row[0] = row_t'($urandom_range(NUM_ROWS - 1));
+    stage_flags[0] = random_flags();
+    for (int k = 0; k < NUM_SLICES; k++) begin
+      stage_mem[0][k] = random_word();
+      if (k == NUM_SLICES - 1) stage_mem[0][k][127:120] = 8'h00;
+    end
+    run_pass(4, 0, random_missing(6), 1'b1, '0);
+    yield_at(0, 1, 2, random_missing(5), 1'b0, 36);
+    check(yield_copies_left == 0 && yield_stop_index == 0,
+          "copy not finished before the yield, or the yield not in the copy");
+    sweep_columns(0);
+    sweep_columns(2);
+    buf_ready_rate = 100;
+    report("re-pass yield after its last copy write");
+
     // Combines yield the same way and stay within 64 cycles of the re-pass, without the cycles
     // spent yielded.
     fill_slot(5, 0);
@@ -1476,7 +1503,7 @@ module tb;
     cmb_ready_rate   = 100;
     flag_write_rate  = 100;
     flag_ready_rate  = 100;
-    check(yield_count == 10, $sformatf("%0d yields seen, 10 expected", yield_count));
+    check(yield_count == 11, $sformatf("%0d yields seen, 11 expected", yield_count));
     report("combine yields under back-pressure");
 
     // Ingest still writes low rows of the slot's table as the pass is requested. Until the slot's
