@@ -33,7 +33,8 @@ two waivers, and M17 and M49 hold them.
        stream has not been traced further. In this stream a block of 16 rows
        closes every 2,725 cycles, faster than a pass of 2,834 cycles, so each
        first pass waits for the one before it (233 to 566 cycles after its
-       close) and then yields to nothing longer than an empty re-pass.
+       close), and an empty re-pass of a held block started meanwhile then
+       yields to it at once.
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair

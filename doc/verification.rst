@@ -992,7 +992,8 @@ Unit tests
        port ready), one offered in the last slice waits for the re-pass to
        end, the first pass's results are checked as for any pass, and the
        resumed re-pass's are checked against the content as for a pass
-       without a yield. Combines yield in the same places, with and without
+       without a yield. One yield comes in the copy after its last write,
+       with the first pass's requests held back by the buffer. Combines yield in the same places, with and without
        back-pressure, and stay within their bound less the yielded cycles.
        The first passes fill the third bank
    * - kes
