@@ -673,7 +673,7 @@ registers, so no new long path is made. The saved registers hold 796 bits
      - one slice and its pipeline (296)
      - ``make test-unit-csyn``
    * - Combine pass with a yield, less the yielded cycles
-     - 2,939, the same as the re-pass of the slot, at each of the three
+     - 2,932, the same as the re-pass of the slot, at each of the three
        offers
      - at most the re-pass plus 64 cycles
      - ``make test-unit-csyn``
