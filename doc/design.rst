@@ -477,7 +477,10 @@ flops. A pass fills one bank while the decoder reads and updates another, and
 the third holds the block that waits for the decoder. The sequencer gives a
 pass the lowest-numbered bank that is free, marks it busy when the pass
 starts and frees it when the decode of its block has finished, or at once
-after a re-pass that replaced no row.
+after a re-pass that replaced no row. A bank number has two bits and can name
+a fourth bank, so every read of a per-bank array in the store and the
+sequencer selects its bank by compare, and synthesis finds no read past the
+third.
 
 Syndrome pass
 ~~~~~~~~~~~~~
@@ -677,6 +680,17 @@ registers, so no new long path is made. The saved registers hold 796 bits
        offers
      - at most the re-pass plus 64 cycles
      - ``make test-unit-csyn``
+   * - Synthesis of sam_csyn with three banks and the yield, slow corner
+     - 129,195 cells, worst setup slack +418.7 ps
+     - no negative slack at 2,222 ps
+     - ``make synth-unit-csyn``
+   * - Synthesis of sam_seq with the pass-start order of the yield, slow
+       corner
+     - 61,794 cells, worst setup slack +94.9 ps (+270.3 ps with three banks
+       before the yield, on a path from ingest's block number into the
+       retained-read context that the change does not touch)
+     - no negative slack at 2,222 ps
+     - ``make synth-unit-seq``
    * - Block with four dead tracks behind a hold that ends about 600
        cycles before its last row: cycles from its pass being taken to its
        first read, and from its close to the end of half-iteration 2

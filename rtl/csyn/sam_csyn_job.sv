@@ -45,6 +45,10 @@ module sam_csyn_job
   logic                   fetch_nonzero;
   logic   [COL_CODES-1:0] flagged;
   logic                   fetch_flagged;
+  col_map_t               bank_nz;
+  col_map_t               bank_flagged;
+  csyn_vec_t              fetch_syn;
+  row_map_t               fetch_flags;
 
   entry_t                 fifo          [DEPTH];
   logic   [    PTR_W-1:0] write_ptr;
@@ -53,8 +57,26 @@ module sam_csyn_job
   logic                   push;
   logic                   pop;
 
+  // Select banks by compare, so that no bank number reads past the last bank.
+  always_comb begin
+    bank_nz = '0;
+    bank_flagged = '0;
+    fetch_syn = '0;
+    fetch_flags = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank == bank_t'(b)) begin
+        bank_nz = col_nz[b];
+        bank_flagged = col_flagged[b];
+      end
+      if (fetch_bank == bank_t'(b)) begin
+        fetch_syn = rdata[b];
+        fetch_flags = flag_rdata[b];
+      end
+    end
+  end
+
   // flags of the decode bank, columns past the last read as zero
-  assign flags = COL_CODES'(col_nz[bank]);
+  assign flags = COL_CODES'(bank_nz);
 
   // accept while the FIFO has room for every job in flight
   assign req_ready = rst_n && macro_free && !hazard &&
@@ -64,7 +86,7 @@ module sam_csyn_job
   // read the syndromes only for a nonzero column and the flag map only for a flagged one
   assign nonzero = flags[req_col];
   assign read_valid = request_fire && nonzero;
-  assign flagged = COL_CODES'(col_flagged[bank]);
+  assign flagged = COL_CODES'(bank_flagged);
   assign flag_read_valid = request_fire && flagged[req_col];
 
   always_ff @(posedge clk) begin
@@ -108,8 +130,8 @@ module sam_csyn_job
     if (push) begin
       fifo[write_ptr] <= '{
           col: fetch_col,
-          syn: fetch_nonzero ? rdata[fetch_bank] : '0,
-          flags: fetch_flagged ? flag_rdata[fetch_bank] : '0
+          syn: fetch_nonzero ? fetch_syn : '0,
+          flags: fetch_flagged ? fetch_flags : '0
       };
     end
   end

@@ -92,9 +92,21 @@ module sam_csyn_upd
   logic                      read_killed;
   logic      [COL_CODES-1:0] head_flags;
   csyn_vec_t                 captured;
+  col_map_t                  head_nz;
+  csyn_vec_t                 read_rdata;
+
+  // Select banks by compare, so that no bank number reads past the last bank.
+  always_comb begin
+    head_nz = '0;
+    read_rdata = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (head_bank == bank_t'(b)) head_nz = col_nz[b];
+      if (read_entry.bank == bank_t'(b)) read_rdata = rdata[b];
+    end
+  end
 
   // flag of the head column, columns past the last read as zero
-  assign head_flags = COL_CODES'(col_nz[head_bank]);
+  assign head_flags = COL_CODES'(head_nz);
 
   // a clear kills every update of its column accepted before it
   assign taken_killed = kill_valid && taken_bank == kill_bank && taken_col == kill_col;
@@ -196,7 +208,7 @@ module sam_csyn_upd
 
   // a column whose flag is clear starts from zero
   // A clear zeroes a capture of its column, since the write lands after the clear.
-  assign captured = read_killed ? '0 : (read_entry.base ? rdata[read_entry.bank] : '0) ^
+  assign captured = read_killed ? '0 : (read_entry.base ? read_rdata : '0) ^
       read_entry.data ^ ((head_valid && match_read) ? head_delta : '0);
 
   always_ff @(posedge clk) begin

@@ -383,7 +383,13 @@ module sam_seq
       .flagged_count(flagged_count)
   );
 
-  assign bank_col_nz = pass.col_nz[ctx_bank];
+  // Select the bank by compare, so that no bank number reads past the last bank.
+  always_comb begin
+    bank_col_nz = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (ctx_bank == bank_t'(b)) bank_col_nz = pass.col_nz[b];
+    end
+  end
 
   sam_seq_pass u_pass (
       .clk(clk),

@@ -87,6 +87,12 @@ module sam_seq_flags
   assign flags_en = flags_en_q;
   assign flag_limit = limit_q;
   assign drop_count = drop_count_q;
-  assign flagged_count = flagged_q[ctx_bank];
+  // Select the bank by compare, so that no bank number reads past the last bank.
+  always_comb begin
+    flagged_count = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (ctx_bank == bank_t'(b)) flagged_count = flagged_q[b];
+    end
+  end
 
 endmodule
