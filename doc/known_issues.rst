@@ -311,6 +311,19 @@ Checks outside CI or incomplete
 
    * - Check
      - State
+   * - Runs on the third bank and the yield
+     - ``make test-unit-csyn``, ``make test-unit-seq``, ``make lint``,
+       ``make elab``, the proofs ``csyn_upd``, ``seq_slots``,
+       ``seq_progress``, ``seq_retain`` and ``port_owner``, and
+       ``make synth-unit-csyn`` and ``make synth-unit-seq`` passed. The 132
+       short top-level tests and both runs of ``retainsame16`` ran once from
+       the built testbench before the banks were selected by compare, and
+       all passed but ``irqstorm``. On the final RTL the 49 tests that hold,
+       re-pass, combine or retain, with ``dead4``, ``linerate8``,
+       ``preempt``, ``preempt0``, ``rewrite``, ``rowfix`` and ``irqstorm``,
+       ran again with the same outcome. The long tests,
+       ``make coverage``, ``make mutants``, ``make test-sim-assert``, the
+       layouts and the gate-level runs were not run on this RTL.
    * - Mutants
      - ``make mutants`` runs in CI over the twelve units and their 70 rows.
        M37 to M54 were drawn over the lines changed for byte flags, the
