@@ -318,10 +318,10 @@ Checks outside CI or incomplete
        ``make synth-unit-csyn`` and ``make synth-unit-seq`` passed. The 132
        short top-level tests and both runs of ``retainsame16`` ran once from
        the built testbench before the banks were selected by compare, and
-       all passed but ``irqstorm``. On the final RTL the 49 tests that hold,
-       re-pass, combine or retain, with ``dead4``, ``linerate8``,
-       ``preempt``, ``preempt0``, ``rewrite``, ``rowfix`` and ``irqstorm``,
-       ran again with the same outcome. The long tests,
+       all passed but ``irqstorm``. On the final RTL 49 of them ran again
+       with the same outcome: those that hold, re-pass, combine or retain,
+       and ``dead4``, ``linerate8``, ``preempt``, ``preempt0``, ``rewrite``,
+       ``rowfix`` and ``irqstorm``. The long tests,
        ``make coverage``, ``make mutants``, ``make test-sim-assert``, the
        layouts and the gate-level runs were not run on this RTL.
    * - Mutants
