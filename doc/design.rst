@@ -478,9 +478,10 @@ the third holds the block that waits for the decoder. The sequencer gives a
 pass the lowest-numbered bank that is free, marks it busy when the pass
 starts and frees it when the decode of its block has finished, or at once
 after a re-pass that replaced no row. A bank number has two bits and can name
-a fourth bank, so every read of a per-bank array in the store and the
-sequencer selects its bank by compare, and synthesis finds no read past the
-third.
+a fourth bank, so the reads of per-bank arrays in the store and the
+sequencer select their bank by compare. The one exception is the bank-done
+bit that the sequencer's pass control reads by index, which synthesis
+reports as a read that can pass the third bank.
 
 Syndrome pass
 ~~~~~~~~~~~~~

@@ -151,6 +151,13 @@ Weaknesses
        while a re-pass runs. The yield is checked by the unit testbenches of
        the syndrome store and the sequencer, the pass checker's assertions and
        the top-level tests ``yieldrewrite`` and ``yieldcombine``.
+   * - Bank-done bit read by index
+     - ``rtl/seq/sam_seq_pass.sv`` reads the bank-done bit of its bank by
+       index, and synthesis warns that the read can pass the third bank
+       (bank number 3 never occurs). A select by compare made the induction
+       of the ``seq_progress`` proof fail, because its harness reads the
+       same bit by index and leaves bank 3 free in the induction start
+       state, so the read stays as it was until the harness is changed.
    * - First pass with every bank held
      - A first pass yields only with a free bank. When a held block's re-pass
        takes the last free bank while one block decodes and the next waits

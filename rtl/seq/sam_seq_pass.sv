@@ -88,7 +88,6 @@ module sam_seq_pass
   logic                        ctx_start_q;
   slot_t                       ctx_slot_q;
   bank_t                       ctx_bank_q;
-  logic                        ctx_bank_done;
   logic                        load_start_q;
   logic                        load_seen_q;
   logic                        running_q;
@@ -150,14 +149,6 @@ module sam_seq_pass
   assign in_block = (state_q == DEC_CTX) || (state_q == DEC_LOAD) || (state_q == DEC_PASS) ||
       (state_q == DEC_JUDGE);
 
-  // Select the bank by compare, so that no bank number reads past the last bank.
-  always_comb begin
-    ctx_bank_done = 1'b0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (ctx_bank_q == bank_t'(b)) ctx_bank_done = bank_done[b];
-    end
-  end
-
   // decide at each boundary
   always_comb begin
     action = ACT_NONE;
@@ -169,7 +160,7 @@ module sam_seq_pass
     end_undecoded_now = 1'b0;
     case (state_q)
       DEC_LOAD: begin
-        if ((load_seen_q || rowjob.load_done) && ctx_bank_done) begin
+        if ((load_seen_q || rowjob.load_done) && bank_done[ctx_bank_q]) begin
           if (undecoded) begin
             action = ACT_END;
             end_undecoded_now = 1'b1;
