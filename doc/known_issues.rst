@@ -11,10 +11,11 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-Three top-level tests are listed as failing, ``concurrent8`` in ``make test``
-and the long ``concurrent`` and ``deadchain``, because they test the second
-decode context, which is not built yet. No unit test case and no run of
-``make test-sim-assert`` is listed as failing. Five mutant rows survive
+Four top-level tests are listed as failing: ``concurrent8`` and
+``irqstorm`` in ``make test``, and the long ``concurrent`` and ``deadchain``.
+The first, third and fourth test the second decode context, which is not built
+yet. No unit test case and no run of ``make test-sim-assert`` is listed as
+failing. Five mutant rows survive
 without a waiver. Each is proved equal to the product, but the table allows
 two waivers, and M17 and M49 hold them.
 
@@ -51,6 +52,20 @@ two waivers, and M17 and M49 hold them.
        and reaches it after 10,075. The other six wait for nothing and reach
        it within 8,576 cycles. Every block matches the model, and no block is
        dropped or preempted
+   * - ``top/irqstorm``
+     - Fails since the syndrome store has three banks and re-passes yield to
+       first passes. Its three storm expectations see no event: no
+       IRQ_STATUS clear meets a set, no pop meets a push and no record is
+       lost to a full queue (24 decoded blocks and 4 drop records, so 14
+       records after the pops stop, fewer than the 16 entries). The accesses
+       are aimed at push times predicted from the previous block, and the
+       stream's timing has changed, so the storm no longer meets its events.
+       The checkers and the scoreboard report no error. The cause in the
+       stream has not been traced further. In this stream a block of 16 rows
+       closes every 2,725 cycles, faster than a pass of 2,834 cycles, so each
+       first pass waits for the one before it (233 to 566 cycles after its
+       close), and an empty re-pass of a held block started meanwhile then
+       yields to it at once.
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
@@ -108,11 +123,14 @@ Features not built
 
 Every unit and feature of the requirements is built and tested at the top
 level, and so are the first two items of the later work, per-byte reliability
-erasures and combining two reads of one block. The other later items (two
-blocks decoded at once, C2 syndromes at ingest and error histograms) are not
-built. For two blocks decoded at once, the sequencer already counts DEADLINE
-from the end of each block's syndrome pass and keeps a decode-end record per
-slot, with one decode context.
+erasures and combining two reads of one block. Of the third item, two blocks
+decoded at once, the groundwork is built: the syndrome store's third bank, the
+yield of a re-pass to a first pass, buffer corrections that carry their slot
+with pending corrections kept per slot, DEADLINE counted from the end of each
+block's syndrome pass, and a decode-end record per slot. The second decode
+context itself, with DECODE.CONTEXTS, the engine arbitration and CNT_OVERLAP,
+is not built. The other later items (C2 syndromes at ingest and error
+histograms) are not started.
 
 Weaknesses
 ----------
@@ -180,6 +198,25 @@ Weaknesses
        test and by ``sam_corr_slot_checker`` in every top-level test. The
        ``seq_progress`` harness no longer models a buffer wait, because the
        decode end no longer has one.
+   * - Yield outside the proofs
+     - The proofs of the sequencer's slots and of retention model a pass unit
+       that runs one pass at a time, so no proof covers a first pass taken
+       while a re-pass runs. The yield is checked by the unit testbenches of
+       the syndrome store and the sequencer, the pass checker's assertions and
+       the top-level tests ``yieldrewrite`` and ``yieldcombine``.
+   * - Bank-done bit read by index
+     - ``rtl/seq/sam_seq_pass.sv`` reads the bank-done bit of its bank by
+       index, and synthesis warns that the read can pass the third bank
+       (bank number 3 never occurs). A select by compare made the induction
+       of the ``seq_progress`` proof fail, because its harness reads the
+       same bit by index and leaves bank 3 free in the induction start
+       state, so the read stays as it was until the harness is changed.
+   * - First pass with every bank held
+     - A first pass yields only with a free bank. When a held block's re-pass
+       takes the last free bank while one block decodes and the next waits
+       with its bank, the block after them waits for the decode to end, not
+       for one slice, as the interface specification (Syndrome pass order)
+       allows.
    * - Staging prediction by observed times
      - The top-level scoreboard closes a block's staging window at the
        decode end and free-slot changes seen inside ``sam_top``, so a late
@@ -361,6 +398,19 @@ Checks outside CI or incomplete
        decode starts only by writing DEADLINE down to 2,000 while the block
        waits, because with one context the block in the decoder reaches an
        unchanged DEADLINE first.
+   * - Runs on the third bank and the yield
+     - ``make test-unit-csyn``, ``make test-unit-seq``, ``make lint``,
+       ``make elab``, the proofs ``csyn_upd``, ``seq_slots``,
+       ``seq_progress``, ``seq_retain`` and ``port_owner``, and
+       ``make synth-unit-csyn`` and ``make synth-unit-seq`` passed. The 132
+       short top-level tests and both runs of ``retainsame16`` ran once from
+       the built testbench before the banks were selected by compare, and
+       all passed but ``irqstorm``. On the final RTL 49 of them ran again
+       with the same outcome: those that hold, re-pass, combine or retain,
+       and ``dead4``, ``linerate8``, ``preempt``, ``preempt0``, ``rewrite``,
+       ``rowfix`` and ``irqstorm``. The long tests,
+       ``make coverage``, ``make mutants``, ``make test-sim-assert``, the
+       layouts and the gate-level runs were not run on this RTL.
    * - Mutants
      - ``make mutants`` runs in CI over the twelve units and their 70 rows.
        M37 to M54 were drawn over the lines changed for byte flags, the

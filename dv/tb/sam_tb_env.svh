@@ -1260,6 +1260,9 @@ class sam_env extends sam_marker_sink;
       sam_report::check(board.staged_rows == 0 && board.redecoded_blocks == 0 && ingest.late_rows > 0, $sformatf(
                         "%0d late rows, %0d staged, %0d blocks re-decoded", ingest.late_rows, board.staged_rows,
                         board.redecoded_blocks));
+      "yield":
+      sam_report::check(hub.pass_yields > 0, $sformatf("%0d first passes begun in a yield of a re-pass",
+                                                       hub.pass_yields));
       "not_combined":
       sam_report::check(board.combined_blocks == 0 && board.retained_blocks > 0, $sformatf(
                         "%0d blocks retained, none combined", board.retained_blocks));
