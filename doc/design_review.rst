@@ -4,10 +4,10 @@ Design review
 Each row is a failing case of the plan, worked through before design work.
 Cases DR1 to DR11 cover the first plan, and R1 to R3 were added to it. Cases
 W1 to W5 cover the write path and the re-decode of rewritten rows, B1 to B4
-the byte flags and C1 to C6 combining two reads. Each row gives the failing
-case, its severity, the fix taken into the specification, and the test or run
-that covers it. Tests are run by ``make test-top-NAME`` (top level) or
-``make test-unit-NAME`` (unit).
+the byte flags, C1 to C6 combining two reads and D1 to D6 two blocks decoded
+concurrently. Each row gives the failing case, its severity, the fix taken
+into the specification, and the test or run that covers it. Tests are run by
+``make test-top-NAME`` (top level) or ``make test-unit-NAME`` (unit).
 
 .. list-table::
    :header-rows: 1
@@ -286,6 +286,85 @@ that covers it. Tests are run by ``make test-top-NAME`` (top level) or
        pass length beside the longest plain re-pass and the cycles from the
        later of the window's close and the decode end to the combine pass
        start, without a check
+   * - D1
+     - With two decode contexts, block N's decode ends while its buffer
+       corrections are still queued and its context takes block N+2 at once.
+       The queued corrections look up their slot through the context and land
+       in N+2's slot, and N's pending count, kept in the context, is reset, so
+       N drains uncorrected.
+     - Data corruption
+     - Every column and row job carries its slot from its issue to its
+       buffer correction, and the buffer keeps the pending corrections per
+       slot. A decode end no longer waits for the buffer. A slot's hand-off to
+       the drain and its re-pass wait for its own corrections.
+     - top ``trail`` (the decoder takes the next block while the last one's
+       corrections are still queued, both matched to the model, held
+       syndromes checked at the next decode's first pass), unit ``buf``
+       (per-slot pending state against the model), unit ``seq`` (corrections
+       trailing by 2,500 to 3,000 cycles), checker ``sam_corr_slot_checker``
+       (every buffer write lands in the slot of the job that issued it)
+   * - D2
+     - A held block's re-pass runs while the other context is idle, and the
+       re-decode's row table is loaded during the pass from the row status
+       table, which holds arrival syndromes until the pass ends. The
+       re-decode's first row pass corrects rows that are already right.
+     - Data corruption
+     - A first pass loads the row table during the pass, into the context
+       bound at its start. After a re-pass or combine pass the table is loaded
+       from the recomputed values after the pass has ended.
+     - With one decode context a re-decode is taken only after its re-pass
+       has ended, so the rule holds today: top ``stagedclean``,
+       ``flagredecode``, ``combine3``, ``combinec1`` and the other re-decode
+       tests, with the held syndromes checked against the buffer at the first
+       job of each pass. The case with the other context idle needs the
+       second context, which is not built yet
+   * - D3
+     - Read 2 ends failed and is held, and the next block takes its context.
+       The combine's source map reads read 2's working row state, now the
+       next block's. Separately, the retained-read context captured at a
+       decode end holds a younger block's bits when decode ends come out of
+       block order.
+     - Data corruption
+     - The decode-end record of each slot (arrived, exact at arrival, failing
+       at the end) is kept with the block's status. The source map reads read
+       2's record, and the retained-read context is copied from the slot's
+       record at the hand-off.
+     - unit ``seq`` (``combine_after_decoder_reuse``: the decoder holds the
+       next block at the combine decision, and 63 rows would rank differently
+       from its row state). The case of decode ends out of block order needs
+       the second context, which is not built yet
+   * - D4
+     - Blocks k and k+1 both decode to DEADLINE, counted from their first
+       pass. Block k+2's syndrome pass ends as k's deadline fires, k finishes
+       its pass, and k+2 reaches h = 2 past 10,000 cycles. Its own deadline
+       starts late by the wait, so the lag grows every two blocks.
+     - Missed target
+     - DEADLINE counts from the end of the block's syndrome pass (of its
+       re-pass for a re-decode), so a wait counts against the waiting block,
+       and its default is 29,000 cycles.
+     - unit ``seq`` (``deadline_while_waiting``), top ``deadwait`` (a block
+       whose deadline passes while it waits ends at h = 1), top ``deadchain``
+       (long, listed in the known issues until the second context is built)
+   * - D5
+     - A held block's hold ends just before a four-dead-track block's last
+       row. Its re-pass takes the syndrome pass unit first, and its
+       re-decode, older and below h = 2, wins every engine, so the new block
+       reaches h = 2 near 14,500 cycles.
+     - Missed target
+     - Only a first decode gets the first-two-half-iterations priority. A
+       re-pass or combine pass yields the pass unit at its next slice
+       boundary to a first pass that has a free bank, and resumes.
+     - unit ``csyn`` (yield at the first, a middle and the last slice
+       boundary, resumed results equal to an unbroken pass), top
+       ``yieldrewrite`` and ``yieldcombine``. The engine priority needs the
+       second context, which is not built yet
+   * - D6
+     - DECODE.CONTEXTS is written to 1 while context 1 holds a long decode.
+       The next block enters context 0 and two blocks decode at once.
+     - Minor
+     - A block enters decode only while fewer contexts than DECODE.CONTEXTS
+       are busy.
+     - Not built yet: DECODE.CONTEXTS comes with the second context
 
 Review of the combine RTL
 -------------------------
