@@ -464,7 +464,8 @@ Running the tests
        start (below)
 
 A top-level test is a line of plusargs in ``dv/tests/NAME.test``, with its own
-fixed seed. The build goes to ``build/tb``, and you can move it with
+fixed seed. The build, with assertions, the bound checkers and coverage, goes to
+``build/tb``, and you can move it with
 ``TB_BUILD`` so that two builds do not collide. A test prints a line per block
 and a set of figures, and ends with ``NAME: N passed, N failed``. Any failure
 ends the run with ``$fatal``, so the exit code is nonzero. ``+verbose=1`` prints
@@ -484,10 +485,11 @@ count of each kind. A test that runs longer than ``TEST_TIMEOUT`` seconds
 (3,600 by default), or the top-level build twice as long, is stopped and
 fails. ``make test-units`` and ``make test-top`` run one kind in the same way.
 
-When ccache is installed, the simulator builds share their compiled objects
-through it, in ``build/ccache`` unless ``CCACHE_DIR`` is set. A unit
-testbench built after the first one takes the Verilator runtime from the
-cache, for example.
+When ccache is installed (``.ci/run`` installs it), the simulator builds
+share their compiled objects through it, in ``build/ccache`` unless
+``CCACHE_DIR`` is set. A unit testbench built after the first one takes the
+Verilator runtime from the cache, for example. Each run of ``make test``
+leaves its coverage data in ``build/cov/data`` for ``make coverage``.
 
 Assertions in the sign-off simulator
 ------------------------------------
@@ -1662,9 +1664,10 @@ fails when the target is missed.
 Coverage, proofs and mutants
 ----------------------------
 
-``make coverage`` builds the top-level testbench and every unit testbench with
-Verilator's line coverage and the covergroups, runs the short tests side by
-side (``JOBS`` at a time) and merges the passing runs. Only the synthesizable
+``make coverage`` merges the line coverage and the covergroups of every unit
+test and short top-level test. It takes the data that ``make test`` left on the
+same builds, and first runs, side by side (``JOBS`` at a time), every test whose
+data is missing or older than its testbench build or its test file. Only the synthesizable
 RTL is counted, so the macro models and the bound checkers are left out. The
 target fails below 90% of the RTL's lines or branches, on a failing run that
 is not a listed known issue, on a cover point that no run hit, and on a waiver
