@@ -1667,7 +1667,8 @@ Coverage, proofs and mutants
 ``make coverage`` merges the line coverage and the covergroups of every unit
 test and short top-level test. It takes the data that ``make test`` left on the
 same builds, and first runs, side by side (``JOBS`` at a time), every test whose
-data is missing or older than its testbench build or its test file. Only the synthesizable
+data is missing or older than its testbench build or its test file. Only
+passing runs are merged. Only the synthesizable
 RTL is counted, so the macro models and the bound checkers are left out. The
 target fails below 90% of the RTL's lines or branches, on a failing run that
 is not a listed known issue, on a cover point that no run hit, and on a waiver
