@@ -15,9 +15,10 @@ Four top-level tests are listed as failing: ``concurrent8`` and
 ``irqstorm`` in ``make test``, and the long ``concurrent`` and ``deadchain``.
 The first, third and fourth test the second decode context, which is not built
 yet. No unit test case and no run of ``make test-sim-assert`` is listed as
-failing. Five mutant rows survive
-without a waiver. Each is proved equal to the product, but the table allows
-two waivers, and M17 and M49 hold them.
+failing. Six mutant rows survive
+without a waiver. Five of them are proved equal to the product, and M76 is
+equal by reasoning only. The table allows two waivers, and M17 and M49 hold
+them.
 
 .. list-table::
    :header-rows: 1
@@ -103,6 +104,12 @@ two waivers, and M17 and M49 hold them.
        no live entry, or with a live entry in an empty queue, and the queue
        reaches neither. ``make mutant-equiv-M72`` proves the mutant equal to
        the product at the module's ports with no constraint on the inputs.
+   * - ``mutant/M76``
+     - The default of the decoder's bank select in ``rtl/seq/sam_seq.sv``
+       set to ones in bit 0 survives ``make test-unit-seq``. The default is
+       read only for bank number 3, and the bank pick never gives it, so the
+       mutant is equal to the product by that reasoning. No equivalence
+       harness covers the sequencer's top module, so this is not proved.
 
 Missed targets
 --------------
