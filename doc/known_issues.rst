@@ -434,45 +434,58 @@ Checks outside CI or incomplete
        checker, run in the unit and top-level tests.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and SDC,
-       outside CI. ``seq`` and ``csyn`` were laid out again with
-       ``make pnr-unit-NAME`` on the current RTL: the sequencer with a released
-       re-read that keeps its pending combine decision, the combine decision
-       that sees an alloc of the same cycle, failed reads retained, the
-       retained slot offered from the cycle after its combine pass, its files
-       split and DEADLINE counted per syndrome bank, and the
-       syndrome unit with the control registers of its take and pass blocks
-       reset. ``ing`` (row flag store and the reposition bit) and ``buf``
-       (combine port and bank arbitration) were laid out on their RTL of
-       combining two reads, ``csr`` again after its DEADLINE reset value
-       became 29,000, and ``fmt`` after its rewrite
-       queue took a one-hot copy of the head slot. None of these four has
-       changed since. ``kes`` was laid out again on the RTL whose solver core
-       loads its datapath in every idle cycle, and ``dtd``, ``enc``, ``out``
-       and ``row`` again on their own RTL, unchanged since their last layout.
-       The own RTL of ``chf`` is unchanged since its last passing layout.
-       Every unit routed with no DRC error and no unrouted net, every
-       routed netlist was proved equal to its RTL by the equivalence checker,
-       and every unit has positive setup slack at the slow corner and positive
-       hold slack at the fast corner: ``seq`` +352.9 and +12.1 ps (77,171
-       cells), ``csyn`` +551.8 and +2.9 ps (156,315 cells), ``ing`` +421.3 and
-       +10.7 ps (44,337 cells), ``fmt`` +726.4 and +1.9 ps (58,999 cells),
-       ``buf`` +170.7 and +17.5 ps (163,810 cells), ``kes`` +839.2 and +22.0 ps
-       (50,227 cells), ``csr`` +588.1 and +15.5 ps (15,636 cells), ``chf`` +815.6 and +14.9 ps, ``dtd``
-       +964.9 and +13.6 ps (7,029 cells), ``enc`` +482.1 and +5.3 ps (66,851
-       cells), ``out`` +1,224.9 and +12.9 ps (13,247 cells) and ``row``
-       +1,067.1 and +9.1 ps (32,677 cells). The hold margins of the formatter,
-       the syndrome unit and the encoder at the fast corner are the smallest.
-       Before DEADLINE was counted per syndrome bank ``seq`` gave +421.7 and
-       +11.9 ps (78,966 cells). On the RTL before these changes ``csyn`` gave
-       +609.1 and +5.3 ps (151,435 cells) and ``seq`` +424.0 and +7.8 ps (76,722
-       cells), and before the retained slot was offered from the cycle after
-       the combine pass ``seq`` gave +426.1 and +13.6 ps (83,903 cells), and
-       on the RTL that loaded the solver datapath on start ``kes`` gave +758.5 and +16.6 ps (44,404 cells). The buffer's earlier miss (-31.0
-       ps, from a bank's correction read pointer to the drain port's ready
-       against the output budget) is gone, because the drain's ready no longer
-       waits for the correction engines, which yield to the drain instead.
-       Cross-unit paths are timed only against the port budgets of the SDC,
-       because no layout of the whole design has been done.
+       outside CI, and the table gives the last run of each unit with
+       ``make pnr-unit-NAME``. ``buf``, ``chf``, ``kes`` and ``row`` were laid
+       out on the current RTL, in which every column and row job carries its
+       block's slot through to its buffer correction and the buffer keeps its
+       pending corrections per slot. ``seq`` and ``csyn`` were laid out on the
+       RTL before that change, which has since touched both. ``seq`` had its
+       released re-read that keeps its pending combine decision, failed reads
+       retained, the retained slot offered from the cycle after its combine
+       pass and DEADLINE counted per syndrome bank, and ``csyn`` had the
+       control registers of its take and pass blocks reset. ``ing`` (row flag
+       store and the reposition bit) was laid out on its RTL of combining two
+       reads, ``csr`` after its DEADLINE reset value became 29,000, ``fmt``
+       after its rewrite queue took a one-hot copy of the head slot, and
+       ``dtd``, ``enc`` and ``out`` again on their own RTL. None of these six
+       has changed since. Every unit routed with no DRC error and no unrouted
+       net, every routed netlist was proved equal to its RTL by the
+       equivalence checker, and every unit has positive setup slack at the
+       slow corner and positive hold slack at the fast corner.
+
+       ======  =================  ================  ==================
+       Unit    Setup slack, slow  Hold slack, fast  Cells after layout
+       ======  =================  ================  ==================
+       ing     +421.3 ps          +10.7 ps          44,337
+       dtd     +964.9 ps          +13.6 ps          7,029
+       buf     +444.9 ps          +13.4 ps          159,810
+       csyn    +551.8 ps          +2.9 ps           156,315
+       kes     +750.5 ps          +22.2 ps          50,416
+       chf     +728.5 ps          +11.6 ps          43,379
+       row     +1,093.9 ps        +8.3 ps           32,798
+       seq     +352.9 ps          +12.1 ps          77,171
+       out     +1,224.9 ps        +12.9 ps          13,247
+       csr     +588.1 ps          +15.5 ps          15,636
+       enc     +482.1 ps          +5.3 ps           66,851
+       fmt     +726.4 ps          +1.9 ps           58,999
+       ======  =================  ================  ==================
+
+       The hold margins of the formatter, the syndrome unit and the encoder
+       at the fast corner are the smallest. Before DEADLINE was counted per
+       syndrome bank ``seq`` gave +421.7 and +11.9 ps (78,966 cells). On the
+       RTL before these changes ``csyn`` gave +609.1 and +5.3 ps (151,435
+       cells) and ``seq`` +424.0 and +7.8 ps (76,722 cells), and before the
+       retained slot was offered from the cycle after the combine pass
+       ``seq`` gave +426.1 and +13.6 ps (83,903 cells). The unit synthesis of
+       ``buf`` on the current RTL missed the clock by 45.2 ps before
+       buffering, on 163 endpoints from a correction engine's read pointer to
+       its write entry and count, and the layout's timing repair closed them.
+       The buffer's earlier miss (-31.0 ps, from a bank's correction read
+       pointer to the drain port's ready against the output budget) is gone,
+       because the drain's ready no longer waits for the correction engines,
+       which yield to the drain instead. Cross-unit paths are timed only
+       against the port budgets of the SDC, because no layout of the whole
+       design has been done.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
        ``make gl-test-mode`` and ``make gl-test-combine`` run the
