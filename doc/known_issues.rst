@@ -435,15 +435,11 @@ Checks outside CI or incomplete
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and SDC,
        outside CI, and the table gives the last run of each unit with
-       ``make pnr-unit-NAME``. ``buf``, ``chf``, ``kes`` and ``row`` were laid
-       out on the current RTL, in which every column and row job carries its
-       block's slot through to its buffer correction and the buffer keeps its
-       pending corrections per slot. ``seq`` and ``csyn`` were laid out on the
-       RTL before that change, which has since touched both. ``seq`` had its
-       released re-read that keeps its pending combine decision, failed reads
-       retained, the retained slot offered from the cycle after its combine
-       pass and DEADLINE counted per syndrome bank, and ``csyn`` had the
-       control registers of its take and pass blocks reset. ``ing`` (row flag
+       ``make pnr-unit-NAME``. ``buf``, ``chf``, ``kes``, ``row``, ``seq`` and
+       ``csyn`` were laid out on the current RTL, in which every column and
+       row job carries its block's slot through to its buffer correction, the
+       buffer keeps its pending corrections per slot and a decode ends
+       without waiting for its buffer corrections. ``ing`` (row flag
        store and the reposition bit) was laid out on its RTL of combining two
        reads, ``csr`` after its DEADLINE reset value became 29,000, ``fmt``
        after its rewrite queue took a one-hot copy of the head slot, and
@@ -459,24 +455,27 @@ Checks outside CI or incomplete
        ing     +421.3 ps          +10.7 ps          44,337
        dtd     +964.9 ps          +13.6 ps          7,029
        buf     +444.9 ps          +13.4 ps          159,810
-       csyn    +551.8 ps          +2.9 ps           156,315
+       csyn    +571.3 ps          +8.1 ps           152,922
        kes     +750.5 ps          +22.2 ps          50,416
        chf     +728.5 ps          +11.6 ps          43,379
        row     +1,093.9 ps        +8.3 ps           32,798
-       seq     +352.9 ps          +12.1 ps          77,171
+       seq     +453.2 ps          +13.5 ps          80,251
        out     +1,224.9 ps        +12.9 ps          13,247
        csr     +588.1 ps          +15.5 ps          15,636
        enc     +482.1 ps          +5.3 ps           66,851
        fmt     +726.4 ps          +1.9 ps           58,999
        ======  =================  ================  ==================
 
-       The hold margins of the formatter, the syndrome unit and the encoder
-       at the fast corner are the smallest. Before DEADLINE was counted per
-       syndrome bank ``seq`` gave +421.7 and +11.9 ps (78,966 cells). On the
-       RTL before these changes ``csyn`` gave +609.1 and +5.3 ps (151,435
-       cells) and ``seq`` +424.0 and +7.8 ps (76,722 cells), and before the
-       retained slot was offered from the cycle after the combine pass
-       ``seq`` gave +426.1 and +13.6 ps (83,903 cells). The unit synthesis of
+       The formatter and the encoder have the smallest hold margins at the
+       fast corner. Before the block slot was carried to the buffer's
+       corrections, ``seq`` gave +352.9 and +12.1 ps (77,171 cells) and
+       ``csyn`` +551.8 and +2.9 ps (156,315 cells). Earlier RTL gave ``seq``
+       +421.7 and +11.9 ps (78,966 cells) before DEADLINE was counted per
+       syndrome bank, +424.0 and +7.8 ps (76,722 cells) before its re-read
+       and combine fixes, and +426.1 and +13.6 ps (83,903 cells) before the
+       retained slot was offered from the cycle after the combine pass.
+       ``csyn`` gave +609.1 and +5.3 ps (151,435 cells) before the control
+       registers of its take and pass blocks were reset. The unit synthesis of
        ``buf`` on the current RTL missed the clock by 45.2 ps before
        buffering, on 163 endpoints from a correction engine's read pointer to
        its write entry and count, and the layout's timing repair closed them.

@@ -160,10 +160,9 @@ front stage, so a small slack of either sign is not a bound. `build/synth/failin
 start and end register. No layout of the whole design has been run. The
 layout runs unit by unit from one config and SDC (`make pnr`, outside CI),
 because the whole design is far past 40,000 cells. The buffer, the
-Chien-Forney unit, the row unit and the solver were laid out again on the
-current RTL with `make pnr-unit-NAME`. The sequencer and the syndrome unit were
-laid out on the RTL before the block slot was carried to the buffer's
-corrections, and the other units on their own RTL, unchanged since. Every unit
+Chien-Forney unit, the row unit, the solver, the sequencer and the syndrome
+unit were laid out again on the current RTL with `make pnr-unit-NAME`, and the
+other units on their own RTL, unchanged since their last layout. Every unit
 routed with no DRC error, every routed netlist was proved equal to its RTL,
 and every unit has positive setup slack at the slow corner and positive hold
 slack at the fast corner. The known issues give each unit's figures. On the netlist
