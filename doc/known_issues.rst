@@ -117,6 +117,24 @@ Missed targets
      - 2,422 beats in 2,464 cycles (``make test-unit-out``)
      - The drain reads one 16-byte word per cycle and a row holds 173 user
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
+   * - No negative setup slack before buffering in the whole-design
+       synthesis
+     - -218.1 ps with 605 failing endpoints (``make synth``)
+     - The sequencer's row records of a slot (``missing_q``, ``exact_q`` in
+       ``u_seq.u_slots.u_record``) are written in the cycle that ingest's
+       close entry leaves the head of its walk queue, and the slot decode of
+       that entry drives about 400 register bits through nets of up to 125
+       loads. Two bits of the second solver core's front stage miss by
+       142.5 ps. See Timing margin of the whole design below.
+   * - Routed sequencer proved equal to its RTL
+     - No answer after 1,216 s (``make pnr-unit-seq``)
+     - The one point left open was ``u_pass.early_deadline_q``, which takes
+       ``deadline_hit = bank_expired[ctx_bank]``. That read of a three-entry
+       array by a two-bit index leaves bank 3 unknown in the reference and
+       free in the netlist (Bank-done bit read by index). The formatter's
+       check failed in the same way until its indexes were clamped. The
+       syndrome unit, whose per-bank reads select by compare, was proved
+       equal in 221 s.
 
 Features not built
 ------------------
@@ -211,6 +229,8 @@ Weaknesses
        of the ``seq_progress`` proof fail, because its harness reads the
        same bit by index and leaves bank 3 free in the induction start
        state, so the read stays as it was until the harness is changed.
+       The sequencer's deadline check reads ``bank_expired`` by index in the
+       same way (``rtl/seq/sam_seq.sv``) and draws the same warning.
    * - First pass with every bank held
      - A first pass yields only with a free bank. When a held block's re-pass
        takes the last free bank while one block decodes and the next waits
@@ -333,32 +353,36 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run, on the RTL whose hold unit releases a
-       slot's staged rows at the end of a re-pass only when its block had a
-       staging window, met the clock with +58.1 ps before buffering and no
-       failing endpoint (535,170 cells, 264,178 um2), and the synthesis
-       tool's layout estimate met it with 7 ps to spare. Its worst path runs
-       inside a correction engine of the buffer. The run before it, on the
-       RTL whose sequencer offers the retained slot from the cycle after its
-       combine pass ends, met the clock with +80.1 ps (535,179 cells) and an
-       estimate of 4 ps to spare, with its worst path inside a counter of the
-       register block. An earlier run, on the RTL whose solver core loads
-       its datapath in every idle cycle instead of on start, met the clock
-       with +22.0 ps (536,472 cells) and an estimate of 15 ps to spare, with
-       its worst path inside the formatter's slot table. The run before that, on the same
-       RTL except that the solver loaded its datapath on start, missed the clock
-       by 20.4 ps with 110 failing endpoints (534,976 cells), while the layout
-       estimate met it with 26 ps to spare. Of those endpoints, 96 were
-       ``theta`` registers of the second solver core, reached from ``rst_n``
-       through the solver's job handshake (worst -20.4 ps), and 14 were
-       correction write entries of a buffer bank, reached from the slot register
-       of the syndrome pass (worst -9.2 ps). The second group closed with no
-       change of its RTL. Earlier runs gave +50.6 ps and +38.0 ps, and one left
-       -318.3 ps and 2,499 failing endpoints in the formatter and the buffer,
-       which closed with no change of their RTL. Any change of the RTL draws the
-       netlist anew, and one path moved by about 200 ps between two earlier
-       ``make synth`` runs whose RTL differed only in the solvers' front stage,
-       so a positive worst slack of one run is not a bound.
+     - The last ``make synth`` run, on the RTL with per-slot buffer
+       corrections, DEADLINE counted from the end of each syndrome pass, the
+       third syndrome bank and the yield, missed the clock by 218.1 ps before
+       buffering, with 605 failing endpoints (total -94,464.9 ps, 538,692
+       cells, 270,720.5 um2). The synthesis tool's layout estimate met it
+       with 14 ps to spare. ``build/synth/failing.txt`` gives three groups:
+
+       ======  =========  ====================================  ==============================================
+       Unit    Endpoints  Start                                 End (worst slack)
+       ======  =========  ====================================  ==============================================
+       u_seq   470        ``u_ing.u_walk.queue_head``           ``u_seq.u_slots.u_record.missing_q`` (-218.1 ps)
+       u_seq   133        ``u_ing.u_walk.queue_head``           ``u_seq.u_slots.u_record.exact_q`` (-93.8 ps)
+       u_kes   2          ``u_kes.g_core[1].u_core.step``       ``u_kes.g_core[1].u_front.scan`` (-142.5 ps)
+       ======  =========  ====================================  ==============================================
+
+       The sequencer endpoints are the row maps of slots 3 and 5 (missing)
+       and slot 2 (exact). The worst path leaves ``queue_head[3]`` at 132.9
+       ps, selects the walk queue's head entry and the closing slot, and
+       then passes an ``AND2x6``, an ``INVx5`` and an ``AND2x6`` that drive
+       119, 125 and 109 loads, and an ``INVx1`` that drives 37.5 fF (321.6
+       ps) into a ``BUFx24`` of 395 loads, arriving at 2,390.2 ps against
+       2,172.0 ps required. The unit layout of the sequencer times this input
+       only against its port budget in the SDC, so it does not see the path.
+       The solver pair is two bits of the second core's front stage. The
+       run before, on the RTL whose hold unit releases staged rows at the
+       end of a re-pass only for a block with a staging window, met the clock
+       with +58.1 ps and no failing endpoint (535,170 cells). Earlier runs
+       gave +80.1, +22.0, -20.4, +50.6, +38.0 and -318.3 ps, and one path
+       moved by about 200 ps between two runs whose RTL differed only in the
+       solvers' front stage, so the slack of one run is not a bound.
    * - Detector figure under flagged bursts
      - The lowest exact count of a filled window is taken at row reports
        only. A window that fills on a missing row at block close is not
@@ -409,8 +433,10 @@ Checks outside CI or incomplete
        with the same outcome: those that hold, re-pass, combine or retain,
        and ``dead4``, ``linerate8``, ``preempt``, ``preempt0``, ``rewrite``,
        ``rowfix`` and ``irqstorm``. The long tests,
-       ``make coverage``, ``make mutants``, ``make test-sim-assert``, the
-       layouts and the gate-level runs were not run on this RTL.
+       ``make coverage``, ``make mutants`` and ``make test-sim-assert`` were
+       not run on this RTL. The layouts of ``seq`` and ``csyn``, the
+       whole-design synthesis and the gate-level runs were made later on the
+       current RTL (Layout and equivalence, Gate level).
    * - Mutants
      - ``make mutants`` runs in CI over the twelve units and their 70 rows.
        M37 to M54 were drawn over the lines changed for byte flags, the
@@ -502,61 +528,60 @@ Checks outside CI or incomplete
        checker, run in the unit and top-level tests.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and SDC,
-       outside CI. ``seq`` and ``csyn`` were laid out again with
-       ``make pnr-unit-NAME`` on the current RTL: the sequencer with a released
-       re-read that keeps its pending combine decision, the combine decision
-       that sees an alloc of the same cycle, failed reads retained, the
-       retained slot offered from the cycle after its combine pass, its files
-       split and DEADLINE counted per syndrome bank, and the
-       syndrome unit with the control registers of its take and pass blocks
-       reset. ``ing`` (row flag store and the reposition bit) and ``buf``
-       (combine port and bank arbitration) were laid out on their RTL of
-       combining two reads, ``csr`` again after its DEADLINE reset value
-       became 29,000, and ``fmt`` after its rewrite
-       queue took a one-hot copy of the head slot. None of these four has
-       changed since. ``kes`` was laid out again on the RTL whose solver core
-       loads its datapath in every idle cycle, and ``dtd``, ``enc``, ``out``
-       and ``row`` again on their own RTL, unchanged since their last layout.
-       The own RTL of ``chf`` is unchanged since its last passing layout.
-       Every unit routed with no DRC error and no unrouted net, every
-       routed netlist was proved equal to its RTL by the equivalence checker,
-       and every unit has positive setup slack at the slow corner and positive
-       hold slack at the fast corner: ``seq`` +352.9 and +12.1 ps (77,171
-       cells), ``csyn`` +551.8 and +2.9 ps (156,315 cells), ``ing`` +421.3 and
-       +10.7 ps (44,337 cells), ``fmt`` +726.4 and +1.9 ps (58,999 cells),
-       ``buf`` +170.7 and +17.5 ps (163,810 cells), ``kes`` +839.2 and +22.0 ps
-       (50,227 cells), ``csr`` +588.1 and +15.5 ps (15,636 cells), ``chf`` +815.6 and +14.9 ps, ``dtd``
-       +964.9 and +13.6 ps (7,029 cells), ``enc`` +482.1 and +5.3 ps (66,851
-       cells), ``out`` +1,224.9 and +12.9 ps (13,247 cells) and ``row``
-       +1,067.1 and +9.1 ps (32,677 cells). The hold margins of the formatter,
-       the syndrome unit and the encoder at the fast corner are the smallest.
-       Before DEADLINE was counted per syndrome bank ``seq`` gave +421.7 and
-       +11.9 ps (78,966 cells). On the RTL before these changes ``csyn`` gave
-       +609.1 and +5.3 ps (151,435 cells) and ``seq`` +424.0 and +7.8 ps (76,722
-       cells), and before the retained slot was offered from the cycle after
-       the combine pass ``seq`` gave +426.1 and +13.6 ps (83,903 cells), and
-       on the RTL that loaded the solver datapath on start ``kes`` gave +758.5 and +16.6 ps (44,404 cells). The buffer's earlier miss (-31.0
-       ps, from a bank's correction read pointer to the drain port's ready
-       against the output budget) is gone, because the drain's ready no longer
-       waits for the correction engines, which yield to the drain instead.
-       Cross-unit paths are timed only against the port budgets of the SDC,
-       because no layout of the whole design has been done.
+       outside CI. ``seq`` and ``csyn`` were laid out again on the current RTL
+       with ``make pnr-unit-seq`` and ``make pnr-unit-csyn``. Both routed with
+       no DRC error and no unrouted net and have positive setup slack at the
+       slow corner and positive hold slack at the fast corner. The routed
+       ``csyn`` was proved equal to its RTL. The check of the routed ``seq``
+       gave no answer (Missed targets), so ``make pnr-unit-seq`` fails.
+       The other units were laid out on earlier RTL. ``buf``, ``chf``,
+       ``row`` and ``kes`` changed with per-slot corrections, so their rows
+       below are from their RTL before that change. ``ing``, ``csr``,
+       ``fmt``, ``dtd``, ``enc`` and ``out`` have not changed since their
+       layout. Every earlier layout routed with no DRC error and no unrouted
+       net, and its routed netlist was proved equal to its RTL.
+
+       ====  ==================  ==============  =============  ===========================
+       Unit  Cells after layout  Setup, WC (ps)  Hold, BC (ps)  Layout run
+       ====  ==================  ==============  =============  ===========================
+       seq   82,996              +323.8          +9.0           ``make pnr-unit-seq``
+       csyn  162,106             +540.3          +4.2           ``make pnr-unit-csyn``
+       ing   44,337              +421.3          +10.7          earlier RTL
+       fmt   58,999              +726.4          +1.9           earlier RTL
+       buf   163,810             +170.7          +17.5          before per-slot corrections
+       kes   50,227              +839.2          +22.0          before per-slot corrections
+       csr   15,636              +588.1          +15.5          earlier RTL
+       chf   42,732              +815.6          +14.9          before per-slot corrections
+       dtd   7,029               +964.9          +13.6          earlier RTL
+       enc   66,851              +482.1          +5.3           earlier RTL
+       out   13,247              +1,224.9        +12.9          earlier RTL
+       row   32,677              +1,067.1        +9.1           before per-slot corrections
+       ====  ==================  ==============  =============  ===========================
+
+       The hold margins of the formatter, the syndrome unit and the encoder
+       at the fast corner are the smallest. Before these changes ``seq`` gave
+       +352.9 and +12.1 ps (77,171 cells) and ``csyn`` +551.8 and +2.9 ps
+       (156,315 cells). Cross-unit paths are timed only against the port
+       budgets of the SDC, because no layout of the whole design has been
+       done. The failing paths of the whole-design synthesis (Timing margin
+       of the whole design) are such paths, from ingest into the sequencer.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
        ``make gl-test-mode`` and ``make gl-test-combine`` run the
        whole-design netlist from unknown registers, outside CI. On the
-       netlist of the RTL whose hold unit releases staged rows at the end of
-       a re-pass only for a block that had a staging window (535,170 cells)
-       all five passed with no unknown control output and no difference from
-       the RTL copy: ``make gl-xreset`` in 733 cycles, ``make gl-test`` over
-       40,668 cycles of the clean channel (two blocks, 4,844 ``hout`` cycles
-       compared), ``make gl-test-write`` over 9,087 cycles (7,399 ``wr``
-       cycles compared), ``make gl-test-mode`` over 27,175 cycles (5,676
-       ``wr`` and 7,266 ``hout`` cycles compared), and
-       ``make gl-test-combine`` over 50,660 cycles (``undecodedcombine``, a
-       retained, armed and combined block, 4,844 ``hout`` cycles compared).
-       The first four gave the same counts on the three netlists before. The
-       same target with ``GL_COMBINE_TEST=combinerank`` also passed (58,242
-       cycles). Internal
-       events are checked on an RTL copy only, and no cell timing is
-       simulated.
+       netlist of the current RTL (538,692 cells), whose synthesis misses the
+       clock, all five passed with no unknown control output and no
+       difference from the RTL copy:
+
+       ===========================  ======  ==========================================
+       Run                          Cycles  Cycles compared
+       ===========================  ======  ==========================================
+       ``make gl-xreset``           733     153 APB
+       ``make gl-test``             40,668  4,844 ``hout``, clean channel, two blocks
+       ``make gl-test-write``       9,087   7,399 ``wr``
+       ``make gl-test-mode``        27,175  5,676 ``wr`` and 7,266 ``hout``
+       ``make gl-test-combine``     50,660  4,844 ``hout``, 53 rows taken in the combine
+       ===========================  ======  ==========================================
+
+       The cycle counts are those of the netlist before. Internal events are
+       checked on an RTL copy only, and no cell timing is simulated.

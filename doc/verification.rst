@@ -451,8 +451,8 @@ Running the tests
        netlist: read 1 is left undecoded and retained, firmware arms it, and
        the failed re-read is combined with it and decoded again, compared in
        the same way. On the netlist of the current RTL it passed over 50,660
-       cycles with no difference from the RTL copy and the same 295 checks
-       as the RTL run (tools document, Gate-level runs)
+       cycles with no difference from the RTL copy and 298 checks passed
+       (tools document, Gate-level runs)
    * - ``make gl-xreset``
      - Outside CI. The synthesized netlist from unknown registers through a
        10-cycle reset, the register reset values and error responses, with

@@ -76,11 +76,11 @@ This is release 1.0. Every feature of the requirements is built and tested at
 the top level against the C reference model, in read mode, in write mode and
 across mode changes, and no test shows data corruption or a hang. Two targets
 were missed at the release: synthesis of the whole design left negative setup
-slack before buffering, which the timing changes since have closed (below),
-and the drain delivers 2,422 beats in 2,464 cycles rather than one beat in
-every cycle, which is listed with its figures in the known issues. Wrong
-bytes reported clean at eps = 32 are a limit of the code, stated in the
-algorithm specification, not of the design.
+slack before buffering, which later timing changes closed and the current
+RTL misses again (below), and the drain delivers 2,422 beats in 2,464 cycles
+rather than one beat in every cycle, which is listed with its figures in the
+known issues. Wrong bytes reported clean at eps = 32 are a limit of the code,
+stated in the algorithm specification, not of the design.
 
 Since the release, main adds the first two items of the requirements' later
 work, per-byte reliability erasures and combining two reads of one block, with
@@ -149,28 +149,34 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.4% of lines (3,928 of 3,952), 98.8% of branches (1,430 of 1,448), and all 117 cover points of the test plan hit | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the current RTL gave 535,170 cells and 264,178 um2 with the RAM
-macros, and a worst setup slack before buffering of +58.1 ps with no failing
-endpoint. The synthesis tool's estimate of the layout meets the clock with 7
-ps to spare. An earlier run, which loaded the solver datapath on the job
-handshake rather than in every idle cycle, missed the clock by 20.4 ps. Any
-change of the RTL draws the netlist anew, and one path moved by about 200 ps
-between two earlier `make synth` runs whose RTL differed only in the solvers'
-front stage, so a small slack of either sign is not a bound. `build/synth/failing.txt` groups any failing endpoints by unit and by
-start and end register. No layout of the whole design has been run. The
-layout runs unit by unit from one config and SDC (`make pnr`, outside CI),
-because the whole design is far past 40,000 cells. The solver, the sequencer
-and the syndrome unit were laid out again on the current RTL, and the other
-units on their own RTL, unchanged since their last layout
-(`make pnr-unit-NAME`): all routed with no DRC error, every routed netlist was
-proved equal to its RTL, and every unit has positive setup slack at the slow
-corner and positive hold slack at the fast corner. The known issues give each
-unit's figures. On the netlist
-of this RTL, `make gl-xreset`, `make gl-test`, `make gl-test-write`,
-`make gl-test-mode` and `make gl-test-combine` pass with no unknown control
-output and no difference from the RTL copy. The last of these retains a failed
-block, arms it and combines it with its failed re-read (`undecodedcombine`,
-50,660 cycles). See `tools/README.rst` for the tools behind each target.
+ps) of the current RTL gave 538,692 cells and 270,720.5 um2 with the RAM
+macros, and missed the clock before buffering by 218.1 ps with 605 failing
+endpoints. The synthesis tool's estimate of the layout meets the clock with
+14 ps to spare, but the target is no negative slack before buffering, so this
+is listed as a missed target in the known issues. Of the failing endpoints,
+603 are row-map registers of the sequencer's slot records reached from the
+head of ingest's walk queue, and 2 are in the second solver core.
+`build/synth/failing.txt` groups the failing endpoints by unit and by start
+and end register. The run before, on the RTL before per-slot corrections and
+the third syndrome bank, met the clock with +58.1 ps, and one path moved by
+about 200 ps between two earlier runs whose RTL differed only in the solvers'
+front stage, so a small slack of either sign is not a bound. No layout of the
+whole design has been run. The layout runs unit by unit from one config and
+SDC (`make pnr`, outside CI), because the whole design is far past 40,000
+cells. The sequencer and the syndrome unit were laid out again on the current
+RTL (`make pnr-unit-seq`, `make pnr-unit-csyn`). Both routed with no DRC error
+and no unrouted net, with positive setup slack at the slow corner and
+positive hold slack at the fast corner. The routed syndrome unit was proved
+equal to its RTL, but the equivalence check of the routed sequencer gave no
+answer after 1,216 s, so `make pnr-unit-seq` fails, and the known issues list
+it with the likely cause. The other units keep the figures of their last
+layout, which for the buffer, Chien-Forney, row and solver units is on their
+RTL before per-slot corrections. The known issues give each unit's figures.
+On the netlist of the current RTL, `make gl-xreset`, `make gl-test`,
+`make gl-test-write`, `make gl-test-mode` and `make gl-test-combine` pass with
+no unknown control output and no difference from the RTL copy. The last of
+these retains a failed block, arms it and combines it with its failed re-read
+(`undecodedcombine`, 50,660 cycles). See `tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
 failed and some end clean with wrong bytes, because live rows with two flipped
