@@ -85,11 +85,11 @@ This is release 1.0. Every feature of the requirements is built and tested at
 the top level against the C reference model, in read mode, in write mode and
 across mode changes, and no test shows data corruption or a hang. Two targets
 were missed at the release: synthesis of the whole design left negative setup
-slack before buffering, which the timing changes since have closed (below),
-and the drain delivers 2,422 beats in 2,464 cycles rather than one beat in
-every cycle, which is listed with its figures in the known issues. Wrong
-bytes reported clean at eps = 32 are a limit of the code, stated in the
-algorithm specification, not of the design.
+slack before buffering, which later timing changes closed and the current
+RTL misses again (below), and the drain delivers 2,422 beats in 2,464 cycles
+rather than one beat in every cycle, which is listed with its figures in the
+known issues. Wrong bytes reported clean at eps = 32 are a limit of the code,
+stated in the algorithm specification, not of the design.
 
 Since the release, main adds the first two items of the requirements' later
 work, per-byte reliability erasures and combining two reads of one block, with
@@ -159,28 +159,36 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.4% of lines (3,928 of 3,952), 98.8% of branches (1,430 of 1,448), and all 117 cover points of the test plan hit | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the current RTL gave 535,170 cells and 264,178 um2 with the RAM
-macros, and a worst setup slack before buffering of +58.1 ps with no failing
-endpoint. The synthesis tool's estimate of the layout meets the clock with 7
-ps to spare. An earlier run, which loaded the solver datapath on the job
-handshake rather than in every idle cycle, missed the clock by 20.4 ps. Any
-change of the RTL draws the netlist anew, and one path moved by about 200 ps
-between two earlier `make synth` runs whose RTL differed only in the solvers'
-front stage, so a small slack of either sign is not a bound. `build/synth/failing.txt` groups any failing endpoints by unit and by
-start and end register. No layout of the whole design has been run. The
-layout runs unit by unit from one config and SDC (`make pnr`, outside CI),
-because the whole design is far past 40,000 cells. The buffer, the
-Chien-Forney unit, the row unit, the solver, the sequencer and the syndrome
-unit were laid out again on the current RTL with `make pnr-unit-NAME`, and the
-other units on their own RTL, unchanged since their last layout. Every unit
-routed with no DRC error, every routed netlist was proved equal to its RTL,
-and every unit has positive setup slack at the slow corner and positive hold
-slack at the fast corner. The known issues give each unit's figures. On the netlist
-of this RTL, `make gl-xreset`, `make gl-test`, `make gl-test-write`,
-`make gl-test-mode` and `make gl-test-combine` pass with no unknown control
-output and no difference from the RTL copy. The last of these retains a failed
-block, arms it and combines it with its failed re-read (`undecodedcombine`,
-50,660 cycles). See `tools/README.rst` for the tools behind each target.
+ps) of the current RTL gave 538,692 cells and 270,720.5 um2 with the RAM
+macros, and missed the clock before buffering by 218.1 ps with 605 failing
+endpoints. The synthesis tool's estimate of the layout meets the clock with
+14 ps to spare, but the target is no negative slack before buffering, so this
+is listed as a missed target in the known issues. Of the failing endpoints,
+603 are row-map registers of the sequencer's slot records reached from the
+head of ingest's walk queue, and 2 are in the second solver core.
+`build/synth/failing.txt` groups the failing endpoints by unit and by start
+and end register. The run before, on the RTL before per-slot corrections and
+the third syndrome bank, met the clock with +58.1 ps, and one path moved by
+about 200 ps between two earlier runs whose RTL differed only in the solvers'
+front stage, so a small slack of either sign is not a bound. No layout of the
+whole design has been run. The layout runs unit by unit from one config and
+SDC (`make pnr`, outside CI), because the whole design is far past 40,000
+cells. The buffer, Chien-Forney, row and solver units were laid out on the RTL
+with per-slot corrections, and the syndrome unit on the current RTL
+(`make pnr-unit-NAME`). Each routed with no DRC error, with positive setup
+slack at the slow corner and positive hold slack at the fast corner, and was
+proved equal to its RTL. The sequencer routed with the same result on the
+current RTL but one, whose deadline select read a three-entry array by a
+two-bit index, and the equivalence check of that routed netlist gave no
+answer, so `make pnr-unit-seq` failed there. The select is now made by
+compare, and the known issues give the state of its layout. The other units
+keep the figures of their last layout. The known issues give each unit's
+figures. On the netlist of the current RTL but the deadline select,
+`make gl-xreset`, `make gl-test`, `make gl-test-write`, `make gl-test-mode`
+and `make gl-test-combine` pass with no unknown control output and no
+difference from the RTL copy. The last of these retains a failed block, arms
+it and combines it with its failed re-read (`undecodedcombine`, 50,660
+cycles). See `tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
 failed and some end clean with wrong bytes, because live rows with two flipped
