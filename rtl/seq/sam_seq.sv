@@ -405,7 +405,13 @@ module sam_seq
       .expired(bank_expired)
   );
 
-  assign deadline_hit = bank_expired[ctx_bank];
+  // select the bank's deadline by compare
+  always_comb begin
+    deadline_hit = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (ctx_bank == bank_t'(b)) deadline_hit = bank_expired[b];
+    end
+  end
 
   sam_seq_pass u_pass (
       .clk(clk),
