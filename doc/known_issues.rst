@@ -236,8 +236,9 @@ Weaknesses
        of the ``seq_progress`` proof fail, because its harness reads the
        same bit by index and leaves bank 3 free in the induction start
        state, so the read stays as it was until the harness is changed.
-       The sequencer's deadline check reads ``bank_expired`` by index in the
-       same way (``rtl/seq/sam_seq.sv``) and draws the same warning.
+       The sequencer's deadline check read ``bank_expired`` by index in the
+       same way, which left the routed sequencer's equivalence without an
+       answer, and now selects it by compare.
    * - First pass with every bank held
      - A first pass yields only with a free bank. When a held block's re-pass
        takes the last free bank while one block decodes and the next waits
