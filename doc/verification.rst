@@ -357,8 +357,22 @@ cycles in which the buffer refused a request, may take at most 64 cycles more
 than the reads of the first pass of the same slot in the same run, which read
 that slot whole. The cycles before the first read, in which a re-pass copies
 its staged rows, are left out on both sides and reported in the summary line.
+
+When the combine pass yields to a first pass, the tap leaves out the cycles
+that the specification excludes. They are counted from the cycle after the
+combine pass's last accepted buffer request before the hand-over (``launch``
+with ``yield_go``) to the cycle after the first pass ends (``done`` without
+``done_redo``), as the ``csyn`` unit test counts them. Buffer requests from
+the hand-over to that end belong to the first pass, and one to the combine's
+slot or the retained slot fails the test. A pass end is matched to the oldest
+pass of its own kind, because the first pass ends before the combine pass
+that yielded to it. In ``make test-top-yieldcombine`` the combine pass yields
+once for 2,853 cycles, and its reads then take 2,832 cycles net against 2,833
+for the first pass of the slot.
+
 A combined block whose pass was not checked fails the test. The test also
-reports the combine pass length, the longest plain re-pass and the cycles
+reports the combine pass length less the yielded cycles, the number of
+yields, the longest plain re-pass and the cycles
 from the later of the window's close and the re-read's decode end to the
 combine pass start. IRQ ERASE_OFF is expected when any
 block was decoded with track erasures off, also the first decode of a re-read
@@ -2185,9 +2199,11 @@ Not covered
      - The HOLD values of ``yieldrewrite`` and ``yieldcombine`` are set from
        the decode ends that the RTL reaches today. A change of decode timing
        can move the hold end away from the next block's last row, and the
-       tests then fail on their expectation of a yield. The top-level
-       scoreboard's combine pass figure counts the yielded cycles, so its
-       bound is judged in ``make test-unit-csyn`` only.
+       tests then fail on their expectation of a yield. The yielded cycles of
+       a combine pass are counted from the cycle after its last buffer
+       request, so any cycles in which its word reads wait for its flag
+       reads before the stop are left out too, as in
+       ``make test-unit-csyn``.
    * - MODE change with slots busy
      - A change requested while the old path is busy is tested in both
        directions (``wmode`` and ``wmodepend``, and towards write also

@@ -664,7 +664,7 @@ class sam_env extends sam_marker_sink;
     sam_report::figure($sformatf("retention: %s", hub.retain.summary()));
     if (board.combined_blocks > 0) begin
       sam_report::figure($sformatf(
-                         "combine pass: longest %0d and mean %0d cycles, plain re-pass longest %0d, window close or decode end to combine pass start longest %0d cycles",
+                         "combine pass less its yields: longest %0d and mean %0d cycles, plain re-pass longest %0d, window close or decode end to combine pass start longest %0d cycles",
                          board.combine_pass_max, board.combine_pass_sum / board.combined_blocks,
                          board.plain_repass_max, board.combine_start_max));
     end

@@ -55,10 +55,18 @@ class sam_pass_run;
   int slot;
   bit redo;
   bit combine;
+  int unsigned number;
   longint unsigned t_start;
   longint unsigned t_first_read;
   longint unsigned t_last_copy;
+  longint unsigned t_last_request;
   int refused;
+
+  // yields to first passes, and the cycles held for them after the first read
+  int yields;
+  longint unsigned t_hold;
+  longint unsigned yielded;
+  longint unsigned yielded_reads;
 endclass
 
 class sam_retain_ref;
@@ -147,6 +155,11 @@ class sam_retain_ref;
 
   // pass engine and the combine bounds
   sam_pass_run passes[$];
+  sam_pass_run reading;
+  sam_pass_run held_run;
+  longint unsigned combine_yielded[int unsigned];
+  int combine_yields;
+  longint unsigned combine_yielded_max;
   longint unsigned first_pass_net[NUM_SLOTS];
   longint unsigned first_pass_time[NUM_SLOTS];
   bit first_pass_seen[NUM_SLOTS];
@@ -199,6 +212,8 @@ class sam_retain_ref;
     decoder_call = null;
     calls.delete();
     passes.delete();
+    reading = null;
+    held_run = null;
     foreach (first_pass_seen[s]) first_pass_seen[s] = 1'b0;
     map_waiting = 1'b0;
   endfunction
@@ -322,13 +337,15 @@ class sam_retain_ref;
                      call.number, decoder_h, free_for_rules(), slots_held, number, valid, sent, owned));
   endfunction
 
-  // One cycle of the syndrome pass engine: the combine's request, pass starts and ends, and the
-  // buffer requests of the pass in flight
+  // One cycle of the syndrome pass engine: the combine's request, pass starts, launches and ends,
+  // and the buffer requests of the pass that is reading
   function void on_pass_cycle(bit start_valid, bit start_ready, int start_slot, bit start_redo, bit done,
-                              bit req_valid, bit req_ready, bit req_write);
+                              bit done_redo, bit launch, bit yield, bit req_valid, bit req_ready,
+                              bit req_write, int req_slot);
     sam_pass_run run;
     bit combine_slot;
     longint unsigned wait_cycles;
+    int index;
     combine_slot = owned && combining != null && start_slot == combining.slot;
 
     // the source map ends with the request of the combine pass
@@ -341,27 +358,78 @@ class sam_retain_ref;
                         combining.number, wait_cycles, COMBINE_MAP_CYCLES));
     end
 
+    // A first pass taken beside a re-pass begins here. In a yield the re-pass has held its
+    // requests since the cycle after its last accepted one.
+    if (launch) begin
+      index = oldest_pass(1'b0);
+      if (index < 0) begin
+        sam_report::fail("first pass launched beside a re-pass, but none was taken");
+      end else begin
+        if (yield && (reading == null || !reading.redo || held_run != null)) begin
+          sam_report::fail("yield to a first pass with no re-pass reading");
+        end else if (yield) begin
+          held_run = reading;
+          held_run.yields++;
+          held_run.t_hold = held_run.t_last_request + 1;
+        end
+        reading = passes[index];
+      end
+    end
+
     // Time the reads of a pass from its first read, net of requests the buffer refused. The
     // staged rows that a re-pass copies come before the first read.
-    if (passes.size() > 0 && req_valid) begin
-      run = passes[passes.size()-1];
+    if (reading != null && req_valid) begin
+      run = reading;
+      if (held_run != null && (req_slot == held_run.slot || held_run.combine && req_slot == slot)) begin
+        sam_report::fail($sformatf("first pass of slot %0d requested slot %0d during a yield of the pass of slot %0d",
+                                   run.slot, req_slot, held_run.slot));
+      end
       if (!req_write && run.t_first_read == 0) run.t_first_read = cycle_now;
       if (req_write && run.t_first_read == 0) run.t_last_copy = cycle_now;
       if (!req_ready && run.t_first_read != 0) run.refused++;
+      if (req_ready) run.t_last_request = cycle_now;
     end
-    if (done && passes.size() > 0) pass_end(passes.pop_front());
+
+    // A pass end belongs to the oldest pass of its kind. The end of a first pass in a yield
+    // resumes the re-pass, and the held cycles up to the cycle after that end are left out.
+    if (done) begin
+      index = oldest_pass(done_redo);
+      if (index >= 0) begin
+        run = passes[index];
+        passes.delete(index);
+        if (held_run != null && run == reading && !done_redo) begin
+          held_run.yielded += cycle_now + 1 - held_run.t_hold;
+          if (held_run.t_first_read != 0) held_run.yielded_reads += cycle_now + 1 - held_run.t_hold;
+          reading = held_run;
+          held_run = null;
+        end else if (run == reading) begin
+          reading = passes.size() > 0 ? passes[0] : null;
+        end
+        pass_end(run);
+      end
+    end
+
     if (start_valid && start_ready) begin
       run = new();
       run.slot = start_slot;
       run.redo = start_redo;
       run.combine = start_redo && combine_slot;
+      run.number = combining != null ? combining.number : 0;
       run.t_start = cycle_now;
       passes.push_back(run);
+      if (reading == null) reading = run;
     end
   endfunction
 
-  // A combine pass may take COMBINE_EXTRA_CYCLES more than a re-pass of the same slot. The reads
-  // of that re-pass are timed by the slot's own first pass, which read the same slot.
+  // index of the oldest pass in flight of one kind, or -1
+  function int oldest_pass(bit redo);
+    foreach (passes[i]) if (passes[i].redo == redo) return i;
+    return -1;
+  endfunction
+
+  // A combine pass may take COMBINE_EXTRA_CYCLES more than a re-pass of the same slot, less the
+  // cycles it held for yields. The reads of that re-pass are timed by the slot's own first pass,
+  // which read the same slot.
   function void pass_end(sam_pass_run run);
     longint unsigned net;
     longint unsigned first_net;
@@ -369,7 +437,7 @@ class sam_retain_ref;
       if (run.combine) sam_report::fail($sformatf("combine pass of slot %0d read nothing", run.slot));
       return;
     end
-    net = cycle_now - run.t_first_read - longint'(run.refused);
+    net = cycle_now - run.t_first_read - longint'(run.refused) - run.yielded_reads;
     if (!run.redo) begin
       first_pass_net[run.slot] = net;
       first_pass_time[run.slot] = cycle_now - run.t_start;
@@ -382,6 +450,9 @@ class sam_retain_ref;
       return;
     end
     combine_checks++;
+    combine_yielded[run.number] = run.yielded;
+    combine_yields += run.yields;
+    if (run.yielded > combine_yielded_max) combine_yielded_max = run.yielded;
     if (run.t_first_read - run.t_start > combine_lead_max) combine_lead_max = run.t_first_read - run.t_start;
     if (!first_pass_seen[run.slot]) begin
       sam_report::fail($sformatf("combine pass of slot %0d with no first pass of the slot to time it by", run.slot));
@@ -392,10 +463,10 @@ class sam_retain_ref;
     if (first_net + COMBINE_EXTRA_CYCLES >= net && first_net + COMBINE_EXTRA_CYCLES - net < combine_margin_min)
       combine_margin_min = first_net + COMBINE_EXTRA_CYCLES - net;
     sam_report::check(net <= first_net + COMBINE_EXTRA_CYCLES, $sformatf(
-                      "combine pass of slot %0d reads for %0d cycles (%0d refused by the buffer left out), the first pass of the slot for %0d, at most %0d more allowed",
-                      run.slot, net, run.refused, first_net, COMBINE_EXTRA_CYCLES));
-    sam_report::note($sformatf("combine pass of slot %0d: %0d cycles from start to end and %0d to the first read (%0d after the last staged-row write), reads %0d cycles net, first pass of the slot %0d cycles and %0d net",
-                               run.slot, cycle_now - run.t_start, run.t_first_read - run.t_start,
+                      "combine pass of slot %0d reads for %0d cycles (%0d refused by the buffer and %0d held for %0d yields left out), the first pass of the slot for %0d, at most %0d more allowed",
+                      run.slot, net, run.refused, run.yielded_reads, run.yields, first_net, COMBINE_EXTRA_CYCLES));
+    sam_report::note($sformatf("combine pass of slot %0d: %0d cycles from start to end with %0d held for %0d yields, %0d to the first read (%0d after the last staged-row write), reads %0d cycles net, first pass of the slot %0d cycles and %0d net",
+                               run.slot, cycle_now - run.t_start, run.yielded, run.yields, run.t_first_read - run.t_start,
                                run.t_first_read - (run.t_last_copy != 0 ? run.t_last_copy : run.t_start), net,
                                first_pass_time[run.slot], first_net));
   endfunction
@@ -752,6 +823,8 @@ class sam_retain_ref;
       text = {text, $sformatf("; %0d combine passes checked, pass requested at most %0d cycles after the decision (budget %0d), reads at most %0d cycles net and at least %0d cycles under the first pass plus %0d, start to first read at most %0d cycles",
                               combine_checks, map_max, COMBINE_MAP_CYCLES, combine_net_max, combine_margin_min,
                               COMBINE_EXTRA_CYCLES, combine_lead_max)};
+      text = {text, $sformatf(", %0d yields to first passes, at most %0d cycles held in one combine pass",
+                              combine_yields, combine_yielded_max)};
     end
     if (repass_runs > 0)
       text = {text, $sformatf("; %0d plain re-passes with reads, start to first read at most %0d cycles", repass_runs, repass_lead_max)};

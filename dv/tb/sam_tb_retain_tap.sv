@@ -30,9 +30,13 @@ module sam_tb_pass_tap
     input slot_t start_slot,
     input logic start_redo,
     input logic done,
+    input logic done_redo,
+    input logic launch,
+    input logic yield,
     input logic req_valid,
     input logic req_ready,
     input logic req_write,
+    input slot_t req_slot,
     input logic decoding,
     input slot_t decode_slot,
     input hcount_t h,
@@ -47,8 +51,8 @@ module sam_tb_pass_tap
     if (!rst_n) begin
       decoding_before <= 1'b0;
     end else begin
-      hub.retain.on_pass_cycle(start_valid, start_ready, int'(start_slot), start_redo, done, req_valid,
-                               req_ready, req_write);
+      hub.retain.on_pass_cycle(start_valid, start_ready, int'(start_slot), start_redo, done, done_redo,
+                               launch, yield, req_valid, req_ready, req_write, int'(req_slot));
       if (decoding && !decoding_before) begin
         hub.retain.on_decoder_start(int'(decode_slot),
                                     hub.slot_known[decode_slot] ? hub.slot_block[decode_slot] : 32'hFFFF_FFFF);
@@ -77,9 +81,13 @@ bind sam_top sam_tb_pass_tap u_tb_pass_tap (
     .start_slot(synpass.start_slot),
     .start_redo(synpass.start_redo),
     .done(synpass.done),
+    .done_redo(synpass.done_redo),
+    .launch(u_csyn.u_pass.launch),
+    .yield(u_csyn.u_pass.yield_go),
     .req_valid(syn_buf.req_valid),
     .req_ready(syn_buf.req_ready),
     .req_write(syn_buf.req_write),
+    .req_slot(syn_buf.req_slot),
     .decoding(ctx.active),
     .decode_slot(ctx.slot),
     .h(u_seq.u_pass.h_q),

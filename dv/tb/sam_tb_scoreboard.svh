@@ -1366,10 +1366,13 @@ class sam_scoreboard;
     item = hub.events[rec.number];
     if (sm_combined(rec.handle) == 1) begin
       sam_report::check(item.redo_done, $sformatf("block %0d: combine pass ended", rec.number));
+      // leave out the cycles the combine pass held for yields to first passes
       if (item.redo_done) begin
-        combine_pass_sum += item.t_redo_done - item.t_redo_start;
-        if (item.t_redo_done - item.t_redo_start > combine_pass_max)
-          combine_pass_max = item.t_redo_done - item.t_redo_start;
+        longint unsigned length;
+        length = item.t_redo_done - item.t_redo_start;
+        if (hub.retain.combine_yielded.exists(rec.number)) length -= hub.retain.combine_yielded[rec.number];
+        combine_pass_sum += length;
+        if (length > combine_pass_max) combine_pass_max = length;
         if (item.t_redo_start > window_end && item.t_redo_start > item.t_decode_end
             && item.t_redo_start - (window_end > item.t_decode_end ? window_end : item.t_decode_end) > combine_start_max)
           combine_start_max = item.t_redo_start - (window_end > item.t_decode_end ? window_end : item.t_decode_end);
