@@ -11,10 +11,9 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-Four top-level tests are listed as failing: ``concurrent8`` and
-``irqstorm`` in ``make test``, and the long ``concurrent`` and ``deadchain``.
-The first, third and fourth test the second decode context, which is not built
-yet. No unit test case and no run of ``make test-sim-assert`` is listed as
+Three top-level tests are listed as failing: ``concurrent8`` in
+``make test``, and the long ``concurrent`` and ``deadchain``. All three test
+the second decode context, which is not built yet. No unit test case and no run of ``make test-sim-assert`` is listed as
 failing. Five mutant rows survive
 without a waiver. Each is proved equal to the product, but the table allows
 two waivers, and M17 and M49 hold them.
@@ -52,20 +51,6 @@ two waivers, and M17 and M49 hold them.
        and reaches it after 10,075. The other six wait for nothing and reach
        it within 8,576 cycles. Every block matches the model, and no block is
        dropped or preempted
-   * - ``top/irqstorm``
-     - Fails since the syndrome store has three banks and re-passes yield to
-       first passes. Its three storm expectations see no event: no
-       IRQ_STATUS clear meets a set, no pop meets a push and no record is
-       lost to a full queue (24 decoded blocks and 4 drop records, so 14
-       records after the pops stop, fewer than the 16 entries). The accesses
-       are aimed at push times predicted from the previous block, and the
-       stream's timing has changed, so the storm no longer meets its events.
-       The checkers and the scoreboard report no error. The cause in the
-       stream has not been traced further. In this stream a block of 16 rows
-       closes every 2,725 cycles, faster than a pass of 2,834 cycles, so each
-       first pass waits for the one before it (233 to 566 cycles after its
-       close), and an empty re-pass of a held block started meanwhile then
-       yields to it at once.
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair

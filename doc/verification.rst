@@ -702,7 +702,11 @@ Top-level tests
      - Track dies in mid-block while the host stalls, detection time
    * - irqstorm
      - Register traffic during a stream of short blocks: clears, pops, IRQ_EN
-       changes, queue overflow
+       changes, queue overflow. Clears and pops are aimed at record pushes,
+       predicted from the steady gap between records handed to the drain
+       together and, for the first of a group, from the start of the last
+       decode. The stream has 60 blocks, so more than 16 records follow the
+       last pop even though dropped blocks share their records
    * - reset
      - Reset in mid-row, register reset values
    * - resets

@@ -990,8 +990,8 @@ class sam_env extends sam_marker_sink;
   endtask
 
   // Background register traffic. Until storm_pop descriptors have been sent it writes IRQ_STATUS,
-  // BSQ_POP and IRQ_EN back to back, and aims a clear or a pop at the cycle of the next record push.
-  // Then it stops popping so that the queue overflows.
+  // BSQ_POP and IRQ_EN back to back, and aims a clear or a pop at the cycle of the next record push,
+  // taken from the hub's prediction. Then it stops popping so that the queue overflows.
   task irq_storm();
     logic [31:0] rdata;
     logic [31:0] data;
@@ -1051,6 +1051,8 @@ class sam_env extends sam_marker_sink;
       if (error) sam_report::fail($sformatf("apb: access to %03h answered PSLVERR", addr));
       if (check_addr != '1) apb.access(1'b0, check_addr, 32'h0, 4'h0, rdata, error, 1'b1);
     end
+    sam_report::figure($sformatf("storm: %0d clears and pops aimed at predicted record pushes, %0d pops with the queue full",
+                                 aimed, aimed_full));
   endtask
 
   // named expectations at the end, separated by commas

@@ -1,5 +1,8 @@
 // Observations from inside sam_top, gathered by the bound probe
 
+// longest gap between two records handed to the drain together
+localparam int PUSH_GAP_MAX = 256;
+
 // erasure choice of one solver's front stage for a column job
 class sam_front_choice;
   int solver;
@@ -194,6 +197,8 @@ class sam_probe_hub;
   int w1c_verified;
   logic [IRQ_BITS-1:0] w1c_pending;
   longint unsigned push_latency;
+  longint unsigned t_last_push;
+  longint unsigned push_gap;
   int pop_push_same_cycle;
   int pop_push_verified;
   bit pop_push_pending;
@@ -247,6 +252,8 @@ class sam_probe_hub;
     irq_en = '0;
     w1c_pending = '0;
     pop_push_pending = 1'b0;
+    t_last_push = 0;
+    push_gap = 0;
     bsq.delete();
     queue_ovf_count = 0;
     syn_read_total = 0;
@@ -733,6 +740,8 @@ class sam_probe_hub;
         last_decode.pushed = 1'b1;
         push_latency = cycle_now - last_decode.t_start;
       end
+      if (t_last_push != 0 && cycle_now - t_last_push <= PUSH_GAP_MAX) push_gap = cycle_now - t_last_push;
+      t_last_push = cycle_now;
       rec_pushes.push_back(rec);
       if (bsq.size() < BSQ_DEPTH) begin
         bsq.push_back(rec);
@@ -782,10 +791,19 @@ class sam_probe_hub;
     handoffs_now.delete();
   endfunction
 
-  // cycle of the next record push when blocks take the same time from decode start to push, else 0
+  // Cycle of the next record push, else 0. Records handed to the drain together follow each other
+  // at a steady gap. The first of a group is predicted from the start of the last decode, when
+  // blocks take the same time from decode start to push.
   function longint unsigned next_push_time();
-    if (push_latency == 0 || last_decode == null || last_decode.pushed) return 0;
-    return last_decode.t_start + push_latency;
+    longint unsigned in_group;
+    longint unsigned by_decode;
+    in_group = push_gap != 0 && t_last_push + push_gap > cycle_now ? t_last_push + push_gap : 0;
+    by_decode = 0;
+    if (push_latency != 0 && last_decode != null && !last_decode.pushed
+        && last_decode.t_start + push_latency > cycle_now)
+      by_decode = last_decode.t_start + push_latency;
+    if (in_group == 0 || by_decode != 0 && by_decode < in_group) return by_decode;
+    return in_group;
   endfunction
 
   function int w1c_collision_total();
