@@ -368,7 +368,11 @@ slot or the retained slot fails the test. A pass end is matched to the oldest
 pass of its own kind, because the first pass ends before the combine pass
 that yielded to it. In ``make test-top-yieldcombine`` the combine pass yields
 once for 2,853 cycles, and its reads then take 2,832 cycles net against 2,833
-for the first pass of the slot.
+for the first pass of the slot. In ``make test-top-combinec2`` one combine
+pass yields three times in its copy, before its first read, for 8,517 cycles
+in all. Without them it takes 2,901 cycles from start to end, as the combine
+passes without a yield do. A yield before any request of the pass is counted
+from the cycle after its start or its last resume.
 
 A combined block whose pass was not checked fails the test. The test also
 reports the combine pass length less the yielded cycles, the number of

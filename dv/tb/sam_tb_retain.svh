@@ -62,7 +62,7 @@ class sam_pass_run;
   longint unsigned t_last_request;
   int refused;
 
-  // yields to first passes, and the cycles held for them after the first read
+  // yields to first passes, and the cycles held for them in all and after the first read
   int yields;
   longint unsigned t_hold;
   longint unsigned yielded;
@@ -359,7 +359,7 @@ class sam_retain_ref;
     end
 
     // A first pass taken beside a re-pass begins here. In a yield the re-pass has held its
-    // requests since the cycle after its last accepted one.
+    // requests since the cycle after its last accepted one, its start or its last resume.
     if (launch) begin
       index = oldest_pass(1'b0);
       if (index < 0) begin
@@ -401,6 +401,7 @@ class sam_retain_ref;
           held_run.yielded += cycle_now + 1 - held_run.t_hold;
           if (held_run.t_first_read != 0) held_run.yielded_reads += cycle_now + 1 - held_run.t_hold;
           reading = held_run;
+          reading.t_last_request = cycle_now;
           held_run = null;
         end else if (run == reading) begin
           reading = passes.size() > 0 ? passes[0] : null;
@@ -416,6 +417,7 @@ class sam_retain_ref;
       run.combine = start_redo && combine_slot;
       run.number = combining != null ? combining.number : 0;
       run.t_start = cycle_now;
+      run.t_last_request = cycle_now;
       passes.push_back(run);
       if (reading == null) reading = run;
     end
