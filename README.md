@@ -141,7 +141,7 @@ targets are given beside them.
 | Byte flags, 64 blocks with 17 to 30 wrong bytes in every column, most flagged | 64 of 64 blocks clean with the data written at the default FLAG_LIMIT, and 0 of 64 clean at FLAG_LIMIT 0, as the model says | every block clean | `make test-top-flagbenefit`, `make test-top-flagbenefit0` |
 | Line rate with byte flags, three dead tracks, flagged bursts and one flipped bit per eight live rows, 64 blocks | No drop or early end. The time from block close to end of the second half-iteration is 7,428 cycles at most (7,289 mean), with 35.5 solver cycles per column job. 61 of 64 blocks end clean, the first three failing before the dead tracks are detected, as the model says | one block per 17,440 cycles, 10,000 | `make test-top-flagthroughput` |
 | Combining two reads, 32 blocks each read twice with five dead tracks in each read (two dead in both) and one flipped bit per eight live rows | Every read fails alone, and 32 of 32 combined blocks end clean with the data written. With RETAIN.ENABLE = 0, 64 of 64 reads fail | every combined block clean | `make test-top-combine`, `make test-top-combine0` |
-| Combine pass | 2,945 cycles, the same as a re-pass of the slot | re-pass plus 64 cycles (3,009) | `make test-unit-csyn` |
+| Combine pass | 2,944 cycles, the same as a re-pass of the slot | re-pass plus 64 cycles (3,008) | `make test-unit-csyn` |
 | Row flag bits read by one syndrome pass | 109,824 (one 39-bit word per buffer word), 720,896 before the store was rebuilt | no target set | `make test-unit-csyn` |
 | Chien cycles per column | 16 | 16 | `make test-unit-coldec` |
 | Syndrome pass | 2,834 cycles | 2,816 plus a tail | `make test-unit-csyn` |
