@@ -731,7 +731,7 @@ same buffer reads as before.
      - Target
      - Target run
    * - Combine pass, every port ready, 0 to 243 rows taken
-     - 2,945 cycles, the same as the re-pass of the slot
+     - 2,944 cycles, the same as the re-pass of the slot
      - at most the re-pass plus 64 cycles
      - ``make test-unit-csyn``
 
