@@ -117,16 +117,11 @@ Missed targets
        close entry leaves the head of its walk queue, and the slot decode of
        that entry drives about 400 register bits through nets of up to 125
        loads. Two bits of the second solver core's front stage miss by
-       142.5 ps. See Timing margin of the whole design below.
-   * - Routed sequencer proved equal to its RTL
-     - No answer after 1,216 s (``make pnr-unit-seq``)
-     - The one point left open was ``u_pass.early_deadline_q``, which takes
-       ``deadline_hit = bank_expired[ctx_bank]``. That read of a three-entry
-       array by a two-bit index leaves bank 3 unknown in the reference and
-       free in the netlist (Bank-done bit read by index). The formatter's
-       check failed in the same way until its indexes were clamped. The
-       syndrome unit, whose per-bank reads select by compare, was proved
-       equal in 221 s.
+       142.5 ps. See Timing margin of the whole design below. The run was made
+       once, on the RTL before the deadline select was made by compare, and no
+       fix has been tried yet. Registering the close entry before the record
+       write would cut the path, at the cost of a cycle before the slot's
+       syndrome pass may start.
 
 Features not built
 ------------------
@@ -527,19 +522,19 @@ Checks outside CI or incomplete
        row job carries its block's slot through to its buffer correction, and
        they have not changed since. ``csyn`` was laid out on the current RTL,
        with the third syndrome bank and the yield. ``seq`` was laid out on the
-       current RTL but its deadline select, which then read a three-entry
-       array by a two-bit index. That netlist routed with no DRC error and met
-       setup and hold, but its equivalence check gave no answer (exit 2,
-       ``u_pass.early_deadline_q`` left unproved), so ``make pnr-unit-seq``
-       failed on it. The select is now made by compare, and the layout of the
-       fixed sequencer is described in Missed targets. ``ing`` (row flag store
+       current RTL. Its run before, whose deadline select read a three-entry
+       array by a two-bit index, routed with no DRC error and met setup and
+       hold (+323.8 and +9.0 ps, 82,996 cells), but its equivalence check
+       gave no answer (exit 2, ``u_pass.early_deadline_q`` left unproved).
+       With the select made by compare the routed sequencer was proved equal.
+       ``ing`` (row flag store
        and the reposition bit) was laid out on its RTL of combining two reads,
        ``csr`` after its DEADLINE reset value became 29,000, ``fmt`` after its
        rewrite queue took a one-hot copy of the head slot, and ``dtd``,
        ``enc`` and ``out`` again on their own RTL. None of these six has
-       changed since. Every other unit routed with no DRC error and no
-       unrouted net, every other routed netlist was proved equal to its RTL by
-       the equivalence checker, and every unit has positive setup slack at the
+       changed since. Every unit routed with no DRC error and no unrouted
+       net, every routed netlist was proved equal to its RTL by the
+       equivalence checker, and every unit has positive setup slack at the
        slow corner and positive hold slack at the fast corner.
 
        ======  =================  ================  ==================
@@ -552,7 +547,7 @@ Checks outside CI or incomplete
        kes     +750.5 ps          +22.2 ps          50,416
        chf     +728.5 ps          +11.6 ps          43,379
        row     +1,093.9 ps        +8.3 ps           32,798
-       seq     +323.8 ps          +9.0 ps           82,996
+       seq     +439.6 ps          +13.4 ps          78,666
        out     +1,224.9 ps        +12.9 ps          13,247
        csr     +588.1 ps          +15.5 ps          15,636
        enc     +482.1 ps          +5.3 ps           66,851

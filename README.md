@@ -159,7 +159,8 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.4% of lines (3,928 of 3,952), 98.8% of branches (1,430 of 1,448), and all 117 cover points of the test plan hit | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the current RTL gave 538,692 cells and 270,720.5 um2 with the RAM
+ps) of the current RTL, but for the deadline select made by compare since,
+gave 538,692 cells and 270,720.5 um2 with the RAM
 macros, and missed the clock before buffering by 218.1 ps with 605 failing
 endpoints. The synthesis tool's estimate of the layout meets the clock with
 14 ps to spare, but the target is no negative slack before buffering, so this
@@ -177,12 +178,10 @@ cells. The buffer, Chien-Forney, row and solver units were laid out on the RTL
 with per-slot corrections, and the syndrome unit on the current RTL
 (`make pnr-unit-NAME`). Each routed with no DRC error, with positive setup
 slack at the slow corner and positive hold slack at the fast corner, and was
-proved equal to its RTL. The sequencer routed with the same result on the
-current RTL but one, whose deadline select read a three-entry array by a
-two-bit index, and the equivalence check of that routed netlist gave no
-answer, so `make pnr-unit-seq` failed there. The select is now made by
-compare, and the known issues give the state of its layout. The other units
-keep the figures of their last layout. The known issues give each unit's
+proved equal to its RTL. So was the sequencer, on the current RTL
+(`make pnr-unit-seq`), after a first run on an RTL whose deadline select read
+a three-entry array by a two-bit index had left its equivalence without an
+answer. The other units keep the figures of their last layout. The known issues give each unit's
 figures. On the netlist of the current RTL but the deadline select,
 `make gl-xreset`, `make gl-test`, `make gl-test-write`, `make gl-test-mode`
 and `make gl-test-combine` pass with no unknown control output and no
