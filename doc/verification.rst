@@ -2161,13 +2161,23 @@ the stages that had ended when this section was written.
      - 12 of 12 proofs passed, at their stated depths
 
 ``make formal``, ``make mutants`` and ``make test-sim-assert`` started side
-by side after 4,096 s. After 5,300 s the run had spent 6,435 s of CPU time,
-of which 1,249 s in ``make mutants`` (all 12 baselines and 5 of the 71 rows),
-and after 5,400 s the mutants had ended 11 rows. ``make mutants`` had not
-ended when this section was written, so its figures, the total CPU time of
-the run and whether it stays within three CPU-hours are not recorded here.
-The load of the machine alone puts the wall time of this run beyond two
-hours.
+by side after 4,096 s. The run was stopped in ``make mutants`` at about
+5,400 s, when the session that had started it ended, so it has no total. By
+then it had spent 6,435 s of CPU time. The mutants stage was then run alone on
+two cores, on a clean clone of a later tree with 89 rows (M74 to M91 added)::
+
+   env -i HOME=$(mktemp -d) PATH=$PATH TERM=dumb TMPDIR=/tmp CI=true \
+     taskset -c 0,1 /usr/bin/time make mutants JOBS=2
+
+It took 2,529 s of wall time and 4,562 s of CPU time (4,047 s user, 515 s
+system) at a load of 5 to 33. It ended failed on two rows of that table, which
+have since been dealt with: M40, whose line is gone (pruned), and M76, a
+survivor not yet listed then (now a listed known issue). All other rows were
+killed or were listed or waived survivors. With this stage, the stages of the
+two-core run add up to 9,961 s of CPU time, 2.8 CPU-hours, within the three
+CPU-hours, though the tests added since make ``make test`` somewhat longer.
+The wall time on two cores was not measured for the whole run, and the load
+of the machine alone puts it beyond two hours.
 
 The coverage counters, not the C++ optimization, set the run time of a
 top-level test on the coverage build. ``irqstorm`` took 22 s of CPU time
