@@ -109,19 +109,6 @@ Missed targets
      - 2,422 beats in 2,464 cycles (``make test-unit-out``)
      - The drain reads one 16-byte word per cycle and a row holds 173 user
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
-   * - No negative setup slack before buffering in the whole-design
-       synthesis
-     - -218.1 ps with 605 failing endpoints (``make synth``)
-     - The sequencer's row records of a slot (``missing_q``, ``exact_q`` in
-       ``u_seq.u_slots.u_record``) are written in the cycle that ingest's
-       close entry leaves the head of its walk queue, and the slot decode of
-       that entry drives about 400 register bits through nets of up to 125
-       loads. Two bits of the second solver core's front stage miss by
-       142.5 ps. See Timing margin of the whole design below. The run was made
-       once, on the RTL before the deadline select was made by compare, and no
-       fix has been tried yet. Registering the close entry before the record
-       write would cut the path, at the cost of a cycle before the slot's
-       syndrome pass may start.
 
 Features not built
 ------------------
@@ -341,12 +328,14 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run, on the RTL with per-slot buffer
-       corrections, DEADLINE counted from the end of each syndrome pass, the
-       third syndrome bank and the yield, missed the clock by 218.1 ps before
-       buffering, with 605 failing endpoints (total -94,464.9 ps, 538,692
-       cells, 270,720.5 um2). The synthesis tool's layout estimate met it
-       with 14 ps to spare. ``build/synth/failing.txt`` gives three groups:
+     - The last ``make synth`` run, on the current RTL, met the clock before
+       buffering with +60.7 ps and no failing endpoint (540,093 cells,
+       270,691 um2), and the synthesis tool's layout estimate met it with 0
+       ps to spare. The run before, on the same RTL but for the deadline
+       select, which then read a three-entry array by a two-bit index, missed
+       the clock by 218.1 ps before buffering, with 605 failing endpoints
+       (total -94,464.9 ps, 538,692 cells, 270,720.5 um2).
+       ``build/synth/failing.txt`` gave three groups:
 
        ======  =========  ====================================  ==============================================
        Unit    Endpoints  Start                                 End (worst slack)
@@ -364,10 +353,15 @@ Weaknesses
        ps) into a ``BUFx24`` of 395 loads, arriving at 2,390.2 ps against
        2,172.0 ps required. The unit layout of the sequencer times this input
        only against its port budget in the SDC, so it does not see the path.
-       The solver pair is two bits of the second core's front stage. The
-       run before, on the RTL whose hold unit releases staged rows at the
-       end of a re-pass only for a block with a staging window, met the clock
-       with +58.1 ps and no failing endpoint (535,170 cells). Earlier runs
+       The solver pair is two bits of the second core's front stage. None
+       of these paths changed between the two runs, so the miss came from the
+       netlist being drawn anew, and the path from ingest's walk queue into
+       the sequencer's slot records is the thinnest margin of the design.
+       Registering the close entry before the record write would cut it, at
+       the cost of a cycle before the slot's syndrome pass may start. The run
+       before, on the RTL whose hold unit releases staged rows at the end of
+       a re-pass only for a block with a staging window, met the clock with
+       +58.1 ps and no failing endpoint (535,170 cells). Earlier runs
        gave +80.1, +22.0, -20.4, +50.6, +38.0 and -318.3 ps, and one path
        moved by about 200 ps between two runs whose RTL differed only in the
        solvers' front stage, so the slack of one run is not a bound.

@@ -85,8 +85,8 @@ This is release 1.0. Every feature of the requirements is built and tested at
 the top level against the C reference model, in read mode, in write mode and
 across mode changes, and no test shows data corruption or a hang. Two targets
 were missed at the release: synthesis of the whole design left negative setup
-slack before buffering, which later timing changes closed and the current
-RTL misses again (below), and the drain delivers 2,422 beats in 2,464 cycles
+slack before buffering, which later timing changes closed (below), and the
+drain delivers 2,422 beats in 2,464 cycles
 rather than one beat in every cycle, which is listed with its figures in the
 known issues. Wrong bytes reported clean at eps = 32 are a limit of the code,
 stated in the algorithm specification, not of the design.
@@ -159,21 +159,18 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.4% of lines (3,928 of 3,952), 98.8% of branches (1,430 of 1,448), and all 117 cover points of the test plan hit | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the current RTL, but for the deadline select made by compare since,
-gave 538,692 cells and 270,720.5 um2 with the RAM
-macros, and missed the clock before buffering by 218.1 ps with 605 failing
-endpoints. The synthesis tool's estimate of the layout meets the clock with
-14 ps to spare, but the target is no negative slack before buffering, so this
-is listed as a missed target in the known issues. Of the failing endpoints,
-603 are row-map registers of the sequencer's slot records reached from the
-head of ingest's walk queue, and 2 are in the second solver core.
-`build/synth/failing.txt` groups the failing endpoints by unit and by start
-and end register. The run before, on the RTL before per-slot corrections and
-the third syndrome bank, met the clock with +58.1 ps, and one path moved by
-about 200 ps between two earlier runs whose RTL differed only in the solvers'
-front stage, so a small slack of either sign is not a bound. No layout of the
-whole design has been run. The layout runs unit by unit from one config and
-SDC (`make pnr`, outside CI), because the whole design is far past 40,000
+ps) of the current RTL gave 540,093 cells and 270,691 um2 with the RAM macros,
+and a worst setup slack before buffering of +60.7 ps with no failing
+endpoint. The synthesis tool's estimate of the layout meets the clock with 0
+ps to spare. The run before, whose deadline select still read a three-entry
+array by a two-bit index, missed the clock by 218.1 ps on paths from ingest's
+walk queue into the sequencer's slot records that did not change between the
+two runs, and one path moved by about 200 ps between two earlier runs whose
+RTL differed only in the solvers' front stage, so a small slack of either sign
+is not a bound (known issues, Timing margin of the whole design).
+`build/synth/failing.txt` groups any failing endpoints by unit and by start
+and end register. No layout of the whole design has been run. The layout
+runs unit by unit from one config and SDC (`make pnr`, outside CI), because the whole design is far past 40,000
 cells. The buffer, Chien-Forney, row and solver units were laid out on the RTL
 with per-slot corrections, and the syndrome unit on the current RTL
 (`make pnr-unit-NAME`). Each routed with no DRC error, with positive setup
@@ -181,8 +178,8 @@ slack at the slow corner and positive hold slack at the fast corner, and was
 proved equal to its RTL. So was the sequencer, on the current RTL
 (`make pnr-unit-seq`), after a first run on an RTL whose deadline select read
 a three-entry array by a two-bit index had left its equivalence without an
-answer. The other units keep the figures of their last layout. The known issues give each unit's
-figures. On the netlist of the current RTL but the deadline select,
+answer. The other units keep the figures of their last layout. The known
+issues give each unit's figures. On the netlist of the run before,
 `make gl-xreset`, `make gl-test`, `make gl-test-write`, `make gl-test-mode`
 and `make gl-test-combine` pass with no unknown control output and no
 difference from the RTL copy. The last of these retains a failed block, arms
