@@ -231,7 +231,8 @@ Weaknesses
        corrections of its own slot.
    * - Cover points
      - Every cover point of the test plan is a covergroup bin, and the last
-       ``make coverage``, in the last CI run, hit all 117. The refusals with an unarmed copy kept and for a lost re-read mark
+       ``make coverage``, in the last CI run, hit all 152. The refusals with
+       an unarmed copy kept and for a lost re-read mark
        rest on retainswap and retainswaparm, the slot-taken release and the
        refusal with no other slot free on retaintake, the ranks 1 and 3 of
        read 1 on combinerank, and the staged rows on stagedcombine. The
