@@ -271,6 +271,7 @@ module sam_seq_slots_equiv_top
       assert (u_product.start_slot_q == u_mutant.start_slot_q);
       assert (u_product.start_bank_q == u_mutant.start_bank_q);
       assert (u_product.start_redo_q == u_mutant.start_redo_q);
+      assert (u_product.repass_q == u_mutant.repass_q);
 
       // the spill record only waits while the queue is full or one entry either side of full
       assert (!u_product.spill_valid_q || (level >= 5'd15 && level <= 5'd17));
