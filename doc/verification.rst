@@ -2179,6 +2179,60 @@ CPU-hours, though the tests added since make ``make test`` somewhat longer.
 The wall time on two cores was not measured for the whole run, and the load
 of the machine alone puts it beyond two hours.
 
+The last whole run on the 8-core machine, on a clean clone of the final tree
+with an empty HOME (``env -i HOME=$(mktemp -d) PATH=$PATH TERM=dumb
+TMPDIR=/tmp CI=true bash .ci/run``, load 4 to 22 from other builds), took
+1,675 s of wall time and 10,690 s of CPU time, 110 s inside the three
+CPU-hours. Its stages took the following times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - CPU time
+     - Result
+   * - ``make lint``
+     - 17 s
+     - 17 s
+     - passed
+   * - ``make elab``
+     - 2 s
+     - 2 s
+     - passed
+   * - ``make test``
+     - 819 s
+     - 5,026 s
+     - model cross-check, 14 of 14 unit tests and 143 of 143 top-level tests
+       passed, and ``concurrent8`` failed as a listed known issue
+   * - ``make coverage``
+     - 10 s
+     - 10 s
+     - passed: 99.4% of the RTL lines (4,107 of 4,131), 98.9% of the
+       branches (1,483 of 1,500) and 152 of 152 cover points hit
+   * - ``make formal``
+     - 824 s
+     - 651 s
+     - 11 of 12 passed. The equivalence of mutant M49 failed its induction,
+       because the slot miter did not yet compare the slot unit's re-pass
+       flag, added with the third bank. With that register compared the
+       proof passes (``make mutant-equiv-M49``, 40 s), and ``make formal``
+       was then run again alone (below)
+   * - ``make mutants``
+     - 689 s
+     - 4,675 s
+     - 88 rows: 80 killed, M17 and M49 waived, and M37, M56, M61, M62, M72
+       and M76 listed
+   * - ``make test-sim-assert``
+     - 401 s
+     - 306 s
+     - 15 passed, 0 failed
+
+After the miter was fixed, ``make formal`` alone (``JOBS=6``) passed all 12
+proofs, and the rest of the run was not repeated. The margin to three
+CPU-hours is thin, and ``make test`` and ``make mutants`` take nine tenths of
+it.
+
 The coverage counters, not the C++ optimization, set the run time of a
 top-level test on the coverage build. ``irqstorm`` took 22 s of CPU time
 with line coverage alone (no covergroups), 26 s with the line coverage
