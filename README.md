@@ -180,9 +180,8 @@ proved equal to its RTL. So was the sequencer, on the current RTL
 a three-entry array by a two-bit index had left its equivalence without an
 answer. The other units keep the figures of their last layout. The known
 issues give each unit's figures. On the netlist of the current RTL,
-`make gl-xreset` and `make gl-test-combine` pass, and on the netlist of the run
-before, `make gl-xreset`, `make gl-test`, `make gl-test-write`,
-`make gl-test-mode` and `make gl-test-combine` pass with no unknown control output and no
+`make gl-xreset`, `make gl-test`, `make gl-test-write`, `make gl-test-mode`
+and `make gl-test-combine` pass with no unknown control output and no
 difference from the RTL copy. The last of these retains a failed block, arms
 it and combines it with its failed re-read (`undecodedcombine`, 50,660
 cycles). See `tools/README.rst` for the tools behind each target.
