@@ -566,9 +566,9 @@ Checks outside CI or incomplete
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
        ``make gl-test-mode`` and ``make gl-test-combine`` run the
        whole-design netlist from unknown registers, outside CI. On the
-       netlist of the current RTL (538,692 cells), whose synthesis misses the
-       clock, all five passed with no unknown control output and no
-       difference from the RTL copy:
+       netlist of the current RTL (540,093 cells) all five passed with no
+       unknown control output and no difference from the RTL copy, as they
+       did on the netlist of the run before (538,692 cells):
 
        ===========================  ======  ==========================================
        Run                          Cycles  Cycles compared
