@@ -415,13 +415,17 @@ Checks outside CI or incomplete
        all passed but ``irqstorm``. On the final RTL 49 of them ran again
        with the same outcome: those that hold, re-pass, combine or retain,
        and ``dead4``, ``linerate8``, ``preempt``, ``preempt0``, ``rewrite``,
-       ``rowfix`` and ``irqstorm``. The long tests,
-       ``make coverage``, ``make mutants`` and ``make test-sim-assert`` were
-       not run on this RTL. The layouts of ``seq`` and ``csyn``, the
-       whole-design synthesis and the gate-level runs were made later on the
-       current RTL (Layout and equivalence, Gate level).
+       ``rowfix`` and ``irqstorm``. The layouts of ``seq`` and ``csyn``, the
+       whole-design synthesis, the gate-level runs, the long tests and the
+       whole CI run were made later on the current RTL (Layout and
+       equivalence, Gate level, and the verification guide, Continuous
+       integration).
    * - Mutants
-     - ``make mutants`` runs in CI over the twelve units and their 70 rows.
+     - ``make mutants`` runs in CI over the twelve units and their 88 rows.
+       M74 to M91 were drawn over the lines changed for per-slot corrections,
+       the deadline rule and the third bank, and their run killed 17 of 18.
+       M76 survives and is listed under Failing tests. M40 left the table
+       because its line is gone.
        M37 to M54 were drawn over the lines changed for byte flags, the
        registered APB read and the queue timing, and their run killed 16 of
        18 (``scripts/mutants.py run``). M17 (buffer drain word default) survives and
@@ -440,26 +444,16 @@ Checks outside CI or incomplete
        proved equivalent and listed under Failing tests, because the table
        has no waiver left.
    * - Mutant run time
-     - The last full run, in CI beside coverage, the proofs and the assertion
-       run, took 2,480 s for 71 rows on 3 workers of two compile jobs, with
-       7,330 s of test time and 7,067 s of CPU time. With coverage (2,580 s)
-       it sets the end of CI, which took 3,597 s on the 8-core machine, twice
-       the half hour CI aims at though well inside its two hours. The combine
-       tests and rows doubled both runs.
+     - The last full run, in the last 8-core CI run beside the proofs and the
+       assertion run, took 689 s for 88 rows on 8 workers of two compile
+       jobs, with 4,673 s of CPU time. Run alone on two cores it took 2,529 s
+       and 4,562 s of CPU time. It is, with ``make test``, the largest share
+       of the CPU time of CI.
    * - Coverage run time
-     - The last ``make coverage`` run, in CI with ``JOBS=3`` beside the
-       mutants, the proofs and the assertion run, took 2,580 s for 131
-       top-level and 14 unit runs with every testbench built anew, of which
-       the top-level build took 859 s. A run before it with ``JOBS=3``, on a
-       machine loaded by other builds (load 10 to 30 on 8 cores), took 51 min
-       21 s, of which the top-level build took 974 s.
-       Two earlier runs with ``JOBS=2`` took 25 min 17 s in the old order and
-       23 min 2 s with the longest runs first, the unit testbenches already
-       built. The top-level testbench build (268 s to
-       454 s) and ``queuefull`` (186 s to 228 s) are the longest path. The
-       run times recorded there give 591 s for the runs on 8 jobs in the old
-       order and 545 s with the longest first. No run on an idle machine has
-       been timed.
+     - ``make coverage`` now merges the data that ``make test`` leaves on the
+       same builds, in 10 s in the last CI run. The test runs on the coverage
+       build take about 2.4 times the CPU time of a build without coverage
+       (verification guide, Continuous integration).
    * - Formal
      - ``make formal`` runs ten proofs and the M17 and M49 equivalences
        in CI, and in the last CI run all twelve passed in 1,499 s with
