@@ -52,22 +52,34 @@ module sam_kes_formal
     end
   end
 
-  assign ctx.active = 1'b1;
-  assign ctx.slot = '0;
-  assign ctx.bank = '0;
-  assign ctx.eps = eps;
-  assign ctx.erase_row = erase_row;
-  assign ctx.erase_map = erase_map;
-  assign ctx.missing_map = '0;
-  assign ctx.four_track = 1'b0;
-  assign ctx.flags_en = flags_en;
-  assign ctx.flag_limit = flag_limit;
+  assign ctx.active[0] = 1'b1;
+  assign ctx.slot[0] = '0;
+  assign ctx.bank[0] = '0;
+  assign ctx.eps[0] = eps;
+  assign ctx.erase_row[0] = erase_row;
+  assign ctx.erase_map[0] = erase_map;
+  assign ctx.missing_map[0] = '0;
+  assign ctx.four_track[0] = 1'b0;
+  assign ctx.flags_en[0] = flags_en;
+  assign ctx.flag_limit[0] = flag_limit;
+  assign ctx.active[1] = 1'b0;
+  assign ctx.slot[1] = '0;
+  assign ctx.bank[1] = '0;
+  assign ctx.eps[1] = '0;
+  assign ctx.erase_row[1] = '0;
+  assign ctx.erase_map[1] = '0;
+  assign ctx.missing_map[1] = '0;
+  assign ctx.four_track[1] = 1'b0;
+  assign ctx.flags_en[1] = 1'b0;
+  assign ctx.flag_limit[1] = '0;
+  assign ctx.prio = '0;
 
   assign job.valid = job_valid;
   assign job.col = job_col;
   assign job.syn = job_syn;
   assign job.flags = job_flags;
   assign job.slot = '0;
+  assign job.ctx = '0;
   assign key.ready = key_ready;
 
   // Reset first, then no reset

@@ -215,11 +215,16 @@ module sam_seq_progress_formal
   assign rowres.valid = rowres_in;
   assign rowres.row = '0;
   assign rowres.slot = ctx_slot;
+  assign rowres.ctx = '0;
+  assign row_corr.ctx = '0;
+  assign col_corr.ctx = '0;
+  assign verdict.ctx = '0;
   assign rowres.failing = 1'b0;
   assign rowres.located = rowres_located;
   assign rowres.col = rowres_col;
   assign rowres.applied = rowres_applied;
-  assign rowres.row_nz = row_nz;
+  assign rowres.row_nz[0] = row_nz;
+  assign rowres.row_nz[1] = '0;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin

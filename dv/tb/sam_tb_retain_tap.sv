@@ -88,8 +88,8 @@ bind sam_top sam_tb_pass_tap u_tb_pass_tap (
     .req_ready(syn_buf.req_ready),
     .req_write(syn_buf.req_write),
     .req_slot(syn_buf.req_slot),
-    .decoding(ctx.active),
-    .decode_slot(ctx.slot),
+    .decoding(ctx.active[0]),
+    .decode_slot(ctx.slot[0]),
     .h(u_seq.u_pass.h_q),
     .preempt(stat.preempt)
 );

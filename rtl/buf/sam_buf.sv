@@ -300,6 +300,6 @@ module sam_buf
   logic unused_ports;
   assign unused_ports = ^{ing_port.req_write, cmb_port.req_write, drain_port.req_write,
                           drain_port.req_wdata, col_skid.row, col_skid.col, col_skid.value,
-                          row_skid.row, row_skid.col, row_skid.value};
+                          row_skid.row, row_skid.col, row_skid.value, col_corr.ctx, row_corr.ctx};
 
 endmodule

@@ -340,6 +340,12 @@ module sam_chf
   assign verdict.num_corr = verdict_num;
   assign verdict.dropped = verdict_dropped;
   assign verdict.slot = verdict_slot;
+  assign verdict.ctx = '0;
+  assign corr_buf.ctx = '0;
+  assign corr_row.ctx = '0;
+
+  logic unused_ctx;
+  assign unused_ctx = key.ctx;
 
   // report activity
   assign stat.chf_active = search_active || found_valid || close_any || load_current || load_next

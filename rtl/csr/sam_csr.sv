@@ -582,6 +582,7 @@ module sam_csr
   end
 
   logic unused_apb;
-  assign unused_apb = ^pprot;
+  assign unused_apb = ^{pprot, stat.ctx_busy, stat.overlap};
+  assign cfg.two_contexts = 1'b0;
 
 endmodule

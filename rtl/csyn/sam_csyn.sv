@@ -52,6 +52,8 @@ module sam_csyn
   col_map_t  col_flagged     [NUM_BANKS];
 
   // syndrome pass
+  logic upd_busy;
+
   sam_csyn_pass u_pass (
       .clk(clk),
       .rst_n(rst_n),
@@ -95,12 +97,12 @@ module sam_csyn
       .rst_n(rst_n),
       .in_valid(row_corr.valid),
       .in_ready(row_corr.ready),
-      .in_bank(ctx.bank),
+      .in_bank(ctx.bank[0]),
       .in_col(row_corr.col),
       .in_row(row_corr.row),
       .in_value(row_corr.value),
       .kill_valid(clear),
-      .kill_bank(ctx.bank),
+      .kill_bank(ctx.bank[0]),
       .kill_col(verdict.col),
       .col_nz(col_nz),
       .op_valid(update_op),
@@ -109,10 +111,10 @@ module sam_csyn
       .op_col(update_col),
       .op_wdata(update_wdata),
       .rdata(rdata),
-      .query_bank(ctx.bank),
+      .query_bank(ctx.bank[0]),
       .query_col(req.col),
       .query_hit(update_hazard),
-      .busy(pass.upd_busy)
+      .busy(upd_busy)
   );
 
   // column jobs
@@ -125,7 +127,7 @@ module sam_csyn
       .req_ready(req.ready),
       .req_col(req.col),
       .req_slot(req.slot),
-      .bank(ctx.bank),
+      .bank(ctx.bank[0]),
       .col_nz(col_nz),
       .macro_free(job_macro_free),
       .hazard(update_hazard),
@@ -143,9 +145,9 @@ module sam_csyn
   );
 
   // pass writes first, then updates, then job reads, which take both macros of the bank
-  assign job_macro_free = !(flag_write && pass_bank == ctx.bank) &&
-      !(pass_write && pass_bank == ctx.bank) &&
-      !(update_op && update_bank == ctx.bank);
+  assign job_macro_free = !(flag_write && pass_bank == ctx.bank[0]) &&
+      !(pass_write && pass_bank == ctx.bank[0]) &&
+      !(update_op && update_bank == ctx.bank[0]);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic pass_sel;
@@ -158,7 +160,7 @@ module sam_csyn
 
     assign pass_sel = pass_write && pass_bank == bank_t'(bank);
     assign update_sel = update_op && update_bank == bank_t'(bank) && !pass_sel;
-    assign job_sel = job_read && ctx.bank == bank_t'(bank);
+    assign job_sel = job_read && ctx.bank[0] == bank_t'(bank);
 
     assign ce = pass_sel || update_sel || job_sel;
     assign we = pass_sel || (update_sel && update_write);
@@ -206,7 +208,7 @@ module sam_csyn
     assign update_mask = (update_flag && update_bank == bank_t'(bank)) ?
         col_map_t'(1) << update_col : '0;
     assign pass_mask = (pass_write && pass_bank == bank_t'(bank)) ? col_map_t'(1) << pass_col : '0;
-    assign clear_mask = (clear && ctx.bank == bank_t'(bank)) ? col_map_t'(1) << verdict.col : '0;
+    assign clear_mask = (clear && ctx.bank[0] == bank_t'(bank)) ? col_map_t'(1) << verdict.col : '0;
 
     always_comb begin
       flags_next = col_nz[bank];
@@ -226,10 +228,16 @@ module sam_csyn
 
   assign pass.col_nz = col_nz;
 
+  assign job.ctx = '0;
+
+  // one update path serves every bank
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_upd_busy
+    assign pass.upd_busy[bank] = upd_busy;
+  end
+
   logic unused_inputs;
-  assign unused_inputs = ^{row_corr.slot, verdict.num_corr, ctx.active, ctx.slot, ctx.eps,
-                           ctx.erase_row, ctx.erase_map, ctx.missing_map, ctx.four_track,
-                           ctx.flags_en, ctx.flag_limit, verdict.dropped, verdict.slot};
+  assign unused_inputs = ^{row_corr.slot, row_corr.ctx, verdict.num_corr, verdict.dropped, verdict.slot,
+                           verdict.ctx, req.ctx, ctx.active[0], ctx.prio};
 
   // Keep the column flag maps, written only by the pass and read only by jobs. A job reads them
   // only for a column whose map has a flag, so a bank that no pass has filled since reset reads
@@ -240,7 +248,7 @@ module sam_csyn
     col_map_t write_mask;
 
     assign write_sel = flag_write && pass_bank == bank_t'(bank);
-    assign read_sel  = flag_read && ctx.bank == bank_t'(bank);
+    assign read_sel  = flag_read && ctx.bank[0] == bank_t'(bank);
 
     sam_ram_sp #(
         .DEPTH(NUM_ROWS),

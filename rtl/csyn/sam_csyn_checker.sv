@@ -160,7 +160,7 @@ bind sam_csyn sam_csyn_checker u_checker (
     .update_col(row_corr.col),
     .pass_write(pass_write),
     .pass_bank(pass_bank),
-    .decode_bank(ctx.bank),
+    .decode_bank(ctx.bank[0]),
     .job_read(job_read),
     .update_op(update_op),
     .update_bank(update_bank),

@@ -115,11 +115,11 @@ bind sam_csyn sam_csyn_flow_checker u_flow_checker (
     .pass_data(pass_data),
     .update_valid(row_corr.valid),
     .update_ready(row_corr.ready),
-    .update_bank(ctx.bank),
+    .update_bank(ctx.bank[0]),
     .update_col(row_corr.col),
     .update_value(row_corr.value),
     .clear(clear),
-    .clear_bank(ctx.bank),
+    .clear_bank(ctx.bank[0]),
     .clear_col(verdict.col),
     .op_valid(update_op),
     .op_write(update_write),
@@ -127,5 +127,5 @@ bind sam_csyn sam_csyn_flow_checker u_flow_checker (
     .op_col(update_col),
     .op_wdata(update_wdata),
     .col_nz(col_nz),
-    .busy(pass.upd_busy)
+    .busy(pass.upd_busy[0])
 );

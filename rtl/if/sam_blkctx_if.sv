@@ -1,18 +1,19 @@
-// Context of the block in the decoder, held static while it decodes
+// Decode contexts
 
 interface sam_blkctx_if;
   import sam_pkg::*;
 
-  logic        active;
-  slot_t       slot;
-  bank_t       bank;
-  eps_t        eps;
-  erase_list_t erase_row;
-  row_map_t    erase_map;
-  row_map_t    missing_map;
-  logic        four_track;
-  logic        flags_en;
-  flag_limit_t flag_limit;
+  logic        active      [NUM_CTX];
+  slot_t       slot        [NUM_CTX];
+  bank_t       bank        [NUM_CTX];
+  eps_t        eps         [NUM_CTX];
+  erase_list_t erase_row   [NUM_CTX];
+  row_map_t    erase_map   [NUM_CTX];
+  row_map_t    missing_map [NUM_CTX];
+  logic        four_track  [NUM_CTX];
+  logic        flags_en    [NUM_CTX];
+  flag_limit_t flag_limit  [NUM_CTX];
+  ctx_t        prio;
 
   modport source(
       output active,
@@ -24,7 +25,8 @@ interface sam_blkctx_if;
       output missing_map,
       output four_track,
       output flags_en,
-      output flag_limit
+      output flag_limit,
+      output prio
   );
   modport sink(
       input active,
@@ -36,6 +38,7 @@ interface sam_blkctx_if;
       input missing_map,
       input four_track,
       input flags_en,
-      input flag_limit
+      input flag_limit,
+      input prio
   );
 endinterface

@@ -22,6 +22,7 @@ interface sam_cfg_if;
   logic                         retain_enable;
   logic                         retain_arm;
   logic                         retain_release;
+  logic                         two_contexts;
 
   modport source(
       output mode_write,
@@ -42,7 +43,8 @@ interface sam_cfg_if;
       output flag_limit,
       output retain_enable,
       output retain_arm,
-      output retain_release
+      output retain_release,
+      output two_contexts
   );
   modport sink(
       input mode_write,
@@ -63,6 +65,7 @@ interface sam_cfg_if;
       input flag_limit,
       input retain_enable,
       input retain_arm,
-      input retain_release
+      input retain_release,
+      input two_contexts
   );
 endinterface

@@ -9,8 +9,9 @@ interface sam_coljob_if;
   csyn_vec_t syn;
   row_map_t  flags;
   slot_t     slot;
+  ctx_t      ctx;
 
-  modport source(output valid, output col, output syn, output flags, output slot, input ready);
-  modport sink(input valid, input col, input syn, input flags, input slot, output ready);
-  modport monitor(input valid, input col, input syn, input flags, input slot, input ready);
+  modport source(output valid, output col, output syn, output flags, output slot, output ctx, input ready);
+  modport sink(input valid, input col, input syn, input flags, input slot, input ctx, output ready);
+  modport monitor(input valid, input col, input syn, input flags, input slot, input ctx, input ready);
 endinterface

@@ -13,6 +13,7 @@ interface sam_keyeq_if;
   eps_t    eps;
   logic    dropped;
   slot_t   slot;
+  ctx_t    ctx;
 
   modport source(
       output valid,
@@ -23,7 +24,7 @@ interface sam_keyeq_if;
       output s0,
       output eps,
       output dropped,
-      output slot,
+      output slot, output ctx,
       input ready
   );
   modport sink(
@@ -35,7 +36,7 @@ interface sam_keyeq_if;
       input s0,
       input eps,
       input dropped,
-      input slot,
+      input slot, input ctx,
       output ready
   );
   modport monitor(
@@ -47,7 +48,7 @@ interface sam_keyeq_if;
       input s0,
       input eps,
       input dropped,
-      input slot,
+      input slot, input ctx,
       input ready
   );
 endinterface

@@ -7,6 +7,7 @@ interface sam_rowjob_if;
   logic      ready;
   row_t      row;
   slot_t     slot;
+  ctx_t      ctx;
   row_mode_e mode;
   col_map_t  anchor;
   col_map_t  judged;
@@ -15,11 +16,14 @@ interface sam_rowjob_if;
   col_t      stall_col1;
   logic      load_start;
   logic      load_done;
+  ctx_t      load_ctx;
+  slot_t     load_slot;
 
   modport source(
       output valid,
       output row,
       output slot,
+      output ctx,
       output mode,
       output anchor,
       output judged,
@@ -27,6 +31,8 @@ interface sam_rowjob_if;
       output stall_col0,
       output stall_col1,
       output load_start,
+      output load_ctx,
+      output load_slot,
       input ready,
       input load_done
   );
@@ -34,6 +40,7 @@ interface sam_rowjob_if;
       input valid,
       input row,
       input slot,
+      input ctx,
       input mode,
       input anchor,
       input judged,
@@ -41,6 +48,8 @@ interface sam_rowjob_if;
       input stall_col0,
       input stall_col1,
       input load_start,
+      input load_ctx,
+      input load_slot,
       output ready,
       output load_done
   );

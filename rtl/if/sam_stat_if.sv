@@ -46,6 +46,9 @@ interface sam_stat_if;
   logic                combined;
   logic                combined_clean;
   logic                retain_released;
+  // decode contexts
+  logic        [  1:0] ctx_busy;
+  logic                overlap;
 
   modport solver(output kes_active);
   modport chien(output chf_active);
@@ -91,7 +94,9 @@ interface sam_stat_if;
       output retained,
       output combined,
       output combined_clean,
-      output retain_released
+      output retain_released,
+      output ctx_busy,
+      output overlap
   );
   modport csr(
       input rec_valid,
@@ -134,6 +139,8 @@ interface sam_stat_if;
       input retained,
       input combined,
       input combined_clean,
-      input retain_released
+      input retain_released,
+      input ctx_busy,
+      input overlap
   );
 endinterface

@@ -20,7 +20,7 @@ interface sam_synpass_if;
   row_map_t    done_taken;
   flag_count_t done_flagged;
   col_map_t    col_nz        [NUM_BANKS];
-  logic        upd_busy;
+  logic        upd_busy      [NUM_BANKS];
 
   modport control(
       output start_valid,

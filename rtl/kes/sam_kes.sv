@@ -63,11 +63,11 @@ module sam_kes
     ) u_front (
         .clk(clk),
         .rst_n(rst_n),
-        .ctx_active(ctx.active),
-        .erase_map(ctx.erase_map),
-        .erase_count(ctx.eps),
-        .flags_en(ctx.flags_en),
-        .flag_limit(ctx.flag_limit),
+        .ctx_active(ctx.active[0]),
+        .erase_map(ctx.erase_map[0]),
+        .erase_count(ctx.eps[0]),
+        .flags_en(ctx.flags_en[0]),
+        .flag_limit(ctx.flag_limit[0]),
         .start(core_start[i]),
         .start_flags(job.flags),
         .core_idle(core_idle[i]),
@@ -128,6 +128,7 @@ module sam_kes
   assign key.eps = core_eps[key_pick];
   assign key.dropped = core_dropped[key_pick];
   assign key.slot = core_slot[key_pick];
+  assign key.ctx = '0;
 
   always_comb begin
     for (int i = 0; i < NumCores; i++) begin
@@ -155,5 +156,9 @@ module sam_kes
 
   // report activity
   assign stat.kes_active = core_active | front_busy;
+
+  logic unused_ctx;
+  assign unused_ctx = ^{job.ctx, ctx.prio, ctx.active[1], ctx.eps[1], ctx.erase_map[1],
+                        ctx.flags_en[1], ctx.flag_limit[1]};
 
 endmodule

@@ -56,7 +56,7 @@ module sam_row
 
   // request rows 0 to 255 of the slot
   assign rst_rd.req_valid = loading && !request_count[8];
-  assign rst_rd.req_slot = ctx.slot;
+  assign rst_rd.req_slot = job.load_slot;
   assign rst_rd.req_row = request_count[7:0];
   assign request_fire = rst_rd.req_valid && rst_rd.req_ready;
 
@@ -131,7 +131,7 @@ module sam_row
       .load_row(load_row),
       .load_s1(rst_rd.rsp_s1),
       .load_s2(rst_rd.rsp_s2),
-      .missing_map(ctx.missing_map),
+      .missing_map(ctx.missing_map[0]),
       .clear_valid(decided_valid && decided_applied),
       .clear_row(decided_row),
       .upd_valid(upd_valid),
@@ -141,7 +141,7 @@ module sam_row
       .read_row(read_row),
       .read_s1(read_s1),
       .read_s2(read_s2),
-      .row_nz(res.row_nz)
+      .row_nz(res.row_nz[0])
   );
 
   // Jobs wait for column updates still in the pipeline, and each job keeps a
@@ -159,8 +159,8 @@ module sam_row
       .in_stall_num(job.stall_num),
       .in_stall_col0(job.stall_col0),
       .in_stall_col1(job.stall_col1),
-      .erase_map(ctx.erase_map),
-      .four_track(ctx.four_track),
+      .erase_map(ctx.erase_map[0]),
+      .four_track(ctx.four_track[0]),
       .anchor(job.anchor),
       .judged(job.judged),
       .read_row(read_row),
@@ -221,7 +221,13 @@ module sam_row
   );
 
   logic unused_ctx;
-  assign unused_ctx = ^{ctx.active, ctx.bank, ctx.eps, ctx.erase_row, rst_rd.rsp_valid,
-                        col_corr.slot};
+  assign unused_ctx = ^{rst_rd.rsp_valid, col_corr.slot, col_corr.ctx, job.ctx, job.load_ctx,
+                        ctx.prio, ctx.slot[0], ctx.slot[1], ctx.erase_row[0], ctx.erase_row[1],
+                        ctx.active[0], ctx.active[1], ctx.bank[0], ctx.bank[1], ctx.eps[0],
+                        ctx.eps[1], ctx.missing_map[1], ctx.erase_map[1], ctx.four_track[1]};
+  assign res.row_nz[1] = '0;
+  assign res.ctx = '0;
+  assign corr_buf.ctx = '0;
+  assign corr_syn.ctx = '0;
 
 endmodule

@@ -394,6 +394,15 @@ module sam_seq
     end
   end
 
+  // select the bank's update path by compare
+  logic bank_upd_busy;
+  always_comb begin
+    bank_upd_busy = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (ctx_bank == bank_t'(b)) bank_upd_busy = pass.upd_busy[b];
+    end
+  end
+
   sam_seq_deadline u_deadline (
       .clk(clk),
       .rst_n(rst_n),
@@ -441,7 +450,7 @@ module sam_seq
       .rowjob(rowjob),
       .rowres(rowres),
       .col_nz(bank_col_nz),
-      .upd_busy(pass.upd_busy),
+      .upd_busy(bank_upd_busy),
       .cap(cfg.cap),
       .deadline_hit(deadline_hit),
       .vote_clear(vote_clear),
@@ -485,21 +494,32 @@ module sam_seq
   );
 
   // block context
-  assign ctx.active = ctx_active;
-  assign ctx.slot = ctx_slot;
-  assign ctx.bank = ctx_bank;
-  assign ctx.eps = eps;
-  assign ctx.erase_row = erase_row;
-  assign ctx.erase_map = erase_map;
-  assign ctx.missing_map = slot_missing;
-  assign ctx.four_track = four_track;
-  assign ctx.flags_en = flags_en;
-  assign ctx.flag_limit = flag_limit;
+  assign ctx.active[0] = ctx_active;
+  assign ctx.slot[0] = ctx_slot;
+  assign ctx.bank[0] = ctx_bank;
+  assign ctx.eps[0] = eps;
+  assign ctx.erase_row[0] = erase_row;
+  assign ctx.erase_map[0] = erase_map;
+  assign ctx.missing_map[0] = slot_missing;
+  assign ctx.four_track[0] = four_track;
+  assign ctx.flags_en[0] = flags_en;
+  assign ctx.flag_limit[0] = flag_limit;
+  assign ctx.active[1] = 1'b0;
+  assign ctx.slot[1] = '0;
+  assign ctx.bank[1] = '0;
+  assign ctx.eps[1] = '0;
+  assign ctx.erase_row[1] = '{default: '0};
+  assign ctx.erase_map[1] = '0;
+  assign ctx.missing_map[1] = '0;
+  assign ctx.four_track[1] = 1'b0;
+  assign ctx.flags_en[1] = 1'b0;
+  assign ctx.flag_limit[1] = '0;
+  assign ctx.prio = '0;
 
   // descriptor of the finished block
   always_comb begin
     logic clean;
-    clean = !flag_undecoded && (rowres.row_nz == '0) && (bank_col_nz == '0);
+    clean = !flag_undecoded && (rowres.row_nz[0] == '0) && (bank_col_nz == '0);
     block_desc = '0;
     block_desc[DB_BLOCK_LSB+:16] = slot_block;
     block_desc[DB_CLEAN] = clean;
@@ -519,7 +539,7 @@ module sam_seq
     block_desc[DB_EPS_LSB+:EPS_W] = eps;
     block_desc[DB_MISSING_LSB+:EPS_W] = missing_count;
     block_desc[DB_REPLACED_LSB+:7] = slot_replaced;
-    block_desc[DB_ROW_FAIL_LSB+:NUM_ROWS] = rowres.row_nz;
+    block_desc[DB_ROW_FAIL_LSB+:NUM_ROWS] = rowres.row_nz[0];
     block_desc[DB_COL_FAIL_LSB+:NUM_COLS] = bank_col_nz;
     block_desc[DB_DROP_COLS_LSB+:DROP_COUNT_W] = drop_count;
     block_desc[DB_COL_ANCHOR_LSB+:NUM_COLS] = anchor;
@@ -633,12 +653,15 @@ module sam_seq
   assign stat.combined = combined_q;
   assign stat.combined_clean = combined_clean_q;
   assign stat.retain_released = retain_released_q;
+  assign stat.ctx_busy = {1'b0, ctx_active};
+  assign stat.overlap = 1'b0;
 
   // inputs the sequencer does not use
   logic unused;
   assign unused = ^{cfg.mode_write, cfg.wr_block, cfg.wr_block_we,
                     cfg.retry_limit, cfg.vfy_timeout, cfg.dtd_window, cfg.dtd_dead_thr,
-                    cfg.dtd_live_thr, cfg.dtd_restart, col_corr.slot, col_corr.col,
+                    cfg.dtd_live_thr, cfg.dtd_restart, cfg.two_contexts, verdict.ctx, rowres.ctx,
+                    col_corr.ctx, row_corr.ctx, rowres.row_nz[1], col_corr.slot, col_corr.col,
                     col_corr.value, row_corr.slot, row_corr.row, row_corr.value, rowres.row,
                     rowres.failing};
 

@@ -239,7 +239,7 @@ module sam_seq_pass
   // build the row worklist
   assign row_excluded = four_track ? erase_map : '0;
   assign row_issue = ((action_mode == ROW_SOLVE) && !first_row_q ? row_list_q : '1) &
-      rowres.row_nz & ~row_excluded;
+      rowres.row_nz[0] & ~row_excluded;
 
   sam_seq_ffs #(
       .GROUPS(LANES),
@@ -488,10 +488,14 @@ module sam_seq_pass
   assign colreq.valid = col_valid;
   assign colreq.col = col_t'({col_slice, col_lane});
   assign colreq.slot = ctx_slot_q;
+  assign colreq.ctx = '0;
 
   assign rowjob.valid = row_valid;
   assign rowjob.row = row_t'({row_group, row_bit});
   assign rowjob.slot = ctx_slot_q;
+  assign rowjob.ctx = '0;
+  assign rowjob.load_ctx = '0;
+  assign rowjob.load_slot = ctx_slot_q;
   assign rowjob.mode = mode_q;
   assign rowjob.anchor = anchor_q;
   assign rowjob.judged = judged;

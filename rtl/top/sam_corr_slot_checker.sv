@@ -199,7 +199,7 @@ endmodule
 bind sam_top sam_corr_slot_checker u_corr_slot_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .ctx_slot(ctx.slot),
+    .ctx_slot(ctx.slot[0]),
     .colreq_valid(colreq.valid),
     .colreq_ready(colreq.ready),
     .colreq_col(colreq.col),
