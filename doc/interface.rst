@@ -275,16 +275,15 @@ Slots and order
 ~~~~~~~~~~~~~~~
 
 Six slots hold blocks from their opening until their descriptor has been sent.
-Blocks are decoded and drained in the order in which they opened, one block in
-the decoder at a time. A slot's life is: filling, closed, syndrome pass,
-waiting, decoding, corrections draining, drain, free.
+Blocks enter decode and drain in the order in which they opened, and up to two
+blocks decode at once (see Decode contexts). A slot's life is: filling,
+closed, syndrome pass, waiting, decoding, corrections draining, drain, free.
 
 The syndrome store has three banks. A syndrome pass (first pass, re-pass or
 combine pass) fills a free bank, the block keeps that bank through its decode,
-and the bank is freed when the decode has ended. The syndrome pass of block
-N+2 can therefore run while block N decodes and block N+1 waits for the
-decoder with its bank. A pass that finds all three banks held waits for one
-(see Syndrome pass order).
+and the bank is freed when the block's decode end has been recorded. The
+syndrome pass of block N+2 can therefore run while blocks N and N+1 decode. A
+pass that finds all three banks held waits for one (see Syndrome pass order).
 
 .. list-table:: Resource conflicts and their outcome
    :header-rows: 1
@@ -298,15 +297,16 @@ decoder with its bank. A pass that finds all three banks held waits for one
        next opens with a slot, or on a flush, and is then sent in order.
        IRQ DROPPED
    * - A block takes the last free slot while the oldest slot-holding block
-       is the one decoding
+       is decoding, in either context
      - That block is ended at its next pass boundary, flagged PREEMPT and
-       REREAD. IRQ PREEMPT. When the oldest block is decoded and waiting for
-       the host, nothing is ended
+       REREAD. IRQ PREEMPT. A younger decoding block is never ended by this
+       rule. When the oldest block is decoded and waiting for the host,
+       nothing is ended
    * - DEADLINE cycles have passed since the end of the block's syndrome
        pass (of its re-pass for a re-decode, of the combine pass for a
        combined block)
      - The block is ended at its next pass boundary, flagged DEADLINE and
-       REREAD. IRQ DEADLINE. The time the block waits for the decoder counts.
+       REREAD. IRQ DEADLINE. The time the block waits for a context counts.
        A block whose deadline has passed before its decode starts is still
        decoded, and is ended after its first column pass (h = 1)
    * - Host stalls hout or sts
@@ -334,8 +334,8 @@ the number of its first block and its count, so every block is still
 accounted for in order. The count of a drop record saturates at 65,535, and
 CNT_DROPPED still counts every dropped block.
 
-Preemption takes the block in the decoder only when no block that opened
-before it still holds a slot. A block that decodes behind a held block (see
+Preemption takes a decoding block only when no block that opened before it
+still holds a slot. A block that decodes behind a held block (see
 Rewritten rows) is therefore never preempted, and a re-decode of the oldest
 block can be.
 
@@ -344,6 +344,73 @@ start. Once post-processing has started, the early end waits until it is over,
 which takes at most the vote pass, the judge, one forced or stall pass and one
 column pass. The ended block's content equals the reference state after its h
 half-iterations. A block ended with all syndromes zero is still reported clean.
+
+Decode contexts
+~~~~~~~~~~~~~~~
+
+The decoder has two decode contexts, 0 and 1, that share the solvers, Chien
+and Forney, the row unit and the update paths. Each context holds the whole
+state of one block's decode: its working row table, anchors, worklists, vote
+counters, erased rows, h, post-processing state, the FLAG_LIMIT sampled at
+its decode start and its early-end requests. CAP and VOTE are read by both
+contexts as they are written. A block
+decodes in one context from start to end, and its results depend only on its
+own content, so its content, h and flags are those of the reference whatever
+the other context does. Only an early end depends on timing.
+
+A context is busy from the cycle in which it takes a block until the block's
+decode end has been written into the slot's descriptor record. Blocks enter
+decode in block order. A re-decode whose re-pass or combine pass has ended is
+offered first, then the oldest block whose first syndrome pass has started.
+The offered block enters only while fewer contexts than DECODE.CONTEXTS are
+busy, and context 0 takes it when both are free. At most one block enters in a
+cycle.
+
+.. list-table:: Context life
+   :header-rows: 1
+
+   * - Step
+     - Condition
+   * - Binding
+     - The block is offered and a context may take it. For a first decode
+       this can be as early as the start of its syndrome pass
+   * - Row table load
+     - The context's working row table is loaded from the slot's row status
+       table, 256 rows in order. One load runs at a time. The load of a first
+       decode runs during the syndrome pass. A re-decode is offered only after
+       its re-pass or combine pass has ended, so its load reads the
+       recomputed row syndromes
+   * - Decode
+     - Starts when the load and the block's syndrome pass have both ended
+   * - Decode end
+     - The context writes the block's record. Two contexts that end in one
+       cycle write their records one after the other
+   * - Free
+     - The cycle after the record write. The bank is freed with it
+
+Each context keeps its own pass boundary. Its next pass starts when its own
+jobs and syndrome updates have all retired, whatever the other context has in
+flight. Buffer corrections may trail the boundary and the decode end, as
+before, and each carries its slot.
+
+When jobs of both contexts are ready for one engine in the same cycle, the
+job of a block in the first two half-iterations (h below 2) of its first
+decode goes first. Otherwise, and when both blocks are in that state, the job
+of the older block in block order goes first. A re-decode never takes the
+first rule. The choice is made where the sequencer issues column jobs and row
+jobs, and where the two solver cores hand results to Chien and Forney. Every
+other stage serves jobs in the order it takes them.
+
+A write of DECODE.CONTEXTS takes effect for blocks that enter decode after
+it. A block already in a context finishes there. After a write from 2 to 1
+with context 1 busy, no block enters until context 1 is free, and from then on
+only context 0 is used. STATUS.CTX_BUSY shows which contexts are busy, and
+CNT_OVERLAP counts the blocks that entered decode while the other context was
+busy.
+
+A mode change takes effect only once every slot is free, so both contexts are
+free by then. CTRL.FLUSH does not end a decode. Reset clears both contexts, and
+STATUS.IDLE needs both free, because it needs every slot free.
 
 Rewritten rows
 ~~~~~~~~~~~~~~
