@@ -127,12 +127,20 @@ class sam_tb_cfg;
   // dead tracks of the other blocks, so that the detector takes them back, and off long_exact rows
   // of every other track. With long_count only the first long_count of them are long, and the rows of
   // the long_erased tracks, a subset of the dead ones, are overwritten so that the chain runs at eps > 0.
+  // long_at names the long entries instead, and long_flags gives them the test's byte flags too.
   int long_every;
   int long_offset = 1;
   int long_links = 150;
   int long_exact = 1;
   int long_count;
   int long_erased;
+  int long_at[$];
+  bit long_flags;
+
+  // DECODE.CONTEXTS at the start (-1 keeps the reset value), and the STATUS watch of the contexts
+  int contexts = -1;
+  bit ctx_watch;
+  int ctx_enter_max = 8;
 
   // A DEADLINE write while the block of one stream entry waits for the decoder, and the value put
   // back once that block's decode has ended
@@ -299,6 +307,11 @@ class sam_tb_cfg;
     void'($value$plusargs("long_exact=%d", long_exact));
     void'($value$plusargs("long_count=%d", long_count));
     if ($value$plusargs("long_erased=%h", value)) long_erased = value;
+    if ($value$plusargs("long_at=%s", text)) parse_list(text, long_at);
+    long_flags = $test$plusargs("long_flags");
+    void'($value$plusargs("contexts=%d", contexts));
+    ctx_watch = $test$plusargs("ctx_watch");
+    void'($value$plusargs("ctx_enter_max=%d", ctx_enter_max));
     void'($value$plusargs("deadwait=%d", deadwait_entry));
     void'($value$plusargs("deadwait_value=%d", deadwait_value));
     void'($value$plusargs("deadwait_delay=%d", deadwait_delay));
@@ -423,6 +436,8 @@ class sam_tb_cfg;
   endfunction
 
   function bit long_block(int index);
+    foreach (long_at[i]) if (long_at[i] == index) return 1'b1;
+    if (long_at.size() > 0) return 1'b0;
     if (long_count > 0 && index >= long_offset + long_every * long_count) return 1'b0;
     return long_every > 0 && index >= long_offset && (index - long_offset) % long_every == 0;
   endfunction

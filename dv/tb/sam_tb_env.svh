@@ -34,6 +34,25 @@ class sam_env extends sam_marker_sink;
   bit deadwait_written;
   longint unsigned deadwait_count;
 
+  // DECODE.CONTEXTS in force and the STATUS watch of the contexts
+  int contexts_now = DECODE_CONTEXTS_DEFAULT;
+  longint unsigned contexts_written;
+  int contexts_writes;
+  bit single_drained;
+  bit single_empty;
+  longint enter_delays[$];
+  bit watch_stop;
+  bit watch_pause;
+  bit watch_in_access;
+  int watch_samples;
+  int watch_both;
+  int watch_full_both;
+  int watch_single;
+  int watch_mismatches;
+  int watch_rule_failures;
+  int watch_during_single;
+  longint unsigned t_desc_of[int unsigned];
+
   function new(sam_tb_cfg cfg, virtual sam_tb_if vif);
     this.cfg = cfg;
     this.vif = vif;
@@ -78,6 +97,9 @@ class sam_env extends sam_marker_sink;
     board.reset();
     hub.reset();
     host.flush();
+    contexts_now = DECODE_CONTEXTS_DEFAULT;
+    single_drained = 1'b0;
+    single_empty = 1'b0;
   endfunction
 
   // synchronous reset, released at an edge so that the caller can act in the first cycle after it
@@ -103,6 +125,7 @@ class sam_env extends sam_marker_sink;
     if (cfg.deadline >= 0) apb.write(REG_DEADLINE, cfg.deadline);
     if (cfg.hold >= 0) apb.write(REG_HOLD, cfg.hold);
     if (cfg.retain_enable >= 0) apb.write(REG_RETAIN, cfg.retain_enable);
+    if (cfg.contexts >= 0) write_contexts(cfg.contexts);
     if (cfg.flag_limit >= 0) begin
       apb.write(REG_FLAG_LIMIT, cfg.flag_limit);
       board.note_limit(cfg.flag_limit & 8'hFF);
@@ -206,6 +229,15 @@ class sam_env extends sam_marker_sink;
       "gap": repeat (value) @(posedge vif.clk);
       "mode": mode_round_trip(index);
       "reset": mid_traffic_reset();
+      "contexts": write_contexts(value);
+      "busy": wait_ctx_busy(value);
+      "waitpass": wait_event_of(value, 1);
+      "waitdecode": wait_event_of(value, 2);
+      "waitend": wait_event_of(value, 3);
+      "flaglimit": begin
+        apb.write(REG_FLAG_LIMIT, value);
+        board.note_limit(value & 8'hFF);
+      end
 
       // the retained copy is the block of a stream entry
       "wait": begin
@@ -359,6 +391,8 @@ class sam_env extends sam_marker_sink;
     do begin
       repeat (50) @(posedge vif.clk);
       apb.read(REG_STATUS, status);
+      if (status[4] && status[STATUS_CTX_BUSY_LSB+:2] != 2'b00)
+        sam_report::fail($sformatf("write mode active with a context busy (STATUS %08h)", status));
     end while (!status[4] && cycle_now - since < longint'(cfg.idle_limit));
     sam_report::check(status[4], $sformatf(
                       "write mode took effect %0d cycles after it was asked for (STATUS %08h)",
@@ -442,6 +476,10 @@ class sam_env extends sam_marker_sink;
     if (decoding) resets_in_decode++;
     if (draining) resets_in_drain++;
     host.force_ready_until = cycle_now + longint'(cfg.reset_cycles) + 8;
+
+    // hold the STATUS watch off the bus, so that the ID read below starts in the first cycle
+    watch_pause = 1'b1;
+    while (watch_in_access) @(posedge vif.clk);
     pulse_reset(cfg.reset_cycles);
     host.hold_until = 0;
     vif.hout_tready <= 1'b1;
@@ -451,7 +489,9 @@ class sam_env extends sam_marker_sink;
         apb.access(1'b0, REG_ID, 32'h0, 4'h0, rdata, error, 1'b1);
         sam_report::check(rdata == ID_VALUE && !error, $sformatf(
                           "first access after reset reads ID %08h", rdata));
+        check_contexts_after_reset();
         configure(1'b0);
+        watch_pause = 1'b0;
       end
 
       // every port in the first cycle after reset
@@ -494,6 +534,7 @@ class sam_env extends sam_marker_sink;
     want[REG_VFY_TIMEOUT] = VFY_TIMEOUT_DEFAULT;
     want[REG_HOLD] = HOLD_DEFAULT;
     want[REG_RETAIN] = RETAIN_ENABLE_DEFAULT;
+    want[REG_DECODE] = DECODE_CONTEXTS_DEFAULT;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
@@ -503,6 +544,8 @@ class sam_env extends sam_marker_sink;
     // error responses
     apb.access(1'b0, REG_END, 0, 0, value, error);
     sam_report::check(error, "PSLVERR for a read past the register map");
+    apb.access(1'b0, REG_CNT_OVERLAP, 0, 0, value, error);
+    sam_report::check(!error, "no PSLVERR for a read of CNT_OVERLAP, the last register");
     apb.access(1'b1, 12'hFFC, 0, 4'hF, value, error);
     sam_report::check(error, "PSLVERR for a write past the register map");
     apb.access(1'b0, REG_CAP + 2, 0, 0, value, error);
@@ -528,6 +571,7 @@ class sam_env extends sam_marker_sink;
     sam_report::check(value == ID_VALUE, "writes to ID are ignored");
     if (cfg.flags_on) check_flag_limit_writes();
     check_retain_writes();
+    check_decode_writes();
 
     // write mode takes effect at once when every slot is free
     apb.write(REG_CTRL, 32'h0000_0001);
@@ -620,6 +664,7 @@ class sam_env extends sam_marker_sink;
     forever begin
       @(posedge vif.clk);
       while (host.descriptors.size() > 0) begin
+        t_desc_of[int'(host.descriptors[0][DB_BLOCK_LSB+:16])] = host.desc_times[0];
         board.take_descriptor(host.descriptors.pop_front(), host.desc_times.pop_front());
       end
     end
@@ -702,6 +747,7 @@ class sam_env extends sam_marker_sink;
         ));
     records = board.records.size();
     check_counter(REG_CNT_QUEUE_OVF, "CNT_QUEUE_OVF", hub.queue_ovf_count);
+    if (cfg.ctx_watch) check_counter(REG_CNT_OVERLAP, "CNT_OVERLAP", overlap_expected());
     if (!cfg.irq_storm) begin
       sam_report::check(
           hub.queue_ovf_count == (records > BSQ_DEPTH ? records - BSQ_DEPTH : 0), $sformatf(
@@ -781,7 +827,7 @@ class sam_env extends sam_marker_sink;
     sam_report::check(value == 0, $sformatf("CTRL reads %08h after STATS_CLR", value));
     for (logic [11:0] addr = REG_CNT_BLOCKS; addr < REG_END; addr += 4) begin
       if ((addr >= REG_WR_BLOCK && addr < REG_CNT_WR_BLOCKS) || addr == REG_FLAG_LIMIT || addr == REG_RETAIN
-          || addr == REG_RETAIN_STATUS)
+          || addr == REG_RETAIN_STATUS || addr == REG_DECODE)
         continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("counter %03h reads %0d after STATS_CLR", addr, value
@@ -1309,6 +1355,43 @@ class sam_env extends sam_marker_sink;
         long_block_figures(1'b0);
         deadline_wait();
       end
+      "preempt_two": begin
+        decode_lines();
+        preempt_two();
+      end
+      "deadline_two": begin
+        decode_lines();
+        deadline_two();
+      end
+      "contexts": begin
+        decode_lines();
+        sam_report::check(contexts_writes >= 2 && watch_during_single > 0 && enter_delays.size() > 0, $sformatf(
+                          "%0d DECODE writes, %0d reads with one context, %0d blocks entered context 1 on a write of 2",
+                          contexts_writes, watch_during_single, enter_delays.size()));
+        all_matched();
+      end
+      "ctx_both": sam_report::check(watch_both > 0, $sformatf("%0d STATUS reads with both contexts busy", watch_both));
+      "redecode_busy": begin
+        decode_lines();
+        redecode_busy();
+      end
+      "flags_two": begin
+        decode_lines();
+        flags_two();
+      end
+      "dead4_eps0": begin
+        decode_lines();
+        dead4_eps0();
+      end
+      "stall_two":
+      sam_report::check(watch_full_both > 0 && board.preempt_blocks == 0, $sformatf(
+                        "%0d STATUS reads with every slot held and both contexts busy, %0d blocks preempted",
+                        watch_full_both, board.preempt_blocks));
+      "long_beside": begin
+        decode_lines();
+        long_beside();
+      end
+      "matched": all_matched();
       "clean", "combined_safe", "stall_clears", "stall_fails", "vote", "eps32", "no_drop", "limit0",
           "not_wrong_clean":
       ;
@@ -1558,6 +1641,431 @@ class sam_env extends sam_marker_sink;
                        board.preempt_blocks, board.deadline_blocks, board.dropped_blocks, board.drop_records));
   endfunction
 
+  // Write DECODE.CONTEXTS and read it back. A write from 1 to 2 lets a block that waits for a
+  // context enter at once, so its binding is timed from the end of the access phase.
+  task write_contexts(int value);
+    logic [31:0] word;
+    int stored;
+    int unsigned waiting;
+    bit has_waiting;
+    longint unsigned written;
+    stored = value[1:0] == 2'd0 ? 1 : (value[1:0] == 2'd3 ? 2 : int'(value[1:0]));
+    has_waiting = 1'b0;
+    if (stored == 2 && contexts_now == 1) has_waiting = waiting_block(waiting);
+    apb.write(REG_DECODE, value);
+    written = cycle_now;
+    contexts_now = stored;
+    contexts_written = written;
+    contexts_writes++;
+    single_drained = 1'b0;
+    single_empty = 1'b0;
+    apb.read(REG_DECODE, word);
+    sam_report::check(word == 32'(stored), $sformatf("DECODE write of %0d stores %0d, reads %0d", value, stored,
+                                                     word));
+    sam_report::note($sformatf("DECODE.CONTEXTS written with %0d", value));
+    if (!has_waiting) return;
+
+    // the block waiting with context 0 busy enters context 1
+    while (!hub.events[waiting].decode_started && cycle_now - written < 200) @(posedge vif.clk);
+    if (hub.events[waiting].decode_started) begin
+      enter_delays.push_back(longint'(hub.events[waiting].t_decode_start) - longint'(written));
+      sam_report::check(hub.events[waiting].t_decode_start <= written + longint'(cfg.ctx_enter_max), $sformatf(
+                        "block %0d: enters decode %0d cycles after DECODE.CONTEXTS became 2 (at most %0d)",
+                        waiting, longint'(hub.events[waiting].t_decode_start) - longint'(written),
+                        cfg.ctx_enter_max));
+    end else begin
+      sam_report::fail($sformatf("block %0d: no decode start within 200 cycles of DECODE.CONTEXTS becoming 2",
+                                 waiting));
+    end
+  endtask
+
+  // oldest block whose syndrome pass has started and that no context has taken
+  function bit waiting_block(output int unsigned number);
+    bit found;
+    found = 1'b0;
+    foreach (hub.events[n]) begin
+      if (!hub.events[n].pass_started || hub.events[n].decode_started) continue;
+      if (!found || older(n, number)) number = n;
+      found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  static function bit older(int unsigned a, int unsigned b);
+    return a != b && 16'(b - a) < 16'h8000;
+  endfunction
+
+  // DECODE stores 1 for a write of 0 and 2 for a write of 3, PSTRB selects byte 0
+  task check_decode_writes();
+    logic [31:0] value;
+    int written[6] = '{0, 3, 1, 2, 32'hFFFF_FFFD, 32'h0000_0104};
+    int stored[6] = '{1, 2, 1, 2, 1, 2};
+    foreach (written[i]) begin
+      apb.write(REG_DECODE, written[i]);
+      apb.read(REG_DECODE, value);
+      sam_report::check(value == stored[i], $sformatf(
+                        "DECODE write of %08h stores %0d, reads %08h", written[i], stored[i], value));
+    end
+    apb.write(REG_DECODE, 1, 4'b0000);
+    apb.read(REG_DECODE, value);
+    sam_report::check(value == 2, $sformatf("DECODE write without PSTRB ignored, reads %08h", value));
+    apb.write(REG_DECODE, DECODE_CONTEXTS_DEFAULT);
+  endtask
+
+  // both contexts free and the reset values back
+  task check_contexts_after_reset();
+    logic [31:0] value;
+    if (!cfg.ctx_watch) return;
+    apb.read(REG_STATUS, value);
+    sam_report::check(value[STATUS_CTX_BUSY_LSB+:2] == 2'b00, $sformatf(
+                      "STATUS %08h after reset: no context busy", value));
+    apb.read(REG_DECODE, value);
+    sam_report::check(value == DECODE_CONTEXTS_DEFAULT, $sformatf("DECODE %08h after reset", value));
+    apb.read(REG_CNT_OVERLAP, value);
+    sam_report::check(value == 0, $sformatf("CNT_OVERLAP %0d after reset", value));
+  endtask
+
+  // poll STATUS until CTX_BUSY equals the mask
+  task wait_ctx_busy(int mask);
+    logic [31:0] value;
+    longint unsigned since;
+    since = cycle_now;
+    do begin
+      repeat (8) @(posedge vif.clk);
+      apb.read(REG_STATUS, value);
+    end while (value[STATUS_CTX_BUSY_LSB+:2] != 2'(mask) && cycle_now - since < longint'(cfg.idle_limit));
+    sam_report::check(value[STATUS_CTX_BUSY_LSB+:2] == 2'(mask), $sformatf(
+                      "STATUS.CTX_BUSY %0b after %0d cycles, waiting for %0b", value[STATUS_CTX_BUSY_LSB+:2],
+                      cycle_now - since, 2'(mask)));
+  endtask
+
+  // wait for a stream entry's block: 1 pass started, 2 decode started, 3 decode ended
+  task wait_event_of(int index, int moment);
+    int unsigned number;
+    longint unsigned since;
+    bit seen;
+    number = stimulus.number_of(index);
+    since = cycle_now;
+    do begin
+      @(posedge vif.clk);
+      seen = hub.events.exists(number) && (moment == 1 ? hub.events[number].pass_started :
+          (moment == 2 ? hub.events[number].decode_started : hub.events[number].decode_ended));
+    end while (!seen && cycle_now - since < longint'(cfg.idle_limit));
+    sam_report::check(seen, $sformatf("block %0d: event %0d seen after %0d cycles", number, moment,
+                                      cycle_now - since));
+  endtask
+
+  // Read STATUS every few cycles and check the context bits against the decodes seen inside
+  // sam_top and against DECODE.CONTEXTS. STATUS lags by up to two cycles, so a count is matched
+  // against the decodes of the last five cycles.
+  task ctx_watch();
+    logic [31:0] value;
+    wait (vif.rst_n === 1'b1);
+    while (!watch_stop) begin
+      repeat (6) @(posedge vif.clk);
+      if (watch_pause || watch_stop || vif.rst_n !== 1'b1) continue;
+      watch_in_access = 1'b1;
+      apb.read(REG_STATUS, value);
+      watch_in_access = 1'b0;
+      ctx_sample(value, cycle_now - 2);
+    end
+  endtask
+
+  function void ctx_sample(logic [31:0] status, longint unsigned setup);
+    logic [1:0] busy;
+    int count;
+    bit matched;
+    busy = status[STATUS_CTX_BUSY_LSB+:2];
+    count = int'(busy[0]) + int'(busy[1]);
+    watch_samples++;
+    if (busy == 2'b11) watch_both++;
+    if (busy == 2'b11 && status[2:0] == 0) watch_full_both++;
+    if (status[4] && busy != 2'b00) begin
+      watch_rule_failures++;
+      sam_report::fail($sformatf("STATUS %08h at %0d: write mode active with a context busy", status, setup));
+    end
+
+    // One context: once fewer than two are busy, never two again, and once both were free only
+    // context 0 is taken.
+    if (contexts_now == 1 && setup > contexts_written + 2) begin
+      watch_during_single++;
+      if (busy != 2'b11) single_drained = 1'b1;
+      else if (single_drained) begin
+        watch_rule_failures++;
+        sam_report::fail($sformatf("STATUS %08h at %0d: both contexts busy with DECODE.CONTEXTS 1", status, setup));
+      end
+      if (busy == 2'b00) single_empty = 1'b1;
+      else if (single_empty && busy[1]) begin
+        watch_rule_failures++;
+        sam_report::fail($sformatf("STATUS %08h at %0d: context 1 taken with DECODE.CONTEXTS 1", status, setup));
+      end
+      if (busy != 2'b00) watch_single++;
+    end
+
+    matched = 1'b0;
+    for (int back = 0; back < 5; back++) if (active_at(setup - longint'(back)) == count) matched = 1'b1;
+    if (!matched) begin
+      watch_mismatches++;
+      if (watch_mismatches <= 5)
+        sam_report::note($sformatf("STATUS.CTX_BUSY %0b at %0d, %0d decodes active inside sam_top", busy, setup,
+                                   active_at(setup)));
+    end
+  endfunction
+
+  // decodes bound to a context in a cycle
+  function int active_at(longint unsigned when);
+    int count;
+    count = 0;
+    foreach (hub.decodes[n]) begin
+      foreach (hub.decodes[n][i]) begin
+        sam_decode_info item;
+        item = hub.decodes[n][i];
+        if (item.t_start <= when && (!item.ended || item.t_end > when)) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // decodes that started while another decode held a context
+  function int overlap_expected();
+    int count;
+    count = 0;
+    foreach (hub.decodes[n]) begin
+      foreach (hub.decodes[n][i]) begin
+        if (overlapped(hub.decodes[n][i])) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function bit overlapped(sam_decode_info item);
+    foreach (hub.decodes[n]) begin
+      foreach (hub.decodes[n][i]) begin
+        sam_decode_info other;
+        other = hub.decodes[n][i];
+        if (other == item) continue;
+        if (other.t_start < item.t_start && (!other.ended || other.t_end > item.t_start)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // decodes whose intervals overlap a given one
+  function void beside(sam_decode_info item, ref sam_decode_info found[$]);
+    found.delete();
+    foreach (hub.decodes[n]) begin
+      foreach (hub.decodes[n][i]) begin
+        sam_decode_info other;
+        other = hub.decodes[n][i];
+        if (other == item) continue;
+        if (other.t_start < (item.ended ? item.t_end : cycle_now) && (!other.ended || other.t_end > item.t_start))
+          found.push_back(other);
+      end
+    end
+  endfunction
+
+  function void ctx_watch_figures();
+    sam_report::figure($sformatf(
+                       "contexts (make test-top-%s): %0d STATUS reads, %0d with both contexts busy, %0d of them with no free slot, %0d with DECODE.CONTEXTS 1 and a context busy, %0d DECODE writes, %0d decodes overlapped",
+                       cfg.name, watch_samples, watch_both, watch_full_both, watch_single, contexts_writes,
+                       overlap_expected()));
+    sam_report::check(watch_mismatches == 0, $sformatf(
+                      "STATUS.CTX_BUSY matches the decodes inside sam_top in %0d of %0d reads",
+                      watch_samples - watch_mismatches, watch_samples));
+    foreach (enter_delays[i])
+      sam_report::figure($sformatf("block entered context 1 %0d cycles after DECODE.CONTEXTS became 2",
+                                   enter_delays[i]));
+  endfunction
+
+  // one line per decode: block, interval, eps, early end and descriptor
+  function void decode_lines();
+    foreach (hub.decodes[n]) begin
+      foreach (hub.decodes[n][i]) begin
+        sam_decode_info item;
+        item = hub.decodes[n][i];
+        sam_report::figure($sformatf("decode of block %0d%s: %0d to %0d, eps %0d, %s, %s", n,
+                                     i > 0 ? string'(" again") : string'(""), item.t_start,
+                                     item.ended ? longint'(item.t_end) : -1, item.eps,
+                                     overlapped(item) ? string'("overlapped") : string'("alone"), end_name(n)));
+      end
+    end
+  endfunction
+
+  // The oldest block is preempted while a younger one decodes beside it, and the younger one is not
+  // ended by the same take. A younger block can be preempted only after the descriptor of the older
+  // one has left, which frees its slot.
+  function void preempt_two();
+    int pairs;
+    pairs = 0;
+    foreach (hub.decodes[n]) begin
+      foreach (hub.decodes[n][i]) begin
+        sam_decode_info item;
+        sam_decode_info others[$];
+        item = hub.decodes[n][i];
+        if (!item.early || !board.end_desc.exists(n) || !board.end_desc[n][DB_PREEMPT]) continue;
+        beside(item, others);
+        foreach (others[k]) begin
+          int unsigned other;
+          other = others[k].number;
+          if (others[k].t_start >= item.t_end) continue;
+          pairs++;
+          sam_report::check(older(n, other), $sformatf("block %0d preempted while block %0d decodes: it is the older",
+                                                       n, other));
+          if (board.end_desc.exists(other) && board.end_desc[other][DB_PREEMPT]) begin
+            sam_report::check(t_desc_of.exists(n) && others[k].t_end > t_desc_of[n], $sformatf(
+                              "block %0d preempted at %0d, after the descriptor of block %0d left at %0d", other,
+                              others[k].t_end, n, t_desc_of.exists(n) ? longint'(t_desc_of[n]) : -1));
+          end
+        end
+      end
+    end
+    sam_report::check(pairs > 0, $sformatf("%0d preemptions with a younger block decoding beside the oldest", pairs));
+  endfunction
+
+  // Long-decode blocks end by DEADLINE in both contexts at once. The count runs from the end of
+  // the syndrome pass and a block may end one column pass after it.
+  function void deadline_two();
+    int ends;
+    int beside_count;
+    int limit;
+    limit = cfg.deadline >= 0 ? cfg.deadline : DEADLINE_DEFAULT;
+    ends = 0;
+    beside_count = 0;
+    for (int index = 0; index < cfg.blocks; index++) begin
+      int unsigned number;
+      sam_decode_info others[$];
+      longint count;
+      if (!cfg.long_block(index)) continue;
+      number = stimulus.number_of(index);
+      if (!hub.decodes.exists(number) || !board.end_desc.exists(number)) begin
+        sam_report::fail($sformatf("long block %0d: no decode or no descriptor", number));
+        continue;
+      end
+      count = count_at_end(number);
+      sam_report::check(board.end_desc[number][DB_DEADLINE] && !board.end_desc[number][DB_PREEMPT], $sformatf(
+                        "long block %0d: ends %s at h %0d, %0d cycles after its syndrome pass", number,
+                        end_name(number), board.end_desc[number][DB_H_LSB+:HW], count));
+      sam_report::check(count >= longint'(limit) && count < longint'(limit) + 6000, $sformatf(
+                        "long block %0d: decode end %0d cycles after its syndrome pass, DEADLINE %0d", number, count,
+                        limit));
+      if (board.end_desc[number][DB_DEADLINE]) ends++;
+      beside(hub.decodes[number][0], others);
+      foreach (others[k]) if (cfg.long_block(index_of(others[k].number))) beside_count++;
+    end
+    sam_report::check(ends >= 2 && beside_count > 0, $sformatf(
+                      "%0d long blocks end by DEADLINE, %0d pairs of them decode at once", ends, beside_count / 2));
+  endfunction
+
+  function int index_of(int unsigned number);
+    for (int index = 0; index < cfg.blocks; index++) if (stimulus.number_of(index) == number) return index;
+    return -1;
+  endfunction
+
+  // every block decoded and matched, none ended early
+  function void all_matched();
+    sam_report::check(board.data_blocks == cfg.blocks && board.dropped_blocks == 0, $sformatf(
+                      "%0d of %0d blocks decoded and matched to the model, %0d dropped", board.data_blocks,
+                      cfg.blocks, board.dropped_blocks));
+    sam_report::check(board.early_blocks == 0, $sformatf("no early end: %0d preempted, %0d at the deadline",
+                                                         board.preempt_blocks, board.deadline_blocks));
+  endfunction
+
+  // A re-decode that became ready while both contexts were busy, and the blocks behind it
+  function void redecode_busy();
+    int seen;
+    seen = 0;
+    foreach (hub.decodes[n]) begin
+      if (hub.decodes[n].size() < 2 || !hub.events.exists(n)) continue;
+      for (int i = 1; i < hub.decodes[n].size(); i++) begin
+        longint unsigned ready;
+
+        // a re-read's own first decode comes before its combine pass
+        if (!hub.events[n].redo_done || hub.events[n].t_redo_done > hub.decodes[n][i].t_start) continue;
+        ready = hub.events[n].t_redo_done;
+        sam_report::figure($sformatf(
+                           "block %0d: decoded again from %0d, its pass ended at %0d with %0d decodes active",
+                           n, hub.decodes[n][i].t_start, ready, active_at(ready)));
+        if (active_at(ready) == 2) seen++;
+
+        // a first decode waiting at that moment enters after it
+        foreach (hub.events[m]) begin
+          if (m == n || !hub.events[m].pass_started || hub.events[m].t_pass_start > ready) continue;
+          if (!hub.events[m].decode_started || hub.events[m].t_decode_start <= ready) continue;
+          sam_report::check(hub.events[m].t_decode_start > hub.decodes[n][i].t_start, $sformatf(
+                            "block %0d, waiting with the re-decode of block %0d, enters after it (%0d, %0d)", m, n,
+                            hub.events[m].t_decode_start, hub.decodes[n][i].t_start));
+        end
+      end
+    end
+    sam_report::check(seen > 0, $sformatf("%0d re-decodes ready while both contexts were busy", seen));
+  endfunction
+
+  // two flagged blocks decoding at once with a FLAG_LIMIT write between their decode starts
+  function void flags_two();
+    int pairs;
+    pairs = 0;
+    foreach (hub.decodes[n]) begin
+      foreach (hub.decodes[n][i]) begin
+        sam_decode_info item;
+        sam_decode_info others[$];
+        item = hub.decodes[n][i];
+        beside(item, others);
+        foreach (others[k]) begin
+          if (others[k].t_start <= item.t_start) continue;
+          if (board.limit_at(item.t_start) == board.limit_at(others[k].t_start)) continue;
+          pairs++;
+          sam_report::figure($sformatf("blocks %0d and %0d decode at once with FLAG_LIMIT %0d and %0d", n,
+                                       others[k].number, board.limit_at(item.t_start),
+                                       board.limit_at(others[k].t_start)));
+        end
+      end
+    end
+    sam_report::check(pairs > 0, $sformatf("%0d pairs of blocks decoding at once with different FLAG_LIMIT", pairs));
+    sam_report::check(board.flagged_total > 0 && board.dropped_total > 0, $sformatf(
+                      "%0d flagged bytes, %0d dropped columns", board.flagged_total, board.dropped_total));
+  endfunction
+
+  // a block at eps 0 decodes beside a four-dead-track block
+  function void dead4_eps0();
+    int pairs;
+    pairs = 0;
+    foreach (hub.decodes[n]) begin
+      foreach (hub.decodes[n][i]) begin
+        sam_decode_info others[$];
+        if (hub.decodes[n][i].eps != 0) continue;
+        beside(hub.decodes[n][i], others);
+        foreach (others[k]) if (others[k].eps >= 24) pairs++;
+      end
+    end
+    sam_report::check(pairs > 0, $sformatf("%0d eps 0 decodes beside a four-dead-track decode", pairs));
+    all_matched();
+  endfunction
+
+  // A long-decode block floods the solvers while four-dead-track blocks decode beside it. Each of
+  // those must reach h 2 within 10,000 cycles of its last row.
+  function void long_beside();
+    int over;
+    int pairs;
+    over = 0;
+    pairs = 0;
+    for (int index = 0; index < cfg.blocks; index++) begin
+      int unsigned number;
+      longint to_h2;
+      sam_decode_info others[$];
+      number = stimulus.number_of(index);
+      if (cfg.long_block(index) || !hub.decodes.exists(number)) continue;
+      to_h2 = h2_after_last_row(number);
+      sam_report::figure($sformatf("block %0d: last row to h 2 %0d cycles, ends %s", number, to_h2, end_name(number)));
+      if (to_h2 < 0 || to_h2 > 10000) over++;
+      beside(hub.decodes[number][0], others);
+      foreach (others[k]) if (cfg.long_block(index_of(others[k].number))) pairs++;
+    end
+    long_block_figures(1'b0);
+    sam_report::check(over == 0, $sformatf("%0d four-dead-track blocks past 10000 cycles from last row to h 2", over));
+    sam_report::check(pairs > 0, $sformatf("%0d four-dead-track decodes beside a long decode", pairs));
+    all_matched();
+  endfunction
+
   function void finish_test();
     int failures;
     failures = sam_report::failed + sam_check_pkg::failures;
@@ -1637,6 +2145,11 @@ class sam_env extends sam_marker_sink;
         deadline_while_waiting();
       join_none
     end
+    if (cfg.ctx_watch) begin
+      fork
+        ctx_watch();
+      join_none
+    end
     driver.run();
     stream_done = 1'b1;
     sam_report::note($sformatf(
@@ -1645,6 +2158,9 @@ class sam_env extends sam_marker_sink;
     if (cfg.end_flush) flush();
     wait_drained();
     repeat (200) @(posedge vif.clk);
+    watch_stop = 1'b1;
+    while (watch_in_access) @(posedge vif.clk);
+    if (cfg.ctx_watch) ctx_watch_figures();
     sam_report::note("stream drained, reading the registers");
     figures();
     final_checks();

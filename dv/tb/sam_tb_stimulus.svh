@@ -122,6 +122,9 @@ class sam_stimulus;
       else
         long_h[index] = sm_ch_long_decode(handle, cfg.long_links, cfg.long_exact, cfg.dead_tracks);
       if (long_h[index] == 0) $fatal(1, "long-decode pattern of %0d links refused", cfg.long_links);
+
+      // Flags change the chain, so the built h no longer holds and only the model's result counts.
+      if (cfg.long_flags && cfg.flags_on) flag_channel(handle, index, -1);
       sent_handle[number] = handle;
       add_read_handle(number, handle);
       return handle;
