@@ -49,10 +49,6 @@ localparam logic [11:0] REG_DECODE = 12'h0D4;
 localparam logic [11:0] REG_CNT_OVERLAP = 12'h0D8;
 localparam logic [11:0] REG_END = 12'h0DC;
 
-// DECODE and the context bits of STATUS
-localparam int DECODE_CONTEXTS_DEFAULT = 2;
-localparam int STATUS_CTX_BUSY_LSB = 16;
-
 // CTRL command bits
 localparam int CTRL_FLUSH_BIT = 8;
 localparam int CTRL_STATS_CLR_BIT = 9;
@@ -61,6 +57,10 @@ localparam int CTRL_RETAIN_RELEASE_BIT = 11;
 
 localparam logic [31:0] ID_VALUE = 32'h5341_4D01;
 localparam int BSQ_DEPTH = 16;
+
+// DECODE and the context bits of STATUS
+localparam int DECODE_CONTEXTS_DEFAULT = 2;
+localparam int STATUS_CTX_BUSY_LSB = 16;
 
 // IRQ_STATUS bits
 localparam int IRQ_RECORD = 0;

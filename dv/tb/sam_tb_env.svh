@@ -534,7 +534,7 @@ class sam_env extends sam_marker_sink;
     want[REG_VFY_TIMEOUT] = VFY_TIMEOUT_DEFAULT;
     want[REG_HOLD] = HOLD_DEFAULT;
     want[REG_RETAIN] = RETAIN_ENABLE_DEFAULT;
-    want[REG_DECODE] = DECODE_CONTEXTS_DEFAULT;
+    want[REG_DECODE] = 2;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
@@ -1392,6 +1392,9 @@ class sam_env extends sam_marker_sink;
         long_beside();
       end
       "matched": all_matched();
+      "no_early":
+      sam_report::check(board.early_blocks == 0, $sformatf("no early end: %0d preempted, %0d at the deadline",
+                                                           board.preempt_blocks, board.deadline_blocks));
       "clean", "combined_safe", "stall_clears", "stall_fails", "vote", "eps32", "no_drop", "limit0",
           "not_wrong_clean":
       ;
