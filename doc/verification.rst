@@ -1011,6 +1011,95 @@ Top-level tests
        ends when the failed block's decode ends, its rewritten rows are
        discarded, and the last block is dropped
 
+Two decode contexts
+~~~~~~~~~~~~~~~~~~~
+
+The tests below drive situations that only arise with two blocks in decode at
+once. They run with ``+ctx_watch``, which reads STATUS every ten cycles or so
+for the whole stream. Each read is checked against the decodes that the probe
+sees inside ``sam_top``: the number of bits set in CTX_BUSY must equal the
+number of decodes bound to a context in one of the five cycles before the read,
+which covers the lag of STATUS. The watch also checks two rules of the
+interface specification. Write mode is never active while a context is busy,
+and after DECODE.CONTEXTS is written to 1 both contexts are never busy again
+once one of them has become free, and context 1 is never busy again once
+both have been free. At the end of such a test CNT_OVERLAP must equal the
+number of decodes that the probe saw start while another decode held a
+context. The watch pauses around a reset so that the ID read still starts in
+the first cycle after it.
+
+You can place long-decode blocks by stream entry with ``+long_at``, and
+``+long_flags`` gives them the byte flags of the test as well. The firmware
+steps ``decode=N`` (write DECODE and read it back), ``busy=MASK`` (poll
+STATUS until CTX_BUSY equals the mask), ``waitpass``, ``waitdecode`` and
+``waitend`` (wait for an entry's syndrome pass, decode start or decode end) and
+``flaglimit=N`` place the register writes. A write of 2 to DECODE while a
+block waits for a context with DECODE.CONTEXTS at 1 must let that block enter
+within ``+ctx_enter_max`` cycles (8) of the end of the access phase.
+
+With ``+regs`` the reset test also checks that DECODE resets to 2, that a
+write of 0 stores 1 and a write of 3 stores 2, that PSTRB selects byte 0, that
+CNT_OVERLAP at 0x0D8 answers without PSLVERR, and that 0x0DC answers with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ctxpreempt
+     - Twelve blocks at six times line rate with four dead tracks, entries 0
+       and 6 long-decode blocks. The slots fill while the long block and a
+       younger block decode. Every preempted block must be older than every
+       block decoding beside it at its end, and a block beside it may be
+       preempted only after the descriptor of the older one has left
+   * - ctxdeadline
+     - Two long-decode blocks and a short one at three times line rate with
+       DEADLINE 12,000. Both long blocks must end flagged DEADLINE and not
+       PREEMPT, between 12,000 and 18,000 cycles after their syndrome passes,
+       and their decodes must overlap, so one ran in each context
+   * - ctxcount
+     - Long blocks at entries 0, 1 and 3. Once both contexts are busy,
+       DECODE is written with 0, which stores 1. Block 2 waits until both are
+       free and then runs alone. Once block 3 decodes and block 4 waits,
+       DECODE is written with 3, which stores 2, and block 4 must enter at
+       once. The watch checks CTX_BUSY against the rules, and CNT_OVERLAP is
+       checked at the end
+   * - ctxevents
+     - Pairs of long-decode blocks with a flush, a mode change and a reset
+       each placed while STATUS shows both contexts busy. The flush must end
+       no decode, write mode must take effect only once both contexts are
+       free, and after the reset STATUS must show no context busy, DECODE 2
+       and CNT_OVERLAP 0, with the ID read starting in the first cycle after
+       reset. Blocks after the reset decode in both contexts again
+   * - ctxstaged
+     - Block 0 fails on 40 bad rows, its exact copies arrive after its
+       decode, and HOLD (14,000) ends its window while long-decode blocks 1
+       and 2 hold both contexts. The re-decode must become ready with both
+       contexts busy, end clean, and enter ahead of any first decode waiting
+       at that moment
+   * - ctxcombine
+     - A failed read retained and armed, two long-decode blocks read after a
+       reposition, then the re-read and a four-dead-track block. The combine
+       pass must end while both contexts are busy, and the combined block
+       must end clean
+   * - ctxflags
+     - A long-decode block with byte flags in context 0, FLAG_LIMIT written
+       to 4 once it decodes, then two flagged blocks. Each block must use the
+       limit in force at its own decode start, and two blocks with different
+       limits must decode at once
+   * - ctxdead4
+     - A block at eps = 0 beside a four-dead-track block, at six times line
+       rate, the tracks dying at entry 1 and coming back at entry 3
+   * - ctxstall
+     - The host stalls from block 0 at four times line rate while long
+       blocks 1 and 2 decode. STATUS must show every slot held with both
+       contexts busy, no block may be preempted, and later blocks are dropped
+   * - ctxbeside
+     - A long-decode block and two four-dead-track blocks at line rate. The
+       block beside the long one must reach h = 2 within 10,000 cycles of its
+       last row while the long block floods the solvers, and every block must
+       match the model without an early end
+
 Write-path testbench
 --------------------
 

@@ -229,7 +229,7 @@ class sam_env extends sam_marker_sink;
       "gap": repeat (value) @(posedge vif.clk);
       "mode": mode_round_trip(index);
       "reset": mid_traffic_reset();
-      "contexts": write_contexts(value);
+      "decode": write_contexts(value);
       "busy": wait_ctx_busy(value);
       "waitpass": wait_event_of(value, 1);
       "waitdecode": wait_event_of(value, 2);
