@@ -19,6 +19,8 @@ module sam_row
 
   // load state
   logic                  loading;
+  ctx_t                  load_ctx;
+  slot_t                 load_slot;
   logic [           8:0] request_count;
   logic [           8:0] response_count;
   logic                  request_fire;
@@ -28,22 +30,28 @@ module sam_row
   row_t                  load_row;
 
   // table ports
+  gf_t                   table_s1        [NUM_CTX];
+  gf_t                   table_s2        [NUM_CTX];
   gf_t                   read_s1;
   gf_t                   read_s2;
+  ctx_t                  read_ctx;
   row_t                  read_row;
-  logic                  upd_busy;
+  logic [   NUM_CTX-1:0] upd_busy;
   logic                  upd_valid;
+  ctx_t                  upd_ctx;
   row_t                  upd_row;
   gf_t                   upd_s1;
   gf_t                   upd_s2;
 
   // solve and fork
+  logic                  job_held;
   logic                  job_fire;
   logic [           2:0] in_flight;
   logic [        QW-1:0] queue_count;
   logic                  decided_valid;
   row_t                  decided_row;
   slot_t                 decided_slot;
+  ctx_t                  decided_ctx;
   logic                  decided_failing;
   logic                  decided_located;
   col_t                  decided_col;
@@ -56,13 +64,15 @@ module sam_row
 
   // request rows 0 to 255 of the slot
   assign rst_rd.req_valid = loading && !request_count[8];
-  assign rst_rd.req_slot = job.load_slot;
+  assign rst_rd.req_slot = load_slot;
   assign rst_rd.req_row = request_count[7:0];
   assign request_fire = rst_rd.req_valid && rst_rd.req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       loading        <= 1'b0;
+      load_ctx       <= '0;
+      load_slot      <= '0;
       request_count  <= '0;
       response_count <= '0;
       job.load_done  <= 1'b0;
@@ -70,6 +80,8 @@ module sam_row
       job.load_done <= 1'b0;
       if (job.load_start) begin
         loading        <= 1'b1;
+        load_ctx       <= job.load_ctx;
+        load_slot      <= job.load_slot;
         request_count  <= '0;
         response_count <= '0;
       end else begin
@@ -113,40 +125,50 @@ module sam_row
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(col_corr.valid),
+      .in_ctx(col_corr.ctx),
       .in_row(col_corr.row),
       .in_col(col_corr.col),
       .in_value(col_corr.value),
       .busy(upd_busy),
       .upd_valid(upd_valid),
+      .upd_ctx(upd_ctx),
       .upd_row(upd_row),
       .upd_s1(upd_s1),
       .upd_s2(upd_s2)
   );
 
-  // working table
-  sam_row_table u_table (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load_valid(load_valid),
-      .load_row(load_row),
-      .load_s1(rst_rd.rsp_s1),
-      .load_s2(rst_rd.rsp_s2),
-      .missing_map(ctx.missing_map[0]),
-      .clear_valid(decided_valid && decided_applied),
-      .clear_row(decided_row),
-      .upd_valid(upd_valid),
-      .upd_row(upd_row),
-      .upd_s1(upd_s1),
-      .upd_s2(upd_s2),
-      .read_row(read_row),
-      .read_s1(read_s1),
-      .read_s2(read_s2),
-      .row_nz(res.row_nz[0])
-  );
+  // working tables, one per context
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_table
+    sam_row_table u_table (
+        .clk(clk),
+        .rst_n(rst_n),
+        .load_valid(load_valid && load_ctx == ctx_t'(c)),
+        .load_row(load_row),
+        .load_s1(rst_rd.rsp_s1),
+        .load_s2(rst_rd.rsp_s2),
+        .missing_map(ctx.missing_map[c]),
+        .clear_valid(decided_valid && decided_applied && decided_ctx == ctx_t'(c)),
+        .clear_row(decided_row),
+        .upd_valid(upd_valid && upd_ctx == ctx_t'(c)),
+        .upd_row(upd_row),
+        .upd_s1(upd_s1),
+        .upd_s2(upd_s2),
+        .read_row(read_row),
+        .read_s1(table_s1[c]),
+        .read_s2(table_s2[c]),
+        .row_nz(res.row_nz[c])
+    );
+  end
 
-  // Jobs wait for column updates still in the pipeline, and each job keeps a
-  // queue entry reserved so the solve pipeline never stalls.
-  assign job.ready = !loading && !upd_busy && (32'(queue_count) + 32'(in_flight) < QUEUE_DEPTH);
+  assign read_s1 = table_s1[read_ctx];
+  assign read_s2 = table_s2[read_ctx];
+
+  // A job waits while its own table loads or has a column update in the pipeline, and each
+  // job keeps a queue entry reserved so the solve pipeline never stalls. Jobs of the other
+  // context pass, so ready depends on job.ctx and the sequencer must not choose the context
+  // from ready.
+  assign job_held  = (loading && job.ctx == load_ctx) || upd_busy[job.ctx];
+  assign job.ready = !job_held && (32'(queue_count) + 32'(in_flight) < QUEUE_DEPTH);
   assign job_fire  = job.valid && job.ready;
 
   sam_row_solve u_solve (
@@ -155,14 +177,16 @@ module sam_row
       .in_valid(job_fire),
       .in_row(job.row),
       .in_slot(job.slot),
+      .in_ctx(job.ctx),
       .in_mode(job.mode),
       .in_stall_num(job.stall_num),
       .in_stall_col0(job.stall_col0),
       .in_stall_col1(job.stall_col1),
-      .erase_map(ctx.erase_map[0]),
-      .four_track(ctx.four_track[0]),
+      .erase_map(ctx.erase_map),
+      .four_track(ctx.four_track),
       .anchor(job.anchor),
       .judged(job.judged),
+      .read_ctx(read_ctx),
       .read_row(read_row),
       .read_s1(read_s1),
       .read_s2(read_s2),
@@ -170,6 +194,7 @@ module sam_row
       .out_valid(decided_valid),
       .out_row(decided_row),
       .out_slot(decided_slot),
+      .out_ctx(decided_ctx),
       .out_failing(decided_failing),
       .out_located(decided_located),
       .out_col(decided_col),
@@ -189,6 +214,7 @@ module sam_row
       .in_valid(decided_valid),
       .in_row(decided_row),
       .in_slot(decided_slot),
+      .in_ctx(decided_ctx),
       .in_failing(decided_failing),
       .in_located(decided_located),
       .in_col(decided_col),
@@ -202,18 +228,21 @@ module sam_row
       .buf_valid(corr_buf.valid),
       .buf_ready(corr_buf.ready),
       .buf_slot(corr_buf.slot),
+      .buf_ctx(corr_buf.ctx),
       .buf_row(corr_buf.row),
       .buf_col(corr_buf.col),
       .buf_value(corr_buf.value),
       .syn_valid(corr_syn.valid),
       .syn_ready(corr_syn.ready),
       .syn_slot(corr_syn.slot),
+      .syn_ctx(corr_syn.ctx),
       .syn_row(corr_syn.row),
       .syn_col(corr_syn.col),
       .syn_value(corr_syn.value),
       .res_valid(res.valid),
       .res_row(res.row),
       .res_slot(res.slot),
+      .res_ctx(res.ctx),
       .res_failing(res.failing),
       .res_located(res.located),
       .res_col(res.col),
@@ -221,13 +250,8 @@ module sam_row
   );
 
   logic unused_ctx;
-  assign unused_ctx = ^{rst_rd.rsp_valid, col_corr.slot, col_corr.ctx, job.ctx, job.load_ctx,
-                        ctx.prio, ctx.slot[0], ctx.slot[1], ctx.erase_row[0], ctx.erase_row[1],
-                        ctx.active[0], ctx.active[1], ctx.bank[0], ctx.bank[1], ctx.eps[0],
-                        ctx.eps[1], ctx.missing_map[1], ctx.erase_map[1], ctx.four_track[1]};
-  assign res.row_nz[1] = '0;
-  assign res.ctx = '0;
-  assign corr_buf.ctx = '0;
-  assign corr_syn.ctx = '0;
+  assign unused_ctx = ^{rst_rd.rsp_valid, col_corr.slot, ctx.prio, ctx.slot[0], ctx.slot[1],
+                        ctx.erase_row[0], ctx.erase_row[1], ctx.active[0], ctx.active[1],
+                        ctx.bank[0], ctx.bank[1], ctx.eps[0], ctx.eps[1]};
 
 endmodule

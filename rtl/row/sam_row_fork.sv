@@ -10,6 +10,7 @@ module sam_row_fork
     input  logic                        in_valid,
     input  row_t                        in_row,
     input  slot_t                       in_slot,
+    input  ctx_t                        in_ctx,
     input  logic                        in_failing,
     input  logic                        in_located,
     input  col_t                        in_col,
@@ -23,18 +24,21 @@ module sam_row_fork
     output logic                        buf_valid,
     input  logic                        buf_ready,
     output slot_t                       buf_slot,
+    output ctx_t                        buf_ctx,
     output row_t                        buf_row,
     output col_t                        buf_col,
     output gf_t                         buf_value,
     output logic                        syn_valid,
     input  logic                        syn_ready,
     output slot_t                       syn_slot,
+    output ctx_t                        syn_ctx,
     output row_t                        syn_row,
     output col_t                        syn_col,
     output gf_t                         syn_value,
     output logic                        res_valid,
     output row_t                        res_row,
     output slot_t                       res_slot,
+    output ctx_t                        res_ctx,
     output logic                        res_failing,
     output logic                        res_located,
     output col_t                        res_col,
@@ -52,6 +56,7 @@ module sam_row_fork
   typedef struct packed {
     row_t       row;
     slot_t      slot;
+    ctx_t       ctx;
     logic       failing;
     logic       located;
     col_t       col;
@@ -85,6 +90,8 @@ module sam_row_fork
   assign syn_valid  = head_valid && (head.num != '0) && !syn_sent;
   assign buf_slot   = head.slot;
   assign syn_slot   = head.slot;
+  assign buf_ctx    = head.ctx;
+  assign syn_ctx    = head.ctx;
   assign buf_row    = head.row;
   assign syn_row    = head.row;
   assign buf_col    = part ? head.col1 : head.col0;
@@ -104,6 +111,7 @@ module sam_row_fork
       entries[write_ptr] <= '{
           row: in_row,
           slot: in_slot,
+          ctx: in_ctx,
           failing: in_failing,
           located: in_located,
           col: in_col,
@@ -159,6 +167,7 @@ module sam_row_fork
     if (pop) begin
       res_row     <= head.row;
       res_slot    <= head.slot;
+      res_ctx     <= head.ctx;
       res_failing <= head.failing;
       res_located <= head.located;
       res_col     <= head.col;

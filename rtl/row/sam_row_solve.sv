@@ -8,14 +8,16 @@ module sam_row_solve
     input  logic            in_valid,
     input  row_t            in_row,
     input  slot_t           in_slot,
+    input  ctx_t            in_ctx,
     input  row_mode_e       in_mode,
     input  logic      [1:0] in_stall_num,
     input  col_t            in_stall_col0,
     input  col_t            in_stall_col1,
-    input  row_map_t        erase_map,
-    input  logic            four_track,
+    input  row_map_t        erase_map  [NUM_CTX],
+    input  logic            four_track [NUM_CTX],
     input  col_map_t        anchor,
     input  col_map_t        judged,
+    output ctx_t            read_ctx,
     output row_t            read_row,
     input  gf_t             read_s1,
     input  gf_t             read_s2,
@@ -23,6 +25,7 @@ module sam_row_solve
     output logic            out_valid,
     output row_t            out_row,
     output slot_t           out_slot,
+    output ctx_t            out_ctx,
     output logic            out_failing,
     output logic            out_located,
     output col_t            out_col,
@@ -40,6 +43,7 @@ module sam_row_solve
   typedef struct packed {
     row_t       row;
     slot_t      slot;
+    ctx_t       ctx;
     row_mode_e  mode;
     logic [1:0] stall_num;
     col_t       col0;
@@ -139,6 +143,7 @@ module sam_row_solve
       job0 <= '{
           row: in_row,
           slot: in_slot,
+          ctx: in_ctx,
           mode: in_mode,
           stall_num: in_stall_num,
           col0: in_stall_col0,
@@ -147,7 +152,8 @@ module sam_row_solve
     end
   end
 
-  // stage 1, read the row and the erasure locators
+  // stage 1, read the row of the job's table and the erasure locators
+  assign read_ctx = job0.ctx;
   assign read_row = job0.row;
 
   sam_row_locator u_locator0 (
@@ -169,7 +175,7 @@ module sam_row_solve
       job1      <= job0;
       s1_1      <= read_s1;
       s2_1      <= read_s2;
-      excluded1 <= four_track && erase_map[job0.row];
+      excluded1 <= four_track[job0.ctx] && erase_map[job0.ctx][job0.row];
       x1_1      <= x1;
       x2_1      <= x2;
       x1_inv_1  <= x1_inv;
@@ -249,6 +255,7 @@ module sam_row_solve
     out_valid   = valid4;
     out_row     = job4.row;
     out_slot    = job4.slot;
+    out_ctx     = job4.ctx;
     out_failing = failing4;
     out_located = located4;
     out_col     = col4;

@@ -6,11 +6,13 @@ module sam_row_update
     input  logic clk,
     input  logic rst_n,
     input  logic in_valid,
+    input  ctx_t in_ctx,
     input  row_t in_row,
     input  col_t in_col,
     input  gf_t  in_value,
-    output logic busy,
+    output logic [NUM_CTX-1:0] busy,
     output logic upd_valid,
+    output ctx_t upd_ctx,
     output row_t upd_row,
     output gf_t  upd_s1,
     output gf_t  upd_s2
@@ -21,6 +23,7 @@ module sam_row_update
   gf_t  unused_inverse;
 
   logic lookup_valid;
+  ctx_t lookup_ctx;
   row_t lookup_row;
   gf_t  lookup_value;
   gf_t  lookup_locator;
@@ -44,6 +47,7 @@ module sam_row_update
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
+      lookup_ctx     <= in_ctx;
       lookup_row     <= in_row;
       lookup_value   <= in_value;
       lookup_locator <= locator;
@@ -62,12 +66,18 @@ module sam_row_update
 
   always_ff @(posedge clk) begin
     if (lookup_valid) begin
+      upd_ctx <= lookup_ctx;
       upd_row <= lookup_row;
       upd_s1  <= gf_mul(lookup_value, lookup_locator);
       upd_s2  <= gf_mul(lookup_value, lookup_square);
     end
   end
 
-  assign busy = lookup_valid | upd_valid;
+  // mark the tables with an update in flight
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      busy[c] = (lookup_valid && lookup_ctx == ctx_t'(c)) || (upd_valid && upd_ctx == ctx_t'(c));
+    end
+  end
 
 endmodule

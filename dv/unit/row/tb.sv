@@ -16,6 +16,7 @@ module tb;
     int cols[2];
     int values[2];
     int slot;
+    int ctx;
   } expect_t;
 
   typedef struct {
@@ -23,6 +24,7 @@ module tb;
     int col;
     int value;
     int slot;
+    int ctx;
   } corr_t;
 
   logic clk = 1'b0;
@@ -55,33 +57,41 @@ module tb;
       .ctx_slot(ctx.slot),
       .rd_req_valid(rst_rd.req_valid),
       .rd_req_ready(rst_rd.req_ready),
+      .rd_req_slot(rst_rd.req_slot),
       .rd_rsp_valid(rst_rd.rsp_valid),
       .job_valid(job.valid),
       .job_ready(job.ready),
       .job_row(job.row),
       .job_slot(job.slot),
+      .job_ctx(job.ctx),
       .job_mode(job.mode),
       .job_stall_num(job.stall_num),
       .job_stall_col0(job.stall_col0),
       .job_stall_col1(job.stall_col1),
       .job_load_start(job.load_start),
       .job_load_done(job.load_done),
+      .job_load_ctx(job.load_ctx),
+      .job_load_slot(job.load_slot),
       .res_valid(res.valid),
       .res_row(res.row),
       .res_slot(res.slot),
+      .res_ctx(res.ctx),
       .col_valid(col_corr.valid),
       .col_ready(col_corr.ready),
       .col_slot(col_corr.slot),
+      .col_ctx(col_corr.ctx),
       .col_col(col_corr.col),
       .buf_valid(corr_buf.valid),
       .buf_ready(corr_buf.ready),
       .buf_slot(corr_buf.slot),
+      .buf_ctx(corr_buf.ctx),
       .buf_row(corr_buf.row),
       .buf_col(corr_buf.col),
       .buf_value(corr_buf.value),
       .syn_valid(corr_syn.valid),
       .syn_ready(corr_syn.ready),
       .syn_slot(corr_syn.slot),
+      .syn_ctx(corr_syn.ctx),
       .syn_row(corr_syn.row),
       .syn_col(corr_syn.col),
       .syn_value(corr_syn.value)
@@ -90,10 +100,12 @@ module tb;
   // scoreboard state
   int server_s1[NUM_SLOTS][NUM_ROWS];
   int server_s2[NUM_SLOTS][NUM_ROWS];
-  int ref_s1[NUM_ROWS];
-  int ref_s2[NUM_ROWS];
-  int built_col[NUM_ROWS];
-  int built_value[NUM_ROWS];
+  int ref_s1[NUM_CTX][NUM_ROWS];
+  int ref_s2[NUM_CTX][NUM_ROWS];
+  int built_col[NUM_CTX][NUM_ROWS];
+  int built_value[NUM_CTX][NUM_ROWS];
+  int stage_col[NUM_SLOTS][NUM_ROWS];
+  int stage_value[NUM_SLOTS][NUM_ROWS];
 
   expect_t expect_q[$];
   corr_t buf_q[$];
@@ -103,8 +115,9 @@ module tb;
   int syn_ready_pct = 100;
   int server_ready_pct = 70;
   bit abort = 1'b0;
-  int busy_cycles;
   int slot_mix = 0;
+  int ctx_mix = 0;
+  int held_cycles = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -157,19 +170,22 @@ module tb;
         end else begin
           expect_t e;
           e = expect_q.pop_front();
-          if (int'(res.row) != e.row || int'(res.slot) != e.slot || res.failing != e.failing
+          if (int'(res.row) != e.row || int'(res.slot) != e.slot || int'(res.ctx) != e.ctx
+              || res.failing != e.failing
               || res.located != e.located
               || res.applied != e.applied || (e.located && int'(res.col) != e.col)) begin
             fail($sformatf(
-                 "result row %0d slot %0d fail %0d loc %0d col %0d app %0d, expected row %0d slot %0d fail %0d loc %0d col %0d app %0d",
+                 "result row %0d slot %0d ctx %0d fail %0d loc %0d col %0d app %0d, expected row %0d slot %0d ctx %0d fail %0d loc %0d col %0d app %0d",
                  res.row,
                  res.slot,
+                 res.ctx,
                  res.failing,
                  res.located,
                  res.col,
                  res.applied,
                  e.row,
                  e.slot,
+                 e.ctx,
                  e.failing,
                  e.located,
                  e.col,
@@ -179,29 +195,34 @@ module tb;
         end
       end
       if (corr_buf.valid && corr_buf.ready)
-        check_corr("buffer", buf_q, corr_buf.slot, corr_buf.row, corr_buf.col, corr_buf.value);
+        check_corr("buffer", buf_q, corr_buf.slot, corr_buf.ctx, corr_buf.row, corr_buf.col,
+                   corr_buf.value);
       if (corr_syn.valid && corr_syn.ready)
-        check_corr("syndrome", syn_q, corr_syn.slot, corr_syn.row, corr_syn.col, corr_syn.value);
+        check_corr("syndrome", syn_q, corr_syn.slot, corr_syn.ctx, corr_syn.row, corr_syn.col,
+                   corr_syn.value);
     end
   end
 
-  task automatic check_corr(string stream, ref corr_t queue[$], input slot_t slot, input row_t row,
-                            input col_t col, input gf_t value);
+  task automatic check_corr(string stream, ref corr_t queue[$], input slot_t slot,
+                            input ctx_t tag, input row_t row, input col_t col, input gf_t value);
     corr_t c;
     if (queue.size() == 0) begin
       fail($sformatf("unexpected %s correction row %0d col %0d", stream, row, col));
       return;
     end
     c = queue.pop_front();
-    if (int'(slot) != c.slot || int'(row) != c.row || int'(col) != c.col || int'(value) != c.value) begin
+    if (int'(slot) != c.slot || int'(tag) != c.ctx || int'(row) != c.row || int'(col) != c.col
+        || int'(value) != c.value) begin
       fail($sformatf(
-           "%s correction slot %0d row %0d col %0d value %02x, expected slot %0d row %0d col %0d value %02x",
+           "%s correction slot %0d ctx %0d row %0d col %0d value %02x, expected slot %0d ctx %0d row %0d col %0d value %02x",
            stream,
            slot,
+           tag,
            row,
            col,
            value,
            c.slot,
+           c.ctx,
            c.row,
            c.col,
            c.value
@@ -210,7 +231,7 @@ module tb;
   endtask
 
   // reference row solve
-  function automatic expect_t model_job(int row, row_mode_e mode);
+  function automatic expect_t model_job(int c, int row, row_mode_e mode);
     expect_t e;
     int s1;
     int s2;
@@ -218,10 +239,11 @@ module tb;
     int value;
     bit excluded;
 
-    s1 = ref_s1[row];
-    s2 = ref_s2[row];
-    excluded = ctx.four_track && ctx.erase_map[row];
+    s1 = ref_s1[c][row];
+    s2 = ref_s2[c][row];
+    excluded = ctx.four_track[c] && ctx.erase_map[c][row];
     e.row = row;
+    e.ctx = c;
     e.failing = (s1 != 0) || (s2 != 0);
     e.located = 1'b0;
     e.col = 0;
@@ -288,12 +310,13 @@ module tb;
   endfunction
 
   // row contents by construction
+  // Built errors are staged by slot row and move to a context's table with the load.
   task automatic build_single(int slot, int row, int col, int value);
     server_s1[slot][row] = field_multiply(value, column_locator(col));
     server_s2[slot][row] =
         field_multiply(value, field_multiply(column_locator(col), column_locator(col)));
-    built_col[row] = col;
-    built_value[row] = value;
+    stage_col[slot][row] = col;
+    stage_value[slot][row] = value;
   endtask
 
   task automatic build_double(int slot, int row, int col0, int value0, int col1, int value1);
@@ -304,7 +327,7 @@ module tb;
     server_s1[slot][row] = field_multiply(value0, x0) ^ field_multiply(value1, x1);
     server_s2[slot][row] = field_multiply(value0, field_multiply(x0, x0)) ^
         field_multiply(value1, field_multiply(x1, x1));
-    built_col[row] = -1;
+    stage_col[slot][row] = -1;
   endtask
 
   function automatic int random_value(bit low_weight);
@@ -322,7 +345,7 @@ module tb;
     for (int r = 0; r < NUM_ROWS; r++) begin
       int pick;
       pick = $urandom_range(99);
-      built_col[r] = -1;
+      stage_col[slot][r] = -1;
       if (pick < zero_pct) begin
         server_s1[slot][r] = 0;
         server_s2[slot][r] = 0;
@@ -341,7 +364,7 @@ module tb;
     end
   endtask
 
-  task automatic set_context(int slot, int missing_pct, bit four_track);
+  task automatic set_context(int c, int slot, int missing_pct, bit four_track);
     row_map_t missing;
     row_map_t erase;
     missing = '0;
@@ -358,39 +381,49 @@ module tb;
     end else begin
       erase = missing;
     end
-    ctx.active = 1'b1;
-    ctx.slot = slot_t'(slot);
-    ctx.bank = '0;
-    ctx.eps = '0;
-    ctx.erase_row = '0;
-    ctx.missing_map = missing;
-    ctx.erase_map = erase | missing;
-    ctx.four_track = four_track;
+    ctx.active[c] = 1'b1;
+    ctx.slot[c] = slot_t'(slot);
+    ctx.bank[c] = bank_t'(c);
+    ctx.eps[c] = '0;
+    ctx.erase_row[c] = '0;
+    ctx.missing_map[c] = missing;
+    ctx.erase_map[c] = erase | missing;
+    ctx.four_track[c] = four_track;
     @(negedge clk);
   endtask
 
   // check the live map, and the table itself against the reference
-  task automatic check_table(string where);
+  function automatic gf_t table_s1(int c, int r);
+    return (c == 0) ? dut.g_table[0].u_table.s1[r] : dut.g_table[1].u_table.s1[r];
+  endfunction
+
+  function automatic gf_t table_s2(int c, int r);
+    return (c == 0) ? dut.g_table[0].u_table.s2[r] : dut.g_table[1].u_table.s2[r];
+  endfunction
+
+  task automatic check_table(int c, string where);
     int bad;
     bad = 0;
     for (int r = 0; r < NUM_ROWS; r++) begin
       bit nz;
-      nz = (ref_s1[r] != 0) || (ref_s2[r] != 0);
-      if (res.row_nz[r] != nz) begin
+      nz = (ref_s1[c][r] != 0) || (ref_s2[c][r] != 0);
+      if (res.row_nz[c][r] != nz) begin
         if (bad < 4)
-          fail($sformatf("%s: row_nz[%0d] = %0d, expected %0d", where, r, res.row_nz[r], nz));
+          fail($sformatf("%s: ctx %0d row_nz[%0d] = %0d, expected %0d", where, c, r,
+                         res.row_nz[c][r], nz));
         bad++;
       end
-      if (int'(dut.u_table.s1[r]) != ref_s1[r] || int'(dut.u_table.s2[r]) != ref_s2[r]) begin
+      if (int'(table_s1(c, r)) != ref_s1[c][r] || int'(table_s2(c, r)) != ref_s2[c][r]) begin
         if (bad < 4)
           fail($sformatf(
-               "%s: row %0d holds %02x %02x, expected %02x %02x",
+               "%s: ctx %0d row %0d holds %02x %02x, expected %02x %02x",
                where,
+               c,
                r,
-               dut.u_table.s1[r],
-               dut.u_table.s2[r],
-               ref_s1[r],
-               ref_s2[r]
+               table_s1(c, r),
+               table_s2(c, r),
+               ref_s1[c][r],
+               ref_s2[c][r]
                ));
         bad++;
       end
@@ -402,13 +435,18 @@ module tb;
   endtask
 
   // load a slot through the row-status server
-  task automatic load_slot(int slot, bit in_first_cycle = 1'b0);
+  task automatic load_slot(int c, int slot, bit in_first_cycle = 1'b0);
     int start;
     if (!in_first_cycle) begin
       job.load_start = 1'b1;
+      job.load_ctx = ctx_t'(c);
+      job.load_slot = slot_t'(slot);
       @(negedge clk);
     end
+    // Scramble the load fields, which the row unit must have captured with load_start.
     job.load_start = 1'b0;
+    job.load_ctx = ctx_t'($urandom);
+    job.load_slot = slot_t'($urandom);
     start = cycle;
     while (!job.load_done) begin
       @(negedge clk);
@@ -418,12 +456,13 @@ module tb;
       end
     end
     for (int r = 0; r < NUM_ROWS; r++) begin
-      ref_s1[r] = ctx.missing_map[r] ? 0 : server_s1[slot][r];
-      ref_s2[r] = ctx.missing_map[r] ? 0 : server_s2[slot][r];
-      if (ctx.missing_map[r]) built_col[r] = -1;
+      ref_s1[c][r] = ctx.missing_map[c][r] ? 0 : server_s1[slot][r];
+      ref_s2[c][r] = ctx.missing_map[c][r] ? 0 : server_s2[slot][r];
+      built_col[c][r] = ctx.missing_map[c][r] ? -1 : stage_col[slot][r];
+      built_value[c][r] = stage_value[slot][r];
     end
-    $display("[%0d] loaded slot %0d in %0d cycles", cycle, slot, cycle - start);
-    check_table("after load");
+    $display("[%0d] loaded slot %0d into ctx %0d in %0d cycles", cycle, slot, c, cycle - start);
+    check_table(c, "after load");
   endtask
 
   task automatic wait_results();
@@ -449,57 +488,86 @@ module tb;
   endtask
 
   // run a pass over a list of rows
-  task automatic run_pass(row_mode_e mode, int rows[$], int gap_pct, int min_applied = -1);
+  // Jobs of context c, and with ctx_mix percent of them of the other context drawn from
+  // others, interleaved in one stream as the sequencer issues two row passes.
+  task automatic run_pass(int c, row_mode_e mode, int rows[$], int gap_pct,
+                          int min_applied = -1, int others[$] = {});
     int applied;
     int located_single;
+    int jobs[$];
+    int job_ctx[$];
     applied = 0;
     located_single = 0;
     job.mode = mode;
     foreach (rows[i]) begin
+      while (others.size() != 0 && $urandom_range(99) < ctx_mix) begin
+        jobs.push_back(others.pop_front());
+        job_ctx.push_back(1 - c);
+      end
+      jobs.push_back(rows[i]);
+      job_ctx.push_back(c);
+    end
+    foreach (others[i]) begin
+      jobs.push_back(others[i]);
+      job_ctx.push_back(1 - c);
+    end
+
+    foreach (jobs[i]) begin
       expect_t e;
+      int row;
+      int jc;
       if (abort) return;
+      row = jobs[i];
+      jc  = job_ctx[i];
       while ($urandom_range(99) < gap_pct) @(negedge clk);
-      e = model_job(rows[i], mode);
-      e.slot = ($urandom_range(99) < slot_mix) ? $urandom_range(NUM_SLOTS - 1) : int'(ctx.slot);
+      e = model_job(jc, row, mode);
+      e.slot = ($urandom_range(99) < slot_mix) ? $urandom_range(NUM_SLOTS - 1) : int'(ctx.slot[jc]);
 
       // the model must find every row built with a single error
-      if (built_col[rows[i]] >= 0 && !(ctx.four_track && ctx.erase_map[rows[i]])) begin
+      if (built_col[jc][row] >= 0 && !(ctx.four_track[jc] && ctx.erase_map[jc][row])) begin
         int value;
-        value = field_divide(field_multiply(ref_s1[rows[i]], ref_s1[rows[i]]), ref_s2[rows[i]]);
-        if (!e.located || e.col != built_col[rows[i]] || value != built_value[rows[i]]) begin
-          fail($sformatf("model misses built row %0d col %0d", rows[i], built_col[rows[i]]));
+        value = field_divide(field_multiply(ref_s1[jc][row], ref_s1[jc][row]), ref_s2[jc][row]);
+        if (!e.located || e.col != built_col[jc][row] || value != built_value[jc][row]) begin
+          fail($sformatf("model misses built row %0d col %0d of ctx %0d", row, built_col[jc][row],
+                         jc));
         end
         located_single++;
       end
 
       expect_q.push_back(e);
       for (int n = 0; n < e.num; n++) begin
-        buf_q.push_back('{rows[i], e.cols[n], e.values[n], e.slot});
-        syn_q.push_back('{rows[i], e.cols[n], e.values[n], e.slot});
+        buf_q.push_back('{row, e.cols[n], e.values[n], e.slot, jc});
+        syn_q.push_back('{row, e.cols[n], e.values[n], e.slot, jc});
       end
       if (e.applied) begin
-        built_col[rows[i]] = -1;
-        ref_s1[rows[i]] = 0;
-        ref_s2[rows[i]] = 0;
+        built_col[jc][row] = -1;
+        ref_s1[jc][row] = 0;
+        ref_s2[jc][row] = 0;
         applied++;
       end
       job.valid = 1'b1;
-      job.row   = row_t'(rows[i]);
+      job.row   = row_t'(row);
       job.slot  = slot_t'(e.slot);
+      job.ctx   = ctx_t'(jc);
+      // Sample ready at the clock edge, because it follows job.ctx set just above.
       forever begin
         bit accepted;
+        @(posedge clk);
         accepted = job.ready;
         @(negedge clk);
         if (accepted || abort) break;
+        held_cycles++;
       end
       job.valid = 1'b0;
+      job.ctx   = ctx_t'($urandom);
       if (abort) return;
     end
     wait_results();
     if (abort) return;
-    check_table($sformatf("after %s pass", mode.name()));
-    $display("[%0d] %s pass over %0d rows: %0d applied, %0d built single errors", cycle,
-             mode.name(), rows.size(), applied, located_single);
+    check_table(c, $sformatf("after %s pass", mode.name()));
+    if (others.size() != 0) check_table(1 - c, $sformatf("after %s pass", mode.name()));
+    $display("[%0d] %s pass of ctx %0d over %0d rows, %0d of the other ctx: %0d applied, %0d built single errors",
+             cycle, mode.name(), c, rows.size(), others.size(), applied, located_single);
     if (min_applied >= 0 && applied < min_applied) begin
       fail($sformatf(
            "only %0d corrections applied, test expected at least %0d", applied, min_applied));
@@ -521,14 +589,15 @@ module tb;
   endfunction
 
   // column corrections, one per cycle
-  task automatic send_col(int row, int col, int value);
+  task automatic send_col(int c, int row, int col, int value);
     int x;
     x = column_locator(col);
-    ref_s1[row] ^= field_multiply(value, x);
-    ref_s2[row] ^= field_multiply(value, field_multiply(x, x));
-    built_col[row] = -1;
+    ref_s1[c][row] ^= field_multiply(value, x);
+    ref_s2[c][row] ^= field_multiply(value, field_multiply(x, x));
+    built_col[c][row] = -1;
     col_corr.valid = 1'b1;
-    col_corr.slot  = ctx.slot;
+    col_corr.slot  = ctx.slot[c];
+    col_corr.ctx   = ctx_t'(c);
     col_corr.row   = row_t'(row);
     col_corr.col   = col_t'(col);
     col_corr.value = gf_t'(value);
@@ -563,8 +632,11 @@ module tb;
   task automatic idle_inputs();
     job.valid = 1'b0;
     job.load_start = 1'b0;
+    job.load_ctx = '0;
+    job.load_slot = '0;
     job.row = '0;
     job.slot = '0;
+    job.ctx = '0;
     job.mode = ROW_SOLVE;
     job.anchor = '0;
     job.judged = '0;
@@ -573,6 +645,7 @@ module tb;
     job.stall_col1 = '0;
     col_corr.valid = 1'b0;
     col_corr.slot = '0;
+    col_corr.ctx = '0;
     col_corr.row = '0;
     col_corr.col = '0;
     col_corr.value = '0;
@@ -585,14 +658,19 @@ module tb;
     void'($urandom(seed));
 
     idle_inputs();
-    ctx.active = 1'b0;
-    ctx.slot = '0;
-    ctx.bank = '0;
-    ctx.eps = '0;
-    ctx.erase_row = '0;
-    ctx.erase_map = '0;
-    ctx.missing_map = '0;
-    ctx.four_track = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx.active[c] = 1'b0;
+      ctx.slot[c] = '0;
+      ctx.bank[c] = '0;
+      ctx.eps[c] = '0;
+      ctx.erase_row[c] = '0;
+      ctx.erase_map[c] = '0;
+      ctx.missing_map[c] = '0;
+      ctx.four_track[c] = 1'b0;
+      ctx.flags_en[c] = 1'b0;
+      ctx.flag_limit[c] = '0;
+    end
+    ctx.prio = '0;
     rst_n = 1'b0;
     wait_cycles(4);
     rst_n = 1'b1;
@@ -602,25 +680,27 @@ module tb;
     case_begin("load and vote");
     fill_slot(2, 0, 0, 0);
     fill_slot(3, 20, 40, 20);
-    set_context(3, 10, 1'b0);
-    load_slot(3);
+    set_context(0, 3, 10, 1'b0);
+    load_slot(0, 3);
     random_maps(0, 0);
     all_rows(rows, 1'b1);
-    run_pass(ROW_VOTE, rows, 10);
+    run_pass(0, ROW_VOTE, rows, 10);
     case_end();
 
     // single errors with anchors and the two-bit filter, the later ones with jobs of mixed slots
     for (int iteration = 0; iteration < 4; iteration++) begin
+      int c;
+      c = iteration % NUM_CTX;
       slot_mix = 30 * iteration;
       case_begin($sformatf("solve %0d", iteration));
       buf_ready_pct = 100 - 20 * iteration;
       syn_ready_pct = 100 - 25 * iteration;
       fill_slot(iteration, 15, 60, 10);
-      set_context(iteration, 5, 1'b0);
-      load_slot(iteration);
+      set_context(c, iteration, 5, 1'b0);
+      load_slot(c, iteration);
       random_maps(30, 0);
       all_rows(rows, 1'b1);
-      run_pass(ROW_SOLVE, rows, 20 * (iteration % 2), 40);
+      run_pass(c, ROW_SOLVE, rows, 20 * (iteration % 2), 40);
       case_end();
     end
     buf_ready_pct = 100;
@@ -630,25 +710,25 @@ module tb;
     // column updates, then a vote pass reads back
     case_begin("column updates");
     fill_slot(4, 50, 30, 0);
-    set_context(4, 0, 1'b0);
-    load_slot(4);
+    set_context(1, 4, 0, 1'b0);
+    load_slot(1, 4);
     for (int n = 0; n < 600; n++) begin
-      send_col($urandom_range(255), $urandom_range(174), $urandom_range(255, 1));
+      send_col(1, $urandom_range(255), $urandom_range(174), $urandom_range(255, 1));
       if ($urandom_range(3) == 0) @(negedge clk);
     end
     // back-to-back updates of one row
-    for (int n = 0; n < 12; n++) send_col(77, $urandom_range(174), $urandom_range(255, 1));
+    for (int n = 0; n < 12; n++) send_col(1, 77, $urandom_range(174), $urandom_range(255, 1));
     for (int n = 0; n < 6; n++) begin
-      send_col(78, 10, n + 1);
-      send_col(79, 100 + n, 3);
+      send_col(1, 78, 10, n + 1);
+      send_col(1, 79, 100 + n, 3);
     end
     // a job right after the last update must see it
     random_maps(0, 0);
     all_rows(rows, 1'b1);
     rows = rows.find(r) with (r != 79);
     rows.push_front(79);
-    send_col(79, 44, 1);
-    run_pass(ROW_VOTE, rows, 0);
+    send_col(1, 79, 44, 1);
+    run_pass(1, ROW_VOTE, rows, 0);
     case_end();
 
     // updates on zero rows give exact single errors
@@ -656,36 +736,37 @@ module tb;
     for (int r = 0; r < NUM_ROWS; r++) begin
       server_s1[5][r] = 0;
       server_s2[5][r] = 0;
+      stage_col[5][r] = -1;
     end
-    set_context(5, 0, 1'b0);
-    load_slot(5);
+    set_context(0, 5, 0, 1'b0);
+    load_slot(0, 5);
     for (int r = 0; r < NUM_ROWS; r += 2) begin
       int col;
       int value;
       col   = $urandom_range(174);
       value = random_value(1'b1);
-      send_col(r, col, value);
-      built_col[r]   = col;
-      built_value[r] = value;
-      built_col[r+1] = -1;
+      send_col(0, r, col, value);
+      built_col[0][r]   = col;
+      built_value[0][r] = value;
+      built_col[0][r+1] = -1;
     end
     random_maps(0, 0);
     all_rows(rows, 1'b1);
-    run_pass(ROW_SOLVE, rows, 0, 128);
+    run_pass(0, ROW_SOLVE, rows, 0, 128);
     case_end();
 
     // judged columns forced without filter or anchor
     for (int iteration = 0; iteration < 2; iteration++) begin
       case_begin($sformatf("force %0d", iteration));
       fill_slot(1, 10, 70, 10);
-      set_context(1, 5, 1'b0);
-      load_slot(1);
+      set_context(iteration, 1, 5, 1'b0);
+      load_slot(iteration, 1);
       random_maps(50, 40);
       all_rows(rows, 1'b1);
       buf_ready_pct = 60;
       syn_ready_pct = 90 - 60 * iteration;
-      run_pass(ROW_VOTE, rows, 0);
-      run_pass(ROW_FORCE, rows, 10, 20);
+      run_pass(iteration, ROW_VOTE, rows, 0);
+      run_pass(iteration, ROW_FORCE, rows, 10, 20);
       case_end();
     end
     buf_ready_pct = 100;
@@ -707,13 +788,13 @@ module tb;
                        (pick == 2) ? 0 : random_value(1'b0));
         end
       end
-      set_context(2, 5, 1'b0);
-      load_slot(2);
+      set_context(iteration % NUM_CTX, 2, 5, 1'b0);
+      load_slot(iteration % NUM_CTX, 2);
       set_stall(2, col0, col1);
       buf_ready_pct = 100 - 30 * iteration;
       syn_ready_pct = 40 + 30 * iteration;
       all_rows(rows, 1'b1);
-      run_pass(ROW_STALL, rows, 0, 60);
+      run_pass(iteration % NUM_CTX, ROW_STALL, rows, 0, 60);
       case_end();
     end
     buf_ready_pct = 100;
@@ -728,31 +809,31 @@ module tb;
       for (int r = 0; r < NUM_ROWS; r++) begin
         if ($urandom_range(99) < 40) build_single(0, r, col0, random_value(1'b0));
       end
-      set_context(0, 5, 1'b0);
-      load_slot(0);
+      set_context(1 - iteration, 0, 5, 1'b0);
+      load_slot(1 - iteration, 0);
       set_stall(1, col0, 0);
       all_rows(rows, 1'b1);
-      run_pass(ROW_STALL, rows, 5, 40);
+      run_pass(1 - iteration, ROW_STALL, rows, 5, 40);
       case_end();
     end
 
     // four dead tracks, rows of E excluded in every mode
     case_begin("four track");
     fill_slot(3, 10, 60, 10);
-    set_context(3, 0, 1'b1);
-    load_slot(3);
+    set_context(1, 3, 0, 1'b1);
+    load_slot(1, 3);
     random_maps(0, 100);
     all_rows(rows, 1'b1);
-    run_pass(ROW_VOTE, rows, 0);
-    run_pass(ROW_FORCE, rows, 0);
+    run_pass(1, ROW_VOTE, rows, 0);
+    run_pass(1, ROW_FORCE, rows, 0);
     set_stall(2, 5, 120);
-    run_pass(ROW_STALL, rows, 0);
+    run_pass(1, ROW_STALL, rows, 0);
     fill_slot(3, 10, 60, 10);
-    load_slot(3);
+    load_slot(1, 3);
     random_maps(20, 0);
-    run_pass(ROW_SOLVE, rows, 0);
+    run_pass(1, ROW_SOLVE, rows, 0);
     for (int r = 0; r < NUM_ROWS; r++) begin
-      if (ctx.erase_map[r] && (ref_s1[r] == 0) && (server_s1[3][r] != 0)) begin
+      if (ctx.erase_map[1][r] && (ref_s1[1][r] == 0) && (server_s1[3][r] != 0)) begin
         fail($sformatf("erased row %0d was corrected", r));
       end
     end
@@ -761,61 +842,125 @@ module tb;
     // sustained rate, one job per cycle with free outputs
     case_begin("job rate");
     fill_slot(4, 20, 60, 0);
-    set_context(4, 0, 1'b0);
-    load_slot(4);
+    set_context(0, 4, 0, 1'b0);
+    load_slot(0, 4);
     random_maps(0, 0);
     all_rows(rows, 1'b0);
-    busy_cycles = 0;
-    fork
-      begin
-        run_pass(ROW_SOLVE, rows, 0);
-      end
-      begin
-        @(negedge clk);
-        while (expect_q.size() != 0 || job.valid) begin
-          if (job.valid && !job.ready) busy_cycles++;
-          @(negedge clk);
-        end
-      end
-    join
-    $display("[%0d] 256 jobs with %0d stalled cycles", cycle, busy_cycles);
-    if (busy_cycles > 2) fail($sformatf("%0d stalled cycles at full rate", busy_cycles));
+    held_cycles = 0;
+    run_pass(0, ROW_SOLVE, rows, 0);
+    $display("[%0d] 256 jobs with %0d stalled cycles", cycle, held_cycles);
+    if (held_cycles > 2) fail($sformatf("%0d stalled cycles at full rate", held_cycles));
     case_end();
 
-    // random passes of every mode with random back-pressure
-    for (int iteration = 0; iteration < 6; iteration++) begin
+    // A load of context 1 runs beside a full-rate pass of context 0, whose jobs must not wait.
+    case_begin("load beside jobs");
+    fill_slot(5, 20, 60, 0);
+    set_context(1, 5, 15, 1'b0);
+    random_maps(0, 0);
+    all_rows(rows, 1'b1);
+    held_cycles = 0;
+    fork
+      load_slot(1, 5);
+      run_pass(0, ROW_SOLVE, rows, 0);
+    join
+    $display("[%0d] 256 jobs beside a load with %0d stalled cycles", cycle, held_cycles);
+    if (held_cycles > 2) fail($sformatf("%0d stalled cycles beside the load", held_cycles));
+    case_end();
+
+    // jobs of both contexts interleaved in one stream, each context with its own tables and
+    // erasure map
+    for (int iteration = 0; iteration < 3; iteration++) begin
+      int others[$];
+      int c;
+      c = iteration % NUM_CTX;
+      case_begin($sformatf("two tables %0d", iteration));
+      fill_slot(2 * iteration, 15, 60, 10);
+      set_context(c, 2 * iteration, 5, iteration == 2);
+      load_slot(c, 2 * iteration);
+      fill_slot(2 * iteration + 1, 15, 60, 10);
+      set_context(1 - c, 2 * iteration + 1, 10, 1'b0);
+      load_slot(1 - c, 2 * iteration + 1);
+      random_maps(30, 30);
+      buf_ready_pct = 100 - 30 * iteration;
+      syn_ready_pct = 40 + 30 * iteration;
+      slot_mix = 20 * iteration;
+      ctx_mix = 50;
+      all_rows(rows, 1'b1);
+      all_rows(others, 1'b1);
+      run_pass(c, (iteration == 1) ? ROW_FORCE : ROW_SOLVE, rows, 10 * iteration, 20, others);
+      case_end();
+    end
+    buf_ready_pct = 100;
+    syn_ready_pct = 100;
+    slot_mix = 0;
+    ctx_mix = 0;
+
+    // column updates of one context while the other context's row pass runs, in both directions
+    for (int iteration = 0; iteration < 2; iteration++) begin
+      int c;
+      c = iteration;
+      case_begin($sformatf("updates beside jobs %0d", iteration));
+      fill_slot(3, 20, 50, 0);
+      set_context(c, 3, 5, 1'b0);
+      load_slot(c, 3);
+      random_maps(20, 0);
+      all_rows(rows, 1'b1);
+      buf_ready_pct = 70;
+      fork
+        run_pass(c, ROW_SOLVE, rows, 10);
+        for (int n = 0; n < 300; n++) begin
+          send_col(1 - c, $urandom_range(255), $urandom_range(174), $urandom_range(255, 1));
+        end
+      join
+      check_table(1 - c, "after the updates");
+      all_rows(rows, 1'b1);
+      run_pass(1 - c, ROW_VOTE, rows, 0);
+      case_end();
+    end
+    buf_ready_pct = 100;
+
+    // random passes of every mode with random back-pressure, half of them with both contexts
+    for (int iteration = 0; iteration < 4; iteration++) begin
       row_mode_e mode;
+      int c;
+      int others[$];
+      c = iteration % NUM_CTX;
       case_begin($sformatf("random %0d", iteration));
       fill_slot(iteration % NUM_SLOTS, 20, 50, 15);
-      set_context(iteration % NUM_SLOTS, 10, iteration % 3 == 2);
-      load_slot(iteration % NUM_SLOTS);
+      set_context(c, iteration % NUM_SLOTS, 10, iteration % 3 == 2);
+      load_slot(c, iteration % NUM_SLOTS);
       buf_ready_pct = $urandom_range(100, 30);
       syn_ready_pct = $urandom_range(100, 30);
+      ctx_mix = (iteration >= 2) ? 40 : 0;
       for (int pass = 0; pass < 4; pass++) begin
         mode = row_mode_e'($urandom_range(3));
         random_maps(30, 30);
         set_stall($urandom_range(2, 1), 7, 150);
         some_rows(rows, 70);
-        run_pass(mode, rows, 20);
+        if (ctx_mix != 0) some_rows(others, 40);
+        else others.delete();
+        run_pass(c, mode, rows, 20, -1, others);
         for (int n = 0; n < 20; n++)
-        send_col($urandom_range(255), $urandom_range(174), $urandom_range(255, 1));
+        send_col($urandom_range(1), $urandom_range(255), $urandom_range(174),
+                 $urandom_range(255, 1));
       end
       case_end();
     end
     buf_ready_pct = 100;
     syn_ready_pct = 100;
+    ctx_mix = 0;
 
     // reset in mid-pass, then a load in the first cycle after reset
     case_begin("reset in traffic");
     fill_slot(5, 0, 100, 0);
-    set_context(5, 0, 1'b0);
-    load_slot(5);
+    set_context(0, 5, 0, 1'b0);
+    load_slot(0, 5);
     random_maps(0, 0);
     buf_ready_pct = 30;
     syn_ready_pct = 30;
     all_rows(rows, 1'b1);
     fork
-      run_pass(ROW_SOLVE, rows, 0);
+      run_pass(0, ROW_SOLVE, rows, 0);
     join_none
     wait_cycles(40);
     abort = 1'b1;
@@ -829,18 +974,20 @@ module tb;
     buf_ready_pct = 100;
     syn_ready_pct = 100;
     fill_slot(1, 20, 60, 0);
-    set_context(1, 10, 1'b0);
+    set_context(1, 1, 10, 1'b0);
     if (corr_buf.valid || corr_syn.valid || res.valid || job.load_done || rst_rd.req_valid) begin
       fail("outputs active in reset");
     end
     rst_n = 1'b1;
     job.load_start = 1'b1;
+    job.load_ctx = 1'b1;
+    job.load_slot = slot_t'(1);
     @(negedge clk);
     if (!rst_rd.req_valid) fail("no row-status read right after reset");
-    load_slot(1, 1'b1);
+    load_slot(1, 1, 1'b1);
     random_maps(10, 0);
     all_rows(rows, 1'b1);
-    run_pass(ROW_SOLVE, rows, 0, 40);
+    run_pass(1, ROW_SOLVE, rows, 0, 40);
     case_end();
 
     wait_cycles(10);
