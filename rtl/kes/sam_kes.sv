@@ -28,6 +28,7 @@ module sam_kes
   eps_t                   core_eps        [NumCores];
   logic    [NumCores-1:0] core_dropped;
   slot_t                  core_slot       [NumCores];
+  ctx_t                   core_ctx        [NumCores];
 
   logic    [NumCores-1:0] front_go;
   eps_t                   front_count     [NumCores];
@@ -44,6 +45,8 @@ module sam_kes
   logic                   key_lock;
   logic                   key_locked_core;
   logic                   key_pick;
+  logic                   key_free_pick;
+  logic                   key_contend;
 
   // dispatch jobs round robin
   assign job.ready = rst_n && |core_idle;
@@ -63,12 +66,13 @@ module sam_kes
     ) u_front (
         .clk(clk),
         .rst_n(rst_n),
-        .ctx_active(ctx.active[0]),
-        .erase_map(ctx.erase_map[0]),
-        .erase_count(ctx.eps[0]),
-        .flags_en(ctx.flags_en[0]),
-        .flag_limit(ctx.flag_limit[0]),
+        .ctx_active(ctx.active),
+        .ctx_erase_map(ctx.erase_map),
+        .ctx_erase_count(ctx.eps),
+        .ctx_flags_en(ctx.flags_en),
+        .ctx_flag_limit(ctx.flag_limit),
         .start(core_start[i]),
+        .start_ctx(job.ctx),
         .start_flags(job.flags),
         .core_idle(core_idle[i]),
         .go(front_go[i]),
@@ -107,18 +111,24 @@ module sam_kes
     );
   end
 
-  // keep each job's slot beside its solver
+  // keep each job's slot and context beside its solver
   always_ff @(posedge clk) begin
     for (int i = 0; i < NumCores; i++) begin
       if (core_start[i]) begin
         core_slot[i] <= job.slot;
+        core_ctx[i]  <= job.ctx;
       end
     end
   end
 
   // hand off results
-  // A presented result stays selected until it is taken, whichever core finishes meanwhile.
-  assign key_pick = key_lock ? key_locked_core : (core_done[key_next] ? key_next : !key_next);
+  // Two results of different contexts go out in the order of ctx.prio, otherwise the cores take
+  // turns. A presented result stays selected until it is taken, whichever core finishes
+  // meanwhile or whichever way the priority turns.
+  assign key_contend = &core_done && core_ctx[0] != core_ctx[1];
+  assign key_free_pick = key_contend ? (core_ctx[1] == ctx.prio) :
+      (core_done[key_next] ? key_next : !key_next);
+  assign key_pick = key_lock ? key_locked_core : key_free_pick;
   assign key.valid = core_done[key_pick];
   assign key.col = core_col[key_pick];
   assign key.lambda = core_lambda[key_pick];
@@ -128,7 +138,7 @@ module sam_kes
   assign key.eps = core_eps[key_pick];
   assign key.dropped = core_dropped[key_pick];
   assign key.slot = core_slot[key_pick];
-  assign key.ctx = '0;
+  assign key.ctx = core_ctx[key_pick];
 
   always_comb begin
     for (int i = 0; i < NumCores; i++) begin
@@ -156,9 +166,5 @@ module sam_kes
 
   // report activity
   assign stat.kes_active = core_active | front_busy;
-
-  logic unused_ctx;
-  assign unused_ctx = ^{job.ctx, ctx.prio, ctx.active[1], ctx.eps[1], ctx.erase_map[1],
-                        ctx.flags_en[1], ctx.flag_limit[1]};
 
 endmodule

@@ -10,11 +10,15 @@ module sam_kes_checker
     input logic                       job_valid,
     input logic                       job_ready,
     input row_map_t                   job_flags,
-    input logic                       ctx_active,
-    input eps_t                       eps,
-    input row_map_t                   erase_map,
-    input logic                       flags_en,
-    input flag_limit_t                flag_limit,
+    input col_t                       job_col,
+    input slot_t                      job_slot,
+    input ctx_t                       job_ctx,
+    input logic                       ctx_active   [NUM_CTX],
+    input eps_t                       ctx_eps      [NUM_CTX],
+    input row_map_t                   ctx_erase_map[NUM_CTX],
+    input logic                       ctx_flags_en [NUM_CTX],
+    input flag_limit_t                ctx_flag_limit[NUM_CTX],
+    input ctx_t                       prio,
     input logic                       key_valid,
     input logic                       key_ready,
     input col_t                       key_col,
@@ -24,6 +28,8 @@ module sam_kes_checker
     input gf_t                        key_s0,
     input eps_t                       key_eps,
     input logic                       key_dropped,
+    input slot_t                      key_slot,
+    input ctx_t                       key_ctx,
     input logic        [NumCores-1:0] core_idle,
     input logic        [NumCores-1:0] core_done,
     input logic        [NumCores-1:0] core_active,
@@ -40,11 +46,64 @@ module sam_kes_checker
 
   localparam int FrontCycles = 3;
 
+  typedef struct packed {
+    col_t  col;
+    slot_t slot;
+    ctx_t  ctx;
+  } tag_t;
+
+  // constants of the job's context
+  eps_t        eps;
+  row_map_t    erase_map;
+  logic        flags_en;
+  flag_limit_t flag_limit;
+
+  assign eps        = ctx_eps[job_ctx];
+  assign erase_map  = ctx_erase_map[job_ctx];
+  assign flags_en   = ctx_flags_en[job_ctx];
+  assign flag_limit = ctx_flag_limit[job_ctx];
+
+  // tag of the job in each core
+  tag_t                tags      [NumCores];
+  logic [NumCores-1:0] key_match;
+  logic                key_held;
+  logic [15:0]         jobs_open [NUM_CTX];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumCores; i++) begin
+      if (core_start[i]) begin
+        tags[i] <= '{col: job_col, slot: job_slot, ctx: job_ctx};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumCores; i++) begin
+      key_match[i] = core_done[i] && tags[i] == {key_col, key_slot, key_ctx};
+    end
+  end
+
+  // count open jobs of each context
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_held <= 1'b0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        jobs_open[c] <= '0;
+      end
+    end else begin
+      key_held <= key_valid && !key_ready;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        jobs_open[c] <= jobs_open[c] + 16'(job_valid && job_ready && job_ctx == ctx_t'(c))
+            - 16'(key_valid && key_ready && key_ctx == ctx_t'(c));
+      end
+    end
+  end
+
   // check the key hand-off
   a_key_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     key_valid && !key_ready |=> key_valid && $stable(
-      {key_col, key_lambda, key_omega, key_len, key_s0, key_eps, key_dropped}
+      {key_col, key_lambda, key_omega, key_len, key_s0, key_eps, key_dropped, key_slot, key_ctx}
   ))
   else $error("key changed before it was taken");
 
@@ -60,6 +119,28 @@ module sam_kes_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     key_valid |-> key_eps <= eps_t'(MAX_ERASURES) && key_len >= len_t'(key_eps))
   else $error("key with more than 32 erasures or a length below them");
+
+  // check that every result carries the tag of a job held in a core
+  a_key_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) key_valid |-> |key_match)
+  else $error("key column %0d slot %0d context %0d matches no held job", key_col, key_slot,
+              key_ctx);
+
+  a_key_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    key_valid && key_ready |-> jobs_open[key_ctx] != '0)
+  else $error("key of context %0d with no open job", key_ctx);
+
+  a_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(jobs_open[0]) + 32'(jobs_open[1]) <= NumCores)
+  else $error("more open jobs than cores");
+
+  // Check the hand-off order when two results of different contexts wait and none is held.
+  a_key_prio :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    &core_done && tags[0].ctx != tags[1].ctx && !key_held |-> key_ctx == prio)
+  else $error("key of context %0d went ahead of the priority context", key_ctx);
 
   // check job intake
   a_reset_ready :
@@ -78,11 +159,13 @@ module sam_kes_checker
   else $error("job taken while eps is not the size of the erasure map");
 
   // check that the context holds during a decode
-  a_ctx_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_active ##1 ctx_active |-> $stable(
-      {erase_map, eps, flags_en, flag_limit}
-  ))
-  else $error("block context changed during a decode");
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    a_ctx_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) ctx_active[c] ##1 ctx_active[c] |-> $stable(
+        {ctx_erase_map[c], ctx_eps[c], ctx_flags_en[c], ctx_flag_limit[c]}
+    ))
+    else $error("block context %0d changed during a decode", c);
+  end
 
   // erasure rule of each column
   row_map_t union_now;
@@ -182,11 +265,15 @@ bind sam_kes sam_kes_checker #(
     .job_valid(job.valid),
     .job_ready(job.ready),
     .job_flags(job.flags),
-    .ctx_active(ctx.active[0]),
-    .eps(ctx.eps[0]),
-    .erase_map(ctx.erase_map[0]),
-    .flags_en(ctx.flags_en[0]),
-    .flag_limit(ctx.flag_limit[0]),
+    .job_col(job.col),
+    .job_slot(job.slot),
+    .job_ctx(job.ctx),
+    .ctx_active(ctx.active),
+    .ctx_eps(ctx.eps),
+    .ctx_erase_map(ctx.erase_map),
+    .ctx_flags_en(ctx.flags_en),
+    .ctx_flag_limit(ctx.flag_limit),
+    .prio(ctx.prio),
     .key_valid(key.valid),
     .key_ready(key.ready),
     .key_col(key.col),
@@ -196,6 +283,8 @@ bind sam_kes sam_kes_checker #(
     .key_s0(key.s0),
     .key_eps(key.eps),
     .key_dropped(key.dropped),
+    .key_slot(key.slot),
+    .key_ctx(key.ctx),
     .core_idle(core_idle),
     .core_done(core_done),
     .core_active(core_active),

@@ -8,12 +8,13 @@ module sam_kes_front
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
-    input  logic                                                ctx_active,
-    input  logic        [                GROUPS*GROUP_BITS-1:0] erase_map,
-    input  eps_t                                                erase_count,
-    input  logic                                                flags_en,
-    input  flag_limit_t                                         flag_limit,
+    input  logic                                                ctx_active  [NUM_CTX],
+    input  logic        [                GROUPS*GROUP_BITS-1:0] ctx_erase_map [NUM_CTX],
+    input  eps_t                                                ctx_erase_count [NUM_CTX],
+    input  logic                                                ctx_flags_en [NUM_CTX],
+    input  flag_limit_t                                         ctx_flag_limit [NUM_CTX],
     input  logic                                                start,
+    input  ctx_t                                                start_ctx,
     input  logic        [                GROUPS*GROUP_BITS-1:0] start_flags,
     input  logic                                                core_idle,
     output logic                                                go,
@@ -143,9 +144,21 @@ module sam_kes_front
     return next;
   endfunction
 
-  // erasure start, loaded while no decode holds the context
-  logic         erase_fresh;
-  scan_t        erase_start;
+  // erasure start of each context, loaded while no decode holds the context
+  logic         erase_fresh    [NUM_CTX];
+  scan_t        erase_start    [NUM_CTX];
+  scan_t        start_popped_of[NUM_CTX];
+  index_t       start_row_of   [NUM_CTX];
+  gf_t          start_locator  [NUM_CTX];
+  logic         outside_of     [NUM_CTX];
+
+  // constants of the selected context
+  ctx_t         run_ctx;
+  ctx_t         sel_ctx;
+  map_t         erase_map;
+  eps_t         erase_count;
+  logic         flags_en;
+  flag_limit_t  flag_limit;
 
   // front control
   front_state_e state;
@@ -173,26 +186,47 @@ module sam_kes_front
   index_t       start_row;
   index_t       scan_row;
 
-  // keep the erasure start of the context
+  // keep the erasure start of each context
   // The start is taken again in the first cycle of every decode, and a column taken in that
   // cycle or outside a decode goes through the count, so a stale start is never fed.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      erase_fresh <= 1'b0;
-    end else begin
-      erase_fresh <= ctx_active;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (!rst_n) begin
+        erase_fresh[c] <= 1'b0;
+      end else begin
+        erase_fresh[c] <= ctx_active[c];
+      end
+      if (!erase_fresh[c]) begin
+        erase_start[c] <= scan_prime(ctx_erase_map[c], group_flags(ctx_erase_map[c]));
+      end
     end
   end
 
+  // Select the context of the new job while the core is idle and the held one after, because
+  // a fast start feeds its first row in the cycle of the start.
   always_ff @(posedge clk) begin
-    if (!erase_fresh) begin
-      erase_start <= scan_prime(erase_map, group_flags(erase_map));
+    if (start) begin
+      run_ctx <= start_ctx;
     end
   end
+
+  assign sel_ctx     = core_idle ? start_ctx : run_ctx;
+  assign erase_map   = ctx_erase_map[sel_ctx];
+  assign erase_count = ctx_erase_count[sel_ctx];
+  assign flags_en    = ctx_flags_en[sel_ctx];
+  assign flag_limit  = ctx_flag_limit[sel_ctx];
 
   // choose the path of a new column
-  assign flags_outside = |(start_flags & ~erase_map);
-  assign fast = erase_fresh && !(flags_en && flags_outside);
+  // Test the flags against both maps and select the bit, to keep the context select off the
+  // wide compare.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      outside_of[c] = |(start_flags & ~ctx_erase_map[c]);
+    end
+  end
+
+  assign flags_outside = outside_of[sel_ctx];
+  assign fast = erase_fresh[sel_ctx] && !(flags_en && flags_outside);
 
   // count the union
   always_comb begin
@@ -259,15 +293,23 @@ module sam_kes_front
   // on that map, and every later row comes from the scan.
   assign from_erase = core_idle || (state == FRONT_READY && !use_union);
 
-  // Step both sources, so that the choice between them comes last.
-  assign start_popped = scan_pop(erase_start, erase_map);
+  // Step both sources, and the start of each context, so that the choices come last.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      start_popped_of[c] = scan_pop(erase_start[c], ctx_erase_map[c]);
+      start_row_of[c] = {erase_start[c].word_group, first_bit(erase_start[c].word)};
+      start_locator[c] = row_locator(start_row_of[c]);
+    end
+  end
+
+  assign start_popped = start_popped_of[sel_ctx];
   assign scan_popped = scan_pop(scan, scan_union ? union_map : erase_map);
 
   // Look up the locators of both rows, so that the choice of the source comes last.
-  assign start_row = {erase_start.word_group, first_bit(erase_start.word)};
+  assign start_row = start_row_of[sel_ctx];
   assign scan_row = {scan.word_group, first_bit(scan.word)};
   assign row = from_erase ? start_row : scan_row;
-  assign locator = from_erase ? row_locator(start_row) : row_locator(scan_row);
+  assign locator = from_erase ? start_locator[sel_ctx] : row_locator(scan_row);
 
   // Step the scan while the core is idle as well, where it starts from the erasure start and is
   // not read before a start, so that a fast start does not wait for the late go.
