@@ -55,6 +55,7 @@ module sam_chf
   page_state_e  page_state       [ NumPages];
   col_t         page_col         [ NumPages];
   slot_t        page_slot        [ NumPages];
+  ctx_t         page_ctx         [ NumPages];
   len_t         page_len         [ NumPages];
   eps_t         page_eps         [ NumPages];
   logic         page_dropped     [ NumPages];
@@ -99,6 +100,7 @@ module sam_chf
   gf_t          out_value;
   col_t         out_col;
   slot_t        out_slot;
+  ctx_t         out_ctx;
   logic         out_free;
   logic         current_ready;
   logic         current_done;
@@ -112,6 +114,7 @@ module sam_chf
   logic         verdict_valid;
   col_t         verdict_col;
   slot_t        verdict_slot;
+  ctx_t         verdict_ctx;
   logic         verdict_ok;
   count_t       verdict_num;
   logic         verdict_dropped;
@@ -208,6 +211,7 @@ module sam_chf
       if (key_accept && fill_page == 1'(p)) begin
         page_col[p] <= key.col;
         page_slot[p] <= key.slot;
+        page_ctx[p] <= key.ctx;
         page_len[p] <= key.len;
         page_eps[p] <= key.eps;
         page_dropped[p] <= key.dropped;
@@ -259,10 +263,12 @@ module sam_chf
       out_value <= load_entry.value;
       out_col   <= page_col[load_page];
       out_slot  <= page_slot[load_page];
+      out_ctx   <= page_ctx[load_page];
     end
     if (finish) begin
       verdict_col <= page_col[release_page];
       verdict_slot <= page_slot[release_page];
+      verdict_ctx <= page_ctx[release_page];
       verdict_ok <= page_ok[release_page];
       verdict_num <= page_items[release_page];
       verdict_dropped <= page_dropped[release_page];
@@ -325,11 +331,13 @@ module sam_chf
   // drive the outputs
   assign corr_buf.valid = buf_valid;
   assign corr_buf.slot = out_slot;
+  assign corr_buf.ctx = out_ctx;
   assign corr_buf.row = out_row;
   assign corr_buf.col = out_col;
   assign corr_buf.value = out_value;
   assign corr_row.valid = row_valid;
   assign corr_row.slot = out_slot;
+  assign corr_row.ctx = out_ctx;
   assign corr_row.row = out_row;
   assign corr_row.col = out_col;
   assign corr_row.value = out_value;
@@ -340,12 +348,7 @@ module sam_chf
   assign verdict.num_corr = verdict_num;
   assign verdict.dropped = verdict_dropped;
   assign verdict.slot = verdict_slot;
-  assign verdict.ctx = '0;
-  assign corr_buf.ctx = '0;
-  assign corr_row.ctx = '0;
-
-  logic unused_ctx;
-  assign unused_ctx = key.ctx;
+  assign verdict.ctx = verdict_ctx;
 
   // report activity
   assign stat.chf_active = search_active || found_valid || close_any || load_current || load_next
