@@ -159,11 +159,25 @@ module sam_kes_checker
   else $error("job taken while eps is not the size of the erasure map");
 
   // check that the context holds during a decode
+  // Compare with registered copies, because the fields of a context and its active bit rise
+  // together.
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    localparam int FieldsW = $bits(row_map_t) + $bits(eps_t) + 1 + $bits(flag_limit_t);
+
+    logic               active_last;
+    logic [FieldsW-1:0] fields;
+    logic [FieldsW-1:0] fields_last;
+
+    assign fields = {ctx_erase_map[c], ctx_eps[c], ctx_flags_en[c], ctx_flag_limit[c]};
+
+    always_ff @(posedge clk) begin
+      active_last <= rst_n && ctx_active[c];
+      fields_last <= fields;
+    end
+
     a_ctx_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) ctx_active[c] ##1 ctx_active[c] |-> $stable(
-        {ctx_erase_map[c], ctx_eps[c], ctx_flags_en[c], ctx_flag_limit[c]}
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n)
+      active_last && ctx_active[c] |-> fields == fields_last)
     else $error("block context %0d changed during a decode", c);
   end
 
