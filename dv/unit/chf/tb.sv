@@ -11,6 +11,7 @@ module tb;
 
   typedef struct {
     int slot;
+    int ctx;
     int col;
     int row;
     int value;
@@ -18,6 +19,7 @@ module tb;
 
   typedef struct {
     int slot;
+    int ctx;
     int col;
     bit ok;
     int num;
@@ -58,6 +60,8 @@ module tb;
   int slot_value;
   int slot_mix;
   int presented_slot;
+  int ctx_mix;
+  int presented_ctx;
   column_case_t presented;
 
   // measurements
@@ -70,13 +74,15 @@ module tb;
   int corr_count;
   int last_verdict_cycle;
 
-  // Draw the key's slot. With slot_mix set, keys of other slots are mixed in to show that every
-  // correction keeps the slot of its own key.
+  // Draw the key's slot and context. With slot_mix or ctx_mix set, keys of other slots or of
+  // context 1 are mixed in to show that every correction keeps the tags of its own key.
   task automatic present(input column_case_t c);
     presented = c;
     presented_slot = (cd_rand(100) < slot_mix) ? cd_rand(NUM_SLOTS) : slot_value;
+    presented_ctx = (ctx_mix != 0 && cd_rand(100) < ctx_mix) ? 1 : 0;
     key.valid <= 1'b1;
     key.slot <= slot_t'(presented_slot);
+    key.ctx <= ctx_t'(presented_ctx);
     key.col   <= col_t'(c.col);
     for (int k = 0; k <= 32; k++) key.lambda[k] <= c.key_lambda[k];
     for (int k = 0; k < 32; k++) key.omega[k] <= c.key_omega[k];
@@ -87,13 +93,14 @@ module tb;
   endtask
 
   // expected output of an accepted key
-  function automatic void expect_column(input column_case_t c, input int slot);
+  function automatic void expect_column(input column_case_t c, input int slot, input int tag);
     verdict_t v;
     for (int i = 0; i < c.ncorr; i++) begin
-      buf_q.push_back('{slot: slot, col: c.col, row: c.row[i], value: int'(c.value[i])});
-      row_q.push_back('{slot: slot, col: c.col, row: c.row[i], value: int'(c.value[i])});
+      buf_q.push_back('{slot: slot, ctx: tag, col: c.col, row: c.row[i], value: int'(c.value[i])});
+      row_q.push_back('{slot: slot, ctx: tag, col: c.col, row: c.row[i], value: int'(c.value[i])});
     end
     v.slot = slot;
+    v.ctx = tag;
     v.col = c.col;
     v.ok = c.ok;
     v.num = c.ncorr;
@@ -103,24 +110,26 @@ module tb;
   endfunction
 
   function automatic void check_corr(input string name, ref corr_t queue[$], input logic [2:0] slot,
-                                     input logic [7:0] row, input logic [7:0] col,
-                                     input logic [7:0] value);
+                                     input logic tag, input logic [7:0] row,
+                                     input logic [7:0] col, input logic [7:0] value);
     corr_t expected;
     if (queue.size() == 0) begin
       fail($sformatf("%s: unexpected correction col %0d row %0d", name, col, row));
       return;
     end
     expected = queue.pop_front();
-    if (int'(slot) != expected.slot || int'(row) != expected.row || int'(col) != expected.col
-        || int'(value) != expected.value) begin
+    if (int'(slot) != expected.slot || int'(tag) != expected.ctx || int'(row) != expected.row
+        || int'(col) != expected.col || int'(value) != expected.value) begin
       fail($sformatf(
-           "%s: got slot %0d col %0d row %0d value %02h, expected slot %0d col %0d row %0d value %02h",
+           "%s: got slot %0d ctx %0d col %0d row %0d value %02h, expected slot %0d ctx %0d col %0d row %0d value %02h",
            name,
            slot,
+           tag,
            col,
            row,
            value,
            expected.slot,
+           expected.ctx,
            expected.col,
            expected.row,
            expected.value
@@ -136,17 +145,20 @@ module tb;
       return;
     end
     expected = verdict_q.pop_front();
-    if (int'(verdict.slot) != expected.slot || int'(verdict.col) != expected.col
+    if (int'(verdict.slot) != expected.slot || int'(verdict.ctx) != expected.ctx
+        || int'(verdict.col) != expected.col
         || verdict.ok != expected.ok
         || int'(verdict.num_corr) != expected.num || verdict.dropped != expected.dropped) begin
       fail($sformatf(
-           "verdict slot %0d col %0d ok %0d num %0d dropped %0d, expected slot %0d %s",
+           "verdict slot %0d ctx %0d col %0d ok %0d num %0d dropped %0d, expected slot %0d ctx %0d %s",
            verdict.slot,
+           verdict.ctx,
            verdict.col,
            verdict.ok,
            verdict.num_corr,
            verdict.dropped,
            expected.slot,
+           expected.ctx,
            expected.text
            ));
     end else begin
@@ -205,13 +217,15 @@ module tb;
     end else if (rst_n) begin
       count_chien();
       if (key.valid && key.ready) begin
-        expect_column(presented, presented_slot);
+        expect_column(presented, presented_slot, presented_ctx);
       end
       if (corr_buf.valid && corr_buf.ready) begin
-        check_corr("corr_buf", buf_q, corr_buf.slot, corr_buf.row, corr_buf.col, corr_buf.value);
+        check_corr("corr_buf", buf_q, corr_buf.slot, corr_buf.ctx, corr_buf.row, corr_buf.col,
+                   corr_buf.value);
       end
       if (corr_row.valid && corr_row.ready) begin
-        check_corr("corr_row", row_q, corr_row.slot, corr_row.row, corr_row.col, corr_row.value);
+        check_corr("corr_row", row_q, corr_row.slot, corr_row.ctx, corr_row.row, corr_row.col,
+                   corr_row.value);
       end
       if (verdict.valid) begin
         check_verdict();
@@ -311,9 +325,12 @@ module tb;
     key.eps = '0;
     key.dropped = 1'b0;
     key.slot = '0;
+    key.ctx = '0;
     slot_value = 0;
     slot_mix = 0;
     presented_slot = 0;
+    ctx_mix = 0;
+    presented_ctx = 0;
     void'(cd_new_block(BLOCK_NONE, 0));
     queue_columns(4, COL_DECODABLE);
 
@@ -364,10 +381,12 @@ module tb;
     end
     report("random blocks");
 
-    // keys of mixed slots back to back, as when a block's columns trail into the next block's
+    // keys of mixed slots and contexts back to back, as when a block's columns trail into the
+    // next block's or two blocks decode together
     for (int b = 0; b < 10; b++) begin
       set_block(BLOCK_RANDOM, 0);
       slot_mix = 50;
+      ctx_mix = 50;
       key_rate = 100;
       buf_rate = 30 + cd_rand(71);
       row_rate = 30 + cd_rand(71);
@@ -375,7 +394,8 @@ module tb;
       drain();
     end
     slot_mix = 0;
-    report("mixed slots");
+    ctx_mix = 0;
+    report("mixed slots and contexts");
 
     // reset in mid-traffic
     for (int r = 0; r < 6; r++) begin

@@ -64,6 +64,7 @@ package sam_coldec_tb_pkg;
   typedef struct {
     int           col;
     int           slot;
+    int           ctx;
     int           kind;
     int           eps;
     int           eps_c;
@@ -225,7 +226,8 @@ package sam_coldec_tb_pkg;
     column_case_t send_q[$];
     column_case_t in_flight[int];
     int next_col;
-    int slot_value;
+    int ctx_value;
+    int slot_value[NUM_CTX];
     int slot_mix;
     int job_rate;
     int ext_erased_count;
@@ -239,7 +241,8 @@ package sam_coldec_tb_pkg;
       this.drain_limit = drain_limit;
       this.drain_tail = drain_tail;
       next_col = 0;
-      slot_value = 0;
+      ctx_value = 0;
+      slot_value = '{default: 0};
       slot_mix = 0;
       job_rate = 100;
       ext_erased_count = 0;
@@ -256,41 +259,75 @@ package sam_coldec_tb_pkg;
     virtual function void drained();
     endfunction
 
-    // Give the job the block's slot, or with slot_mix percent another one, so that results of
+    // Give the job its block's slot, or with slot_mix percent another one, so that results of
     // several slots are in flight together.
     task present(input column_case_t c);
-      c.slot = (cd_rand(100) < slot_mix) ? cd_rand(NUM_SLOTS) : slot_value;
+      c.slot = (cd_rand(100) < slot_mix) ? cd_rand(NUM_SLOTS) : slot_value[c.ctx];
       job.valid <= 1'b1;
       job.col   <= col_t'(c.col);
       job.slot  <= slot_t'(c.slot);
+      job.ctx   <= ctx_t'(c.ctx);
       job.flags <= c.flags;
       for (int j = 0; j < 32; j++) job.syn[j] <= c.syn[j];
       in_flight[c.col] = c;
     endtask
 
-    // erasure set and flag rule of the block
+    // erasure set and flag rule of the block in context ctx_value, whose jobs must have drained
     task set_block(input int mode, input int arg, input bit flags_en = 1'b1,
                    input int flag_limit = FLAG_LIMIT_DEFAULT);
       erase_list_t rows;
+      int c;
+      c = ctx_value;
       void'(cd_new_block(mode, arg));
       cd_set_flag_rule(int'(flags_en), flag_limit);
       for (int k = 0; k < 32; k++) rows[k] = row_t'(cd_erase_row(k));
-      ctx.active <= 1'b0;
+      ctx.active[c] <= 1'b0;
       tick();
-      slot_value = cd_rand(NUM_SLOTS);
-      ctx.eps <= eps_t'(cd_eps());
-      ctx.erase_row <= rows;
-      ctx.erase_map <= block_erase_map();
-      ctx.flags_en <= flags_en;
-      ctx.flag_limit <= flag_limit_t'(flag_limit);
-      ctx.slot <= slot_t'(slot_value);
-      ctx.active <= 1'b1;
+      slot_value[c] = cd_rand(NUM_SLOTS);
+      ctx.eps[c] <= eps_t'(cd_eps());
+      ctx.erase_row[c] <= rows;
+      ctx.erase_map[c] <= block_erase_map();
+      ctx.flags_en[c] <= flags_en;
+      ctx.flag_limit[c] <= flag_limit_t'(flag_limit);
+      ctx.slot[c] <= slot_t'(slot_value[c]);
+      ctx.active[c] <= 1'b1;
       tick();
+    endtask
+
+    // Queue count columns of a new block in each context, the second context's block with its
+    // own erasure set, and interleave the two streams at random.
+    task queue_two_blocks(input int mode0, input int arg0, input int mode1, input int arg1,
+                          input int count, input int kind = -1, input int flag_union = -1);
+      column_case_t first_q[$];
+      column_case_t merged_q[$];
+      for (int c = 0; c < NUM_CTX; c++) begin
+        ctx_value = c;
+        set_block(c == 0 ? mode0 : mode1, c == 0 ? arg0 : arg1);
+        if (flag_union >= 0) begin
+          queue_flagged(count, kind, cd_eps() + flag_union, cd_rand(cd_eps() + 1), 1'b0);
+        end else begin
+          queue_columns(count, kind);
+        end
+        if (c == 0) begin
+          first_q = send_q;
+          send_q.delete();
+        end
+      end
+      while (first_q.size() > 0 || send_q.size() > 0) begin
+        if (send_q.size() == 0 || (first_q.size() > 0 && cd_rand(2) == 0)) begin
+          merged_q.push_back(first_q.pop_front());
+        end else begin
+          merged_q.push_back(send_q.pop_front());
+        end
+      end
+      send_q = merged_q;
+      ctx_value = 0;
     endtask
 
     function void push(input column_case_t c, input bit mismatch);
       if (mismatch)
         fail($sformatf("reference decoder disagrees with the injected pattern, %s", case_text(c)));
+      c.ctx = ctx_value;
       next_col = (next_col + 1) % NUM_COLS;
       if (c.ext_erased) ext_erased_count++;
       send_q.push_back(c);

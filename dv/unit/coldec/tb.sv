@@ -15,6 +15,7 @@ module tb;
 
   typedef struct {
     int slot;
+    int ctx;
     int col;
     int row;
     int value;
@@ -65,7 +66,7 @@ module tb;
   int core_cycles[NumCores];
   int core_expect[NumCores];
   bit core_flagged[NumCores];
-  bit settled;
+  bit settled[NUM_CTX];
   int class_max[2];
   longint class_sum[2];
   int class_jobs[2];
@@ -131,7 +132,7 @@ module tb;
     for (int i = 0; i < NumCores; i++) begin
       if (stat.kes_active[i] && !core_busy[i]) started = i;
     end
-    flagged = ctx.flags_en && (job.flags & ~ctx.erase_map) != '0;
+    flagged = ctx.flags_en[job.ctx] && (job.flags & ~ctx.erase_map[job.ctx]) != '0;
     if (started < 0) begin
       fail($sformatf("job col %0d accepted but no core became active", job.col));
     end else begin
@@ -139,7 +140,8 @@ module tb;
       core_col[started] = int'(job.col);
       core_cycles[started] = 0;
       core_flagged[started] = flagged;
-      core_expect[started] = (settled && !flagged) ? PlainCycles : PlainCycles + FrontCycles;
+      core_expect[started] = (settled[job.ctx] && !flagged) ? PlainCycles :
+          PlainCycles + FrontCycles;
     end
   endtask
 
@@ -193,37 +195,45 @@ module tb;
         end
       end
     end
+    if (int'(key.slot) != c.slot || int'(key.ctx) != c.ctx) begin
+      fail($sformatf("key slot %0d ctx %0d, expected %0d and %0d, %s", key.slot, key.ctx, c.slot,
+                     c.ctx, case_text(c)));
+    end
     if (int'(key.eps) != c.eps_c || key.dropped != c.dropped) begin
       fail($sformatf("key eps %0d dropped %0d, expected %s", key.eps, key.dropped, case_text(c)));
     end
     if (c.eps_c != c.eps) union_count++;
     if (c.dropped) dropped_count++;
     for (int i = 0; i < c.ncorr; i++) begin
-      buf_q.push_back('{slot: c.slot, col: c.col, row: c.row[i], value: int'(c.value[i])});
-      row_q.push_back('{slot: c.slot, col: c.col, row: c.row[i], value: int'(c.value[i])});
+      buf_q.push_back('{slot: c.slot, ctx: c.ctx, col: c.col, row: c.row[i],
+                        value: int'(c.value[i])});
+      row_q.push_back('{slot: c.slot, ctx: c.ctx, col: c.col, row: c.row[i],
+                        value: int'(c.value[i])});
     end
     keyed.push_back(col);
   endtask
 
   function automatic void check_corr(input string name, ref corr_t queue[$], input logic [2:0] slot,
-                                     input logic [7:0] row, input logic [7:0] col,
-                                     input logic [7:0] value);
+                                     input logic tag, input logic [7:0] row,
+                                     input logic [7:0] col, input logic [7:0] value);
     corr_t expected;
     if (queue.size() == 0) begin
       fail($sformatf("%s: unexpected correction col %0d row %0d", name, col, row));
       return;
     end
     expected = queue.pop_front();
-    if (int'(slot) != expected.slot || int'(row) != expected.row || int'(col) != expected.col
-        || int'(value) != expected.value) begin
+    if (int'(slot) != expected.slot || int'(tag) != expected.ctx || int'(row) != expected.row
+        || int'(col) != expected.col || int'(value) != expected.value) begin
       fail($sformatf(
-           "%s: got slot %0d col %0d row %0d value %02h, expected slot %0d col %0d row %0d value %02h",
+           "%s: got slot %0d ctx %0d col %0d row %0d value %02h, expected slot %0d ctx %0d col %0d row %0d value %02h",
            name,
            slot,
+           tag,
            col,
            row,
            value,
            expected.slot,
+           expected.ctx,
            expected.col,
            expected.row,
            expected.value
@@ -243,16 +253,19 @@ module tb;
     col = keyed.pop_front();
     c   = feed.in_flight[col];
     feed.in_flight.delete(col);
-    if (int'(verdict.col) != col || int'(verdict.slot) != c.slot || verdict.ok != c.ok || int'(verdict.num_corr) != c.ncorr
+    if (int'(verdict.col) != col || int'(verdict.slot) != c.slot || int'(verdict.ctx) != c.ctx
+        || verdict.ok != c.ok || int'(verdict.num_corr) != c.ncorr
         || verdict.dropped != c.dropped) begin
       fail($sformatf(
-           "verdict col %0d slot %0d ok %0d num %0d dropped %0d, expected slot %0d %s",
+           "verdict col %0d slot %0d ctx %0d ok %0d num %0d dropped %0d, expected slot %0d ctx %0d %s",
            verdict.col,
            verdict.slot,
+           verdict.ctx,
            verdict.ok,
            verdict.num_corr,
            verdict.dropped,
            c.slot,
+           c.ctx,
            case_text(
                c
            )
@@ -305,7 +318,7 @@ module tb;
       row_q.delete();
       chien_open = 1'b0;
       for (int i = 0; i < NumCores; i++) core_busy[i] = 1'b0;
-      settled = 1'b0;
+      settled = '{default: 1'b0};
       if (reset_hold == 0) begin
         // release reset with a job waiting in the first cycle
         reset_request = 1'b0;
@@ -317,12 +330,15 @@ module tb;
       count_activity();
       count_chien();
       take_key();
-      settled = ctx.active;
+      for (int c = 0; c < NUM_CTX; c++) settled[c] = ctx.active[c];
+      ctx.prio <= ctx_t'(cd_rand(2));
       if (corr_buf.valid && corr_buf.ready) begin
-        check_corr("corr_buf", buf_q, corr_buf.slot, corr_buf.row, corr_buf.col, corr_buf.value);
+        check_corr("corr_buf", buf_q, corr_buf.slot, corr_buf.ctx, corr_buf.row, corr_buf.col,
+                   corr_buf.value);
       end
       if (corr_row.valid && corr_row.ready) begin
-        check_corr("corr_row", row_q, corr_row.slot, corr_row.row, corr_row.col, corr_row.value);
+        check_corr("corr_row", row_q, corr_row.slot, corr_row.ctx, corr_row.row, corr_row.col,
+                   corr_row.value);
       end
       if (verdict.valid) check_verdict();
       if (!job.valid || job.ready) begin
@@ -360,18 +376,22 @@ module tb;
     job.valid = 1'b0;
     corr_buf.ready = 1'b0;
     corr_row.ready = 1'b0;
-    ctx.active = 1'b0;
-    ctx.eps = '0;
-    ctx.erase_row = '0;
-    ctx.slot = '0;
-    ctx.bank = '0;
-    ctx.erase_map = '0;
-    ctx.missing_map = '0;
-    ctx.four_track = 1'b0;
-    ctx.flags_en = 1'b0;
-    ctx.flag_limit = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx.active[c] = 1'b0;
+      ctx.eps[c] = '0;
+      ctx.erase_row[c] = '0;
+      ctx.slot[c] = '0;
+      ctx.bank[c] = '0;
+      ctx.erase_map[c] = '0;
+      ctx.missing_map[c] = '0;
+      ctx.four_track[c] = 1'b0;
+      ctx.flags_en[c] = 1'b0;
+      ctx.flag_limit[c] = '0;
+    end
+    ctx.prio = '0;
     job.flags = '0;
-    settled = 1'b0;
+    job.ctx = '0;
+    settled = '{default: 1'b0};
     void'(cd_new_block(BLOCK_NONE, 0));
     feed.queue_columns(4, COL_DECODABLE);
 
@@ -394,7 +414,7 @@ module tb;
 
     // random blocks with back-pressure, jobs of mixed slots
     feed.slot_mix = 50;
-    for (int b = 0; b < 80; b++) begin
+    for (int b = 0; b < 70; b++) begin
       feed.set_block(b % 4 == 0 ? BLOCK_TRACKS : BLOCK_RANDOM, 0);
       feed.job_rate = 20 + cd_rand(81);
       buf_rate = 10 + cd_rand(91);
@@ -404,6 +424,20 @@ module tb;
     end
     feed.slot_mix = 0;
     report("random blocks");
+
+    // Two blocks in the two contexts with their own erasure sets, their columns interleaved,
+    // and the priority context drawn every cycle.
+    feed.slot_mix = 30;
+    for (int b = 0; b < 10; b++) begin
+      feed.queue_two_blocks(b % 3 == 0 ? BLOCK_TRACKS : BLOCK_COUNT, cd_rand(33),
+                            b % 3 == 1 ? BLOCK_TRACKS : BLOCK_RANDOM, 0, 25);
+      feed.job_rate = 20 + cd_rand(81);
+      buf_rate = 10 + cd_rand(91);
+      row_rate = 10 + cd_rand(91);
+      feed.drain();
+    end
+    feed.slot_mix = 0;
+    report("two contexts");
 
     // reset in mid-traffic
     for (int r = 0; r < 8; r++) begin

@@ -43,10 +43,17 @@ module tb;
   int core_cycles[NumCores];
   int core_expect[NumCores];
   bit core_flagged[NumCores];
+  int core_ctx[NumCores];
   int active_max[NumCores];
   longint active_sum[NumCores];
   int active_jobs[NumCores];
-  bit settled;
+  bit settled[NUM_CTX];
+  bit prio_random;
+  int job_gap;
+  int gap_left;
+  bit key_fresh;
+  int contended_count;
+  int prio_count[NUM_CTX];
   int class_max[2];
   longint class_sum[2];
   int class_jobs[2];
@@ -92,7 +99,8 @@ module tb;
       accept_cycle.delete();
       seen_valid.delete();
       for (int i = 0; i < NumCores; i++) core_busy[i] = 1'b0;
-      settled = 1'b0;
+      settled = '{default: 1'b0};
+      key_fresh = 1'b1;
       if (reset_hold == 0) begin
         // release reset with a job waiting in the first cycle
         reset_request = 1'b0;
@@ -103,10 +111,15 @@ module tb;
       accept_job();
       count_activity();
       sink_key();
-      settled = ctx.active;
+      for (int c = 0; c < NUM_CTX; c++) settled[c] = ctx.active[c];
+      if (prio_random) ctx.prio <= ctx_t'(cd_rand(2));
       if (!job.valid || job.ready) begin
-        if (feed.send_q.size() > 0 && cd_rand(100) < feed.job_rate) begin
+        if (gap_left > 0) begin
+          gap_left--;
+          job.valid <= 1'b0;
+        end else if (feed.send_q.size() > 0 && cd_rand(100) < feed.job_rate) begin
           feed.present(feed.send_q.pop_front());
+          gap_left = job_gap;
         end else begin
           job.valid <= 1'b0;
         end
@@ -124,7 +137,7 @@ module tb;
     for (int i = 0; i < NumCores; i++) begin
       if (stat.kes_active[i] && !core_busy[i]) started = i;
     end
-    flagged = ctx.flags_en && (job.flags & ~ctx.erase_map) != '0;
+    flagged = ctx.flags_en[job.ctx] && (job.flags & ~ctx.erase_map[job.ctx]) != '0;
     if (started < 0) begin
       fail($sformatf("job col %0d accepted but no core became active", job.col));
     end else begin
@@ -132,7 +145,9 @@ module tb;
       core_col[started] = int'(job.col);
       core_cycles[started] = 0;
       core_flagged[started] = flagged;
-      core_expect[started] = (settled && !flagged) ? PlainCycles : PlainCycles + FrontCycles;
+      core_ctx[started] = int'(job.ctx);
+      core_expect[started] = (settled[job.ctx] && !flagged) ? PlainCycles :
+          PlainCycles + FrontCycles;
     end
     accept_cycle[int'(job.col)] = cycle;
   endtask
@@ -150,7 +165,24 @@ module tb;
     end
   endtask
 
+  // A result presented afresh while both cores hold results of different contexts must be the
+  // one of ctx.prio. Cores that hold a job and are not active hold a result.
+  task automatic check_prio();
+    bit both;
+    both = core_busy[0] && core_busy[1] && !stat.kes_active[0] && !stat.kes_active[1]
+        && core_ctx[0] != core_ctx[1];
+    if (key.valid && key_fresh && both) begin
+      contended_count++;
+      prio_count[ctx.prio]++;
+      if (key.ctx != ctx.prio) begin
+        fail($sformatf("key of ctx %0d went first while ctx %0d had priority", key.ctx, ctx.prio));
+      end
+    end
+    key_fresh = !key.valid || key.ready;
+  endtask
+
   task automatic sink_key();
+    check_prio();
     if (key.valid && !seen_valid.exists(int'(key.col))) begin
       seen_valid[int'(key.col)] = 1'b1;
       if (measure_latency && accept_cycle.exists(int'(key.col))) begin
@@ -180,8 +212,9 @@ module tb;
     end
     c = feed.in_flight[col];
     feed.in_flight.delete(col);
-    if (int'(key.slot) != c.slot) begin
-      fail($sformatf("key slot %0d, expected %0d, %s", key.slot, c.slot, case_text(c)));
+    if (int'(key.slot) != c.slot || int'(key.ctx) != c.ctx) begin
+      fail($sformatf("key slot %0d ctx %0d, expected %0d and %0d, %s", key.slot, key.ctx, c.slot,
+                     c.ctx, case_text(c)));
     end
     seen_valid.delete(col);
     accept_cycle.delete(col);
@@ -267,17 +300,25 @@ module tb;
     job.valid = 1'b0;
     key.ready = 1'b0;
     job.flags = '0;
-    ctx.active = 1'b0;
-    ctx.eps = '0;
-    ctx.erase_row = '0;
-    ctx.flags_en = 1'b0;
-    ctx.flag_limit = '0;
-    settled = 1'b0;
-    ctx.slot = '0;
-    ctx.bank = '0;
-    ctx.erase_map = '0;
-    ctx.missing_map = '0;
-    ctx.four_track = 1'b0;
+    job.ctx = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx.active[c] = 1'b0;
+      ctx.eps[c] = '0;
+      ctx.erase_row[c] = '0;
+      ctx.flags_en[c] = 1'b0;
+      ctx.flag_limit[c] = '0;
+      ctx.slot[c] = '0;
+      ctx.bank[c] = '0;
+      ctx.erase_map[c] = '0;
+      ctx.missing_map[c] = '0;
+      ctx.four_track[c] = 1'b0;
+    end
+    ctx.prio = '0;
+    prio_random = 1'b0;
+    job_gap = 0;
+    gap_left = 0;
+    key_fresh = 1'b1;
+    settled = '{default: 1'b0};
     void'(cd_new_block(BLOCK_NONE, 0));
     feed.queue_columns(4, COL_DECODABLE);
 
@@ -327,6 +368,49 @@ module tb;
     report("mid-traffic resets");
 
     feed.flag_cases();
+
+    // two blocks in the two contexts, with their own erasure sets, interleaved
+    prio_random = 1'b1;
+    for (int b = 0; b < 8; b++) begin
+      feed.queue_two_blocks(b % 3 == 0 ? BLOCK_TRACKS : BLOCK_COUNT, cd_rand(33),
+                            b % 3 == 1 ? BLOCK_TRACKS : BLOCK_RANDOM, 0, 30);
+      feed.slot_mix = 30;
+      feed.job_rate = 40 + cd_rand(61);
+      ready_rate = 30 + cd_rand(71);
+      feed.drain();
+    end
+    feed.slot_mix = 0;
+    prio_random = 1'b0;
+    report("two contexts");
+
+    // A column through the three-cycle flag count and, three cycles later, a column of the other
+    // context on the fast path finish together, so that the priority decides.
+    feed.job_rate = 100;
+    ready_rate = 100;
+    job_gap = 2;
+    for (int n = 0; n < 16; n++) begin
+      column_case_t slow_q[$];
+      int slow;
+      slow = n % NUM_CTX;
+      ctx.prio <= ctx_t'((n / 2) % 2);
+      feed.ctx_value = slow;
+      feed.set_block(BLOCK_COUNT, 4, 1'b1, 30);
+      feed.queue_flagged(1, COL_DECODABLE, 10, 1, 1'b0);
+      slow_q = feed.send_q;
+      feed.send_q.delete();
+      feed.ctx_value = 1 - slow;
+      feed.set_block(BLOCK_COUNT, 4, 1'b0, 30);
+      feed.queue_columns(1, COL_DECODABLE);
+      feed.send_q.push_front(slow_q[0]);
+      feed.ctx_value = 0;
+      feed.drain();
+    end
+    job_gap = 0;
+    ctx.prio <= '0;
+    $display("kes: %0d hand-offs between contexts, %0d with ctx 0 first, %0d with ctx 1 first",
+             contended_count, prio_count[0], prio_count[1]);
+    if (prio_count[0] < 5 || prio_count[1] < 5) fail("too few hand-offs decided by priority");
+    report("priority hand-off");
 
     // full rate with no back-pressure
     feed.set_block(BLOCK_TRACKS, 0);
