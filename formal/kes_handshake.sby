@@ -1,4 +1,4 @@
-# Solver results: an offer is held, unchanged, until taken, proved by induction
+# Solver results: an offer is held, unchanged with its tags, until taken, and two results of different contexts leave in priority order, proved by induction
 
 [options]
 mode prove

@@ -6,15 +6,18 @@ module sam_kes_formal
     input logic        clk,
     input logic        rst_n,
     input logic        job_valid,
+    input ctx_t        job_ctx,
+    input slot_t       job_slot,
+    input ctx_t        prio_in,
     input col_t        job_col,
     input csyn_vec_t   job_syn,
     input row_map_t    job_flags,
     input logic        key_ready,
-    input eps_t        eps_in,
-    input erase_list_t erase_row_in,
-    input row_map_t    erase_map_in,
-    input logic        flags_en_in,
-    input flag_limit_t flag_limit_in
+    input eps_t        eps_in        [NUM_CTX],
+    input erase_list_t erase_row_in  [NUM_CTX],
+    input row_map_t    erase_map_in  [NUM_CTX],
+    input logic        flags_en_in   [NUM_CTX],
+    input flag_limit_t flag_limit_in [NUM_CTX]
 );
 
   sam_blkctx_if ctx ();
@@ -31,55 +34,42 @@ module sam_kes_formal
       .stat (stat.solver)
   );
 
-  // Hold the block context, as the sequencer does while a block decodes
+  // Hold both block contexts, as the sequencer does while two blocks decode, and let the
+  // priority change in every cycle
   logic        [1:0] cycle = 2'd0;
-  eps_t              eps;
-  erase_list_t       erase_row;
-  row_map_t          erase_map;
-  logic              flags_en;
-  flag_limit_t       flag_limit;
 
   always_ff @(posedge clk) begin
     if (cycle != 2'd3) begin
       cycle <= cycle + 2'd1;
     end
-    if (cycle == 2'd0) begin
-      eps <= eps_in;
-      erase_row <= erase_row_in;
-      erase_map <= erase_map_in;
-      flags_en <= flags_en_in;
-      flag_limit <= flag_limit_in;
-    end
   end
 
-  assign ctx.active[0] = 1'b1;
-  assign ctx.slot[0] = '0;
-  assign ctx.bank[0] = '0;
-  assign ctx.eps[0] = eps;
-  assign ctx.erase_row[0] = erase_row;
-  assign ctx.erase_map[0] = erase_map;
-  assign ctx.missing_map[0] = '0;
-  assign ctx.four_track[0] = 1'b0;
-  assign ctx.flags_en[0] = flags_en;
-  assign ctx.flag_limit[0] = flag_limit;
-  assign ctx.active[1] = 1'b0;
-  assign ctx.slot[1] = '0;
-  assign ctx.bank[1] = '0;
-  assign ctx.eps[1] = '0;
-  assign ctx.erase_row[1] = '0;
-  assign ctx.erase_map[1] = '0;
-  assign ctx.missing_map[1] = '0;
-  assign ctx.four_track[1] = 1'b0;
-  assign ctx.flags_en[1] = 1'b0;
-  assign ctx.flag_limit[1] = '0;
-  assign ctx.prio = '0;
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    always_ff @(posedge clk) begin
+      if (cycle == 2'd0) begin
+        ctx.eps[c] <= eps_in[c];
+        ctx.erase_row[c] <= erase_row_in[c];
+        ctx.erase_map[c] <= erase_map_in[c];
+        ctx.flags_en[c] <= flags_en_in[c];
+        ctx.flag_limit[c] <= flag_limit_in[c];
+      end
+    end
+
+    assign ctx.active[c] = 1'b1;
+    assign ctx.slot[c] = slot_t'(c);
+    assign ctx.bank[c] = bank_t'(c);
+    assign ctx.missing_map[c] = '0;
+    assign ctx.four_track[c] = 1'b0;
+  end
+
+  assign ctx.prio = prio_in;
 
   assign job.valid = job_valid;
   assign job.col = job_col;
   assign job.syn = job_syn;
   assign job.flags = job_flags;
-  assign job.slot = '0;
-  assign job.ctx = '0;
+  assign job.slot = job_slot;
+  assign job.ctx = job_ctx;
   assign key.ready = key_ready;
 
   // Reset first, then no reset
@@ -100,6 +90,8 @@ module sam_kes_formal
   gf_t     held_s0;
   eps_t    held_eps;
   logic    held_dropped;
+  slot_t   held_slot;
+  ctx_t    held_ctx;
 
   always_ff @(posedge clk) begin
     held <= rst_n && key.valid && !key.ready;
@@ -110,15 +102,28 @@ module sam_kes_formal
     held_s0 <= key.s0;
     held_eps <= key.eps;
     held_dropped <= key.dropped;
+    held_slot <= key.slot;
+    held_ctx <= key.ctx;
   end
 
-  // An offer stays, unchanged, until it is taken
+  // An offer stays, unchanged with its tags, until it is taken
   always_comb begin
     if (cycle != 2'd0 && held) begin
       assert (key.valid);
       assert (key.col == held_col && key.lambda == held_lambda && key.omega == held_omega &&
               key.len == held_len && key.s0 == held_s0 && key.eps == held_eps &&
-              key.dropped == held_dropped);
+              key.dropped == held_dropped && key.slot == held_slot && key.ctx == held_ctx);
+    end
+  end
+
+  // Two waiting results of different contexts go out in the order of the priority, unless one
+  // is held
+  always_comb begin
+    if (cycle != 2'd0) begin
+      assert (u_kes.key_lock == held);
+      if (!held && u_kes.core_done == 2'b11 && u_kes.core_ctx[0] != u_kes.core_ctx[1]) begin
+        assert (key.valid && key.ctx == prio_in);
+      end
     end
   end
 

@@ -5,11 +5,12 @@ module sam_kes_front_formal
 (
     input logic               clk,
     input logic               rst_n,
-    input logic               active_in,
-    input logic        [15:0] erase_map_in,
-    input logic               flags_en_in,
-    input flag_limit_t        flag_limit_in,
+    input logic               active_in     [NUM_CTX],
+    input logic        [15:0] erase_map_in  [NUM_CTX],
+    input logic               flags_en_in   [NUM_CTX],
+    input flag_limit_t        flag_limit_in [NUM_CTX],
     input logic               job_valid,
+    input ctx_t               job_ctx,
     input logic        [15:0] job_flags,
     input logic               take
 );
@@ -54,8 +55,17 @@ module sam_kes_front_formal
     end
   end
 
-  // block context
-  logic         ctx_active;
+  // block contexts
+  logic         ctx_active     [NUM_CTX];
+  map_t         ctx_erase_map  [NUM_CTX];
+  eps_t         ctx_erase_count[NUM_CTX];
+  logic         ctx_flags_en   [NUM_CTX];
+  flag_limit_t  ctx_flag_limit [NUM_CTX];
+  logic         holds          [NUM_CTX];
+
+  // constants of the context of the job in the core, or of the job starting
+  ctx_t         model_ctx;
+  ctx_t         job_or_model_ctx;
   map_t         erase_map;
   logic         flags_en;
   flag_limit_t  flag_limit;
@@ -72,23 +82,38 @@ module sam_kes_front_formal
   logic         pop;
   logic         run_pop;
   logic         busy;
-  logic         solver_idle;
 
   assign core_idle = model_state == MODEL_IDLE;
   assign start = job_valid && core_idle && rst_n;
-  assign solver_idle = core_idle && !start;
 
-  // Context changes only between decodes while the solver is idle, and a decode ends only then
+  // A context changes only between its decodes while the solver holds no job of it, and its
+  // decode ends only then. The other context is free meanwhile.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctx_active <= 1'b0;
-    end else if (active_in || solver_idle) begin
-      ctx_active <= active_in;
+    if (start) begin
+      model_ctx <= job_ctx;
     end
-    if (!ctx_active && solver_idle) begin
-      erase_map  <= erase_map_in;
-      flags_en   <= flags_en_in;
-      flag_limit <= flag_limit_in;
+  end
+
+  assign job_or_model_ctx = core_idle ? job_ctx : model_ctx;
+  assign erase_map = ctx_erase_map[job_or_model_ctx];
+  assign flags_en = ctx_flags_en[job_or_model_ctx];
+  assign flag_limit = ctx_flag_limit[job_or_model_ctx];
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    assign holds[c] = (start && job_ctx == ctx_t'(c)) || (!core_idle && model_ctx == ctx_t'(c));
+    assign ctx_erase_count[c] = count_rows(ctx_erase_map[c]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ctx_active[c] <= 1'b0;
+      end else if (active_in[c] || !holds[c]) begin
+        ctx_active[c] <= active_in[c];
+      end
+      if (!ctx_active[c] && !holds[c]) begin
+        ctx_erase_map[c]  <= erase_map_in[c];
+        ctx_flags_en[c]   <= flags_en_in[c];
+        ctx_flag_limit[c] <= flag_limit_in[c];
+      end
     end
   end
 
@@ -99,11 +124,12 @@ module sam_kes_front_formal
       .clk(clk),
       .rst_n(rst_n),
       .ctx_active(ctx_active),
-      .erase_map(erase_map),
-      .erase_count(count_rows(erase_map)),
-      .flags_en(flags_en),
-      .flag_limit(flag_limit),
+      .ctx_erase_map(ctx_erase_map),
+      .ctx_erase_count(ctx_erase_count),
+      .ctx_flags_en(ctx_flags_en),
+      .ctx_flag_limit(ctx_flag_limit),
       .start(start),
+      .start_ctx(job_ctx),
       .start_flags(job_flags),
       .core_idle(core_idle),
       .go(go),
@@ -284,8 +310,13 @@ module sam_kes_front_formal
 
   always_comb begin
     if (rst_n) begin
-      if (u_front.erase_fresh || model_state != MODEL_IDLE) begin
-        assert (scan_holds(u_front.erase_start, erase_map, erase_map));
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (u_front.erase_fresh[c] || (model_state != MODEL_IDLE && model_ctx == ctx_t'(c))) begin
+          assert (scan_holds(u_front.erase_start[c], ctx_erase_map[c], ctx_erase_map[c]));
+        end
+      end
+      if (model_state != MODEL_IDLE) begin
+        assert (u_front.run_ctx == model_ctx);
       end
       assert ((model_state == MODEL_WAIT) == (front_state != 2'd0));
       if (model_state == MODEL_WAIT) begin
@@ -324,13 +355,16 @@ module sam_kes_front_formal
     end
   end
 
-  // Reach a union over three groups, a dropped column, a long start from E and the last row
+  // Reach a union over three groups, a dropped column, a long start from E, the last row and a
+  // fast start of context 1 while context 0 decodes another map
   always_comb begin
     if (rst_n) begin
       cover (go && !start && go_count >= eps_t'(9) && !dropped);
       cover (go && go_dropped && go_count != '0);
       cover (go && start && go_count >= eps_t'(6));
       cover (pop && row == row_index_t'(Rows - 1) && !start && fed_held != '0);
+      cover (go && start && job_ctx == 1'b1 && ctx_active[0] && go_count >= eps_t'(3)
+             && ctx_erase_map[0] != ctx_erase_map[1]);
     end
   end
 
