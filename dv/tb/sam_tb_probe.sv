@@ -278,8 +278,8 @@ module sam_tb_probe
       for (int j = 0; j < NUM_CSYN; j++) check.col_syn[col*NUM_CSYN+j] = flags[col] ? entry[j] : 8'h00;
     end
     for (int row = 0; row < NUM_ROWS; row++) begin
-      check.row_syn[2*row] = u_row.u_table.s1[row];
-      check.row_syn[2*row+1] = u_row.u_table.s2[row];
+      check.row_syn[2*row] = u_row.g_table[0].u_table.s1[row];
+      check.row_syn[2*row+1] = u_row.g_table[0].u_table.s2[row];
     end
     return check;
   endfunction
