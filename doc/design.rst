@@ -68,13 +68,15 @@ Units
    * - sam_kes
      - Two errors-and-erasures solvers, reformulated inversionless
        Berlekamp-Massey over S_0 to S_31, each with a front stage that
-       chooses the column's erasures from E and its byte flags.
+       chooses the column's erasures from E of the job's context and its
+       byte flags.
    * - sam_chf
      - Chien search over 16 rows per cycle, Forney values, the extension-row
        value and the column verdict.
    * - sam_row
-     - The working row syndrome table, single-error and erasure-mode row
-       solves, the anchor check and the binary-image filter.
+     - One working row syndrome table per decode context, single-error and
+       erasure-mode row solves, the anchor check and the binary-image
+       filter.
    * - sam_seq
      - Slot life cycle, pass control, worklists, anchors, post-processing,
        cap, early ends, the byte-flag context and each block's status.
@@ -180,6 +182,17 @@ corrections and verdict with it. In the row unit the slot runs down the solve
 pipeline into the result queue, so both corrections of a row and its result
 carry it. A correction that is still queued after the decoder has taken the
 next block therefore lands in its own block's slot.
+
+The decode context tag (``ctx``) travels beside the slot on the same path and
+is never looked up again. Each solver core keeps the context of its job, each
+Chien-Forney page keeps that of its key, and the row unit carries it down the
+solve pipeline and through the result queue. The verdicts, the corrections on
+both Chien-Forney streams, the row results and both row correction streams
+therefore carry the context and slot of the job that produced them.
+The Chien-Forney checker keeps the column, slot and context of every key taken
+in order and asserts that each verdict carries those of the oldest open key
+and each correction those of the oldest key without a verdict, with at most
+three keys open.
 
 The decode end waits only for the syndrome updates to settle, not for the
 buffer. The buffer keeps its pending corrections per slot instead, and the
@@ -444,6 +457,15 @@ eps_c steps are erasure steps, one row each, and the rest are
 Berlekamp-Massey steps. Because the order of the erasure steps does not change
 the result, the rows are fed in ascending order.
 
+Each core keeps the context of its job (``coljob.ctx``) beside its slot. When
+both cores hold a result and their contexts differ, the result of the core
+whose context equals ``ctx.prio`` goes to the Chien-Forney unit first.
+Otherwise the cores take turns as before. A presented result stays selected
+until it is taken, even if the other core finishes or ``ctx.prio`` changes
+meanwhile. Because a presented result is locked, the priority decides only
+when both results become ready in the same cycle, for example a column
+through the flag count taken three cycles before a column on the fast path.
+
 The front stage applies the rule of the algorithm specification (Byte flags).
 When a job is taken, it checks whether the column's flags hold a row outside
 E. If they do not, or byte flags are disabled for the block, the column is
@@ -481,10 +503,19 @@ bit of the word. When the word runs out, the next word takes its place and the
 lowest group left is fetched from the chosen map, so a row is ready in every
 cycle and no loop is wider than 16 bits. For a column on E the scan starts
 from the erasure start, the scan position of E with its first two words
-fetched. Each solver keeps it in a register, loaded in every cycle outside a
-decode and in the first cycle of a decode. A column taken in that first cycle,
-or outside a decode, goes through the three cycles, because the erasure start
-is not yet valid then.
+fetched. Each solver keeps one per context in a register, loaded in every
+cycle outside that context's decode and in its first cycle. A column taken in
+that first cycle, or outside a decode, goes through the three cycles, because
+the erasure start is not yet valid then.
+
+The front stage reads the context constants of the job in its core. While the
+core is idle it selects the context of the job being offered
+(``coljob.ctx``), because a column on the fast path feeds its first row in the
+cycle in which it is taken. From the start on it selects the context held in
+the core. The flags-outside-E test, the first row of the erasure start and its
+locator are formed for both contexts and the one of the selected context is
+chosen last, which keeps the context select off the wide compare and the
+locator lookup.
 
 Row 255 has locator 0. When it is in the chosen map, its erasure step leaves
 the locator as it is and counts in eps_c, which sets the register length as the
@@ -501,17 +532,19 @@ the size of E, and does not look at eps_c.
 
    * - Context signal
      - Use in the solvers
-   * - ``ctx.erase_map``
+   * - ``ctx.erase_map[c]``
      - E, for the union, the choice and the erasure start
-   * - ``ctx.eps``
+   * - ``ctx.eps[c]``
      - eps_c of a column decoded with E
-   * - ``ctx.flags_en``, ``ctx.flag_limit``
+   * - ``ctx.flags_en[c]``, ``ctx.flag_limit[c]``
      - The choice of U or E
-   * - ``ctx.active``
-     - When the erasure start is loaded
+   * - ``ctx.active[c]``
+     - When the erasure start of context c is loaded
+   * - ``ctx.prio``
+     - The order of two results of different contexts
 
-These signals must not change while ``ctx.active`` is high. The solvers do not
-read ``ctx.erase_row``.
+The fields of context c must not change while ``ctx.active[c]`` is high. The
+solvers do not read ``ctx.erase_row``.
 
 .. list-table::
    :header-rows: 1
@@ -531,9 +564,12 @@ read ``ctx.erase_row``.
    * - Scan position
      - 57
      - Cycle 2, and at every erasure row fed
-   * - Erasure start
-     - 56
-     - Outside a decode and in its first cycle
+   * - Erasure start, one per context
+     - 2 x 56
+     - Outside the context's decode and in its first cycle
+   * - Context of the job
+     - 1
+     - When a column is taken
 
 Checks
 ~~~~~~
@@ -548,19 +584,32 @@ the rule at the job and the rows fed, and it asserts the following:
   result carries the count and the dropped bit;
 * a column with flags outside E starts its steps exactly three cycles after it
   was taken, and every core finishes its 32 steps after it starts them;
-* the context holds during a decode, and ``ctx.eps`` is the size of
-  ``ctx.erase_map`` at every job taken.
+* each context holds during its decode, and ``ctx.eps`` is the size of
+  ``ctx.erase_map`` of the job's context at every job taken;
+* every result carries the column, slot and context of a job held in a core,
+  no context has more results than jobs taken, and at most two jobs are open;
+* when both cores hold results of different contexts and none is held, the
+  result presented is the one of ``ctx.prio``.
 
 The formal proof ``kes_front`` (``make formal``) checks the front stage with
 the same properties at a size of 16 rows in four groups, with a model of the
 core that takes the rows one per cycle from the start of its steps and holds
-its result for any number of cycles. The context may change only between
-decodes while the solver is idle. The proof is unbounded, by induction at a
+its result for any number of cycles. Jobs of both contexts arrive, each
+context with its own map and flag rule. A context may change only between its
+decodes while the solver holds no job of it, and the other context may change
+meanwhile. The proof is unbounded, by induction at a
 depth of 6. For the induction the harness also asserts that the scan position
 holds exactly the rows not yet fed, and that the union, the group counts and
-the choice match the rule in each cycle of the count. Its cover task reaches a
-union over three groups, a dropped column, a start from E with six rows and
-the last row.
+the choice match the rule in each cycle of the count, that the erasure start
+of each context holds its map while that context decodes or the core holds its
+job, and that the held context is the model's. Its cover task reaches a union
+over three groups, a dropped column, a start from E with six rows, the last
+row and a fast start of context 1 while context 0 decodes another map.
+
+The proof ``kes_handshake`` checks the whole solver pair with both contexts
+active and ``ctx.prio`` free in every cycle. An offer stays, unchanged with its
+slot and context, until it is taken, and two results of different contexts
+that are ready while none is held leave in the order of ``ctx.prio``.
 
 .. list-table::
    :header-rows: 1
@@ -589,6 +638,62 @@ the last row.
      - 35,885 cells, worst setup slack +357.8 ps
      - no negative slack at 2,222 ps
      - ``make synth-unit-chf``
+
+Row unit
+--------
+
+The row unit, sam_row, holds one working row table per decode context. Each
+table keeps S1 and S2 of the 256 rows in flops and a failing-row map
+(``rowres.row_nz[c]``), registered from the table's next state. A row job
+reads and clears rows of its own context's table only, and a column
+correction updates only the table of its own context (``col_corr.ctx``).
+
+A load starts with ``rowjob.load_start``. The unit captures ``load_ctx`` and
+``load_slot`` in that cycle, so the sequencer need not hold them, reads the
+256 rows of the slot from the row status table and writes them into the table
+of ``load_ctx``, with the rows of ``ctx.missing_map[load_ctx]`` zeroed.
+``load_done`` pulses once after the last row. The other table is not touched,
+and row jobs of the other context run on during the load.
+
+A row job goes through a five-stage solve pipeline. In stage 1 the row is read
+from both tables and the table of the job's context is selected, and the
+job's erasure map bit and four-track bit are taken from
+``ctx.erase_map[ctx]`` and ``ctx.four_track[ctx]`` of the same context. The
+context and the slot run down the pipeline into the result queue, so the
+result and both corrections of the row carry them, and an applied correction
+clears the row in the job's table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - A row job waits while
+     - Reason
+   * - its context's table is loading
+     - The sequencer never issues such a job, and the checker asserts that
+       none arrives
+   * - a column update of its context is in the two-stage update pipeline
+     - The job must read the updated row
+   * - the queue and the pipeline hold eight jobs
+     - Each job keeps a queue entry reserved, so the solve pipeline never
+       stalls
+
+Note that ``rowjob.ready`` depends on ``rowjob.ctx``. The sequencer must not
+choose the context of its row job from ``rowjob.ready``, to avoid a
+combinational loop.
+
+The hazard rules hold per table. Column corrections of a context are never
+sent while row jobs of that context are open or during that context's load,
+and no two open jobs of one context name the same row. Column corrections of
+one context may arrive while the other context's row jobs run.
+
+The checker ``sam_row_checker`` runs in the unit test and in every top-level
+test. It keeps the row, slot and context of every job taken in issue order and
+asserts that each result carries the tags of the oldest open job, that each
+correction on both streams carries those of the oldest job not yet reported,
+and that no more than nine jobs are open, so none is lost or duplicated. It
+also checks the load (one at a time, reads of the captured slot, no job of the
+loading context), the hazard rules above per context, and that each column
+correction carries the slot of its context.
 
 Syndrome store
 --------------
@@ -961,8 +1066,8 @@ Memories
    * - Finished descriptors, one per slot
      - 6 x 1,024 bits
      - one 64 x 256 macro in the sequencer
-   * - Working row table
-     - 256 x 16 bits
+   * - Working row tables, one per context
+     - 2 x 256 x 16 bits
      - flops
    * - Encoder column state
      - 175 x 32 bytes

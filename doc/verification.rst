@@ -1247,13 +1247,19 @@ Unit tests
        and byte flags: union below, at and above FLAG_LIMIT, flags inside E,
        row 255 flagged, limits 0 and 31, flags disabled, eps_c = 31 with
        errors, four dead tracks with flags, random maps. Each column's eps,
-       dropped bit and exact cycle count are checked, and the slot of each
-       result against its job, with jobs of mixed slots
+       dropped bit and exact cycle count are checked, and the slot and
+       context of each result against its job, with jobs of mixed slots.
+       Two blocks with their own erasure sets are decoded in the two
+       contexts with their columns interleaved and ``ctx.prio`` drawn in
+       every cycle. In the priority case a column through the flag count and,
+       three cycles later, a column of the other context on the fast path
+       finish together 16 times, eight times with each context as
+       ``ctx.prio``, and the result of ``ctx.prio`` must go first
    * - chf
      - Chien search, Forney values, extension row and verdict, with the fits
        check and the dropped bit taken from each key's own eps, and each
-       correction and verdict with its own key's slot, with keys of mixed
-       slots back to back
+       correction and verdict with its own key's slot and context, with keys
+       of mixed slots and of both contexts back to back
    * - coldec
      - Solvers and Chien-Forney chained, four-track columns, enable counts,
        the byte-flag cases of the kes test with verdicts and corrections, and
@@ -1262,11 +1268,22 @@ Unit tests
        case list from one class of the coldec package (``column_feed``),
        which each extends with its clock and the ready rates of its sinks.
        Jobs of mixed slots check that every correction and verdict keeps its
-       job's slot
+       job's slot. Ten pairs of blocks with their own erasure sets run in the
+       two contexts with their columns interleaved, the key and every
+       correction and verdict checked for the job's context, and
+       ``ctx.prio`` drawn in every cycle
    * - row
      - Row table load, votes, column updates, solves, four-track rule, job
-       rate, reset, and the job's slot on each result and correction, with
-       jobs of mixed slots
+       rate, reset, and the job's slot and context on each result and
+       correction, with jobs of mixed slots. The cases use both tables. A
+       load of context 1 runs beside a full-rate pass of context 0, whose 256
+       jobs may wait at most two cycles. Jobs of both contexts are
+       interleaved in one stream, one context with four dead tracks, and both
+       tables are compared with the reference after the pass. Column
+       corrections of one context arrive while the other context's row pass
+       runs, in both directions, and a vote pass reads them back. The load
+       fields are scrambled after load_start, and the reset case loads
+       context 1 in the first cycle after reset
    * - seq
      - Passes, erasures, post-processing, cap, deadline (also one that passes
        while the block waits for the decoder), preemption, stream,
@@ -1729,11 +1746,14 @@ listed in the known issues.
        and has landed once its slot's pending count is zero
      - Bounded, 12 cycles
    * - ``kes_handshake``
-     - A solver result is held, unchanged, until taken
+     - A solver result is held, unchanged with its slot and context, until
+       taken, and two results of different contexts ready while none is held
+       leave in the order of ``ctx.prio``
      - Unbounded, induction
    * - ``kes_front``
      - The rows fed to a solver's erasure steps are the map chosen by the
-       byte-flag rule, each once, with its count and dropped bit, at 16 rows
+       byte-flag rule for the job's context, each once, with its count and
+       dropped bit, at 16 rows with jobs of both contexts
      - Unbounded, induction at depth 6
    * - ``seq_slots``
      - One queued block per held slot, ordered pointers
