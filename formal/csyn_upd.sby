@@ -1,4 +1,4 @@
-# Column syndrome updates: each lands exactly once in its column unless a clear kills it, bounded at 9 cycles
+# Column syndrome updates: each lands exactly once in its column, seen as soon as its own bank is idle, unless a clear kills it, bounded at 9 cycles
 
 [tasks]
 prove

@@ -36,7 +36,9 @@ module sam_csyn_upd_formal
   csyn_vec_t rdata       [NUM_BANKS];
   col_map_t  col_nz      [NUM_BANKS];
   logic      query_hit;
+  logic      bank_busy   [NUM_BANKS];
   logic      busy;
+  logic      watch_busy;
   logic      marked;
   logic      marked_done;
   gf_t       in_value;
@@ -66,13 +68,23 @@ module sam_csyn_upd_formal
       .query_bank(query_bank),
       .query_col(query_col),
       .query_hit(query_hit),
-      .busy(busy)
+      .bank_busy(bank_busy)
   );
 
   // pick the watched column and its content in the reset cycle
   bank_t       watch_bank;
   col_t        watch_col;
   logic  [1:0] cycle = 2'd0;
+
+  // busy of any bank and of the watched bank
+  always_comb begin
+    busy = 1'b0;
+    watch_busy = 1'b0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      busy |= bank_busy[bank];
+      if (bank_t'(bank) == watch_bank) watch_busy = bank_busy[bank];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (cycle != 2'd3) begin
@@ -158,9 +170,9 @@ module sam_csyn_upd_formal
     end
   end
 
-  // once idle, every update landed exactly once
+  // once the watched bank is idle, every update of it landed exactly once
   always_comb begin
-    if (cycle != 2'd0 && rst_n && !busy) begin
+    if (cycle != 2'd0 && rst_n && !watch_busy) begin
       assert (content == expected);
     end
   end
@@ -187,6 +199,7 @@ module sam_csyn_upd_formal
       cover (fire_watch && fire_watch_before);
       cover (marked_watch && !busy && content != expected ^ 8'h01);
       cover (kill_watch && busy);
+      cover (marked_watch && !watch_busy && busy);
     end
   end
 

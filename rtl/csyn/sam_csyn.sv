@@ -41,6 +41,12 @@ module sam_csyn
   logic      pass_clear;
   bank_t     pass_clear_bank;
 
+  bank_t     job_bank;
+  bank_t     corr_bank;
+  bank_t     clear_bank;
+  logic      ctx_macro_free  [NUM_CTX];
+  logic      bank_upd_busy   [NUM_BANKS];
+
   csyn_vec_t rdata           [NUM_BANKS];
   col_map_t  col_nz          [NUM_BANKS];
 
@@ -51,9 +57,19 @@ module sam_csyn
   row_map_t  flag_rdata      [NUM_BANKS];
   col_map_t  col_flagged     [NUM_BANKS];
 
-  // syndrome pass
-  logic upd_busy;
+  // select the bank of each source's context by compare
+  always_comb begin
+    job_bank   = ctx.bank[0];
+    corr_bank  = ctx.bank[0];
+    clear_bank = ctx.bank[0];
+    for (int c = 1; c < NUM_CTX; c++) begin
+      if (req.ctx == ctx_t'(c)) job_bank = ctx.bank[c];
+      if (row_corr.ctx == ctx_t'(c)) corr_bank = ctx.bank[c];
+      if (verdict.ctx == ctx_t'(c)) clear_bank = ctx.bank[c];
+    end
+  end
 
+  // syndrome pass
   sam_csyn_pass u_pass (
       .clk(clk),
       .rst_n(rst_n),
@@ -97,12 +113,12 @@ module sam_csyn
       .rst_n(rst_n),
       .in_valid(row_corr.valid),
       .in_ready(row_corr.ready),
-      .in_bank(ctx.bank[0]),
+      .in_bank(corr_bank),
       .in_col(row_corr.col),
       .in_row(row_corr.row),
       .in_value(row_corr.value),
       .kill_valid(clear),
-      .kill_bank(ctx.bank[0]),
+      .kill_bank(clear_bank),
       .kill_col(verdict.col),
       .col_nz(col_nz),
       .op_valid(update_op),
@@ -111,10 +127,10 @@ module sam_csyn
       .op_col(update_col),
       .op_wdata(update_wdata),
       .rdata(rdata),
-      .query_bank(ctx.bank[0]),
+      .query_bank(job_bank),
       .query_col(req.col),
       .query_hit(update_hazard),
-      .busy(upd_busy)
+      .bank_busy(bank_upd_busy)
   );
 
   // column jobs
@@ -127,7 +143,8 @@ module sam_csyn
       .req_ready(req.ready),
       .req_col(req.col),
       .req_slot(req.slot),
-      .bank(ctx.bank[0]),
+      .req_ctx(req.ctx),
+      .bank(job_bank),
       .col_nz(col_nz),
       .macro_free(job_macro_free),
       .hazard(update_hazard),
@@ -141,13 +158,24 @@ module sam_csyn
       .job_col(job.col),
       .job_syn(job.syn),
       .job_flags(job.flags),
-      .job_slot(job.slot)
+      .job_slot(job.slot),
+      .job_ctx(job.ctx)
   );
 
   // pass writes first, then updates, then job reads, which take both macros of the bank
-  assign job_macro_free = !(flag_write && pass_bank == ctx.bank[0]) &&
-      !(pass_write && pass_bank == ctx.bank[0]) &&
-      !(update_op && update_bank == ctx.bank[0]);
+  // Compare each context's bank ahead of the request's context, so that req.ctx only drives the
+  // last 2:1 select into req.ready.
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_free
+    assign ctx_macro_free[c] = !((flag_write || pass_write) && pass_bank == ctx.bank[c]) &&
+        !(update_op && update_bank == ctx.bank[c]);
+  end
+
+  always_comb begin
+    job_macro_free = ctx_macro_free[0];
+    for (int c = 1; c < NUM_CTX; c++) begin
+      if (req.ctx == ctx_t'(c)) job_macro_free = ctx_macro_free[c];
+    end
+  end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic pass_sel;
@@ -160,7 +188,7 @@ module sam_csyn
 
     assign pass_sel = pass_write && pass_bank == bank_t'(bank);
     assign update_sel = update_op && update_bank == bank_t'(bank) && !pass_sel;
-    assign job_sel = job_read && ctx.bank[0] == bank_t'(bank);
+    assign job_sel = job_read && job_bank == bank_t'(bank);
 
     assign ce = pass_sel || update_sel || job_sel;
     assign we = pass_sel || (update_sel && update_write);
@@ -208,7 +236,7 @@ module sam_csyn
     assign update_mask = (update_flag && update_bank == bank_t'(bank)) ?
         col_map_t'(1) << update_col : '0;
     assign pass_mask = (pass_write && pass_bank == bank_t'(bank)) ? col_map_t'(1) << pass_col : '0;
-    assign clear_mask = (clear && ctx.bank[0] == bank_t'(bank)) ? col_map_t'(1) << verdict.col : '0;
+    assign clear_mask = (clear && clear_bank == bank_t'(bank)) ? col_map_t'(1) << verdict.col : '0;
 
     always_comb begin
       flags_next = col_nz[bank];
@@ -228,16 +256,11 @@ module sam_csyn
 
   assign pass.col_nz = col_nz;
 
-  assign job.ctx = '0;
-
-  // one update path serves every bank
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_upd_busy
-    assign pass.upd_busy[bank] = upd_busy;
-  end
+  assign pass.upd_busy = bank_upd_busy;
 
   logic unused_inputs;
-  assign unused_inputs = ^{row_corr.slot, row_corr.ctx, verdict.num_corr, verdict.dropped, verdict.slot,
-                           verdict.ctx, req.ctx, ctx.active[0], ctx.prio};
+  assign unused_inputs = ^{row_corr.slot, verdict.num_corr, verdict.dropped, verdict.slot,
+                           ctx.active[0], ctx.active[1], ctx.prio};
 
   // Keep the column flag maps, written only by the pass and read only by jobs. A job reads them
   // only for a column whose map has a flag, so a bank that no pass has filled since reset reads
@@ -248,7 +271,7 @@ module sam_csyn
     col_map_t write_mask;
 
     assign write_sel = flag_write && pass_bank == bank_t'(bank);
-    assign read_sel  = flag_read && ctx.bank[0] == bank_t'(bank);
+    assign read_sel  = flag_read && job_bank == bank_t'(bank);
 
     sam_ram_sp #(
         .DEPTH(NUM_ROWS),

@@ -26,7 +26,7 @@ module sam_csyn_checker
     input col_t                      update_col,
     input logic                      pass_write,
     input bank_t                     pass_bank,
-    input bank_t                     decode_bank,
+    input bank_t                     job_bank,
     input logic                      job_read,
     input logic                      update_op,
     input bank_t                     update_bank,
@@ -93,13 +93,13 @@ module sam_csyn_checker
   // one access per macro and cycle
   a_job_alone :
   assert property (@(posedge clk) disable iff (!rst_n) job_read |->
-      !(pass_write && pass_bank == decode_bank) &&
-      !(update_op && update_bank == decode_bank));
+      !(pass_write && pass_bank == job_bank) &&
+      !(update_op && update_bank == job_bank));
 
   // the flag store of a bank is read or written, never both
   a_flag_alone :
   assert property (@(posedge clk) disable iff (!rst_n) flag_read && flag_write |->
-      pass_bank != decode_bank);
+      pass_bank != job_bank);
 
   // no flag access of a slot whose table ingest is still writing
   a_flag_read_busy :
@@ -129,7 +129,7 @@ module sam_csyn_checker
   a_jobs_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) open_jobs <= OPEN_W'(JOB_DEPTH + 1));
 
-  // the pass and the decoder use different banks
+  // the pass and the update path use different banks
   a_pass_bank :
   assert property (@(posedge clk) disable iff (!rst_n) pass_write && update_op |->
       pass_bank != update_bank);
@@ -160,7 +160,7 @@ bind sam_csyn sam_csyn_checker u_checker (
     .update_col(row_corr.col),
     .pass_write(pass_write),
     .pass_bank(pass_bank),
-    .decode_bank(ctx.bank[0]),
+    .job_bank(job_bank),
     .job_read(job_read),
     .update_op(update_op),
     .update_bank(update_bank),

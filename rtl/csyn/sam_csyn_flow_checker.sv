@@ -25,17 +25,18 @@ module sam_csyn_flow_checker
     input col_t      op_col,
     input csyn_vec_t op_wdata,
     input col_map_t  col_nz      [NUM_BANKS],
-    input logic      busy
+    input logic      busy        [NUM_BANKS]
 );
 
   // Syndrome 0 of a column is the sum of its row values, so a lost, duplicated or misdirected
-  // correction shows there once the update path is idle. Later rules win within a cycle, as
-  // in the flags: a pass start clears its bank, and a clear overrides an update write.
+  // correction shows there once the update path holds nothing for its bank. Later rules win
+  // within a cycle, as in the flags: a pass start clears its bank, and a clear overrides an
+  // update write.
 
   gf_t  memory   [NUM_BANKS][NUM_COLS];
   gf_t  expected [NUM_BANKS][NUM_COLS];
   logic touched  [NUM_BANKS][NUM_COLS];
-  logic mismatch;
+  logic mismatch [NUM_BANKS];
   logic update_fire;
   logic update_lands;
 
@@ -67,7 +68,7 @@ module sam_csyn_flow_checker
           if (start_fire && start_bank == bank_t'(bank)) begin
             expected[bank][col] <= 8'h00;
           end
-          if (!busy) begin
+          if (!busy[bank]) begin
             touched[bank][col] <= 1'b0;
           end
         end
@@ -87,20 +88,22 @@ module sam_csyn_flow_checker
   end
 
   always_comb begin
-    mismatch = 1'b0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      mismatch[bank] = 1'b0;
       for (int col = 0; col < NUM_COLS; col++) begin
         if (touched[bank][col] &&
             (col_nz[bank][col] ? memory[bank][col] : 8'h00) != expected[bank][col]) begin
-          mismatch = 1'b1;
+          mismatch[bank] = 1'b1;
         end
       end
     end
   end
 
   // every correction lands exactly once unless a clear of its column follows it
-  a_updates_land :
-  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !mismatch);
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_land
+    a_updates_land :
+    assert property (@(posedge clk) disable iff (!rst_n) !busy[bank] |-> !mismatch[bank]);
+  end
 
 endmodule
 
@@ -115,11 +118,11 @@ bind sam_csyn sam_csyn_flow_checker u_flow_checker (
     .pass_data(pass_data),
     .update_valid(row_corr.valid),
     .update_ready(row_corr.ready),
-    .update_bank(ctx.bank[0]),
+    .update_bank(corr_bank),
     .update_col(row_corr.col),
     .update_value(row_corr.value),
     .clear(clear),
-    .clear_bank(ctx.bank[0]),
+    .clear_bank(clear_bank),
     .clear_col(verdict.col),
     .op_valid(update_op),
     .op_write(update_write),
@@ -127,5 +130,5 @@ bind sam_csyn sam_csyn_flow_checker u_flow_checker (
     .op_col(update_col),
     .op_wdata(update_wdata),
     .col_nz(col_nz),
-    .busy(pass.upd_busy[0])
+    .busy(bank_upd_busy)
 );

@@ -11,6 +11,7 @@ module sam_csyn_job
     output logic      req_ready,
     input  col_t      req_col,
     input  slot_t     req_slot,
+    input  ctx_t      req_ctx,
     input  bank_t     bank,
     input  col_map_t  col_nz         [NUM_BANKS],
     input  logic      macro_free,
@@ -25,7 +26,8 @@ module sam_csyn_job
     output col_t      job_col,
     output csyn_vec_t job_syn,
     output row_map_t  job_flags,
-    output slot_t     job_slot
+    output slot_t     job_slot,
+    output ctx_t      job_ctx
 );
 
   localparam int PTR_W = $clog2(DEPTH);
@@ -35,6 +37,7 @@ module sam_csyn_job
     csyn_vec_t syn;
     row_map_t  flags;
     slot_t     slot;
+    ctx_t      ctx;
   } entry_t;
 
   localparam int COL_CODES = 2 ** $bits(col_t);
@@ -45,6 +48,7 @@ module sam_csyn_job
   logic                   fetch_valid;
   col_t                   fetch_col;
   slot_t                  fetch_slot;
+  ctx_t                   fetch_ctx;
   bank_t                  fetch_bank;
   logic                   fetch_nonzero;
   logic   [COL_CODES-1:0] flagged;
@@ -79,7 +83,7 @@ module sam_csyn_job
     end
   end
 
-  // flags of the decode bank, columns past the last read as zero
+  // flags of the job's bank, columns past the last read as zero
   assign flags = COL_CODES'(bank_nz);
 
   // accept while the FIFO has room for every job in flight
@@ -105,6 +109,7 @@ module sam_csyn_job
     if (request_fire) begin
       fetch_col <= req_col;
       fetch_slot <= req_slot;
+      fetch_ctx <= req_ctx;
       fetch_bank <= bank;
       fetch_nonzero <= nonzero;
       fetch_flagged <= flagged[req_col];
@@ -137,7 +142,8 @@ module sam_csyn_job
           col: fetch_col,
           syn: fetch_nonzero ? fetch_syn : '0,
           flags: fetch_flagged ? fetch_flags : '0,
-          slot: fetch_slot
+          slot: fetch_slot,
+          ctx: fetch_ctx
       };
     end
   end
@@ -147,5 +153,6 @@ module sam_csyn_job
   assign job_syn   = fifo[read_ptr].syn;
   assign job_flags = fifo[read_ptr].flags;
   assign job_slot  = fifo[read_ptr].slot;
+  assign job_ctx   = fifo[read_ptr].ctx;
 
 endmodule

@@ -24,7 +24,7 @@ module sam_csyn_upd
     input  bank_t     query_bank,
     input  col_t      query_col,
     output logic      query_hit,
-    output logic      busy
+    output logic      bank_busy [NUM_BANKS]
 );
 
   localparam int COL_CODES = 2 ** $bits(col_t);
@@ -195,8 +195,8 @@ module sam_csyn_upd
   assign merge = head_valid && (match_read || match_write);
 
   // read-modify-write, a pending write first
-  // The pass never writes the decode bank, so every operation here is taken in its cycle and
-  // one pending write suffices.
+  // The pass never writes a bank that a context decodes in, so every operation here is taken
+  // in its cycle and one pending write suffices.
   assign op_valid = write_valid || (head_valid && !merge);
   assign op_write = write_valid;
   assign op_bank = write_valid ? write_entry.bank : head_bank;
@@ -242,6 +242,13 @@ module sam_csyn_upd
       (read_valid && read_entry.bank == query_bank && read_entry.col == query_col) ||
       (write_valid && write_entry.bank == query_bank && write_entry.col == query_col);
 
-  assign busy = taken_valid || power_valid || head_valid || read_valid || write_valid;
+  // busy per bank, a killed read still holds its zero write
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_busy
+    assign bank_busy[b] = (taken_valid && taken_bank == bank_t'(b)) ||
+        (power_valid && power_bank == bank_t'(b)) ||
+        (head_valid && head_bank == bank_t'(b)) ||
+        (read_valid && read_entry.bank == bank_t'(b)) ||
+        (write_valid && write_entry.bank == bank_t'(b));
+  end
 
 endmodule

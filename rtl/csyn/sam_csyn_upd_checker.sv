@@ -12,10 +12,17 @@ module sam_csyn_upd_checker
     input logic match_write,
     input logic match_read,
     input logic op_valid,
-    input logic busy,
+    input logic bank_busy [NUM_BANKS],
     input logic in_valid,
     input logic in_ready
 );
+
+  logic busy;
+
+  always_comb begin
+    busy = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) busy |= bank_busy[b];
+  end
 
   // a column is in the read-modify-write at most once
   a_single_match :
@@ -48,7 +55,7 @@ bind sam_csyn_upd sam_csyn_upd_checker u_checker (
     .match_write(match_write),
     .match_read(match_read),
     .op_valid(op_valid),
-    .busy(busy),
+    .bank_busy(bank_busy),
     .in_valid(in_valid),
     .in_ready(in_ready)
 );

@@ -8,6 +8,7 @@ module tb;
   localparam int PASS_TAIL = 40;
   localparam int IDLE_TIMEOUT = 20_000;
   localparam int COMBINE_EXTRA = 64;
+  localparam int BUSY_SPAN = 16;
 
   typedef gf_t column_t[NUM_ROWS];
   typedef gf_t block_t[NUM_ROWS][NUM_COLS];
@@ -23,13 +24,20 @@ module tb;
     csyn_vec_t syn;
     row_map_t  flags;
     slot_t     slot;
+    ctx_t      ctx;
   } job_expect_t;
 
   typedef struct {
     row_t row;
     col_t col;
     gf_t  value;
+    ctx_t ctx;
   } update_t;
+
+  typedef struct {
+    col_t col;
+    ctx_t ctx;
+  } clear_t;
 
   typedef struct {
     slice_t slice;
@@ -205,7 +213,7 @@ module tb;
   job_expect_t job_expect[$];
   col_t req_queue[$];
   update_t update_queue[$];
-  col_t clear_queue[$];
+  clear_t clear_queue[$];
 
   int buf_ready_rate = 100;
   int job_ready_rate = 100;
@@ -213,6 +221,15 @@ module tb;
   int update_rate = 0;
   int clear_rate = 0;
   int hot_columns = 0;
+  logic two_contexts = 1'b0;
+  ctx_t sweep_context = '0;
+  int jobs_of_context[NUM_CTX] = '{0, 0};
+  int clear_beside_update = 0;
+  int last_update[NUM_BANKS] = '{-100, -100, -100};
+  int busy_due = -1;
+  int both_busy_cycles = 0;
+  int one_busy_cycles = 0;
+  int job_beside_update = 0;
   col_t hot[3];
   int updates_accepted = 0;
   int clears_sent = 0;
@@ -267,7 +284,7 @@ module tb;
 
   // flags watched against the model in every cycle
   logic flag_watch = 1'b0;
-  col_map_t flags_before;
+  col_map_t flags_before[NUM_BANKS];
   int flag_changes = 0;
 
   // pass in flight
@@ -300,6 +317,20 @@ module tb;
   int last_pass_request = 0;
   logic yield_after_end = 1'b0;
 
+  // a correction of a random row and nonzero value
+  function automatic update_t random_update(input col_t col, input int context_index);
+    return '{row_t'($urandom_range(255)), col, gf_t'($urandom_range(255, 1)), ctx_t'(context_index)};
+  endfunction
+
+  // context of a random source, context 1 only while two are mixed
+  function automatic ctx_t pick_context();
+    return two_contexts ? ctx_t'($urandom_range(NUM_CTX - 1)) : ctx_t'(0);
+  endfunction
+
+  function automatic int bank_of(input ctx_t context_index);
+    return int'(ctx.bank[context_index]);
+  endfunction
+
   function automatic col_t pick_column();
     if (hot_columns != 0) return hot[$urandom_range(2)];
     return col_t'($urandom_range(NUM_COLS - 1));
@@ -326,6 +357,7 @@ module tb;
             !stage.rd_valid && !rst_wr.req_valid && !rflag.rd_valid && !rflag.wr_valid &&
             !cmb_port.req_valid,
           "a port is active during reset");
+      busy_due = -1;
       stage_responses.delete();
       flag_responses.delete();
       responses.delete();
@@ -608,19 +640,19 @@ module tb;
       end
 
       // with spaced updates, a flag moves only to the state of its column
-      if (flag_watch) begin
-        for (int col = 0; col < NUM_COLS; col++) begin
-          if (pass.col_nz[ctx.bank][col] != flags_before[col]) begin
-            flag_changes++;
-            check(pass.col_nz[ctx.bank][col] == (column_syndromes(ctx.bank, col) != '0), $sformatf(
-                  "column %0d flag moved to %0b against its syndromes",
-                  col,
-                  pass.col_nz[ctx.bank][col]
-                  ));
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (flag_watch && (bank_of(0) == bank || bank_of(1) == bank)) begin
+          for (int col = 0; col < NUM_COLS; col++) begin
+            if (pass.col_nz[bank][col] != flags_before[bank][col]) begin
+              flag_changes++;
+              check(pass.col_nz[bank][col] == (column_syndromes(bank, col) != '0), $sformatf(
+                    "bank %0d column %0d flag moved to %0b against its syndromes", bank, col,
+                    pass.col_nz[bank][col]));
+            end
           end
         end
+        flags_before[bank] = pass.col_nz[bank];
       end
-      flags_before = pass.col_nz[ctx.bank];
 
       if (first_cycle) begin
         check(start_fire && req_fire && update_fire,
@@ -636,6 +668,8 @@ module tb;
           check(job.col == expected.col, "column job out of order");
           check(job.slot == expected.slot, $sformatf(
                 "column %0d job slot %0d, expected %0d", job.col, job.slot, expected.slot));
+          check(job.ctx == expected.ctx, $sformatf(
+                "column %0d job context %0d, expected %0d", job.col, job.ctx, expected.ctx));
           check(job.syn == expected.syn, $sformatf(
                 "column %0d syndromes %h, expected %h", job.col, job.syn, expected.syn));
           check(job.flags == expected.flags, $sformatf(
@@ -645,17 +679,43 @@ module tb;
         end
       end
       if (req_fire) begin
-        job_expect.push_back('{req.col, column_syndromes(ctx.bank, req.col),
-                             held_flags[ctx.bank][req.col], req.slot});
+        job_expect.push_back('{req.col, column_syndromes(bank_of(req.ctx), req.col),
+                             held_flags[bank_of(req.ctx)][req.col], req.slot, req.ctx});
+        jobs_of_context[req.ctx]++;
       end
 
-      // a clear applies before an update taken in the same cycle
+      // A clear applies before an update taken in the same cycle, each in the bank of its own
+      // context.
       if (verdict.valid && verdict.ok) begin
-        for (int row = 0; row < NUM_ROWS; row++) held[ctx.bank][row][verdict.col] = 8'h00;
+        for (int row = 0; row < NUM_ROWS; row++) begin
+          held[bank_of(verdict.ctx)][row][verdict.col] = 8'h00;
+        end
+        if (update_fire && bank_of(verdict.ctx) != bank_of(row_corr.ctx)) clear_beside_update++;
       end
       if (update_fire) begin
-        held[ctx.bank][row_corr.row][row_corr.col] ^= row_corr.value;
+        held[bank_of(row_corr.ctx)][row_corr.row][row_corr.col] ^= row_corr.value;
         updates_accepted++;
+      end
+
+      // Update status per bank: set the cycle after an update of the bank is taken, and clear
+      // within BUSY_SPAN cycles of the bank's last update.
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (bank == busy_due) begin
+          check(pass.upd_busy[bank], $sformatf("bank %0d not busy after its update", bank));
+        end
+        if (pass.upd_busy[bank]) begin
+          check(cycle - last_update[bank] <= BUSY_SPAN, $sformatf(
+                "bank %0d busy %0d cycles after its last update", bank, cycle - last_update[bank]));
+        end
+      end
+      busy_due = update_fire ? bank_of(row_corr.ctx) : -1;
+      if (update_fire) last_update[bank_of(row_corr.ctx)] = cycle;
+      if (two_contexts && bank_of(0) != bank_of(1)) begin
+        if (pass.upd_busy[bank_of(0)] && pass.upd_busy[bank_of(1)]) both_busy_cycles++;
+        if (pass.upd_busy[bank_of(0)] != pass.upd_busy[bank_of(1)]) one_busy_cycles++;
+        if (req_fire && dut.update_op && int'(dut.update_bank) != bank_of(req.ctx)) begin
+          job_beside_update++;
+        end
       end
 
       if (start_fire && pass_running) begin
@@ -769,7 +829,9 @@ module tb;
       req.valid <= reset_left == 0;
       req.col <= first_col;
       req.slot <= slot_t'($urandom_range(NUM_SLOTS - 1));
+      req.ctx <= ctx_t'(0);
       row_corr.valid <= reset_left == 0;
+      row_corr.ctx <= ctx_t'(0);
       row_corr.row <= first_update.row;
       row_corr.col <= first_update.col;
       row_corr.value <= first_update.value;
@@ -780,27 +842,33 @@ module tb;
   end
 
   task automatic drive_requests();
+    ctx_t context_index;
+
     if (!req.valid || req_fire) begin
       if (req_queue.size() != 0) begin
         req.valid <= 1'b1;
         req.col   <= req_queue.pop_front();
         req.slot  <= slot_t'($urandom_range(NUM_SLOTS - 1));
+        req.ctx   <= sweep_context;
       end else if ($urandom_range(99) < req_rate) begin
         req.valid <= 1'b1;
         req.col   <= pick_column();
         req.slot  <= slot_t'($urandom_range(NUM_SLOTS - 1));
+        req.ctx   <= pick_context();
       end else begin
         req.valid <= 1'b0;
       end
     end
 
     if (!row_corr.valid || update_fire) begin
+      context_index = pick_context();
       if (update_queue.size() != 0) begin
         automatic update_t update = update_queue.pop_front();
         row_corr.valid <= 1'b1;
         row_corr.row   <= update.row;
         row_corr.col   <= update.col;
         row_corr.value <= update.value;
+        context_index = update.ctx;
       end else if ($urandom_range(99) < update_rate) begin
         row_corr.valid <= 1'b1;
         row_corr.row   <= ($urandom_range(15) == 0) ? row_t'(EXT_ROW) : row_t'($urandom_range(255));
@@ -809,13 +877,17 @@ module tb;
       end else begin
         row_corr.valid <= 1'b0;
       end
-      row_corr.slot <= ctx.slot;
+      row_corr.ctx  <= context_index;
+      row_corr.slot <= ctx.slot[context_index];
     end
 
+    context_index = pick_context();
     if (clear_queue.size() != 0) begin
+      automatic clear_t clear = clear_queue.pop_front();
       verdict.valid <= 1'b1;
       verdict.ok <= 1'b1;
-      verdict.col <= clear_queue.pop_front();
+      verdict.col <= clear.col;
+      context_index = clear.ctx;
       clears_sent++;
     end else if ($urandom_range(99) < clear_rate) begin
       verdict.valid <= 1'b1;
@@ -825,7 +897,8 @@ module tb;
     end else begin
       verdict.valid <= 1'b0;
     end
-    verdict.slot <= ctx.slot;
+    verdict.ctx <= context_index;
+    verdict.slot <= ctx.slot[context_index];
     verdict.num_corr <= '0;
   endtask
 
@@ -1043,7 +1116,8 @@ module tb;
 
   task automatic wait_updates();
     int waited = 0;
-    while (update_queue.size() != 0 || row_corr.valid || pass.upd_busy) begin
+    while (update_queue.size() != 0 || row_corr.valid || pass.upd_busy[0] || pass.upd_busy[1] ||
+           pass.upd_busy[2]) begin
       @(posedge clk);
       waited++;
       if (waited > IDLE_TIMEOUT) $fatal(1, "csyn: updates never finished");
@@ -1059,9 +1133,10 @@ module tb;
     end
   endtask
 
-  // read every column of the decode bank and compare its flag
+  // read every column of a bank through context 0 and compare its flag
   task automatic sweep_columns(input int bank);
-    ctx.bank <= bank_t'(bank);
+    ctx.bank[0] <= bank_t'(bank);
+    sweep_context = ctx_t'(0);
     @(posedge clk);
     for (int col = 0; col < NUM_COLS; col++) begin
       csyn_vec_t syn = column_syndromes(bank, col);
@@ -1078,6 +1153,13 @@ module tb;
         if (missing[row]) check(bufmem[slot][slice][row] == '0, "missing row left in the buffer");
       end
     end
+  endtask
+
+  // point contexts 0 and 1 at their banks
+  task automatic use_banks(input int bank0, input int bank1);
+    ctx.bank[0] <= bank_t'(bank0);
+    ctx.bank[1] <= bank_t'(bank1);
+    @(posedge clk);
   endtask
 
   task automatic stop_random();
@@ -1135,14 +1217,22 @@ module tb;
     verdict.num_corr = '0;
     buf_port.req_ready = 1'b0;
     buf_port.rsp_valid = 1'b0;
-    ctx.active = 1'b1;
-    ctx.slot = slot_t'(0);
-    ctx.bank = bank_t'(0);
-    ctx.eps = '0;
-    ctx.erase_row = '0;
-    ctx.erase_map = '0;
-    ctx.missing_map = '0;
-    ctx.four_track = 1'b0;
+    req.ctx = '0;
+    row_corr.ctx = '0;
+    verdict.ctx = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx.active[c] = 1'b1;
+      ctx.slot[c] = slot_t'(c);
+      ctx.bank[c] = bank_t'(0);
+      ctx.eps[c] = '0;
+      ctx.erase_row[c] = '0;
+      ctx.erase_map[c] = '0;
+      ctx.missing_map[c] = '0;
+      ctx.four_track[c] = 1'b0;
+      ctx.flags_en[c] = 1'b0;
+      ctx.flag_limit[c] = '0;
+    end
+    ctx.prio = '0;
     wait_cycles(4);
     rst_n <= 1'b1;
     wait_cycles(2);
@@ -1213,7 +1303,7 @@ module tb;
     fill_slot(2, 0);
     run_pass(2, 0, random_missing(5));
     wait_pass();
-    ctx.bank <= bank_t'(0);
+    ctx.bank[0] <= bank_t'(0);
     fill_slot(4, 0);
     run_pass(4, 1, random_missing(8));
     update_rate = 60;
@@ -1230,7 +1320,7 @@ module tb;
     report("updates beside a pass");
 
     // hot columns: back-to-back updates, clears and jobs on one column
-    ctx.bank <= bank_t'(1);
+    ctx.bank[0] <= bank_t'(1);
     for (int round = 0; round < 6; round++) begin
       for (int i = 0; i < 3; i++) hot[i] = col_t'($urandom_range(NUM_COLS - 1));
       hot_columns = 1;
@@ -1247,14 +1337,14 @@ module tb;
     report("hot columns");
 
     // a clear in the cycle an update of its column is taken, and clears of pending updates
-    ctx.bank <= bank_t'(1);
+    ctx.bank[0] <= bank_t'(1);
     @(posedge clk);
     for (int i = 0; i < 40; i++) begin
       automatic col_t col = col_t'($urandom_range(NUM_COLS - 1));
-      update_queue.push_back('{row_t'($urandom_range(255)), col, gf_t'($urandom_range(255, 1))});
-      update_queue.push_back('{row_t'($urandom_range(255)), col, gf_t'($urandom_range(255, 1))});
+      update_queue.push_back(random_update(col, 0));
+      update_queue.push_back(random_update(col, 0));
       wait_cycles($urandom_range(3));
-      clear_queue.push_back(col);
+      clear_queue.push_back('{col, ctx_t'(0)});
       wait_cycles($urandom_range(4));
     end
     wait_updates();
@@ -1265,10 +1355,10 @@ module tb;
     for (int offset = 0; offset < 14; offset++) begin
       automatic col_t first = col_t'($urandom_range(NUM_COLS - 1));
       automatic col_t second = col_t'((int'(first) + 1 + $urandom_range(NUM_COLS - 2)) % NUM_COLS);
-      update_queue.push_back('{row_t'($urandom_range(255)), first, gf_t'($urandom_range(255, 1))});
-      update_queue.push_back('{row_t'($urandom_range(255)), second, gf_t'($urandom_range(255, 1))});
+      update_queue.push_back(random_update(first, 0));
+      update_queue.push_back(random_update(second, 0));
       wait_cycles(offset);
-      clear_queue.push_back(second);
+      clear_queue.push_back('{second, ctx_t'(0)});
       wait_cycles(2);
       wait_updates();
       req_queue.push_back(first);
@@ -1559,23 +1649,21 @@ module tb;
 
     // Flags follow their syndromes. Each round zeroes one column by a clear and two equal
     // updates, so that the next update of another column comes right after a zero write.
-    ctx.bank <= bank_t'(0);
+    ctx.bank[0] <= bank_t'(0);
     wait_cycles(2);
     flag_watch  = 1'b1;
     flag_checks = flag_changes;
     for (int round = 0; round < 24; round++) begin
       automatic col_t first = col_t'($urandom_range(NUM_COLS - 1));
       automatic col_t second = col_t'((int'(first) + 1 + $urandom_range(NUM_COLS - 2)) % NUM_COLS);
-      automatic
-      update_t
-      update = '{row_t'($urandom_range(255)), first, gf_t'($urandom_range(255, 1))};
-      clear_queue.push_back(first);
+      automatic update_t update = random_update(first, 0);
+      clear_queue.push_back('{first, ctx_t'(0)});
       wait_cycles(12);
       update_queue.push_back(update);
       wait_cycles(12);
       update_queue.push_back(update);
       wait_cycles(12);
-      update_queue.push_back('{row_t'($urandom_range(255)), second, gf_t'($urandom_range(255, 1))});
+      update_queue.push_back(random_update(second, 0));
       wait_cycles(12);
     end
     wait_updates();
@@ -1588,7 +1676,7 @@ module tb;
     // reset in the middle of a pass and updates, then requests in the first cycle after it
     fill_slot(0, 0);
     run_pass(0, 0, random_missing(3));
-    ctx.bank <= bank_t'(1);
+    ctx.bank[0] <= bank_t'(1);
     update_rate = 60;
     req_rate = 30;
     wait_cycles($urandom_range(1500, 300));
@@ -1602,7 +1690,7 @@ module tb;
     pass.start_missing <= '0;
     pass.start_combine <= 1'b0;
     first_col = col_t'(9);
-    first_update = '{row_t'(3), col_t'(9), 8'h77};
+    first_update = '{row_t'(3), col_t'(9), 8'h77, ctx_t'(0)};
     reset_left = 3;
     while (reset_left != 0 || !rst_n) @(posedge clk);
     first_cycle_jobs = jobs_checked;
@@ -1615,7 +1703,7 @@ module tb;
     report("reset in mid-traffic");
 
     // decode after the reset
-    ctx.bank <= bank_t'(0);
+    ctx.bank[0] <= bank_t'(0);
     update_rate = 50;
     clear_rate = 2;
     req_rate = 30;
@@ -1625,6 +1713,78 @@ module tb;
     wait_jobs();
     sweep_columns(0);
     report("updates after reset");
+
+    // two contexts decoding in banks 0 and 2 while a pass fills bank 1
+    fill_slot(2, 0);
+    run_pass(2, 0, random_missing(4));
+    wait_pass();
+    fill_slot(4, 0);
+    run_pass(4, 2, random_missing(6));
+    wait_pass();
+    use_banks(0, 2);
+    two_contexts = 1'b1;
+    fill_slot(5, 0);
+    run_pass(5, 1, random_missing(3));
+    update_rate = 60;
+    clear_rate = 3;
+    req_rate = 40;
+    job_ready_rate = 70;
+    wait_cycles(3000);
+    stop_random();
+    wait_updates();
+    wait_jobs();
+    wait_pass();
+    two_contexts = 1'b0;
+    $display("csyn: %0d and %0d jobs of contexts 0 and 1, %0d jobs taken beside an update",
+             jobs_of_context[0], jobs_of_context[1], job_beside_update);
+    $display("csyn: both banks updating in %0d cycles, one of them in %0d", both_busy_cycles,
+             one_busy_cycles);
+    check(jobs_of_context[1] > 0, "no job of context 1");
+    check(job_beside_update > 0, "no job read beside an update of the other bank");
+    check(both_busy_cycles > 0 && one_busy_cycles > 0, "update status never split by bank");
+    sweep_columns(0);
+    sweep_columns(1);
+    sweep_columns(2);
+    report("two contexts interleaved");
+
+    // the same hot columns in both banks
+    use_banks(0, 2);
+    two_contexts = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 3; i++) hot[i] = col_t'($urandom_range(NUM_COLS - 1));
+      hot_columns = 1;
+      update_rate = 90;
+      clear_rate = 10;
+      req_rate = 40;
+      wait_cycles(400);
+      stop_random();
+      wait_updates();
+      wait_jobs();
+    end
+    hot_columns = 0;
+    two_contexts = 1'b0;
+    sweep_columns(0);
+    sweep_columns(2);
+    report("hot columns of two contexts");
+
+    // a clear of one context beside an update of the same column of the other
+    use_banks(0, 2);
+    clear_beside_update = 0;
+    for (int i = 0; i < 40; i++) begin
+      automatic col_t col = col_t'($urandom_range(NUM_COLS - 1));
+      automatic int updated = i % 2;
+      update_queue.push_back(random_update(col, updated));
+      wait_cycles($urandom_range(4));
+      clear_queue.push_back('{col, ctx_t'(1 - updated)});
+      wait_cycles($urandom_range(2));
+    end
+    wait_updates();
+    $display("csyn: %0d clears taken in the cycle of an update of the other bank",
+             clear_beside_update);
+    check(clear_beside_update > 0, "no clear in the cycle of an update of the other bank");
+    sweep_columns(0);
+    sweep_columns(2);
+    report("clear and update of two banks");
 
     $display("csyn: %0d passes, %0d updates, %0d verdicts, %0d jobs checked", pass_done_count,
              updates_accepted, clears_sent, jobs_checked);
