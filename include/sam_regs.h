@@ -56,9 +56,11 @@
 #define SAM_CNT_COMBINED_OFFSET   0x0C8u
 #define SAM_CNT_COMBINED_CLEAN_OFFSET 0x0CCu
 #define SAM_CNT_RETAIN_FREED_OFFSET   0x0D0u
+#define SAM_DECODE_OFFSET         0x0D4u
+#define SAM_CNT_OVERLAP_OFFSET    0x0D8u
 
 /* Accesses at or above this offset, or not word-aligned, return PSLVERR */
-#define SAM_REG_END               0x0D4u
+#define SAM_REG_END               0x0DCu
 
 /* ID */
 #define SAM_ID_VALUE              0x53414D01u
@@ -123,6 +125,8 @@
 #define SAM_STATUS_MODE_ACTIVE_MASK   0x00000010u
 #define SAM_STATUS_QUEUE_LEVEL_SHIFT  8u
 #define SAM_STATUS_QUEUE_LEVEL_MASK   0x00001F00u
+#define SAM_STATUS_CTX_BUSY_SHIFT     16u
+#define SAM_STATUS_CTX_BUSY_MASK      0x00030000u
 
 /* Block-status queue, BSQ_DATA0 to 3 hold descriptor beats 0 and 1 of the head record */
 #define SAM_BSQ_DEPTH             16u
@@ -213,6 +217,11 @@
 #define SAM_RETAIN_STATUS_BLOCK_SHIFT     16u
 #define SAM_RETAIN_STATUS_BLOCK_MASK      0xFFFF0000u
 
+/* DECODE, decode contexts in use, a write of 0 stores 1 and of 3 stores 2 */
+#define SAM_DECODE_CONTEXTS_SHIFT 0u
+#define SAM_DECODE_CONTEXTS_MASK  0x00000003u
+#define SAM_DECODE_CONTEXTS_MAX   2u
+
 /* Reset values */
 #define SAM_ID_RESET              0x53414D01u
 #define SAM_CTRL_RESET            0x00000000u
@@ -233,6 +242,7 @@
 #define SAM_FLAG_LIMIT_RESET      30u
 #define SAM_RETAIN_RESET          0x00000001u
 #define SAM_RETAIN_STATUS_RESET   0x00000000u
+#define SAM_DECODE_RESET          0x00000002u
 #define SAM_CNT_RESET             0x00000000u
 
 /* Counters are 32 bits and saturate at this value */

@@ -494,6 +494,7 @@ class sam_env extends sam_marker_sink;
     want[REG_VFY_TIMEOUT] = VFY_TIMEOUT_DEFAULT;
     want[REG_HOLD] = HOLD_DEFAULT;
     want[REG_RETAIN] = RETAIN_ENABLE_DEFAULT;
+    want[REG_DECODE] = 2;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(

@@ -51,7 +51,9 @@ module sam_csr
   localparam logic [11:0] ADDR_RETAIN = 12'h0BC;
   localparam logic [11:0] ADDR_RETAIN_STATUS = 12'h0C0;
   localparam logic [11:0] ADDR_RETAIN_COUNTERS = 12'h0C4;
-  localparam logic [11:0] ADDR_END = 12'h0D4;
+  localparam logic [11:0] ADDR_DECODE = 12'h0D4;
+  localparam logic [11:0] ADDR_CNT_OVERLAP = 12'h0D8;
+  localparam logic [11:0] ADDR_END = 12'h0DC;
 
   localparam logic [31:0] ID_VALUE = 32'h53414D01;
 
@@ -119,8 +121,12 @@ module sam_csr
   localparam int CNT_COMBINED = 27;
   localparam int CNT_COMBINED_CLEAN = 28;
   localparam int CNT_RETAIN_FREED = 29;
-  localparam int NUM_COUNTERS = 30;
-  localparam int NUM_RETAIN_EVENTS = NUM_COUNTERS - NUM_AMOUNT_COUNTERS;
+  localparam int CNT_OVERLAP = 30;
+  localparam int NUM_COUNTERS = 31;
+  localparam int NUM_PULSE_EVENTS = NUM_COUNTERS - NUM_AMOUNT_COUNTERS;
+
+  // DECODE.CONTEXTS, 1 or 2
+  localparam logic [1:0] CONTEXTS_DEFAULT = 2'd2;
 
   // widen the saturating sum to take a flag count into a narrow counter
   localparam int AMOUNT_W = FLAG_COUNT_W;
@@ -143,6 +149,9 @@ module sam_csr
     if (index < NUM_AMOUNT_COUNTERS) begin
       return ADDR_FLAG_COUNTERS + 12'(4 * (index - NUM_EVENT_COUNTERS));
     end
+    if (index == CNT_OVERLAP) begin
+      return ADDR_CNT_OVERLAP;
+    end
     return ADDR_RETAIN_COUNTERS + 12'(4 * (index - NUM_AMOUNT_COUNTERS));
   endfunction
 
@@ -162,6 +171,7 @@ module sam_csr
   logic        [DEADLINE_W-1:0] hold;
   flag_limit_t                  flag_limit;
   logic                         retain_enable;
+  logic        [           1:0] contexts;
   logic        [   COUNT_W-1:0] counter       [      NUM_COUNTERS];
 
   // block-status queue
@@ -198,8 +208,8 @@ module sam_csr
   flag_count_t                  flagged_q;
   drop_count_t                  flag_drop_q;
   logic        [  AMOUNT_W-1:0] amount        [      NUM_COUNTERS];
-  logic                         retain_event  [ NUM_RETAIN_EVENTS];
-  logic                         retain_event_q[ NUM_RETAIN_EVENTS];
+  logic                         pulse_event   [  NUM_PULSE_EVENTS];
+  logic                         pulse_event_q [  NUM_PULSE_EVENTS];
   logic        [          31:0] retain_status;
   logic        [          31:0] read_value;
 
@@ -234,6 +244,7 @@ module sam_csr
       ADDR_HOLD:        merged = strobe_merge(32'(hold));
       ADDR_FLAG_LIMIT:  merged = strobe_merge(32'(flag_limit));
       ADDR_RETAIN:      merged = strobe_merge(32'(retain_enable));
+      ADDR_DECODE:      merged = strobe_merge(32'(contexts));
       default:          merged = '0;
     endcase
   end
@@ -257,6 +268,7 @@ module sam_csr
       hold          <= DEADLINE_W'(HOLD_DEFAULT);
       flag_limit    <= flag_limit_t'(FLAG_LIMIT_DEFAULT);
       retain_enable <= 1'(RETAIN_ENABLE_DEFAULT);
+      contexts      <= CONTEXTS_DEFAULT;
     end else if (write_en) begin
       case (paddr)
         ADDR_CTRL: mode <= merged[CTRL_MODE];
@@ -294,6 +306,15 @@ module sam_csr
           end
         end
         ADDR_RETAIN: retain_enable <= merged[0];
+        ADDR_DECODE: begin
+          if (merged[1:0] == 2'd0) begin
+            contexts <= 2'd1;
+          end else if (merged[1:0] == 2'd3) begin
+            contexts <= 2'd2;
+          end else begin
+            contexts <= merged[1:0];
+          end
+        end
         default: ;
       endcase
     end
@@ -348,6 +369,7 @@ module sam_csr
   assign cfg.hold_cycles   = hold;
   assign cfg.flag_limit    = flag_limit;
   assign cfg.retain_enable = retain_enable;
+  assign cfg.two_contexts  = contexts == 2'd2;
 
   // free slots and idle of the mode in force
   assign free_in_force     = mode_active ? stat.wr_free_slots : stat.free_slots;
@@ -463,11 +485,12 @@ module sam_csr
     increment[CNT_REDECODED] = INC_W'(stat.redecoded);
   end
 
-  // retention events
-  assign retain_event[CNT_RETAINED-NUM_AMOUNT_COUNTERS] = stat.retained;
-  assign retain_event[CNT_COMBINED-NUM_AMOUNT_COUNTERS] = stat.combined;
-  assign retain_event[CNT_COMBINED_CLEAN-NUM_AMOUNT_COUNTERS] = stat.combined_clean;
-  assign retain_event[CNT_RETAIN_FREED-NUM_AMOUNT_COUNTERS] = stat.retain_released;
+  // retention and overlap events
+  assign pulse_event[CNT_RETAINED-NUM_AMOUNT_COUNTERS] = stat.retained;
+  assign pulse_event[CNT_COMBINED-NUM_AMOUNT_COUNTERS] = stat.combined;
+  assign pulse_event[CNT_COMBINED_CLEAN-NUM_AMOUNT_COUNTERS] = stat.combined_clean;
+  assign pulse_event[CNT_RETAIN_FREED-NUM_AMOUNT_COUNTERS] = stat.retain_released;
+  assign pulse_event[CNT_OVERLAP-NUM_AMOUNT_COUNTERS] = stat.overlap;
 
   // count every event one cycle late
   // The events come from distant units and the queue overflow depends on a
@@ -480,8 +503,8 @@ module sam_csr
       end
       flagged_q   <= '0;
       flag_drop_q <= '0;
-      for (int i = 0; i < NUM_RETAIN_EVENTS; i++) begin
-        retain_event_q[i] <= 1'b0;
+      for (int i = 0; i < NUM_PULSE_EVENTS; i++) begin
+        pulse_event_q[i] <= 1'b0;
       end
     end else begin
       for (int i = 0; i < NUM_EVENT_COUNTERS; i++) begin
@@ -489,8 +512,8 @@ module sam_csr
       end
       flagged_q   <= read_rec ? stat.rec[DB_FLAGGED_LSB+:FLAG_COUNT_W] : '0;
       flag_drop_q <= read_rec ? stat.rec_drop_cols : '0;
-      for (int i = 0; i < NUM_RETAIN_EVENTS; i++) begin
-        retain_event_q[i] <= retain_event[i];
+      for (int i = 0; i < NUM_PULSE_EVENTS; i++) begin
+        pulse_event_q[i] <= pulse_event[i];
       end
     end
   end
@@ -503,7 +526,7 @@ module sam_csr
     amount[CNT_FLAGGED]   = AMOUNT_W'(flagged_q);
     amount[CNT_FLAG_DROP] = AMOUNT_W'(flag_drop_q);
     for (int i = NUM_AMOUNT_COUNTERS; i < NUM_COUNTERS; i++) begin
-      amount[i] = AMOUNT_W'(retain_event_q[i-NUM_AMOUNT_COUNTERS]);
+      amount[i] = AMOUNT_W'(pulse_event_q[i-NUM_AMOUNT_COUNTERS]);
     end
   end
 
@@ -547,7 +570,8 @@ module sam_csr
       ADDR_IRQ_EN: read_value = 32'(irq_en);
       ADDR_IRQ_STATUS: read_value = 32'(irq_status);
       ADDR_STATUS:
-      read_value = {19'b0, queue_level, 3'b000, mode_active, idle_in_force, free_in_force};
+      read_value = {14'b0, stat.ctx_busy, 3'b000, queue_level, 3'b000, mode_active, idle_in_force,
+                    free_in_force};
       ADDR_BSQ_DATA0: read_value = queue_top[31:0];
       ADDR_BSQ_DATA1: read_value = queue_top[63:32];
       ADDR_BSQ_DATA2: read_value = queue_top[95:64];
@@ -560,6 +584,7 @@ module sam_csr
       ADDR_FLAG_LIMIT: read_value = 32'(flag_limit);
       ADDR_RETAIN: read_value = 32'(retain_enable);
       ADDR_RETAIN_STATUS: read_value = retain_status;
+      ADDR_DECODE: read_value = 32'(contexts);
       default: ;
     endcase
 
@@ -582,7 +607,6 @@ module sam_csr
   end
 
   logic unused_apb;
-  assign unused_apb = ^{pprot, stat.ctx_busy, stat.overlap};
-  assign cfg.two_contexts = 1'b0;
+  assign unused_apb = ^pprot;
 
 endmodule

@@ -6,11 +6,11 @@ module tb;
 
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int SHORT_W = 8;
-  localparam int NUM_COUNTERS = 30;
+  localparam int NUM_COUNTERS = 31;
   localparam int NUM_READ_COUNTERS = 14;
   localparam int NUM_EVENT_COUNTERS = 24;
   localparam int NUM_AMOUNT_COUNTERS = 26;
-  localparam int NUM_REGS = 53;
+  localparam int NUM_REGS = 55;
   localparam int NUM_IRQ = 10;
   localparam logic [31:0] IRQ_ALL = 32'h3ff;
 
@@ -38,7 +38,9 @@ module tb;
   localparam logic [11:0] A_CNT_COMBINED = 12'h0C8;
   localparam logic [11:0] A_CNT_COMBINED_CLEAN = 12'h0CC;
   localparam logic [11:0] A_CNT_RETAIN_FREED = 12'h0D0;
-  localparam logic [11:0] A_END = 12'h0D4;
+  localparam logic [11:0] A_DECODE = 12'h0D4;
+  localparam logic [11:0] A_CNT_OVERLAP = 12'h0D8;
+  localparam logic [11:0] A_END = 12'h0DC;
 
   // CTRL command bits
   localparam logic [31:0] CTRL_FLUSH = 32'h100;
@@ -64,6 +66,10 @@ module tb;
   localparam int C_COMBINED = 27;
   localparam int C_COMBINED_CLEAN = 28;
   localparam int C_RETAIN_FREED = 29;
+  localparam int C_OVERLAP = 30;
+
+  // model_reg index of DECODE
+  localparam int R_DECODE = 53;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -155,13 +161,15 @@ module tb;
   function automatic bit is_counter(logic [11:0] addr);
     return (addr >= 12'h040 && addr < A_WR_BLOCK) ||
         (addr >= A_CNT_WR_BLOCKS && addr < A_FLAG_LIMIT) ||
-        (addr >= A_CNT_FLAGGED && addr < A_RETAIN) || (addr >= A_CNT_RETAINED && addr < A_END);
+        (addr >= A_CNT_FLAGGED && addr < A_RETAIN) || (addr >= A_CNT_RETAINED && addr < A_DECODE) ||
+        addr == A_CNT_OVERLAP;
   endfunction
 
   function automatic int counter_index(logic [11:0] addr);
     if (addr < A_WR_BLOCK) return int'((addr - 12'h040) >> 2);
     if (addr < A_FLAG_LIMIT) return NUM_READ_COUNTERS + int'((addr - A_CNT_WR_BLOCKS) >> 2);
     if (addr < A_RETAIN) return NUM_EVENT_COUNTERS + int'((addr - A_CNT_FLAGGED) >> 2);
+    if (addr == A_CNT_OVERLAP) return C_OVERLAP;
     return NUM_AMOUNT_COUNTERS + int'((addr - A_CNT_RETAINED) >> 2);
   endfunction
 
@@ -169,6 +177,7 @@ module tb;
     if (index < NUM_READ_COUNTERS) return 12'(12'h040 + 4 * index);
     if (index < NUM_EVENT_COUNTERS) return 12'(A_CNT_WR_BLOCKS + 4 * (index - NUM_READ_COUNTERS));
     if (index < NUM_AMOUNT_COUNTERS) return 12'(A_CNT_FLAGGED + 4 * (index - NUM_EVENT_COUNTERS));
+    if (index == C_OVERLAP) return A_CNT_OVERLAP;
     return 12'(A_CNT_RETAINED + 4 * (index - NUM_AMOUNT_COUNTERS));
   endfunction
 
@@ -290,6 +299,12 @@ module tb;
       12'h084: model_reg[33] = merged & 32'hffffff;
       12'h0B0: model_reg[44] = (merged[7:0] > 31) ? 31 : 32'(merged[7:0]);
       12'h0BC: model_reg[47] = merged & 32'h1;
+      A_DECODE: begin
+        case (merged[1:0])
+          2'd0, 2'd1: model_reg[R_DECODE] = 1;
+          default: model_reg[R_DECODE] = 2;
+        endcase
+      end
       12'h038: if (model_queue.size() != 0) void'(model_queue.pop_front());
       default: ;
     endcase
@@ -307,9 +322,11 @@ module tb;
     case (addr)
       12'h024: begin
         if (cfg.mode_write) begin
-          return {19'b0, 5'(model_queue.size()), 3'b0, 1'b1, stat.wr_idle, stat.wr_free_slots};
+          return {14'b0, stat.ctx_busy, 3'b0, 5'(model_queue.size()), 3'b0, 1'b1, stat.wr_idle,
+                  stat.wr_free_slots};
         end
-        return {19'b0, 5'(model_queue.size()), 3'b0, 1'b0, stat.idle, stat.free_slots};
+        return {14'b0, stat.ctx_busy, 3'b0, 5'(model_queue.size()), 3'b0, 1'b0, stat.idle,
+                stat.free_slots};
       end
       12'h028: return (model_queue.size() != 0) ? model_queue[0][31:0] : 0;
       12'h02C: return (model_queue.size() != 0) ? model_queue[0][63:32] : 0;
@@ -339,6 +356,7 @@ module tb;
     model_reg[33] = 34880;
     model_reg[44] = 30;
     model_reg[47] = 1;
+    model_reg[R_DECODE] = 2;
     for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = 0;
     model_queue.delete();
   endtask
@@ -369,6 +387,8 @@ module tb;
       fail($sformatf("cfg.flag_limit %0d", cfg.flag_limit));
     if (cfg.retain_enable !== model_reg[47][0])
       fail($sformatf("cfg.retain_enable %0d", cfg.retain_enable));
+    if (cfg.two_contexts !== (model_reg[R_DECODE] == 2))
+      fail($sformatf("cfg.two_contexts %0d", cfg.two_contexts));
   endtask
 
   task automatic idle_stat();
@@ -402,6 +422,7 @@ module tb;
     stat.combined = 1'b0;
     stat.combined_clean = 1'b0;
     stat.retain_released = 1'b0;
+    stat.overlap = 1'b0;
   endtask
 
   function automatic logic [127:0] random_write_record();
@@ -473,6 +494,7 @@ module tb;
       stat.combined = heavy || ($urandom_range(99) < pct / 4);
       stat.combined_clean = heavy || ($urandom_range(99) < pct / 4);
       stat.retain_released = heavy || ($urandom_range(99) < pct / 4);
+      stat.overlap = heavy || ($urandom_range(99) < pct / 4);
       stat.late_row = ($urandom_range(99) < pct);
       stat.dup_row = ($urandom_range(99) < pct);
       stat.malformed_row = ($urandom_range(99) < pct);
@@ -504,6 +526,7 @@ module tb;
       model_count[C_COMBINED] += stat.combined;
       model_count[C_COMBINED_CLEAN] += stat.combined_clean;
       model_count[C_RETAIN_FREED] += stat.retain_released;
+      model_count[C_OVERLAP] += stat.overlap;
       if (stat.full_rewrite) model_reg[8][7] = 1'b1;
       if (stat.host_err) model_reg[8][8] = 1'b1;
       if (stat.redecoded) model_reg[8][9] = 1'b1;
@@ -530,8 +553,8 @@ module tb;
   logic [31:0] value;
   bit error;
   logic [11:0] bad_addresses[12] = '{
-      12'h0D4,
-      12'h0D8,
+      12'h0DC,
+      12'h0E0,
       12'h0C1,
       12'h0D2,
       12'h100,
@@ -608,6 +631,7 @@ module tb;
     EV_DROP,
     EV_RECORD,
     EV_RETAIN,
+    EV_OVERLAP,
     EV_LATE
   } phase_event_e;
 
@@ -619,6 +643,7 @@ module tb;
         stat.rec = random_record(1'b0);
       end
       EV_RETAIN: stat.retained = 1'b1;
+      EV_OVERLAP: stat.overlap = 1'b1;
       default: stat.late_row = 1'b1;
     endcase
   endtask
@@ -631,6 +656,7 @@ module tb;
       end
       EV_RECORD: model_record(stat.rec, 1'b0, stat.rec_drop_cols);
       EV_RETAIN: model_count[C_RETAINED]++;
+      EV_OVERLAP: model_count[C_OVERLAP]++;
       default: model_count[7]++;
     endcase
   endtask
@@ -712,6 +738,7 @@ module tb;
       C_RETAINED: stat.retained = 1'b1;
       C_COMBINED: stat.combined = 1'b1;
       C_COMBINED_CLEAN: stat.combined_clean = 1'b1;
+      C_OVERLAP: stat.overlap = 1'b1;
       default: stat.retain_released = 1'b1;
     endcase
     model_count[index] += cycles;
@@ -740,6 +767,7 @@ module tb;
     stat.wr_free_slots = 3'd6;
     paths(1'b1, 1'b1, 1'b1, 1'b1);
     retain_state(1'b0, 1'b0, 1'b0, '0);
+    stat.ctx_busy = '0;
     dtd.dead = '0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -758,6 +786,9 @@ module tb;
     check_reg(A_FLAG_LIMIT, 30, "FLAG_LIMIT");
     check_reg(A_CNT_FLAGGED, 0, "CNT_FLAGGED");
     check_reg(A_CNT_FLAG_DROP, 0, "CNT_FLAG_DROP");
+    check_reg(A_DECODE, 2, "DECODE");
+    check_reg(A_CNT_OVERLAP, 0, "CNT_OVERLAP");
+    if (cfg.two_contexts !== 1'b1) fail("two contexts not in use at reset");
     case_end();
 
     case_begin("read write");
@@ -1263,8 +1294,10 @@ module tb;
     case_end();
 
     case_begin("retention registers");
-    check_reg(A_RETAIN, 1, "RETAIN at reset");
-    if (cfg.retain_enable !== 1'b1) fail("cfg.retain_enable low at reset");
+    // The random writes of the earlier cases may have cleared RETAIN, so it is compared with the
+    // model here. Its reset value is checked in the reset case.
+    check_reg(A_RETAIN, model_read(A_RETAIN), "RETAIN before its writes");
+    check_cfg();
     write_reg(A_RETAIN, 0);
     check_reg(A_RETAIN, 0, "RETAIN write of 0");
     check_cfg();
@@ -1293,7 +1326,7 @@ module tb;
     write_reg(A_RETAIN_STATUS, 32'hffffffff);
     check_reg(A_RETAIN_STATUS, model_read(A_RETAIN_STATUS), "RETAIN_STATUS after a write");
     retain_state(1'b0, 1'b0, 1'b0, '0);
-    // the last mapped offset answers, the next returns PSLVERR
+    // CNT_RETAIN_FREED answers, the end of the map returns PSLVERR
     check_reg(A_CNT_RETAIN_FREED, model_read(A_CNT_RETAIN_FREED), "CNT_RETAIN_FREED");
     write_reg(A_CNT_RETAIN_FREED, 32'hffffffff);
     read_reg(A_END, value, 1'b1);
@@ -1618,6 +1651,10 @@ module tb;
                       "CNT_RETAINED with an event before the setup phase");
     read_across_event(A_CNT_RETAINED, EV_RETAIN, 0,
                       "CNT_RETAINED with an event in the setup phase");
+    read_across_event(A_CNT_OVERLAP, EV_OVERLAP, 1,
+                      "CNT_OVERLAP with an event before the setup phase");
+    read_across_event(A_CNT_OVERLAP, EV_OVERLAP, 0,
+                      "CNT_OVERLAP with an event in the setup phase");
     // the status changes at the edge that ends the setup phase, as the sequencer's registers do
     for (int n = 0; n < 2; n++) begin
       logic [31:0] old_status;
@@ -1818,6 +1855,102 @@ module tb;
     model_reset();
     model_reg[47] = 0;
     check_all("RETAIN written in the first cycle after reset");
+    check_cfg();
+    case_end();
+
+    case_begin("decode contexts");
+    // writes of 0 to 3, with random upper bits, store 1, 1, 2 and 2
+    for (int n = 0; n < 12; n++) begin
+      automatic int stored[4] = '{1, 1, 2, 2};
+      automatic logic [1:0] written = 2'(n % 4);
+      write_reg(A_DECODE, {30'($urandom), written});
+      check_reg(A_DECODE, stored[written], $sformatf("DECODE after a write of %0d", written));
+      if (cfg.two_contexts !== (stored[written] == 2))
+        fail($sformatf("two_contexts %0d after a DECODE write of %0d", cfg.two_contexts, written));
+    end
+    // a write without byte 0 leaves the field
+    write_reg(A_DECODE, 32'h0000_0001, 4'b1110);
+    check_reg(A_DECODE, 2, "DECODE after a write without byte 0");
+
+    // the new value is in force from the edge that ends the access phase
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = A_DECODE;
+    pwdata = 32'h1;
+    pstrb = 4'hf;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    if (cfg.two_contexts !== 1'b1) fail("DECODE changed before the end of its access phase");
+    @(negedge clk);
+    bus_idle();
+    model_write(A_DECODE, 32'h1, 4'hf);
+    if (cfg.two_contexts !== 1'b0) fail("DECODE of 1 not in force after its access phase");
+    write_reg(A_DECODE, 32'h2);
+    if (cfg.two_contexts !== 1'b1) fail("DECODE of 2 not in force after its access phase");
+
+    // CTX_BUSY follows the sequencer, sampled in the setup phase like the other STATUS fields
+    for (int v = 0; v < 4; v++) begin
+      stat.ctx_busy = 2'(v);
+      @(negedge clk);
+      read_reg(A_STATUS, value);
+      if (value[17:16] !== 2'(v)) fail($sformatf("STATUS %08x with contexts %02b busy", value, v));
+      check_reg(A_STATUS, model_read(A_STATUS), "STATUS with CTX_BUSY");
+    end
+    stat.ctx_busy = 2'b01;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = A_STATUS;
+    pstrb = 4'h0;
+    @(negedge clk);
+    stat.ctx_busy = 2'b10;
+    penable = 1'b1;
+    #1;
+    if (prdata[17:16] !== 2'b01)
+      fail($sformatf("STATUS %08x, CTX_BUSY not the setup-phase value 01", prdata));
+    @(negedge clk);
+    bus_idle();
+    stat.ctx_busy = 2'b00;
+
+    // CNT_OVERLAP counts every pulse and clears with STATS_CLR
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    check_reg(A_CNT_OVERLAP, 0, "CNT_OVERLAP after STATS_CLR");
+    retain_event_alone(C_OVERLAP, 5);
+    check_reg(A_CNT_OVERLAP, 5, "CNT_OVERLAP after 5 pulses");
+    drive_events(200, 50);
+    idle_stat();
+    repeat (2) @(negedge clk);
+    check_all("counters with overlap events");
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    check_reg(A_CNT_OVERLAP, 0, "CNT_OVERLAP after a second STATS_CLR");
+    // a short counter holds at its limit
+    use_short = 1'b1;
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    idle_stat();
+    stat.overlap = 1'b1;
+    repeat (254) @(negedge clk);
+    idle_stat();
+    repeat (2) @(negedge clk);
+    check_reg(A_CNT_OVERLAP, 32'hfe, "short CNT_OVERLAP below its limit");
+    stat.overlap = 1'b1;
+    repeat (3) @(negedge clk);
+    idle_stat();
+    repeat (2) @(negedge clk);
+    check_reg(A_CNT_OVERLAP, 32'hff, "short CNT_OVERLAP held at its limit");
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    use_short = 1'b0;
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+
+    // the map ends at 0x0DC
+    read_reg(A_DECODE, value);
+    read_reg(A_CNT_OVERLAP, value);
+    read_reg(A_END, value, 1'b1);
+    if (value !== 32'h0) fail($sformatf("read of %03x returned %08x", A_END, value));
+    write_reg(A_END, 32'hffffffff, 4'hf, 1'b1);
+    write_reg(A_CNT_OVERLAP, 32'hffffffff);
+    check_all("after writes at the end of the map");
     check_cfg();
     case_end();
 
