@@ -5,24 +5,28 @@ module sam_corr_slot_checker
 (
     input logic                 clk,
     input logic                 rst_n,
-    input slot_t                ctx_slot,
+    input slot_t                ctx_slot     [NUM_CTX],
     // job issue
     input logic                 colreq_valid,
     input logic                 colreq_ready,
     input col_t                 colreq_col,
     input slot_t                colreq_slot,
+    input ctx_t                 colreq_ctx,
     input logic                 rowjob_valid,
     input logic                 rowjob_ready,
     input row_t                 rowjob_row,
     input slot_t                rowjob_slot,
+    input ctx_t                 rowjob_ctx,
     // corrections into the buffer
     input logic                 col_valid,
     input logic                 col_ready,
     input slot_t                col_slot,
+    input ctx_t                 col_ctx,
     input col_t                 col_col,
     input logic                 row_valid,
     input logic                 row_ready,
     input slot_t                row_slot,
+    input ctx_t                 row_ctx,
     input row_t                 row_row,
     // buffer ports and slot release
     input logic                 ing_valid,
@@ -40,8 +44,8 @@ module sam_corr_slot_checker
 
   localparam int CODES = 256;
 
-  slot_t       col_issue  [CODES];
-  slot_t       row_issue  [CODES];
+  slot_t       col_issue  [NUM_CTX][CODES];
+  slot_t       row_issue  [NUM_CTX][CODES];
   slot_t       col_stream [$];
   slot_t       row_stream [$];
   slot_t       bank_queue [NUM_SLICES][$];
@@ -143,39 +147,41 @@ module sam_corr_slot_checker
         end
       end
 
-      // Take the expected slot from the job at intake. A column or row is issued again only in a
-      // later pass, after every correction of its last job has been taken.
+      // Take the expected slot from the job at intake, keyed by the correction's context. A
+      // context issues a column or row again only in a later pass, after every correction of
+      // its last job has been taken. The context may meanwhile hold its next block, so the
+      // slot is the one noted at issue, not the context's present slot.
       if (col_valid && col_ready) begin
-        expected = col_issue[col_col];
+        expected = col_issue[col_ctx][col_col];
         if (col_slot != expected) begin
-          $error("column %0d correction for slot %0d, its job was issued for slot %0d", col_col,
-                 col_slot, expected);
+          $error("context %0d column %0d correction for slot %0d, its job was issued for slot %0d",
+                 col_ctx, col_col, col_slot, expected);
         end
         col_stream.push_back(expected);
       end
       if (row_valid && row_ready) begin
-        expected = row_issue[row_row];
+        expected = row_issue[row_ctx][row_row];
         if (row_slot != expected) begin
-          $error("row %0d correction for slot %0d, its job was issued for slot %0d", row_row,
-                 row_slot, expected);
+          $error("context %0d row %0d correction for slot %0d, its job was issued for slot %0d",
+                 row_ctx, row_row, row_slot, expected);
         end
         row_stream.push_back(expected);
       end
 
-      // note the block in the decoder at each issue
-      if (colreq_valid && colreq_ready) col_issue[colreq_col] = ctx_slot;
-      if (rowjob_valid && rowjob_ready) row_issue[rowjob_row] = ctx_slot;
+      // note the slot of the issuing context at each issue
+      if (colreq_valid && colreq_ready) col_issue[colreq_ctx][colreq_col] = ctx_slot[colreq_ctx];
+      if (rowjob_valid && rowjob_ready) row_issue[rowjob_ctx][rowjob_row] = ctx_slot[rowjob_ctx];
     end
   end
 
-  // jobs carry the slot of the block in the decoder
+  // jobs carry the slot of their context's block
   a_colreq_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      colreq_valid && colreq_ready |-> colreq_slot == ctx_slot);
+      colreq_valid && colreq_ready |-> colreq_slot == ctx_slot[colreq_ctx]);
 
   a_rowjob_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rowjob_valid && rowjob_ready |-> rowjob_slot == ctx_slot);
+      rowjob_valid && rowjob_ready |-> rowjob_slot == ctx_slot[rowjob_ctx]);
 
   // a slot is freed and its buffer words are used only with nothing pending
   a_free_idle :
@@ -199,22 +205,26 @@ endmodule
 bind sam_top sam_corr_slot_checker u_corr_slot_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .ctx_slot(ctx.slot[0]),
+    .ctx_slot(ctx.slot),
     .colreq_valid(colreq.valid),
     .colreq_ready(colreq.ready),
     .colreq_col(colreq.col),
     .colreq_slot(colreq.slot),
+    .colreq_ctx(colreq.ctx),
     .rowjob_valid(rowjob.valid),
     .rowjob_ready(rowjob.ready),
     .rowjob_row(rowjob.row),
     .rowjob_slot(rowjob.slot),
+    .rowjob_ctx(rowjob.ctx),
     .col_valid(col_corr_buf.valid),
     .col_ready(col_corr_buf.ready),
     .col_slot(col_corr_buf.slot),
+    .col_ctx(col_corr_buf.ctx),
     .col_col(col_corr_buf.col),
     .row_valid(row_corr_buf.valid),
     .row_ready(row_corr_buf.ready),
     .row_slot(row_corr_buf.slot),
+    .row_ctx(row_corr_buf.ctx),
     .row_row(row_corr_buf.row),
     .ing_valid(buf_ingest.req_valid),
     .ing_slot(buf_ingest.req_slot),
