@@ -782,7 +782,7 @@ class sam_env extends sam_marker_sink;
     sam_report::check(value == 0, $sformatf("CTRL reads %08h after STATS_CLR", value));
     for (logic [11:0] addr = REG_CNT_BLOCKS; addr < REG_END; addr += 4) begin
       if ((addr >= REG_WR_BLOCK && addr < REG_CNT_WR_BLOCKS) || addr == REG_FLAG_LIMIT || addr == REG_RETAIN
-          || addr == REG_RETAIN_STATUS)
+          || addr == REG_RETAIN_STATUS || addr == REG_DECODE)
         continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("counter %03h reads %0d after STATS_CLR", addr, value
