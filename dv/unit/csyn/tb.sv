@@ -222,7 +222,6 @@ module tb;
   int clear_rate = 0;
   int hot_columns = 0;
   logic two_contexts = 1'b0;
-  ctx_t sweep_context = '0;
   int jobs_of_context[NUM_CTX] = '{0, 0};
   int clear_beside_update = 0;
   int last_update[NUM_BANKS] = '{-100, -100, -100};
@@ -319,7 +318,8 @@ module tb;
 
   // a correction of a random row and nonzero value
   function automatic update_t random_update(input col_t col, input int context_index);
-    return '{row_t'($urandom_range(255)), col, gf_t'($urandom_range(255, 1)), ctx_t'(context_index)};
+    return '{row_t'($urandom_range(255)), col, gf_t'($urandom_range(255, 1)),
+             ctx_t'(context_index)};
   endfunction
 
   // context of a random source, context 1 only while two are mixed
@@ -849,7 +849,7 @@ module tb;
         req.valid <= 1'b1;
         req.col   <= req_queue.pop_front();
         req.slot  <= slot_t'($urandom_range(NUM_SLOTS - 1));
-        req.ctx   <= sweep_context;
+        req.ctx   <= ctx_t'(0);
       end else if ($urandom_range(99) < req_rate) begin
         req.valid <= 1'b1;
         req.col   <= pick_column();
@@ -1136,7 +1136,6 @@ module tb;
   // read every column of a bank through context 0 and compare its flag
   task automatic sweep_columns(input int bank);
     ctx.bank[0] <= bank_t'(bank);
-    sweep_context = ctx_t'(0);
     @(posedge clk);
     for (int col = 0; col < NUM_COLS; col++) begin
       csyn_vec_t syn = column_syndromes(bank, col);
