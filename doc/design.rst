@@ -596,8 +596,9 @@ Syndrome store
 The syndrome store, sam_csyn, keeps three banks (NUM_BANKS). Each bank holds
 the column syndromes in one macro and the column flag maps in another, both
 addressed by column, and a nonzero-column map and a flagged-column map in
-flops. A pass fills one bank while the decoder reads and updates another, and
-the third holds the block that waits for the decoder. The sequencer gives a
+flops. A pass fills one bank while the two decode contexts read and update
+the other two, or while one context decodes and the third bank holds the
+block that waits for a context. The sequencer gives a
 pass the lowest-numbered bank that is free, marks it busy when the pass
 starts and frees it when the decode of its block has finished, or at once
 after a re-pass that replaced no row. A bank number has two bits and can name
@@ -858,15 +859,41 @@ The kept counts are cleared by reset.
 Column jobs
 ~~~~~~~~~~~
 
-A job reads the syndrome macro and the flag macro of the decode bank at its
-column in the same cycle, and ``job.flags`` is valid with ``job.valid``,
-``job.col`` and ``job.syn``. The syndromes are read only for a column in the
+A job reads the syndrome macro and the flag macro of the bank of its
+context (``ctx.bank[req.ctx]``) at its column in the same cycle, and
+``job.flags`` and ``job.ctx`` are valid with ``job.valid``, ``job.col`` and
+``job.syn``. The syndromes are read only for a column in the
 nonzero map and the flags only for a column in the flagged map, and the
 others are returned as zero. The flagged map of a bank is cleared when a pass
 of the bank starts its reads and is set for each column written with a
 nonzero map, so a bank that no pass has filled since reset reads as
 unflagged. Pass writes to a bank come first, then syndrome updates, then job
-reads, and a job waits while either macro of its bank is taken.
+reads, and a job waits while either macro of its own bank is taken. Each
+bank is judged alone, so a job of one context reads its bank in the cycle in
+which an update of the other context writes the other bank. The request's
+context only picks between two busy bits that are compared ahead of it, which
+keeps ``req.ctx`` off the bank compares on the path to ``req.ready``.
+
+Syndrome updates
+~~~~~~~~~~~~~~~~
+
+A row correction updates the column syndromes of the bank of its context
+(``ctx.bank[row_corr.ctx]``) by a read-modify-write, and a column verdict
+with ``ok`` clears the nonzero flag of its column in the bank of
+``verdict.ctx``. One update path serves every bank, in the order in which it
+takes the corrections, so updates of both contexts can be queued together.
+Every stage of the path keeps the bank with its column, and a clear kills
+only the updates of its own bank and column. A clear of one context in the
+cycle in which an update of the same column of the other context is taken
+leaves that update in place.
+
+``pass.upd_busy[b]`` is high while any stage of the path holds an update of
+bank b, including a killed read that still writes its zero. A clear takes
+effect at the end of its own cycle and holds nothing after it. The
+sequencer's pass boundary of a context reads only the bit of its own bank.
+
+The path never waits for a macro, because no pass writes a bank in which a
+context decodes. ``a_pass_bank`` in the store's checker asserts this.
 
 Write path
 ----------

@@ -1037,7 +1037,7 @@ Registers
 
 APB4, 32-bit data, 12-bit byte address, no wait states (PREADY is high in
 every cycle out of reset and low in reset). PSLVERR is high for an access to
-an address at or above 0x0D4 or not word-aligned. PPROT is ignored. PSTRB
+an address at or above 0x0DC or not word-aligned. PPROT is ignored. PSTRB
 selects the written bytes of read-write registers. Writes to read-only
 registers are ignored.
 
@@ -1111,8 +1111,9 @@ registers are ignored.
      - RO
      - 0x0000_000E
      - [2:0] free slots, [3] IDLE (every slot free and no descriptor waiting for the drain), [4] MODE_ACTIVE,
-       [12:8] queue level 0 to 16. Free slots and IDLE are those of the mode
-       in force, and count a retained slot as free
+       [12:8] queue level 0 to 16, [17:16] CTX_BUSY (bit 16 decode context 0
+       busy, bit 17 decode context 1 busy). Free slots and IDLE are those of
+       the mode in force, and count a retained slot as free
    * - 0x028
      - BSQ_DATA0
      - RO
@@ -1336,6 +1337,17 @@ registers are ignored.
      - RO
      - 0
      - Retained blocks freed without a combine, reset aside
+   * - 0x0D4
+     - DECODE
+     - RW
+     - 2
+     - [1:0] CONTEXTS, the number of decode contexts in use, 1 or 2. A write
+       of 0 stores 1 and a write of 3 stores 2
+   * - 0x0D8
+     - CNT_OVERLAP
+     - RO
+     - 0
+     - Blocks whose decode started while the other decode context was busy
 
 Counters are 32 bits and saturate. The block-status queue holds 16 records.
 A record is pushed when a descriptor is handed to the drain, so records are in
@@ -1363,6 +1375,12 @@ PADDR to PRDATA within a cycle. Reads have no side effects: the block-status
 queue is popped only by a write to BSQ_POP, and no counter is cleared by a
 read.
 
+A write of DECODE.CONTEXTS is stored at the end of its access phase, like
+every read-write register, and is used by every block that enters decode from
+the next cycle on. A block that already holds a context finishes its decode
+there. With CONTEXTS = 1 a block enters only while no context is busy, so
+after a write of 1 while context 1 is busy no block enters until it is free.
+
 You can start a transfer in the cycle after the access phase of the previous
 one. A read right after a write of the same register returns the written
 value. This also holds for WR_BLOCK, although the write path takes the new
@@ -1382,12 +1400,18 @@ returns the new value.
        register block (see Registers), so an event in the two cycles before
        the setup phase can be missing from the value read. A release by
        CTRL.RETAIN_RELEASE is counted at the end of the third cycle after the
-       write's access phase
+       write's access phase. CNT_OVERLAP counts the sequencer's overlap pulse
+       in the same way
    * - IRQ_STATUS
      - A bit set by an event in the setup phase
    * - STATUS
-     - The queue level after a record is pushed, the free slots, IDLE and
-       MODE_ACTIVE
+     - The queue level after a record is pushed, the free slots, IDLE,
+       MODE_ACTIVE and CTX_BUSY. CTX_BUSY is read from the sequencer's
+       context register, which sets a context's bit at the end of the cycle
+       in which the context takes a block and clears it at the end of the
+       cycle in which the block's decode end is written into its descriptor
+       record. A read whose setup phase is in the next cycle or later shows
+       the change
    * - BSQ_DATA0 to BSQ_DATA3
      - The head record, when a record enters an empty queue
    * - DEAD_TRACKS

@@ -1241,7 +1241,16 @@ Unit tests
        without a yield. One yield comes in the copy after its last write,
        with the first pass's requests held back by the buffer. Combines yield in the same places, with and without
        back-pressure, and stay within their bound less the yielded cycles.
-       The first passes fill the third bank
+       The first passes fill the third bank. Two decode contexts in banks 0
+       and 2 while a pass fills bank 1, with jobs, updates and clears of both
+       interleaved at random: every job's syndromes, flag map and context
+       come from the bank of its own context, jobs are taken in the cycles in
+       which the other bank is updated, ``upd_busy`` of a bank is high the
+       cycle after an update of that bank is taken and low within 16 cycles
+       of its last one, and both banks and one of them alone are seen
+       updating. The same hot columns in both banks, and a clear of one
+       context beside an update of the same column of the other (40 pairs,
+       offsets 0 to 4 cycles), checked by a sweep of both banks
    * - kes
      - Both solvers against the model over erasure sweeps and random columns,
        and byte flags: union below, at and above FLAG_LIMIT, flags inside E,
@@ -1302,7 +1311,14 @@ Unit tests
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr
      - Register map, strobes, errors, queue, counters and saturation,
-       interrupt, first access after reset
+       interrupt, first access after reset, and the decode-context registers:
+       DECODE resets to 2 and stores 1, 1, 2 and 2 for writes of 0, 1, 2
+       and 3 (with random upper bits), ``cfg.two_contexts`` follows it from
+       the edge that ends the access phase, STATUS.CTX_BUSY for each value of
+       ``stat.ctx_busy`` and its setup-phase value when it changes before the
+       access phase, CNT_OVERLAP counting, clearing with STATS_CLR,
+       saturating in the 8-bit instance and changing between the phases of a
+       read, and PSLVERR at 0x0DC but not at 0x0D4 or 0x0D8
    * - enc
      - Encoded rows against the model over back-to-back blocks, host gaps,
        random and long write stalls, each framing error, intake in read mode
@@ -1744,7 +1760,9 @@ listed in the known issues.
      - Unbounded, induction at depth 16
    * - ``csyn_upd``
      - Every column-syndrome update lands exactly once in its own column,
-       unless a clear of that column follows it
+       unless a clear of that column follows it, and this holds as soon as
+       the ``upd_busy`` bit of the column's bank is low, whatever the other
+       banks hold
      - Bounded, 9 cycles
    * - ``out_queue``
      - Descriptors leave the drain's queue in push order, with their own
@@ -1769,7 +1787,8 @@ queue and the pointer wrap at the design's 16 entries. The same properties run
 in simulation as concurrent
 assertions: ``sam_out_queue_checker`` in ``rtl/out`` is bound in
 ``make test-unit-out`` and the top-level tests. ``sam_csyn_flow_checker`` in
-``rtl/csyn`` is bound in ``make test-unit-csyn`` and the top-level tests.
+``rtl/csyn`` is bound in ``make test-unit-csyn`` and the top-level tests, and
+checks each bank once its own ``upd_busy`` bit is low.
 ``sam_kes_checker`` in ``rtl/kes`` holds the properties of the front-stage
 proof at the full size and is bound in ``make test-unit-kes``,
 ``make test-unit-coldec`` and the top-level tests. ``sam_kes_core_checker``
