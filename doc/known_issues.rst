@@ -176,12 +176,14 @@ Weaknesses
        a slot that still has a pending correction.
    * - Expected slot of a correction by column and row
      - ``sam_corr_slot_checker`` looks up the slot a correction should carry
-       in a table per column and per row, written when the job is issued. This
-       holds because a column or row is issued again only in a later pass,
-       after every correction of its last job has been taken, and because
-       one block decodes at a time. With two decode contexts the tables need
-       the context as a key. From the buffer's intake on, the checker carries
-       the slot itself, so a slot changed inside the buffer is caught.
+       in a table per context and column or row, written when the job is
+       issued. This holds because a context issues a column or row again only
+       in a later pass, after every correction of its last job has been
+       taken. A correction that carries the wrong context is looked up in the
+       other context's table and is caught only if that table holds another
+       slot for its column or row. From the buffer's intake on, the checker
+       carries the slot itself, so a slot changed inside the buffer is
+       caught.
    * - Slot gating in the proofs
      - The ``seq_slots`` and ``seq_retain`` harnesses take the buffer's
        per-slot idle bits as free inputs, so their properties hold whatever

@@ -404,8 +404,10 @@ their unit testbenches.
 
 ``sam_corr_slot_checker`` in ``rtl/top`` is bound into ``sam_top`` and follows
 every buffer correction from its job to its macro write. At each column request
-and row job it notes the slot of the block in the decoder for that column or
-row. A correction taken by the buffer must carry that slot, and the checker
+and row job it notes the slot that the job's context holds, in a table per
+context and column or row. A correction taken by the buffer must carry the slot
+noted for its own context and column or row, because the context may already
+hold its next block while the corrections of the last one trail. The checker
 then carries the slot itself through the skid registers and the bank queue in
 the order the buffer takes them. Every macro write of a correction engine must
 land on a word that an issued correction of that slot targets. The checker
