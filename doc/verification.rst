@@ -404,8 +404,10 @@ their unit testbenches.
 
 ``sam_corr_slot_checker`` in ``rtl/top`` is bound into ``sam_top`` and follows
 every buffer correction from its job to its macro write. At each column request
-and row job it notes the slot of the block in the decoder for that column or
-row. A correction taken by the buffer must carry that slot, and the checker
+and row job it notes the slot that the job's context holds, in a table per
+context and column or row. A correction taken by the buffer must carry the slot
+noted for its own context and column or row, because the context may already
+hold its next block while the corrections of the last one trail. The checker
 then carries the slot itself through the skid registers and the bank queue in
 the order the buffer takes them. Every macro write of a correction engine must
 land on a word that an issued correction of that slot targets. The checker
@@ -1330,19 +1332,34 @@ Unit tests
        without a yield. One yield comes in the copy after its last write,
        with the first pass's requests held back by the buffer. Combines yield in the same places, with and without
        back-pressure, and stay within their bound less the yielded cycles.
-       The first passes fill the third bank
+       The first passes fill the third bank. Two decode contexts in banks 0
+       and 2 while a pass fills bank 1, with jobs, updates and clears of both
+       interleaved at random: every job's syndromes, flag map and context
+       come from the bank of its own context, jobs are taken in the cycles in
+       which the other bank is updated, ``upd_busy`` of a bank is high the
+       cycle after an update of that bank is taken and low within 16 cycles
+       of its last one, and both banks and one of them alone are seen
+       updating. The same hot columns in both banks, and a clear of one
+       context beside an update of the same column of the other (40 pairs,
+       offsets 0 to 4 cycles), checked by a sweep of both banks
    * - kes
      - Both solvers against the model over erasure sweeps and random columns,
        and byte flags: union below, at and above FLAG_LIMIT, flags inside E,
        row 255 flagged, limits 0 and 31, flags disabled, eps_c = 31 with
        errors, four dead tracks with flags, random maps. Each column's eps,
-       dropped bit and exact cycle count are checked, and the slot of each
-       result against its job, with jobs of mixed slots
+       dropped bit and exact cycle count are checked, and the slot and
+       context of each result against its job, with jobs of mixed slots.
+       Two blocks with their own erasure sets are decoded in the two
+       contexts with their columns interleaved and ``ctx.prio`` drawn in
+       every cycle. In the priority case a column through the flag count and,
+       three cycles later, a column of the other context on the fast path
+       finish together 16 times, eight times with each context as
+       ``ctx.prio``, and the result of ``ctx.prio`` must go first
    * - chf
      - Chien search, Forney values, extension row and verdict, with the fits
        check and the dropped bit taken from each key's own eps, and each
-       correction and verdict with its own key's slot, with keys of mixed
-       slots back to back
+       correction and verdict with its own key's slot and context, with keys
+       of mixed slots and of both contexts back to back
    * - coldec
      - Solvers and Chien-Forney chained, four-track columns, enable counts,
        the byte-flag cases of the kes test with verdicts and corrections, and
@@ -1351,11 +1368,22 @@ Unit tests
        case list from one class of the coldec package (``column_feed``),
        which each extends with its clock and the ready rates of its sinks.
        Jobs of mixed slots check that every correction and verdict keeps its
-       job's slot
+       job's slot. Ten pairs of blocks with their own erasure sets run in the
+       two contexts with their columns interleaved, the key and every
+       correction and verdict checked for the job's context, and
+       ``ctx.prio`` drawn in every cycle
    * - row
      - Row table load, votes, column updates, solves, four-track rule, job
-       rate, reset, and the job's slot on each result and correction, with
-       jobs of mixed slots
+       rate, reset, and the job's slot and context on each result and
+       correction, with jobs of mixed slots. The cases use both tables. A
+       load of context 1 runs beside a full-rate pass of context 0, whose 256
+       jobs may wait at most two cycles. Jobs of both contexts are
+       interleaved in one stream, one context with four dead tracks, and both
+       tables are compared with the reference after the pass. Column
+       corrections of one context arrive while the other context's row pass
+       runs, in both directions, and a vote pass reads them back. The load
+       fields are scrambled after load_start, and the reset case loads
+       context 1 in the first cycle after reset
    * - seq
      - Passes, erasures, post-processing, cap, deadline (also one that passes
        while the block waits for the decoder), preemption, stream,
@@ -1391,7 +1419,14 @@ Unit tests
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr
      - Register map, strobes, errors, queue, counters and saturation,
-       interrupt, first access after reset
+       interrupt, first access after reset, and the decode-context registers:
+       DECODE resets to 2 and stores 1, 1, 2 and 2 for writes of 0, 1, 2
+       and 3 (with random upper bits), ``cfg.two_contexts`` follows it from
+       the edge that ends the access phase, STATUS.CTX_BUSY for each value of
+       ``stat.ctx_busy`` and its setup-phase value when it changes before the
+       access phase, CNT_OVERLAP counting, clearing with STATS_CLR,
+       saturating in the 8-bit instance and changing between the phases of a
+       read, and PSLVERR at 0x0DC but not at 0x0D4 or 0x0D8
    * - enc
      - Encoded rows against the model over back-to-back blocks, host gaps,
        random and long write stalls, each framing error, intake in read mode
@@ -1818,11 +1853,14 @@ listed in the known issues.
        and has landed once its slot's pending count is zero
      - Bounded, 12 cycles
    * - ``kes_handshake``
-     - A solver result is held, unchanged, until taken
+     - A solver result is held, unchanged with its slot and context, until
+       taken, and two results of different contexts ready while none is held
+       leave in the order of ``ctx.prio``
      - Unbounded, induction
    * - ``kes_front``
      - The rows fed to a solver's erasure steps are the map chosen by the
-       byte-flag rule, each once, with its count and dropped bit, at 16 rows
+       byte-flag rule for the job's context, each once, with its count and
+       dropped bit, at 16 rows with jobs of both contexts
      - Unbounded, induction at depth 6
    * - ``seq_slots``
      - One queued block per held slot, ordered pointers
@@ -1833,7 +1871,9 @@ listed in the known issues.
      - Unbounded, induction at depth 16
    * - ``csyn_upd``
      - Every column-syndrome update lands exactly once in its own column,
-       unless a clear of that column follows it
+       unless a clear of that column follows it, and this holds as soon as
+       the ``upd_busy`` bit of the column's bank is low, whatever the other
+       banks hold
      - Bounded, 9 cycles
    * - ``out_queue``
      - Descriptors leave the drain's queue in push order, with their own
@@ -1858,7 +1898,8 @@ queue and the pointer wrap at the design's 16 entries. The same properties run
 in simulation as concurrent
 assertions: ``sam_out_queue_checker`` in ``rtl/out`` is bound in
 ``make test-unit-out`` and the top-level tests. ``sam_csyn_flow_checker`` in
-``rtl/csyn`` is bound in ``make test-unit-csyn`` and the top-level tests.
+``rtl/csyn`` is bound in ``make test-unit-csyn`` and the top-level tests, and
+checks each bank once its own ``upd_busy`` bit is low.
 ``sam_kes_checker`` in ``rtl/kes`` holds the properties of the front-stage
 proof at the full size and is bound in ``make test-unit-kes``,
 ``make test-unit-coldec`` and the top-level tests. ``sam_kes_core_checker``
