@@ -1079,7 +1079,7 @@ CNT_OVERLAP at 0x0D8 answers without PSLVERR, and that 0x0DC answers with it.
        and 2 hold both contexts. The re-decode must become ready with both
        contexts busy, end clean, and enter ahead of any first decode waiting
        at that moment
-   * - ctxcombine
+   * - ctxcombinebusy
      - A failed read retained and armed, two long-decode blocks read after a
        reposition, then the re-read and a four-dead-track block. The combine
        pass must end while both contexts are busy, and the combined block
