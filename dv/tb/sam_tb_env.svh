@@ -53,6 +53,11 @@ class sam_env extends sam_marker_sink;
   int watch_during_single;
   longint unsigned t_desc_of[int unsigned];
 
+  // Every decode the probe reported, kept here because the scoreboard takes them from the hub as
+  // it scores each block. Those before seen_from came before the last reset.
+  sam_decode_info seen_decodes[$];
+  int seen_from;
+
   function new(sam_tb_cfg cfg, virtual sam_tb_if vif);
     this.cfg = cfg;
     this.vif = vif;
@@ -100,6 +105,7 @@ class sam_env extends sam_marker_sink;
     contexts_now = DECODE_CONTEXTS_DEFAULT;
     single_drained = 1'b0;
     single_empty = 1'b0;
+    seen_from = seen_decodes.size();
   endfunction
 
   // synchronous reset, released at an edge so that the caller can act in the first cycle after it
@@ -1819,36 +1825,53 @@ class sam_env extends sam_marker_sink;
   function int active_at(longint unsigned when);
     int count;
     count = 0;
-    foreach (hub.decodes[n]) begin
-      foreach (hub.decodes[n][i]) begin
-        sam_decode_info item;
-        item = hub.decodes[n][i];
-        if (item.t_start <= when && (!item.ended || item.t_end > when)) count++;
-      end
+    for (int i = seen_from; i < seen_decodes.size(); i++) begin
+      if (seen_decodes[i].t_start <= when && (!seen_decodes[i].ended || seen_decodes[i].t_end > when)) count++;
     end
     return count;
+  endfunction
+
+  // one decode starts in a cycle at most
+  task track_decodes();
+    sam_decode_info last;
+    forever begin
+      @(posedge vif.clk);
+      if (hub.last_decode != null && hub.last_decode != last) seen_decodes.push_back(hub.last_decode);
+      last = hub.last_decode;
+    end
+  endtask
+
+  // first decode of a block, null when none was seen
+  function sam_decode_info first_decode(int unsigned number);
+    foreach (seen_decodes[i]) if (seen_decodes[i].number == number) return seen_decodes[i];
+    return null;
+  endfunction
+
+  // decodes of a block before this one
+  function int decode_order(sam_decode_info item);
+    int order;
+    order = 0;
+    foreach (seen_decodes[i]) begin
+      if (seen_decodes[i] == item) break;
+      if (seen_decodes[i].number == item.number) order++;
+    end
+    return order;
   endfunction
 
   // decodes that started while another decode held a context
   function int overlap_expected();
     int count;
     count = 0;
-    foreach (hub.decodes[n]) begin
-      foreach (hub.decodes[n][i]) begin
-        if (overlapped(hub.decodes[n][i])) count++;
-      end
-    end
+    for (int i = seen_from; i < seen_decodes.size(); i++) count += overlapped(seen_decodes[i]);
     return count;
   endfunction
 
   function bit overlapped(sam_decode_info item);
-    foreach (hub.decodes[n]) begin
-      foreach (hub.decodes[n][i]) begin
-        sam_decode_info other;
-        other = hub.decodes[n][i];
-        if (other == item) continue;
-        if (other.t_start < item.t_start && (!other.ended || other.t_end > item.t_start)) return 1'b1;
-      end
+    foreach (seen_decodes[i]) begin
+      sam_decode_info other;
+      other = seen_decodes[i];
+      if (other == item) continue;
+      if (other.t_start < item.t_start && (!other.ended || other.t_end > item.t_start)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -1856,14 +1879,12 @@ class sam_env extends sam_marker_sink;
   // decodes whose intervals overlap a given one
   function void beside(sam_decode_info item, ref sam_decode_info found[$]);
     found.delete();
-    foreach (hub.decodes[n]) begin
-      foreach (hub.decodes[n][i]) begin
-        sam_decode_info other;
-        other = hub.decodes[n][i];
-        if (other == item) continue;
-        if (other.t_start < (item.ended ? item.t_end : cycle_now) && (!other.ended || other.t_end > item.t_start))
-          found.push_back(other);
-      end
+    foreach (seen_decodes[i]) begin
+      sam_decode_info other;
+      other = seen_decodes[i];
+      if (other == item) continue;
+      if (other.t_start < (item.ended ? item.t_end : cycle_now) && (!other.ended || other.t_end > item.t_start))
+        found.push_back(other);
     end
   endfunction
 
@@ -1882,15 +1903,13 @@ class sam_env extends sam_marker_sink;
 
   // one line per decode: block, interval, eps, early end and descriptor
   function void decode_lines();
-    foreach (hub.decodes[n]) begin
-      foreach (hub.decodes[n][i]) begin
-        sam_decode_info item;
-        item = hub.decodes[n][i];
-        sam_report::figure($sformatf("decode of block %0d%s: %0d to %0d, eps %0d, %s, %s", n,
-                                     i > 0 ? string'(" again") : string'(""), item.t_start,
-                                     item.ended ? longint'(item.t_end) : -1, item.eps,
-                                     overlapped(item) ? string'("overlapped") : string'("alone"), end_name(n)));
-      end
+    foreach (seen_decodes[i]) begin
+      sam_decode_info item;
+      item = seen_decodes[i];
+      sam_report::figure($sformatf("decode of block %0d%s: %0d to %0d, eps %0d, %s, %s", item.number,
+                                   decode_order(item) > 0 ? string'(" again") : string'(""), item.t_start,
+                                   item.ended ? longint'(item.t_end) : -1, item.eps,
+                                   overlapped(item) ? string'("overlapped") : string'("alone"), end_name(item.number)));
     end
   endfunction
 
@@ -1900,25 +1919,25 @@ class sam_env extends sam_marker_sink;
   function void preempt_two();
     int pairs;
     pairs = 0;
-    foreach (hub.decodes[n]) begin
-      foreach (hub.decodes[n][i]) begin
-        sam_decode_info item;
-        sam_decode_info others[$];
-        item = hub.decodes[n][i];
-        if (!item.early || !board.end_desc.exists(n) || !board.end_desc[n][DB_PREEMPT]) continue;
-        beside(item, others);
-        foreach (others[k]) begin
-          int unsigned other;
-          other = others[k].number;
-          if (others[k].t_start >= item.t_end) continue;
-          pairs++;
-          sam_report::check(older(n, other), $sformatf("block %0d preempted while block %0d decodes: it is the older",
-                                                       n, other));
-          if (board.end_desc.exists(other) && board.end_desc[other][DB_PREEMPT]) begin
-            sam_report::check(t_desc_of.exists(n) && others[k].t_end > t_desc_of[n], $sformatf(
-                              "block %0d preempted at %0d, after the descriptor of block %0d left at %0d", other,
-                              others[k].t_end, n, t_desc_of.exists(n) ? longint'(t_desc_of[n]) : -1));
-          end
+    foreach (seen_decodes[i]) begin
+      sam_decode_info item;
+      sam_decode_info others[$];
+      int unsigned number;
+      item = seen_decodes[i];
+      number = item.number;
+      if (!item.early || !board.end_desc.exists(number) || !board.end_desc[number][DB_PREEMPT]) continue;
+      beside(item, others);
+      foreach (others[k]) begin
+        int unsigned other;
+        other = others[k].number;
+        if (others[k].t_start >= item.t_end) continue;
+        pairs++;
+        sam_report::check(older(number, other), $sformatf(
+                          "block %0d preempted while block %0d decodes: it is the older", number, other));
+        if (others[k].early && board.end_desc.exists(other) && board.end_desc[other][DB_PREEMPT]) begin
+          sam_report::check(t_desc_of.exists(number) && others[k].t_end > t_desc_of[number], $sformatf(
+                            "block %0d preempted at %0d, after the descriptor of block %0d left at %0d", other,
+                            others[k].t_end, number, t_desc_of.exists(number) ? longint'(t_desc_of[number]) : -1));
         end
       end
     end
@@ -1929,18 +1948,20 @@ class sam_env extends sam_marker_sink;
   // the syndrome pass and a block may end one column pass after it.
   function void deadline_two();
     int ends;
-    int beside_count;
+    int pairs;
     int limit;
     limit = cfg.deadline >= 0 ? cfg.deadline : DEADLINE_DEFAULT;
     ends = 0;
-    beside_count = 0;
+    pairs = 0;
     for (int index = 0; index < cfg.blocks; index++) begin
       int unsigned number;
+      sam_decode_info item;
       sam_decode_info others[$];
       longint count;
       if (!cfg.long_block(index)) continue;
       number = stimulus.number_of(index);
-      if (!hub.decodes.exists(number) || !board.end_desc.exists(number)) begin
+      item = first_decode(number);
+      if (item == null || !board.end_desc.exists(number)) begin
         sam_report::fail($sformatf("long block %0d: no decode or no descriptor", number));
         continue;
       end
@@ -1952,11 +1973,11 @@ class sam_env extends sam_marker_sink;
                         "long block %0d: decode end %0d cycles after its syndrome pass, DEADLINE %0d", number, count,
                         limit));
       if (board.end_desc[number][DB_DEADLINE]) ends++;
-      beside(hub.decodes[number][0], others);
-      foreach (others[k]) if (cfg.long_block(index_of(others[k].number))) beside_count++;
+      beside(item, others);
+      foreach (others[k]) if (cfg.long_block(index_of(others[k].number))) pairs++;
     end
-    sam_report::check(ends >= 2 && beside_count > 0, $sformatf(
-                      "%0d long blocks end by DEADLINE, %0d pairs of them decode at once", ends, beside_count / 2));
+    sam_report::check(ends >= 2 && pairs > 0, $sformatf(
+                      "%0d long blocks end by DEADLINE, %0d pairs of them decode at once", ends, pairs / 2));
   endfunction
 
   function int index_of(int unsigned number);
@@ -1973,31 +1994,32 @@ class sam_env extends sam_marker_sink;
                                                          board.preempt_blocks, board.deadline_blocks));
   endfunction
 
-  // A re-decode that became ready while both contexts were busy, and the blocks behind it
+  // A re-decode that became ready while both contexts were busy, and the first decodes waiting
+  // with it, which must enter after it
   function void redecode_busy();
     int seen;
     seen = 0;
-    foreach (hub.decodes[n]) begin
-      if (hub.decodes[n].size() < 2 || !hub.events.exists(n)) continue;
-      for (int i = 1; i < hub.decodes[n].size(); i++) begin
-        longint unsigned ready;
+    foreach (seen_decodes[i]) begin
+      sam_decode_info item;
+      int unsigned number;
+      longint unsigned ready;
+      item = seen_decodes[i];
+      number = item.number;
+      if (decode_order(item) == 0 || !hub.events.exists(number)) continue;
 
-        // a re-read's own first decode comes before its combine pass
-        if (!hub.events[n].redo_done || hub.events[n].t_redo_done > hub.decodes[n][i].t_start) continue;
-        ready = hub.events[n].t_redo_done;
-        sam_report::figure($sformatf(
-                           "block %0d: decoded again from %0d, its pass ended at %0d with %0d decodes active",
-                           n, hub.decodes[n][i].t_start, ready, active_at(ready)));
-        if (active_at(ready) == 2) seen++;
-
-        // a first decode waiting at that moment enters after it
-        foreach (hub.events[m]) begin
-          if (m == n || !hub.events[m].pass_started || hub.events[m].t_pass_start > ready) continue;
-          if (!hub.events[m].decode_started || hub.events[m].t_decode_start <= ready) continue;
-          sam_report::check(hub.events[m].t_decode_start > hub.decodes[n][i].t_start, $sformatf(
-                            "block %0d, waiting with the re-decode of block %0d, enters after it (%0d, %0d)", m, n,
-                            hub.events[m].t_decode_start, hub.decodes[n][i].t_start));
-        end
+      // a re-read's own first decode comes before its combine pass
+      if (!hub.events[number].redo_done || hub.events[number].t_redo_done > item.t_start) continue;
+      ready = hub.events[number].t_redo_done;
+      sam_report::figure($sformatf(
+                         "block %0d: decoded again from %0d, its pass ended at %0d with %0d decodes active",
+                         number, item.t_start, ready, active_at(ready)));
+      if (active_at(ready) == 2) seen++;
+      foreach (hub.events[m]) begin
+        if (m == number || !hub.events[m].pass_started || hub.events[m].t_pass_start > ready) continue;
+        if (!hub.events[m].decode_started || hub.events[m].t_decode_start <= ready) continue;
+        sam_report::check(hub.events[m].t_decode_start > item.t_start, $sformatf(
+                          "block %0d, waiting with the re-decode of block %0d, enters after it (%0d, %0d)", m,
+                          number, hub.events[m].t_decode_start, item.t_start));
       end
     end
     sam_report::check(seen > 0, $sformatf("%0d re-decodes ready while both contexts were busy", seen));
@@ -2007,20 +2029,18 @@ class sam_env extends sam_marker_sink;
   function void flags_two();
     int pairs;
     pairs = 0;
-    foreach (hub.decodes[n]) begin
-      foreach (hub.decodes[n][i]) begin
-        sam_decode_info item;
-        sam_decode_info others[$];
-        item = hub.decodes[n][i];
-        beside(item, others);
-        foreach (others[k]) begin
-          if (others[k].t_start <= item.t_start) continue;
-          if (board.limit_at(item.t_start) == board.limit_at(others[k].t_start)) continue;
-          pairs++;
-          sam_report::figure($sformatf("blocks %0d and %0d decode at once with FLAG_LIMIT %0d and %0d", n,
-                                       others[k].number, board.limit_at(item.t_start),
-                                       board.limit_at(others[k].t_start)));
-        end
+    foreach (seen_decodes[i]) begin
+      sam_decode_info item;
+      sam_decode_info others[$];
+      item = seen_decodes[i];
+      beside(item, others);
+      foreach (others[k]) begin
+        if (others[k].t_start <= item.t_start) continue;
+        if (board.limit_at(item.t_start) == board.limit_at(others[k].t_start)) continue;
+        pairs++;
+        sam_report::figure($sformatf("blocks %0d and %0d decode at once with FLAG_LIMIT %0d and %0d", item.number,
+                                     others[k].number, board.limit_at(item.t_start),
+                                     board.limit_at(others[k].t_start)));
       end
     end
     sam_report::check(pairs > 0, $sformatf("%0d pairs of blocks decoding at once with different FLAG_LIMIT", pairs));
@@ -2032,13 +2052,11 @@ class sam_env extends sam_marker_sink;
   function void dead4_eps0();
     int pairs;
     pairs = 0;
-    foreach (hub.decodes[n]) begin
-      foreach (hub.decodes[n][i]) begin
-        sam_decode_info others[$];
-        if (hub.decodes[n][i].eps != 0) continue;
-        beside(hub.decodes[n][i], others);
-        foreach (others[k]) if (others[k].eps >= 24) pairs++;
-      end
+    foreach (seen_decodes[i]) begin
+      sam_decode_info others[$];
+      if (seen_decodes[i].eps != 0) continue;
+      beside(seen_decodes[i], others);
+      foreach (others[k]) if (others[k].eps >= 24) pairs++;
     end
     sam_report::check(pairs > 0, $sformatf("%0d eps 0 decodes beside a four-dead-track decode", pairs));
     all_matched();
@@ -2054,13 +2072,15 @@ class sam_env extends sam_marker_sink;
     for (int index = 0; index < cfg.blocks; index++) begin
       int unsigned number;
       longint to_h2;
+      sam_decode_info item;
       sam_decode_info others[$];
       number = stimulus.number_of(index);
-      if (cfg.long_block(index) || !hub.decodes.exists(number)) continue;
+      item = first_decode(number);
+      if (cfg.long_block(index) || item == null) continue;
       to_h2 = h2_after_last_row(number);
       sam_report::figure($sformatf("block %0d: last row to h 2 %0d cycles, ends %s", number, to_h2, end_name(number)));
       if (to_h2 < 0 || to_h2 > 10000) over++;
-      beside(hub.decodes[number][0], others);
+      beside(item, others);
       foreach (others[k]) if (cfg.long_block(index_of(others[k].number))) pairs++;
     end
     long_block_figures(1'b0);
@@ -2151,6 +2171,7 @@ class sam_env extends sam_marker_sink;
     if (cfg.ctx_watch) begin
       fork
         ctx_watch();
+        track_decodes();
       join_none
     end
     driver.run();
