@@ -1020,8 +1020,10 @@ The tests below drive situations that only arise with two blocks in decode at
 once. They run with ``+ctx_watch``, which reads STATUS every ten cycles or so
 for the whole stream. Each read is checked against the decodes that the probe
 sees inside ``sam_top``: the number of bits set in CTX_BUSY must equal the
-number of decodes bound to a context in one of the five cycles before the read,
-which covers the lag of STATUS. The watch also checks two rules of the
+number of decodes in progress in some cycle from five cycles before the read,
+which covers the lag of STATUS, to 256 cycles after it. A context is busy from
+its take, which comes before the probe sees the decode start (``ctx.active``),
+and the test reports the longest such lead. The watch also checks two rules of the
 interface specification. Write mode is never active while a context is busy,
 and after DECODE.CONTEXTS is written to 1 both contexts are never busy again
 once one of them has become free, and context 1 is never busy again once

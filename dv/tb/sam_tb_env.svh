@@ -34,6 +34,9 @@ class sam_env extends sam_marker_sink;
   bit deadwait_written;
   longint unsigned deadwait_count;
 
+  // longest lead of STATUS.CTX_BUSY over the probe's decode start that the watch accepts
+  localparam int WATCH_LEAD = 256;
+
   // DECODE.CONTEXTS in force and the STATUS watch of the contexts
   int contexts_now = DECODE_CONTEXTS_DEFAULT;
   longint unsigned contexts_written;
@@ -51,6 +54,9 @@ class sam_env extends sam_marker_sink;
   int watch_mismatches;
   int watch_rule_failures;
   int watch_during_single;
+  longint unsigned watch_setup[$];
+  int watch_count[$];
+  longint watch_lead_max;
   longint unsigned t_desc_of[int unsigned];
 
   // Every decode the probe reported, kept here because the scoreboard takes them from the hub as
@@ -486,6 +492,7 @@ class sam_env extends sam_marker_sink;
     // hold the STATUS watch off the bus, so that the ID read below starts in the first cycle
     watch_pause = 1'b1;
     while (watch_in_access) @(posedge vif.clk);
+    judge_samples(1'b1);
     pulse_reset(cfg.reset_cycles);
     host.hold_until = 0;
     vif.hout_tready <= 1'b1;
@@ -1777,13 +1784,13 @@ class sam_env extends sam_marker_sink;
       apb.read(REG_STATUS, value);
       watch_in_access = 1'b0;
       ctx_sample(value, cycle_now - 2);
+      judge_samples(1'b0);
     end
   endtask
 
   function void ctx_sample(logic [31:0] status, longint unsigned setup);
     logic [1:0] busy;
     int count;
-    bit matched;
     busy = status[STATUS_CTX_BUSY_LSB+:2];
     count = int'(busy[0]) + int'(busy[1]);
     watch_samples++;
@@ -1811,13 +1818,36 @@ class sam_env extends sam_marker_sink;
       if (busy != 2'b00) watch_single++;
     end
 
-    matched = 1'b0;
-    for (int back = 0; back < 5; back++) if (active_at(setup - longint'(back)) == count) matched = 1'b1;
-    if (!matched) begin
-      watch_mismatches++;
-      if (watch_mismatches <= 5)
-        sam_report::note($sformatf("STATUS.CTX_BUSY %0b at %0d, %0d decodes active inside sam_top", busy, setup,
-                                   active_at(setup)));
+    watch_setup.push_back(setup);
+    watch_count.push_back(count);
+  endfunction
+
+  // A context is busy from its take, which comes before the probe sees the decode start, so a
+  // count is matched against the decodes from five cycles before the read to WATCH_LEAD after it.
+  // Samples are judged once that span has passed, and all of them before a reset.
+  function void judge_samples(bit all);
+    while (watch_setup.size() > 0 && (all || watch_setup[0] + WATCH_LEAD < cycle_now)) begin
+      longint unsigned setup;
+      int count;
+      bit matched;
+      setup = watch_setup.pop_front();
+      count = watch_count.pop_front();
+      matched = 1'b0;
+      for (int back = 0; back < 5; back++) if (active_at(setup - longint'(back)) == count) matched = 1'b1;
+      if (!matched && count > active_at(setup)) begin
+        for (int ahead = 1; ahead <= WATCH_LEAD && !matched; ahead++) begin
+          if (active_at(setup + longint'(ahead)) == count) begin
+            matched = 1'b1;
+            if (longint'(ahead) > watch_lead_max) watch_lead_max = ahead;
+          end
+        end
+      end
+      if (!matched) begin
+        watch_mismatches++;
+        if (watch_mismatches <= 5)
+          sam_report::note($sformatf("STATUS.CTX_BUSY shows %0d busy at %0d, %0d decodes active inside sam_top",
+                                     count, setup, active_at(setup)));
+      end
     end
   endfunction
 
@@ -1889,6 +1919,7 @@ class sam_env extends sam_marker_sink;
   endfunction
 
   function void ctx_watch_figures();
+    judge_samples(1'b1);
     sam_report::figure($sformatf(
                        "contexts (make test-top-%s): %0d STATUS reads, %0d with both contexts busy, %0d of them with no free slot, %0d with DECODE.CONTEXTS 1 and a context busy, %0d DECODE writes, %0d decodes overlapped",
                        cfg.name, watch_samples, watch_both, watch_full_both, watch_single, contexts_writes,
@@ -1896,6 +1927,8 @@ class sam_env extends sam_marker_sink;
     sam_report::check(watch_mismatches == 0, $sformatf(
                       "STATUS.CTX_BUSY matches the decodes inside sam_top in %0d of %0d reads",
                       watch_samples - watch_mismatches, watch_samples));
+    sam_report::figure($sformatf("STATUS.CTX_BUSY ahead of the decode start inside sam_top by %0d cycles at most",
+                                 watch_lead_max));
     foreach (enter_delays[i])
       sam_report::figure($sformatf("block entered context 1 %0d cycles after DECODE.CONTEXTS became 2",
                                    enter_delays[i]));
@@ -1913,8 +1946,8 @@ class sam_env extends sam_marker_sink;
     end
   endfunction
 
-  // The oldest block is preempted while a younger one decodes beside it, and the younger one is not
-  // ended by the same take. A younger block can be preempted only after the descriptor of the older
+  // The oldest block is preempted while a younger one decodes beside it at its end, and the younger
+  // one is not ended by the same take. A younger block can be preempted only after the descriptor of the older
   // one has left, which frees its slot.
   function void preempt_two();
     int pairs;
@@ -1930,7 +1963,7 @@ class sam_env extends sam_marker_sink;
       foreach (others[k]) begin
         int unsigned other;
         other = others[k].number;
-        if (others[k].t_start >= item.t_end) continue;
+        if (others[k].ended && others[k].t_end <= item.t_end) continue;
         pairs++;
         sam_report::check(older(number, other), $sformatf(
                           "block %0d preempted while block %0d decodes: it is the older", number, other));
