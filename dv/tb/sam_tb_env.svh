@@ -111,6 +111,11 @@ class sam_env extends sam_marker_sink;
     contexts_now = DECODE_CONTEXTS_DEFAULT;
     single_drained = 1'b0;
     single_empty = 1'b0;
+    foreach (seen_decodes[i]) begin
+      if (seen_decodes[i].ended) continue;
+      seen_decodes[i].ended = 1'b1;
+      seen_decodes[i].t_end = cycle_now;
+    end
     seen_from = seen_decodes.size();
   endfunction
 
@@ -1822,8 +1827,9 @@ class sam_env extends sam_marker_sink;
     watch_count.push_back(count);
   endfunction
 
-  // A context is busy from its take, which comes before the probe sees the decode start, so a
-  // count is matched against the decodes from five cycles before the read to WATCH_LEAD after it.
+  // A context is busy from its take, which comes before the probe sees the decode start, and its
+  // busy bit falls with the record write, about when the probe sees the end. A count is matched
+  // against the decodes from five cycles before the read to WATCH_LEAD after it.
   // Samples are judged once that span has passed, and all of them before a reset.
   function void judge_samples(bit all);
     while (watch_setup.size() > 0 && (all || watch_setup[0] + WATCH_LEAD < cycle_now)) begin
@@ -1834,7 +1840,7 @@ class sam_env extends sam_marker_sink;
       count = watch_count.pop_front();
       matched = 1'b0;
       for (int back = 0; back < 5; back++) if (active_at(setup - longint'(back)) == count) matched = 1'b1;
-      if (!matched && count > active_at(setup)) begin
+      if (!matched) begin
         for (int ahead = 1; ahead <= WATCH_LEAD && !matched; ahead++) begin
           if (active_at(setup + longint'(ahead)) == count) begin
             matched = 1'b1;
@@ -2109,14 +2115,19 @@ class sam_env extends sam_marker_sink;
       sam_decode_info others[$];
       number = stimulus.number_of(index);
       item = first_decode(number);
-      if (cfg.long_block(index) || item == null) continue;
+      if (item == null) continue;
+      if (cfg.long_block(index)) begin
+        sam_report::figure($sformatf("long block %0d: decode %0d cycles, ends %s at h %0d", number,
+                                     item.ended ? longint'(item.t_end - item.t_start) : -1, end_name(number),
+                                     board.end_desc.exists(number) ? int'(board.end_desc[number][DB_H_LSB+:HW]) : -1));
+        continue;
+      end
       to_h2 = h2_after_last_row(number);
       sam_report::figure($sformatf("block %0d: last row to h 2 %0d cycles, ends %s", number, to_h2, end_name(number)));
       if (to_h2 < 0 || to_h2 > 10000) over++;
       beside(item, others);
       foreach (others[k]) if (cfg.long_block(index_of(others[k].number))) pairs++;
     end
-    long_block_figures(1'b0);
     sam_report::check(over == 0, $sformatf("%0d four-dead-track blocks past 10000 cycles from last row to h 2", over));
     sam_report::check(pairs > 0, $sformatf("%0d four-dead-track decodes beside a long decode", pairs));
     all_matched();
