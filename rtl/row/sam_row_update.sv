@@ -22,6 +22,12 @@ module sam_row_update
   gf_t  square;
   gf_t  unused_inverse;
 
+  logic take_valid;
+  ctx_t take_ctx;
+  row_t take_row;
+  col_t take_col;
+  gf_t  take_value;
+
   logic lookup_valid;
   ctx_t lookup_ctx;
   row_t lookup_row;
@@ -29,8 +35,27 @@ module sam_row_update
   gf_t  lookup_locator;
   gf_t  lookup_square;
 
+  // Register the correction before the locator lookup, because the lookup is too slow to
+  // follow a port that arrives late in the cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_valid <= 1'b0;
+    end else begin
+      take_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      take_ctx   <= in_ctx;
+      take_row   <= in_row;
+      take_col   <= in_col;
+      take_value <= in_value;
+    end
+  end
+
   sam_row_locator u_locator (
-      .col(in_col),
+      .col(take_col),
       .locator(locator),
       .square(square),
       .inverse(unused_inverse)
@@ -41,15 +66,15 @@ module sam_row_update
     if (!rst_n) begin
       lookup_valid <= 1'b0;
     end else begin
-      lookup_valid <= in_valid;
+      lookup_valid <= take_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      lookup_ctx     <= in_ctx;
-      lookup_row     <= in_row;
-      lookup_value   <= in_value;
+    if (take_valid) begin
+      lookup_ctx     <= take_ctx;
+      lookup_row     <= take_row;
+      lookup_value   <= take_value;
       lookup_locator <= locator;
       lookup_square  <= square;
     end
@@ -76,7 +101,8 @@ module sam_row_update
   // mark the tables with an update in flight
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = (lookup_valid && lookup_ctx == ctx_t'(c)) || (upd_valid && upd_ctx == ctx_t'(c));
+      busy[c] = (take_valid && take_ctx == ctx_t'(c)) || (lookup_valid && lookup_ctx == ctx_t'(c))
+          || (upd_valid && upd_ctx == ctx_t'(c));
     end
   end
 
