@@ -631,11 +631,11 @@ that are ready while none is held leave in the order of ``ctx.prio``.
      - unchanged without flags
      - ``make test-unit-coldec``
    * - Synthesis of sam_kes, slow corner
-     - 44,761 cells, worst setup slack +49.3 ps
+     - 48,510 cells, worst setup slack +223.3 ps
      - no negative slack at 2,222 ps
      - ``make synth-unit-kes``
    * - Synthesis of sam_chf, slow corner
-     - 35,885 cells, worst setup slack +357.8 ps
+     - 36,202 cells, worst setup slack +356.3 ps
      - no negative slack at 2,222 ps
      - ``make synth-unit-chf``
 
@@ -671,7 +671,7 @@ clears the row in the job's table.
    * - its context's table is loading
      - The sequencer never issues such a job, and the checker asserts that
        none arrives
-   * - a column update of its context is in the two-stage update pipeline
+   * - a column update of its context is in the three-stage update pipeline
      - The job must read the updated row
    * - the queue and the pipeline hold eight jobs
      - Each job keeps a queue entry reserved, so the solve pipeline never
@@ -694,6 +694,12 @@ and that no more than nine jobs are open, so none is lost or duplicated. It
 also checks the load (one at a time, reads of the captured slot, no job of the
 loading context), the hazard rules above per context, and that each column
 correction carries the slot of its context.
+
+The update pipeline registers each column correction before the locator
+lookup, because the lookup from the port missed the clock by 77 ps in the unit
+synthesis. With the second table the unit synthesis (``make synth-unit-row``,
+slow corner) gives 51,216 cells and a worst setup slack of +643.8 ps at
+2,222 ps, against 28,841 cells with one table.
 
 Syndrome store
 --------------
