@@ -382,6 +382,19 @@ Weaknesses
        lowest exact count of a filled window of a live track was 28 of 32
        rows, and in ``make test-top-flagthroughput`` 22 of 32, the model
        matching the design in every block.
+   * - Row job ready follows the job's context
+     - ``rowjob.ready`` holds a job of the context whose table is loading or
+       has a column update in flight, so it depends on ``rowjob.ctx`` in the
+       same cycle. A sequencer that chose the context of its row job from
+       ``rowjob.ready`` would close a combinational loop. The row unit
+       checker asserts that no job of the loading context is offered at all.
+   * - Solver priority only between results ready together
+     - A presented solver result stays selected until it is taken, so
+       ``ctx.prio`` orders two results only when both become ready in the
+       same cycle or while the Chien-Forney input takes neither. A result of
+       the priority context that is ready one cycle after a result of the
+       other context waits for that hand-off. ``make test-unit-kes`` makes
+       the priority decide 16 times by finishing two columns together.
 
 Checks outside CI or incomplete
 -------------------------------
