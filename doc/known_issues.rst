@@ -391,7 +391,7 @@ Weaknesses
    * - Solver priority only between results ready together
      - A presented solver result stays selected until it is taken, so
        ``ctx.prio`` orders two results only when both become ready in the
-       same cycle or while the Chien-Forney input takes neither. A result of
+       same cycle. A result of
        the priority context that is ready one cycle after a result of the
        other context waits for that hand-off. ``make test-unit-kes`` makes
        the priority decide 16 times by finishing two columns together.
