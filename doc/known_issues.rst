@@ -109,6 +109,24 @@ Missed targets
      - 2,422 beats in 2,464 cycles (``make test-unit-out``)
      - The drain reads one 16-byte word per cycle and a row holds 173 user
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
+   * - No negative hold slack at the fast corner
+     - ``csyn``: -6.2 ps at the fast corner on 4 endpoints (total -12.6 ps),
+       +380.1 ps of setup slack at the slow corner, no DRC error and proved
+       equal (``make pnr-unit-csyn``)
+     - The four paths run from ``u_pass.u_flagmap.shadow[0][N]`` through one
+       inverter to ``wd_in[N]`` of flag bank 0
+       (``g_flag_bank[0].u_ram.g_256x256.u_macro``), for N = 184, 195, 173
+       and 178. The worst arrives at 277.8 ps against 284.0 ps required,
+       because the clock reaches the macro 28.4 ps after the register and
+       the macro asks 50 ps of hold. The hold repair after global routing
+       left the worst of them at +0.01 ps, since it keeps no margin, and the
+       wires of the detailed route took them below zero. The next endpoints
+       of the bank have +0.01 to +2.4 ps. The unit's run before, on the RTL
+       before the decode contexts, met hold with +4.2 ps. A probe layout of
+       the same netlist with a hold margin of 10 ps in the flow's repair
+       (``HOLD_SLACK_MARGIN``, which ``syn/config.mk`` does not set) met hold
+       with only +1.1 ps and setup with +338.9 ps (167,168 cells), and was
+       proved equal.
 
 Features not built
 ------------------
@@ -521,52 +539,48 @@ Checks outside CI or incomplete
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and SDC,
        outside CI, and the table gives the last run of each unit with
-       ``make pnr-unit-NAME``. ``buf``, ``chf``, ``kes`` and ``row`` were laid
-       out on their RTL with per-slot corrections, in which every column and
-       row job carries its block's slot through to its buffer correction, and
-       they have not changed since. ``csyn`` was laid out on the current RTL,
-       with the third syndrome bank and the yield. ``seq`` was laid out on the
-       current RTL. Its run before, whose deadline select read a three-entry
-       array by a two-bit index, routed with no DRC error and met setup and
-       hold (+323.8 and +9.0 ps, 82,996 cells), but its equivalence check
-       gave no answer (exit 2, ``u_pass.early_deadline_q`` left unproved).
-       With the select made by compare the routed sequencer was proved equal.
-       ``ing`` (row flag store
-       and the reposition bit) was laid out on its RTL of combining two reads,
-       ``csr`` after its DEADLINE reset value became 29,000, ``fmt`` after its
-       rewrite queue took a one-hot copy of the head slot, and ``dtd``,
-       ``enc`` and ``out`` again on their own RTL. None of these six has
-       changed since. Every unit routed with no DRC error and no unrouted
-       net, every routed netlist was proved equal to its RTL by the
-       equivalence checker, and every unit has positive setup slack at the
-       slow corner and positive hold slack at the fast corner.
+       ``make pnr-unit-NAME``. ``row``, ``kes``, ``chf``, ``csyn`` and ``csr``
+       were laid out on the current RTL with two decode contexts. ``seq`` was
+       laid out on the RTL before the decode contexts, with its deadline
+       select made by compare, and its RTL has changed since. ``buf`` was laid
+       out on its RTL with per-slot corrections, ``ing`` (row flag store and
+       the reposition bit) on its RTL of combining two reads, ``fmt`` after
+       its rewrite queue took a one-hot copy of the head slot, and ``dtd``,
+       ``enc`` and ``out`` again on their own RTL. None of these six reads
+       the context fields that the shared interfaces have gained since.
+       Every unit routed with no DRC error and no unrouted net, and every
+       routed netlist was proved equal to its RTL by the equivalence checker
+       (exit 0). Every unit but ``csyn`` has positive setup slack at the slow
+       corner and positive hold slack at the fast corner. ``csyn`` misses
+       hold at the fast corner by 6.2 ps (Missed targets).
 
-       ======  =================  ================  ==================
-       Unit    Setup slack, slow  Hold slack, fast  Cells after layout
-       ======  =================  ================  ==================
-       ing     +421.3 ps          +10.7 ps          44,337
-       dtd     +964.9 ps          +13.6 ps          7,029
-       buf     +444.9 ps          +13.4 ps          159,810
-       csyn    +540.3 ps          +4.2 ps           162,106
-       kes     +750.5 ps          +22.2 ps          50,416
-       chf     +728.5 ps          +11.6 ps          43,379
-       row     +1,093.9 ps        +8.3 ps           32,798
-       seq     +439.6 ps          +13.4 ps          78,666
-       out     +1,224.9 ps        +12.9 ps          13,247
-       csr     +588.1 ps          +15.5 ps          15,636
-       enc     +482.1 ps          +5.3 ps           66,851
-       fmt     +726.4 ps          +1.9 ps           58,999
-       ======  =================  ================  ==================
+       ======  =================  ================  ==================  ==========  ===========
+       Unit    Setup slack, slow  Hold slack, fast  Cells after layout  DRC errors  Equivalence
+       ======  =================  ================  ==================  ==========  ===========
+       ing     +421.3 ps          +10.7 ps          44,337              0           proved
+       dtd     +964.9 ps          +13.6 ps          7,029               0           proved
+       buf     +444.9 ps          +13.4 ps          159,810             0           proved
+       csyn    +380.1 ps          -6.2 ps           166,840             0           proved
+       kes     +744.9 ps          +14.2 ps          56,197              0           proved
+       chf     +712.8 ps          +14.4 ps          43,547              0           proved
+       row     +951.6 ps          +6.4 ps           58,903              0           proved
+       seq     +439.6 ps          +13.4 ps          78,666              0           proved
+       out     +1,224.9 ps        +12.9 ps          13,247              0           proved
+       csr     +600.1 ps          +15.2 ps          15,775              0           proved
+       enc     +482.1 ps          +5.3 ps           66,851              0           proved
+       fmt     +726.4 ps          +1.9 ps           58,999              0           proved
+       ======  =================  ================  ==================  ==========  ===========
 
-       The formatter, the syndrome unit and the encoder have the smallest
-       hold margins at the fast corner. With per-slot corrections but before
-       the third bank, ``seq`` gave +453.2 and +13.5 ps (80,251 cells) and
-       ``csyn`` +571.3 and +8.1 ps (152,922 cells), both proved equal. Before
-       per-slot corrections ``seq`` gave +352.9 and +12.1 ps (77,171 cells)
-       and ``csyn`` +551.8 and +2.9 ps (156,315 cells). The unit synthesis of
-       ``buf`` with per-slot corrections missed the clock by 45.2 ps before
-       buffering, on 163 endpoints from a correction engine's read pointer to
-       its write entry and count, and the layout's timing repair closed them.
+       The formatter, the encoder and the row unit have the smallest hold
+       margins that are met. The decode contexts took the row unit from
+       32,798 to 58,903 cells and its hold margin from +8.3 to +6.4 ps.
+       Before the decode contexts, ``kes`` gave +750.5 and +22.2 ps (50,416
+       cells), ``chf`` +728.5 and +11.6 ps (43,379 cells), ``csr`` +588.1 and
+       +15.5 ps (15,636 cells) and ``csyn`` +540.3 and +4.2 ps (162,106
+       cells), all proved equal. The unit synthesis of ``buf`` with per-slot
+       corrections missed the clock by 45.2 ps before buffering, on 163
+       endpoints from a correction engine's read pointer to its write entry
+       and count, and the layout's timing repair closed them.
        Cross-unit paths are timed only against the port budgets of the SDC,
        because no layout of the whole design has been done. The failing paths
        of the whole-design synthesis (Timing margin of the whole design) are

@@ -171,17 +171,17 @@ is not a bound (known issues, Timing margin of the whole design).
 `build/synth/failing.txt` groups any failing endpoints by unit and by start
 and end register. No layout of the whole design has been run. The layout
 runs unit by unit from one config and SDC (`make pnr`, outside CI), because the whole design is far past 40,000
-cells. The buffer, Chien-Forney, row and solver units were laid out on the RTL
-with per-slot corrections, and the syndrome unit on the current RTL
-(`make pnr-unit-NAME`). Each routed with no DRC error, with positive setup
-slack at the slow corner and positive hold slack at the fast corner, and was
-proved equal to its RTL. So was the sequencer, on the current RTL
-(`make pnr-unit-seq`), after a first run on an RTL whose deadline select read
-a three-entry array by a two-bit index had left its equivalence without an
-answer. The other units keep the figures of their last layout. The known
-issues give each unit's figures. On the netlist of the current RTL,
-`make gl-xreset`, `make gl-test`, `make gl-test-write`, `make gl-test-mode`
-and `make gl-test-combine` pass with no unknown control output and no
+cells. The row, solver, Chien-Forney, syndrome and register units were laid
+out on the current RTL with two decode contexts (`make pnr-unit-NAME`). Each
+routed with no DRC error and was proved equal to its RTL, and each but the
+syndrome unit has positive setup slack at the slow corner and positive hold
+slack at the fast corner. The syndrome unit misses hold at the fast corner by
+6.2 ps, on four paths from its flag map into a flag RAM
+(`make pnr-unit-csyn`). The sequencer was last laid out and proved equal
+before the decode contexts (`make pnr-unit-seq`), and the other units keep the
+figures of their last layout. The known issues give each unit's figures. On
+the netlist of the current RTL, `make gl-xreset`, `make gl-test`,
+`make gl-test-write`, `make gl-test-mode` and `make gl-test-combine` pass with no unknown control output and no
 difference from the RTL copy. The last of these retains a failed block, arms
 it and combines it with its failed re-read (`undecodedcombine`, 50,660
 cycles). See `tools/README.rst` for the tools behind each target.
