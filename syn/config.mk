@@ -45,6 +45,12 @@ ifeq ($(UNIT),buf)
 export IO_CLOCK_LATENCY = 450
 endif
 
+# The flag store macros of the syndrome store need 50 ps of hold on their write data, and
+# detailed routing takes back up to 10 ps of what the hold repair after global routing left
+ifeq ($(UNIT),csyn)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # The reset net is buffered only at placement, so it stays untimed in the floorplan step.
 export PRE_FLOORPLAN_TCL = $(LAYOUT_DIR)/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)/floorplan_post.tcl
