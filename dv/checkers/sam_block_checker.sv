@@ -13,7 +13,7 @@ module sam_block_checker
     input logic           sts_tlast,
     input hcount_t        cap,
 
-    // block in the decoder
+    // block of the row job
     input slot_t    ctx_slot,
     input logic     ctx_four_track,
     input row_map_t ctx_erase_map,
