@@ -60,9 +60,13 @@ rtl/seq/sam_seq_flags.sv
 rtl/seq/sam_seq_ffs.sv
 rtl/seq/sam_seq_deadline.sv
 rtl/seq/sam_seq_pass.sv
+rtl/seq/sam_seq_dec.sv
+rtl/seq/sam_seq_arb.sv
 rtl/seq/sam_seq_post.sv
 rtl/seq/sam_seq_record.sv
 rtl/seq/sam_seq_offer.sv
+rtl/seq/sam_seq_entry.sv
+rtl/seq/sam_seq_banks.sv
 rtl/seq/sam_seq_slots.sv
 rtl/seq/sam_seq_hold.sv
 rtl/seq/sam_seq_store.sv

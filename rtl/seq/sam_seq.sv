@@ -26,19 +26,66 @@ module sam_seq
   slot_t                        dec_slot;
   bank_t                        dec_bank;
   logic                         dec_take;
-  logic                         dec_end;
-  logic                         dec_finish;
+  ctx_t                         dec_take_ctx;
   logic                         dec_redo;
-  logic                         finishing;
-  logic                         preempt_req;
-  row_map_t                     slot_missing;
-  track_map_t                   slot_mask;
-  logic                         slot_erase_off;
-  blk_t                         slot_block;
-  row_map_t                     slot_exact;
-  logic                         slot_redecoded;
-  logic                         slot_combined;
-  logic         [          6:0] slot_replaced;
+  logic                         dec_room;
+  logic                         take_older        [NUM_CTX];
+  logic                         preempt_req       [NUM_CTX];
+
+  // decode contexts
+  logic                         ctx_take          [NUM_CTX];
+  logic                         ctx_busy          [NUM_CTX];
+  logic                         first_decode      [NUM_CTX];
+  hcount_t                      ctx_h             [NUM_CTX];
+  logic                         dec_end           [NUM_CTX];
+  logic                         ctx_finish        [NUM_CTX];
+  logic                         finishing         [NUM_CTX];
+  logic                         desc_free         [NUM_CTX];
+  logic                         end_preempt       [NUM_CTX];
+  logic                         end_deadline      [NUM_CTX];
+  slot_t                        ctx_slot          [NUM_CTX];
+  bank_t                        ctx_bank          [NUM_CTX];
+  row_map_t                     slot_missing      [NUM_CTX];
+  track_map_t                   slot_mask         [NUM_CTX];
+  logic                         slot_erase_off    [NUM_CTX];
+  blk_t                         slot_block        [NUM_CTX];
+  row_map_t                     slot_exact        [NUM_CTX];
+  logic                         slot_redecoded    [NUM_CTX];
+  logic                         slot_combined     [NUM_CTX];
+  logic         [          6:0] slot_replaced     [NUM_CTX];
+  desc_t                        block_desc        [NUM_CTX];
+  logic                         ctx_failed        [NUM_CTX];
+  logic                         ctx_early         [NUM_CTX];
+  logic                         bank_expired      [NUM_BANKS];
+
+  // engine requests of each context
+  logic                         col_valid         [NUM_CTX];
+  col_t                         col_col           [NUM_CTX];
+  slot_t                        col_slot          [NUM_CTX];
+  logic                         col_ready         [NUM_CTX];
+  logic                         row_valid         [NUM_CTX];
+  row_t                         row_row           [NUM_CTX];
+  slot_t                        row_slot          [NUM_CTX];
+  row_mode_e                    row_mode          [NUM_CTX];
+  col_map_t                     row_anchor        [NUM_CTX];
+  col_map_t                     row_judged        [NUM_CTX];
+  logic         [          1:0] row_stall_num     [NUM_CTX];
+  col_t                         row_stall_col0    [NUM_CTX];
+  col_t                         row_stall_col1    [NUM_CTX];
+  logic                         row_ready         [NUM_CTX];
+  logic                         load_request      [NUM_CTX];
+  logic                         load_done         [NUM_CTX];
+
+  // decode end being written
+  logic                         write_active;
+  ctx_t                         write_ctx;
+  logic                         dec_finish;
+  slot_t                        fin_slot;
+  bank_t                        fin_bank;
+  logic                         fin_failed;
+  logic                         fin_early;
+  logic                         fin_redecoded;
+  desc_t                        write_desc;
 
   // staging windows and holds
   logic                         window            [NUM_SLOTS];
@@ -47,8 +94,6 @@ module sam_seq
   logic                         filling           [NUM_SLOTS];
   logic                         redo_done;
   slot_t                        redo_slot;
-  logic                         fin_failed;
-  logic                         fin_early;
 
   // drain head
   logic                         head_valid;
@@ -89,59 +134,12 @@ module sam_seq
   logic                         out_await;
   desc_t                        hand_desc;
 
-  // erased rows
-  logic                         ctx_start;
-  logic                         ctx_done;
-  logic                         ctx_active;
-  slot_t                        ctx_slot;
-  bank_t                        ctx_bank;
-  row_map_t                     erase_map;
-  eps_t                         eps;
-  erase_list_t                  erase_row;
-  logic                         four_track;
-  logic                         undecoded;
-  eps_t                         missing_count;
-
-  // byte flags
-  logic                         flags_en;
-  flag_limit_t                  flag_limit;
-  drop_count_t                  drop_count;
-  flag_count_t                  flagged_count;
-
-  // post-processing
-  logic                         vote_clear;
-  logic                         vote_valid;
-  col_t                         vote_col;
-  logic                         vote_busy;
-  logic                         judge;
-  logic                         judge_done;
-  col_map_t                     judged;
-  logic                         any_judged;
-  logic         [          1:0] stall_num;
-  col_t                         stall_col0;
-  col_t                         stall_col1;
-
-  // block result
-  hcount_t                      h;
-  logic         [      PPW-1:0] pp_rounds;
-  logic                         flag_cap;
-  logic                         flag_preempt;
-  logic                         flag_deadline;
-  logic                         flag_undecoded;
-  col_map_t                     anchor;
-  logic                         end_preempt;
-  logic                         end_deadline;
-  col_map_t                     bank_col_nz;
-  logic                         bank_expired      [NUM_BANKS];
-  logic                         deadline_hit;
-
   // finished descriptors
   logic                         write_done;
   logic                         out_valid;
   logic                         out_drop;
   slot_t                        out_slot;
   desc_t                        out_desc;
-  desc_t                        block_desc;
   desc_t                        drop_desc;
   logic                         desc_fire;
 
@@ -153,6 +151,8 @@ module sam_seq
   logic                         drop_block_q;
   logic                         preempt_q;
   logic                         deadline_q;
+  logic                         preempt_owed_q;
+  logic                         deadline_owed_q;
   logic                         erase_off_q;
   logic                         redecoded_q;
   drop_count_t                  rec_drop_cols_q;
@@ -160,6 +160,9 @@ module sam_seq
   logic                         combined_q;
   logic                         combined_clean_q;
   logic                         retain_released_q;
+  logic         [          1:0] ctx_busy_q;
+  logic                         overlap_q;
+  logic                         slots_idle;
 
   sam_seq_slots u_slots (
       .clk(clk),
@@ -219,12 +222,15 @@ module sam_seq
       .dec_bank(dec_bank),
       .dec_redo(dec_redo),
       .dec_take(dec_take),
+      .take_older(take_older),
       .dec_end(dec_end),
       .dec_finish(dec_finish),
+      .fin_slot(fin_slot),
+      .fin_bank(fin_bank),
       .fin_failed(fin_failed),
       .fin_early(fin_early),
+      .ctx_busy(ctx_busy),
       .ctx_slot(ctx_slot),
-      .ctx_bank(ctx_bank),
       .ctx_missing(slot_missing),
       .ctx_mask(slot_mask),
       .ctx_erase_off(slot_erase_off),
@@ -243,7 +249,7 @@ module sam_seq
       .free_valid(desc.free_valid),
       .free_slot_ret(desc.free_slot),
       .free_slots(stat.free_slots),
-      .idle(stat.idle)
+      .idle(slots_idle)
   );
 
   sam_seq_hold u_hold (
@@ -267,10 +273,11 @@ module sam_seq
       .window(window),
       .eligible(eligible),
       .dec_finish(dec_finish),
+      .fin_slot(fin_slot),
       .ctx_slot(ctx_slot),
       .fin_failed(fin_failed),
       .fin_early(fin_early),
-      .ctx_redecoded(slot_redecoded),
+      .fin_redecoded(fin_redecoded),
       .redo_done(redo_done),
       .redo_slot(redo_slot),
       .redo_replaced(pass.done_replaced),
@@ -299,10 +306,10 @@ module sam_seq
       .out_missing(out_missing),
       .out_redo(out_redo),
       .dec_finish(dec_finish),
-      .ctx_slot(ctx_slot),
+      .ctx_slot(fin_slot),
       .fin_failed(fin_failed),
       .fin_early(fin_early),
-      .ctx_redecoded(slot_redecoded),
+      .ctx_redecoded(fin_redecoded),
       .plain_free(plain_free),
       .combine_done(combine_done),
       .done_taken(pass.done_taken),
@@ -351,57 +358,12 @@ module sam_seq
   assign pass.start_src_slot = keep_slot;
   assign pass.start_take = map_take;
 
-  sam_seq_ctx u_ctx (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start(ctx_start),
-      .missing(slot_missing),
-      .mask(slot_mask),
-      .erase_off(slot_erase_off),
-      .done(ctx_done),
-      .erase_map(erase_map),
-      .eps(eps),
-      .erase_row(erase_row),
-      .four_track(four_track),
-      .undecoded(undecoded),
-      .missing_count(missing_count)
-  );
-
-  sam_seq_flags u_flags (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start(ctx_start),
-      .limit(cfg.flag_limit),
-      .erase_off(slot_erase_off),
-      .verdict_valid(verdict.valid),
-      .verdict_dropped(verdict.dropped),
-      .verdict_col(verdict.col),
-      .pass_done(pass.done),
-      .pass_done_bank(pass.done_bank),
-      .pass_done_flagged(pass.done_flagged),
-      .ctx_bank(ctx_bank),
-      .flags_en(flags_en),
-      .flag_limit(flag_limit),
-      .drop_count(drop_count),
-      .flagged_count(flagged_count)
-  );
-
-  // Select the bank by compare, so that no bank number reads past the last bank.
-  always_comb begin
-    bank_col_nz = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (ctx_bank == bank_t'(b)) bank_col_nz = pass.col_nz[b];
-    end
-  end
-
-  // select the bank's update path by compare
-  logic bank_upd_busy;
-  always_comb begin
-    bank_upd_busy = 1'b0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (ctx_bank == bank_t'(b)) bank_upd_busy = pass.upd_busy[b];
-    end
-  end
+  // Bind the offered block to a free context while fewer contexts than DECODE.CONTEXTS are
+  // busy, context 0 first.
+  assign dec_room = cfg.two_contexts ? !(ctx_busy[0] && ctx_busy[1]) :
+      !(ctx_busy[0] || ctx_busy[1]);
+  assign dec_take = dec_avail && dec_room;
+  assign dec_take_ctx = ctx_t'(ctx_busy[0]);
 
   sam_seq_deadline u_deadline (
       .clk(clk),
@@ -414,138 +376,143 @@ module sam_seq
       .expired(bank_expired)
   );
 
-  // select the bank's deadline by compare
-  always_comb begin
-    deadline_hit = 1'b0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (ctx_bank == bank_t'(b)) deadline_hit = bank_expired[b];
-    end
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    sam_colreq_if ctx_colreq ();
+    sam_rowjob_if ctx_rowjob ();
+
+    assign ctx_take[c] = dec_take && (dec_take_ctx == ctx_t'(c));
+
+    sam_seq_dec #(
+        .CTX(ctx_t'(c))
+    ) u_dec (
+        .clk(clk),
+        .rst_n(rst_n),
+        .take(ctx_take[c]),
+        .take_slot(dec_slot),
+        .take_bank(dec_bank),
+        .take_redo(dec_redo),
+        .bank_done(bank_done),
+        .preempt_req(preempt_req[c]),
+        .desc_free(desc_free[c]),
+        .busy(ctx_busy[c]),
+        .first_decode(first_decode[c]),
+        .dec_end(dec_end[c]),
+        .dec_finish(ctx_finish[c]),
+        .finishing(finishing[c]),
+        .end_preempt(end_preempt[c]),
+        .end_deadline(end_deadline[c]),
+        .slot_missing(slot_missing[c]),
+        .slot_mask(slot_mask[c]),
+        .slot_erase_off(slot_erase_off[c]),
+        .slot_block(slot_block[c]),
+        .slot_exact(slot_exact[c]),
+        .slot_redecoded(slot_redecoded[c]),
+        .slot_combined(slot_combined[c]),
+        .slot_replaced(slot_replaced[c]),
+        .taken_count(taken_count),
+        .cap(cfg.cap),
+        .cfg_flag_limit(cfg.flag_limit),
+        .vote_thr(cfg.vote_thr),
+        .pass_done(pass.done),
+        .pass_done_bank(pass.done_bank),
+        .pass_done_flagged(pass.done_flagged),
+        .col_nz(pass.col_nz),
+        .upd_busy(pass.upd_busy),
+        .bank_expired(bank_expired),
+        .colreq(ctx_colreq),
+        .verdict(verdict),
+        .col_corr(col_corr),
+        .row_corr(row_corr),
+        .rowjob(ctx_rowjob),
+        .rowres(rowres),
+        .ctx_active(ctx.active[c]),
+        .ctx_slot(ctx_slot[c]),
+        .ctx_bank(ctx_bank[c]),
+        .eps(ctx.eps[c]),
+        .erase_row(ctx.erase_row[c]),
+        .erase_map(ctx.erase_map[c]),
+        .four_track(ctx.four_track[c]),
+        .flags_en(ctx.flags_en[c]),
+        .flag_limit(ctx.flag_limit[c]),
+        .h(ctx_h[c]),
+        .block_desc(block_desc[c]),
+        .fin_failed(ctx_failed[c]),
+        .fin_early(ctx_early[c])
+    );
+
+    // requests to the arbiter
+    assign col_valid[c] = ctx_colreq.valid;
+    assign col_col[c] = ctx_colreq.col;
+    assign col_slot[c] = ctx_colreq.slot;
+    assign ctx_colreq.ready = col_ready[c];
+    assign row_valid[c] = ctx_rowjob.valid;
+    assign row_row[c] = ctx_rowjob.row;
+    assign row_slot[c] = ctx_rowjob.slot;
+    assign row_mode[c] = ctx_rowjob.mode;
+    assign row_anchor[c] = ctx_rowjob.anchor;
+    assign row_judged[c] = ctx_rowjob.judged;
+    assign row_stall_num[c] = ctx_rowjob.stall_num;
+    assign row_stall_col0[c] = ctx_rowjob.stall_col0;
+    assign row_stall_col1[c] = ctx_rowjob.stall_col1;
+    assign ctx_rowjob.ready = row_ready[c];
+    assign load_request[c] = ctx_rowjob.load_start;
+    assign ctx_rowjob.load_done = load_done[c];
+
+    // The tags are the context number, set again by the arbiter.
+    logic unused_tags;
+    assign unused_tags = ^{ctx_colreq.ctx, ctx_rowjob.ctx, ctx_rowjob.load_ctx,
+                           ctx_rowjob.load_slot};
+
+    // block context
+    assign ctx.slot[c] = ctx_slot[c];
+    assign ctx.bank[c] = ctx_bank[c];
+    assign ctx.missing_map[c] = slot_missing[c];
   end
 
-  sam_seq_pass u_pass (
+  sam_seq_arb u_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .dec_avail(dec_avail),
-      .dec_slot(dec_slot),
-      .dec_bank(dec_bank),
-      .bank_done(bank_done),
-      .dec_take(dec_take),
-      .dec_end(dec_end),
-      .dec_finish(dec_finish),
-      .finishing(finishing),
-      .desc_free(write_done),
-      .preempt_req(preempt_req),
-      .ctx_start(ctx_start),
-      .ctx_done(ctx_done),
-      .four_track(four_track),
-      .undecoded(undecoded),
-      .erase_map(erase_map),
-      .ctx_active(ctx_active),
-      .ctx_slot(ctx_slot),
-      .ctx_bank(ctx_bank),
+      .busy(ctx_busy),
+      .first_decode(first_decode),
+      .take(dec_take),
+      .take_ctx(dec_take_ctx),
+      .take_older(take_older),
+      .prio(ctx.prio),
+      .col_valid(col_valid),
+      .col_col(col_col),
+      .col_slot(col_slot),
+      .col_ready(col_ready),
+      .row_valid(row_valid),
+      .row_row(row_row),
+      .row_slot(row_slot),
+      .row_mode(row_mode),
+      .row_anchor(row_anchor),
+      .row_judged(row_judged),
+      .row_stall_num(row_stall_num),
+      .row_stall_col0(row_stall_col0),
+      .row_stall_col1(row_stall_col1),
+      .row_ready(row_ready),
+      .load_request(load_request),
+      .load_slot(ctx_slot),
+      .load_done(load_done),
       .colreq(colreq),
-      .verdict(verdict),
-      .col_corr(col_corr),
-      .row_corr(row_corr),
       .rowjob(rowjob),
-      .rowres(rowres),
-      .col_nz(bank_col_nz),
-      .upd_busy(bank_upd_busy),
-      .cap(cfg.cap),
-      .deadline_hit(deadline_hit),
-      .vote_clear(vote_clear),
-      .vote_valid(vote_valid),
-      .vote_col(vote_col),
-      .vote_busy(vote_busy),
-      .judge(judge),
-      .judge_done(judge_done),
-      .judged(judged),
-      .any_judged(any_judged),
-      .stall_num(stall_num),
-      .stall_col0(stall_col0),
-      .stall_col1(stall_col1),
-      .h(h),
-      .pp_rounds(pp_rounds),
-      .flag_cap(flag_cap),
-      .flag_preempt(flag_preempt),
-      .flag_deadline(flag_deadline),
-      .flag_undecoded(flag_undecoded),
-      .anchor(anchor),
-      .end_preempt(end_preempt),
-      .end_deadline(end_deadline)
+      .finishing(finishing),
+      .write_done(write_done),
+      .write_active(write_active),
+      .write_ctx(write_ctx),
+      .desc_free(desc_free)
   );
 
-  sam_seq_post u_post (
-      .clk(clk),
-      .rst_n(rst_n),
-      .vote_clear(vote_clear),
-      .vote_valid(vote_valid),
-      .vote_col(vote_col),
-      .vote_busy(vote_busy),
-      .vote_thr(cfg.vote_thr),
-      .judge(judge),
-      .col_nz(bank_col_nz),
-      .judge_done(judge_done),
-      .judged(judged),
-      .any_judged(any_judged),
-      .stall_num(stall_num),
-      .stall_col0(stall_col0),
-      .stall_col1(stall_col1)
-  );
-
-  // block context
-  assign ctx.active[0] = ctx_active;
-  assign ctx.slot[0] = ctx_slot;
-  assign ctx.bank[0] = ctx_bank;
-  assign ctx.eps[0] = eps;
-  assign ctx.erase_row[0] = erase_row;
-  assign ctx.erase_map[0] = erase_map;
-  assign ctx.missing_map[0] = slot_missing;
-  assign ctx.four_track[0] = four_track;
-  assign ctx.flags_en[0] = flags_en;
-  assign ctx.flag_limit[0] = flag_limit;
-  assign ctx.active[1] = 1'b0;
-  assign ctx.slot[1] = '0;
-  assign ctx.bank[1] = '0;
-  assign ctx.eps[1] = '0;
-  assign ctx.erase_row[1] = '{default: '0};
-  assign ctx.erase_map[1] = '0;
-  assign ctx.missing_map[1] = '0;
-  assign ctx.four_track[1] = 1'b0;
-  assign ctx.flags_en[1] = 1'b0;
-  assign ctx.flag_limit[1] = '0;
-  assign ctx.prio = '0;
-
-  // descriptor of the finished block
-  always_comb begin
-    logic clean;
-    clean = !flag_undecoded && (rowres.row_nz[0] == '0) && (bank_col_nz == '0);
-    block_desc = '0;
-    block_desc[DB_BLOCK_LSB+:16] = slot_block;
-    block_desc[DB_CLEAN] = clean;
-    block_desc[DB_FAILED] = !clean;
-    block_desc[DB_CAP] = flag_cap;
-    block_desc[DB_PREEMPT] = flag_preempt;
-    block_desc[DB_DEADLINE] = flag_deadline;
-    block_desc[DB_REREAD] = flag_preempt || flag_deadline || flag_undecoded;
-    block_desc[DB_ERASE_OFF] = slot_erase_off;
-    block_desc[DB_UNDECODED] = flag_undecoded;
-    block_desc[DB_REDECODED] = slot_redecoded;
-    block_desc[DB_COMBINED] = slot_combined;
-    block_desc[DB_H_LSB+:HW] = h;
-    block_desc[DB_PP_LSB+:PPW] = pp_rounds;
-    block_desc[DB_FLAGGED_LSB+:FLAG_COUNT_W] = flagged_count;
-    block_desc[DB_MASK_LSB+:NUM_TRACKS] = slot_mask;
-    block_desc[DB_EPS_LSB+:EPS_W] = eps;
-    block_desc[DB_MISSING_LSB+:EPS_W] = missing_count;
-    block_desc[DB_REPLACED_LSB+:7] = slot_replaced;
-    block_desc[DB_ROW_FAIL_LSB+:NUM_ROWS] = rowres.row_nz[0];
-    block_desc[DB_COL_FAIL_LSB+:NUM_COLS] = bank_col_nz;
-    block_desc[DB_DROP_COLS_LSB+:DROP_COUNT_W] = drop_count;
-    block_desc[DB_COL_ANCHOR_LSB+:NUM_COLS] = anchor;
-    block_desc[DB_TAKEN_LSB+:TAKEN_W] = slot_combined ? taken_count : '0;
-    block_desc[DB_ROW_EXACT_LSB+:NUM_ROWS] = slot_exact;
-  end
+  // The writing context holds its block still until its last word, so these selects are stable
+  // for the whole write.
+  assign dec_finish = write_done;
+  assign fin_slot = ctx_slot[write_ctx];
+  assign fin_bank = ctx_bank[write_ctx];
+  assign fin_failed = ctx_failed[write_ctx];
+  assign fin_early = ctx_early[write_ctx];
+  assign fin_redecoded = slot_redecoded[write_ctx];
+  assign write_desc = block_desc[write_ctx];
 
   // drop record
   always_comb begin
@@ -556,15 +523,12 @@ module sam_seq
     drop_desc[DB_COUNT_LSB+:16] = head_count;
   end
 
-  assign fin_failed = block_desc[DB_FAILED];
-  assign fin_early  = flag_preempt || flag_deadline;
-
   sam_seq_store u_store (
       .clk(clk),
       .rst_n(rst_n),
-      .write_active(finishing),
-      .write_slot(ctx_slot),
-      .write_desc(block_desc),
+      .write_active(write_active),
+      .write_slot(fin_slot),
+      .write_desc(write_desc),
       .write_done(write_done),
       .load_request(head_valid && (head_drop || head_ended)),
       .load_drop(head_drop),
@@ -608,6 +572,10 @@ module sam_seq
       drop_block_q <= 1'b0;
       preempt_q <= 1'b0;
       deadline_q <= 1'b0;
+      preempt_owed_q <= 1'b0;
+      deadline_owed_q <= 1'b0;
+      ctx_busy_q <= '0;
+      overlap_q <= 1'b0;
       erase_off_q <= 1'b0;
       redecoded_q <= 1'b0;
       rec_drop_cols_q <= '0;
@@ -624,14 +592,24 @@ module sam_seq
       row_corr_num_q <= 2'(row_corr.valid && row_corr.ready);
       col_corr_num_q <= (verdict.valid && verdict.ok) ? verdict.num_corr : '0;
       drop_block_q <= slot.drop;
-      preempt_q <= end_preempt;
-      deadline_q <= end_deadline;
+
+      // Two contexts can end early in one cycle. The second event is kept for a cycle, and a
+      // context ends at most once in the settle time, so one owed event is enough.
+      preempt_q <= end_preempt[0] || end_preempt[1] || preempt_owed_q;
+      preempt_owed_q <= (end_preempt[0] && end_preempt[1]) ||
+          (preempt_owed_q && (end_preempt[0] || end_preempt[1]));
+      deadline_q <= end_deadline[0] || end_deadline[1] || deadline_owed_q;
+      deadline_owed_q <= (end_deadline[0] && end_deadline[1]) ||
+          (deadline_owed_q && (end_deadline[0] || end_deadline[1]));
+
       erase_off_q <= slot.close_valid && slot.close_erase_off;
       redecoded_q <= dec_take && dec_redo;
       retained_q <= desc_fire && retain_take;
       combined_q <= desc_fire && !out_drop && out_desc[DB_COMBINED];
       combined_clean_q <= desc_fire && !out_drop && out_desc[DB_COMBINED] && out_desc[DB_CLEAN];
       retain_released_q <= retain_released;
+      ctx_busy_q <= {ctx_busy[1], ctx_busy[0]};
+      overlap_q <= dec_take && (ctx_busy[0] || ctx_busy[1]);
     end
   end
 
@@ -653,16 +631,20 @@ module sam_seq
   assign stat.combined = combined_q;
   assign stat.combined_clean = combined_clean_q;
   assign stat.retain_released = retain_released_q;
-  assign stat.ctx_busy = {1'b0, ctx_active};
-  assign stat.overlap = 1'b0;
+  assign stat.ctx_busy = ctx_busy_q;
+  assign stat.overlap = overlap_q;
+  assign stat.idle = slots_idle && !ctx_busy[0] && !ctx_busy[1];
+
+  // Each context's h is read by the testbench only.
+  logic unused_taps;
+  assign unused_taps = ^{ctx_h[0], ctx_h[1]};
 
   // inputs the sequencer does not use
   logic unused;
   assign unused = ^{cfg.mode_write, cfg.wr_block, cfg.wr_block_we,
                     cfg.retry_limit, cfg.vfy_timeout, cfg.dtd_window, cfg.dtd_dead_thr,
-                    cfg.dtd_live_thr, cfg.dtd_restart, cfg.two_contexts, verdict.ctx, rowres.ctx,
-                    col_corr.ctx, row_corr.ctx, rowres.row_nz[1], col_corr.slot, col_corr.col,
+                    cfg.dtd_live_thr, cfg.dtd_restart, col_corr.slot, col_corr.col,
                     col_corr.value, row_corr.slot, row_corr.row, row_corr.value, rowres.row,
-                    rowres.failing};
+                    rowres.failing, ctx_finish[0], ctx_finish[1]};
 
 endmodule

@@ -28,14 +28,15 @@ module sam_seq_hold
     output logic                      eligible     [NUM_SLOTS],
     // decode end and re-pass
     input  logic                      dec_finish,
-    input  slot_t                     ctx_slot,
+    input  slot_t                     fin_slot,
+    input  slot_t                     ctx_slot       [NUM_CTX],
     input  logic                      fin_failed,
     input  logic                      fin_early,
-    input  logic                      ctx_redecoded,
+    input  logic                      fin_redecoded,
     input  logic                      redo_done,
     input  slot_t                     redo_slot,
     input  row_map_t                  redo_replaced,
-    output logic     [           6:0] ctx_replaced
+    output logic     [           6:0] ctx_replaced   [NUM_CTX]
 );
 
   localparam int GROUPS = 16;
@@ -69,14 +70,14 @@ module sam_seq_hold
   slot_t                  pick_slot;
   logic  [   COUNT_W-1:0] part_sum;
   logic                   release_wait   [NUM_SLOTS];
-  logic                   ctx_eligible;
+  logic                   fin_eligible;
 
   assign hold_on = (hold_cycles != '0);
   assign few_free = (free_count < 3'd2);
 
   // A block whose decode ends clean, ends early or ends a second decode gives its staged rows
   // back at once. A failed first decode keeps them for its re-pass.
-  assign fin_release = dec_finish && ctx_eligible && (!fin_failed || fin_early || ctx_redecoded);
+  assign fin_release = dec_finish && fin_eligible && (!fin_failed || fin_early || fin_redecoded);
 
   // window close events per slot
   always_comb begin
@@ -160,9 +161,9 @@ module sam_seq_hold
         pending_q[pick_slot] <= 1'b0;
       end
       if (fin_release) begin
-        window_q[ctx_slot]   <= 1'b0;
-        eligible_q[ctx_slot] <= 1'b0;
-        pending_q[ctx_slot]  <= 1'b1;
+        window_q[fin_slot]   <= 1'b0;
+        eligible_q[fin_slot] <= 1'b0;
+        pending_q[fin_slot]  <= 1'b1;
       end
       // A re-pass owes ingest a release only when its block had a staging window. A combined
       // re-read closed with HOLD = 0, in a flush or with a mode change pending never had one.
@@ -190,17 +191,23 @@ module sam_seq_hold
 
   // outputs per slot
   always_comb begin
-    ctx_replaced = '0;
-    ctx_eligible = 1'b0;
+    fin_eligible = 1'b0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       stage_open[s] = window_q[s] && hold_on;
       stage_block[s] = block_q[s];
       window[s] = window_q[s];
       release_wait[s] = pending_q[s] || (release_q && (release_slot_q == slot_t'(s)));
       eligible[s] = eligible_q[s];
-      if (ctx_slot == slot_t'(s)) begin
-        ctx_replaced = replaced_q[s];
-        ctx_eligible = eligible_q[s];
+      if (fin_slot == slot_t'(s)) begin
+        fin_eligible = eligible_q[s];
+      end
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_replaced[c] = '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (ctx_slot[c] == slot_t'(s)) begin
+          ctx_replaced[c] = replaced_q[s];
+        end
       end
     end
   end

@@ -4,7 +4,8 @@ module sam_seq_pass
   import sam_pkg::*;
   import sam_seq_pkg::*;
 #(
-    parameter int SETTLE_CYCLES = 8
+    parameter int   SETTLE_CYCLES = 8,
+    parameter ctx_t CTX           = '0
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -130,16 +131,37 @@ module sam_seq_pass
   logic                        row_fire;
   logic                        col_corr_fire;
   logic                        row_corr_fire;
+  logic                        verdict_own;
+  logic                        rowres_own;
+  logic                        col_corr_own;
+  logic                        row_corr_own;
+  row_map_t                    row_nz;
+  logic                        pass_ended;
 
   assign col_fire = colreq.valid && colreq.ready;
   assign row_fire = rowjob.valid && rowjob.ready;
-  assign col_corr_fire = col_corr.valid && col_corr.ready;
-  assign row_corr_fire = row_corr.valid && row_corr.ready;
+
+  // take only the results of this context
+  assign verdict_own = verdict.valid && (verdict.ctx == CTX);
+  assign rowres_own = rowres.valid && (rowres.ctx == CTX);
+  assign col_corr_own = col_corr.valid && (col_corr.ctx == CTX);
+  assign row_corr_own = row_corr.valid && (row_corr.ctx == CTX);
+  assign col_corr_fire = col_corr_own && col_corr.ready;
+  assign row_corr_fire = row_corr_own && row_corr.ready;
+  assign row_nz = rowres.row_nz[CTX];
+
+  // select the bank's pass end by compare
+  always_comb begin
+    pass_ended = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (ctx_bank_q == bank_t'(b)) pass_ended = bank_done[b];
+    end
+  end
 
   // A pass boundary waits until nothing has been in flight for SETTLE_CYCLES cycles, because the
   // partners apply an update a few cycles after its last handshake.
   assign quiet = !col_busy && !row_busy && (cols_out_q == '0) && (rows_out_q == '0) &&
-      !upd_busy && !col_corr.valid && !row_corr.valid && !vote_busy;
+      !upd_busy && !col_corr_own && !row_corr_own && !vote_busy;
   assign settled = quiet && (settle_q == SETTLE_W'(SETTLE_CYCLES - 1));
   assign h_next = h_q + hcount_t'(1);
   assign settling = (state_q == DEC_PASS) || (state_q == DEC_DRAIN);
@@ -157,7 +179,7 @@ module sam_seq_pass
     end_undecoded_now = 1'b0;
     case (state_q)
       DEC_LOAD: begin
-        if ((load_seen_q || rowjob.load_done) && bank_done[ctx_bank_q]) begin
+        if ((load_seen_q || rowjob.load_done) && pass_ended) begin
           if (undecoded) begin
             action = ACT_END;
             end_undecoded_now = 1'b1;
@@ -239,7 +261,7 @@ module sam_seq_pass
   // build the row worklist
   assign row_excluded = four_track ? erase_map : '0;
   assign row_issue = ((action_mode == ROW_SOLVE) && !first_row_q ? row_list_q : '1) &
-      rowres.row_nz[0] & ~row_excluded;
+      row_nz & ~row_excluded;
 
   sam_seq_ffs #(
       .GROUPS(LANES),
@@ -305,8 +327,8 @@ module sam_seq_pass
       load_start_q <= 1'b0;
 
       // count jobs in flight
-      cols_out_q   <= cols_out_q + 8'(col_fire) - 8'(verdict.valid);
-      rows_out_q   <= rows_out_q + 9'(row_fire) - 9'(rowres.valid);
+      cols_out_q   <= cols_out_q + 8'(col_fire) - 8'(verdict_own);
+      rows_out_q   <= rows_out_q + 9'(row_fire) - 9'(rowres_own);
 
       // count quiet cycles
       if (!quiet || (action != ACT_NONE) || !settling) begin
@@ -316,7 +338,7 @@ module sam_seq_pass
       end
 
       // anchor columns and list rows
-      if (verdict.valid && verdict.ok) begin
+      if (verdict_own && verdict.ok) begin
         if (!four_track && (verdict.col < col_t'(NUM_COLS))) begin
           anchor_q[verdict.col] <= 1'b1;
         end
@@ -330,7 +352,7 @@ module sam_seq_pass
       end
 
       // list columns
-      if (rowres.valid && rowres.applied) begin
+      if (rowres_own && rowres.applied) begin
         changed_q <= 1'b1;
       end
       if (row_corr_fire) begin
@@ -488,13 +510,13 @@ module sam_seq_pass
   assign colreq.valid = col_valid;
   assign colreq.col = col_t'({col_slice, col_lane});
   assign colreq.slot = ctx_slot_q;
-  assign colreq.ctx = '0;
+  assign colreq.ctx = CTX;
 
   assign rowjob.valid = row_valid;
   assign rowjob.row = row_t'({row_group, row_bit});
   assign rowjob.slot = ctx_slot_q;
-  assign rowjob.ctx = '0;
-  assign rowjob.load_ctx = '0;
+  assign rowjob.ctx = CTX;
+  assign rowjob.load_ctx = CTX;
   assign rowjob.load_slot = ctx_slot_q;
   assign rowjob.mode = mode_q;
   assign rowjob.anchor = anchor_q;
@@ -505,7 +527,7 @@ module sam_seq_pass
   assign rowjob.load_start = load_start_q;
 
   assign vote_clear = (action == ACT_ROW) && (action_mode == ROW_VOTE);
-  assign vote_valid = rowres.valid && rowres.located && (kind_q == PASS_VOTE);
+  assign vote_valid = rowres_own && rowres.located && (kind_q == PASS_VOTE);
   assign vote_col = rowres.col;
   assign judge = (action == ACT_JUDGE);
 
@@ -519,8 +541,8 @@ module sam_seq_pass
   assign end_preempt = dec_end && end_early_now && early_preempt_q;
   assign end_deadline = dec_end && end_early_now && early_deadline_q;
 
-  // Results carry their job's slot for the checkers. One context has nothing to select with it.
-  logic unused_result_slots;
-  assign unused_result_slots = ^{verdict.slot, rowres.slot};
+  // Results carry their job's slot for the checkers. The context tag selects them.
+  logic unused_result_fields;
+  assign unused_result_fields = ^{verdict.slot, rowres.slot};
 
 endmodule

@@ -35,14 +35,14 @@ module sam_seq_record
     output row_map_t   start_exact,
     output logic       start_combine,
     // decoder
-    input  slot_t      ctx_slot,
-    output row_map_t   ctx_missing,
-    output track_map_t ctx_mask,
-    output logic       ctx_erase_off,
-    output blk_t       ctx_block,
-    output row_map_t   ctx_exact,
-    output logic       ctx_redecoded,
-    output logic       ctx_combined,
+    input  slot_t      ctx_slot      [NUM_CTX],
+    output row_map_t   ctx_missing   [NUM_CTX],
+    output track_map_t ctx_mask      [NUM_CTX],
+    output logic       ctx_erase_off [NUM_CTX],
+    output blk_t       ctx_block     [NUM_CTX],
+    output row_map_t   ctx_exact     [NUM_CTX],
+    output logic       ctx_redecoded [NUM_CTX],
+    output logic       ctx_combined  [NUM_CTX],
     // drain head
     input  slot_t      sel_slot,
     output row_map_t   sel_missing
@@ -124,13 +124,6 @@ module sam_seq_record
     start_missing = '0;
     start_exact = '0;
     start_combine = 1'b0;
-    ctx_missing = '0;
-    ctx_mask = '0;
-    ctx_erase_off = 1'b0;
-    ctx_block = '0;
-    ctx_exact = '0;
-    ctx_redecoded = 1'b0;
-    ctx_combined = 1'b0;
     sel_missing = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (start_slot == slot_t'(s)) begin
@@ -138,17 +131,32 @@ module sam_seq_record
         start_exact   = exact_q[s];
         start_combine = start_redo && combined_q[s];
       end
-      if (ctx_slot == slot_t'(s)) begin
-        ctx_missing = missing_q[s];
-        ctx_mask = mask_q[s];
-        ctx_erase_off = erase_off_q[s];
-        ctx_block = block_q[s];
-        ctx_exact = exact_q[s];
-        ctx_redecoded = redecoded_q[s];
-        ctx_combined = combined_q[s];
-      end
       if (sel_slot == slot_t'(s)) begin
         sel_missing = missing_q[s];
+      end
+    end
+  end
+
+  // records of the blocks in the decode contexts
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_missing[c] = '0;
+      ctx_mask[c] = '0;
+      ctx_erase_off[c] = 1'b0;
+      ctx_block[c] = '0;
+      ctx_exact[c] = '0;
+      ctx_redecoded[c] = 1'b0;
+      ctx_combined[c] = 1'b0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (ctx_slot[c] == slot_t'(s)) begin
+          ctx_missing[c] = missing_q[s];
+          ctx_mask[c] = mask_q[s];
+          ctx_erase_off[c] = erase_off_q[s];
+          ctx_block[c] = block_q[s];
+          ctx_exact[c] = exact_q[s];
+          ctx_redecoded[c] = redecoded_q[s];
+          ctx_combined[c] = combined_q[s];
+        end
       end
     end
   end

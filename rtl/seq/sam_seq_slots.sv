@@ -67,20 +67,24 @@ module sam_seq_slots
     output bank_t                      dec_bank,
     output logic                       dec_redo,
     input  logic                       dec_take,
-    input  logic                       dec_end,
+    output logic                       take_older        [NUM_CTX],
+    input  logic                       dec_end           [NUM_CTX],
     input  logic                       dec_finish,
+    input  slot_t                      fin_slot,
+    input  bank_t                      fin_bank,
     input  logic                       fin_failed,
     input  logic                       fin_early,
-    input  slot_t                      ctx_slot,
-    input  bank_t                      ctx_bank,
-    output row_map_t                   ctx_missing,
-    output track_map_t                 ctx_mask,
-    output logic                       ctx_erase_off,
-    output blk_t                       ctx_block,
-    output row_map_t                   ctx_exact,
-    output logic                       ctx_redecoded,
-    output logic                       ctx_combined,
-    output logic                       preempt_req,
+    // decode contexts
+    input  logic                       ctx_busy          [NUM_CTX],
+    input  slot_t                      ctx_slot          [NUM_CTX],
+    output row_map_t                   ctx_missing       [NUM_CTX],
+    output track_map_t                 ctx_mask          [NUM_CTX],
+    output logic                       ctx_erase_off     [NUM_CTX],
+    output blk_t                       ctx_block         [NUM_CTX],
+    output row_map_t                   ctx_exact         [NUM_CTX],
+    output logic                       ctx_redecoded     [NUM_CTX],
+    output logic                       ctx_combined      [NUM_CTX],
+    output logic                       preempt_req       [NUM_CTX],
     // drain
     output logic                       head_valid,
     output logic                       head_drop,
@@ -110,9 +114,6 @@ module sam_seq_slots
   logic                        combined        [  NUM_SLOTS];
   logic                        free_ok_q;
 
-  // banks
-  logic                        bank_busy_q     [  NUM_BANKS];
-  logic                        bank_done_q     [  NUM_BANKS];
 
   // order queue
   logic                        entry_drop_q    [QUEUE_DEPTH];
@@ -145,9 +146,6 @@ module sam_seq_slots
   logic                        all_free;
   logic                        combine_match   [  NUM_SLOTS];
   logic        [          2:0] free_count;
-  logic                        any_decode;
-  logic                        older_busy;
-  ptr_t                        decode_offset;
   ptr_t                        last_ptr;
   ptr_t                        level;
   ptr_t                        level_left;
@@ -198,6 +196,8 @@ module sam_seq_slots
   logic                        redo_wait       [  NUM_SLOTS];
   logic                        redo_state      [  NUM_SLOTS];
   logic                        hold_fin;
+  logic                        end_match       [  NUM_SLOTS];
+  logic                        bank_release;
 
   assign head_index = head_q[PTR_W-1:0];
   assign dec_index = dec_ptr_q[PTR_W-1:0];
@@ -221,6 +221,18 @@ module sam_seq_slots
     end
   end
 
+  // Both contexts can end their decode in one cycle.
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      end_match[s] = 1'b0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (dec_end[c] && (ctx_slot[c] == slot_t'(s))) begin
+          end_match[s] = 1'b1;
+        end
+      end
+    end
+  end
+
   // slot state transitions
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -239,9 +251,9 @@ module sam_seq_slots
           end
         end
         SLOT_WAIT: if (dec_take && !dec_redo && (dec_slot == slot_t'(s))) state_d[s] = SLOT_DECODE;
-        SLOT_DECODE: if (dec_end && (ctx_slot == slot_t'(s))) state_d[s] = SLOT_ENDING;
+        SLOT_DECODE: if (end_match[s]) state_d[s] = SLOT_ENDING;
         SLOT_ENDING: begin
-          if (dec_finish && (ctx_slot == slot_t'(s))) begin
+          if (dec_finish && (fin_slot == slot_t'(s))) begin
             if (hold_fin && eligible[s] && !redecoded[s]) begin
               state_d[s] = window[s] ? SLOT_HELD : SLOT_REDO;
             end else begin
@@ -290,42 +302,28 @@ module sam_seq_slots
       .all_free(all_free)
   );
 
-  // slots by state, and the place of the decoding block
+  // slots by state
   always_comb begin
-    any_decode = 1'b0;
-    decode_offset = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       held[s] = (state_q[s] == SLOT_HELD);
       redo_state[s] = (state_q[s] == SLOT_REDO) || (state_q[s] == SLOT_REPASS) ||
           (state_q[s] == SLOT_REWAIT);
       filling[s] = (state_q[s] == SLOT_FILL);
-      if (state_q[s] == SLOT_DECODE) begin
-        any_decode = 1'b1;
-        decode_offset = pos_q[s] - head_q;
-      end
     end
   end
 
-  // A slot whose block opened before the decoding one and still waits for the drain, or a slot
-  // about to be freed, makes preemption pointless.
-  always_comb begin
-    older_busy = 1'b0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      case (state_q[s])
-        SLOT_HANDED: older_busy = 1'b1;
-        SLOT_ENDING, SLOT_END, SLOT_HELD, SLOT_REDO, SLOT_REPASS, SLOT_REWAIT: begin
-          if ((pos_q[s] - head_q) < decode_offset) begin
-            older_busy = 1'b1;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // Preempt only when the block in the decoder is the oldest one holding a slot, so that
-  // ending it frees a slot once it drains.
-  assign preempt_req = alloc && (free_count == 3'd1) && any_decode && !older_busy;
+  sam_seq_entry u_entry (
+      .state(state_q),
+      .pos(pos_q),
+      .head(head_q),
+      .alloc(alloc),
+      .free_count(free_count),
+      .dec_slot(dec_slot),
+      .ctx_busy(ctx_busy),
+      .ctx_slot(ctx_slot),
+      .take_older(take_older),
+      .preempt_req(preempt_req)
+  );
 
   // A drop record stays open for merging, and is not handed on, until a block opens with a
   // slot or a flush closes every open block.
@@ -390,17 +388,24 @@ module sam_seq_slots
     end
   end
 
-  // bank for the next pass
-  always_comb begin
-    bank_free = 1'b0;
-    bank_pick = '0;
-    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
-      if (!bank_busy_q[b]) begin
-        bank_free = 1'b1;
-        bank_pick = bank_t'(b);
-      end
-    end
-  end
+  // Release the bank of a finished block, or of a re-pass that replaced nothing.
+  assign bank_release = pass_done && pass_done_redo && !replaced_any && !combine_done;
+
+  sam_seq_banks u_banks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_fire(start_fire),
+      .start_bank(start_bank_q),
+      .pass_done(pass_done),
+      .pass_done_bank(pass_done_bank),
+      .dec_finish(dec_finish),
+      .fin_bank(fin_bank),
+      .repass_release(bank_release),
+      .repass_bank(pass_done_bank),
+      .bank_free(bank_free),
+      .bank_pick(bank_pick),
+      .bank_done(bank_done)
+  );
 
   // held blocks that wait for a re-pass or a re-decode, lowest slot first
   always_comb begin
@@ -451,10 +456,6 @@ module sam_seq_slots
         pos_q[s] <= '0;
       end
       free_ok_q <= 1'b1;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        bank_busy_q[b] <= 1'b0;
-        bank_done_q[b] <= 1'b0;
-      end
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         entry_drop_q[e]  <= 1'b0;
         entry_slot_q[e]  <= '0;
@@ -543,14 +544,9 @@ module sam_seq_slots
         if (!start_redo_q) begin
           pass_ptr_q <= pass_ptr_q + ptr_t'(1);
         end
-        bank_busy_q[start_bank_q] <= 1'b1;
-        bank_done_q[start_bank_q] <= 1'b0;
         bank_q[start_slot_q] <= start_bank_q;
       end
 
-      if (pass_done) begin
-        bank_done_q[pass_done_bank] <= 1'b1;
-      end
       if (start_fire && start_redo_q) begin
         repass_q <= 1'b1;
       end else if (pass_done && pass_done_redo) begin
@@ -560,14 +556,6 @@ module sam_seq_slots
       // hand blocks to the decoder in order
       if (dec_skip || (dec_take && !dec_redo)) begin
         dec_ptr_q <= dec_ptr_q + ptr_t'(1);
-      end
-
-      // release the bank of a finished block, or of a re-pass that replaced nothing
-      if (dec_finish) begin
-        bank_busy_q[ctx_bank] <= 1'b0;
-      end
-      if (pass_done && pass_done_redo && !replaced_any && !combine_done) begin
-        bank_busy_q[pass_done_bank] <= 1'b0;
       end
 
       // hand entries to the drain in order
@@ -586,12 +574,6 @@ module sam_seq_slots
   assign start_redo = start_redo_q;
 
   assign redo_done = pass_done && pass_done_redo;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_done[b] = bank_done_q[b];
-    end
-  end
 
   sam_seq_record u_record (
       .clk(clk),

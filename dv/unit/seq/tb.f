@@ -24,6 +24,8 @@
 ../../../rtl/seq/sam_seq_post.sv
 ../../../rtl/seq/sam_seq_record.sv
 ../../../rtl/seq/sam_seq_offer.sv
+../../../rtl/seq/sam_seq_entry.sv
+../../../rtl/seq/sam_seq_banks.sv
 ../../../rtl/seq/sam_seq_slots.sv
 ../../../rtl/seq/sam_seq_hold.sv
 ../../../rtl/seq/sam_seq_store.sv
@@ -31,6 +33,8 @@
 ../../../rtl/seq/sam_seq_srcmap.sv
 ../../../rtl/seq/sam_seq_deadline.sv
 ../../../rtl/seq/sam_seq_pass.sv
+../../../rtl/seq/sam_seq_dec.sv
+../../../rtl/seq/sam_seq_arb.sv
 ../../../rtl/seq/sam_seq.sv
 ../../../rtl/seq/sam_seq_checker.sv
 ../../../rtl/seq/sam_seq_bind.sv
