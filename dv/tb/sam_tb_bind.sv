@@ -23,7 +23,7 @@ bind sam_top sam_tb_probe u_tb_probe (
     .rowres_valid(rowres.valid),
     .rowres_row_nz(rowres.row_nz[0]),
     .col_nz_banks(synpass.col_nz),
-    .h(u_seq.u_pass.h_q),
+    .h(u_seq.ctx_h[0]),
     .synpass_start_valid(synpass.start_valid),
     .synpass_start_ready(synpass.start_ready),
     .synpass_start_slot(synpass.start_slot),

@@ -90,6 +90,6 @@ bind sam_top sam_tb_pass_tap u_tb_pass_tap (
     .req_slot(syn_buf.req_slot),
     .decoding(ctx.active[0]),
     .decode_slot(ctx.slot[0]),
-    .h(u_seq.u_pass.h_q),
+    .h(u_seq.ctx_h[0]),
     .preempt(stat.preempt)
 );
