@@ -12,7 +12,8 @@ case "$id:$file" in
   *:rtl/seq/sam_seq_slots.sv)
     exec bash "$root/formal/miter_mutant_equiv.sh" "$id" "$work" "$file" sam_seq_slots_equiv_top "" \
       "$root/rtl/pkg/sam_gf_tables_pkg.sv" "$root/rtl/pkg/sam_pkg.sv" "$root/rtl/seq/sam_seq_pkg.sv" \
-      "$root/rtl/seq/sam_seq_record.sv" "$root/rtl/seq/sam_seq_offer.sv"
+      "$root/rtl/seq/sam_seq_record.sv" "$root/rtl/seq/sam_seq_offer.sv" "$root/rtl/seq/sam_seq_entry.sv" \
+      "$root/rtl/seq/sam_seq_banks.sv"
     ;;
   *:rtl/ing/sam_ing_flag.sv)
     exec bash "$root/formal/miter_mutant_equiv.sh" "$id" "$work" "$file" sam_ing_flag_equiv_top \

@@ -39,12 +39,14 @@ module sam_seq_slots_equiv_top
     input logic                 map_erase_off,
     input slot_t                sel_slot,
     input logic                 dec_take,
-    input logic                 dec_end,
+    input logic [NUM_CTX-1:0]   dec_end_in,
     input logic                 dec_finish,
+    input slot_t                fin_slot,
+    input bank_t                fin_bank,
     input logic                 fin_failed,
     input logic                 fin_early,
-    input slot_t                ctx_slot,
-    input bank_t                ctx_bank,
+    input logic [NUM_CTX-1:0]   ctx_busy_in,
+    input slot_t [NUM_CTX-1:0]  ctx_slot_in,
     input logic                 hand,
     input logic                 free_valid,
     input slot_t                free_slot_ret
@@ -69,18 +71,19 @@ module sam_seq_slots_equiv_top
     logic                 combine_done;
     row_map_t             sel_missing;
     logic                 sel_redo;
-    logic                 ctx_combined;
+    logic [NUM_CTX-1:0]   ctx_combined;
+    logic [NUM_CTX-1:0]   take_older;
     logic                 dec_avail;
     slot_t                dec_slot;
     bank_t                dec_bank;
     logic                 dec_redo;
-    row_map_t             ctx_missing;
-    track_map_t           ctx_mask;
-    logic                 ctx_erase_off;
-    blk_t                 ctx_block;
-    row_map_t             ctx_exact;
-    logic                 ctx_redecoded;
-    logic                 preempt_req;
+    row_map_t [NUM_CTX-1:0] ctx_missing;
+    track_map_t [NUM_CTX-1:0] ctx_mask;
+    logic [NUM_CTX-1:0]   ctx_erase_off;
+    blk_t [NUM_CTX-1:0]   ctx_block;
+    row_map_t [NUM_CTX-1:0] ctx_exact;
+    logic [NUM_CTX-1:0]   ctx_redecoded;
+    logic [NUM_CTX-1:0]   preempt_req;
     logic                 head_valid;
     logic                 head_drop;
     slot_t                head_slot;
@@ -162,20 +165,23 @@ module sam_seq_slots_equiv_top
       .dec_bank(OUT.dec_bank), \
       .dec_redo(OUT.dec_redo), \
       .dec_take(dec_take), \
+      .take_older(OUT``_take_older), \
       .dec_end(dec_end), \
       .dec_finish(dec_finish), \
+      .fin_slot(fin_slot), \
+      .fin_bank(fin_bank), \
       .fin_failed(fin_failed), \
       .fin_early(fin_early), \
+      .ctx_busy(ctx_busy), \
       .ctx_slot(ctx_slot), \
-      .ctx_bank(ctx_bank), \
-      .ctx_missing(OUT.ctx_missing), \
-      .ctx_mask(OUT.ctx_mask), \
-      .ctx_erase_off(OUT.ctx_erase_off), \
-      .ctx_block(OUT.ctx_block), \
-      .ctx_exact(OUT.ctx_exact), \
-      .ctx_redecoded(OUT.ctx_redecoded), \
-      .ctx_combined(OUT.ctx_combined), \
-      .preempt_req(OUT.preempt_req), \
+      .ctx_missing(OUT``_ctx_missing), \
+      .ctx_mask(OUT``_ctx_mask), \
+      .ctx_erase_off(OUT``_ctx_erase_off), \
+      .ctx_block(OUT``_ctx_block), \
+      .ctx_exact(OUT``_ctx_exact), \
+      .ctx_redecoded(OUT``_ctx_redecoded), \
+      .ctx_combined(OUT``_ctx_combined), \
+      .preempt_req(OUT``_preempt_req), \
       .head_valid(OUT.head_valid), \
       .head_drop(OUT.head_drop), \
       .head_slot(OUT.head_slot), \
@@ -195,6 +201,29 @@ module sam_seq_slots_equiv_top
   logic mutant_filling   [NUM_SLOTS];
   logic mutant_bank_done [NUM_BANKS];
 
+  // per-context ports as unpacked arrays
+  logic       dec_end               [NUM_CTX];
+  logic       ctx_busy              [NUM_CTX];
+  slot_t      ctx_slot              [NUM_CTX];
+  logic       product_take_older    [NUM_CTX];
+  row_map_t   product_ctx_missing   [NUM_CTX];
+  track_map_t product_ctx_mask      [NUM_CTX];
+  logic       product_ctx_erase_off [NUM_CTX];
+  blk_t       product_ctx_block     [NUM_CTX];
+  row_map_t   product_ctx_exact     [NUM_CTX];
+  logic       product_ctx_redecoded [NUM_CTX];
+  logic       product_ctx_combined  [NUM_CTX];
+  logic       product_preempt_req   [NUM_CTX];
+  logic       mutant_take_older     [NUM_CTX];
+  row_map_t   mutant_ctx_missing    [NUM_CTX];
+  track_map_t mutant_ctx_mask       [NUM_CTX];
+  logic       mutant_ctx_erase_off  [NUM_CTX];
+  blk_t       mutant_ctx_block      [NUM_CTX];
+  row_map_t   mutant_ctx_exact      [NUM_CTX];
+  logic       mutant_ctx_redecoded  [NUM_CTX];
+  logic       mutant_ctx_combined   [NUM_CTX];
+  logic       mutant_preempt_req    [NUM_CTX];
+
   sam_seq_slots u_product (`SLOTS_PORTS(product));
   sam_seq_slots_mutant u_mutant (`SLOTS_PORTS(mutant));
 
@@ -208,6 +237,29 @@ module sam_seq_slots_equiv_top
     for (int b = 0; b < NUM_BANKS; b++) begin
       product.bank_done[b] = product_bank_done[b];
       mutant.bank_done[b]  = mutant_bank_done[b];
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      dec_end[c] = dec_end_in[c];
+      ctx_busy[c] = ctx_busy_in[c];
+      ctx_slot[c] = ctx_slot_in[c];
+      product.take_older[c] = product_take_older[c];
+      product.ctx_missing[c] = product_ctx_missing[c];
+      product.ctx_mask[c] = product_ctx_mask[c];
+      product.ctx_erase_off[c] = product_ctx_erase_off[c];
+      product.ctx_block[c] = product_ctx_block[c];
+      product.ctx_exact[c] = product_ctx_exact[c];
+      product.ctx_redecoded[c] = product_ctx_redecoded[c];
+      product.ctx_combined[c] = product_ctx_combined[c];
+      product.preempt_req[c] = product_preempt_req[c];
+      mutant.take_older[c] = mutant_take_older[c];
+      mutant.ctx_missing[c] = mutant_ctx_missing[c];
+      mutant.ctx_mask[c] = mutant_ctx_mask[c];
+      mutant.ctx_erase_off[c] = mutant_ctx_erase_off[c];
+      mutant.ctx_block[c] = mutant_ctx_block[c];
+      mutant.ctx_exact[c] = mutant_ctx_exact[c];
+      mutant.ctx_redecoded[c] = mutant_ctx_redecoded[c];
+      mutant.ctx_combined[c] = mutant_ctx_combined[c];
+      mutant.preempt_req[c] = mutant_preempt_req[c];
     end
   end
 
@@ -247,8 +299,8 @@ module sam_seq_slots_equiv_top
         assert (u_product.u_record.combined_q[s] == u_mutant.u_record.combined_q[s]);
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
-        assert (u_product.bank_busy_q[b] == u_mutant.bank_busy_q[b]);
-        assert (u_product.bank_done_q[b] == u_mutant.bank_done_q[b]);
+        assert (u_product.u_banks.busy_q[b] == u_mutant.u_banks.busy_q[b]);
+        assert (u_product.u_banks.done_q[b] == u_mutant.u_banks.done_q[b]);
       end
       for (int e = 0; e < 16; e++) begin
         assert (u_product.entry_drop_q[e] == u_mutant.entry_drop_q[e]);

@@ -9,7 +9,7 @@ depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang --top sam_seq_slots_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_pkg.sv sam_seq_record.sv sam_seq_offer.sv sam_seq_slots.sv sam_seq_slots_formal.sv
+read_slang --top sam_seq_slots_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_pkg.sv sam_seq_record.sv sam_seq_offer.sv sam_seq_entry.sv sam_seq_banks.sv sam_seq_slots.sv sam_seq_slots_formal.sv
 prep -top sam_seq_slots_formal
 flatten
 memory_map
@@ -23,5 +23,7 @@ opt -fast
 ../rtl/seq/sam_seq_pkg.sv
 ../rtl/seq/sam_seq_record.sv
 ../rtl/seq/sam_seq_offer.sv
+../rtl/seq/sam_seq_entry.sv
+../rtl/seq/sam_seq_banks.sv
 ../rtl/seq/sam_seq_slots.sv
 sam_seq_slots_formal.sv
