@@ -51,9 +51,7 @@ module sam_seq_arb
   ctx_t  row_owner_q;
   logic  load_pending_q [NUM_CTX];
   logic  load_busy_q;
-  logic  load_start_q;
   ctx_t  load_ctx_q;
-  slot_t load_slot_q;
   logic  write_lock_q;
   ctx_t  write_owner_q;
 
@@ -113,14 +111,17 @@ module sam_seq_arb
     end
   end
 
-  // one row table load at a time
-  assign load_free = !load_busy_q || rowjob.load_done;
+  // One row table load at a time. The next starts in the cycle after the last done, which keeps
+  // the row unit's done off the path to its start.
+  assign load_free = !load_busy_q;
   assign load_pick = (load_want[0] && load_want[1]) ? prio_q : ctx_t'(!load_want[0]);
   assign load_issue = load_free && (load_want[0] || load_want[1]);
 
-  assign rowjob.load_start = load_start_q;
-  assign rowjob.load_ctx = load_ctx_q;
-  assign rowjob.load_slot = load_slot_q;
+  // Issue a load in the cycle of its request, so that a free row unit starts it as the context
+  // becomes active. The row unit captures the context and slot with the start.
+  assign rowjob.load_start = load_issue;
+  assign rowjob.load_ctx = load_pick;
+  assign rowjob.load_slot = load_slot[load_pick];
 
   // one descriptor write at a time, context 0 first
   assign write_pick = write_lock_q ? write_owner_q : ctx_t'(!finishing[0]);
@@ -149,9 +150,7 @@ module sam_seq_arb
         load_pending_q[c] <= 1'b0;
       end
       load_busy_q <= 1'b0;
-      load_start_q <= 1'b0;
       load_ctx_q <= '0;
-      load_slot_q <= '0;
       write_lock_q <= 1'b0;
       write_owner_q <= '0;
     end else begin
@@ -181,11 +180,9 @@ module sam_seq_arb
           load_pending_q[c] <= 1'b1;
         end
       end
-      load_start_q <= load_issue;
       if (load_issue) begin
         load_busy_q <= 1'b1;
         load_ctx_q  <= load_pick;
-        load_slot_q <= load_slot[load_pick];
       end else if (rowjob.load_done) begin
         load_busy_q <= 1'b0;
       end
