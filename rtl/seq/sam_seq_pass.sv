@@ -136,7 +136,6 @@ module sam_seq_pass
   logic                        col_corr_own;
   logic                        row_corr_own;
   row_map_t                    row_nz;
-  logic                        pass_ended;
 
   assign col_fire = colreq.valid && colreq.ready;
   assign row_fire = rowjob.valid && rowjob.ready;
@@ -149,14 +148,6 @@ module sam_seq_pass
   assign col_corr_fire = col_corr_own && col_corr.ready;
   assign row_corr_fire = row_corr_own && row_corr.ready;
   assign row_nz = rowres.row_nz[CTX];
-
-  // select the bank's pass end by compare
-  always_comb begin
-    pass_ended = 1'b0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (ctx_bank_q == bank_t'(b)) pass_ended = bank_done[b];
-    end
-  end
 
   // A pass boundary waits until nothing has been in flight for SETTLE_CYCLES cycles, because the
   // partners apply an update a few cycles after its last handshake.
@@ -179,7 +170,7 @@ module sam_seq_pass
     end_undecoded_now = 1'b0;
     case (state_q)
       DEC_LOAD: begin
-        if ((load_seen_q || rowjob.load_done) && pass_ended) begin
+        if ((load_seen_q || rowjob.load_done) && bank_done[ctx_bank_q]) begin
           if (undecoded) begin
             action = ACT_END;
             end_undecoded_now = 1'b1;
