@@ -69,6 +69,8 @@ module sam_seq_dec
 
   logic                 busy_q;
   logic                 redo_q;
+  logic                 bank_hot_q    [NUM_BANKS];
+  col_map_t             judge_col_nz_q;
 
   logic                 ctx_start;
   logic                 ctx_done;
@@ -105,12 +107,26 @@ module sam_seq_dec
     if (!rst_n) begin
       busy_q <= 1'b0;
       redo_q <= 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bank_hot_q[b] <= 1'b0;
+      end
+      judge_col_nz_q <= '0;
     end else begin
       if (dec_take) begin
         busy_q <= 1'b1;
         redo_q <= take_redo;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          bank_hot_q[b] <= (take_bank == bank_t'(b));
+        end
       end else if (dec_finish) begin
         busy_q <= 1'b0;
+      end
+
+      // The judge reads the column map a cycle late. It judges only at a pass boundary, after
+      // the map has held still through the settle cycles, and the register cuts the bank
+      // select from the slice counts of the judge.
+      if (busy_q) begin
+        judge_col_nz_q <= bank_col_nz;
       end
     end
   end
@@ -154,13 +170,14 @@ module sam_seq_dec
       .flagged_count(flagged_count)
   );
 
-  // Select the bank values by compare, so that no bank number reads past the last bank.
+  // Select the bank values with a one-hot copy of the bank, decoded at the take. This keeps the
+  // compare off the pass boundary, whose path into the vote counters is the longest here.
   always_comb begin
     bank_col_nz = '0;
     bank_upd_busy = 1'b0;
     deadline_hit = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (ctx_bank == bank_t'(b)) begin
+      if (bank_hot_q[b]) begin
         bank_col_nz = col_nz[b];
         bank_upd_busy = upd_busy[b];
         deadline_hit = bank_expired[b];
@@ -232,7 +249,7 @@ module sam_seq_dec
       .vote_busy(vote_busy),
       .vote_thr(vote_thr),
       .judge(judge),
-      .col_nz(bank_col_nz),
+      .col_nz(judge_col_nz_q),
       .judge_done(judge_done),
       .judged(judged),
       .any_judged(any_judged),
