@@ -70,14 +70,14 @@ module tb;
   bit drop_when_off = 0;
   bit repass_junk = 0;
   int verbose = 0;
+  int contexts = 1;
+  int contexts_default = 1;
 
   // ------------------------------------------------------------------ blocks
 
   tblock slot_blk[NUM_SLOTS];
-  tblock dec_blk;
+  tblock dec_blk[NUM_CTX];
   exp_entry exp_q[$];
-  int last_job_pass = -1;
-  tblock last_job_block;
 
   // event totals, testbench side and register side
   longint tb_row_corr = 0;
@@ -280,11 +280,11 @@ module tb;
 
   // ------------------------------------------------------------------ job monitor
 
-  function automatic void check_job(int kind, int value, int mode);
-    tblock b = dec_blk;
+  function automatic void check_job(int c, int kind, int value, int mode);
+    tblock b = dec_blk[c];
     int j;
-    if (b == null) begin
-      check(0, "job with no block in the decoder");
+    if (b == null || !ctx.active[c]) begin
+      check(0, $sformatf("job with no block in context %0d", c));
       return;
     end
     check(b.loaded, "job before the row table load finished");
@@ -312,18 +312,19 @@ module tb;
             j,
             b.exp_pass[j]
             ));
-      last_job_pass  = b.exp_pass[j];
-      last_job_block = b;
+      b.last_pass = b.exp_pass[j];
     end
     b.jobs_seen++;
   endfunction
 
-  function automatic void note_result();
-    tblock b = dec_blk;
+  function automatic void note_result(int c);
+    tblock b = dec_blk[c];
     if (b == null) begin
-      check(0, "result with no block in the decoder");
+      check(0, $sformatf("result with no block in context %0d", c));
       return;
     end
+    check(b.results_seen < b.jobs_seen, $sformatf(
+          "block %0d: result in context %0d with no job in flight", b.number, c));
     b.results_seen++;
     if (b.pass_first.size() > 2 && b.results_seen == b.pass_first[2] && b.row2_end_cycle < 0) begin
       b.row2_end_cycle = cycle;
@@ -396,11 +397,25 @@ module tb;
 
   int upd_col[$];
   int upd_bank[$];
+  tblock upd_blk[$];
   longint upd_due[$];
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_nz
     assign pass.col_nz[bank] = nz_tb[bank];
   end
+
+  // a bank that a context decodes from
+  function automatic bit bank_in_decode(int bank);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx.active[c] && int'(ctx.bank[c]) == bank) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit bank_updating(int bank);
+    foreach (upd_bank[i]) if (upd_bank[i] == bank) return 1;
+    return 0;
+  endfunction
 
   always @(posedge clk) begin
     tblock b;
@@ -412,13 +427,14 @@ module tb;
       pass.done_replaced <= '0;
       pass.done_taken <= '0;
       pass.done_flagged <= '0;
-      pass.upd_busy <= 1'b0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) pass.upd_busy[bank] <= 1'b0;
       row_corr.ready <= 1'b0;
       yield_busy = 0;
       for (int bank = 0; bank < NUM_BANKS; bank++) nz_tb[bank] <= '0;
       pass_busy = 0;
       upd_col.delete();
       upd_bank.delete();
+      upd_blk.delete();
       upd_due.delete();
     end else begin
       pass.done <= 1'b0;
@@ -434,7 +450,7 @@ module tb;
         check(int'(pass.start_bank) != pass_bank, "first pass into the bank of the re-pass");
         if (b != null) begin
           check(pass.start_missing == ~b.arrived, "syndrome pass missing map");
-          check(!(ctx.active && ctx.bank == pass.start_bank), "syndrome pass into the decode bank");
+          check(!bank_in_decode(int'(pass.start_bank)), "syndrome pass into a decode bank");
           b.bank = pass.start_bank;
         end
         if (b != null) check_bank_free(b, int'(pass.start_bank));
@@ -453,6 +469,7 @@ module tb;
             pass.done_flagged <= flag_count_t'(yield_blk.flagged);
             nz_tb[yield_bank] <= yield_blk.w.col_nz_map();
             yield_blk.pass_done = 1;
+            yield_blk.pass_end_cycle = cycle;
           end
           yield_busy = 0;
         end
@@ -483,7 +500,7 @@ module tb;
           check(pass.start_missing == ~b.arrived, "syndrome pass missing map");
         end
         if (b != null) begin
-          check(!(ctx.active && ctx.bank == pass.start_bank), "syndrome pass into the decode bank");
+          check(!bank_in_decode(int'(pass.start_bank)), "syndrome pass into a decode bank");
           check_bank_free(b, int'(pass.start_bank));
           b.bank   = pass.start_bank;
           pass_blk = b;
@@ -498,6 +515,7 @@ module tb;
         if (pass_count <= 0) begin
           pass.done <= 1'b1;
           pass.done_bank <= bank_t'(pass_bank);
+          if (pass_blk != null) pass_blk.pass_end_cycle = cycle;
           if (pass_blk != null && pass_combine) begin
             pass.done_redo <= 1'b1;
             pass.done_replaced <= '0;
@@ -539,28 +557,32 @@ module tb;
         end
       end
 
-      // clear a column that decoded
-      if (verdict.valid && verdict.ok) nz_tb[ctx.bank][verdict.col] <= 1'b0;
+      // clear a column that decoded, in the bank of the verdict's context
+      if (verdict.valid && verdict.ok) nz_tb[ctx.bank[verdict.ctx]][verdict.col] <= 1'b0;
 
-      // row corrections update the column syndromes
+      // row corrections update the column syndromes of their own context's bank
       if (row_corr.valid && row_corr.ready) begin
-        check(dec_blk != null && int'(row_corr.slot) == dec_blk.slot, "row correction slot");
-        if (dec_blk != null) begin
-          dec_blk.w.apply(row_corr.row, row_corr.col, row_corr.value);
-          dec_blk.buf_done_cycle = cycle + buf_lat;
+        b = dec_blk[row_corr.ctx];
+        check(ctx.active[row_corr.ctx], "row correction for an idle context");
+        check(b != null && int'(row_corr.slot) == b.slot, "row correction slot");
+        if (b != null) begin
+          b.w.apply(row_corr.row, row_corr.col, row_corr.value);
+          b.buf_done_cycle = cycle + buf_lat;
         end
         tb_row_corr++;
         upd_col.push_back(row_corr.col);
-        upd_bank.push_back(ctx.bank);
+        upd_bank.push_back(ctx.bank[row_corr.ctx]);
+        upd_blk.push_back(b);
         upd_due.push_back(cycle + upd_lat);
       end
       while (upd_due.size() > 0 && upd_due[0] <= cycle) begin
-        if (dec_blk != null) nz_tb[upd_bank[0]][upd_col[0]] <= dec_blk.w.col_nz(upd_col[0]);
+        if (upd_blk[0] != null) nz_tb[upd_bank[0]][upd_col[0]] <= upd_blk[0].w.col_nz(upd_col[0]);
         void'(upd_col.pop_front());
         void'(upd_bank.pop_front());
+        void'(upd_blk.pop_front());
         void'(upd_due.pop_front());
       end
-      pass.upd_busy <= (upd_due.size() > 0);
+      for (int bank = 0; bank < NUM_BANKS; bank++) pass.upd_busy[bank] <= bank_updating(bank);
       row_corr.ready <= chance(p_row_corr);
       // count the cycles in which a closed block waits for a bank with all three held
       if (dut.u_slots.pass_closed && dut.u_slots.pass_ptr_q != dut.u_slots.tail_q &&
@@ -588,20 +610,33 @@ module tb;
   endfunction
 
   int cq_col[$];
+  int cq_ctx[$];
   longint cq_due[$];
   bit cd_active;
   int cd_col;
+  int cd_ctx;
+  tblock cd_blk;
   bit cd_ok;
   int cd_rows[$];
   u8 cd_vals[$];
   int cd_idx;
 
+  // column work of one context still in the column path
+  function automatic bit col_pending(int c);
+    if (cd_active && cd_ctx == c) return 1;
+    foreach (cq_ctx[i]) if (cq_ctx[i] == c) return 1;
+    return 0;
+  endfunction
+
   always @(posedge clk) begin
     int pick;
+    int c;
+    tblock b;
     if (!rst_n) begin
       colreq.ready <= 1'b0;
       col_corr.valid <= 1'b0;
       col_corr.slot <= '0;
+      col_corr.ctx <= '0;
       col_corr.row <= '0;
       col_corr.col <= '0;
       col_corr.value <= '0;
@@ -609,49 +644,57 @@ module tb;
       verdict.valid <= 1'b0;
       verdict.col <= '0;
       verdict.slot <= '0;
+      verdict.ctx <= '0;
       verdict.ok <= 1'b0;
       verdict.num_corr <= '0;
       verdict.dropped <= 1'b0;
       cq_col.delete();
+      cq_ctx.delete();
       cq_due.delete();
       cd_active = 0;
     end else begin
       verdict.valid <= 1'b0;
       verdict.dropped <= 1'b0;
       if (colreq.valid && colreq.ready) begin
-        check(dec_blk != null && nz_tb[ctx.bank][colreq.col], $sformatf(
+        c = int'(colreq.ctx);
+        b = dec_blk[c];
+        check(b != null && nz_tb[ctx.bank[c]][colreq.col], $sformatf(
               "column request %0d with zero syndromes", colreq.col));
-        check(upd_due.size() == 0, "column request while syndrome updates are pending");
-        check_job(0, colreq.col, 0);
-        check(dec_blk != null && int'(colreq.slot) == dec_blk.slot, "column request slot");
-        if (dec_blk != null) begin
-          if (dec_blk.first_col_cycle < 0) dec_blk.first_col_cycle = cycle;
-          if (last_job_pass == 0) dec_blk.last_col_cycle = cycle;
+        check(!bank_updating(int'(ctx.bank[c])),
+              "column request while its bank's syndrome updates are pending");
+        check_job(c, 0, colreq.col, 0);
+        check(b != null && int'(colreq.slot) == b.slot, "column request slot");
+        if (b != null) begin
+          if (b.first_col_cycle < 0) b.first_col_cycle = cycle;
+          if (b.last_pass == 0) b.last_col_cycle = cycle;
         end
         cq_col.push_back(colreq.col);
+        cq_ctx.push_back(c);
         cq_due.push_back(cycle + col_lat + $urandom_range(col_jitter));
       end
       if (col_corr.valid && col_corr.ready) begin
-        if (dec_blk != null) begin
-          dec_blk.w.apply(col_corr.row, col_corr.col, col_corr.value);
-          dec_blk.buf_done_cycle = cycle + buf_lat;
+        if (cd_blk != null) begin
+          cd_blk.w.apply(col_corr.row, col_corr.col, col_corr.value);
+          cd_blk.buf_done_cycle = cycle + buf_lat;
         end
         cd_idx++;
       end
       if (cd_active) begin
         if (cd_idx >= cd_rows.size()) begin
           verdict.valid <= 1'b1;
-          verdict.slot <= slot_t'(dec_blk.slot);
+          verdict.slot <= slot_t'(cd_blk.slot);
+          verdict.ctx <= ctx_t'(cd_ctx);
           verdict.col <= col_t'(cd_col);
           verdict.ok <= cd_ok;
           verdict.num_corr <= 6'(cd_rows.size());
-          verdict.dropped <= drop_verdict(dec_blk, cd_col);
+          verdict.dropped <= drop_verdict(cd_blk, cd_col);
           if (cd_ok) tb_col_corr += cd_rows.size();
           col_corr.valid <= 1'b0;
           cd_active = 0;
         end else begin
           col_corr.valid <= 1'b1;
-          col_corr.slot  <= slot_t'(dec_blk.slot);
+          col_corr.slot  <= slot_t'(cd_blk.slot);
+          col_corr.ctx   <= ctx_t'(cd_ctx);
           col_corr.row   <= row_t'(cd_rows[cd_idx]);
           col_corr.col   <= col_t'(cd_col);
           col_corr.value <= cd_vals[cd_idx];
@@ -659,11 +702,14 @@ module tb;
       end
       if (!cd_active && cq_col.size() > 0) begin
         pick = (reorder && cq_col.size() > 1 && chance(50)) ? 1 : 0;
-        if (cq_due[pick] <= cycle && dec_blk != null) begin
+        if (cq_due[pick] <= cycle && dec_blk[cq_ctx[pick]] != null) begin
           cd_col = cq_col[pick];
+          cd_ctx = cq_ctx[pick];
+          cd_blk = dec_blk[cd_ctx];
           cq_col.delete(pick);
+          cq_ctx.delete(pick);
           cq_due.delete(pick);
-          cd_ok = dec_blk.w.col_decode(cd_col, cd_rows, cd_vals);
+          cd_ok = cd_blk.w.col_decode(cd_col, cd_rows, cd_vals);
           cd_idx = 0;
           cd_active = 1;
         end
@@ -676,6 +722,7 @@ module tb;
   // ------------------------------------------------------------------ row unit
 
   int rp_row[$];
+  int rp_ctx[$];
   longint rp_due[$];
   bit rp_failing[$];
   bit rp_located[$];
@@ -684,32 +731,36 @@ module tb;
   int rp_corr_col[$];
   u8 rp_corr_val[$];
   int rc_row[$];
+  int rc_ctx[$];
   int rc_col[$];
   u8 rc_val[$];
   bit loading;
   int load_count;
+  int load_ctx;
+  int loads = 0;
+  int loads_beside_jobs = 0;
 
-  function automatic void check_ctx(tblock b);
+  function automatic void check_ctx(int c, tblock b);
     int k;
-    check(ctx.active, "load_start without an active context");
-    check(int'(ctx.slot) == b.slot, "ctx slot");
-    check(int'(ctx.bank) == b.bank, "ctx bank");
-    check(int'(ctx.eps) == b.eps, $sformatf("ctx eps %0d, expected %0d", ctx.eps, b.eps));
-    check(ctx.erase_map == b.emap, "ctx erase_map");
-    check(ctx.missing_map == ~b.arrived, "ctx missing_map");
-    check(ctx.four_track == (b.eps == MAX_ERASED), "ctx four_track");
-    check(int'(ctx.flag_limit) == b.exp_limit, $sformatf(
-          "block %0d: ctx flag_limit %0d, expected %0d", b.number, ctx.flag_limit, b.exp_limit));
-    check(ctx.flags_en == b.exp_flags_en, $sformatf(
-          "block %0d: ctx flags_en %0d, expected %0d", b.number, ctx.flags_en, b.exp_flags_en));
+    check(ctx.active[c], $sformatf("load_start for idle context %0d", c));
+    check(int'(ctx.slot[c]) == b.slot, "ctx slot");
+    check(int'(ctx.bank[c]) == b.bank, "ctx bank");
+    check(int'(ctx.eps[c]) == b.eps, $sformatf("ctx eps %0d, expected %0d", ctx.eps[c], b.eps));
+    check(ctx.erase_map[c] == b.emap, "ctx erase_map");
+    check(ctx.missing_map[c] == ~b.arrived, "ctx missing_map");
+    check(ctx.four_track[c] == (b.eps == MAX_ERASED), "ctx four_track");
+    check(int'(ctx.flag_limit[c]) == b.exp_limit, $sformatf(
+          "block %0d: ctx flag_limit %0d, expected %0d", b.number, ctx.flag_limit[c], b.exp_limit));
+    check(ctx.flags_en[c] == b.exp_flags_en, $sformatf(
+          "block %0d: ctx flags_en %0d, expected %0d", b.number, ctx.flags_en[c], b.exp_flags_en));
     k = 0;
     for (int r = 0; r < ROWS; r++) begin
       if (b.emap[r] && k < MAX_ERASED) begin
-        check(int'(ctx.erase_row[k]) == r, $sformatf("ctx erase_row[%0d]", k));
+        check(int'(ctx.erase_row[c][k]) == r, $sformatf("ctx erase_row[%0d]", k));
         k++;
       end
     end
-    for (; k < MAX_ERASED; k++) check(ctx.erase_row[k] == '0, "ctx erase_row tail not zero");
+    for (; k < MAX_ERASED; k++) check(ctx.erase_row[c][k] == '0, "ctx erase_row tail not zero");
   endfunction
 
   always @(posedge clk) begin
@@ -720,23 +771,27 @@ module tb;
     bit applied;
     int ccols[$];
     u8 cvals[$];
+    int c;
     if (!rst_n) begin
       rowjob.ready <= 1'b0;
       rowjob.load_done <= 1'b0;
       rowres.valid <= 1'b0;
       rowres.row <= '0;
       rowres.slot <= '0;
+      rowres.ctx <= '0;
       rowres.failing <= 1'b0;
       rowres.located <= 1'b0;
       rowres.col <= '0;
       rowres.applied <= 1'b0;
-      rowres.row_nz <= '0;
+      for (int i = 0; i < NUM_CTX; i++) rowres.row_nz[i] <= '0;
       row_corr.valid <= 1'b0;
       row_corr.slot <= '0;
+      row_corr.ctx <= '0;
       row_corr.row <= '0;
       row_corr.col <= '0;
       row_corr.value <= '0;
       rp_row.delete();
+      rp_ctx.delete();
       rp_due.delete();
       rp_failing.delete();
       rp_located.delete();
@@ -745,6 +800,7 @@ module tb;
       rp_corr_col.delete();
       rp_corr_val.delete();
       rc_row.delete();
+      rc_ctx.delete();
       rc_col.delete();
       rc_val.delete();
       loading = 0;
@@ -752,38 +808,51 @@ module tb;
       rowjob.load_done <= 1'b0;
       rowres.valid <= 1'b0;
 
-      // row table load
+      // row table load, one at a time, into the named context's working table
       if (rowjob.load_start) begin
-        b = slot_blk[ctx.slot];
+        c = int'(rowjob.load_ctx);
+        b = slot_blk[rowjob.load_slot];
+        check(!loading, "load_start while a row table load is in flight");
         check(b != null, "load_start for an empty slot");
+        // A re-decode loads the table that its own pass writes back, so the load must wait
+        // for the end of that pass.
+        check(b == null || !b.ended || (b.redecoded && b.pass_done), $sformatf(
+              "block %0d: re-decode table load before its pass ended", b == null ? -1 : b.number));
         if (b != null) begin
-          dec_blk = b;
-          b.exp_limit = limit_idle;
-          b.exp_flags_en = (limit_idle != 0) && !b.erase_off;
+          dec_blk[c] = b;
+          b.dec_ctx = c;
+          b.load_cycle = cycle;
+          b.exp_limit = limit_idle[c];
+          b.exp_flags_en = (limit_idle[c] != 0) && !b.erase_off;
           b.ctx_seen = 1;
-          check_ctx(b);
+          check_ctx(c, b);
         end
         loading = 1;
+        load_ctx = c;
         load_count = load_lat;
+        loads++;
       end else if (loading) begin
         load_count--;
         if (load_count <= 0) begin
           rowjob.load_done <= 1'b1;
-          if (dec_blk != null) dec_blk.loaded = 1;
+          if (dec_blk[load_ctx] != null) dec_blk[load_ctx].loaded = 1;
           loading = 0;
         end
       end
 
       // jobs in, results out in order
       if (rowjob.valid && rowjob.ready) begin
-        check(!cd_active && cq_col.size() == 0 && !col_corr.valid,
-              "row job while column corrections are pending");
-        check_job(1, rowjob.row, int'(rowjob.mode));
-        check(dec_blk != null && int'(rowjob.slot) == dec_blk.slot, "row job slot");
-        if (dec_blk != null) begin
-          dec_blk.w.row_rule(rowjob.row, int'(rowjob.mode), rowjob.anchor, rowjob.judged,
-                             int'(rowjob.stall_num), int'(rowjob.stall_col0),
-                             int'(rowjob.stall_col1), failing, located, col, applied, ccols, cvals);
+        c = int'(rowjob.ctx);
+        b = dec_blk[c];
+        if (loading && load_ctx != c) loads_beside_jobs++;
+        check(!col_pending(c) && !(col_corr.valid && cd_ctx == c),
+              "row job while its context's column corrections are pending");
+        check_job(c, 1, rowjob.row, int'(rowjob.mode));
+        check(b != null && int'(rowjob.slot) == b.slot, "row job slot");
+        if (b != null) begin
+          b.w.row_rule(rowjob.row, int'(rowjob.mode), rowjob.anchor, rowjob.judged,
+                       int'(rowjob.stall_num), int'(rowjob.stall_col0), int'(rowjob.stall_col1),
+                       failing, located, col, applied, ccols, cvals);
         end else begin
           failing = 0;
           located = 0;
@@ -792,6 +861,7 @@ module tb;
           cvals.delete();
         end
         rp_row.push_back(rowjob.row);
+        rp_ctx.push_back(c);
         rp_due.push_back(cycle + row_lat);
         rp_failing.push_back(failing);
         rp_located.push_back(located);
@@ -805,24 +875,29 @@ module tb;
 
       if (row_corr.valid && row_corr.ready) begin
         void'(rc_row.pop_front());
+        void'(rc_ctx.pop_front());
         void'(rc_col.pop_front());
         void'(rc_val.pop_front());
       end
 
       if (rp_row.size() > 0 && rp_due[0] <= cycle) begin
+        c = rp_ctx[0];
         rowres.valid <= 1'b1;
         rowres.row <= row_t'(rp_row[0]);
-        rowres.slot <= (dec_blk != null) ? slot_t'(dec_blk.slot) : '0;
+        rowres.ctx <= ctx_t'(c);
+        rowres.slot <= (dec_blk[c] != null) ? slot_t'(dec_blk[c].slot) : '0;
         rowres.failing <= rp_failing[0];
         rowres.located <= rp_located[0];
         rowres.col <= col_t'(rp_col[0]);
         rowres.applied <= (rp_ncorr[0] != 0);
         repeat (rp_ncorr[0]) begin
           rc_row.push_back(rp_row[0]);
+          rc_ctx.push_back(c);
           rc_col.push_back(rp_corr_col.pop_front());
           rc_val.push_back(rp_corr_val.pop_front());
         end
         void'(rp_row.pop_front());
+        void'(rp_ctx.pop_front());
         void'(rp_due.pop_front());
         void'(rp_failing.pop_front());
         void'(rp_located.pop_front());
@@ -831,8 +906,10 @@ module tb;
       end
 
       if (rc_row.size() > 0) begin
+        c = rc_ctx[0];
         row_corr.valid <= 1'b1;
-        row_corr.slot  <= (dec_blk != null) ? slot_t'(dec_blk.slot) : '0;
+        row_corr.slot  <= (dec_blk[c] != null) ? slot_t'(dec_blk[c].slot) : '0;
+        row_corr.ctx   <= ctx_t'(c);
         row_corr.row   <= row_t'(rc_row[0]);
         row_corr.col   <= col_t'(rc_col[0]);
         row_corr.value <= rc_val[0];
@@ -840,28 +917,34 @@ module tb;
         row_corr.valid <= 1'b0;
       end
 
-      rowjob.ready  <= chance(p_rowjob) && (rc_row.size() < 8);
-      rowres.row_nz <= (dec_blk != null) ? dec_blk.w.row_nz_map() : '0;
+      rowjob.ready <= chance(p_rowjob) && (rc_row.size() < 8);
+      for (int i = 0; i < NUM_CTX; i++) begin
+        rowres.row_nz[i] <= (dec_blk[i] != null) ? dec_blk[i].w.row_nz_map() : '0;
+      end
     end
   end
 
   // The tests write FLAG_LIMIT only while a block is in the decoder or while no decode can start,
-  // so the value last seen with the context inactive is the one in force at decode start.
-  int limit_idle = FLAG_LIMIT_DEFAULT;
+  // so the value last seen with a context inactive is the one in force at its decode start.
+  int limit_idle[NUM_CTX] = '{default: FLAG_LIMIT_DEFAULT};
 
   always @(posedge clk) begin
-    if (!ctx.active) limit_idle = int'(cfg.flag_limit);
-    if (rst_n && ctx.active && !rowjob.load_start && dec_blk != null && dec_blk.ctx_seen) begin
-      check(int'(ctx.flag_limit) == dec_blk.exp_limit && ctx.flags_en == dec_blk.exp_flags_en,
-            $sformatf("block %0d: flag context changed during the decode", dec_blk.number));
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (!ctx.active[c]) limit_idle[c] = int'(cfg.flag_limit);
+      if (rst_n && ctx.active[c] && !(rowjob.load_start && int'(rowjob.load_ctx) == c) &&
+          dec_blk[c] != null && dec_blk[c].ctx_seen && dec_blk[c].dec_ctx == c) begin
+        check(int'(ctx.flag_limit[c]) == dec_blk[c].exp_limit &&
+              ctx.flags_en[c] == dec_blk[c].exp_flags_en, $sformatf(
+              "block %0d: flag context changed during the decode", dec_blk[c].number));
+      end
     end
   end
 
   // result counting for the boundary check
   always @(posedge clk) begin
     if (rst_n) begin
-      if (verdict.valid) note_result();
-      if (rowres.valid) note_result();
+      if (verdict.valid) note_result(int'(verdict.ctx));
+      if (rowres.valid) note_result(int'(rowres.ctx));
     end
   end
 
@@ -870,13 +953,13 @@ module tb;
   // each slot stays busy for buf_lat cycles after its last correction
   longint buf_due[NUM_SLOTS];
   int trail_starts = 0;
-  bit trail_ctx_last = 0;
+  bit trail_ctx_last[NUM_CTX];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       bufstat.slot_idle <= '1;
       foreach (buf_due[s]) buf_due[s] = 0;
-      trail_ctx_last = 0;
+      foreach (trail_ctx_last[c]) trail_ctx_last[c] = 0;
     end else begin
       if (col_corr.valid && col_corr.ready && cycle + buf_lat > buf_due[col_corr.slot]) begin
         buf_due[col_corr.slot] = cycle + buf_lat;
@@ -887,15 +970,17 @@ module tb;
       for (int s = 0; s < NUM_SLOTS; s++) bufstat.slot_idle[s] <= (cycle >= buf_due[s]);
 
       // count decode starts while another slot still has corrections in the buffer
-      if (ctx.active && !trail_ctx_last) begin
-        for (int s = 0; s < NUM_SLOTS; s++) begin
-          if (s != int'(ctx.slot) && cycle < buf_due[s]) begin
-            trail_starts++;
-            break;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx.active[c] && !trail_ctx_last[c]) begin
+          for (int s = 0; s < NUM_SLOTS; s++) begin
+            if (s != int'(ctx.slot[c]) && cycle < buf_due[s]) begin
+              trail_starts++;
+              break;
+            end
           end
         end
+        trail_ctx_last[c] = ctx.active[c];
       end
-      trail_ctx_last = ctx.active;
     end
   end
 
@@ -904,19 +989,33 @@ module tb;
 
   int releases = 0;
   int redecoded_events = 0;
-  bit ctx_active_last = 0;
+  bit ctx_active_last[NUM_CTX];
+  tblock ctx_blk_last[NUM_CTX];
 
   always @(posedge clk) begin
     tblock b;
     if (!rst_n) begin
-      ctx_active_last = 0;
+      foreach (ctx_active_last[c]) ctx_active_last[c] = 0;
     end else begin
-      // decode end of the block in the decoder
-      if (ctx_active_last && !ctx.active && dec_blk != null) begin
-        dec_blk.ended = 1;
-        dec_blk.fin_cycle = cycle;
+      // decode end of the block in each context
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_active_last[c] && !ctx.active[c] && dec_blk[c] != null) begin
+          dec_blk[c].ended = 1;
+          dec_blk[c].fin_cycle = cycle;
+          if (verbose > 0) $display("[%0d] context %0d ends block %0d", cycle, c,
+                                    dec_blk[c].number);
+        end
+        if (!ctx_active_last[c] && ctx.active[c]) begin
+          b = slot_blk[ctx.slot[c]];
+          check(b != null && b.closed, $sformatf("context %0d takes slot %0d without a block", c,
+                ctx.slot[c]));
+          if (b != null) begin
+            b.take_cycle = cycle;
+            if (verbose > 0) $display("[%0d] context %0d takes block %0d", cycle, c, b.number);
+          end
+        end
+        ctx_active_last[c] = ctx.active[c];
       end
-      ctx_active_last = ctx.active;
 
       // staged rows are given back once per eligible block
       if (slot.release_valid) begin
@@ -1099,11 +1198,16 @@ module tb;
 
   // ------------------------------------------------------------------ test helpers
 
+  // the block is bound to a context now
+  function automatic bit decoding(tblock b);
+    if (b == null) return 0;
+    for (int c = 0; c < NUM_CTX; c++) if (ctx.active[c] && dec_blk[c] == b) return 1;
+    return 0;
+  endfunction
+
   task automatic clear_tb();
     for (int s = 0; s < NUM_SLOTS; s++) slot_blk[s] = null;
-    dec_blk = null;
-    last_job_block = null;
-    last_job_pass = -1;
+    foreach (dec_blk[c]) dec_blk[c] = null;
     exp_q.delete();
     drop_open = 0;
     spill_pending = 0;
@@ -1167,6 +1271,12 @@ module tb;
     flag_density = 20;
     drop_when_off = 0;
     repass_junk = 0;
+    set_contexts(contexts_default);
+  endtask
+
+  task automatic set_contexts(int count);
+    contexts = count;
+    cfg.two_contexts = (count == 2);
   endtask
 
   task automatic random_knobs();
@@ -1248,7 +1358,7 @@ module tb;
     longint start = cycle;
     forever begin
       @(negedge clk);
-      if (last_job_block == b && last_job_pass >= pass_index) return;
+      if (b.last_pass >= pass_index) return;
       if (cycle - start > 400000 || b.received) begin
         check(0, $sformatf("block %0d never ran pass %0d", b.number, pass_index));
         return;
@@ -1263,8 +1373,8 @@ module tb;
     repeat (limit) begin
       @(negedge clk);
       if (b.received) return;
-      if (b.jobs_seen > seen && last_job_block == b) begin
-        pass_index = last_job_pass;
+      if (b.jobs_seen > seen) begin
+        pass_index = b.last_pass;
         return;
       end
     end
@@ -1514,7 +1624,7 @@ module tb;
       check(free_count() == 1, "preempt setup: one free slot");
     end
     if (at_load) begin
-      while (!(ctx.active && dec_blk == a)) @(negedge clk);
+      while (!decoding(a)) @(negedge clk);
       pass_index = -1;
     end else begin
       pass_index = maker::pick_pass(a, kind, (kind == K_COL) ? 2 : 0);
@@ -1636,7 +1746,7 @@ module tb;
     b = find_block(WANT_MULTI_PASS);
     blocks.push_back(b);
     run_block(b, 2);
-    while (!(ctx.active && dec_blk == b)) @(posedge clk);
+    while (!decoding(b)) @(posedge clk);
 
     // four more slots: the last one goes while A waits for the host
     for (int i = 0; i < 4; i++) begin
@@ -1727,6 +1837,7 @@ module tb;
   task automatic stream(int num_blocks, bit allow_preempt);
     tblock open_list[$];
     tblock b;
+    tblock oldest;
     int kind;
     int pass_index;
     for (int i = 0; i < num_blocks; i++) begin
@@ -1771,15 +1882,16 @@ module tb;
 
       // never take the last slot unless the preemption can be placed exactly
       while (free_count() < 2) begin
-        if (allow_preempt && free_count() == 1 && dec_blk != null && !dec_blk.received &&
-            dec_blk.early_from == 0 && !dec_blk.undecoded && oldest_holder() == dec_blk &&
+        oldest = oldest_holder();
+        if (allow_preempt && free_count() == 1 && decoding(oldest) && !oldest.received &&
+            oldest.early_from == 0 && !oldest.undecoded &&
             chance(
                 30
             )) begin
-          wait_next_job(dec_blk, 3000, pass_index);
-          if (pass_index >= 0 && free_count() == 1 && oldest_holder() == dec_blk &&
+          wait_next_job(oldest, 3000, pass_index);
+          if (pass_index >= 0 && free_count() == 1 && oldest_holder() == oldest &&
               free_slot_q.size() == 0) begin
-            mark_early(dec_blk, pass_index, 1);
+            mark_early(oldest, pass_index, 1);
             break;
           end
         end
@@ -2277,7 +2389,7 @@ module tb;
     dead = maker::random_tracks(4);
     b = maker::make_block(maker::next_number(), dead, dead, 0, 20, 1);
     run_block(b, 3);
-    while (!(ctx.active && dec_blk == b)) @(negedge clk);
+    while (!decoding(b)) @(negedge clk);
     repeat ($urandom_range(200, 1)) @(negedge clk);
     cfg.flag_limit = 5'd0;
     wait_drained(400000);
@@ -2869,13 +2981,20 @@ module tb;
 
   // decoder state at the combine decision
   tblock decision_blk;
+  int decision_number = -1;
   rmap_t decision_row_nz;
   bit decision_seen = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.u_retain.combine) begin
-      decision_blk = ctx.active ? dec_blk : null;
-      decision_row_nz = rowres.row_nz;
+      decision_blk = null;
+      decision_row_nz = '0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx.active[c] && dec_blk[c] != null && dec_blk[c].number != decision_number) begin
+          decision_blk = dec_blk[c];
+          decision_row_nz = rowres.row_nz[c];
+        end
+      end
       decision_seen = 1;
     end
   end
@@ -2908,6 +3027,7 @@ module tb;
     dead = maker::random_tracks(4);
     next = maker::make_block(maker::next_number(), dead, dead, 0, 0, 1);
     decision_seen = 0;
+    decision_number = n;
     run_block(r, 3);
     run_block(next, 3);
     wait_drained(2000000);
@@ -2941,6 +3061,7 @@ module tb;
   initial begin
     unit_start("seq");
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
+    if (!$value$plusargs("contexts=%d", contexts_default)) contexts_default = 1;
     void'($urandom(seed));
     flag_rng::seed(seed);
     slot.alloc = 1'b0;
