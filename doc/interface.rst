@@ -275,16 +275,15 @@ Slots and order
 ~~~~~~~~~~~~~~~
 
 Six slots hold blocks from their opening until their descriptor has been sent.
-Blocks are decoded and drained in the order in which they opened, one block in
-the decoder at a time. A slot's life is: filling, closed, syndrome pass,
-waiting, decoding, corrections draining, drain, free.
+Blocks enter decode and drain in the order in which they opened, and up to two
+blocks decode at once (see Decode contexts). A slot's life is: filling,
+closed, syndrome pass, waiting, decoding, corrections draining, drain, free.
 
 The syndrome store has three banks. A syndrome pass (first pass, re-pass or
 combine pass) fills a free bank, the block keeps that bank through its decode,
-and the bank is freed when the decode has ended. The syndrome pass of block
-N+2 can therefore run while block N decodes and block N+1 waits for the
-decoder with its bank. A pass that finds all three banks held waits for one
-(see Syndrome pass order).
+and the bank is freed when the block's decode end has been recorded. The
+syndrome pass of block N+2 can therefore run while blocks N and N+1 decode. A
+pass that finds all three banks held waits for one (see Syndrome pass order).
 
 .. list-table:: Resource conflicts and their outcome
    :header-rows: 1
@@ -298,15 +297,16 @@ decoder with its bank. A pass that finds all three banks held waits for one
        next opens with a slot, or on a flush, and is then sent in order.
        IRQ DROPPED
    * - A block takes the last free slot while the oldest slot-holding block
-       is the one decoding
+       is decoding, in either context
      - That block is ended at its next pass boundary, flagged PREEMPT and
-       REREAD. IRQ PREEMPT. When the oldest block is decoded and waiting for
-       the host, nothing is ended
+       REREAD. IRQ PREEMPT. A younger decoding block is never ended by this
+       rule. When the oldest block is decoded and waiting for the host,
+       nothing is ended
    * - DEADLINE cycles have passed since the end of the block's syndrome
        pass (of its re-pass for a re-decode, of the combine pass for a
        combined block)
      - The block is ended at its next pass boundary, flagged DEADLINE and
-       REREAD. IRQ DEADLINE. The time the block waits for the decoder counts.
+       REREAD. IRQ DEADLINE. The time the block waits for a context counts.
        A block whose deadline has passed before its decode starts is still
        decoded, and is ended after its first column pass (h = 1)
    * - Host stalls hout or sts
@@ -334,8 +334,8 @@ the number of its first block and its count, so every block is still
 accounted for in order. The count of a drop record saturates at 65,535, and
 CNT_DROPPED still counts every dropped block.
 
-Preemption takes the block in the decoder only when no block that opened
-before it still holds a slot. A block that decodes behind a held block (see
+Preemption takes a decoding block only when no block that opened before it
+still holds a slot. A block that decodes behind a held block (see
 Rewritten rows) is therefore never preempted, and a re-decode of the oldest
 block can be.
 
@@ -344,6 +344,73 @@ start. Once post-processing has started, the early end waits until it is over,
 which takes at most the vote pass, the judge, one forced or stall pass and one
 column pass. The ended block's content equals the reference state after its h
 half-iterations. A block ended with all syndromes zero is still reported clean.
+
+Decode contexts
+~~~~~~~~~~~~~~~
+
+The decoder has two decode contexts, 0 and 1, that share the solvers, Chien
+and Forney, the row unit and the update paths. Each context holds the whole
+state of one block's decode: its working row table, anchors, worklists, vote
+counters, erased rows, h, post-processing state, the FLAG_LIMIT sampled at
+its decode start and its early-end requests. CAP and VOTE are read by both
+contexts as they are written. A block
+decodes in one context from start to end, and its results depend only on its
+own content, so its content, h and flags are those of the reference whatever
+the other context does. Only an early end depends on timing.
+
+A context is busy from the cycle in which it takes a block until the block's
+decode end has been written into the slot's descriptor record. Blocks enter
+decode in block order. A re-decode whose re-pass or combine pass has ended is
+offered first, then the oldest block whose first syndrome pass has started.
+The offered block enters only while fewer contexts than DECODE.CONTEXTS are
+busy, and context 0 takes it when both are free. At most one block enters in a
+cycle.
+
+.. list-table:: Context life
+   :header-rows: 1
+
+   * - Step
+     - Condition
+   * - Binding
+     - The block is offered and a context may take it. For a first decode
+       this can be as early as the start of its syndrome pass
+   * - Row table load
+     - The context's working row table is loaded from the slot's row status
+       table, 256 rows in order. One load runs at a time. The load of a first
+       decode runs during the syndrome pass. A re-decode is offered only after
+       its re-pass or combine pass has ended, so its load reads the
+       recomputed row syndromes
+   * - Decode
+     - Starts when the load and the block's syndrome pass have both ended
+   * - Decode end
+     - The context writes the block's record. Two contexts that end in one
+       cycle write their records one after the other
+   * - Free
+     - The cycle after the record write. The bank is freed with it
+
+Each context keeps its own pass boundary. Its next pass starts when its own
+jobs and syndrome updates have all retired, whatever the other context has in
+flight. Buffer corrections may trail the boundary and the decode end, as
+before, and each carries its slot.
+
+When jobs of both contexts are ready for one engine in the same cycle, the
+job of a block in the first two half-iterations (h below 2) of its first
+decode goes first. Otherwise, and when both blocks are in that state, the job
+of the older block in block order goes first. A re-decode never takes the
+first rule. The choice is made where the sequencer issues column jobs and row
+jobs, and where the two solver cores hand results to Chien and Forney. Every
+other stage serves jobs in the order it takes them.
+
+A write of DECODE.CONTEXTS takes effect for blocks that enter decode after
+it. A block already in a context finishes there. After a write from 2 to 1
+with context 1 busy, no block enters until context 1 is free, and from then on
+only context 0 is used. STATUS.CTX_BUSY shows which contexts are busy, and
+CNT_OVERLAP counts the blocks that entered decode while the other context was
+busy.
+
+A mode change takes effect only once every slot is free, so both contexts are
+free by then. CTRL.FLUSH does not end a decode. Reset clears both contexts, and
+STATUS.IDLE needs both free, because it needs every slot free.
 
 Rewritten rows
 ~~~~~~~~~~~~~~
@@ -1037,7 +1104,7 @@ Registers
 
 APB4, 32-bit data, 12-bit byte address, no wait states (PREADY is high in
 every cycle out of reset and low in reset). PSLVERR is high for an access to
-an address at or above 0x0D4 or not word-aligned. PPROT is ignored. PSTRB
+an address at or above 0x0DC or not word-aligned. PPROT is ignored. PSTRB
 selects the written bytes of read-write registers. Writes to read-only
 registers are ignored.
 
@@ -1111,8 +1178,9 @@ registers are ignored.
      - RO
      - 0x0000_000E
      - [2:0] free slots, [3] IDLE (every slot free and no descriptor waiting for the drain), [4] MODE_ACTIVE,
-       [12:8] queue level 0 to 16. Free slots and IDLE are those of the mode
-       in force, and count a retained slot as free
+       [12:8] queue level 0 to 16, [17:16] CTX_BUSY (bit 16 decode context 0
+       busy, bit 17 decode context 1 busy). Free slots and IDLE are those of
+       the mode in force, and count a retained slot as free
    * - 0x028
      - BSQ_DATA0
      - RO
@@ -1336,6 +1404,17 @@ registers are ignored.
      - RO
      - 0
      - Retained blocks freed without a combine, reset aside
+   * - 0x0D4
+     - DECODE
+     - RW
+     - 2
+     - [1:0] CONTEXTS, the number of decode contexts in use, 1 or 2. A write
+       of 0 stores 1 and a write of 3 stores 2
+   * - 0x0D8
+     - CNT_OVERLAP
+     - RO
+     - 0
+     - Blocks whose decode started while the other decode context was busy
 
 Counters are 32 bits and saturate. The block-status queue holds 16 records.
 A record is pushed when a descriptor is handed to the drain, so records are in
@@ -1363,6 +1442,12 @@ PADDR to PRDATA within a cycle. Reads have no side effects: the block-status
 queue is popped only by a write to BSQ_POP, and no counter is cleared by a
 read.
 
+A write of DECODE.CONTEXTS is stored at the end of its access phase, like
+every read-write register, and is used by every block that enters decode from
+the next cycle on. A block that already holds a context finishes its decode
+there. With CONTEXTS = 1 a block enters only while no context is busy, so
+after a write of 1 while context 1 is busy no block enters until it is free.
+
 You can start a transfer in the cycle after the access phase of the previous
 one. A read right after a write of the same register returns the written
 value. This also holds for WR_BLOCK, although the write path takes the new
@@ -1382,12 +1467,18 @@ returns the new value.
        register block (see Registers), so an event in the two cycles before
        the setup phase can be missing from the value read. A release by
        CTRL.RETAIN_RELEASE is counted at the end of the third cycle after the
-       write's access phase
+       write's access phase. CNT_OVERLAP counts the sequencer's overlap pulse
+       in the same way
    * - IRQ_STATUS
      - A bit set by an event in the setup phase
    * - STATUS
-     - The queue level after a record is pushed, the free slots, IDLE and
-       MODE_ACTIVE
+     - The queue level after a record is pushed, the free slots, IDLE,
+       MODE_ACTIVE and CTX_BUSY. CTX_BUSY is read from the sequencer's
+       context register, which sets a context's bit at the end of the cycle
+       in which the context takes a block and clears it at the end of the
+       cycle in which the block's decode end is written into its descriptor
+       record. A read whose setup phase is in the next cycle or later shows
+       the change
    * - BSQ_DATA0 to BSQ_DATA3
      - The head record, when a record enters an empty queue
    * - DEAD_TRACKS
