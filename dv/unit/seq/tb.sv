@@ -72,6 +72,7 @@ module tb;
   int verbose = 0;
   int contexts = 1;
   int contexts_default = 1;
+  string case_suffix = "";
 
   // ------------------------------------------------------------------ blocks
 
@@ -366,6 +367,7 @@ module tb;
   endfunction
   rmap_t comb_missing;
   int combines = 0;
+  bit upd_force = 0;
 
   // rank of one copy of a row by the rule of the algorithm specification
   function automatic int row_rank(tblock b, int r, bit extra_mask);
@@ -509,6 +511,8 @@ module tb;
         pass_redo  = pass.start_redo;
         pass_count = pass_lat;
         pass_bank  = pass.start_bank;
+        if (verbose > 1) $display("[%0d] pass slot %0d bank %0d", cycle, pass.start_slot,
+                                  pass.start_bank);
         if (verbose > 0 && pass_redo) $display("[%0d] re-pass slot %0d", cycle, pass.start_slot);
       end else if (pass_busy) begin
         pass_count--;
@@ -582,7 +586,9 @@ module tb;
         void'(upd_blk.pop_front());
         void'(upd_due.pop_front());
       end
-      for (int bank = 0; bank < NUM_BANKS; bank++) pass.upd_busy[bank] <= bank_updating(bank);
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        pass.upd_busy[bank] <= upd_force || bank_updating(bank);
+      end
       row_corr.ready <= chance(p_row_corr);
       // count the cycles in which a closed block waits for a bank with all three held
       if (dut.u_slots.pass_closed && dut.u_slots.pass_ptr_q != dut.u_slots.tail_q &&
@@ -831,6 +837,7 @@ module tb;
         load_ctx = c;
         load_count = load_lat;
         loads++;
+        if (verbose > 0) $display("[%0d] load slot %0d into context %0d", cycle, rowjob.load_slot, c);
       end else if (loading) begin
         load_count--;
         if (load_count <= 0) begin
@@ -928,15 +935,20 @@ module tb;
   // so the value last seen with a context inactive is the one in force at its decode start.
   int limit_idle[NUM_CTX] = '{default: FLAG_LIMIT_DEFAULT};
 
+  bit flag_active_last[NUM_CTX];
+
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
       if (!ctx.active[c]) limit_idle[c] = int'(cfg.flag_limit);
-      if (rst_n && ctx.active[c] && !(rowjob.load_start && int'(rowjob.load_ctx) == c) &&
-          dec_blk[c] != null && dec_blk[c].ctx_seen && dec_blk[c].dec_ctx == c) begin
+      if (rst_n && ctx.active[c] && flag_active_last[c] &&
+          !(rowjob.load_start && int'(rowjob.load_ctx) == c) &&
+          dec_blk[c] != null && dec_blk[c].ctx_seen && dec_blk[c].dec_ctx == c &&
+          slot_blk[ctx.slot[c]] == dec_blk[c] && dec_blk[c].load_cycle >= dec_blk[c].take_cycle) begin
         check(int'(ctx.flag_limit[c]) == dec_blk[c].exp_limit &&
               ctx.flags_en[c] == dec_blk[c].exp_flags_en, $sformatf(
               "block %0d: flag context changed during the decode", dec_blk[c].number));
       end
+      flag_active_last[c] = ctx.active[c];
     end
   end
 
@@ -1314,7 +1326,10 @@ module tb;
     st_preempt = 0;
     st_deadline = 0;
     st_erase_off = 0;
-    case_begin(name);
+    tb_overlap = 0;
+    st_overlap = 0;
+    busy_mismatch = 0;
+    case_begin({name, case_suffix});
   endtask
 
   task automatic end_test();
@@ -1324,6 +1339,8 @@ module tb;
     check_value(st_preempt, tb_preempt, "preempt events");
     check_value(st_deadline, tb_deadline, "deadline events");
     check_value(st_erase_off, tb_erase_off, "erase_off events");
+    check_value(st_overlap, tb_overlap, "overlap events");
+    check_value(busy_mismatch, 0, "cycles of ctx_busy unlike the context's active flag");
     $display("  events: %0d row corrections, %0d column corrections", st_row_corr, st_col_corr);
     $display("  events: %0d drops, %0d preempts, %0d deadlines", st_drops, st_preempt, st_deadline);
     case_end();
@@ -2984,6 +3001,8 @@ module tb;
   int decision_number = -1;
   rmap_t decision_row_nz;
   bit decision_seen = 0;
+  bit decision_both = 0;
+  tblock decision_ctx_blk[NUM_CTX];
 
   always @(posedge clk) begin
     if (rst_n && dut.u_retain.combine) begin
@@ -2996,6 +3015,8 @@ module tb;
         end
       end
       decision_seen = 1;
+      decision_both = ctx.active[0] && ctx.active[1];
+      for (int c = 0; c < NUM_CTX; c++) decision_ctx_blk[c] = ctx.active[c] ? dec_blk[c] : null;
     end
   end
 
@@ -3052,6 +3073,458 @@ module tb;
              $countones(comb_take), differ, next.number);
     check(differ > 0, "the working row state at the decision equals the re-read's record");
     cfg.hold_cycles = '0;
+    end_retention();
+    end_test();
+  endtask
+
+  // ------------------------------------------------------------------ two decode contexts
+
+  // context taken, overlap and busy status
+  longint tb_overlap = 0;
+  longint st_overlap = 0;
+  bit busy_seen_last[NUM_CTX];
+  int busy_mismatch = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (busy_seen_last[c]) busy_seen_last[c] = 0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx.active[c] && !busy_seen_last[c] && ctx.active[1-c]) tb_overlap++;
+
+        // STATUS may lag the context by a cycle, so judge only cycles without a change
+        if (ctx.active[c] == busy_seen_last[c] && stat.ctx_busy[c] != ctx.active[c]) begin
+          busy_mismatch++;
+        end
+        busy_seen_last[c] = ctx.active[c];
+      end
+      if (ctx.active[0] && ctx.active[1]) begin
+        check(ctx.slot[0] != ctx.slot[1], "both contexts hold one slot");
+        check(ctx.bank[0] != ctx.bank[1], "both contexts decode from one bank");
+      end
+      st_overlap += stat.overlap;
+    end
+  end
+
+  // Half-iteration count of a block in the middle of a pass, from the results returned, or -1
+  // near a pass boundary, where the design's count may lag by a few cycles.
+  function automatic int settled_h(tblock b);
+    int p;
+    if (b == null || b.undecoded || b.last_pass < 0) return -1;
+    p = b.last_pass;
+    if (p + 1 >= b.pass_first.size()) return -1;
+    if (b.results_seen <= b.pass_first[p] || b.results_seen >= b.pass_first[p+1]) return -1;
+    return (b.m.trace[p].kind == K_COL || b.m.trace[p].kind == K_ROW) ? b.m.trace[p].h_at - 1 :
+        b.m.trace[p].h_at;
+  endfunction
+
+  // Engine priority: a first decode below h = 2 wins, otherwise the older block in block order.
+  int prio_checks = 0;
+  int prio_by_first = 0;
+  int prio_by_order = 0;
+  int prio_redecode_young = 0;
+
+  always @(posedge clk) begin
+    tblock b[NUM_CTX];
+    int h[NUM_CTX];
+    bit fast[NUM_CTX];
+    int want;
+    if (rst_n && ctx.active[0] && ctx.active[1]) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        b[c] = dec_blk[c];
+        h[c] = settled_h(b[c]);
+      end
+      if (b[0] != null && b[1] != null && b[0].dec_ctx == 0 && b[1].dec_ctx == 1 &&
+          h[0] >= 0 && h[1] >= 0) begin
+        for (int c = 0; c < NUM_CTX; c++) fast[c] = !b[c].redecoded && h[c] < 2;
+        if (fast[0] != fast[1]) begin
+          want = fast[0] ? 0 : 1;
+          prio_by_first++;
+        end else begin
+          want = (b[0].open_seq < b[1].open_seq) ? 0 : 1;
+          prio_by_order++;
+          for (int c = 0; c < NUM_CTX; c++) begin
+            if (b[c].redecoded && h[c] < 2 && b[c].open_seq > b[1-c].open_seq) prio_redecode_young++;
+          end
+        end
+        prio_checks++;
+        check(int'(ctx.prio) == want, $sformatf(
+              "prio %0d, expected %0d: block %0d h %0d redecoded %0d, block %0d h %0d redecoded %0d",
+              ctx.prio, want, b[0].number, h[0], b[0].redecoded, b[1].number, h[1], b[1].redecoded));
+      end
+    end
+  end
+
+  // last binding of a block to a context, from the sequencer's take
+  longint tap_take_cycle = -1;
+  int tap_take_ctx = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.dec_take) begin
+      tap_take_cycle = cycle;
+      tap_take_ctx = int'(dut.dec_take_ctx);
+    end
+  end
+
+  // jobs of both contexts in one stretch of the engine traffic
+  int switches = 0;
+  int last_result_ctx = -1;
+
+  always @(posedge clk) begin
+    int c;
+    if (rst_n && (verdict.valid || rowres.valid)) begin
+      c = verdict.valid ? int'(verdict.ctx) : int'(rowres.ctx);
+      if (last_result_ctx >= 0 && c != last_result_ctx) switches++;
+      last_result_ctx = c;
+    end
+  end
+
+  task automatic wait_taken(tblock b, int limit);
+    longint start = cycle;
+    while (!decoding(b)) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        check(0, $sformatf("block %0d never took a context", b.number));
+        return;
+      end
+    end
+  endtask
+
+  // the block with the most passes among a few long patterns
+  function automatic tblock deepest_block(int tries);
+    tblock best;
+    tblock b;
+    best = find_block(WANT_DEEP);
+    for (int i = 1; i < tries; i++) begin
+      b = find_block(WANT_DEEP);
+      if (b.m.trace.size() > best.m.trace.size()) best = b;
+    end
+    return best;
+  endfunction
+
+  task automatic test_two_interleaved();
+    tblock a;
+    tblock b;
+    int switches_before;
+    begin_test("two_contexts_interleaved");
+    default_knobs();
+    set_contexts(2);
+    col_lat = 12;
+    col_jitter = 8;
+    reorder = 1;
+    a = find_block(WANT_ROWS);
+    b = find_block(WANT_ROWS);
+    switches_before = switches;
+    run_block(a, 2);
+    run_block(b, 2);
+    wait_drained(800000);
+    check(a.dec_ctx == 0 && b.dec_ctx == 1, $sformatf("contexts %0d and %0d", a.dec_ctx,
+          b.dec_ctx));
+    check(b.take_cycle < a.fin_cycle, "second block entered only after the first ended");
+    check(switches - switches_before >= 4, $sformatf("results of the contexts alternated only %0d times",
+          switches - switches_before));
+    $display("  blocks %0d and %0d decoded together for %0d cycles, %0d context switches",
+             a.number, b.number, a.fin_cycle - b.take_cycle, switches - switches_before);
+    end_test();
+  endtask
+
+  // Both contexts wait at a pass boundary on their banks' update paths, which are released in
+  // one cycle, so both clean blocks reach their decode end together.
+  task automatic test_two_ends();
+    tblock a;
+    tblock b;
+    begin_test("two_decode_ends_one_cycle");
+    default_knobs();
+    set_contexts(2);
+    for (int round = 0; round < 2; round++) begin
+      a = maker::make_block(maker::next_number(), '0, '0, 0, 0, 1);
+      b = maker::make_block(maker::next_number(), '0, '0, 0, 0, 1);
+      upd_force = 1;
+      run_block(a, 2);
+      run_block(b, 2);
+      wait_taken(a, 20000);
+      wait_taken(b, 20000);
+      while (!(a.loaded && b.loaded && a.pass_done && b.pass_done)) @(negedge clk);
+      repeat (60) @(negedge clk);
+      check(!a.ended && !b.ended, "a decode ended while its bank's update path was busy");
+      upd_force = 0;
+      wait_drained(200000);
+      check(a.ended && b.ended && a.slot != b.slot, "both records written in their own slots");
+      $display("  round %0d: decode ends of blocks %0d and %0d at %0d and %0d", round, a.number,
+               b.number, a.fin_cycle, b.fin_cycle);
+      check(a.fin_cycle - b.fin_cycle <= 64 && b.fin_cycle - a.fin_cycle <= 64,
+            "the two decode ends were not released together");
+    end
+    end_test();
+  endtask
+
+  task automatic test_younger_first();
+    tblock a;
+    tblock b;
+    begin_test("younger_block_ends_first");
+    default_knobs();
+    set_contexts(2);
+    col_lat = 20;
+    a = find_block(WANT_DEEP);
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 3, 1);
+    run_block(a, 2);
+    wait_taken(a, 20000);
+    run_block(b, 2);
+    wait_ended(b, 400000);
+    check(!a.ended, "the older block ended first");
+    repeat (100) @(negedge clk);
+    check(!b.received && vis_free[b.slot] == 0, "the younger block left ahead of the older one");
+    wait_drained(800000);
+    $display("  block %0d ended %0d cycles ahead of block %0d", b.number,
+             a.fin_cycle - b.fin_cycle, a.number);
+    end_test();
+  endtask
+
+  task automatic test_preempt_two();
+    tblock blocks[$];
+    tblock a;
+    tblock b;
+    tblock extra;
+    int pass_index;
+    begin_test("preempt_two_decoding");
+    default_knobs();
+    set_contexts(2);
+    col_lat = 20;
+    a = find_block(WANT_MULTI_PASS);
+    b = find_block(WANT_DEEP);
+    run_block(a, 2);
+    run_block(b, 2);
+    wait_taken(b, 20000);
+    for (int i = 0; i < 3; i++) begin
+      extra = maker::make_block(maker::next_number(), '0, '0, 0, 6, 1);
+      blocks.push_back(extra);
+      run_block(extra, 2);
+    end
+    check(free_count() == 1, "preempt setup: one free slot");
+    pass_index = maker::pick_pass(a, K_COL, 2);
+    wait_pass(a, pass_index);
+    check(decoding(a) && decoding(b), "preempt setup: both blocks decoding");
+    mark_early(a, pass_index, 1);
+    extra = maker::make_block(maker::next_number(), '0, '0, 0, 3, 1);
+    run_block(extra, 2);
+    wait_drained(800000);
+    check(!b.m.early, "the younger decoding block was ended early");
+    $display("  oldest %s", a.summary());
+    $display("  younger %s", b.summary());
+    end_test();
+  endtask
+
+  // A deadline set before the decode start ends both first column passes.
+  task automatic test_deadline_two();
+    tblock blocks[NUM_CTX];
+    bit [31:0] dead;
+    begin_test("deadline_each_context");
+    default_knobs();
+    set_contexts(2);
+    col_lat = 40;
+    cfg.deadline = 24'd600;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      dead = maker::random_tracks(4);
+      blocks[c] = maker::make_block(maker::next_number(), dead, dead, 0, 0, 1);
+      blocks[c].early_deadline = 1;
+      blocks[c].early_from = 1;
+      run_block(blocks[c], 2);
+    end
+    wait_drained(400000);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      check(blocks[c].dec_ctx == c, $sformatf("block %0d in context %0d", blocks[c].number,
+            blocks[c].dec_ctx));
+      check(blocks[c].m.h == 1 && blocks[c].m.early, "model: deadline block not ended at h 1");
+    end
+    cfg.deadline = '0;
+    end_test();
+  endtask
+
+  // CONTEXTS written while blocks decode: the new value applies to the next entry only.
+  task automatic test_contexts_write();
+    tblock a;
+    tblock b;
+    tblock c;
+    longint written;
+    begin_test("contexts_written_while_busy");
+    default_knobs();
+    set_contexts(2);
+    col_lat = 20;
+
+    // 2 to 1 with context 1 busy: the next block waits until context 1 is free
+    a = maker::make_block(maker::next_number(), '0, '0, 0, 3, 1);
+    b = find_block(WANT_DEEP);
+    run_block(a, 2);
+    run_block(b, 2);
+    wait_taken(b, 20000);
+    check(b.dec_ctx == 1, "2 to 1: second block not in context 1");
+    set_contexts(1);
+    c = maker::make_block(maker::next_number(), '0, '0, 0, 3, 1);
+    run_block(c, 2);
+    wait_ended(a, 400000);
+    wait_taken(c, 800000);
+    check(b.ended && c.take_cycle >= b.fin_cycle, $sformatf(
+          "2 to 1: block %0d entered at %0d, context 1 free at %0d", c.number, c.take_cycle,
+          b.fin_cycle));
+    wait_drained(800000);
+
+    // 1 to 2 with context 0 busy: the waiting block enters at once
+    a = find_block(WANT_DEEP);
+    b = maker::make_block(maker::next_number(), '0, '0, 0, 3, 1);
+    run_block(a, 2);
+    wait_taken(a, 20000);
+    run_block(b, 2);
+    while (!b.pass_done) @(negedge clk);
+    repeat (50) @(negedge clk);
+    check(!decoding(b) && !b.ended, "1 to 2: block entered with CONTEXTS = 1");
+    @(negedge clk);
+    set_contexts(2);
+    written = cycle;
+    wait_taken(b, 200);
+    check(tap_take_cycle - written <= 1 && tap_take_ctx == 1, $sformatf(
+          "1 to 2: entry %0d cycles after the write, into context %0d", tap_take_cycle - written,
+          tap_take_ctx));
+    check(b.dec_ctx == 1, "1 to 2: waiting block not in context 1");
+    check(!a.ended, "1 to 2: context 0 was free");
+    wait_drained(800000);
+    end_test();
+  endtask
+
+  // A held block decoded again beside a long first decode: its table load waits for the end of
+  // its re-pass, and the older first decode keeps the engines once past h = 2.
+  task automatic test_redecode_beside();
+    tblock a;
+    tblock b;
+    int young;
+    begin_test("redecode_beside_decode");
+    default_knobs();
+    set_contexts(2);
+    col_lat = 60;
+    pass_lat = 100;
+    cfg.hold_cycles = 24'd100;
+    a = deepest_block(8);
+    b = make_failed(maker::next_number());
+    run_block(a, 2);
+    wait_taken(a, 20000);
+    run_block(b, 2);
+    young = prio_redecode_young;
+    wait_drained(2000000);
+    check(b.redecoded && b.load_cycle > b.pass_end_cycle, $sformatf(
+          "block %0d: re-decode %0d, table load at %0d, re-pass end at %0d", b.number,
+          b.redecoded, b.load_cycle, b.pass_end_cycle));
+    check(a.fin_cycle > b.load_cycle, "the first decode ended before the re-decode started");
+    $display("  re-pass of block %0d ended at %0d, load at %0d, block %0d ended at %0d", b.number,
+             b.pass_end_cycle, b.load_cycle, a.number, a.fin_cycle);
+    $display("  %0d priority checks with a younger re-decode below h 2", prio_redecode_young - young);
+    check(prio_redecode_young > young, "no priority check with a younger re-decode below h 2");
+    cfg.hold_cycles = '0;
+    end_test();
+  endtask
+
+  task automatic test_arbitration();
+    tblock a;
+    tblock b;
+    int first;
+    int order;
+    int pass_index;
+    begin_test("arbitration_first_h2_then_order");
+    default_knobs();
+    set_contexts(2);
+    p_colreq = 50;
+    p_rowjob = 50;
+    col_lat = 10;
+    a = deepest_block(8);
+    b = find_block(WANT_DEEP);
+    first = prio_by_first;
+    order = prio_by_order;
+    run_block(a, 2);
+    pass_index = maker::pick_pass(a, K_COL, 2);
+    wait_pass(a, pass_index);
+    run_block(b, 2);
+    wait_drained(2000000);
+    $display("  %0d checks won by the first decode below h 2, %0d by block order",
+             prio_by_first - first, prio_by_order - order);
+    check(prio_by_first > first && prio_by_order > order, "arbitration rule not exercised");
+    end_test();
+  endtask
+
+  // FLUSH, then a mode change, each with two failed blocks in the contexts
+  task automatic test_flush_mode_two();
+    tblock blocks[NUM_CTX];
+    begin_test("flush_and_mode_two_decoding");
+    default_knobs();
+    set_contexts(2);
+    col_lat = 20;
+    cfg.hold_cycles = 24'd1000000;
+    for (int step = 0; step < 2; step++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        blocks[c] = make_failed(maker::next_number());
+        blocks[c].window_closed = 1;
+        run_block(blocks[c], 2);
+      end
+      wait_taken(blocks[1], 40000);
+      check(decoding(blocks[0]) && decoding(blocks[1]), "both blocks decoding");
+      if (step == 0) begin
+        do_flush();
+      end else begin
+        @(negedge clk);
+        cfg.mode_pending = 1'b1;
+      end
+      repeat (3) @(negedge clk);
+      for (int c = 0; c < NUM_CTX; c++) begin
+        check(!slot.stage_open[blocks[c].slot], $sformatf("%s: window of block %0d open",
+              step == 0 ? "flush" : "mode change", blocks[c].number));
+      end
+      while (!(blocks[0].ended && blocks[1].ended)) begin
+        @(negedge clk);
+        check(!stat.idle, "idle while a context decodes");
+      end
+      wait_drained(1000000);
+      cfg.mode_pending = 1'b0;
+      for (int c = 0; c < NUM_CTX; c++) check(blocks[c].released, "staged rows not released");
+    end
+    cfg.hold_cycles = '0;
+    end_test();
+  endtask
+
+  // The re-read ends failed and its context takes another block before the combine decision,
+  // while the other context decodes too.
+  task automatic test_combine_both_busy();
+    int n;
+    tblock a;
+    tblock r;
+    tblock other;
+    tblock next;
+    int first_ctx;
+    begin_test("combine_both_contexts_busy");
+    default_knobs();
+    set_contexts(2);
+    col_lat = 20;
+    cfg.retain_enable = 1'b1;
+    n = maker::next_number();
+    a = make_failed(n);
+    a.staged = '0;
+    retain_block(a, "copy");
+    pulse_arm();
+    cfg.hold_cycles = 24'd1000;
+    r = make_failed(n);
+    r.staged = '0;
+    other = deepest_block(8);
+    next = deepest_block(2);
+    decision_seen = 0;
+    decision_number = n;
+    run_block(r, 3);
+    run_block(other, 3);
+    run_block(next, 3);
+    wait_ended(r, 400000);
+    first_ctx = r.dec_ctx;
+    wait_drained(2000000);
+    check(r.combined && decision_seen, "re-read not combined");
+    check(decision_both && decision_ctx_blk[first_ctx] == next, $sformatf(
+          "at the decision: both busy %0d, re-read context %0d reused by block %0d",
+          decision_both, first_ctx, next.number));
+    $display("  re-read block %0d in context %0d, %0d rows taken from the copy", r.number,
+             first_ctx, $countones(comb_take));
     end_retention();
     end_test();
   endtask
@@ -3134,6 +3607,32 @@ module tb;
     test_combine_flushed();
     test_deadline_wait();
     test_combine_after_reuse();
+
+    // new two-context cases
+    test_two_interleaved();
+    test_two_ends();
+    test_younger_first();
+    test_preempt_two();
+    test_deadline_two();
+    test_contexts_write();
+    test_redecode_beside();
+    test_arbitration();
+    test_flush_mode_two();
+    test_combine_both_busy();
+
+    // cases that allow several blocks at once, again with two contexts
+    if (contexts_default == 1) begin
+      contexts_default = 2;
+      case_suffix = "_ctx2";
+      test_errors();
+      test_deep();
+      test_stream();
+      test_hold_stream();
+      test_trail();
+      test_flag_redecode();
+      contexts_default = 1;
+      case_suffix = "";
+    end
 
     unit_finish();
   end
