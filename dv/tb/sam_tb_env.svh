@@ -1719,7 +1719,7 @@ class sam_env extends sam_marker_sink;
   // DECODE stores 1 for a write of 0 and 2 for a write of 3, PSTRB selects byte 0
   task check_decode_writes();
     logic [31:0] value;
-    int written[6] = '{0, 3, 1, 2, 32'hFFFF_FFFD, 32'h0000_0104};
+    int written[6] = '{0, 3, 1, 2, 32'hFFFF_FFFD, 32'h0000_0107};
     int stored[6] = '{1, 2, 1, 2, 1, 2};
     foreach (written[i]) begin
       apb.write(REG_DECODE, written[i]);
