@@ -1944,11 +1944,15 @@ class sam_env extends sam_marker_sink;
   function void decode_lines();
     foreach (seen_decodes[i]) begin
       sam_decode_info item;
+      bit last;
       item = seen_decodes[i];
+      last = 1'b1;
+      for (int k = i + 1; k < seen_decodes.size(); k++) if (seen_decodes[k].number == item.number) last = 1'b0;
       sam_report::figure($sformatf("decode of block %0d%s: %0d to %0d, eps %0d, %s, %s", item.number,
                                    decode_order(item) > 0 ? string'(" again") : string'(""), item.t_start,
                                    item.ended ? longint'(item.t_end) : -1, item.eps,
-                                   overlapped(item) ? string'("overlapped") : string'("alone"), end_name(item.number)));
+                                   overlapped(item) ? string'("overlapped") : string'("alone"),
+                                   last ? end_name(item.number) : string'("decoded again later")));
     end
   endfunction
 
