@@ -19,6 +19,9 @@ without a waiver. Five of them are proved equal to the product, and M76 is
 equal by reasoning only. The table allows two waivers, and M17 and M49 hold
 them.
 
+``top/ctxcount`` in ``make test`` is listed as failing on a count of the
+testbench that disagrees with the register, not on the design.
+
 .. list-table::
    :header-rows: 1
 
@@ -52,6 +55,16 @@ them.
        and reaches it after 10,075. The other six wait for nothing and reach
        it within 8,576 cycles. Every block matches the model, and no block is
        dropped or preempted
+   * - ``top/ctxcount``
+     - Fails on the probe's CNT_OVERLAP check, 5 takes beside a busy
+       context against the register's 4. With DECODE.CONTEXTS at 1, block
+       102 is taken into context 0 in the cycle in which the probe sees block
+       101 end in context 1 (cycle 35,084), and the probe counts that take
+       before the end. The register, the STATUS watch and the test's own count
+       of overlapped decodes agree on 4, and the design keeps the one-context
+       rule. The test's other checks pass, block 104 enters context 1 8
+       cycles after DECODE is written with 3, and every block matches the
+       model
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
@@ -150,6 +163,22 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Context rules judged from STATUS reads
+     - The watch of ``+ctx_watch`` reads STATUS about every nine cycles, so
+       a block that enters context 1 within a few cycles of both contexts
+       becoming free with DECODE.CONTEXTS at 1 is not seen by it, and the
+       same holds for both contexts busy for a few cycles. The probe's
+       context tag showed neither in ``ctxcount``. CTX_BUSY rises with the
+       take, up to 36 cycles before the probe sees ``ctx.active`` rise
+       (``make test-top-ctxdead4``), so the watch accepts a lead of up to 256
+       cycles.
+   * - Re-decode beside two busy contexts depends on a free bank
+     - A re-pass or combine pass needs a free bank of the syndrome store. With
+       two blocks decoding and a third holding the last bank after its
+       syndrome pass, the re-pass waits until a decode ends, so the re-decode
+       becomes ready only after one context has become free. ``ctxstaged`` and
+       ``ctxcombinebusy`` therefore keep a third block out of the store, and
+       the case with all three banks held is not checked for its entry order.
    * - Wrong bytes reported clean at eps = 32
      - With four dead tracks the column code has no check left, so a live row
        with two flipped bits that the row code miscorrects past the filter is

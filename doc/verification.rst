@@ -1077,19 +1077,22 @@ CNT_OVERLAP at 0x0D8 answers without PSLVERR, and that 0x0DC answers with it.
        reset. Blocks after the reset decode in both contexts again
    * - ctxstaged
      - Block 0 fails on 40 bad rows, its exact copies arrive after its
-       decode, and HOLD (14,000) ends its window while long-decode blocks 1
-       and 2 hold both contexts. The re-decode must become ready with both
-       contexts busy, end clean, and enter ahead of any first decode waiting
-       at that moment
+       decode, and HOLD (10,000) ends its window while long-decode blocks 1
+       and 2 hold both contexts. No third block holds a bank, so the re-pass
+       runs at once. The re-decode must become ready with both contexts busy,
+       end clean, and enter ahead of any first decode waiting at that moment
    * - ctxcombinebusy
-     - A failed read retained and armed, two long-decode blocks read after a
-       reposition, then the re-read and a four-dead-track block. The combine
-       pass must end while both contexts are busy, and the combined block
-       must end clean
+     - A failed read retained and armed, its re-read, then two long-decode
+       blocks. The combine decision comes with the re-read's descriptor, so
+       the long blocks behind it hold both contexts through the combine pass.
+       The combined block must become ready with both contexts busy and end
+       clean. The long blocks avoid the dead tracks of both reads, so the
+       detector takes those tracks back on them
    * - ctxflags
      - A long-decode block with byte flags in context 0, FLAG_LIMIT written
        to 4 once it decodes, then two flagged blocks. Each block must use the
-       limit in force at its own decode start, and two blocks with different
+       limit in force at its own decode start, so the scoreboard's model
+       decode with that limit must match, and two blocks with different
        limits must decode at once
    * - ctxdead4
      - A block at eps = 0 beside a four-dead-track block, at six times line
@@ -1103,6 +1106,57 @@ CNT_OVERLAP at 0x0D8 answers without PSLVERR, and that 0x0DC answers with it.
        block beside the long one must reach h = 2 within 10,000 cycles of its
        last row while the long block floods the solvers, and every block must
        match the model without an early end
+
+The ten cases were run on the two-context design with the per-context probe
+and scoreboard (``make test-top-NAME``). Each takes 11 to 51 seconds. Nine
+pass, and ``ctxcount`` fails on the probe's CNT_OVERLAP count only (see the
+known issues). With the probe that follows context 0 alone, every one of them
+fails on that probe's checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ctxpreempt
+     - Pass
+     - Blocks 100, 103 and 104 preempted, each with a younger block decoding
+       beside it. 2,149 STATUS reads with both contexts busy and no free slot
+   * - ctxdeadline
+     - Pass
+     - Blocks 100 and 101 end by DEADLINE, decoding from 5,835 to 20,678 and
+       from 11,662 to 26,543
+   * - ctxcount
+     - Fails
+     - Block 104 enters context 1 8 cycles after DECODE is written with 3.
+       CNT_OVERLAP 4
+   * - ctxevents
+     - Pass
+     - 5,512 STATUS reads with both contexts busy, no write mode with a
+       context busy
+   * - ctxstaged
+     - Pass
+     - The re-pass of block 100 ends at cycle 25,848 with both contexts busy,
+       and the re-decode starts at 42,168, ending clean
+   * - ctxcombinebusy
+     - Pass
+     - The combine pass ends at cycle 34,937 with both contexts busy, and the
+       combined block starts at 49,475 and ends clean
+   * - ctxflags
+     - Pass
+     - Blocks 100 and 101 decode at once with FLAG_LIMIT 30 and 4
+   * - ctxdead4
+     - Pass
+     - CTX_BUSY leads the probe's decode start by 36 cycles at most
+   * - ctxstall
+     - Pass
+     - 1,669 STATUS reads with every slot held and both contexts busy, no
+       preemption
+   * - ctxbeside
+     - Pass
+     - The four-dead-track blocks reach h = 2 8,582 and 8,567 cycles after
+       their last rows
 
 Write-path testbench
 --------------------
