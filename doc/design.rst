@@ -277,8 +277,8 @@ holds one module, and every port is connected by name.
    * - Module
      - Job
    * - sam_seq_slots
-     - Slot states, the block order queue with its drop and spill records,
-       the syndrome banks and the start of syndrome passes
+     - Slot states, the block order queue with its drop and spill records
+       and the start of syndrome passes
    * - sam_seq_record
      - Slot records: arrival and exact-at-arrival maps, erasure mask, block
        number, and the re-decoded and combined flags (instantiated in
@@ -286,6 +286,11 @@ holds one module, and every port is connected by name.
    * - sam_seq_offer
      - The free slot offered to ingest and the combine's spare slot
        (instantiated in sam_seq_slots)
+   * - sam_seq_entry
+     - The order of the blocks in the decode contexts and the target of a
+       preemption (instantiated in sam_seq_slots)
+   * - sam_seq_banks
+     - The pool of three syndrome banks (instantiated in sam_seq_slots)
    * - sam_seq_hold
      - Staging windows and holds of failed blocks
    * - sam_seq_retain
@@ -294,14 +299,21 @@ holds one module, and every port is connected by name.
      - The source map of a combine
    * - sam_seq_deadline
      - The deadline count of each syndrome bank
+   * - sam_seq_dec
+     - One decode context, instantiated twice: pass control, erased rows,
+       byte flags, post-processing, its bank's values and its block
+       descriptor
    * - sam_seq_pass
-     - Pass control, worklists, anchors and early ends
+     - Pass control, worklists, anchors and early ends of one context
    * - sam_seq_ctx
-     - The erased row set of the block in the decoder
+     - The erased row set of the block in one context
    * - sam_seq_flags
-     - The byte-flag context and counts
+     - The byte-flag context and counts of one context
    * - sam_seq_post
-     - Votes and the judge of post-processing
+     - Votes and the judge of post-processing of one context
+   * - sam_seq_arb
+     - Engine arbitration, priority, row table loads and descriptor writes
+       between the two contexts
    * - sam_seq_store
      - The finished descriptor of each slot
    * - sam_seq_ffs
@@ -313,7 +325,8 @@ bank is taken again, saturating at 2^24 - 1. A block keeps its bank from the
 start of its syndrome pass to the end of its decode, and a re-pass or combine
 pass takes a bank of its own, so the bank's count is the block's count from
 the end of its last pass, whether the block still waits for the decoder or is
-decoding. Two banks need two counters where a count per slot would need six.
+decoding. Three banks need three counters where a count per slot would need
+six.
 The compare with DEADLINE is registered per bank, and the decoder takes the
 bit of its own bank in every cycle in which it holds a block, so a write to
 DEADLINE also applies to blocks that already wait. An expired deadline acts
@@ -347,6 +360,171 @@ needs. Six separate
 records of 768 flops would add about 4,600 flops to hold copies of these bits.
 The descriptor is loaded in about six cycles before the decision and the map
 is formed in one, well inside the source map's 256 cycles.
+
+Decode contexts
+^^^^^^^^^^^^^^^
+
+sam_seq instantiates sam_seq_dec twice in the generate loop ``g_ctx``, with
+the context number as the parameter ``CTX``. A context holds the whole
+per-block state: the pass state and worklists, anchors, h and the
+post-processing rounds, the erased row set, the byte-flag state, the vote
+counters and the early-end requests. Each context issues its own column
+requests and row jobs, and takes only the results whose ``ctx`` tag is its
+own (verdicts, row results and both correction streams). Its counts of jobs
+in flight and its pass boundary therefore see only its own traffic, and the
+boundary looks only at the ``upd_busy`` entry of its own bank. The column
+nonzero map, the update status and the deadline of the context's bank are
+selected by compare, as before.
+
+A context is busy from the cycle in which it takes a block until its decode
+end has been written to the slot's descriptor. The busy bit is a register of
+sam_seq_dec, and STATUS.CTX_BUSY shows it one cycle later. An idle context
+issues nothing, and its scanners, vote counters and erased-row logic stay
+without enables.
+
+Each context builds its own block descriptor. The slot record fields of its
+block (missing rows, mask, block number, exact map, the re-decoded, combined
+and replaced-row values) are selected per context by the slot number it
+holds.
+
+The testbench reads three signals at the top of sam_seq:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Type
+     - Meaning
+   * - ``dec_take``
+     - logic
+     - A block is bound to a context in this cycle
+   * - ``dec_take_ctx``
+     - ctx_t
+     - The context that takes it
+   * - ``ctx_h``
+     - hcount_t [NUM_CTX]
+     - h of each context
+
+Arbitration
+^^^^^^^^^^^
+
+sam_seq_arb places one context's job on colreq and one on rowjob in each
+cycle. When both contexts offer a job, the context named by ``prio`` wins.
+A job that is offered and not taken keeps its context until it is taken, so
+the engine input holds still. The pass fields of the row job (mode, anchor,
+judged columns and stall columns) are those of the selected context.
+
+The row job input stays on one context, with or without a job, until the
+row unit has answered every job of that context. The row unit reads the
+anchor and judged columns from its input a few stages after it takes a job,
+so the other context's fields must not appear there while such a job is in
+flight. The other context's row jobs wait for this, which can be up to one
+row pass. Column jobs carry no pass fields and interleave freely.
+
+``prio`` is a register that follows the rule below, one cycle late.
+
+#. A context whose block is in its first decode with h < 2 wins over one that
+   is not.
+#. Otherwise the context with the older block in block order wins.
+
+The older block is kept in an elder bit. When a context takes a block while
+the other is busy, the two blocks' positions in the order queue, counted
+from the drain head, are compared. A re-decode keeps the position of its
+first entry, so it can be older or younger than the other context's block.
+When the other context is free, the taking context becomes the elder.
+
+Row table loads are serialized. A context asks for a load when its erased
+row set is ready. When no load runs, sam_seq_arb issues ``load_start`` with
+``load_ctx`` and ``load_slot`` in the same cycle, as the context becomes
+active. Otherwise the request waits, and the next load starts in the cycle
+after the last ``load_done``. The done pulse is routed back to the context
+that was named in ``load_ctx``. When both contexts wait, ``prio`` picks the
+first.
+
+The descriptor writes are serialized as well. A context waits in its
+hand-over state until the store has written its four words. When both
+contexts reach the hand-over state together, context 0 writes first, and
+each context is freed at the last word of its own write. Everything
+downstream of the decode end (holds, retention and slot states) sees one
+finish per cycle, with the finishing context's slot, bank, failed and early
+flags, re-decoded flag and replaced rows.
+
+Entry and pools
+^^^^^^^^^^^^^^^
+
+The slots offer the next block as before: a re-decode whose re-pass has
+ended first, then the next first decode in block order whose syndrome pass
+has started. A free context takes it only while fewer contexts than
+DECODE.CONTEXTS are busy, and context 0 takes it when both are free. One
+block enters per cycle. With CONTEXTS = 1 and context 1 still busy after a
+write from 2 to 1, no block enters until context 1 is free.
+
+A first decode bound during its syndrome pass loads its row table during the
+pass, because the row status table of a first pass holds its arrival values.
+A re-decode is offered only after its re-pass or combine pass has ended, so
+its table is always loaded from the written-back values.
+
+Both contexts can end their decode in one cycle, so the slot states accept
+two decode ends at once. A bank is freed when the decode end of its block is
+written. The bank pool has three banks, which lets two decodes and one
+syndrome pass run together.
+
+A preemption goes to the context that holds the oldest slot-holding block.
+It is requested only when no slot of an older block waits for the drain or
+for a re-decode and the other context holds no older block, so a younger
+decoding block is never ended. A mode change waits for STATUS.IDLE, which
+needs both contexts free as well as every slot free. FLUSH ends no decode in
+either context, and reset clears both.
+
+The event outputs to the register block keep one pulse per event. Two
+contexts can end early in the same cycle (for example two deadlines), so a
+second preemption or deadline event is held for one cycle in an owed bit and
+counted then. A context ends at most once per settle time, so one owed bit
+per event is enough. ``overlap`` pulses once for each block that is bound
+while the other context is busy.
+
+Size and timing
+^^^^^^^^^^^^^^^
+
+The figures below come from ``make synth-unit-seq`` (sam_seq alone, slow
+corner) on the two-context RTL. A context holds about 4,400 flops, most of
+them in its vote counters, worklists and anchors, and the arbiter holds 30.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - One context
+     - Two contexts
+   * - Registers in sam_seq
+     - 11,426
+     - 16,021
+   * - Registers per context (``g_ctx[0]``, ``g_ctx[1]``)
+     -
+     - 4,445 and 4,389
+   * - Cells
+     - 64,741
+     - 90,303
+   * - Area (um2)
+     - 10,279.1
+     - 13,711.5
+   * - Worst setup slack before buffering (ps)
+     - +237.4
+     - +163.1
+   * - Layout estimate, spare time (ps)
+     - 0
+     - 59
+
+The one-context figures are those of the same target on the RTL just before
+the second context. Two selections were moved into registers to keep the
+pass boundary and the judge short. Each context decodes its bank number into
+a one-hot register when it takes a block, and the judge reads a copy of the
+bank's column map that is one cycle old. The judge runs only at a pass boundary, after the map
+has held still through the settle cycles, so the copy is then exact. The
+longest path in the one-context estimate ran from the bank number through
+the bank select into the vote counters, and the longest path left runs from
+the vote event register into the vote counters. The whole design has not
+been synthesized with two contexts.
 
 Byte flags in ingest
 ~~~~~~~~~~~~~~~~~~~~
