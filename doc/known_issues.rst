@@ -119,10 +119,12 @@ erasures and combining two reads of one block. Of the third item, two blocks
 decoded at once, the groundwork is built: the syndrome store's third bank, the
 yield of a re-pass to a first pass, buffer corrections that carry their slot
 with pending corrections kept per slot, DEADLINE counted from the end of each
-block's syndrome pass, and a decode-end record per slot. The second decode
-context itself, with DECODE.CONTEXTS, the engine arbitration and CNT_OVERLAP,
-is not built. The other later items (C2 syndromes at ingest and error
-histograms) are not started.
+block's syndrome pass, and a decode-end record per slot. The sequencer's two
+decode contexts are built as well, with entry under DECODE.CONTEXTS, the
+arbitration of column requests, row jobs, row table loads and descriptor
+writes, STATUS.CTX_BUSY and the overlap event. The sequencer's bound checker
+and the top-level testbench's monitors still follow context 0 only. The other
+later items (C2 syndromes at ingest and error histograms) are not started.
 
 Weaknesses
 ----------
@@ -132,6 +134,14 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Row jobs of the two contexts do not interleave
+     - The row unit reads the anchor and judged columns of a row job from its
+       job input a few stages after taking the job, not from a copy taken with
+       the job. The sequencer therefore keeps the row job input on one context
+       until the row unit has answered every job of that context, so the
+       other context's row jobs wait for up to one row pass, even when they
+       have priority. Column jobs interleave freely. The wait ends when the
+       row unit keeps these fields per job or per context
    * - Wrong bytes reported clean at eps = 32
      - With four dead tracks the column code has no check left, so a live row
        with two flipped bits that the row code miscorrects past the filter is
