@@ -99,6 +99,7 @@ module sam_seq_dec
   col_map_t             anchor;
   col_map_t             bank_col_nz;
   logic                 bank_upd_busy;
+  logic                 bank_upd_busy_q;
   logic                 deadline_hit;
   logic                 dec_take;
 
@@ -111,6 +112,7 @@ module sam_seq_dec
         bank_hot_q[b] <= 1'b0;
       end
       judge_col_nz_q <= '0;
+      bank_upd_busy_q <= 1'b0;
     end else begin
       if (dec_take) begin
         busy_q <= 1'b1;
@@ -128,6 +130,11 @@ module sam_seq_dec
       if (busy_q) begin
         judge_col_nz_q <= bank_col_nz;
       end
+
+      // The pass boundary sees the update status a cycle late, which the settle cycles cover
+      // because no update starts once the context's own jobs and corrections are quiet. The
+      // register keeps the bank select off the boundary's enables.
+      bank_upd_busy_q <= bank_upd_busy;
     end
   end
 
@@ -215,7 +222,7 @@ module sam_seq_dec
       .rowjob(rowjob),
       .rowres(rowres),
       .col_nz(bank_col_nz),
-      .upd_busy(bank_upd_busy),
+      .upd_busy(bank_upd_busy_q),
       .cap(cap),
       .deadline_hit(deadline_hit),
       .vote_clear(vote_clear),
