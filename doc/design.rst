@@ -378,7 +378,8 @@ selected by compare, as before.
 
 A context is busy from the cycle in which it takes a block until its decode
 end has been written to the slot's descriptor. The busy bit is a register of
-sam_seq_dec, and STATUS.CTX_BUSY shows it one cycle later. An idle context
+sam_seq_dec, set at the end of the take cycle and cleared at the end of the
+cycle of the last descriptor word, and it drives STATUS.CTX_BUSY directly. An idle context
 issues nothing, and its scanners, vote counters and erased-row logic stay
 without enables.
 

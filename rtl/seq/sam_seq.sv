@@ -160,7 +160,6 @@ module sam_seq
   logic                         combined_q;
   logic                         combined_clean_q;
   logic                         retain_released_q;
-  logic         [          1:0] ctx_busy_q;
   logic                         overlap_q;
   logic                         slots_idle;
 
@@ -576,7 +575,6 @@ module sam_seq
       deadline_q <= 1'b0;
       preempt_owed_q <= 1'b0;
       deadline_owed_q <= 1'b0;
-      ctx_busy_q <= '0;
       overlap_q <= 1'b0;
       erase_off_q <= 1'b0;
       redecoded_q <= 1'b0;
@@ -610,7 +608,6 @@ module sam_seq
       combined_q <= desc_fire && !out_drop && out_desc[DB_COMBINED];
       combined_clean_q <= desc_fire && !out_drop && out_desc[DB_COMBINED] && out_desc[DB_CLEAN];
       retain_released_q <= retain_released;
-      ctx_busy_q <= {ctx_busy[1], ctx_busy[0]};
       overlap_q <= dec_take && (ctx_busy[0] || ctx_busy[1]);
     end
   end
@@ -633,7 +630,8 @@ module sam_seq
   assign stat.combined = combined_q;
   assign stat.combined_clean = combined_clean_q;
   assign stat.retain_released = retain_released_q;
-  assign stat.ctx_busy = ctx_busy_q;
+  // The busy bits are registers of the contexts, set at the take and cleared at the write.
+  assign stat.ctx_busy = {ctx_busy[1], ctx_busy[0]};
   assign stat.overlap = overlap_q;
   assign stat.idle = slots_idle && !ctx_busy[0] && !ctx_busy[1];
 
