@@ -140,8 +140,8 @@ with pending corrections kept per slot, DEADLINE counted from the end of each
 block's syndrome pass, and a decode-end record per slot. The sequencer's two
 decode contexts are built as well, with entry under DECODE.CONTEXTS, the
 arbitration of column requests, row jobs, row table loads and descriptor
-writes, STATUS.CTX_BUSY and the overlap event. The sequencer's bound checker
-and the top-level testbench's monitors still follow context 0 only. The other
+writes, STATUS.CTX_BUSY and the overlap event. Several monitors of the
+top-level testbench still follow context 0 only. The other
 later items (C2 syndromes at ingest and error histograms) are not started.
 
 Weaknesses
