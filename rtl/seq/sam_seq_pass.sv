@@ -520,7 +520,9 @@ module sam_seq_pass
   assign vote_clear = (action == ACT_ROW) && (action_mode == ROW_VOTE);
   assign vote_valid = rowres_own && rowres.located && (kind_q == PASS_VOTE);
   assign vote_col = rowres.col;
-  assign judge = (action == ACT_JUDGE);
+  // Decode the judge from its own terms rather than from the action, whose other arms compare h
+  // with the cap and would put that compare ahead of the judge's enables.
+  assign judge = (state_q == DEC_PASS) && settled && (kind_q == PASS_VOTE);
 
   assign h = h_q;
   assign pp_rounds = pp_q;
