@@ -1108,7 +1108,7 @@ CNT_OVERLAP at 0x0D8 answers without PSLVERR, and that 0x0DC answers with it.
        match the model without an early end
 
 The ten cases were run on the two-context design with the per-context probe
-and scoreboard (``make test-top-NAME``). Each takes 11 to 51 seconds. Nine
+and scoreboard (``make test-top-NAME``). Each takes 6 to 34 seconds. Nine
 pass, and ``ctxcount`` fails on the probe's CNT_OVERLAP count only (see the
 known issues). With the probe that follows context 0 alone, every one of them
 fails on that probe's checks.
@@ -1122,27 +1122,27 @@ fails on that probe's checks.
    * - ctxpreempt
      - Pass
      - Blocks 100, 103 and 104 preempted, each with a younger block decoding
-       beside it. 2,149 STATUS reads with both contexts busy and no free slot
+       beside it. 2,151 STATUS reads with both contexts busy and no free slot
    * - ctxdeadline
      - Pass
-     - Blocks 100 and 101 end by DEADLINE, decoding from 5,835 to 20,678 and
-       from 11,662 to 26,543
+     - Blocks 100 and 101 end by DEADLINE, decoding from 5,835 to 20,698 and
+       from 11,662 to 26,578
    * - ctxcount
      - Fails
      - Block 104 enters context 1 8 cycles after DECODE is written with 3.
        CNT_OVERLAP 4
    * - ctxevents
      - Pass
-     - 5,512 STATUS reads with both contexts busy, no write mode with a
+     - 5,519 STATUS reads with both contexts busy, no write mode with a
        context busy
    * - ctxstaged
      - Pass
      - The re-pass of block 100 ends at cycle 25,848 with both contexts busy,
-       and the re-decode starts at 42,168, ending clean
+       and the re-decode starts at 42,214, ending clean
    * - ctxcombinebusy
      - Pass
      - The combine pass ends at cycle 34,937 with both contexts busy, and the
-       combined block starts at 49,475 and ends clean
+       combined block starts at 49,517 and ends clean
    * - ctxflags
      - Pass
      - Blocks 100 and 101 decode at once with FLAG_LIMIT 30 and 4
@@ -1151,11 +1151,11 @@ fails on that probe's checks.
      - CTX_BUSY leads the probe's decode start by 36 cycles at most
    * - ctxstall
      - Pass
-     - 1,669 STATUS reads with every slot held and both contexts busy, no
+     - 1,675 STATUS reads with every slot held and both contexts busy, no
        preemption
    * - ctxbeside
      - Pass
-     - The four-dead-track blocks reach h = 2 8,582 and 8,567 cycles after
+     - The four-dead-track blocks reach h = 2 8,596 and 8,568 cycles after
        their last rows
 
 Write-path testbench
