@@ -1,0 +1,36 @@
+# Sequencer ownership with two decode contexts: a bank serves one block, a slot is in one
+# context at most and an offered block is in neither, bounded at 20 cycles
+
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 20
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top sam_seq_owner_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_pkg.sv sam_seq_record.sv sam_seq_offer.sv sam_seq_entry.sv sam_seq_banks.sv sam_seq_slots.sv sam_seq_ctx_checker.sv sam_seq_owner_formal.sv
+prep -top sam_seq_owner_formal
+flatten
+memory_map
+setundef -undriven -anyseq
+setundef -anyseq
+opt -fast
+
+[files]
+../rtl/pkg/sam_gf_tables_pkg.sv
+../rtl/pkg/sam_pkg.sv
+../rtl/seq/sam_seq_pkg.sv
+../rtl/seq/sam_seq_record.sv
+../rtl/seq/sam_seq_offer.sv
+../rtl/seq/sam_seq_entry.sv
+../rtl/seq/sam_seq_banks.sv
+../rtl/seq/sam_seq_slots.sv
+../rtl/seq/sam_seq_ctx_checker.sv
+sam_seq_owner_formal.sv
