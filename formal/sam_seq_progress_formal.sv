@@ -311,6 +311,7 @@ module sam_seq_progress_formal
       assume (vote_thr == vote_thr_q);
     end
     assume (dec_slot < slot_t'(NUM_SLOTS));
+    assume (dec_bank < bank_t'(NUM_BANKS));
     assume (mask == '0);
     assume ((missing & ~SMALL_ROWS) == '0);
     assume ((col_nz & ~SMALL_COLS) == '0);
@@ -428,6 +429,9 @@ module sam_seq_progress_formal
       assert ((u_pass.pp_q == '0) || (u_pass.pp_q < PPW'(u_pass.h_q)));
       assert (!open || (u_pass.h_q < CAP));
       assert (open == u_pass.in_block);
+      // The pass selects its bank's done by compare, so a bank number past the last bank
+      // would never see its pass end. Induction needs this stated.
+      assert (u_pass.ctx_bank_q < bank_t'(NUM_BANKS));
 
       // invariants the induction needs
       assert (cols_out == 9'(u_pass.cols_out_q));

@@ -85,14 +85,18 @@ module sam_seq_retain_formal
   logic                 finishing;
   slot_t                ctx_slot;
   bank_t                ctx_bank;
-  row_map_t             ctx_missing;
-  track_map_t           ctx_mask;
-  logic                 ctx_erase_off;
-  blk_t                 ctx_block;
-  row_map_t             ctx_exact;
-  logic                 ctx_redecoded;
-  logic                 ctx_combined;
-  logic                 preempt_req;
+  row_map_t             ctx_missing   [NUM_CTX];
+  track_map_t           ctx_mask      [NUM_CTX];
+  logic                 ctx_erase_off [NUM_CTX];
+  blk_t                 ctx_block     [NUM_CTX];
+  row_map_t             ctx_exact     [NUM_CTX];
+  logic                 ctx_redecoded [NUM_CTX];
+  logic                 ctx_combined  [NUM_CTX];
+  logic                 preempt_req   [NUM_CTX];
+  logic                 take_older    [NUM_CTX];
+  logic                 ctx_end       [NUM_CTX];
+  logic                 ctx_busy      [NUM_CTX];
+  slot_t                ctx_slots     [NUM_CTX];
   logic                 head_valid;
   logic                 head_drop;
   slot_t                head_slot;
@@ -195,12 +199,15 @@ module sam_seq_retain_formal
       .dec_bank(dec_bank),
       .dec_redo(dec_redo),
       .dec_take(dec_take),
-      .dec_end(dec_end),
+      .take_older(take_older),
+      .dec_end(ctx_end),
       .dec_finish(dec_finish),
+      .fin_slot(ctx_slot),
+      .fin_bank(ctx_bank),
       .fin_failed(fin_failed),
       .fin_early(fin_early),
-      .ctx_slot(ctx_slot),
-      .ctx_bank(ctx_bank),
+      .ctx_busy(ctx_busy),
+      .ctx_slot(ctx_slots),
       .ctx_missing(ctx_missing),
       .ctx_mask(ctx_mask),
       .ctx_erase_off(ctx_erase_off),
@@ -247,7 +254,7 @@ module sam_seq_retain_formal
       .ctx_slot(ctx_slot),
       .fin_failed(fin_failed),
       .fin_early(fin_early),
-      .ctx_redecoded(ctx_redecoded),
+      .ctx_redecoded(ctx_redecoded[0]),
       .plain_free(plain_free),
       .combine_done(combine_done),
       .done_taken(pass_done_taken),
@@ -371,6 +378,14 @@ module sam_seq_retain_formal
   assign dec_finish = write_done;
   assign ctx_slot = taken_slot;
   assign ctx_bank = taken_bank;
+
+  // The decoder model is context 0, and context 1 stays free.
+  assign ctx_end[0] = dec_end;
+  assign ctx_end[1] = 1'b0;
+  assign ctx_busy[0] = decoder != DECODER_IDLE;
+  assign ctx_busy[1] = 1'b0;
+  assign ctx_slots[0] = taken_slot;
+  assign ctx_slots[1] = '0;
 
   // The drain frees a slot once it has sent its descriptor.
   assign free_valid = rst_n && free_try && u_slots.state_q[free_slot_ret] == SLOT_HANDED;

@@ -9,7 +9,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top sam_seq_retain_formal --blackboxed-module sam_ram_sp sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_pkg.sv sam_ram_macro_model.sv fakeram7_64x256.sv sam_ram_sp.sv sam_seq_record.sv sam_seq_offer.sv sam_seq_slots.sv sam_seq_retain.sv sam_seq_store.sv sam_seq_retain_formal.sv
+read_slang --top sam_seq_retain_formal --blackboxed-module sam_ram_sp sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_pkg.sv sam_ram_macro_model.sv fakeram7_64x256.sv sam_ram_sp.sv sam_seq_record.sv sam_seq_offer.sv sam_seq_entry.sv sam_seq_banks.sv sam_seq_slots.sv sam_seq_retain.sv sam_seq_store.sv sam_seq_retain_formal.sv
 prep -top sam_seq_retain_formal
 cutpoint -blackbox
 flatten
@@ -27,6 +27,8 @@ opt -fast
 ../rtl/ram/sam_ram_sp.sv
 ../rtl/seq/sam_seq_record.sv
 ../rtl/seq/sam_seq_offer.sv
+../rtl/seq/sam_seq_entry.sv
+../rtl/seq/sam_seq_banks.sv
 ../rtl/seq/sam_seq_slots.sv
 ../rtl/seq/sam_seq_retain.sv
 ../rtl/seq/sam_seq_store.sv
