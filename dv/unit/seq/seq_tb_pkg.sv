@@ -93,6 +93,8 @@ package seq_tb_pkg;
     bit mis_armed[];
     u8 mis_word[];
     int col_decodes;
+    rmap_t nz_rows;
+    bit nz_rows_valid;
 
     function new();
       err = new[ROWS * COLS];
@@ -111,6 +113,7 @@ package seq_tb_pkg;
       eps = 0;
       four_track = 0;
       col_decodes = 0;
+      nz_rows_valid = 0;
     endfunction
 
     function world copy();
@@ -153,6 +156,7 @@ package seq_tb_pkg;
       u8 xr;
       u8 term;
       if (value == 0) return;
+      nz_rows_valid = 0;
       err[row*COLS+col] ^= value;
       xc = column_locator(col);
       rsyn1[row] ^= field_multiply(value, xc);
@@ -175,10 +179,13 @@ package seq_tb_pkg;
       return 0;
     endfunction
 
+    // The row unit model reads the map every cycle, so keep it until a byte changes.
     function rmap_t row_nz_map();
-      rmap_t map;
-      for (int r = 0; r < ROWS; r++) map[r] = row_nz(r);
-      return map;
+      if (!nz_rows_valid) begin
+        for (int r = 0; r < ROWS; r++) nz_rows[r] = row_nz(r);
+        nz_rows_valid = 1;
+      end
+      return nz_rows;
     endfunction
 
     function cmap_t col_nz_map();
