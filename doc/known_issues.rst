@@ -13,8 +13,9 @@ Failing tests
 
 Three top-level tests are listed as failing: ``concurrent8`` in
 ``make test``, and the long ``concurrent`` and ``deadchain``. All three test
-the second decode context, which is not built yet. No unit test case and no
-run of ``make test-sim-assert`` is listed as failing. Six mutant rows survive
+the second decode context, which is not built yet. Three cases of the
+sequencer's unit test fail with two decode contexts, all from one cause
+(``units/seq``). No run of ``make test-sim-assert`` is listed as failing. Six mutant rows survive
 without a waiver. Five of them are proved equal to the product, and M76 is
 equal by reasoning only. The table allows two waivers, and M17 and M49 hold
 them.
@@ -52,6 +53,21 @@ them.
        and reaches it after 10,075. The other six wait for nothing and reach
        it within 8,576 cycles. Every block matches the model, and no block is
        dropped or preempted
+   * - ``units/seq``
+     - ``ctx_busy_status``, ``random_stream_ctx2`` and ``hold_stream_ctx2``
+       fail. The active flag of
+       a decode context (``ctx.active[c]``) falls with the context's decode
+       end, 4 cycles before the decode-end record is written and the
+       context is free, while the block context must stay active until the
+       record is written. STATUS.CTX_BUSY, which follows the free context,
+       therefore differs from the active flag for 4 cycles after each decode
+       end (8 cycles for the two blocks of ``ctx_busy_status``). The
+       sequencer counts a block that enters while the other context writes
+       its record as an overlap, which the testbench, following the active
+       flag, does not: ``random_stream_ctx2`` counts 42 overlap events where
+       40 are expected, and ``hold_stream_ctx2`` 37 where 36 are. Every other
+       case of ``make test-unit-seq`` passes with seed 1, 8,583,342 checks in
+       all
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
@@ -132,6 +148,23 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Sequencer step bound with two contexts
+     - ``sam_seq_dec_checker`` allows 32,768 cycles per step, twice the bound
+       of one context, because a step can wait behind a whole pass of the
+       other context in the shared engines. A context stalled for up to that
+       long is not flagged.
+   * - Pass end and priority checks
+     - ``a_pass_end`` judges a pass end by h rising, so the end of a vote,
+       force or stall step, which leaves h alone, is covered only by the
+       strict boundary properties of each context. The testbench checks
+       ``ctx.prio`` only in cycles where both blocks are in the middle of a
+       pass, and ``seq_arb`` proves that contention goes to ``ctx.prio``
+       without proving how ``ctx.prio`` is formed.
+   * - Ownership proof
+     - ``seq_owner`` is bounded at 20 cycles, and its contexts take any
+       offered block into either free context. The entry rule of
+       ``sam_seq`` (DECODE.CONTEXTS, context 0 first) is checked in
+       simulation only.
    * - Wrong bytes reported clean at eps = 32
      - With four dead tracks the column code has no check left, so a live row
        with two flipped bits that the row code miscorrects past the filter is

@@ -1325,7 +1325,13 @@ Unit tests
        = 500, so it has no window either. The
        testbench's pass unit takes a first pass while a re-pass runs, as in
        a yield, and checks that no second re-pass is requested meanwhile and
-       that the first pass never gets the re-pass's bank
+       that the first pass never gets the re-pass's bank. The testbench's
+       engines follow each job's context: the syndrome store keeps
+       ``upd_busy`` and the column map per bank, the column path and the row
+       unit answer with the job's context and slot, the row unit keeps one
+       working row table per context and takes one table load at a time.
+       The cases above run with DECODE.CONTEXTS = 1, and four of them again
+       with 2 (see Sequencer with two decode contexts)
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr
@@ -1356,6 +1362,72 @@ Unit tests
        exact copy arriving while the rows of a close are pushed, a queue
        that fills part way through a close, reset in mid-traffic and a first
        row in the first cycle after reset
+
+Sequencer with two decode contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-unit-seq`` runs these cases with DECODE.CONTEXTS = 2 after the
+cases of the table above. Throughout, the testbench checks that the two
+contexts never hold one slot or one bank, that ``ctx.prio`` follows the
+arbitration rule whenever both blocks are in the middle of a pass (a first
+decode below h = 2 wins over the other block, a re-decode never takes that
+rule, otherwise the older block in block order wins), that CNT_OVERLAP's
+pulse comes once for each block that enters while the other context is
+active, and that a re-decode loads its table only after its own pass has
+ended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``two_contexts_interleaved``
+     - Two blocks with row passes decode at once, with column latency jitter
+       and reordering. The younger enters before the older ends, and the
+       results of the two contexts alternate at least four times
+   * - ``ctx_busy_status``
+     - One block in each context. STATUS.CTX_BUSY equals each context's
+       active flag, one cycle late at most
+   * - ``two_decode_ends_one_cycle``
+     - Two clean blocks wait at a pass boundary on their banks' busy update
+       paths, which are released in one cycle, so both reach their decode
+       end together. Both records are written, each in its own slot, in two
+       rounds
+   * - ``younger_block_ends_first``
+     - A short block enters beside a long one and ends first. It is not
+       handed on before the older block
+   * - ``preempt_two_decoding``
+     - Two blocks decode and three wait, and a block opens in the last slot.
+       The oldest block ends early by preemption, the younger decoding block
+       ends normally
+   * - ``deadline_each_context``
+     - DEADLINE = 600 ends the first column pass of a four-dead-track block
+       in each context
+   * - ``contexts_written_while_busy``
+     - CONTEXTS written from 2 to 1 while context 1 decodes: the next block
+       enters only after context 1 is free. Written from 1 to 2 while context
+       0 decodes: the waiting block enters context 1 within one cycle
+   * - ``redecode_beside_decode``
+     - An undecoded block is held and decoded again while a long first
+       decode, kept at a pass boundary until then, runs in the other context.
+       The re-decode's table load follows its re-pass, and the priority is
+       checked with the younger re-decode below h = 2
+   * - ``arbitration_first_h2_then_order``
+     - Two long first decodes entered back to back, with the engines taking
+       half the offered jobs. The priority is checked both while both are
+       below h = 2 and while only the younger is
+   * - ``flush_and_mode_two_decoding``
+     - FLUSH, then a pending mode change, each while two failed held blocks
+       decode. Both windows close, both blocks are released after their
+       decode ends, and STATUS.IDLE stays low while a context decodes
+   * - ``combine_both_contexts_busy``
+     - A re-read ends failed beside an older long block, its context takes
+       the next block, and the drain is held until the older block's context
+       is taken again too. The combine is then decided with both contexts
+       busy and the re-read's context reused
+   * - ``random_errors_ctx2``, ``random_stream_ctx2``,
+       ``hold_stream_ctx2``, ``trailing_corrections_ctx2``
+     - The cases of the same names without the suffix, with two contexts
 
 Cover points
 ------------
@@ -1796,6 +1868,19 @@ listed in the known issues.
        retention, only by the end of the combine pass while a combine owns
        it, and at most one block is retained
      - Unbounded, induction at depth 3
+   * - ``seq_owner``
+     - With two decode contexts, a bank serves one block: the contexts never
+       share one, and a running syndrome pass shares its bank only with the
+       context that decodes the same slot. A slot is in one context at most,
+       and a block offered to the contexts is in neither
+     - Bounded, 20 cycles
+   * - ``seq_arb``
+     - The engine arbiter keeps one row table load in flight, starts each
+       requested load once with its context's slot and returns its done to
+       that context alone. Each job reaches the engine with its own
+       context's fields, a handshake there belongs to that context alone,
+       contention goes to ``ctx.prio`` and descriptor writes go one at a time
+     - Unbounded, induction at depth 4
 
 The update proof watches syndrome 0 of one column chosen by the solver, with
 one marked update of value 1 among zero-valued ones. The path is linear and
@@ -1858,8 +1943,8 @@ bound grows with these figures. It is not a measure of the design's speed. The
 cover task reaches a pass step of 12 cycles, the vote pass and a block end.
 
 The same property runs in ``make test-unit-seq`` and every top-level test
-through the sequencer's bound checker, with figures that fit the real partners: every step ends within
-16,384 cycles, and a block ends within (4 x CAP + 3) steps, or within DEADLINE
+through ``sam_seq_dec_checker``, bound once for each decode context, with
+figures that fit the real partners: every step ends within 32,768 cycles, and a block ends within (4 x CAP + 3) steps, or within DEADLINE
 plus 9 steps when DEADLINE is set and that is less. The block bound is checked
 only while CAP and DEADLINE keep the values they had when the block was taken.
 
@@ -1918,6 +2003,57 @@ ownership, ``a_release_valid``, ``a_release_one_cause``,
 ``a_owned_no_release``, ``a_combine_owned`` and ``a_kept_until_release`` the
 release, ``a_one_retained`` the single retention, and ``a_hand_ended`` the
 hand-off of an ended block only.
+
+Decode contexts
+~~~~~~~~~~~~~~~
+
+The ownership proof runs the slot module with its bank pool and entry order
+at the design's sizes, beside two free decode contexts. A context takes any
+offered block while it is free, ends once its bank's pass is done, in the
+same cycle as the other context or not, and finishes in a cycle of its own.
+Ingest, the syndrome pass (one at a time), the drain and the staging windows
+are the free partners of ``seq_slots``. The cover task reaches both contexts
+busy while a pass runs, and both contexts ending in one cycle.
+
+The arbiter proof runs ``sam_seq_arb`` alone. Its contexts hold an offered
+job until it is taken and ask for one table load at a time, keeping its
+slot, and the row unit answers only the jobs and the load in flight. The row
+input stays with its last context until that context's row jobs are
+answered, because the row unit reads the pass fields of a job late, so
+contention on it goes to ``ctx.prio`` only once that context has none in
+flight. The cover task reaches a column request and a row job of context 1
+taken while context 0 offers one too, and a load that waited for another.
+
+Both run through ``make -f formal/formal.mk formal``, which takes every
+``.sby`` file in ``formal/``. Their CPU times, as SymbiYosys reports them on
+a machine shared with other runs, are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - CPU time
+   * - ``seq_owner``
+     - 77 to 79 s for the bounded task, and 7 s for the cover task run
+       alone (86 s as SymbiYosys reports it beside the bounded task)
+   * - ``seq_arb``
+     - 1 s for each task
+
+The properties are concurrent assertions in ``sam_seq_ctx_checker`` in
+``rtl/seq``, which is bound into ``sam_seq`` in ``make test-unit-seq`` and
+the top-level tests. ``a_ctx_banks``, ``a_pass_banks`` and ``a_pass_start``
+cover the banks, and ``a_ctx_slots`` the slots. ``a_job_tags`` and
+``a_result_tags`` check that every job leaves and every result returns with
+its context's slot, ``a_no_extra`` that a result comes only with a job of
+its kind in flight for its context, and ``a_none_lost`` that a context holds
+no job once free. ``a_pass_end`` checks that h rises only with none of the
+context's jobs in flight, and ``a_one_load``, ``a_load_done`` and
+``a_load_ctx`` that one table load is in flight, for a context that holds
+the named slot. Each is written as one expression, and the ownership proof
+takes the same module with ``IMMEDIATE`` set, which turns them into
+immediate assertions. The proofs do not cover the job accounting and the
+pass end on the decode contexts themselves, which are checked in simulation
+only.
 
 .. list-table:: Proofs of the write path and the port owners
    :header-rows: 1
