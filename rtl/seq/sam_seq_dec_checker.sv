@@ -129,7 +129,9 @@ module sam_seq_dec_checker
   // plus 9 steps, because past the deadline at most the current pass, the judge, a forced pass
   // and one column pass follow. The block bound is checked only while CAP and DEADLINE keep
   // the values they had at the take, since a write in between moves the end legally.
-  localparam int STEP_CYCLES = 16384;
+  // A step may wait behind one whole pass of the other context in the shared engines, so the
+  // bound is twice that of a single context.
+  localparam int STEP_CYCLES = 32768;
 
   logic                  block_open_q;
   logic                  regs_kept_q;
