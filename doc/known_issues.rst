@@ -57,16 +57,16 @@ them.
      - ``ctx_busy_status``, ``random_stream_ctx2`` and ``hold_stream_ctx2``
        fail. The active flag of
        a decode context (``ctx.active[c]``) falls with the context's decode
-       end, 4 cycles before the decode-end record is written and the
+       end, 5 cycles before the decode-end record is written and the
        context is free, while the block context must stay active until the
        record is written. STATUS.CTX_BUSY, which follows the free context,
-       therefore differs from the active flag for 4 cycles after each decode
-       end (8 cycles for the two blocks of ``ctx_busy_status``). The
+       therefore differs from the active flag for 5 cycles after each decode
+       end (10 cycles for the two blocks of ``ctx_busy_status``). The
        sequencer counts a block that enters while the other context writes
        its record as an overlap, which the testbench, following the active
        flag, does not: ``random_stream_ctx2`` counts 42 overlap events where
        40 are expected, and ``hold_stream_ctx2`` 37 where 36 are. Every other
-       case of ``make test-unit-seq`` passes with seed 1, 8,583,342 checks in
+       case of ``make test-unit-seq`` passes with seed 1, 8,588,627 checks in
        all
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
