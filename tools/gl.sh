@@ -151,7 +151,7 @@ result=$(grep -E "^[A-Za-z0-9_-]+: [0-9]+ passed, [0-9]+ failed" "$log" | tail -
 gates_known=$(grep -E "^gates: .* reset cycles and" "$log" | tail -1)
 gates_rtl=$(grep -E "^gates: .* cycles compared with the RTL" "$log" | tail -1)
 cycles=$(grep -oE "^\[[0-9]+\]" "$log" | tail -1 | tr -d '[]')
-grep -E "^\[[0-9]+\] (figure|block|stream sent|host stream sent|loopback block)" "$log" | sed "s/^/$name: /" | head -30
+grep -E "^\[[0-9]+\] (figure|block|stream sent|host stream sent|loopback block)" "$log" | sed "s/^/$name: /" | head -40
 grep -E "^gates: " "$log" | sed "s/^/$name: /"
 echo "$name: ${cycles:-0} cycles in $seconds s"
 

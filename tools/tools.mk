@@ -26,7 +26,8 @@ SLOW_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
 MACRO_LIBS = $(foreach macro,$(RAM_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-.PHONY: elab synth pnr tools-check gl-test gl-xreset gl-test-write gl-test-mode gl-test-combine test-sim-assert
+.PHONY: elab synth pnr tools-check gl-test gl-xreset gl-test-write gl-test-mode gl-test-combine gl-test-contexts \
+  test-sim-assert
 
 # whole-design lint for latches, loops and bad drivers
 elab:
@@ -73,6 +74,8 @@ GL_MODE_TEST ?= wmode
 GL_MODE_BLOCKS ?= 2
 GL_COMBINE_TEST ?= undecodedcombine
 GL_COMBINE_BLOCKS ?= 2
+GL_CONTEXTS_TEST ?= ctxdead4
+GL_CONTEXTS_BLOCKS ?= 4
 GL_LISTS = $(GL_WRAPPER) $(RTL_F) $(MODELS_F) rtl/sam_checkers.f dv/tb/tb.f dv/model $(GL_SEED)
 
 # netlist again only when the design or the synthesis settings change
@@ -102,6 +105,12 @@ gl-test-combine: $(GL_NETLIST)
 	@test -f dv/tests/$(GL_COMBINE_TEST).test || { echo "gl-test-combine: no test dv/tests/$(GL_COMBINE_TEST).test"; exit 1; }
 	@bash tools/gl.sh gl-test-combine $(GL_NETLIST) $(GL_DIR)/$(GL_COMBINE_TEST) "$(GL_CELL_DIR)" $(TOP) $(GL_LISTS) \
 	  +test=gl-$(GL_COMBINE_TEST) $$(sed 's/+blocks=[0-9]*//' dv/tests/$(GL_COMBINE_TEST).test) +blocks=$(GL_COMBINE_BLOCKS)
+
+# two blocks decoding at once, one in each context, each matched to the model
+gl-test-contexts: $(GL_NETLIST)
+	@test -f dv/tests/$(GL_CONTEXTS_TEST).test || { echo "gl-test-contexts: no test dv/tests/$(GL_CONTEXTS_TEST).test"; exit 1; }
+	@bash tools/gl.sh gl-test-contexts $(GL_NETLIST) $(GL_DIR)/$(GL_CONTEXTS_TEST) "$(GL_CELL_DIR)" $(TOP) $(GL_LISTS) \
+	  +test=gl-$(GL_CONTEXTS_TEST) $$(sed 's/+blocks=[0-9]*//' dv/tests/$(GL_CONTEXTS_TEST).test) +blocks=$(GL_CONTEXTS_BLOCKS)
 
 # the netlist from unknown registers through reset, with the register checks and no traffic
 gl-xreset: $(GL_NETLIST)
