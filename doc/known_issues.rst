@@ -13,9 +13,7 @@ Failing tests
 
 Three top-level tests are listed as failing: ``concurrent8`` in
 ``make test``, and the long ``concurrent`` and ``deadchain``. All three test
-the second decode context, which is not built yet. Three cases of the
-sequencer's unit test fail with two decode contexts, all from one cause
-(``units/seq``). No run of ``make test-sim-assert`` is listed as failing. Six mutant rows survive
+the second decode context, which is not built yet. No run of ``make test-sim-assert`` is listed as failing. Six mutant rows survive
 without a waiver. Five of them are proved equal to the product, and M76 is
 equal by reasoning only. The table allows two waivers, and M17 and M49 hold
 them.
@@ -66,21 +64,6 @@ testbench that disagrees with the register, not on the design.
        rule. The test's other checks pass, block 104 enters context 1 8
        cycles after DECODE is written with 3, and every block matches the
        model
-   * - ``units/seq``
-     - ``ctx_busy_status``, ``random_stream_ctx2`` and ``hold_stream_ctx2``
-       fail. The active flag of
-       a decode context (``ctx.active[c]``) falls with the context's decode
-       end, 5 cycles before the decode-end record is written and the
-       context is free, while the block context must stay active until the
-       record is written. STATUS.CTX_BUSY, which follows the free context,
-       therefore differs from the active flag for 5 cycles after each decode
-       end (10 cycles for the two blocks of ``ctx_busy_status``). The
-       sequencer counts a block that enters while the other context writes
-       its record as an overlap, which the testbench, following the active
-       flag, does not: ``random_stream_ctx2`` counts 42 overlap events where
-       40 are expected, and ``hold_stream_ctx2`` 37 where 36 are. Every other
-       case of ``make test-unit-seq`` passes with seed 1, 8,588,627 checks in
-       all
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair

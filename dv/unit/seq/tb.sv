@@ -3087,24 +3087,35 @@ module tb;
 
   // ------------------------------------------------------------------ two decode contexts
 
-  // context taken, overlap and busy status
+  // Context taken, overlap and busy status. A context is busy from its take to the cycle after
+  // its decode-end record is written, which is later than its active flag falls.
   longint tb_overlap = 0;
   longint st_overlap = 0;
+  bit busy_model[NUM_CTX];
   bit busy_seen_last[NUM_CTX];
   int busy_mismatch = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      foreach (busy_seen_last[c]) busy_seen_last[c] = 0;
+      foreach (busy_model[c]) begin
+        busy_model[c] = 0;
+        busy_seen_last[c] = 0;
+      end
     end else begin
+      if (dut.dec_take && busy_model[1-int'(dut.dec_take_ctx)]) tb_overlap++;
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (ctx.active[c] && !busy_seen_last[c] && ctx.active[1-c]) tb_overlap++;
-
+        if (dut.dec_take && dut.dec_take_ctx == ctx_t'(c)) begin
+          busy_model[c] = 1;
+        end else if (dut.ctx_finish[c]) begin
+          busy_model[c] = 0;
+        end
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
         // STATUS may lag the context by a cycle, so judge only cycles without a change
-        if (ctx.active[c] == busy_seen_last[c] && stat.ctx_busy[c] != ctx.active[c]) begin
+        if (busy_model[c] == busy_seen_last[c] && stat.ctx_busy[c] != busy_model[c]) begin
           busy_mismatch++;
         end
-        busy_seen_last[c] = ctx.active[c];
+        busy_seen_last[c] = busy_model[c];
       end
       if (ctx.active[0] && ctx.active[1]) begin
         check(ctx.slot[0] != ctx.slot[1], "both contexts hold one slot");
@@ -3461,7 +3472,7 @@ module tb;
     run_block(b, 2);
     wait_drained(400000);
     check(a.dec_ctx == 0 && b.dec_ctx == 1, "blocks not in both contexts");
-    check_value(busy_mismatch, 0, "cycles of ctx_busy unlike the context's active flag");
+    check_value(busy_mismatch, 0, "cycles of ctx_busy unlike the context's busy time");
     end_test();
   endtask
 
