@@ -229,6 +229,7 @@ module tb;
   int both_busy_cycles = 0;
   int one_busy_cycles = 0;
   int job_beside_update = 0;
+  int job_beside_pass = 0;
   col_t hot[3];
   int updates_accepted = 0;
   int clears_sent = 0;
@@ -713,6 +714,9 @@ module tb;
       if (two_contexts && bank_of(0) != bank_of(1)) begin
         if (pass.upd_busy[bank_of(0)] && pass.upd_busy[bank_of(1)]) both_busy_cycles++;
         if (pass.upd_busy[bank_of(0)] != pass.upd_busy[bank_of(1)]) one_busy_cycles++;
+        if (req_fire && (dut.pass_write || dut.flag_write) && int'(dut.pass_bank) != bank_of(req.ctx)) begin
+          job_beside_pass++;
+        end
         if (req_fire && dut.update_op && int'(dut.update_bank) != bank_of(req.ctx)) begin
           job_beside_update++;
         end
@@ -1740,6 +1744,8 @@ module tb;
              one_busy_cycles);
     check(jobs_of_context[1] > 0, "no job of context 1");
     check(job_beside_update > 0, "no job read beside an update of the other bank");
+    $display("csyn: %0d jobs taken beside a pass write of another bank", job_beside_pass);
+    check(job_beside_pass > 0, "no job read beside a pass write of another bank");
     check(both_busy_cycles > 0 && one_busy_cycles > 0, "update status never split by bank");
     sweep_columns(0);
     sweep_columns(1);
