@@ -45,6 +45,8 @@ localparam logic [11:0] REG_CNT_RETAINED = 12'h0C4;
 localparam logic [11:0] REG_CNT_COMBINED = 12'h0C8;
 localparam logic [11:0] REG_CNT_COMBINED_CLEAN = 12'h0CC;
 localparam logic [11:0] REG_CNT_RETAIN_FREED = 12'h0D0;
+localparam logic [11:0] REG_DECODE = 12'h0D4;
+localparam logic [11:0] REG_CNT_OVERLAP = 12'h0D8;
 localparam logic [11:0] REG_END = 12'h0D4;
 
 // CTRL command bits

@@ -194,6 +194,7 @@ class sam_env extends sam_marker_sink;
       "release": apb.write(REG_CTRL, 32'(1) << CTRL_RETAIN_RELEASE_BIT);
       "armrelease": apb.write(REG_CTRL, (32'(1) << CTRL_RETAIN_ARM_BIT) | (32'(1) << CTRL_RETAIN_RELEASE_BIT));
       "retain": apb.write(REG_RETAIN, value);
+      "contexts": apb.write(REG_DECODE, value);
       "deadline": apb.write(REG_DEADLINE, value);
       "hold": begin
         apb.write(REG_HOLD, value);
@@ -880,6 +881,7 @@ class sam_env extends sam_marker_sink;
                        "trailing corrections: %0d blocks taken by the decoder with corrections of another block in the buffer, longest trail %0d cycles past the take, mean %0d",
                        hub.trail_starts, hub.trail_longest,
                        hub.trail_starts > 0 ? hub.trail_total / longint'(hub.trail_starts) : 0));
+    sam_report::figure(board.context_summary());
     sam_report::figure({"cover points: ", hub.cover_summary()});
     sam_report::figure($sformatf("solver erasure choices: %0d checked against the model, %0d differ",
                                  board.choices_checked, board.choices_bad));
@@ -1286,20 +1288,22 @@ class sam_env extends sam_marker_sink;
       "concurrent": begin
         long_block_figures(1'b0);
         stream_figure();
+        board.context_figure(cfg.name);
         sam_report::check(board.dropped_blocks == 0 && board.drop_records == 0, $sformatf(
                           "no drop: %0d blocks dropped in %0d records", board.dropped_blocks, board.drop_records));
         sam_report::check(board.early_blocks == 0, $sformatf(
                           "no early end: %0d preempted, %0d at the deadline", board.preempt_blocks,
                           board.deadline_blocks));
-        sam_report::check(board.h2_count == cfg.blocks && board.h2_over == 0, $sformatf(
-                          "h 2 within 10000 cycles of block close: %0d of %0d blocks past it, %0d measured",
-                          board.h2_over, cfg.blocks, board.h2_count));
+        sam_report::check(board.h2_row_count == cfg.blocks && board.h2_row_over == 0, $sformatf(
+                          "h 2 within 10000 cycles of the last row: %0d of %0d blocks past it, %0d measured",
+                          board.h2_row_over, cfg.blocks, board.h2_row_count));
         sam_report::check(board.data_blocks == cfg.blocks, $sformatf(
                           "%0d of %0d blocks decoded and matched to the model", board.data_blocks, cfg.blocks));
       end
       "concurrent1": begin
         long_block_figures(1'b0);
         stream_figure();
+        board.context_figure(cfg.name);
       end
       "deadchain": begin
         long_block_figures(1'b0);
@@ -1312,7 +1316,7 @@ class sam_env extends sam_marker_sink;
       "clean", "combined_safe", "stall_clears", "stall_fails", "vote", "eps32", "no_drop", "limit0",
           "not_wrong_clean":
       ;
-      default: $fatal(1, "unknown expectation '%s'", name);
+      default: if (!board.context_expectation(name)) $fatal(1, "unknown expectation '%s'", name);
     endcase
   endfunction
 

@@ -16,8 +16,10 @@ endclass
 
 class sam_decode_info;
   int unsigned number;
+  int ctx;
   int slot;
   int eps;
+  longint unsigned t_bind;
   longint unsigned t_start;
   longint unsigned t_end;
   longint unsigned t_h2;
@@ -41,6 +43,7 @@ class sam_decode_info;
   int end_nonzero;
   bit ext_erased;
   bit ext_error;
+  bit younger_first;
 endclass
 
 // one scored block for the cover points
@@ -57,7 +60,10 @@ class sam_syn_check;
   int kind;
   int types;
   bit later_boundary;
+  int idle_cycles;
   int slot;
+  int ctx;
+  int bank;
   int unsigned number;
   int h;
   longint unsigned t_snap;
@@ -83,6 +89,8 @@ class sam_block_events;
   longint unsigned t_pass_done;
   longint unsigned t_decode_start;
   longint unsigned t_decode_end;
+  longint unsigned t_bind;
+  int ctx;
   bit pass_started;
   bit decode_started;
   bit decode_ended;
@@ -122,11 +130,33 @@ class sam_probe_hub;
   sam_retain_ref retain = new();
   bit mode_active;
 
-  // decoder passes, and the last decode for counts that trail its end
+  // Decodes by block number, the decode in progress in each context, and the one started last.
+  // current is the newest decode still in progress, for the stimulus that looks at one decoder.
   sam_decode_info decodes[int unsigned][$];
+  sam_decode_info ctx_decode[NUM_CTX];
   sam_decode_info current;
   sam_decode_info last_decode;
+  sam_decode_info last_ended;
   sam_decode_info slot_decode[NUM_SLOTS];
+
+  // binding of blocks to contexts, and the cases of two contexts
+  longint unsigned t_take[NUM_CTX];
+  int takes[NUM_CTX];
+  int overlap_pulses;
+  int overlap_expected;
+  int ctx_ended_slot[NUM_CTX] = '{default: -1};
+  int reused_trailing;
+  int reused_before_decide;
+  int decisions_seen;
+  longint unsigned t_ctx_start[NUM_CTX];
+  int redo_beside_busy;
+  int redo_alone;
+  int both_decoding_cycles;
+  int ends_together;
+  int younger_ends_first;
+  int early_unowned;
+  longint unsigned corr_stream_row;
+  longint unsigned corr_stream_col;
   longint unsigned row_corr_total;
   longint unsigned col_corr_total;
 
@@ -243,8 +273,13 @@ class sam_probe_hub;
     retain.reset();
     foreach (decodes[number]) foreach (decodes[number][i]) choices_reset += decodes[number][i].choices.size();
     decodes.delete();
+    foreach (ctx_decode[c]) ctx_decode[c] = null;
+    foreach (t_take[c]) t_take[c] = 0;
+    choice_slots.delete();
+    choices_waiting.delete();
     current = null;
     last_decode = null;
+    last_ended = null;
     row_corr_total = 0;
     col_corr_total = 0;
     rec_pushes.delete();
@@ -292,22 +327,42 @@ class sam_probe_hub;
 
   // Keep a solver's erasure choice with the decode in progress, which the scoreboard compares
   // with the model once it has decoded the same content.
+  // A choice belongs to the decode that sent its column job. Jobs and choices of a column are
+  // paired in order, and either may be seen first within the cycle of the job.
+  int choice_slots[int][$];
+  sam_front_choice choices_waiting[int][$];
+
+  function void on_coljob_taken(int slot, int col);
+    if (choices_waiting.exists(col) && choices_waiting[col].size() > 0)
+      own_choice(choices_waiting[col].pop_front(), slot);
+    else choice_slots[col].push_back(slot);
+  endfunction
+
   function void on_front_choice(sam_front_choice item);
     if (item.choice >= 0) hits_choice[item.solver][item.choice]++;
     if (item.in_e) hits_choice[item.solver][FRONT_INSIDE]++;
     if (item.extension) hits_choice[item.solver][FRONT_EXTENSION]++;
     if (item.dropped) hits_choice[item.solver][FRONT_DROPPED]++;
-    if (current == null) begin
+    if (choice_slots.exists(item.col) && choice_slots[item.col].size() > 0)
+      own_choice(item, choice_slots[item.col].pop_front());
+    else choices_waiting[item.col].push_back(item);
+  endfunction
+
+  function void own_choice(sam_front_choice item, int slot);
+    sam_decode_info owner;
+    owner = null;
+    if (slot < NUM_SLOTS && slot_decode[slot] != null && !slot_decode[slot].ended) owner = slot_decode[slot];
+    if (owner == null) begin
       front_unowned++;
       sam_report::fail($sformatf("solver %0d chose the erasures of column %0d outside a decode", item.solver,
                                  item.col));
       return;
     end
-    current.choices.push_back(item);
+    owner.choices.push_back(item);
     choices_recorded++;
     if (item.dropped) begin
       string key;
-      key = $sformatf("%0d:%0d", current.number, item.col);
+      key = $sformatf("%0d:%0d", owner.number, item.col);
       dropped_passes[key] = dropped_passes.exists(key) ? dropped_passes[key] + 1 : 1;
     end
   endfunction
@@ -397,11 +452,34 @@ class sam_probe_hub;
     end
   endfunction
 
-  // an early end belongs to the decode in progress or the one that just ended
+  // An early end belongs to a decode that ended in this or the last few cycles, else to the oldest
+  // block still decoding, because preemption and the deadline reach the oldest block first.
   function void on_early();
-    if (last_decode == null) return;
-    last_decode.early = 1'b1;
-    retain.on_early(last_decode.slot);
+    sam_decode_info owner;
+    owner = null;
+    if (last_ended != null && !last_ended.early && cycle_now <= last_ended.t_end + 2) owner = last_ended;
+    foreach (ctx_decode[c]) begin
+      if (owner == null && ctx_decode[c] != null && ctx_decode[c].t_end == 0) owner = ctx_decode[c];
+      else if (owner != null && owner.ended == 0 && ctx_decode[c] != null && ctx_decode[c] != owner
+               && older(ctx_decode[c], owner))
+        owner = ctx_decode[c];
+    end
+    if (owner == null) owner = last_decode;
+    if (owner == null) begin
+      early_unowned++;
+      return;
+    end
+    owner.early = 1'b1;
+    retain.on_early(owner.slot);
+  endfunction
+
+  // block order of two decodes, by the close of their blocks
+  function bit older(sam_decode_info first, sam_decode_info second);
+    longint unsigned t_first;
+    longint unsigned t_second;
+    t_first = events.exists(first.number) ? events[first.number].t_close : first.t_start;
+    t_second = events.exists(second.number) ? events[second.number].t_close : second.t_start;
+    return t_first < t_second;
   endfunction
 
   function void on_free_slots(int count);
@@ -551,9 +629,19 @@ class sam_probe_hub;
     events[number].t_close = cycle_now;
   endfunction
 
-  // decoder activity
-  function void on_decode_start(int slot, int eps, bit ext_erased);
+  // decoder activity, per context
+  function void on_take(int ctx);
+    t_take[ctx] = cycle_now;
+    takes[ctx]++;
+  endfunction
+
+  function void on_decode_start(int ctx, int slot, int eps, bit ext_erased);
+    foreach (ctx_decode[c]) if (c != ctx && ctx_decode[c] != null) overlap_expected++;
     current = new();
+    current.ctx = ctx;
+    current.t_bind = t_take[ctx] != 0 ? t_take[ctx] : cycle_now;
+    t_ctx_start[ctx] = cycle_now;
+    ctx_decode[ctx] = current;
     current.slot = slot;
     current.eps = eps;
     current.ext_erased = ext_erased;
@@ -567,10 +655,19 @@ class sam_probe_hub;
       sam_block_events item;
       item = events_of(current.number);
       current.redo = item.decodes > 0;
+      if (current.redo) begin
+        bit busy;
+        busy = 1'b0;
+        foreach (ctx_decode[c]) if (c != ctx && ctx_decode[c] != null) busy = 1'b1;
+        if (busy) redo_beside_busy++;
+        else redo_alone++;
+      end
       item.decodes++;
       if (!item.decode_started) begin
         item.decode_started = 1'b1;
         item.t_decode_start = cycle_now;
+        item.t_bind = current.t_bind;
+        item.ctx = ctx;
       end
     end
   endfunction
@@ -582,56 +679,97 @@ class sam_probe_hub;
     if (!slot_decode[slot].ext_erased) slot_decode[slot].ext_error = 1'b1;
   endfunction
 
-  // bytes corrected in a cycle, for the block in the decoder
+  // Bytes corrected in a cycle as the sequencer counts them, in all. Each decode counts the
+  // corrections that reach the buffer for its slot, since those of a finished decode can still
+  // trail while its context decodes the next block.
   function void on_corr_counts(int row_count, int col_count);
     row_corr_total += longint'(row_count);
     col_corr_total += longint'(col_count);
-    if (last_decode == null) return;
-    last_decode.row_corr += row_count;
-    last_decode.col_corr += col_count;
   endfunction
 
-  function void on_decode_end(logic [NUM_COLS-1:0] col_nz, logic [NUM_ROWS-1:0] row_nz);
-    if (current == null) return;
-    current.t_end = cycle_now;
-    current.ended = 1'b1;
-    current.col_nz_end = col_nz;
-    current.row_nz_end = row_nz;
-    if (!current.h2_seen) current.t_h2 = cycle_now;
-    retain.on_decode_end(current.number, current.slot, col_nz == '0 && row_nz == '0);
-    if (events.exists(current.number) && !events[current.number].decode_ended) begin
-      events[current.number].decode_ended = 1'b1;
-      events[current.number].t_decode_end = cycle_now;
-      events[current.number].end_clean = col_nz == '0 && row_nz == '0;
-    end
-    current = null;
+  function void on_buffer_correction(int slot, bit by_row);
+    if (by_row) corr_stream_row++;
+    else corr_stream_col++;
+    if (slot >= NUM_SLOTS || slot_decode[slot] == null) return;
+    if (by_row) slot_decode[slot].row_corr++;
+    else slot_decode[slot].col_corr++;
   endfunction
 
-  // phase 0 first column pass, 1 first row pass, 2 later passes
-  function void on_colreq();
-    if (current == null) return;
-    current.col_jobs++;
-    if (current.phase == 1) begin
-      current.phase   = 2;
-      current.h2_seen = 1'b1;
+  function void on_decode_end(int ctx, logic [NUM_COLS-1:0] col_nz, logic [NUM_ROWS-1:0] row_nz);
+    sam_decode_info info;
+    info = ctx_decode[ctx];
+    if (info == null) return;
+    info.t_end = cycle_now;
+    info.ended = 1'b1;
+    info.col_nz_end = col_nz;
+    info.row_nz_end = row_nz;
+    if (!info.h2_seen) info.t_h2 = cycle_now;
+    if (last_ended != null && last_ended != info && last_ended.t_end + 2 >= cycle_now) ends_together++;
+    foreach (ctx_decode[c]) begin
+      if (c != ctx && ctx_decode[c] != null && !ctx_decode[c].ended && older(ctx_decode[c], info)) begin
+        info.younger_first = 1'b1;
+        younger_ends_first++;
+      end
+    end
+    last_ended = info;
+    ctx_ended_slot[ctx] = info.slot;
+    retain.on_decode_end(info.number, info.slot, col_nz == '0 && row_nz == '0);
+    if (events.exists(info.number) && !events[info.number].decode_ended) begin
+      events[info.number].decode_ended = 1'b1;
+      events[info.number].t_decode_end = cycle_now;
+      events[info.number].end_clean = col_nz == '0 && row_nz == '0;
+    end
+    ctx_decode[ctx] = null;
+    if (current == info) begin
+      current = null;
+      foreach (ctx_decode[c]) if (ctx_decode[c] != null) current = ctx_decode[c];
     end
   endfunction
 
-  function void on_rowjob(row_mode_e mode);
-    if (current == null) return;
-    current.row_jobs++;
-    if (current.phase == 0) current.phase = 1;
-    else if (current.phase == 1 && mode != ROW_SOLVE) begin
-      current.phase   = 2;
-      current.h2_seen = 1'b1;
-    end
+  // A combine decision on a re-read whose context already took another block
+  function void on_decide(int unsigned number);
+    sam_decode_info info;
+    decisions_seen++;
+    if (!decodes.exists(number) || decodes[number].size() == 0) return;
+    info = decodes[number][decodes[number].size()-1];
+    if (info.ended && t_ctx_start[info.ctx] > info.t_end) reused_before_decide++;
+  endfunction
+
+  // The end of half-iteration 2 is where the context's h reaches 2. The phase counts the passes
+  // as the jobs show them: 0 first column pass, 1 first row pass, 2 later passes.
+  function void on_h(int ctx, int h);
+    sam_decode_info info;
+    info = ctx_decode[ctx];
+    if (info == null || info.h2_seen || h < 2) return;
+    info.h2_seen = 1'b1;
+    info.t_h2 = cycle_now;
+  endfunction
+
+  function void on_colreq(int ctx);
+    sam_decode_info info;
+    info = ctx_decode[ctx];
+    if (info == null) return;
+    info.col_jobs++;
+    if (info.phase == 1) info.phase = 2;
+  endfunction
+
+  function void on_rowjob(int ctx, row_mode_e mode);
+    sam_decode_info info;
+    info = ctx_decode[ctx];
+    if (info == null) return;
+    info.row_jobs++;
+    if (info.phase == 0) info.phase = 1;
+    else if (info.phase == 1 && mode != ROW_SOLVE) info.phase = 2;
   endfunction
 
   // syndromes of the first column pass, as the syndrome pass left them
-  function void on_coljob(int col, csyn_vec_t syn);
+  function void on_coljob(int ctx, int slot, int col, csyn_vec_t syn);
+    sam_decode_info info;
     col_jobs_total++;
-    if (current == null || current.phase != 0) return;
-    current.first_syn[col] = syn;
+    on_coljob_taken(slot, col);
+    info = ctx_decode[ctx];
+    if (info == null || info.phase != 0) return;
+    info.first_syn[col] = syn;
   endfunction
 
   function void on_row_status(int slot, int row, gf_t s1, gf_t s2);
@@ -642,10 +780,6 @@ class sam_probe_hub;
     if (row_loads[slot][row] < 100) row_loads[slot][row]++;
   endfunction
 
-  function void on_rowres();
-    if (current == null) return;
-    if (current.phase == 1) current.t_h2 = cycle_now;
-  endfunction
 
   // drain hand-off
   function void on_handoff(bit is_drop, int slot, desc_t desc);

@@ -6,28 +6,33 @@ module sam_tb_probe
     input logic clk,
     input logic rst_n,
 
-    // decoder context and passes
-    input logic ctx_active,
+    // decode contexts and passes
+    input logic ctx_active[NUM_CTX],
     input logic decode_take,
-    input slot_t ctx_slot,
-    input eps_t ctx_eps,
-    input bank_t ctx_bank,
-    input row_map_t ctx_erase_map,
+    input ctx_t decode_take_ctx,
+    input slot_t ctx_slot[NUM_CTX],
+    input eps_t ctx_eps[NUM_CTX],
+    input bank_t ctx_bank[NUM_CTX],
+    input row_map_t ctx_erase_map[NUM_CTX],
     input logic colreq_valid,
     input logic colreq_ready,
+    input ctx_t colreq_ctx,
     input logic coljob_valid,
     input logic coljob_ready,
+    input ctx_t coljob_ctx,
+    input slot_t coljob_slot,
     input col_t coljob_col,
     input csyn_vec_t coljob_syn,
     input logic rowjob_valid,
     input logic rowjob_ready,
+    input ctx_t rowjob_ctx,
     input row_mode_e rowjob_mode,
     input col_map_t rowjob_judged,
     input logic [1:0] rowjob_stall_num,
     input logic rowres_valid,
-    input row_map_t rowres_row_nz,
+    input row_map_t rowres_row_nz[NUM_CTX],
     input col_map_t col_nz_banks[NUM_BANKS],
-    input hcount_t h,
+    input hcount_t h[NUM_CTX],
 
     // syndrome pass control
     input logic synpass_start_valid,
@@ -40,7 +45,7 @@ module sam_tb_probe
     input logic synpass_done,
     input logic synpass_done_redo,
     input row_map_t synpass_done_replaced,
-    input logic synpass_upd_busy,
+    input logic synpass_upd_busy[NUM_BANKS],
 
     // corrections into the buffer
     input logic [NUM_SLOTS-1:0] buf_slot_idle,
@@ -122,6 +127,7 @@ module sam_tb_probe
     input logic         stat_redecoded,
     input logic         stat_full_rewrite,
     input logic         stat_host_err,
+    input logic         stat_overlap,
     input logic         mode_write,
 
     // register port
@@ -152,16 +158,17 @@ module sam_tb_probe
   word_addr_t syn_pending[$];
   word_addr_t drain_pending[$];
   row_addr_t row_pending[$];
-  logic active_before;
-  hcount_t h_before;
+  logic active_before[NUM_CTX];
+  hcount_t h_before[NUM_CTX];
+  slot_t slot_held[NUM_CTX];
+  bank_t bank_held[NUM_CTX];
   row_mode_e rowjob_mode_before;
   logic [IRQ_BITS-1:0] regs_events;
   logic regs_stats_clear;
 
-  // syndrome checks waiting for the buffer to settle
+  // syndrome checks waiting for their slot to settle in the buffer
   sam_syn_check checks_open[$];
-  bit syn_check_armed;
-  int corr_idle_cycles;
+  bit syn_check_armed[NUM_CTX];
   logic [NUM_SLOTS-1:0] trail_mask;
   longint unsigned trail_begin;
 
@@ -258,28 +265,39 @@ module sam_tb_probe
     endcase
   endfunction
 
+  // working row table of a context
+  function automatic gf_t row_s1(int ctx, int row);
+    return u_row.u_table.s1[row];
+  endfunction
+
+  function automatic gf_t row_s2(int ctx, int row);
+    return u_row.u_table.s2[row];
+  endfunction
+
   // Held syndromes: a column bank entry counts only while its nonzero flag is set, because the
   // flag alone may carry a clear.
-  function automatic sam_syn_check held_syndromes(int kind, int types);
+  function automatic sam_syn_check held_syndromes(int ctx, int kind, int types);
     sam_syn_check check;
     csyn_vec_t entry;
     col_map_t flags;
     check = new();
     check.kind = kind;
     check.types = types;
-    check.slot = int'(ctx_slot);
-    check.number = hub.slot_known[ctx_slot] ? hub.slot_block[ctx_slot] : 32'hFFFF_FFFF;
-    check.h = int'(h);
+    check.ctx = ctx;
+    check.slot = int'(slot_held[ctx]);
+    check.bank = int'(bank_held[ctx]);
+    check.number = hub.slot_known[check.slot] ? hub.slot_block[check.slot] : 32'hFFFF_FFFF;
+    check.h = int'(h[ctx]);
     check.t_snap = cycle_now;
-    check.decode = hub.last_decode;
-    flags = col_nz_banks[ctx_bank];
+    check.decode = hub.ctx_decode[ctx];
+    flags = col_nz_banks[bank_held[ctx]];
     for (int col = 0; col < NUM_COLS; col++) begin
-      entry = bank_entry(ctx_bank, col);
+      entry = bank_entry(bank_held[ctx], col);
       for (int j = 0; j < NUM_CSYN; j++) check.col_syn[col*NUM_CSYN+j] = flags[col] ? entry[j] : 8'h00;
     end
     for (int row = 0; row < NUM_ROWS; row++) begin
-      check.row_syn[2*row] = u_row.u_table.s1[row];
-      check.row_syn[2*row+1] = u_row.u_table.s2[row];
+      check.row_syn[2*row] = row_s1(ctx, row);
+      check.row_syn[2*row+1] = row_s2(ctx, row);
     end
     return check;
   endfunction
@@ -312,14 +330,21 @@ module sam_tb_probe
       syn_pending.delete();
       drain_pending.delete();
       row_pending.delete();
-      active_before <= 1'b0;
+      foreach (active_before[c]) begin
+        active_before[c] <= 1'b0;
+        syn_check_armed[c] = 1'b0;
+      end
       checks_open.delete();
-      syn_check_armed = 1'b0;
-      corr_idle_cycles = 0;
       trail_mask = '0;
     end else begin
       h_before <= h;
       hub.mode_active = mode_write;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_active[c]) begin
+          slot_held[c] = ctx_slot[c];
+          bank_held[c] = ctx_bank[c];
+        end
+      end
 
       // syndrome pass starts and ends
       if (synpass_start_valid && synpass_start_ready)
@@ -338,9 +363,19 @@ module sam_tb_probe
                      slot_close_exact, slot_close_mask, slot_close_erase_off);
       end
 
-      // decoder start and end
-      if (ctx_active && !active_before)
-        hub.on_decode_start(int'(ctx_slot), int'(ctx_eps), ctx_erase_map[EXT_ROW]);
+      // binding and decode start of each context
+      if (decode_take) hub.on_take(int'(decode_take_ctx));
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_active[c] && !active_before[c]) begin
+          if (hub.ctx_ended_slot[c] >= 0 && hub.ctx_ended_slot[c] != int'(ctx_slot[c])
+              && !buf_slot_idle[hub.ctx_ended_slot[c]])
+            hub.reused_trailing++;
+          hub.on_decode_start(c, int'(ctx_slot[c]), int'(ctx_eps[c]), ctx_erase_map[c][EXT_ROW]);
+        end
+        if (ctx_active[c]) hub.on_h(c, int'(h[c]));
+      end
+      if (ctx_active[0] && ctx_active[NUM_CTX-1] && NUM_CTX > 1) hub.both_decoding_cycles++;
+      if (stat_overlap) hub.overlap_pulses++;
 
       // time the corrections still in the buffer when the decoder takes the next block
       if (trail_mask != '0 && (u_buf.slot_busy & trail_mask) == '0) begin
@@ -353,9 +388,12 @@ module sam_tb_probe
         trail_begin = cycle_now;
         if (trail_mask != '0) hub.trail_starts++;
       end
-      if (colreq_valid && colreq_ready) hub.on_colreq();
-      if (coljob_valid && coljob_ready) hub.on_coljob(int'(coljob_col), coljob_syn);
-      if (rowjob_valid && rowjob_ready) hub.on_rowjob(rowjob_mode);
+      if (colreq_valid && colreq_ready) hub.on_colreq(int'(colreq_ctx));
+      if (coljob_valid && coljob_ready)
+        hub.on_coljob(int'(coljob_ctx), int'(coljob_slot), int'(coljob_col), coljob_syn);
+      if (rowjob_valid && rowjob_ready) hub.on_rowjob(int'(rowjob_ctx), rowjob_mode);
+      if (col_corr_valid && col_corr_ready) hub.on_buffer_correction(int'(col_corr_slot), 1'b0);
+      if (row_corr_valid && row_corr_ready) hub.on_buffer_correction(int'(row_corr_slot), 1'b1);
 
       // extension row written from the S0 residual of a column
       if (col_corr_valid && col_corr_ready && col_corr_row == row_t'(EXT_ROW) && col_corr_value != '0)
@@ -383,29 +421,38 @@ module sam_tb_probe
         cover_open_count = hub.cover_open.pop_front();
         cover_opens.sample();
       end
-      if (rowres_valid) hub.on_rowres();
-      if (!ctx_active && active_before)
-        hub.on_decode_end(col_nz_banks[ctx_bank], rowres_row_nz);
-      active_before <= ctx_active;
-
-      // syndrome invariant: held syndromes at each pass start and at the decode end
-      if (hub.syn_check_on) begin
-        if (ctx_active && (!active_before || h != h_before)) begin
-          syn_check_armed = 1'b1;
-          foreach (checks_open[i]) checks_open[i].later_boundary = 1'b1;
+      // Syndrome invariant: held syndromes of a context at each of its pass starts and at its
+      // decode end. A check is taken at the first job of the pass, where the pass has begun.
+      for (int c = 0; c < NUM_CTX; c++) begin
+        bit col_first;
+        bit row_first;
+        if (!hub.syn_check_on) break;
+        col_first = colreq_valid && colreq_ctx == ctx_t'(c);
+        row_first = rowjob_valid && rowjob_ctx == ctx_t'(c);
+        if (ctx_active[c] && (!active_before[c] || h[c] != h_before[c])) begin
+          syn_check_armed[c] = 1'b1;
+          foreach (checks_open[i]) if (checks_open[i].ctx == c) checks_open[i].later_boundary = 1'b1;
         end
-        if (ctx_active && syn_check_armed && (colreq_valid || rowjob_valid)) begin
+        if (ctx_active[c] && syn_check_armed[c] && (col_first || row_first)) begin
           foreach (checks_open[i]) begin
-            if (checks_open[i].later_boundary) checks_open[i].types |= colreq_valid ? 1 : 2;
+            if (checks_open[i].ctx == c && checks_open[i].later_boundary) checks_open[i].types |= col_first ? 1 : 2;
           end
-          checks_open.push_back(held_syndromes(colreq_valid ? SYN_CHECK_COLUMN : SYN_CHECK_ROW,
-                                               colreq_valid ? 1 : 2));
-          syn_check_armed = 1'b0;
+          checks_open.push_back(held_syndromes(c, col_first ? SYN_CHECK_COLUMN : SYN_CHECK_ROW, col_first ? 1 : 2));
+          syn_check_armed[c] = 1'b0;
         end
-        if (!ctx_active && active_before) begin
-          checks_open.push_back(held_syndromes(SYN_CHECK_END, 0));
-          syn_check_armed = 1'b0;
+        if (!ctx_active[c] && active_before[c]) begin
+          checks_open.push_back(held_syndromes(c, SYN_CHECK_END, 0));
+          syn_check_armed[c] = 1'b0;
         end
+      end
+
+      // decode end of each context, after its last check has been taken
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (!ctx_active[c] && active_before[c]) hub.on_decode_end(c, col_nz_banks[bank_held[c]], rowres_row_nz[c]);
+        active_before[c] <= ctx_active[c];
+      end
+
+      if (hub.syn_check_on) begin
 
         // corrections the held syndromes of an open check do not yet include
         foreach (checks_open[i]) begin
@@ -417,12 +464,19 @@ module sam_tb_probe
             checks_open[i].add(int'(row_corr_row), int'(row_corr_col), row_corr_value);
         end
 
-        // the buffer has settled once its queues stayed empty for a few cycles
-        if ((&buf_slot_idle) && !col_corr_valid && !row_corr_valid && !synpass_upd_busy) corr_idle_cycles++;
-        else corr_idle_cycles = 0;
-        if (corr_idle_cycles >= 3) begin
-          foreach (checks_open[i]) finish_check(checks_open[i]);
-          checks_open.delete();
+        // A slot has settled once the buffer held no correction for it and its bank no update for a
+        // few cycles. The other context's corrections may go on meanwhile.
+        for (int i = checks_open.size() - 1; i >= 0; i--) begin
+          sam_syn_check check;
+          check = checks_open[i];
+          if (buf_slot_idle[check.slot] && !(col_corr_valid && col_corr_slot == slot_t'(check.slot))
+              && !(row_corr_valid && row_corr_slot == slot_t'(check.slot)) && !synpass_upd_busy[check.bank])
+            check.idle_cycles++;
+          else check.idle_cycles = 0;
+          if (check.idle_cycles >= 3) begin
+            finish_check(check);
+            checks_open.delete(i);
+          end
         end
       end
 

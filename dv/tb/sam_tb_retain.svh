@@ -144,9 +144,9 @@ class sam_retain_ref;
   int free_value[$];
 
   // the decoder and the preemption rule
-  sam_preempt_call decoder_call;
+  sam_preempt_call decoder_calls[NUM_CTX];
   sam_preempt_call calls[int unsigned];
-  int decoder_h;
+  int decoder_h[NUM_CTX];
   int preempts_predicted;
   int preempts_uncertain;
   int preempts_seen;
@@ -209,7 +209,7 @@ class sam_retain_ref;
     free_time.delete();
     free_value.delete();
     note_free();
-    decoder_call = null;
+    foreach (decoder_calls[c]) decoder_calls[c] = null;
     calls.delete();
     passes.delete();
     reading = null;
@@ -274,19 +274,29 @@ class sam_retain_ref;
     return 0;
   endfunction
 
-  // decodes as the decoder runs them
-  function void on_decoder_start(int slot, int unsigned block);
+  // decodes as each context runs them
+  function void on_decoder_start(int ctx, int slot, int unsigned block);
     sam_preempt_call call;
     call = new();
     call.number = block;
     call.slot = slot;
     call.t_start = cycle_now;
     calls[block] = call;
-    decoder_call = call;
+    decoder_calls[ctx] = call;
   endfunction
 
-  function void on_decoder_end();
-    if (decoder_call != null) decoder_call.ended = 1'b1;
+  function void on_decoder_end(int ctx);
+    if (decoder_calls[ctx] != null) decoder_calls[ctx].ended = 1'b1;
+  endfunction
+
+  // the context whose decode holds the oldest slot-holding block, -1 when neither does
+  function int oldest_decoder();
+    if (held_numbers.size() == 0) return -1;
+    foreach (decoder_calls[c]) begin
+      if (decoder_calls[c] != null && !decoder_calls[c].ended && decoder_calls[c].number == held_numbers[0])
+        return c;
+    end
+    return -1;
   endfunction
 
   // The last decode of a block in a slot that started before a time, null when none
@@ -302,31 +312,47 @@ class sam_retain_ref;
   function void judge_preempt(int unsigned block, bit takes_retained);
     sam_preempt_call call;
     bit oldest;
-    call = decoder_call;
-    if (call == null || call.ended || free_for_rules() > 1) return;
-    if (cycle_now <= t_last_send + SENT_STATUS_LAG || cycle_now <= call.t_start + 4
-        || cycle_now < t_owned_change + 8) begin
-      if (!call.uncertain) preempts_uncertain++;
-      call.uncertain = 1'b1;
+    int ctx;
+    if (free_for_rules() > 1) return;
+    foreach (decoder_calls[c]) begin
+      call = decoder_calls[c];
+      if (call == null || call.ended) continue;
+      if (cycle_now <= t_last_send + SENT_STATUS_LAG || cycle_now <= call.t_start + 4
+          || cycle_now < t_owned_change + 8) begin
+        if (!call.uncertain) preempts_uncertain++;
+        call.uncertain = 1'b1;
+      end
     end
     if (free_for_rules() != 0) return;
-    oldest = slots_held == held_serials.size() && held_numbers.size() > 0 && held_numbers[0] == call.number;
+    ctx = oldest_decoder();
+    if (ctx < 0) return;
+    call = decoder_calls[ctx];
+    oldest = slots_held == held_serials.size();
     if (!oldest || call.predicted) return;
     call.predicted = 1'b1;
     call.t_predicted = cycle_now;
-    call.h_predicted = decoder_h;
+    call.h_predicted = decoder_h[ctx];
     call.opener = block;
     preempts_predicted++;
     if (takes_retained) preempts_by_take++;
     sam_report::note($sformatf("slots: block %0d takes the last free slot, block %0d decoding at h %0d is to be preempted",
-                               block, call.number, decoder_h));
+                               block, call.number, call.h_predicted));
   endfunction
 
   // PREEMPT raised by the sequencer for the decode in progress or the one that just ended
   function void on_preempt();
     sam_preempt_call call;
-    call = decoder_call;
+    int h;
+    call = null;
+    h = 0;
     preempts_seen++;
+    foreach (decoder_calls[c]) begin
+      if (decoder_calls[c] == null) continue;
+      if (call == null || decoder_calls[c].predicted || decoder_calls[c].uncertain) begin
+        call = decoder_calls[c];
+        h = decoder_h[c];
+      end
+    end
     if (call == null) begin
       sam_report::fail("PREEMPT with no decode seen");
       return;
@@ -334,7 +360,7 @@ class sam_retain_ref;
     if (call.predicted || call.uncertain) return;
     sam_report::fail($sformatf(
                      "block %0d preempted at h %0d, but no block took the last free slot while it was the oldest block holding a slot (%0d slots free by the rules, %0d held, block %0d retained %0d sent %0d combining %0d)",
-                     call.number, decoder_h, free_for_rules(), slots_held, number, valid, sent, owned));
+                     call.number, h, free_for_rules(), slots_held, number, valid, sent, owned));
   endfunction
 
   // One cycle of the syndrome pass engine: the combine's request, pass starts, launches and ends,

@@ -16,7 +16,10 @@ module sam_tb_retain_tap
   // processes run in. The reference predicts the outcome itself and keeps the sequencer's choice
   // only to compare it.
   always @(negedge clk) begin
-    if (rst_n && decide) hub.retain.on_decide(combine, int'(block));
+    if (rst_n && decide) begin
+      hub.retain.on_decide(combine, int'(block));
+      hub.on_decide(int'(block));
+    end
   end
 endmodule
 
@@ -37,30 +40,32 @@ module sam_tb_pass_tap
     input logic req_ready,
     input logic req_write,
     input slot_t req_slot,
-    input logic decoding,
-    input slot_t decode_slot,
-    input hcount_t h,
+    input logic decoding[NUM_CTX],
+    input slot_t decode_slot[NUM_CTX],
+    input hcount_t h[NUM_CTX],
     input logic preempt
 );
   import sam_tb_pkg::*;
 
-  logic decoding_before;
+  logic decoding_before[NUM_CTX];
 
   // Sample at the falling edge, as above, so that each event is taken in the cycle it belongs to
   always @(negedge clk) begin
     if (!rst_n) begin
-      decoding_before <= 1'b0;
+      foreach (decoding_before[c]) decoding_before[c] <= 1'b0;
     end else begin
       hub.retain.on_pass_cycle(start_valid, start_ready, int'(start_slot), start_redo, done, done_redo,
                                launch, yield, req_valid, req_ready, req_write, int'(req_slot));
-      if (decoding && !decoding_before) begin
-        hub.retain.on_decoder_start(int'(decode_slot),
-                                    hub.slot_known[decode_slot] ? hub.slot_block[decode_slot] : 32'hFFFF_FFFF);
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (decoding[c] && !decoding_before[c]) begin
+          hub.retain.on_decoder_start(c, int'(decode_slot[c]), hub.slot_known[decode_slot[c]] ?
+                                      hub.slot_block[decode_slot[c]] : 32'hFFFF_FFFF);
+        end
+        if (!decoding[c] && decoding_before[c]) hub.retain.on_decoder_end(c);
+        if (decoding[c]) hub.retain.decoder_h[c] = int'(h[c]);
+        decoding_before[c] <= decoding[c];
       end
-      if (!decoding && decoding_before) hub.retain.on_decoder_end();
-      if (decoding) hub.retain.decoder_h = int'(h);
       if (preempt) hub.retain.on_preempt();
-      decoding_before <= decoding;
     end
   end
 endmodule
@@ -88,8 +93,8 @@ bind sam_top sam_tb_pass_tap u_tb_pass_tap (
     .req_ready(syn_buf.req_ready),
     .req_write(syn_buf.req_write),
     .req_slot(syn_buf.req_slot),
-    .decoding(ctx.active[0]),
-    .decode_slot(ctx.slot[0]),
-    .h(u_seq.u_pass.h_q),
+    .decoding(ctx.active),
+    .decode_slot(ctx.slot),
+    .h('{u_seq.u_pass.h_q, u_seq.u_pass.h_q}),
     .preempt(stat.preempt)
 );

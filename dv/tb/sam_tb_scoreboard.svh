@@ -116,6 +116,20 @@ class sam_scoreboard;
   int drop_run_end = -1;
   int drop_run_epoch;
 
+  // first decodes by context: time from the last row to h 2, and the wait from the end of the
+  // syndrome pass to the binding
+  longint h2_row_max;
+  longint h2_row_sum;
+  int h2_row_count;
+  int h2_row_over;
+  longint unsigned wait_max;
+  longint unsigned wait_sum;
+  int wait_count;
+  int ctx_decodes[NUM_CTX];
+  int retained_after_younger;
+  string h2_row_late;
+  int overlap_register = -1;
+
   function new(sam_tb_cfg cfg, sam_ingest_model ingest, sam_host_sink host);
     this.cfg = cfg;
     this.ingest = ingest;
@@ -692,7 +706,10 @@ class sam_scoreboard;
     end
     last_desc_time = t_desc;
 
-    if (got[DB_RETAINED]) retained_blocks++;
+    if (got[DB_RETAINED]) begin
+      retained_blocks++;
+      count_younger_ends(number, t_handoff);
+    end
     record_cover(got, final_info);
     check_data(rec);
     check_close(rec);
@@ -1278,6 +1295,24 @@ class sam_scoreboard;
                       )
                       ));
     if (first) begin
+      longint from_row;
+      longint unsigned waited;
+      from_row = longint'(info.t_h2) - longint'(rec.t_last_row);
+      if (from_row > h2_row_max) h2_row_max = from_row;
+      h2_row_sum += from_row;
+      h2_row_count++;
+      if (from_row > 10000) begin
+        h2_row_over++;
+        h2_row_late = {h2_row_late, $sformatf(" %0d (%0d)", rec.number, from_row)};
+      end
+      waited = 0;
+      if (hub.events.exists(rec.number) && hub.events[rec.number].t_pass_done != 0
+          && info.t_bind > hub.events[rec.number].t_pass_done)
+        waited = info.t_bind - hub.events[rec.number].t_pass_done;
+      if (waited > wait_max) wait_max = waited;
+      wait_sum += waited;
+      wait_count++;
+      if (info.ctx >= 0 && info.ctx < NUM_CTX) ctx_decodes[info.ctx]++;
       latency = info.t_h2 > rec.t_close ? info.t_h2 - rec.t_close : 0;
       h2_latency_of[rec.number] = latency;
       h2_from_last_row[rec.number] = longint'(info.t_h2) - longint'(rec.t_last_row);
@@ -1305,6 +1340,87 @@ class sam_scoreboard;
     decode_sum += info.t_end - info.t_start;
     decode_count++;
     if (info.t_end - info.t_start > decode_max) decode_max = info.t_end - info.t_start;
+  endfunction
+
+  // a retained block handed off after a younger failed block ended its decode
+  function void count_younger_ends(int unsigned number, longint unsigned t_handoff);
+    sam_block_events item;
+    if (!hub.events.exists(number) || !hub.events[number].decode_ended) return;
+    item = hub.events[number];
+    foreach (hub.events[other]) begin
+      sam_block_events later;
+      later = hub.events[other];
+      if (other == number || later.t_close <= item.t_close || !later.decode_ended || later.end_clean) continue;
+      if (later.t_decode_end > item.t_decode_end && later.t_decode_end < t_handoff) begin
+        retained_after_younger++;
+        sam_report::note($sformatf("block %0d retained at %0d, its decode ended at %0d, younger failed block %0d ended at %0d",
+                                   number, t_handoff, item.t_decode_end, other, later.t_decode_end));
+        return;
+      end
+    end
+  endfunction
+
+  // decode contexts as the first decodes used them
+  function string context_summary();
+    return $sformatf(
+        "decode contexts: first decodes in context 0/1 %0d/%0d, last row to h 2 highest %0d, mean %.0f cycles, %0d past 10000, wait for a context highest %0d, mean %.0f cycles, %0d cycles with both decoding, %0d decode starts beside a busy context (%0d overlap pulses), %0d decode ends of both contexts within two cycles, %0d younger blocks ending first, %0d contexts taken while corrections of their last block trailed, re-decodes beside a busy context/alone %0d/%0d",
+        ctx_decodes[0], ctx_decodes[NUM_CTX-1], h2_row_max,
+        h2_row_count > 0 ? real'(h2_row_sum) / real'(h2_row_count) : 0.0, h2_row_over, wait_max,
+        wait_count > 0 ? real'(wait_sum) / real'(wait_count) : 0.0, hub.both_decoding_cycles, hub.overlap_expected, hub.overlap_pulses,
+        hub.ends_together, hub.younger_ends_first, hub.reused_trailing, hub.redo_beside_busy, hub.redo_alone);
+  endfunction
+
+  // the figures of a stream run for the two contexts
+  function void context_figure(string name);
+    sam_report::figure($sformatf(
+        "decode contexts (make test-top-%s): last row to h 2 highest %0d, mean %.0f cycles, %0d of %0d first decodes past 10000%s, wait for a context highest %0d cycles, %0d preempted, %0d at the deadline, CNT_OVERLAP %s, %0d decode starts beside a busy context",
+        name, h2_row_max, h2_row_count > 0 ? real'(h2_row_sum) / real'(h2_row_count) : 0.0, h2_row_over,
+        h2_row_count, h2_row_late == "" ? string'("") : {" (block and cycles:", h2_row_late, ")"}, wait_max,
+        preempt_blocks, deadline_blocks, overlap_register >= 0 ? $sformatf("%0d", overlap_register) : string'("not read"),
+        hub.overlap_expected));
+  endfunction
+
+  // Expectations on the decode contexts at the end of a run, 0 for a name not handled here
+  function bit context_expectation(string name);
+    case (name)
+      "matched":
+      sam_report::check(data_blocks == cfg.blocks && dropped_blocks == 0, $sformatf(
+                        "%0d of %0d blocks decoded and matched to the model, %0d dropped", data_blocks, cfg.blocks,
+                        dropped_blocks));
+      "reuse_trail":
+      sam_report::check(hub.reused_trailing > 0, $sformatf(
+                        "%0d contexts taken while corrections of their last block trailed", hub.reused_trailing));
+      "redo_busy":
+      sam_report::check(hub.redo_beside_busy > 0, $sformatf(
+                        "%0d re-decodes started while the other context was busy", hub.redo_beside_busy));
+      "redo_idle":
+      sam_report::check(hub.redo_alone > 0, $sformatf(
+                        "%0d re-decodes started while the other context was idle", hub.redo_alone));
+      "younger_first":
+      sam_report::check(hub.younger_ends_first > 0, $sformatf(
+                        "%0d younger blocks ended their decode before an older one", hub.younger_ends_first));
+      "h2_row":
+      sam_report::check(h2_row_over == 0 && h2_row_count > 0, $sformatf(
+                        "h 2 within 10000 cycles of the last row: %0d of %0d first decodes past it, highest %0d",
+                        h2_row_over, h2_row_count, h2_row_max));
+      "reused_decide":
+      sam_report::check(hub.reused_before_decide > 0, $sformatf(
+                        "%0d of %0d combine decisions taken after the re-read's context took another block",
+                        hub.reused_before_decide, hub.decisions_seen));
+      "retained_younger":
+      sam_report::check(retained_after_younger > 0 && combined_blocks > 0, $sformatf(
+                        "%0d retained blocks handed off after a younger failed block ended, %0d combined",
+                        retained_after_younger, combined_blocks));
+      "no_early":
+      sam_report::check(early_blocks == 0, $sformatf(
+                        "no early end: %0d preempted, %0d at the deadline", preempt_blocks, deadline_blocks));
+      "ends_together":
+      sam_report::figure($sformatf(
+                         "decode ends of both contexts within two cycles: %0d (%s)", hub.ends_together,
+                         hub.ends_together > 0 ? "seen" : "not seen"));
+      default: return 1'b0;
+    endcase
+    return 1'b1;
   endfunction
 
   // PREEMPT against the slot rules of the retention reference. A predicted preemption may still
