@@ -495,6 +495,7 @@ class sam_env extends sam_marker_sink;
     want[REG_VFY_TIMEOUT] = VFY_TIMEOUT_DEFAULT;
     want[REG_HOLD] = HOLD_DEFAULT;
     want[REG_RETAIN] = RETAIN_ENABLE_DEFAULT;
+    want[REG_DECODE] = 2;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
@@ -659,6 +660,10 @@ class sam_env extends sam_marker_sink;
     check_counter(REG_CNT_COMBINED, "CNT_COMBINED", hub.retain.cnt_combined);
     check_counter(REG_CNT_COMBINED_CLEAN, "CNT_COMBINED_CLEAN", hub.retain.cnt_combined_clean);
     check_counter(REG_CNT_RETAIN_FREED, "CNT_RETAIN_FREED", hub.retain.cnt_freed);
+    apb.read(REG_CNT_OVERLAP, value);
+    board.overlap_register = int'(value);
+    sam_report::check(value == hub.overlap_since_clear, $sformatf(
+                      "CNT_OVERLAP %0d, expected %0d decode starts beside a busy context", value, hub.overlap_since_clear));
     apb.read(REG_RETAIN_STATUS, value);
     sam_report::check(value == hub.retain.status_word(), $sformatf(
                       "RETAIN_STATUS %08h at the end, reference %08h", value, hub.retain.status_word()));
@@ -782,7 +787,7 @@ class sam_env extends sam_marker_sink;
     sam_report::check(value == 0, $sformatf("CTRL reads %08h after STATS_CLR", value));
     for (logic [11:0] addr = REG_CNT_BLOCKS; addr < REG_END; addr += 4) begin
       if ((addr >= REG_WR_BLOCK && addr < REG_CNT_WR_BLOCKS) || addr == REG_FLAG_LIMIT || addr == REG_RETAIN
-          || addr == REG_RETAIN_STATUS)
+          || addr == REG_RETAIN_STATUS || addr == REG_DECODE)
         continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("counter %03h reads %0d after STATS_CLR", addr, value

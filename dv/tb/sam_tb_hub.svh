@@ -144,6 +144,7 @@ class sam_probe_hub;
   int takes[NUM_CTX];
   int overlap_pulses;
   int overlap_expected;
+  int overlap_since_clear;
   int ctx_ended_slot[NUM_CTX] = '{default: -1};
   int reused_trailing;
   int reused_before_decide;
@@ -274,6 +275,7 @@ class sam_probe_hub;
     foreach (decodes[number]) foreach (decodes[number][i]) choices_reset += decodes[number][i].choices.size();
     decodes.delete();
     foreach (ctx_decode[c]) ctx_decode[c] = null;
+    overlap_since_clear = 0;
     foreach (t_take[c]) t_take[c] = 0;
     choice_slots.delete();
     choices_waiting.delete();
@@ -636,7 +638,12 @@ class sam_probe_hub;
   endfunction
 
   function void on_decode_start(int ctx, int slot, int eps, bit ext_erased);
-    foreach (ctx_decode[c]) if (c != ctx && ctx_decode[c] != null) overlap_expected++;
+    foreach (ctx_decode[c]) begin
+      if (c != ctx && ctx_decode[c] != null) begin
+        overlap_expected++;
+        overlap_since_clear++;
+      end
+    end
     current = new();
     current.ctx = ctx;
     current.t_bind = t_take[ctx] != 0 ? t_take[ctx] : cycle_now;
@@ -887,7 +894,10 @@ class sam_probe_hub;
       end
       if (rec[DB_FAILED]) set[IRQ_FAILED] = 1'b1;
     end
-    if (stats_clear) queue_ovf_count = 0;
+    if (stats_clear) begin
+      queue_ovf_count = 0;
+      overlap_since_clear = 0;
+    end
 
     // write one to clear, a set in the same cycle wins
     clear = '0;

@@ -267,11 +267,11 @@ module sam_tb_probe
 
   // working row table of a context
   function automatic gf_t row_s1(int ctx, int row);
-    return u_row.u_table.s1[row];
+    return ctx == 0 ? u_row.g_table[0].u_table.s1[row] : u_row.g_table[NUM_CTX-1].u_table.s1[row];
   endfunction
 
   function automatic gf_t row_s2(int ctx, int row);
-    return u_row.u_table.s2[row];
+    return ctx == 0 ? u_row.g_table[0].u_table.s2[row] : u_row.g_table[NUM_CTX-1].u_table.s2[row];
   endfunction
 
   // Held syndromes: a column bank entry counts only while its nonzero flag is set, because the
