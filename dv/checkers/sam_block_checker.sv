@@ -14,14 +14,15 @@ module sam_block_checker
     input hcount_t        cap,
 
     // block in the decoder
-    input slot_t    ctx_slot,
-    input logic     ctx_four_track,
-    input row_map_t ctx_erase_map,
+    input logic     ctx_four_track[NUM_CTX],
+    input row_map_t ctx_erase_map [NUM_CTX],
 
     // row jobs and their pass-static inputs
     input logic            job_valid,
     input logic            job_ready,
     input row_t            job_row,
+    input slot_t           job_slot,
+    input ctx_t            job_ctx,
     input row_mode_e       job_mode,
     input col_map_t        job_anchor,
     input col_map_t        job_judged,
@@ -125,14 +126,14 @@ module sam_block_checker
   logic            job_erased_of    [NUM_SLOTS][NUM_ROWS];
 
   always_ff @(posedge clk) begin
-    if (job_valid && job_ready && int'(ctx_slot) < NUM_SLOTS) begin
-      job_anchor_of[ctx_slot][job_row] <= job_anchor;
-      job_judged_of[ctx_slot][job_row] <= job_judged;
-      job_mode_of[ctx_slot][job_row] <= job_mode;
-      job_stall_num_of[ctx_slot][job_row] <= job_stall_num;
-      job_stall_col0_of[ctx_slot][job_row] <= job_stall_col0;
-      job_stall_col1_of[ctx_slot][job_row] <= job_stall_col1;
-      job_erased_of[ctx_slot][job_row] <= ctx_four_track && ctx_erase_map[job_row];
+    if (job_valid && job_ready && int'(job_slot) < NUM_SLOTS) begin
+      job_anchor_of[job_slot][job_row] <= job_anchor;
+      job_judged_of[job_slot][job_row] <= job_judged;
+      job_mode_of[job_slot][job_row] <= job_mode;
+      job_stall_num_of[job_slot][job_row] <= job_stall_num;
+      job_stall_col0_of[job_slot][job_row] <= job_stall_col0;
+      job_stall_col1_of[job_slot][job_row] <= job_stall_col1;
+      job_erased_of[job_slot][job_row] <= ctx_four_track[job_ctx] && ctx_erase_map[job_ctx][job_row];
     end
   end
 
