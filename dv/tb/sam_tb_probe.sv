@@ -368,7 +368,7 @@ module sam_tb_probe
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_active[c] && !active_before[c]) begin
           if (hub.ctx_ended_slot[c] >= 0 && hub.ctx_ended_slot[c] != int'(ctx_slot[c])
-              && !buf_slot_idle[hub.ctx_ended_slot[c]])
+              && u_buf.slot_busy[hub.ctx_ended_slot[c]])
             hub.reused_trailing++;
           hub.on_decode_start(c, int'(ctx_slot[c]), int'(ctx_eps[c]), ctx_erase_map[c][EXT_ROW]);
         end
