@@ -164,6 +164,7 @@ class sam_retain_ref;
   longint unsigned first_pass_time[NUM_SLOTS];
   bit first_pass_seen[NUM_SLOTS];
   bit map_waiting;
+  longint unsigned t_map_from;
   longint unsigned map_max;
   int combine_checks;
   longint unsigned combine_net_max;
@@ -374,13 +375,15 @@ class sam_retain_ref;
     int index;
     combine_slot = owned && combining != null && start_slot == combining.slot;
 
-    // the source map ends with the request of the combine pass
+    // The source map ends with the request of the combine pass. Only one pass runs at a time, so
+    // the budget counts from the end of a pass that was running at the decision.
+    if (map_waiting && passes.size() > 0) t_map_from = cycle_now;
     if (start_valid && start_redo && combine_slot && map_waiting) begin
       map_waiting = 1'b0;
-      wait_cycles = cycle_now - combining.t_decide;
+      wait_cycles = cycle_now - t_map_from;
       if (wait_cycles > map_max) map_max = wait_cycles;
       sam_report::check(wait_cycles <= COMBINE_MAP_CYCLES, $sformatf(
-                        "block %0d: combine pass requested %0d cycles after the combine decision, the source map may take %0d",
+                        "block %0d: combine pass requested %0d cycles after the combine decision or the end of the pass then running, the source map may take %0d",
                         combining.number, wait_cycles, COMBINE_MAP_CYCLES));
     end
 
@@ -692,6 +695,7 @@ class sam_retain_ref;
       combining = item;
       t_owned_change = cycle_now;
       map_waiting = 1'b1;
+      t_map_from = cycle_now;
       note_free();
       sam_report::note($sformatf("retention: block %0d combined with the retained copy", decide_block));
     end else begin
