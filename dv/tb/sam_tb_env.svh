@@ -663,7 +663,7 @@ class sam_env extends sam_marker_sink;
     apb.read(REG_CNT_OVERLAP, value);
     board.overlap_register = int'(value);
     sam_report::check(value == hub.overlap_since_clear, $sformatf(
-                      "CNT_OVERLAP %0d, expected %0d decode starts beside a busy context", value, hub.overlap_since_clear));
+                      "CNT_OVERLAP %0d, expected %0d takes beside a busy context", value, hub.overlap_since_clear));
     apb.read(REG_RETAIN_STATUS, value);
     sam_report::check(value == hub.retain.status_word(), $sformatf(
                       "RETAIN_STATUS %08h at the end, reference %08h", value, hub.retain.status_word()));

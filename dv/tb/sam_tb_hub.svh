@@ -275,6 +275,7 @@ class sam_probe_hub;
     foreach (decodes[number]) foreach (decodes[number][i]) choices_reset += decodes[number][i].choices.size();
     decodes.delete();
     foreach (ctx_decode[c]) ctx_decode[c] = null;
+    foreach (ctx_busy[c]) ctx_busy[c] = 1'b0;
     overlap_since_clear = 0;
     foreach (t_take[c]) t_take[c] = 0;
     choice_slots.delete();
@@ -632,18 +633,23 @@ class sam_probe_hub;
   endfunction
 
   // decoder activity, per context
+  // A context is busy from its take until its decode end, and a take beside a busy context counts
+  // into CNT_OVERLAP.
+  bit ctx_busy[NUM_CTX];
+
   function void on_take(int ctx);
     t_take[ctx] = cycle_now;
     takes[ctx]++;
-  endfunction
-
-  function void on_decode_start(int ctx, int slot, int eps, bit ext_erased);
-    foreach (ctx_decode[c]) begin
-      if (c != ctx && ctx_decode[c] != null) begin
+    foreach (ctx_busy[c]) begin
+      if (c != ctx && ctx_busy[c]) begin
         overlap_expected++;
         overlap_since_clear++;
       end
     end
+    ctx_busy[ctx] = 1'b1;
+  endfunction
+
+  function void on_decode_start(int ctx, int slot, int eps, bit ext_erased);
     current = new();
     current.ctx = ctx;
     current.t_bind = t_take[ctx] != 0 ? t_take[ctx] : cycle_now;
@@ -727,6 +733,7 @@ class sam_probe_hub;
       events[info.number].end_clean = col_nz == '0 && row_nz == '0;
     end
     ctx_decode[ctx] = null;
+    ctx_busy[ctx] = 1'b0;
     if (current == info) begin
       current = null;
       foreach (ctx_decode[c]) if (ctx_decode[c] != null) current = ctx_decode[c];

@@ -1363,7 +1363,7 @@ class sam_scoreboard;
   // decode contexts as the first decodes used them
   function string context_summary();
     return $sformatf(
-        "decode contexts: first decodes in context 0/1 %0d/%0d, last row to h 2 highest %0d, mean %.0f cycles, %0d past 10000, wait for a context highest %0d, mean %.0f cycles, %0d cycles with both decoding, %0d decode starts beside a busy context (%0d overlap pulses), %0d decode ends of both contexts within two cycles, %0d younger blocks ending first, %0d contexts taken while corrections of their last block trailed, re-decodes beside a busy context/alone %0d/%0d",
+        "decode contexts: first decodes in context 0/1 %0d/%0d, last row to h 2 highest %0d, mean %.0f cycles, %0d past 10000, wait for a context highest %0d, mean %.0f cycles, %0d cycles with both decoding, %0d takes beside a busy context (%0d overlap pulses), %0d decode ends of both contexts within two cycles, %0d younger blocks ending first, %0d contexts taken while corrections of their last block trailed, re-decodes beside a busy context/alone %0d/%0d",
         ctx_decodes[0], ctx_decodes[NUM_CTX-1], h2_row_max,
         h2_row_count > 0 ? real'(h2_row_sum) / real'(h2_row_count) : 0.0, h2_row_over, wait_max,
         wait_count > 0 ? real'(wait_sum) / real'(wait_count) : 0.0, hub.both_decoding_cycles, hub.overlap_expected, hub.overlap_pulses,
@@ -1373,7 +1373,7 @@ class sam_scoreboard;
   // the figures of a stream run for the two contexts
   function void context_figure(string name);
     sam_report::figure($sformatf(
-        "decode contexts (make test-top-%s): last row to h 2 highest %0d, mean %.0f cycles, %0d of %0d first decodes past 10000%s, wait for a context highest %0d cycles, %0d preempted, %0d at the deadline, CNT_OVERLAP %s, %0d decode starts beside a busy context",
+        "decode contexts (make test-top-%s): last row to h 2 highest %0d, mean %.0f cycles, %0d of %0d first decodes past 10000%s, wait for a context highest %0d cycles, %0d preempted, %0d at the deadline, CNT_OVERLAP %s, %0d takes beside a busy context",
         name, h2_row_max, h2_row_count > 0 ? real'(h2_row_sum) / real'(h2_row_count) : 0.0, h2_row_over,
         h2_row_count, h2_row_late == "" ? string'("") : {" (block and cycles:", h2_row_late, ")"}, wait_max,
         preempt_blocks, deadline_blocks, overlap_register >= 0 ? $sformatf("%0d", overlap_register) : string'("not read"),
