@@ -193,6 +193,72 @@ no long-decode block decodes past DEADLINE = 29,000 alone. A one-block run of
 26,600 from the end of the syndrome pass. At eps = 24 (``+long_erased=00022004``)
 the construction was refused for 172 and 174 links.
 
+Two decode contexts
+~~~~~~~~~~~~~~~~~~~
+
+The probe follows each context on its own. A context is bound to a block at
+``u_seq.dec_take`` with ``u_seq.dec_take_ctx``, and its decode is followed
+from the cycle in which ``ctx.active`` of that context rises, a few cycles
+later, to the cycle in which it falls, when the block's record has been
+written. The slot and bank of a context
+are taken from the cycles in which it is active, because the fields may
+change in the cycle after its end. Column requests, column jobs and row jobs
+are counted to the decode of their ``ctx`` tag, and the end of half-iteration
+2 is the cycle in which ``u_seq.ctx_h`` of the context reaches 2.
+
+The syndrome invariant is checked per context. A check is armed at the
+context's binding and at every change of its h, and it is taken at the
+context's next column request or row job, from the context's bank and its own
+working row table (``u_row.g_table[c]``). The check at the decode end is taken
+in the cycle in which the context falls. Each check then waits until its own
+slot has settled: the buffer holds no correction for the slot, no correction
+of the slot is offered to the buffer and the update path of the bank is idle,
+for three cycles. The other context's corrections may go on meanwhile.
+
+Buffer corrections may trail a decode end and reach the buffer while the
+context already decodes the next block, so the bytes corrected by rows and by
+columns are counted per slot, from the two correction streams into the
+buffer, to the decode that holds the slot. The sequencer's own counts are
+still summed and compared with the model at the end. A solver's erasure
+choice is paired with the column job of the same column in order, and it
+belongs to the decode of that job's slot. An early end (PREEMPT or DEADLINE)
+belongs to a decode that ended within the last two cycles, else to the oldest
+block still decoding. The retention reference predicts preemption of the
+decode that holds the oldest slot-holding block, in either context.
+
+The scoreboard matches descriptors to blocks in block order, whatever the
+order and interleaving of the decodes, because each decode is kept under its
+block number. The model's decode of a block does not change. Each test
+reports one line of figures for the contexts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured as
+   * - Last row to h = 2
+     - From the block's last row on ``rd`` to the cycle in which its
+       context's h reaches 2, first decodes only
+   * - Wait for a context
+     - From the end of the block's syndrome pass to its binding, 0 when it
+       was bound before the pass ended
+   * - Takes beside a busy context
+     - Bindings while the other context was busy, from its own binding to
+       its end, compared with CNT_OVERLAP at the end of every test
+   * - Decode ends of both contexts within two cycles
+     - Two context ends at most two cycles apart. Two ends in one cycle write
+       their records one after the other, so this is the nearest view of them
+       from the top level
+   * - Younger blocks ending first
+     - A decode end while an older block, by close, still decodes in the
+       other context
+   * - Contexts taken while corrections trailed
+     - A binding while the buffer still held corrections for the slot of the
+       context's previous block
+
+A firmware step ``contexts=N`` writes DECODE.CONTEXTS before the rows of a
+stream entry, for example ``+fw=0:contexts=1``.
+
 Two reads of one block
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -772,16 +838,17 @@ Top-level tests
      - Eight blocks at line rate, entries 1 and 5 long-decode blocks, the
        others with four dead tracks and one flipped bit per eight live rows.
        The test requires no drop, no early end, h = 2 within 10,000 cycles of
-       block close for every block, and every block matched to the model. It
-       fails until the second decode context is built (see the known issues)
+       the block's last row for every block, and every block matched to the
+       model. It reports the highest and mean time to h = 2, the longest wait
+       for a context and CNT_OVERLAP
    * - concurrent
      - Long. The same stream over 64 blocks, every fourth block long, with the
        checks of ``concurrent8``
    * - concurrent1
      - Long. The stream of ``concurrent``, which reports the blocks past
        10,000 cycles, the early ends and the drops without requiring any of
-       them. Every block is still matched to the model. Once DECODE.CONTEXTS
-       exists, this test must write it to 1
+       them. Every block is still matched to the model. It writes
+       DECODE.CONTEXTS to 1 before the first block
    * - deadwait
      - Four blocks at line rate, entry 0 a long-decode block of 150 links and
        the others with four dead tracks and one flipped bit per eight live
@@ -802,6 +869,38 @@ Top-level tests
        column pass) of it. The test requires h = 2 within 10,000 cycles of the
        last row for every four-dead-track block, and fails until the second
        decode context is built (see the known issues)
+   * - ctxreuse
+     - Six blocks with 16 errors in each of 16 columns of one bank, at six
+       times line rate and CAP = 1, so that a context takes a block while the
+       corrections of its last block still trail in the buffer. Both blocks
+       must match the model and the held syndromes of the new block must
+       equal the buffer at its decode start (design review D1)
+   * - ctxredo
+     - Re-decodes after staged rows, one while a long-decode block decodes in
+       the other context and one with the other context idle. The held row
+       syndromes at each re-decode's start must equal those of the buffer
+       (D2)
+   * - ctxcombine
+     - A combine whose re-read ended failed and whose context took the next
+       block before the combine decision, and whose combined decode runs
+       beside a decode in the other context (D2, D3)
+   * - ctxretain
+     - Two failed blocks, the older held until after the younger has ended
+       its decode, then retained, read again and combined. The combine must
+       use the retained block's own record (D3)
+   * - ctxyield, ctxyieldcombine
+     - The streams of ``yieldrewrite`` and ``yieldcombine``: a hold that ends
+       just before a four-dead-track block's last row, with a rewritten row
+       and with a combine. Every first decode must reach h = 2 within 10,000
+       cycles of its last row (D5)
+   * - ctxends
+     - A random stream of four-dead-track and long-decode blocks that reports
+       whether the two contexts ended within two cycles of each other. It
+       fails only on a mismatch with the model
+   * - ctxyounger
+     - A long-decode block followed by two four-dead-track blocks, so that a
+       younger block ends its decode first. Descriptors must still come in
+       block order, with no early end
    * - flagb1
      - Flags that change from beat to beat, byte 3 of beat 4 of row 40
        flagged and lane 15 of beat 10 set in every row, with malformed,
