@@ -95,6 +95,6 @@ bind sam_top sam_tb_pass_tap u_tb_pass_tap (
     .req_slot(syn_buf.req_slot),
     .decoding(ctx.active),
     .decode_slot(ctx.slot),
-    .h('{u_seq.u_pass.h_q, u_seq.u_pass.h_q}),
+    .h(u_seq.ctx_h),
     .preempt(stat.preempt)
 );
