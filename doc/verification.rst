@@ -200,14 +200,14 @@ The probe follows each context on its own. A context is bound to a block at
 ``u_seq.dec_take`` with ``u_seq.dec_take_ctx``, and its decode is followed
 from the cycle in which ``ctx.active`` of that context rises, a few cycles
 later, to the cycle in which it falls, when the block's record has been
-written. The slot and bank of a context
-are taken from the cycles in which it is active, because the fields may
-change in the cycle after its end. Column requests, column jobs and row jobs
-are counted to the decode of their ``ctx`` tag, and the end of half-iteration
-2 is the cycle in which ``u_seq.ctx_h`` of the context reaches 2.
+written. The slot and bank of a context are taken from the cycles in which it
+is active, because the fields may change in the cycle after its end. Column
+requests, column jobs and row jobs are counted to the decode of their ``ctx``
+tag, and the end of half-iteration 2 is the cycle in which ``u_seq.ctx_h`` of
+the context reaches 2.
 
-The syndrome invariant is checked per context. A check is armed at the
-context's binding and at every change of its h, and it is taken at the
+The syndrome invariant is checked per context. A check is armed when the
+context becomes active and at every change of its h, and it is taken at the
 context's next column request or row job, from the context's bank and its own
 working row table (``u_row.g_table[c]``). The check at the decode end is taken
 in the cycle in which the context falls. Each check then waits until its own
@@ -870,11 +870,16 @@ Top-level tests
        last row for every four-dead-track block, and fails until the second
        decode context is built (see the known issues)
    * - ctxreuse
-     - Six blocks with 16 errors in each of 16 columns of one bank, at six
-       times line rate and CAP = 1, so that a context takes a block while the
-       corrections of its last block still trail in the buffer. Both blocks
-       must match the model and the held syndromes of the new block must
-       equal the buffer at its decode start (design review D1)
+     - Eight blocks with 16 errors in each of 16 columns of one bank, at six
+       times line rate and CAP = 1, with DECODE.CONTEXTS 1 for the first five
+       and 2 from then on. Context 0 takes a block while the corrections of
+       its last block still trail in the buffer. Every block must match the
+       model and the held syndromes of each new block must equal the buffer
+       at its decode start (design review D1)
+   * - ctxtrail
+     - Ten blocks as in ``ctxreuse`` with 40 such columns and two contexts,
+       where failed blocks are retained one after the other while openings
+       take the retained slot
    * - ctxredo
      - Re-decodes after staged rows, one while a long-decode block decodes in
        the other context and one with the other context idle. The held row
