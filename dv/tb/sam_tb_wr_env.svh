@@ -352,7 +352,7 @@ class sam_wr_env;
                         "register %03h resets to %0d, reads %0d", addr, want[addr], value));
     end
     apb.access(1'b0, WREG_WR_END, 0, 0, value, error);
-    sam_report::check(error, "PSLVERR for a read at 0x0D4");
+    sam_report::check(error, "PSLVERR for a read at 0x0DC");
     apb.write(WREG_RETRY, 0);
     apb.read(WREG_RETRY, value);
     sam_report::check(value == 1, $sformatf("RETRY write of 0 stores 1, reads %0d", value));
