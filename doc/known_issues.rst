@@ -11,47 +11,28 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-Three top-level tests are listed as failing: ``concurrent8`` in
-``make test``, and the long ``concurrent`` and ``deadchain``. All three test
-the second decode context, which is not built yet. No unit test case and no
-run of ``make test-sim-assert`` is listed as failing. Six mutant rows survive
-without a waiver. Five of them are proved equal to the product, and M76 is
-equal by reasoning only. The table allows two waivers, and M17 and M49 hold
-them.
+One top-level test is listed as failing: ``ctxtrail`` in ``make test``, which
+shows a retention case at a take of the retained slot. No unit test case and
+no run of ``make test-sim-assert`` is listed as failing. Six mutant rows
+survive without a waiver. Five of them are proved equal to the product, and
+M76 is equal by reasoning only. The table allows two waivers, and M17 and M49
+hold them.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - State
-   * - ``top/concurrent8``
-     - Fails until the second decode context is built. With one context the
-       block right behind each long-decode block waits for the decoder, so 2
-       of 8 blocks reach h = 2 later than 10,000 cycles after block close
-       (11,984 and 11,989 cycles). No block is dropped or ended early, and every block
-       matches the model. The long-decode blocks take 23,415 and 23,429
-       cycles of decode
-   * - ``top/concurrent``
-     - Fails until the second decode context is built, as ``concurrent8``
-       does. 16 of 64 blocks reach h = 2 later than 10,000 cycles after block
-       close, each the block right behind a long-decode block (11,976 to
-       12,028 cycles, and 8,692 mean over all blocks). No block is
-       dropped or ended early, and every block matches the model. Each
-       long-decode block takes 23,394 to 23,428 cycles of decode at h = 302.
-       ``make test-top-concurrent1`` runs the same stream and reports the
-       same figures without requiring them
-   * - ``top/deadchain``
-     - Fails until the second decode context is built. Three long-decode
-       blocks of 172 links at eps = 16 are followed by eight four-dead-track
-       blocks. The first long block ends clean at h = 346, 26,379 cycles
-       after its syndrome pass. The second and third wait 8,968 and 11,625
-       cycles for the decoder and end by DEADLINE at h = 248 and h = 208,
-       29,047 and 29,032 cycles after their syndrome passes. The first
-       four-dead-track block then waits 11,636 cycles and reaches h = 2
-       20,467 cycles after its last row, and the second waits 1,257 cycles
-       and reaches it after 10,075. The other six wait for nothing and reach
-       it within 8,576 cycles. Every block matches the model, and no block is
-       dropped or preempted
+   * - ``top/ctxtrail``
+     - Ten failed blocks at six times line rate, each retained in turn while
+       the next opening takes the retained slot. In cycle 26,179 the
+       descriptor of block 104 is handed to the drain as an opening takes the
+       retained slot of block 103. The sequencer's retention checker fails
+       there (``a_take_releases``), on the one-context design as well. With
+       the checker left out, block 104 is retained and block 105 is not,
+       where the retention reference releases block 103 one cycle later and
+       retains block 105, and RETAIN_STATUS ends with block 104 (00680001,
+       reference 00690001)
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
@@ -140,8 +121,8 @@ with pending corrections kept per slot, DEADLINE counted from the end of each
 block's syndrome pass, and a decode-end record per slot. The sequencer's two
 decode contexts are built as well, with entry under DECODE.CONTEXTS, the
 arbitration of column requests, row jobs, row table loads and descriptor
-writes, STATUS.CTX_BUSY and the overlap event. The sequencer's bound checker
-and the top-level testbench's monitors still follow context 0 only. The other
+writes, STATUS.CTX_BUSY and the overlap event. The top-level testbench follows both
+contexts. The other
 later items (C2 syndromes at ingest and error histograms) are not started.
 
 Weaknesses
@@ -152,6 +133,24 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Two decode ends in one cycle not seen at the top level
+     - The probe sees a context end when its record has been written, and
+       two ends in one cycle write their records one after the other, so it
+       counts ends of both contexts within two cycles. None were seen in
+       ``ctxends``, ``concurrent8`` and ``concurrent``. The coverage data of
+       these runs holds no cover point of the design for two ends in one
+       cycle
+   * - Early ends given to a decode by rule
+     - PREEMPT and DEADLINE carry no context. The probe gives each to a
+       decode that ended in the last two cycles, else to the oldest block
+       still decoding. A deadline of the younger block that lands while the
+       older one decodes on would be given to the older one, and would show
+       as a wrong staging window in the scoreboard rather than by name
+   * - Combine source-map budget after a running pass
+     - The retention reference starts the 256-cycle budget of the source map
+       at the end of a pass that was running at the combine decision,
+       because only one pass runs at a time. The wait of a combine pass for a
+       free bank after that pass is not bounded by the testbench
    * - Row jobs of the two contexts do not interleave
      - The row unit reads the anchor and judged columns of a row job from its
        job input a few stages after taking the job, not from a copy taken with

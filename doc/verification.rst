@@ -867,8 +867,7 @@ Top-level tests
        block's count from the end of its syndrome pass has reached DEADLINE,
        and a block not ended by DEADLINE must end within 6,000 cycles (one
        column pass) of it. The test requires h = 2 within 10,000 cycles of the
-       last row for every four-dead-track block, and fails until the second
-       decode context is built (see the known issues)
+       last row for every four-dead-track block
    * - ctxreuse
      - Eight blocks with 16 errors in each of 16 columns of one bank, at six
        times line rate and CAP = 1, with DECODE.CONTEXTS 1 for the first five
@@ -1821,6 +1820,56 @@ fails when the target is missed.
      - Clean blocks, lowest exact count of a filled detector window
      - ``make test-top-flagbenefit`` (and ``make test-top-flagbenefit0`` at
        FLAG_LIMIT 0 for comparison)
+   * - Long-decode blocks beside four-dead-track blocks with two contexts: no
+       drop, no early end, every block at h = 2 within 10,000 cycles of its
+       last row
+     - Decode contexts line (last row to h = 2, wait for a context,
+       CNT_OVERLAP)
+     - ``make test-top-concurrent8``, ``make test-top-concurrent``
+
+The two-context streams were run on the merged design with the sequencer's
+two contexts. ``concurrent1`` writes DECODE.CONTEXTS to 1 and requires none of
+the figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Last row to h = 2, highest and mean
+     - Past 10,000
+     - Longest wait for a context
+     - CNT_OVERLAP
+     - Early ends and drops
+   * - ``make test-top-concurrent8``
+     - 8,571 and 7,837 cycles
+     - 0 of 8
+     - 0 cycles
+     - 2
+     - none
+   * - ``make test-top-concurrent``
+     - 8,594 and 7,844 cycles
+     - 0 of 64
+     - 0 cycles
+     - 16
+     - none
+   * - ``make test-top-concurrent1``
+     - 12,045 and 8,706 cycles
+     - 16 of 64, each right behind a long-decode block (11,990 to 12,045)
+     - 3,168 cycles
+     - 0
+     - none
+   * - ``make test-top-deadchain``
+     - 8,593 cycles highest over the eight four-dead-track blocks
+     - 0 of 8
+     - 0 cycles
+     - 3
+     - the three long-decode blocks end by DEADLINE, 29,023 to 29,075
+       cycles after their syndrome passes
+
+A long-decode block of 150 links takes 29,366 and 29,373 cycles from its take
+to its end in ``concurrent8`` beside the other context's blocks, against
+23,415 and 23,429 with one context, because the two contexts share the
+solvers, Chien and the row unit.
 
 Coverage, proofs and mutants
 ----------------------------
