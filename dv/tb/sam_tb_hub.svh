@@ -733,7 +733,7 @@ class sam_probe_hub;
       events[info.number].end_clean = col_nz == '0 && row_nz == '0;
     end
     ctx_decode[ctx] = null;
-    if (t_take[ctx] != cycle_now) ctx_busy[ctx] = 1'b0;
+    ctx_busy[ctx] = 1'b0;
     if (current == info) begin
       current = null;
       foreach (ctx_decode[c]) if (ctx_decode[c] != null) current = ctx_decode[c];

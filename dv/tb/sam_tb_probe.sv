@@ -363,8 +363,7 @@ module sam_tb_probe
                      slot_close_exact, slot_close_mask, slot_close_erase_off);
       end
 
-      // binding and decode start of each context
-      if (decode_take) hub.on_take(int'(decode_take_ctx));
+      // decode start of each context
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_active[c] && !active_before[c]) begin
           if (hub.ctx_ended_slot[c] >= 0 && hub.ctx_ended_slot[c] != int'(ctx_slot[c])
@@ -446,11 +445,13 @@ module sam_tb_probe
         end
       end
 
-      // decode end of each context, after its last check has been taken
+      // Take a block into a context after the decode ends of this cycle, because a context is
+      // free from the cycle in which its end is seen.
       for (int c = 0; c < NUM_CTX; c++) begin
         if (!ctx_active[c] && active_before[c]) hub.on_decode_end(c, col_nz_banks[bank_held[c]], rowres_row_nz[c]);
         active_before[c] <= ctx_active[c];
       end
+      if (decode_take) hub.on_take(int'(decode_take_ctx));
 
       if (hub.syn_check_on) begin
 
