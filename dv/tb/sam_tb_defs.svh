@@ -58,6 +58,10 @@ localparam int CTRL_RETAIN_RELEASE_BIT = 11;
 localparam logic [31:0] ID_VALUE = 32'h5341_4D01;
 localparam int BSQ_DEPTH = 16;
 
+// DECODE and the context bits of STATUS
+localparam int DECODE_CONTEXTS_DEFAULT = 2;
+localparam int STATUS_CTX_BUSY_LSB = 16;
+
 // IRQ_STATUS bits
 localparam int IRQ_RECORD = 0;
 localparam int IRQ_QUEUE_OVF = 1;
