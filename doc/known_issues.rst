@@ -18,9 +18,6 @@ survive without a waiver. Five of them are proved equal to the product, and
 M76 is equal by reasoning only. The table allows two waivers, and M17 and M49
 hold them.
 
-``top/ctxcount`` in ``make test`` is listed as failing on a count of the
-testbench that disagrees with the register, not on the design.
-
 .. list-table::
    :header-rows: 1
 
@@ -36,16 +33,6 @@ testbench that disagrees with the register, not on the design.
        where the retention reference releases block 103 one cycle later and
        retains block 105, and RETAIN_STATUS ends with block 104 (00680001,
        reference 00690001)
-   * - ``top/ctxcount``
-     - Fails on the probe's CNT_OVERLAP check, 5 takes beside a busy
-       context against the register's 4. With DECODE.CONTEXTS at 1, block
-       102 is taken into context 0 in the cycle in which the probe sees block
-       101 end in context 1 (cycle 35,084), and the probe counts that take
-       before the end. The register, the STATUS watch and the test's own count
-       of overlapped decodes agree on 4, and the design keeps the one-context
-       rule. The test's other checks pass, block 104 enters context 1 8
-       cycles after DECODE is written with 3, and every block matches the
-       model
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair

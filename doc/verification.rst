@@ -1212,9 +1212,10 @@ CNT_OVERLAP at 0x0D8 answers without PSLVERR, and that 0x0DC answers with it.
        match the model without an early end
 
 The ten cases were run on the two-context design with the per-context probe
-and scoreboard (``make test-top-NAME``). Each takes 6 to 34 seconds. Nine
-pass, and ``ctxcount`` fails on the probe's CNT_OVERLAP count only (see the
-known issues). With the probe that follows context 0 alone, every one of them
+and scoreboard (``make test-top-NAME``). Each takes 6 to 34 seconds. All ten
+pass once the probe takes a block into a context after the decode end seen in
+the same cycle. Before that, ``ctxcount`` failed on the probe's CNT_OVERLAP
+count only. With the probe that follows context 0 alone, every one of them
 fails on that probe's checks.
 
 .. list-table::
@@ -1232,7 +1233,7 @@ fails on that probe's checks.
      - Blocks 100 and 101 end by DEADLINE, decoding from 5,835 to 20,698 and
        from 11,662 to 26,578
    * - ctxcount
-     - Fails
+     - Pass
      - Block 104 enters context 1 8 cycles after DECODE is written with 3.
        CNT_OVERLAP 4
    * - ctxevents

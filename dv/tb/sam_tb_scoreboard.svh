@@ -1383,7 +1383,7 @@ class sam_scoreboard;
   // Expectations on the decode contexts at the end of a run, 0 for a name not handled here
   function bit context_expectation(string name);
     case (name)
-      "matched":
+      "scored":
       sam_report::check(data_blocks == cfg.blocks && dropped_blocks == 0, $sformatf(
                         "%0d of %0d blocks decoded and matched to the model, %0d dropped", data_blocks, cfg.blocks,
                         dropped_blocks));
