@@ -244,7 +244,9 @@ reports one line of figures for the contexts.
        was bound before the pass ended
    * - Takes beside a busy context
      - Bindings while the other context was busy, from its own binding to
-       its end, compared with CNT_OVERLAP at the end of every test
+       its end, compared with CNT_OVERLAP at the end of every test. A
+       context is free from the cycle in which its end is seen, so a take in
+       that cycle does not count
    * - Decode ends of both contexts within two cycles
      - Two context ends at most two cycles apart. Two ends in one cycle write
        their records one after the other, so this is the nearest view of them
