@@ -193,6 +193,75 @@ no long-decode block decodes past DEADLINE = 29,000 alone. A one-block run of
 26,600 from the end of the syndrome pass. At eps = 24 (``+long_erased=00022004``)
 the construction was refused for 172 and 174 links.
 
+Two decode contexts
+~~~~~~~~~~~~~~~~~~~
+
+The probe follows each context on its own. A context is bound to a block at
+``u_seq.dec_take`` with ``u_seq.dec_take_ctx``, and its decode is followed
+from the cycle in which ``ctx.active`` of that context rises, a few cycles
+later, to the cycle in which it falls, when the block's record has been
+written. The slot and bank of a context are taken from the cycles in which it
+is active, because the fields may change in the cycle after its end. Column
+requests, column jobs and row jobs are counted to the decode of their ``ctx``
+tag, and the end of half-iteration 2 is the cycle in which ``u_seq.ctx_h`` of
+the context reaches 2.
+
+The syndrome invariant is checked per context. A check is armed when the
+context becomes active and at every change of its h, and it is taken at the
+context's next column request or row job, from the context's bank and its own
+working row table (``u_row.g_table[c]``). The check at the decode end is taken
+in the cycle in which the context falls. Each check then waits until its own
+slot has settled: the buffer holds no correction for the slot, no correction
+of the slot is offered to the buffer and the update path of the bank is idle,
+for three cycles. The other context's corrections may go on meanwhile.
+
+Buffer corrections may trail a decode end and reach the buffer while the
+context already decodes the next block, so the bytes corrected by rows and by
+columns are counted per slot, from the two correction streams into the
+buffer, to the decode that holds the slot. The sequencer's own counts are
+still summed and compared with the model at the end. A solver's erasure
+choice is paired with the column job of the same column in order, and it
+belongs to the decode of that job's slot. An early end (PREEMPT or DEADLINE)
+belongs to a decode that ended within the last two cycles, else to the oldest
+block still decoding. The retention reference predicts preemption of the
+decode that holds the oldest slot-holding block, in either context.
+
+The scoreboard matches descriptors to blocks in block order, whatever the
+order and interleaving of the decodes, because each decode is kept under its
+block number. The model's decode of a block does not change. Each test
+reports one line of figures for the contexts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured as
+   * - Last row to h = 2
+     - From the block's last row on ``rd`` to the cycle in which its
+       context's h reaches 2, first decodes only
+   * - Wait for a context
+     - From the end of the block's syndrome pass to its binding, 0 when it
+       was bound before the pass ended
+   * - Takes beside a busy context
+     - Bindings while the other context was busy, from its own binding to
+       its end, compared with CNT_OVERLAP at the end of every test. A
+       context is free from the cycle in which its end is seen, so a take in
+       that cycle does not count
+   * - Decode ends of both contexts within two cycles
+     - Two context ends at most two cycles apart. Two ends in one cycle write
+       their records one after the other, so this is the nearest view of them
+       from the top level
+   * - Younger blocks ending first
+     - A decode end while an older block, by close, still decodes in the
+       other context
+   * - Contexts taken while corrections trailed
+     - A binding while the buffer still held corrections for the slot of the
+       context's previous block
+
+The streams that need one context (``concurrent1``, ``deadwait`` and the first
+five blocks of ``ctxreuse``) write DECODE.CONTEXTS with the firmware step
+``decode=N``, for example ``+fw=0:decode=1``.
+
 Two reads of one block
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -772,16 +841,17 @@ Top-level tests
      - Eight blocks at line rate, entries 1 and 5 long-decode blocks, the
        others with four dead tracks and one flipped bit per eight live rows.
        The test requires no drop, no early end, h = 2 within 10,000 cycles of
-       block close for every block, and every block matched to the model. It
-       fails until the second decode context is built (see the known issues)
+       the block's last row for every block, and every block matched to the
+       model. It reports the highest and mean time to h = 2, the longest wait
+       for a context and CNT_OVERLAP
    * - concurrent
      - Long. The same stream over 64 blocks, every fourth block long, with the
        checks of ``concurrent8``
    * - concurrent1
      - Long. The stream of ``concurrent``, which reports the blocks past
        10,000 cycles, the early ends and the drops without requiring any of
-       them. Every block is still matched to the model. Once DECODE.CONTEXTS
-       exists, this test must write it to 1
+       them. Every block is still matched to the model. It writes
+       DECODE.CONTEXTS to 1 before the first block
    * - deadwait
      - Four blocks at line rate, entry 0 a long-decode block of 150 links and
        the others with four dead tracks and one flipped bit per eight live
@@ -800,8 +870,44 @@ Top-level tests
        block's count from the end of its syndrome pass has reached DEADLINE,
        and a block not ended by DEADLINE must end within 6,000 cycles (one
        column pass) of it. The test requires h = 2 within 10,000 cycles of the
-       last row for every four-dead-track block, and fails until the second
-       decode context is built (see the known issues)
+       last row for every four-dead-track block
+   * - ctxreuse
+     - Eight blocks with 16 errors in each of 16 columns of one bank, at six
+       times line rate and CAP = 1, with DECODE.CONTEXTS 1 for the first five
+       and 2 from then on. Context 0 takes a block while the corrections of
+       its last block still trail in the buffer. Every block must match the
+       model and the held syndromes of each new block must equal the buffer
+       at its decode start (design review D1)
+   * - ctxtrail
+     - Ten blocks as in ``ctxreuse`` with 40 such columns and two contexts,
+       where failed blocks are retained one after the other while openings
+       take the retained slot
+   * - ctxredo
+     - Re-decodes after staged rows, one while a long-decode block decodes in
+       the other context and one with the other context idle. The held row
+       syndromes at each re-decode's start must equal those of the buffer
+       (D2)
+   * - ctxcombine
+     - A combine whose re-read ended failed and whose context took the next
+       block before the combine decision, and whose combined decode runs
+       beside a decode in the other context (D2, D3)
+   * - ctxretain
+     - Two failed blocks, the older held until after the younger has ended
+       its decode, then retained, read again and combined. The combine must
+       use the retained block's own record (D3)
+   * - ctxyield, ctxyieldcombine
+     - The streams of ``yieldrewrite`` and ``yieldcombine``: a hold that ends
+       just before a four-dead-track block's last row, with a rewritten row
+       and with a combine. Every first decode must reach h = 2 within 10,000
+       cycles of its last row (D5)
+   * - ctxends
+     - A random stream of four-dead-track and long-decode blocks that reports
+       whether the two contexts ended within two cycles of each other. It
+       fails only on a mismatch with the model
+   * - ctxyounger
+     - A long-decode block followed by two four-dead-track blocks, so that a
+       younger block ends its decode first. Descriptors must still come in
+       block order, with no early end
    * - flagb1
      - Flags that change from beat to beat, byte 3 of beat 4 of row 40
        flagged and lane 15 of beat 10 set in every row, with malformed,
@@ -1108,9 +1214,10 @@ CNT_OVERLAP at 0x0D8 answers without PSLVERR, and that 0x0DC answers with it.
        match the model without an early end
 
 The ten cases were run on the two-context design with the per-context probe
-and scoreboard (``make test-top-NAME``). Each takes 6 to 34 seconds. Nine
-pass, and ``ctxcount`` fails on the probe's CNT_OVERLAP count only (see the
-known issues). With the probe that follows context 0 alone, every one of them
+and scoreboard (``make test-top-NAME``). Each takes 6 to 34 seconds. All ten
+pass once the probe takes a block into a context after the decode end seen in
+the same cycle. Before that, ``ctxcount`` failed on the probe's CNT_OVERLAP
+count only. With the probe that follows context 0 alone, every one of them
 fails on that probe's checks.
 
 .. list-table::
@@ -1128,7 +1235,7 @@ fails on that probe's checks.
      - Blocks 100 and 101 end by DEADLINE, decoding from 5,835 to 20,698 and
        from 11,662 to 26,578
    * - ctxcount
-     - Fails
+     - Pass
      - Block 104 enters context 1 8 cycles after DECODE is written with 3.
        CNT_OVERLAP 4
    * - ctxevents
@@ -1934,6 +2041,56 @@ fails when the target is missed.
      - Clean blocks, lowest exact count of a filled detector window
      - ``make test-top-flagbenefit`` (and ``make test-top-flagbenefit0`` at
        FLAG_LIMIT 0 for comparison)
+   * - Long-decode blocks beside four-dead-track blocks with two contexts: no
+       drop, no early end, every block at h = 2 within 10,000 cycles of its
+       last row
+     - Decode contexts line (last row to h = 2, wait for a context,
+       CNT_OVERLAP)
+     - ``make test-top-concurrent8``, ``make test-top-concurrent``
+
+The two-context streams were run on the merged design with the sequencer's
+two contexts. ``concurrent1`` writes DECODE.CONTEXTS to 1 and requires none of
+the figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Last row to h = 2, highest and mean
+     - Past 10,000
+     - Longest wait for a context
+     - CNT_OVERLAP
+     - Early ends and drops
+   * - ``make test-top-concurrent8``
+     - 8,571 and 7,837 cycles
+     - 0 of 8
+     - 0 cycles
+     - 2
+     - none
+   * - ``make test-top-concurrent``
+     - 8,594 and 7,844 cycles
+     - 0 of 64
+     - 0 cycles
+     - 16
+     - none
+   * - ``make test-top-concurrent1``
+     - 12,045 and 8,706 cycles
+     - 16 of 64, each right behind a long-decode block (11,990 to 12,045)
+     - 3,168 cycles
+     - 0
+     - none
+   * - ``make test-top-deadchain``
+     - 8,593 cycles highest over the eight four-dead-track blocks
+     - 0 of 8
+     - 0 cycles
+     - 3
+     - the three long-decode blocks end by DEADLINE, 29,023 to 29,075
+       cycles after their syndrome passes
+
+A long-decode block of 150 links takes 29,366 and 29,373 cycles from its take
+to its end in ``concurrent8`` beside the other context's blocks, against
+23,415 and 23,429 with one context, because the two contexts share the
+solvers, Chien and the row unit.
 
 Coverage, proofs and mutants
 ----------------------------
