@@ -219,8 +219,9 @@ def write_report(files, points, cover, waivers, errors):
         report.append("functional cover points (hits)")
     missed = []
     for (path, line, name), count in sorted(cover.items()):
-        report.append(f"  {path}:{line} {name}: {count}")
-        if count == 0 and waiver_of(waivers, path, line) is None:
+        waived = count == 0 and waiver_of(waivers, path, line) is not None
+        report.append(f"  {path}:{line} {name}: {count}{' (waived)' if waived else ''}")
+        if count == 0 and not waived:
             missed.append(f"{name} ({path}:{line})")
             errors.append(f"cover point {name} was never hit ({path}:{line})")
 
@@ -264,6 +265,11 @@ def main():
             used.add(index)
             waived[key[0]] += 1
             del points[key]
+    # count the waivers of cover points as used
+    for path, line, _ in cover:
+        index = waiver_of(waivers, path, line)
+        if index is not None:
+            used.add(index)
     for index, (file, first, last) in enumerate(waivers):
         if index not in used:
             lines = f"{first}-{last}" if last > first else f"{first}"
