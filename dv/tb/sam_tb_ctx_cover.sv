@@ -77,7 +77,8 @@ module sam_tb_ctx_cover
   localparam int EVENT_YIELD = 10;
   localparam int EVENTS = 11;
 
-  // arbitration is numbered input * 4 + winner * 2 + rule, an early end kind * 2 + context
+  // Arbitration is numbered input * 4 + winner * 2 + rule, and an early end kind * 2 + context.
+  // The solvers see only ctx.prio, so their hand-off has no rule.
   covergroup cg_ctx with function sample (int arbitration, int early_end, int entry, int occasion);
     arbitration_point: coverpoint arbitration {
       bins col_ctx0_first = {INPUT_COL * 4 + 0 + RULE_FIRST};
@@ -88,10 +89,8 @@ module sam_tb_ctx_cover
       bins row_ctx0_older = {INPUT_ROW * 4 + 0 + RULE_OLDER};
       bins row_ctx1_first = {INPUT_ROW * 4 + 2 + RULE_FIRST};
       bins row_ctx1_older = {INPUT_ROW * 4 + 2 + RULE_OLDER};
-      bins key_ctx0_first = {INPUT_KEY * 4 + 0 + RULE_FIRST};
-      bins key_ctx0_older = {INPUT_KEY * 4 + 0 + RULE_OLDER};
-      bins key_ctx1_first = {INPUT_KEY * 4 + 2 + RULE_FIRST};
-      bins key_ctx1_older = {INPUT_KEY * 4 + 2 + RULE_OLDER};
+      bins key_ctx0 = {INPUT_KEY * 4 + 0};
+      bins key_ctx1 = {INPUT_KEY * 4 + 2};
     }
     early_end_point: coverpoint early_end {
       bins preempt_ctx0 = {END_PREEMPT * 2 + 0};
@@ -140,7 +139,7 @@ module sam_tb_ctx_cover
 
   function automatic void hit_arbitration(int engine_input, ctx_t winner, bit by_first);
     int rule;
-    rule = by_first ? RULE_FIRST : RULE_OLDER;
+    rule = (by_first || engine_input == INPUT_KEY) ? RULE_FIRST : RULE_OLDER;
     cover_ctx.sample(engine_input * 4 + int'(winner) * 2 + rule, NONE, NONE, NONE);
     hits_arbitration[engine_input][winner][rule]++;
   endfunction
@@ -225,12 +224,13 @@ module sam_tb_ctx_cover
     string text;
     string input_name[INPUTS] = '{"column request", "row job", "solver hand-off"};
     text = "";
-    for (int i = 0; i < INPUTS; i++) begin
-      text = {text, $sformatf("%s%s won by context 0/1 by first decode %0d/%0d, by older block %0d/%0d",
-                              i == 0 ? "" : ", ", input_name[i], hits_arbitration[i][0][RULE_FIRST],
-                              hits_arbitration[i][1][RULE_FIRST], hits_arbitration[i][0][RULE_OLDER],
-                              hits_arbitration[i][1][RULE_OLDER])};
+    for (int i = INPUT_COL; i <= INPUT_ROW; i++) begin
+      text = {text, $sformatf("%s won by context 0/1 by first decode %0d/%0d, by older block %0d/%0d, ",
+                              input_name[i], hits_arbitration[i][0][RULE_FIRST], hits_arbitration[i][1][RULE_FIRST],
+                              hits_arbitration[i][0][RULE_OLDER], hits_arbitration[i][1][RULE_OLDER])};
     end
+    text = {text, $sformatf("%s won by context 0/1 %0d/%0d", input_name[INPUT_KEY],
+                            hits_arbitration[INPUT_KEY][0][RULE_FIRST], hits_arbitration[INPUT_KEY][1][RULE_FIRST])};
     text = {text, $sformatf(", early ends in context 0/1 by PREEMPT %0d/%0d, DEADLINE %0d/%0d, CAP %0d/%0d",
                             hits_end[END_PREEMPT][0], hits_end[END_PREEMPT][1], hits_end[END_DEADLINE][0],
                             hits_end[END_DEADLINE][1], hits_end[END_CAP][0], hits_end[END_CAP][1])};
