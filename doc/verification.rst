@@ -782,6 +782,18 @@ Top-level tests
        10,000 cycles, the early ends and the drops without requiring any of
        them. Every block is still matched to the model. Once DECODE.CONTEXTS
        exists, this test must write it to 1
+   * - ctxredo0
+     - Block 0 fails on 40 bad rows whose exact copies arrive during its
+       first decode, and long-decode block 1 is taken by context 1 beside
+       it. Block 0 is re-decoded in context 0 while context 1 still holds
+       the long block (``cg_ctx`` bin ``redecode_beside_ctx0``). Both blocks
+       must end clean and match the model
+   * - ctxredoyounger
+     - Long-decode block 0 in context 0, then block 1 failing on 40 bad rows
+       whose exact copies arrive after its first decode. Block 1 is
+       re-decoded in context 1 while the older long block still decodes
+       (``cg_ctx`` bin ``redecode_younger``). Both blocks must end clean and
+       match the model
    * - deadwait
      - Four blocks at line rate, entry 0 a long-decode block of 150 links and
        the others with four dead tracks and one flipped bit per eight live
@@ -1493,9 +1505,12 @@ mode and idle signals of the register block, IRQ_STATUS and the ``sts`` port.
 into ``sam_kes`` once for each solver, which samples the solver's front stage.
 ``cg_combine`` is in a fourth module (``dv/tb/sam_tb_combine_cover.sv``),
 bound into ``sam_seq``, which samples the retention unit and the source map of
-the combine. Every test prints the hits of the second and fourth modules in
-its figures, and the read-stream tests also print those of the probe and the
-flag hits of each solver.
+the combine. ``cg_ctx`` is in a fifth module (``dv/tb/sam_tb_ctx_cover.sv``),
+bound into ``sam_top``, which samples the sequencer's decode contexts, entry
+and arbiter, the solvers' hand-off to Chien-Forney and the yield of the
+syndrome pass. Every test prints the hits of the second, fourth and fifth
+modules in its figures, and the read-stream tests also print those of the
+probe and the flag hits of each solver.
 
 .. list-table::
    :header-rows: 1
@@ -1555,6 +1570,20 @@ flag hits of each solver.
        rank of read 1, and a staged row that ties with read 1 at rank 4.
        The same rows in a cross of read 1's rank (0 to 4) with read 2's
        rank (0 to 4), where a staged row of read 2 ranks 4
+   * - ``cg_ctx``
+     - Arbitration at the column request and at the row job input, by the
+       winning context and by the rule behind ``ctx.prio`` (first decode or
+       older block), and at the solvers' hand-off by the winning context.
+       Each early end (PREEMPT, DEADLINE, CAP) in each context. A block
+       taken by each context while the other is busy (an overlap), a
+       re-decode doing so in each context, and such a re-decode older and
+       younger than the other context's block. Both contexts busy, two
+       decode ends in one cycle, both records waiting to be written,
+       DECODE.CONTEXTS changed to 1 and to 2 while a context is busy, a
+       first pass and a re-pass waiting for a bank, a block offered with
+       both contexts busy, with DECODE.CONTEXTS at 1 and context 0 busy and
+       with it at 1 and only context 1 busy, and a re-pass yielding to a
+       first pass
 
 The cause terms are the retention unit's own, so the check that every release
 pulse has at least one of them only keeps the bins complete if the release
@@ -1669,6 +1698,91 @@ the bins of a test count only once it passes.
        to 4)
    * - ``ranks`` with read 1 at rank 4
      - combinemissing (against every rank), combine3 (against ranks 1 to 4)
+
+Decode contexts
+~~~~~~~~~~~~~~~
+
+``cg_ctx`` takes the RTL's own signals in the cycle in which the design acts.
+An arbitration bin counts every cycle in which both contexts offer a job at
+that input and the arbiter is free to choose. At the column request no job
+may be waiting there for a ready. At the row job input no job may be
+waiting, and the context that owns the input must have no row job left
+unanswered. At the hand-off both solver cores must hold results of different
+contexts, and neither may already be presented and waiting for Chien-Forney. The sequencer registers ``ctx.prio``, so
+the rule behind it is taken from the first-decode flags of the cycle before:
+the first-decode rule when exactly one context is in h < 2 of a first
+decode, otherwise the older-block rule. The solvers see only ``ctx.prio``,
+so their bins name the winner alone. A change of DECODE.CONTEXTS is taken
+from ``cfg.two_contexts``, so a write of the value already stored has no
+bin. The other bins count each occurrence once, in the cycle it begins.
+
+Eight bins need the two decodes aligned to the cycle and are waived in
+``dv/coverage_waivers.txt`` with that reason. They can be reached, but no
+short test reaches them. The row job input stays with its owner until every
+row job of that context is answered, so the priority decides there only when
+both contexts start a row pass in the same cycle. A lone solver result is
+taken or held at once, so the hand-off priority decides only when both cores
+finish in the same cycle, which the ``kes`` unit test drives with each
+context as ``ctx.prio``. Two decode ends in one cycle need both pass
+boundaries in that cycle, and two records waiting need the second end within
+the four cycles of the first record's write. The coverage report marks these
+bins as waived while they stay at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Tests
+   * - ``arbitration_point.col_ctx0_first``, ``col_ctx1_older``
+     - yieldrewrite, ctxyield, ctxcombinebusy
+   * - ``arbitration_point.col_ctx0_older``
+     - concurrent8, ctxends, ctxcount, preempt
+   * - ``arbitration_point.col_ctx1_first``
+     - concurrent8, ctxdeadline, ctxredoyounger
+   * - ``arbitration_point.row_*``, ``key_ctx0``, ``key_ctx1``
+     - Waived
+   * - ``early_end_point.preempt_ctx0``, ``preempt_ctx1``
+     - preempt, ctxpreempt
+   * - ``early_end_point.deadline_ctx0``
+     - deadline, early
+   * - ``early_end_point.deadline_ctx1``
+     - ctxdeadline
+   * - ``early_end_point.cap_ctx0``
+     - cap2, trail
+   * - ``early_end_point.cap_ctx1``
+     - trail, ctxreuse
+   * - ``entry_point.overlap_ctx0``
+     - trail, ctxdeadline, ctxredo0
+   * - ``entry_point.overlap_ctx1``
+     - concurrent8, trail, ctxdeadline
+   * - ``entry_point.redecode_beside_ctx0``
+     - ctxredo0
+   * - ``entry_point.redecode_beside_ctx1``
+     - ctxredo, yieldrewrite, ctxredoyounger
+   * - ``entry_point.redecode_older``
+     - ctxredo, yieldrewrite, ctxredo0
+   * - ``entry_point.redecode_younger``
+     - ctxredoyounger
+   * - ``occasion_point.both_busy``
+     - trail, concurrent8 and every test with an overlap
+   * - ``occasion_point.ends_together``, ``records_waiting``
+     - Waived
+   * - ``occasion_point.contexts_to_one_busy``
+     - ctxcount
+   * - ``occasion_point.contexts_to_two_busy``
+     - ctxcount, ctxreuse
+   * - ``occasion_point.first_pass_waits_bank``
+     - preempt, ctxpreempt, ctxcount, ctxevents, ctxstaged
+   * - ``occasion_point.repass_waits_bank``
+     - ctxstaged
+   * - ``occasion_point.block_waits_both_busy``
+     - ctxdeadline, preempt, ctxpreempt
+   * - ``occasion_point.block_waits_contexts_one``
+     - ctxcount, ctxreuse
+   * - ``occasion_point.block_waits_context1``
+     - ctxcount
+   * - ``occasion_point.repass_yields``
+     - yieldrewrite, ctxyield, ctxredo, ctxstaged
 
 Target measurements
 -------------------
