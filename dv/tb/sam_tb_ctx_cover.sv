@@ -25,7 +25,6 @@ module sam_tb_ctx_cover
     input logic [NUM_CTX-1:0] take_older,
 
     // engine inputs
-    input ctx_t               prio,
     input logic [NUM_CTX-1:0] col_valid,
     input logic               col_lock,
     input ctx_t               col_ctx,
@@ -272,7 +271,6 @@ bind sam_top sam_tb_ctx_cover u_tb_ctx_cover (
     .dec_take_ctx(u_seq.dec_take_ctx),
     .dec_redo(u_seq.dec_redo),
     .take_older({u_seq.take_older[1], u_seq.take_older[0]}),
-    .prio(ctx.prio),
     .col_valid({u_seq.col_valid[1], u_seq.col_valid[0]}),
     .col_lock(u_seq.u_arb.col_lock_q),
     .col_ctx(colreq.ctx),
