@@ -301,8 +301,12 @@ into the specification, and the test or run that covers it. Tests are run by
        corrections are still queued, both matched to the model, held
        syndromes checked at the next decode's first pass), unit ``buf``
        (per-slot pending state against the model), unit ``seq`` (corrections
-       trailing by 2,500 to 3,000 cycles), checker ``sam_corr_slot_checker``
-       (every buffer write lands in the slot of the job that issued it)
+       trailing by 2,500 to 3,000 cycles, and ``trailing_corrections_ctx2``
+       with two contexts), top ``ctxreuse`` (a context takes a block while
+       the corrections of its last block still trail, under DECODE.CONTEXTS 1
+       and then 2, every block matched and the held syndromes checked at each
+       decode start), checker ``sam_corr_slot_checker`` (every buffer write
+       lands in the slot that its context held when it issued the job)
    * - D2
      - A held block's re-pass runs while the other context is idle, and the
        re-decode's row table is loaded during the pass from the row status
@@ -312,12 +316,14 @@ into the specification, and the test or run that covers it. Tests are run by
      - A first pass loads the row table during the pass, into the context
        bound at its start. After a re-pass or combine pass the table is loaded
        from the recomputed values after the pass has ended.
-     - With one decode context a re-decode is taken only after its re-pass
-       has ended, so the rule holds today: top ``stagedclean``,
-       ``flagredecode``, ``combine3``, ``combinec1`` and the other re-decode
-       tests, with the held syndromes checked against the buffer at the first
-       job of each pass. The case with the other context idle needs the
-       second context, which is not built yet
+     - A re-decode is offered to a context only after its re-pass or combine
+       pass has ended. Top ``ctxredo`` (re-decodes after staged rows, one
+       beside a long decode in the other context and one with it idle),
+       ``ctxredo0``, ``ctxredoyounger``, ``ctxstaged`` and ``ctxcombine``,
+       each with the held row syndromes checked against the buffer at the
+       re-decode's first job and every block matched to the model. Unit
+       ``seq`` (``redecode_beside_decode``: the table load starts after the
+       re-pass ends while the other context decodes)
    * - D3
      - Read 2 ends failed and is held, and the next block takes its context.
        The combine's source map reads read 2's working row state, now the
@@ -331,8 +337,11 @@ into the specification, and the test or run that covers it. Tests are run by
        record at the hand-off.
      - unit ``seq`` (``combine_after_decoder_reuse``: the decoder holds the
        next block at the combine decision, and 63 rows would rank differently
-       from its row state). The case of decode ends out of block order needs
-       the second context, which is not built yet
+       from its row state; ``combine_both_contexts_busy``), top ``ctxcombine``
+       (the re-read's context takes the next block before the combine
+       decision), ``ctxretain`` (the retained block ends its decode after a
+       younger failed block) and ``ctxcombinebusy``, each with the taken-row
+       count, content and decode matched to the model
    * - D4
      - Blocks k and k+1 both decode to DEADLINE, counted from their first
        pass. Block k+2's syndrome pass ends as k's deadline fires, k finishes
@@ -344,7 +353,10 @@ into the specification, and the test or run that covers it. Tests are run by
        and its default is 29,000 cycles.
      - unit ``seq`` (``deadline_while_waiting``), top ``deadwait`` (a block
        whose deadline passes while it waits ends at h = 1), top ``deadchain``
-       (long, listed in the known issues until the second context is built)
+       (long: deadline-bound blocks followed by four-dead-track blocks, each
+       block's wait for a context and time to h = 2 reported, h = 2 within
+       10,000 cycles required), top ``ctxdeadline`` (DEADLINE in each
+       context)
    * - D5
      - A held block's hold ends just before a four-dead-track block's last
        row. Its re-pass takes the syndrome pass unit first, and its
@@ -355,16 +367,23 @@ into the specification, and the test or run that covers it. Tests are run by
        re-pass or combine pass yields the pass unit at its next slice
        boundary to a first pass that has a free bank, and resumes.
      - unit ``csyn`` (yield at the first, a middle and the last slice
-       boundary, resumed results equal to an unbroken pass), top
-       ``yieldrewrite`` and ``yieldcombine``. The engine priority needs the
-       second context, which is not built yet
+       boundary, resumed results equal to an unbroken pass), unit ``seq``
+       (``arbitration_first_h2_then_order``: a first decode below h = 2 wins
+       over an older block, a re-decode never does, otherwise the older block
+       wins), top ``yieldrewrite``, ``yieldcombine``, ``ctxyield`` and
+       ``ctxyieldcombine`` (a hold ending just before a four-dead-track
+       block's last row, with a rewritten row and with a combine, and that
+       block at h = 2 within 10,000 cycles)
    * - D6
      - DECODE.CONTEXTS is written to 1 while context 1 holds a long decode.
        The next block enters context 0 and two blocks decode at once.
      - Minor
      - A block enters decode only while fewer contexts than DECODE.CONTEXTS
        are busy.
-     - Not built yet: DECODE.CONTEXTS comes with the second context
+     - unit ``seq`` (``contexts_written_while_busy``), unit ``csr`` (DECODE
+       writes and reset value, CTX_BUSY, CNT_OVERLAP), top ``ctxcount``
+       (DECODE.CONTEXTS written 2 to 1 with both contexts busy and 1 to 2 with
+       one busy, STATUS.CTX_BUSY watched and CNT_OVERLAP checked)
 
 Review of the combine RTL
 -------------------------
