@@ -113,16 +113,10 @@ Features not built
 ------------------
 
 Every unit and feature of the requirements is built and tested at the top
-level, and so are the first two items of the later work, per-byte reliability
-erasures and combining two reads of one block. Of the third item, two blocks
-decoded at once, the groundwork is built: the syndrome store's third bank, the
-yield of a re-pass to a first pass, buffer corrections that carry their slot
-with pending corrections kept per slot, DEADLINE counted from the end of each
-block's syndrome pass, and a decode-end record per slot. The sequencer's two
-decode contexts are built as well, with entry under DECODE.CONTEXTS, the
-arbitration of column requests, row jobs, row table loads and descriptor
-writes, STATUS.CTX_BUSY and the overlap event. The top-level testbench follows
-both contexts. The other later items (C2 syndromes at ingest and error
+level, and so are the first three items of the later work: per-byte
+reliability erasures, combining two reads of one block, and two blocks decoded
+at once in two decode contexts (DECODE.CONTEXTS, STATUS.CTX_BUSY and
+CNT_OVERLAP included). The other later items (C2 syndromes at ingest and error
 histograms) are not started.
 
 Weaknesses
