@@ -13,6 +13,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -575,7 +576,7 @@ class Slots:
 
 
 def run_test(tree, test, jobs, timeout, cxx_opt):
-    """Run one test in a tree; returns a verdict, seconds and the output tail."""
+    """Run one test in a tree; returns a verdict, wall and CPU seconds and the output tail."""
     start = time.time()
     unit = test.removeprefix("test-unit-")
     unit_dir = tree / "build" / "mutant" / unit
@@ -584,7 +585,8 @@ def run_test(tree, test, jobs, timeout, cxx_opt):
     if cxx_opt:
         command.append(f"MUTANT_CXX_OPT={cxx_opt}")
 
-    # Run in a session of its own, so that a time-out ends the simulator too
+    # Run in a session of its own, so that a time-out ends the simulator too. The process is
+    # reaped with wait4, which gives the CPU time of the build and the run.
     process = subprocess.Popen(
         command,
         stdout=subprocess.PIPE,
@@ -593,23 +595,36 @@ def run_test(tree, test, jobs, timeout, cxx_opt):
         start_new_session=True,
         env=build_env(),
     )
-    try:
-        output, _ = process.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.communicate()
-        return "timed-out", time.time() - start, ""
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    output = process.stdout.read()
+    process.stdout.close()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
     seconds = time.time() - start
+    if expired.is_set():
+        return "timed-out", seconds, cpu, ""
     tail = "\n".join(output.splitlines()[-6:])
     if not (unit_dir / "Vtb").exists():
-        return "no-build", seconds, tail
+        return "no-build", seconds, cpu, tail
     if process.returncode == 0:
-        return "passed", seconds, tail
+        return "passed", seconds, cpu, tail
     # A hang caught only by the watchdog is no kill, a check that failed before it is one
     hang = WATCHDOG.search(output)
     if hang and not CHECK_FAILED.search(output, 0, hang.start()):
-        return "watchdog", seconds, tail
-    return "failed", seconds, tail
+        return "watchdog", seconds, cpu, tail
+    return "failed", seconds, cpu, tail
 
 
 def run_mutant(slots, row, jobs, timeout, keep, cxx_opt):
@@ -617,7 +632,7 @@ def run_mutant(slots, row, jobs, timeout, keep, cxx_opt):
     try:
         lines, index = locate(row, tree)
         if index is None:
-            return row, "gone", 0.0, ""
+            return row, "gone", 0.0, 0.0, ""
         path = tree / row["file"]
         original_text = path.read_text()
         original = lines[index]
@@ -626,7 +641,7 @@ def run_mutant(slots, row, jobs, timeout, keep, cxx_opt):
         lines[index] = indent + row["new"] + ending
         path.write_text("".join(lines))
         try:
-            outcome, seconds, tail = run_test(tree, row["test"], jobs, timeout, cxx_opt)
+            outcome, seconds, cpu, tail = run_test(tree, row["test"], jobs, timeout, cxx_opt)
             if keep:
                 kept = WORK / row["id"]
                 if kept.exists():
@@ -637,16 +652,16 @@ def run_mutant(slots, row, jobs, timeout, keep, cxx_opt):
     finally:
         slots.give(tree)
     verdict = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
-    return row, verdict, seconds, tail
+    return row, verdict, seconds, cpu, tail
 
 
 def run_baseline(slots, test, jobs, timeout, cxx_opt):
     tree = slots.take()
     try:
-        outcome, seconds, tail = run_test(tree, test, jobs, timeout, cxx_opt)
+        outcome, seconds, cpu, tail = run_test(tree, test, jobs, timeout, cxx_opt)
     finally:
         slots.give(tree)
-    return test, outcome, seconds, tail
+    return test, outcome, seconds, cpu, tail
 
 
 def known_issue(name):
@@ -725,9 +740,9 @@ def run(arguments):
             for future in finished:
                 role = running.pop(future)
                 if role == "baseline":
-                    test, outcome, seconds, tail = future.result()
+                    test, outcome, seconds, cpu, tail = future.result()
                     busy += seconds
-                    log(f"mutants: baseline {test}: {outcome} ({seconds:.0f} s)")
+                    log(f"mutants: baseline {test}: {outcome} ({seconds:.0f} s, {cpu:.0f} s CPU)")
                     if outcome != "passed":
                         failing_tests.add(test)
                         log(tail)
@@ -738,13 +753,14 @@ def run(arguments):
                             queue.append((seconds, order, "mutant", (row, limit)))
                             order += 1
                     continue
-                row, verdict, seconds, tail = future.result()
+                row, verdict, seconds, cpu, tail = future.result()
                 busy += seconds
                 done += 1
                 results[row["id"]] = verdict
                 waiver = f" (waived: {row['waiver']})" if row["waiver"] and verdict != "killed" else ""
                 log(f"mutant {row['id']} {row['unit']} {row['operator']} {row['file']}:{row['line']}: "
-                    f"{verdict} ({seconds:.0f} s, {done} done at {time.time() - started:.0f} s){waiver}")
+                    f"{verdict} ({seconds:.0f} s, {cpu:.0f} s CPU, {done} done at {time.time() - started:.0f} s)"
+                    f"{waiver}")
                 if verdict in ("no-build", "watchdog") and arguments.verbose:
                     log(tail)
     for row in selected:
