@@ -104,6 +104,7 @@ def collect_runs(options, errors, notes):
     known = known_issues.entries(options.known)
 
     merged = []
+    owners = {}
     passed = 0
     for run in options.runs:
         kind, name = run.split("-", 1)
@@ -138,9 +139,10 @@ def collect_runs(options, errors, notes):
                     out.write(re.sub(r"\x01f\x02([^\x01']*)",
                                      lambda match: "\x01f\x02" + os.path.normpath(match.group(1)), text))
             merged.append(target)
+            owners[target] = label
         passed += 1
     say(f"{passed} of {len(options.runs)} runs passed and are merged ({len(merged)} data files)")
-    return merged
+    return merged, owners
 
 
 # Sum each point over instances, so a statement counts once however often its module is placed
@@ -162,6 +164,25 @@ def read_points(merged):
                 name = fields.get("o") if kind == "user" else fields.get("h", "")
                 cover[(path, line, f"{kind} {name}")] += int(match.group(2))
     return points, cover
+
+
+# Name the runs that hit each functional cover point
+def cover_runs(owners):
+    runs = collections.defaultdict(set)
+    for path, label in owners.items():
+        with open(path, encoding="utf-8", errors="replace") as data:
+            for text in data:
+                if "\x01t\x02line" in text or "\x01t\x02branch" in text:
+                    continue
+                match = POINT.match(text.rstrip("\n"))
+                if not match or match.group(2) == "0":
+                    continue
+                fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+                path_name, kind = fields.get("f", ""), fields.get("t", "")
+                if path_name.startswith(("dv/", "rtl/")):
+                    name = fields.get("o") if kind == "user" else fields.get("h", "")
+                    runs[(path_name, int(fields.get("l", "0")), f"{kind} {name}")].add(label)
+    return runs
 
 
 # A line is covered when every point that spans it was hit, so the innermost branch decides
@@ -192,7 +213,7 @@ def row(name, figures):
             f"{figures[2]:5}/{figures[3]:<5}{percent(figures[2], figures[3])} {figures[4]:6}")
 
 
-def write_report(files, points, cover, waivers, errors):
+def write_report(files, points, cover, waivers, errors, runs):
     header = f"{'':40} {'lines':>17} {'branches':>17} {'waived':>6}"
     report = ["RTL file" + header[8:]]
     units = collections.defaultdict(lambda: [0] * 5)
@@ -227,6 +248,12 @@ def write_report(files, points, cover, waivers, errors):
     # name the cover points that no run hit
     report += ["", f"functional cover points not hit: {len(missed)} of {len(cover)}"]
     report += [f"  {point}" for point in missed]
+
+    # A test that hits a point alone must keep hitting it when it is shortened
+    alone = sorted((sorted(runs[key])[0], key) for key, count in cover.items()
+                   if count > 0 and len(runs.get(key, ())) == 1)
+    report += ["", f"functional cover points hit by one run only: {len(alone)}"]
+    report += [f"  {run}: {name} ({path}:{line})" for run, (path, line, name) in alone]
     return report, total
 
 
@@ -243,7 +270,7 @@ def main():
     notes = []
 
     # merge with verilator_coverage
-    inputs = collect_runs(options, errors, notes)
+    inputs, owners = collect_runs(options, errors, notes)
     merged = os.path.join(options.build, "coverage.dat")
     annotated = os.path.join(options.build, "annotated")
     if not inputs:
@@ -270,7 +297,8 @@ def main():
             notes.append(f"waiver {file}:{lines} matches no point")
 
     # report per file and unit
-    report, total = write_report(tally(points, waived), points, cover, waivers, errors)
+    report, total = write_report(tally(points, waived), points, cover, waivers, errors,
+                                 cover_runs(owners))
     with open(os.path.join(options.build, "report.txt"), "w") as out:
         out.write("\n".join(report) + "\n")
     print("\n".join(report), flush=True)
