@@ -36,10 +36,12 @@ VL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Compile the generated C++ in the job server of a calling make, or with JOBS jobs alone
 SIM_MAKE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 
-# Mutant rows build their unit testbench without coverage and at -O0, because most rows end
-# at an early failed check. Each generated file compiles alone, so that ccache compiles again
-# only the files that the row changed.
-MUTANT_CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# Mutant rows build their unit testbench without coverage. The model code compiles at -Og,
+# which takes about a fifth more CPU time to compile than -O0 and runs the unit tests seven
+# to eleven times as fast, so that late kills, survivors and baselines stay cheap. Each
+# generated file compiles alone, so that ccache compiles again only the files that the row
+# changed.
+MUTANT_CXX_OPT ?= OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og
 MUTANT_VL_FLAGS := --output-groups 0
 MUTANT_BUILD := $(BUILD)/mutant
 
