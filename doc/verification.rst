@@ -2100,10 +2100,11 @@ once per run:
   merges. ``make coverage-clean`` drops the data.
 * ``make mutants`` keeps one copy of the tree per worker. A row changes its
   line in that copy and puts it back afterwards. The unit testbench of the row
-  is built without coverage at ``-O0``, with every generated C++ file compiled
+  is built without coverage at ``-Og``, with every generated C++ file compiled
   alone, so that ccache compiles again only the files that the row changed.
   The test ends at its first failed check (``+stop_on_fail``), which is all
-  that the verdict needs. A surviving row runs its test to the end.
+  that the verdict needs. A surviving row runs its test to the end. Each row
+  and baseline prints its wall and CPU time.
 * ``make formal`` runs the two mutant equivalence proofs beside the other
   proofs.
 
@@ -2280,6 +2281,130 @@ with line coverage alone (no covergroups), 26 s with the line coverage
 limited to the RTL, and 21 s with every C++ file at ``-O2``, at a build of
 999 s of CPU time. The top-level tests are therefore the largest share of
 ``make test``.
+
+Room for the two decode contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second decode context adds about 20 top-level tests, unit cases, proofs
+and about 18 mutant rows, together about 2,500 s of CPU time. The cuts below
+make room for them. No test, unit case, proof, mutant row or cover point was
+dropped, and no goal, proof depth or kill rule was changed. The CPU times are
+user plus system time on the shared 8-core machine at a load of 8 to 17. Each
+pair of figures was measured under about the same load.
+
+The mutant builds moved from ``-O0`` to ``-Og``. At ``-O0`` a unit test ran
+seven to eleven times as long as at ``-Og``, and most of the stage was spent
+in baselines, survivors and rows killed late. A row whose change removes a
+signal of an inlined module changes the testbench's root header, and then
+every generated file compiles again (M19 recompiled 69 of 72 files), so
+``-O1``, which took twice the compile time of ``-O0`` for ``seq``, was not
+used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - ``-O0``
+     - ``-Og``
+   * - ``make mutant-unit-seq``, empty cache (build and run)
+     - 76 s and 88 s
+     - 95 s and 12 s
+   * - ``make mutant-unit-csyn``, empty cache (build and run)
+     - 79 s and 40 s
+     - 89 s and 4 s
+   * - Row M19 (``csyn``, killed late, every file compiled again)
+     - 92 s
+     - 84 s
+   * - Row M21 (``csyn``, killed early)
+     - 29 s
+     - 22 s
+   * - ``make mutants``
+     - 4,675 s in the last CI run (88 rows, eight workers)
+     - 2,080 s with ``JOBS=2`` and an empty cache, on an earlier tree whose
+       ``seq`` unit testbench still builds (89 rows with M40, whose line is
+       gone there)
+
+Both ``make mutants`` runs gave the same verdicts: every row killed before is
+killed, and the survivors are the same (M37, M56, M61, M62, M72 and M76
+listed, M17 and M49 waived). The run on the earlier tree failed only on M40.
+No mutant row names a top-level test.
+
+The top-level tests below were shortened. Most of them run their stream at
+twice the line rate (``+rate=200``), where the rate is not what the test is
+there to show, and some stalls end sooner after the last row is sent. Each
+shortened test passed with the same block, drop, retention and combine
+figures, except where the table says otherwise, and with the same functional
+cover points and RTL line and branch points as before (``make coverage`` lists the points that one run alone hits).
+Each figure is one run of the command of ``make test-top-NAME`` on the
+coverage build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Change
+     - CPU time before
+     - CPU time after
+   * - queuefull
+     - host stall 240,000 cycles instead of 600,000, twice the line rate.
+       The stall still outlasts the stream, so the blocks are dropped in the
+       same 16 records and 6 status records are lost, as before
+     - 110 s
+     - 47 s
+   * - retainsame16 (both runs)
+     - twice the line rate
+     - 145 s
+     - 98 s
+   * - retainsamedrop (both runs)
+     - twice the line rate, stalls 60,000 and 65,000 cycles instead of
+       120,000 and 130,000. A block still takes the retained slot and two
+       drop records are compared (7 blocks dropped instead of 6)
+     - 110 s
+     - 63 s
+   * - combineplain
+     - twice the line rate
+     - 76 s
+     - 55 s
+   * - combinec4
+     - twice the line rate
+     - 63 s
+     - 48 s
+   * - combinec1
+     - twice the line rate
+     - 34 s
+     - 25 s
+   * - hoststall
+     - host stall 100,000 cycles instead of 200,000, twice the line rate,
+       so that the same seven blocks are dropped in one record
+     - 44 s
+     - 23 s
+   * - trackdie
+     - host stall 75,000 cycles instead of 150,000, twice the line rate
+     - 45 s
+     - 23 s
+   * - retainunsent, retaindrop
+     - host stall 120,000 cycles instead of 200,000, which still ends after
+       the re-read
+     - 41 s and 40 s
+     - 27 s and 27 s
+   * - retainhold, retainhold0
+     - host stall 100,000 cycles instead of 150,000
+     - 33 s and 31 s
+     - 24 s and 23 s
+   * - flagb3, wrap, skew, dtdwrite, retaintake
+     - twice the line rate
+     - 37 s, 37 s, 27 s, 25 s and 28 s
+     - 20 s, 20 s, 15 s, 13 s and 21 s
+   * - single, colerr, missing, row255, dead5, flagb1
+     - twice the line rate
+     - 19 s, 19 s, 19 s, 21 s, 21 s and 20 s
+     - 11 s, 10 s, 12 s, 12 s, 12 s and 12 s
+
+Together the tests above take about 400 s less, and ``make mutants`` about
+2,600 s less. At twice the line rate ``flush`` dropped a block, ``flush`` and
+``flagext`` missed two branches of ingest that they hit at the line rate,
+``malformed`` failed a check and ``combinec3`` failed its slot prediction, so
+these four keep the line rate. The proofs were not changed.
 
 Not covered
 -----------
