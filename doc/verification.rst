@@ -193,6 +193,75 @@ no long-decode block decodes past DEADLINE = 29,000 alone. A one-block run of
 26,600 from the end of the syndrome pass. At eps = 24 (``+long_erased=00022004``)
 the construction was refused for 172 and 174 links.
 
+Two decode contexts
+~~~~~~~~~~~~~~~~~~~
+
+The probe follows each context on its own. A context is bound to a block at
+``u_seq.dec_take`` with ``u_seq.dec_take_ctx``, and its decode is followed
+from the cycle in which ``ctx.active`` of that context rises, a few cycles
+later, to the cycle in which it falls, when the block's record has been
+written. The slot and bank of a context are taken from the cycles in which it
+is active, because the fields may change in the cycle after its end. Column
+requests, column jobs and row jobs are counted to the decode of their ``ctx``
+tag, and the end of half-iteration 2 is the cycle in which ``u_seq.ctx_h`` of
+the context reaches 2.
+
+The syndrome invariant is checked per context. A check is armed when the
+context becomes active and at every change of its h, and it is taken at the
+context's next column request or row job, from the context's bank and its own
+working row table (``u_row.g_table[c]``). The check at the decode end is taken
+in the cycle in which the context falls. Each check then waits until its own
+slot has settled: the buffer holds no correction for the slot, no correction
+of the slot is offered to the buffer and the update path of the bank is idle,
+for three cycles. The other context's corrections may go on meanwhile.
+
+Buffer corrections may trail a decode end and reach the buffer while the
+context already decodes the next block, so the bytes corrected by rows and by
+columns are counted per slot, from the two correction streams into the
+buffer, to the decode that holds the slot. The sequencer's own counts are
+still summed and compared with the model at the end. A solver's erasure
+choice is paired with the column job of the same column in order, and it
+belongs to the decode of that job's slot. An early end (PREEMPT or DEADLINE)
+belongs to a decode that ended within the last two cycles, else to the oldest
+block still decoding. The retention reference predicts preemption of the
+decode that holds the oldest slot-holding block, in either context.
+
+The scoreboard matches descriptors to blocks in block order, whatever the
+order and interleaving of the decodes, because each decode is kept under its
+block number. The model's decode of a block does not change. Each test
+reports one line of figures for the contexts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured as
+   * - Last row to h = 2
+     - From the block's last row on ``rd`` to the cycle in which its
+       context's h reaches 2, first decodes only
+   * - Wait for a context
+     - From the end of the block's syndrome pass to its binding, 0 when it
+       was bound before the pass ended
+   * - Takes beside a busy context
+     - Bindings while the other context was busy, from its own binding to
+       its end, compared with CNT_OVERLAP at the end of every test. A
+       context is free from the cycle in which its end is seen, so a take in
+       that cycle does not count
+   * - Decode ends of both contexts within two cycles
+     - Two context ends at most two cycles apart. Two ends in one cycle write
+       their records one after the other, so this is the nearest view of them
+       from the top level
+   * - Younger blocks ending first
+     - A decode end while an older block, by close, still decodes in the
+       other context
+   * - Contexts taken while corrections trailed
+     - A binding while the buffer still held corrections for the slot of the
+       context's previous block
+
+The streams that need one context (``concurrent1``, ``deadwait`` and the first
+five blocks of ``ctxreuse``) write DECODE.CONTEXTS with the firmware step
+``decode=N``, for example ``+fw=0:decode=1``.
+
 Two reads of one block
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -772,16 +841,29 @@ Top-level tests
      - Eight blocks at line rate, entries 1 and 5 long-decode blocks, the
        others with four dead tracks and one flipped bit per eight live rows.
        The test requires no drop, no early end, h = 2 within 10,000 cycles of
-       block close for every block, and every block matched to the model. It
-       fails until the second decode context is built (see the known issues)
+       the block's last row for every block, and every block matched to the
+       model. It reports the highest and mean time to h = 2, the longest wait
+       for a context and CNT_OVERLAP
    * - concurrent
      - Long. The same stream over 64 blocks, every fourth block long, with the
        checks of ``concurrent8``
    * - concurrent1
      - Long. The stream of ``concurrent``, which reports the blocks past
        10,000 cycles, the early ends and the drops without requiring any of
-       them. Every block is still matched to the model. Once DECODE.CONTEXTS
-       exists, this test must write it to 1
+       them. Every block is still matched to the model. It writes
+       DECODE.CONTEXTS to 1 before the first block
+   * - ctxredo0
+     - Block 0 fails on 40 bad rows whose exact copies arrive during its
+       first decode, and long-decode block 1 is taken by context 1 beside
+       it. Block 0 is re-decoded in context 0 while context 1 still holds
+       the long block (``cg_ctx`` bin ``redecode_beside_ctx0``). Both blocks
+       must end clean and match the model
+   * - ctxredoyounger
+     - Long-decode block 0 in context 0, then block 1 failing on 40 bad rows
+       whose exact copies arrive after its first decode. Block 1 is
+       re-decoded in context 1 while the older long block still decodes
+       (``cg_ctx`` bin ``redecode_younger``). Both blocks must end clean and
+       match the model
    * - deadwait
      - Four blocks at line rate, entry 0 a long-decode block of 150 links and
        the others with four dead tracks and one flipped bit per eight live
@@ -800,8 +882,44 @@ Top-level tests
        block's count from the end of its syndrome pass has reached DEADLINE,
        and a block not ended by DEADLINE must end within 6,000 cycles (one
        column pass) of it. The test requires h = 2 within 10,000 cycles of the
-       last row for every four-dead-track block, and fails until the second
-       decode context is built (see the known issues)
+       last row for every four-dead-track block
+   * - ctxreuse
+     - Eight blocks with 16 errors in each of 16 columns of one bank, at six
+       times line rate and CAP = 1, with DECODE.CONTEXTS 1 for the first five
+       and 2 from then on. Context 0 takes a block while the corrections of
+       its last block still trail in the buffer. Every block must match the
+       model and the held syndromes of each new block must equal the buffer
+       at its decode start (design review D1)
+   * - ctxtrail
+     - Ten blocks as in ``ctxreuse`` with 40 such columns and two contexts,
+       where failed blocks are retained one after the other while openings
+       take the retained slot
+   * - ctxredo
+     - Re-decodes after staged rows, one while a long-decode block decodes in
+       the other context and one with the other context idle. The held row
+       syndromes at each re-decode's start must equal those of the buffer
+       (D2)
+   * - ctxcombine
+     - A combine whose re-read ended failed and whose context took the next
+       block before the combine decision, and whose combined decode runs
+       beside a decode in the other context (D2, D3)
+   * - ctxretain
+     - Two failed blocks, the older held until after the younger has ended
+       its decode, then retained, read again and combined. The combine must
+       use the retained block's own record (D3)
+   * - ctxyield, ctxyieldcombine
+     - The streams of ``yieldrewrite`` and ``yieldcombine``: a hold that ends
+       just before a four-dead-track block's last row, with a rewritten row
+       and with a combine. Every first decode must reach h = 2 within 10,000
+       cycles of its last row (D5)
+   * - ctxends
+     - A random stream of four-dead-track and long-decode blocks that reports
+       whether the two contexts ended within two cycles of each other. It
+       fails only on a mismatch with the model
+   * - ctxyounger
+     - A long-decode block followed by two four-dead-track blocks, so that a
+       younger block ends its decode first. Descriptors must still come in
+       block order, with no early end
    * - flagb1
      - Flags that change from beat to beat, byte 3 of beat 4 of row 40
        flagged and lane 15 of beat 10 set in every row, with malformed,
@@ -1108,9 +1226,10 @@ CNT_OVERLAP at 0x0D8 answers without PSLVERR, and that 0x0DC answers with it.
        match the model without an early end
 
 The ten cases were run on the two-context design with the per-context probe
-and scoreboard (``make test-top-NAME``). Each takes 6 to 34 seconds. Nine
-pass, and ``ctxcount`` fails on the probe's CNT_OVERLAP count only (see the
-known issues). With the probe that follows context 0 alone, every one of them
+and scoreboard (``make test-top-NAME``). Each takes 6 to 34 seconds. All ten
+pass once the probe takes a block into a context after the decode end seen in
+the same cycle. Before that, ``ctxcount`` failed on the probe's CNT_OVERLAP
+count only. With the probe that follows context 0 alone, every one of them
 fails on that probe's checks.
 
 .. list-table::
@@ -1128,7 +1247,7 @@ fails on that probe's checks.
      - Blocks 100 and 101 end by DEADLINE, decoding from 5,835 to 20,698 and
        from 11,662 to 26,578
    * - ctxcount
-     - Fails
+     - Pass
      - Block 104 enters context 1 8 cycles after DECODE is written with 3.
        CNT_OVERLAP 4
    * - ctxevents
@@ -1710,9 +1829,12 @@ mode and idle signals of the register block, IRQ_STATUS and the ``sts`` port.
 into ``sam_kes`` once for each solver, which samples the solver's front stage.
 ``cg_combine`` is in a fourth module (``dv/tb/sam_tb_combine_cover.sv``),
 bound into ``sam_seq``, which samples the retention unit and the source map of
-the combine. Every test prints the hits of the second and fourth modules in
-its figures, and the read-stream tests also print those of the probe and the
-flag hits of each solver.
+the combine. ``cg_ctx`` is in a fifth module (``dv/tb/sam_tb_ctx_cover.sv``),
+bound into ``sam_top``, which samples the sequencer's decode contexts, entry
+and arbiter, the solvers' hand-off to Chien-Forney and the yield of the
+syndrome pass. Every test prints the hits of the second, fourth and fifth
+modules in its figures, and the read-stream tests also print those of the
+probe and the flag hits of each solver.
 
 .. list-table::
    :header-rows: 1
@@ -1772,6 +1894,20 @@ flag hits of each solver.
        rank of read 1, and a staged row that ties with read 1 at rank 4.
        The same rows in a cross of read 1's rank (0 to 4) with read 2's
        rank (0 to 4), where a staged row of read 2 ranks 4
+   * - ``cg_ctx``
+     - Arbitration at the column request and at the row job input, by the
+       winning context and by the rule behind ``ctx.prio`` (first decode or
+       older block), and at the solvers' hand-off by the winning context.
+       Each early end (PREEMPT, DEADLINE, CAP) in each context. A block
+       taken by each context while the other is busy (an overlap), a
+       re-decode doing so in each context, and such a re-decode older and
+       younger than the other context's block. Both contexts busy, two
+       decode ends in one cycle, both records waiting to be written,
+       DECODE.CONTEXTS changed to 1 and to 2 while a context is busy, a
+       first pass and a re-pass waiting for a bank, a block offered with
+       both contexts busy, with DECODE.CONTEXTS at 1 and context 0 busy and
+       with it at 1 and only context 1 busy, and a re-pass yielding to a
+       first pass
 
 The cause terms are the retention unit's own, so the check that every release
 pulse has at least one of them only keeps the bins complete if the release
@@ -1887,6 +2023,91 @@ the bins of a test count only once it passes.
    * - ``ranks`` with read 1 at rank 4
      - combinemissing (against every rank), combine3 (against ranks 1 to 4)
 
+Decode contexts
+~~~~~~~~~~~~~~~
+
+``cg_ctx`` takes the RTL's own signals in the cycle in which the design acts.
+An arbitration bin counts every cycle in which both contexts offer a job at
+that input and the arbiter is free to choose. At the column request no job
+may be waiting there for a ready. At the row job input no job may be
+waiting, and the context that owns the input must have no row job left
+unanswered. At the hand-off both solver cores must hold results of different
+contexts, and neither may already be presented and waiting for Chien-Forney. The sequencer registers ``ctx.prio``, so
+the rule behind it is taken from the first-decode flags of the cycle before:
+the first-decode rule when exactly one context is in h < 2 of a first
+decode, otherwise the older-block rule. The solvers see only ``ctx.prio``,
+so their bins name the winner alone. A change of DECODE.CONTEXTS is taken
+from ``cfg.two_contexts``, so a write of the value already stored has no
+bin. The other bins count each occurrence once, in the cycle it begins.
+
+Eight bins need the two decodes aligned to the cycle and are waived in
+``dv/coverage_waivers.txt`` with that reason. They can be reached, but no
+short test reaches them. The row job input stays with its owner until every
+row job of that context is answered, so the priority decides there only when
+both contexts start a row pass in the same cycle. A lone solver result is
+taken or held at once, so the hand-off priority decides only when both cores
+finish in the same cycle, which the ``kes`` unit test drives with each
+context as ``ctx.prio``. Two decode ends in one cycle need both pass
+boundaries in that cycle, and two records waiting need the second end within
+the four cycles of the first record's write. The coverage report marks these
+bins as waived while they stay at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Tests
+   * - ``arbitration_point.col_ctx0_first``, ``col_ctx1_older``
+     - yieldrewrite, ctxyield, ctxcombinebusy
+   * - ``arbitration_point.col_ctx0_older``
+     - concurrent8, ctxends, ctxcount, preempt
+   * - ``arbitration_point.col_ctx1_first``
+     - concurrent8, ctxdeadline, ctxredoyounger
+   * - ``arbitration_point.row_*``, ``key_ctx0``, ``key_ctx1``
+     - Waived
+   * - ``early_end_point.preempt_ctx0``, ``preempt_ctx1``
+     - preempt, ctxpreempt
+   * - ``early_end_point.deadline_ctx0``
+     - deadline, early
+   * - ``early_end_point.deadline_ctx1``
+     - ctxdeadline
+   * - ``early_end_point.cap_ctx0``
+     - cap2, trail
+   * - ``early_end_point.cap_ctx1``
+     - trail, ctxreuse
+   * - ``entry_point.overlap_ctx0``
+     - trail, ctxdeadline, ctxredo0
+   * - ``entry_point.overlap_ctx1``
+     - concurrent8, trail, ctxdeadline
+   * - ``entry_point.redecode_beside_ctx0``
+     - ctxredo0
+   * - ``entry_point.redecode_beside_ctx1``
+     - ctxredo, yieldrewrite, ctxredoyounger
+   * - ``entry_point.redecode_older``
+     - ctxredo, yieldrewrite, ctxredo0
+   * - ``entry_point.redecode_younger``
+     - ctxredoyounger
+   * - ``occasion_point.both_busy``
+     - trail, concurrent8 and every test with an overlap
+   * - ``occasion_point.ends_together``, ``records_waiting``
+     - Waived
+   * - ``occasion_point.contexts_to_one_busy``
+     - ctxcount
+   * - ``occasion_point.contexts_to_two_busy``
+     - ctxcount, ctxreuse
+   * - ``occasion_point.first_pass_waits_bank``
+     - preempt, ctxpreempt, ctxcount, ctxevents, ctxstaged
+   * - ``occasion_point.repass_waits_bank``
+     - ctxstaged
+   * - ``occasion_point.block_waits_both_busy``
+     - ctxdeadline, preempt, ctxpreempt
+   * - ``occasion_point.block_waits_contexts_one``
+     - ctxcount, ctxreuse
+   * - ``occasion_point.block_waits_context1``
+     - ctxcount
+   * - ``occasion_point.repass_yields``
+     - yieldrewrite, ctxyield, ctxredo, ctxstaged
+
 Target measurements
 -------------------
 
@@ -1934,6 +2155,56 @@ fails when the target is missed.
      - Clean blocks, lowest exact count of a filled detector window
      - ``make test-top-flagbenefit`` (and ``make test-top-flagbenefit0`` at
        FLAG_LIMIT 0 for comparison)
+   * - Long-decode blocks beside four-dead-track blocks with two contexts: no
+       drop, no early end, every block at h = 2 within 10,000 cycles of its
+       last row
+     - Decode contexts line (last row to h = 2, wait for a context,
+       CNT_OVERLAP)
+     - ``make test-top-concurrent8``, ``make test-top-concurrent``
+
+The two-context streams were run on the merged design with the sequencer's
+two contexts. ``concurrent1`` writes DECODE.CONTEXTS to 1 and requires none of
+the figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Last row to h = 2, highest and mean
+     - Past 10,000
+     - Longest wait for a context
+     - CNT_OVERLAP
+     - Early ends and drops
+   * - ``make test-top-concurrent8``
+     - 8,571 and 7,837 cycles
+     - 0 of 8
+     - 0 cycles
+     - 2
+     - none
+   * - ``make test-top-concurrent``
+     - 8,594 and 7,844 cycles
+     - 0 of 64
+     - 0 cycles
+     - 16
+     - none
+   * - ``make test-top-concurrent1``
+     - 12,045 and 8,706 cycles
+     - 16 of 64, each right behind a long-decode block (11,990 to 12,045)
+     - 3,168 cycles
+     - 0
+     - none
+   * - ``make test-top-deadchain``
+     - 8,593 cycles highest over the eight four-dead-track blocks
+     - 0 of 8
+     - 0 cycles
+     - 3
+     - the three long-decode blocks end by DEADLINE, 29,023 to 29,075
+       cycles after their syndrome passes
+
+A long-decode block of 150 links takes 29,366 and 29,373 cycles from its take
+to its end in ``concurrent8`` beside the other context's blocks, against
+23,415 and 23,429 with one context, because the two contexts share the
+solvers, Chien and the row unit.
 
 Coverage, proofs and mutants
 ----------------------------
@@ -2381,10 +2652,11 @@ once per run:
   merges. ``make coverage-clean`` drops the data.
 * ``make mutants`` keeps one copy of the tree per worker. A row changes its
   line in that copy and puts it back afterwards. The unit testbench of the row
-  is built without coverage at ``-O0``, with every generated C++ file compiled
+  is built without coverage at ``-Og``, with every generated C++ file compiled
   alone, so that ccache compiles again only the files that the row changed.
   The test ends at its first failed check (``+stop_on_fail``), which is all
-  that the verdict needs. A surviving row runs its test to the end.
+  that the verdict needs. A surviving row runs its test to the end. Each row
+  and baseline prints its wall and CPU time.
 * ``make formal`` runs the two mutant equivalence proofs beside the other
   proofs.
 
@@ -2561,6 +2833,130 @@ with line coverage alone (no covergroups), 26 s with the line coverage
 limited to the RTL, and 21 s with every C++ file at ``-O2``, at a build of
 999 s of CPU time. The top-level tests are therefore the largest share of
 ``make test``.
+
+Room for the two decode contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second decode context adds about 20 top-level tests, unit cases, proofs
+and about 18 mutant rows, together about 2,500 s of CPU time. The cuts below
+make room for them. No test, unit case, proof, mutant row or cover point was
+dropped, and no goal, proof depth or kill rule was changed. The CPU times are
+user plus system time on the shared 8-core machine at a load of 8 to 17. Each
+pair of figures was measured under about the same load.
+
+The mutant builds moved from ``-O0`` to ``-Og``. At ``-O0`` a unit test ran
+seven to eleven times as long as at ``-Og``, and most of the stage was spent
+in baselines, survivors and rows killed late. A row whose change removes a
+signal of an inlined module changes the testbench's root header, and then
+every generated file compiles again (M19 recompiled 69 of 72 files), so
+``-O1``, which took twice the compile time of ``-O0`` for ``seq``, was not
+used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - ``-O0``
+     - ``-Og``
+   * - ``make mutant-unit-seq``, empty cache (build and run)
+     - 76 s and 88 s
+     - 95 s and 12 s
+   * - ``make mutant-unit-csyn``, empty cache (build and run)
+     - 79 s and 40 s
+     - 89 s and 4 s
+   * - Row M19 (``csyn``, killed late, every file compiled again)
+     - 92 s
+     - 84 s
+   * - Row M21 (``csyn``, killed early)
+     - 29 s
+     - 22 s
+   * - ``make mutants``
+     - 4,675 s in the last CI run (88 rows, eight workers)
+     - 2,080 s with ``JOBS=2`` and an empty cache, on an earlier tree whose
+       ``seq`` unit testbench still builds (89 rows with M40, whose line is
+       gone there)
+
+Both ``make mutants`` runs gave the same verdicts: every row killed before is
+killed, and the survivors are the same (M37, M56, M61, M62, M72 and M76
+listed, M17 and M49 waived). The run on the earlier tree failed only on M40.
+No mutant row names a top-level test.
+
+The top-level tests below were shortened. Most of them run their stream at
+twice the line rate (``+rate=200``), where the rate is not what the test is
+there to show, and some stalls end sooner after the last row is sent. Each
+shortened test passed with the same block, drop, retention and combine
+figures, except where the table says otherwise, and with the same functional
+cover points and RTL line and branch points as before (``make coverage`` lists the points that one run alone hits).
+Each figure is one run of the command of ``make test-top-NAME`` on the
+coverage build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Change
+     - CPU time before
+     - CPU time after
+   * - queuefull
+     - host stall 240,000 cycles instead of 600,000, twice the line rate.
+       The stall still outlasts the stream, so the blocks are dropped in the
+       same 16 records and 6 status records are lost, as before
+     - 110 s
+     - 47 s
+   * - retainsame16 (both runs)
+     - twice the line rate
+     - 145 s
+     - 98 s
+   * - retainsamedrop (both runs)
+     - twice the line rate, stalls 60,000 and 65,000 cycles instead of
+       120,000 and 130,000. A block still takes the retained slot and two
+       drop records are compared (7 blocks dropped instead of 6)
+     - 110 s
+     - 63 s
+   * - combineplain
+     - twice the line rate
+     - 76 s
+     - 55 s
+   * - combinec4
+     - twice the line rate
+     - 63 s
+     - 48 s
+   * - combinec1
+     - twice the line rate
+     - 34 s
+     - 25 s
+   * - hoststall
+     - host stall 100,000 cycles instead of 200,000, twice the line rate,
+       so that the same seven blocks are dropped in one record
+     - 44 s
+     - 23 s
+   * - trackdie
+     - host stall 75,000 cycles instead of 150,000, twice the line rate
+     - 45 s
+     - 23 s
+   * - retainunsent, retaindrop
+     - host stall 120,000 cycles instead of 200,000, which still ends after
+       the re-read
+     - 41 s and 40 s
+     - 27 s and 27 s
+   * - retainhold, retainhold0
+     - host stall 100,000 cycles instead of 150,000
+     - 33 s and 31 s
+     - 24 s and 23 s
+   * - flagb3, wrap, skew, dtdwrite, retaintake
+     - twice the line rate
+     - 37 s, 37 s, 27 s, 25 s and 28 s
+     - 20 s, 20 s, 15 s, 13 s and 21 s
+   * - single, colerr, missing, row255, dead5, flagb1
+     - twice the line rate
+     - 19 s, 19 s, 19 s, 21 s, 21 s and 20 s
+     - 11 s, 10 s, 12 s, 12 s, 12 s and 12 s
+
+Together the tests above take about 400 s less, and ``make mutants`` about
+2,600 s less. At twice the line rate ``flush`` dropped a block, ``flush`` and
+``flagext`` missed two branches of ingest that they hit at the line rate,
+``malformed`` failed a check and ``combinec3`` failed its slot prediction, so
+these four keep the line rate. The proofs were not changed.
 
 Not covered
 -----------
