@@ -90,24 +90,6 @@ Missed targets
      - 2,422 beats in 2,464 cycles (``make test-unit-out``)
      - The drain reads one 16-byte word per cycle and a row holds 173 user
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
-   * - No negative hold slack at the fast corner
-     - ``csyn``: -6.2 ps at the fast corner on 4 endpoints (total -12.6 ps),
-       +380.1 ps of setup slack at the slow corner, no DRC error and proved
-       equal (``make pnr-unit-csyn``)
-     - The four paths run from ``u_pass.u_flagmap.shadow[0][N]`` through one
-       inverter to ``wd_in[N]`` of flag bank 0
-       (``g_flag_bank[0].u_ram.g_256x256.u_macro``), for N = 184, 195, 173
-       and 178. The worst arrives at 277.8 ps against 284.0 ps required,
-       because the clock reaches the macro 28.4 ps after the register and
-       the macro asks 50 ps of hold. The hold repair after global routing
-       left the worst of them at +0.01 ps, since it keeps no margin, and the
-       wires of the detailed route took them below zero. The next endpoints
-       of the bank have +0.01 to +2.4 ps. The unit's run before, on the RTL
-       before the decode contexts, met hold with +4.2 ps. A probe layout of
-       the same netlist with a hold margin of 10 ps in the flow's repair
-       (``HOLD_SLACK_MARGIN``, which ``syn/config.mk`` does not set) met hold
-       with only +1.1 ps and setup with +338.9 ps (167,168 cells), and was
-       proved equal.
 
 Features not built
 ------------------
@@ -385,13 +367,16 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run, on the current RTL, met the clock before
-       buffering with +60.7 ps and no failing endpoint (540,093 cells,
-       270,691 um2), and the synthesis tool's layout estimate met it with 0
-       ps to spare. The run before, on the same RTL but for the deadline
-       select, which then read a three-entry array by a two-bit index, missed
-       the clock by 218.1 ps before buffering, with 605 failing endpoints
-       (total -94,464.9 ps, 538,692 cells, 270,720.5 um2).
+     - The last ``make synth`` run, on the current RTL with two decode
+       contexts, met the clock before buffering with +22.3 ps and no failing
+       endpoint (594,197 cells, 278,110.4 um2), and the synthesis tool's
+       layout estimate met it with 3 ps to spare, its latest path running
+       inside the encoder (``u_enc.s2_place`` to ``u_enc.s3_state``). The run
+       before the decode contexts met it with +60.7 ps (540,093 cells) and
+       an estimate of 0 ps to spare. The run before that, on the same RTL
+       but for the deadline select, which then read a three-entry array by a
+       two-bit index, missed the clock by 218.1 ps before buffering, with 605
+       failing endpoints (total -94,464.9 ps, 538,692 cells, 270,720.5 um2).
        ``build/synth/failing.txt`` gave three groups:
 
        ======  =========  ====================================  ==============================================
@@ -411,8 +396,8 @@ Weaknesses
        2,172.0 ps required. The unit layout of the sequencer times this input
        only against its port budget in the SDC, so it does not see the path.
        The solver pair is two bits of the second core's front stage. None
-       of these paths changed between the two runs, so the miss came from the
-       netlist being drawn anew, and the path from ingest's walk queue into
+       of these paths changed between that run and the next, so the miss came
+       from the netlist being drawn anew, and the path from ingest's walk queue into
        the sequencer's slot records is the thinnest margin of the design.
        Registering the close entry before the record write would cut it, at
        the cost of a cycle before the slot's syndrome pass may start. The run
@@ -575,20 +560,21 @@ Checks outside CI or incomplete
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and SDC,
        outside CI, and the table gives the last run of each unit with
-       ``make pnr-unit-NAME``. ``row``, ``kes``, ``chf``, ``csyn`` and ``csr``
-       were laid out on the current RTL with two decode contexts. ``seq`` was
-       laid out on the RTL before the decode contexts, with its deadline
-       select made by compare, and its RTL has changed since. ``buf`` was laid
-       out on its RTL with per-slot corrections, ``ing`` (row flag store and
-       the reposition bit) on its RTL of combining two reads, ``fmt`` after
-       its rewrite queue took a one-hot copy of the head slot, and ``dtd``,
-       ``enc`` and ``out`` again on their own RTL. None of these six reads
+       ``make pnr-unit-NAME``. ``row``, ``kes``, ``chf``, ``csyn``, ``csr``
+       and ``seq`` were laid out on the current RTL with two decode contexts,
+       ``csyn`` with a hold margin of 10 ps in the flow's repair
+       (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, for that unit only). The
+       die of ``seq`` is 35,841.3 um2 at a utilization of 0.454, and that of
+       ``csyn`` 91,984.8 um2 at 0.434. ``buf`` was laid out on its RTL with
+       per-slot corrections, ``ing`` (row flag store and the reposition bit)
+       on its RTL of combining two reads, ``fmt`` after its rewrite queue took
+       a one-hot copy of the head slot, and ``dtd``, ``enc`` and ``out`` again
+       on their own RTL. None of these six reads
        the context fields that the shared interfaces have gained since.
        Every unit routed with no DRC error and no unrouted net, and every
        routed netlist was proved equal to its RTL by the equivalence checker
-       (exit 0). Every unit but ``csyn`` has positive setup slack at the slow
-       corner and positive hold slack at the fast corner. ``csyn`` misses
-       hold at the fast corner by 6.2 ps (Missed targets).
+       (exit 0). Every unit has positive setup slack at the slow corner and
+       positive hold slack at the fast corner.
 
        ======  =================  ================  ==================  ==========  ===========
        Unit    Setup slack, slow  Hold slack, fast  Cells after layout  DRC errors  Equivalence
@@ -596,25 +582,34 @@ Checks outside CI or incomplete
        ing     +421.3 ps          +10.7 ps          44,337              0           proved
        dtd     +964.9 ps          +13.6 ps          7,029               0           proved
        buf     +444.9 ps          +13.4 ps          159,810             0           proved
-       csyn    +380.1 ps          -6.2 ps           166,840             0           proved
+       csyn    +338.9 ps          +1.1 ps           167,168             0           proved
        kes     +744.9 ps          +14.2 ps          56,197              0           proved
        chf     +712.8 ps          +14.4 ps          43,547              0           proved
        row     +951.6 ps          +6.4 ps           58,903              0           proved
-       seq     +439.6 ps          +13.4 ps          78,666              0           proved
+       seq     +369.1 ps          +11.3 ps          115,139             0           proved
        out     +1,224.9 ps        +12.9 ps          13,247              0           proved
        csr     +600.1 ps          +15.2 ps          15,775              0           proved
        enc     +482.1 ps          +5.3 ps           66,851              0           proved
        fmt     +726.4 ps          +1.9 ps           58,999              0           proved
        ======  =================  ================  ==================  ==========  ===========
 
-       The formatter, the encoder and the row unit have the smallest hold
-       margins that are met. The decode contexts took the row unit from
-       32,798 to 58,903 cells and its hold margin from +8.3 to +6.4 ps.
-       Before the decode contexts, ``kes`` gave +750.5 and +22.2 ps (50,416
-       cells), ``chf`` +728.5 and +11.6 ps (43,379 cells), ``csr`` +588.1 and
-       +15.5 ps (15,636 cells) and ``csyn`` +540.3 and +4.2 ps (162,106
-       cells), all proved equal. The unit synthesis of ``buf`` with per-slot
-       corrections missed the clock by 45.2 ps before buffering, on 163
+       The hold margin of ``csyn`` is the smallest of the design. Its flag
+       RAMs ask 50 ps of hold on their write data, and the detailed route
+       takes back up to 10 ps of what the hold repair after global routing
+       leaves. Without the margin, its first layout on the current RTL
+       missed hold at the fast corner by 6.2 ps on four paths from
+       ``u_pass.u_flagmap.shadow[0][N]`` through one inverter to
+       ``wd_in[N]`` of flag bank 0 (total -12.6 ps, +380.1 ps of setup
+       slack, 166,840 cells, proved equal). The formatter, the encoder and
+       the row unit have the next smallest hold margins. The decode contexts
+       took the row unit from 32,798 to 58,903 cells and its hold margin from
+       +8.3 to +6.4 ps, and the sequencer from 78,666 to 115,139 cells, with
+       +439.6 and +13.4 ps before them. Before the decode contexts, ``kes``
+       gave +750.5 and +22.2 ps (50,416 cells), ``chf`` +728.5 and +11.6 ps
+       (43,379 cells), ``csr`` +588.1 and +15.5 ps (15,636 cells) and
+       ``csyn`` +540.3 and +4.2 ps (162,106 cells), all proved equal. The
+       unit synthesis of ``buf`` with per-slot corrections missed the clock
+       by 45.2 ps before buffering, on 163
        endpoints from a correction engine's read pointer to its write entry
        and count, and the layout's timing repair closed them.
        Cross-unit paths are timed only against the port budgets of the SDC,
@@ -623,21 +618,27 @@ Checks outside CI or incomplete
        such paths, from ingest into the sequencer.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
-       ``make gl-test-mode`` and ``make gl-test-combine`` run the
-       whole-design netlist from unknown registers, outside CI. On the
-       netlist of the current RTL (540,093 cells) all five passed with no
-       unknown control output and no difference from the RTL copy, as they
-       did on the netlist of the run before (538,692 cells):
+       ``make gl-test-mode``, ``make gl-test-combine`` and
+       ``make gl-test-contexts`` run the whole-design netlist from unknown
+       registers, outside CI. On the netlist of the current RTL with two
+       decode contexts (594,197 cells) all six passed with no unknown control
+       output and no difference from the RTL copy. The first five passed on
+       the netlists of the two runs before as well (540,093 and 538,692
+       cells):
 
-       ===========================  ======  ==========================================
-       Run                          Cycles  Cycles compared
-       ===========================  ======  ==========================================
-       ``make gl-xreset``           733     153 APB
-       ``make gl-test``             40,668  4,844 ``hout``, clean channel, two blocks
-       ``make gl-test-write``       9,087   7,399 ``wr``
-       ``make gl-test-mode``        27,175  5,676 ``wr`` and 7,266 ``hout``
-       ``make gl-test-combine``     50,660  4,844 ``hout``, 53 rows taken in the combine
-       ===========================  ======  ==========================================
+       ============================  ======  ==============================================
+       Run                           Cycles  Cycles compared
+       ============================  ======  ==============================================
+       ``make gl-xreset``            793     173 APB
+       ``make gl-test``              40,674  4,844 ``hout``, clean channel, two blocks
+       ``make gl-test-write``        8,716   7,319 ``wr``
+       ``make gl-test-mode``         27,260  5,676 ``wr`` and 7,266 ``hout``
+       ``make gl-test-combine``      50,667  4,844 ``hout``, 53 rows taken in the combine
+       ``make gl-test-contexts``     30,387  9,688 ``hout``, 12,229 cycles with both contexts decoding
+       ============================  ======  ==============================================
 
-       The cycle counts are those of the netlist before. Internal events are
-       checked on an RTL copy only, and no cell timing is simulated.
+       ``make gl-test-contexts`` runs ``ctxdead4``, in which two
+       four-dead-track blocks decode at once, one in each context, and a
+       block at eps = 0 decodes beside the second of them, with every block
+       matched to the model. Internal events are checked on an RTL copy only,
+       and no cell timing is simulated.

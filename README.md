@@ -129,6 +129,7 @@ make gl-xreset   # synthesized netlist from unknown registers through reset
 make gl-test-write   # write mode with rewrites on the synthesized netlist
 make gl-test-mode    # read, write and read again on the synthesized netlist
 make gl-test-combine # a failed block retained, armed, read again and combined on the synthesized netlist
+make gl-test-contexts # two blocks decoding at once, one in each context, on the synthesized netlist
 ```
 
 ## Measured results
@@ -159,31 +160,38 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.4% of lines (4,107 of 4,131), 98.9% of branches (1,483 of 1,500), and all 152 cover points of the test plan hit | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the current RTL gave 540,093 cells and 270,691 um2 with the RAM macros,
-and a worst setup slack before buffering of +60.7 ps with no failing
-endpoint. The synthesis tool's estimate of the layout meets the clock with 0
-ps to spare. The run before, whose deadline select still read a three-entry
-array by a two-bit index, missed the clock by 218.1 ps on paths from ingest's
-walk queue into the sequencer's slot records that did not change between the
-two runs, and one path moved by about 200 ps between two earlier runs whose
-RTL differed only in the solvers' front stage, so a small slack of either sign
-is not a bound (known issues, Timing margin of the whole design).
-`build/synth/failing.txt` groups any failing endpoints by unit and by start
-and end register. No layout of the whole design has been run. The layout
-runs unit by unit from one config and SDC (`make pnr`, outside CI), because the whole design is far past 40,000
-cells. The row, solver, Chien-Forney, syndrome and register units were laid
-out on the current RTL with two decode contexts (`make pnr-unit-NAME`). Each
-routed with no DRC error and was proved equal to its RTL, and each but the
-syndrome unit has positive setup slack at the slow corner and positive hold
-slack at the fast corner. The syndrome unit misses hold at the fast corner by
-6.2 ps, on four paths from its flag map into a flag RAM
-(`make pnr-unit-csyn`). The sequencer was last laid out and proved equal
-before the decode contexts (`make pnr-unit-seq`), and the other units keep the
-figures of their last layout. The known issues give each unit's figures. On
-the netlist of the current RTL, `make gl-xreset`, `make gl-test`,
-`make gl-test-write`, `make gl-test-mode` and `make gl-test-combine` pass with no unknown control output and no
-difference from the RTL copy. The last of these retains a failed block, arms
-it and combines it with its failed re-read (`undecodedcombine`, 50,660
+ps) of the current RTL, with two decode contexts, gave 594,197 cells and
+278,110.4 um2 with the RAM macros, and a worst setup slack before buffering of
++22.3 ps with no failing endpoint. The synthesis tool's estimate of the layout
+meets the clock with 3 ps to spare. An earlier run missed the clock by 218.1
+ps on paths from ingest's walk queue into the sequencer's slot records that
+did not change in the run after it, and one path moved by about 200 ps
+between two runs whose RTL differed only in the solvers' front stage, so a
+small slack of either sign is not a bound (known issues, Timing margin of the
+whole design). `build/synth/failing.txt` groups any failing endpoints by unit
+and by start and end register.
+
+No layout of the whole design has been run. The layout runs unit by unit from
+one config and SDC (`make pnr`, outside CI), because the whole design is far
+past 40,000 cells. The sequencer, row, solver, Chien-Forney, syndrome and
+register units were laid out on the current RTL with two decode contexts
+(`make pnr-unit-NAME`). Each routed with no DRC error and no unrouted net, was
+proved equal to its RTL, and has positive setup slack at the slow corner and
+positive hold slack at the fast corner. The syndrome unit meets hold with
+only +1.1 ps (`make pnr-unit-csyn`). Its flag RAMs need 50 ps of hold on their
+write data, so the layout config gives that unit alone a hold margin of 10 ps
+in the repair, without which it missed hold by 6.2 ps. The other units keep
+the figures of their last layout, and the known issues give each unit's
+figures.
+
+On the netlist of the current RTL, `make gl-xreset`, `make gl-test`,
+`make gl-test-write`, `make gl-test-mode`, `make gl-test-combine` and
+`make gl-test-contexts` pass with no unknown control output and no difference
+from the RTL copy. `make gl-test-combine` retains a failed block, arms it and
+combines it with its failed re-read (`undecodedcombine`, 50,667 cycles).
+`make gl-test-contexts` runs `ctxdead4`, in which two four-dead-track blocks
+decode at once, one in each context, and a block at eps = 0 then decodes
+beside the second of them, with every block matched to the model (30,387
 cycles). See `tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
