@@ -123,16 +123,10 @@ Features not built
 ------------------
 
 Every unit and feature of the requirements is built and tested at the top
-level, and so are the first two items of the later work, per-byte reliability
-erasures and combining two reads of one block. Of the third item, two blocks
-decoded at once, the groundwork is built: the syndrome store's third bank, the
-yield of a re-pass to a first pass, buffer corrections that carry their slot
-with pending corrections kept per slot, DEADLINE counted from the end of each
-block's syndrome pass, and a decode-end record per slot. The sequencer's two
-decode contexts are built as well, with entry under DECODE.CONTEXTS, the
-arbitration of column requests, row jobs, row table loads and descriptor
-writes, STATUS.CTX_BUSY and the overlap event. The top-level testbench follows
-both contexts. The other later items (C2 syndromes at ingest and error
+level, and so are the first three items of the later work: per-byte
+reliability erasures, combining two reads of one block, and two blocks decoded
+at once in two decode contexts (DECODE.CONTEXTS, STATUS.CTX_BUSY and
+CNT_OVERLAP included). The other later items (C2 syndromes at ingest and error
 histograms) are not started.
 
 Weaknesses
@@ -143,6 +137,23 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Sequencer step bound with two contexts
+     - ``sam_seq_dec_checker`` allows 32,768 cycles per step, twice the bound
+       of one context, because a step can wait behind a whole pass of the
+       other context in the shared engines. A context stalled for up to that
+       long is not flagged.
+   * - Pass end and priority checks
+     - ``a_pass_end`` judges a pass end by h rising, so the end of a vote,
+       force or stall step, which leaves h alone, is covered only by the
+       strict boundary properties of each context. The testbench checks
+       ``ctx.prio`` only in cycles where both blocks are in the middle of a
+       pass, and ``seq_arb`` proves that contention goes to ``ctx.prio``
+       without proving how ``ctx.prio`` is formed.
+   * - Ownership proof
+     - ``seq_owner`` is bounded at 20 cycles, and its contexts take any
+       offered block into either free context. The entry rule of
+       ``sam_seq`` (DECODE.CONTEXTS, context 0 first) is checked in
+       simulation only.
    * - Two decode ends in one cycle not seen at the top level
      - The probe sees a context end when its record has been written, and
        two ends in one cycle write their records one after the other, so it

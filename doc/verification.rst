@@ -852,6 +852,18 @@ Top-level tests
        10,000 cycles, the early ends and the drops without requiring any of
        them. Every block is still matched to the model. It writes
        DECODE.CONTEXTS to 1 before the first block
+   * - ctxredo0
+     - Block 0 fails on 40 bad rows whose exact copies arrive during its
+       first decode, and long-decode block 1 is taken by context 1 beside
+       it. Block 0 is re-decoded in context 0 while context 1 still holds
+       the long block (``cg_ctx`` bin ``redecode_beside_ctx0``). Both blocks
+       must end clean and match the model
+   * - ctxredoyounger
+     - Long-decode block 0 in context 0, then block 1 failing on 40 bad rows
+       whose exact copies arrive after its first decode. Block 1 is
+       re-decoded in context 1 while the older long block still decodes
+       (``cg_ctx`` bin ``redecode_younger``). Both blocks must end clean and
+       match the model
    * - deadwait
      - Four blocks at line rate, entry 0 a long-decode block of 150 links and
        the others with four dead tracks and one flipped bit per eight live
@@ -1577,7 +1589,13 @@ Unit tests
        = 500, so it has no window either. The
        testbench's pass unit takes a first pass while a re-pass runs, as in
        a yield, and checks that no second re-pass is requested meanwhile and
-       that the first pass never gets the re-pass's bank
+       that the first pass never gets the re-pass's bank. The testbench's
+       engines follow each job's context: the syndrome store keeps
+       ``upd_busy`` and the column map per bank, the column path and the row
+       unit answer with the job's context and slot, the row unit keeps one
+       working row table per context and takes one table load at a time.
+       The cases above run with DECODE.CONTEXTS = 1, and four of them again
+       with 2 (see Sequencer with two decode contexts)
    * - out
      - Drain of single blocks, full queue, reset in drain, long run
    * - csr
@@ -1608,6 +1626,72 @@ Unit tests
        exact copy arriving while the rows of a close are pushed, a queue
        that fills part way through a close, reset in mid-traffic and a first
        row in the first cycle after reset
+
+Sequencer with two decode contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-unit-seq`` runs these cases with DECODE.CONTEXTS = 2 after the
+cases of the table above. Throughout, the testbench checks that the two
+contexts never hold one slot or one bank, that ``ctx.prio`` follows the
+arbitration rule whenever both blocks are in the middle of a pass (a first
+decode below h = 2 wins over the other block, a re-decode never takes that
+rule, otherwise the older block in block order wins), that CNT_OVERLAP's
+pulse comes once for each block that enters while the other context is
+active, and that a re-decode loads its table only after its own pass has
+ended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``two_contexts_interleaved``
+     - Two blocks with row passes decode at once, with column latency jitter
+       and reordering. The younger enters before the older ends, and the
+       results of the two contexts alternate at least four times
+   * - ``ctx_busy_status``
+     - One block in each context. STATUS.CTX_BUSY equals each context's
+       active flag, one cycle late at most
+   * - ``two_decode_ends_one_cycle``
+     - Two clean blocks wait at a pass boundary on their banks' busy update
+       paths, which are released in one cycle, so both reach their decode
+       end together. Both records are written, each in its own slot, in two
+       rounds
+   * - ``younger_block_ends_first``
+     - A short block enters beside a long one and ends first. It is not
+       handed on before the older block
+   * - ``preempt_two_decoding``
+     - Two blocks decode and three wait, and a block opens in the last slot.
+       The oldest block ends early by preemption, the younger decoding block
+       ends normally
+   * - ``deadline_each_context``
+     - DEADLINE = 600 ends the first column pass of a four-dead-track block
+       in each context
+   * - ``contexts_written_while_busy``
+     - CONTEXTS written from 2 to 1 while context 1 decodes: the next block
+       enters only after context 1 is free. Written from 1 to 2 while context
+       0 decodes: the waiting block enters context 1 within one cycle
+   * - ``redecode_beside_decode``
+     - An undecoded block is held and decoded again while a long first
+       decode, kept at a pass boundary until then, runs in the other context.
+       The re-decode's table load follows its re-pass, and the priority is
+       checked with the younger re-decode below h = 2
+   * - ``arbitration_first_h2_then_order``
+     - Two long first decodes entered back to back, with the engines taking
+       half the offered jobs. The priority is checked both while both are
+       below h = 2 and while only the younger is
+   * - ``flush_and_mode_two_decoding``
+     - FLUSH, then a pending mode change, each while two failed held blocks
+       decode. Both windows close, both blocks are released after their
+       decode ends, and STATUS.IDLE stays low while a context decodes
+   * - ``combine_both_contexts_busy``
+     - A re-read ends failed beside an older long block, its context takes
+       the next block, and the drain is held until the older block's context
+       is taken again too. The combine is then decided with both contexts
+       busy and the re-read's context reused
+   * - ``random_errors_ctx2``, ``random_stream_ctx2``,
+       ``hold_stream_ctx2``, ``trailing_corrections_ctx2``
+     - The cases of the same names without the suffix, with two contexts
 
 Cover points
 ------------
@@ -1745,9 +1829,12 @@ mode and idle signals of the register block, IRQ_STATUS and the ``sts`` port.
 into ``sam_kes`` once for each solver, which samples the solver's front stage.
 ``cg_combine`` is in a fourth module (``dv/tb/sam_tb_combine_cover.sv``),
 bound into ``sam_seq``, which samples the retention unit and the source map of
-the combine. Every test prints the hits of the second and fourth modules in
-its figures, and the read-stream tests also print those of the probe and the
-flag hits of each solver.
+the combine. ``cg_ctx`` is in a fifth module (``dv/tb/sam_tb_ctx_cover.sv``),
+bound into ``sam_top``, which samples the sequencer's decode contexts, entry
+and arbiter, the solvers' hand-off to Chien-Forney and the yield of the
+syndrome pass. Every test prints the hits of the second, fourth and fifth
+modules in its figures, and the read-stream tests also print those of the
+probe and the flag hits of each solver.
 
 .. list-table::
    :header-rows: 1
@@ -1807,6 +1894,20 @@ flag hits of each solver.
        rank of read 1, and a staged row that ties with read 1 at rank 4.
        The same rows in a cross of read 1's rank (0 to 4) with read 2's
        rank (0 to 4), where a staged row of read 2 ranks 4
+   * - ``cg_ctx``
+     - Arbitration at the column request and at the row job input, by the
+       winning context and by the rule behind ``ctx.prio`` (first decode or
+       older block), and at the solvers' hand-off by the winning context.
+       Each early end (PREEMPT, DEADLINE, CAP) in each context. A block
+       taken by each context while the other is busy (an overlap), a
+       re-decode doing so in each context, and such a re-decode older and
+       younger than the other context's block. Both contexts busy, two
+       decode ends in one cycle, both records waiting to be written,
+       DECODE.CONTEXTS changed to 1 and to 2 while a context is busy, a
+       first pass and a re-pass waiting for a bank, a block offered with
+       both contexts busy, with DECODE.CONTEXTS at 1 and context 0 busy and
+       with it at 1 and only context 1 busy, and a re-pass yielding to a
+       first pass
 
 The cause terms are the retention unit's own, so the check that every release
 pulse has at least one of them only keeps the bins complete if the release
@@ -1921,6 +2022,91 @@ the bins of a test count only once it passes.
        to 4)
    * - ``ranks`` with read 1 at rank 4
      - combinemissing (against every rank), combine3 (against ranks 1 to 4)
+
+Decode contexts
+~~~~~~~~~~~~~~~
+
+``cg_ctx`` takes the RTL's own signals in the cycle in which the design acts.
+An arbitration bin counts every cycle in which both contexts offer a job at
+that input and the arbiter is free to choose. At the column request no job
+may be waiting there for a ready. At the row job input no job may be
+waiting, and the context that owns the input must have no row job left
+unanswered. At the hand-off both solver cores must hold results of different
+contexts, and neither may already be presented and waiting for Chien-Forney. The sequencer registers ``ctx.prio``, so
+the rule behind it is taken from the first-decode flags of the cycle before:
+the first-decode rule when exactly one context is in h < 2 of a first
+decode, otherwise the older-block rule. The solvers see only ``ctx.prio``,
+so their bins name the winner alone. A change of DECODE.CONTEXTS is taken
+from ``cfg.two_contexts``, so a write of the value already stored has no
+bin. The other bins count each occurrence once, in the cycle it begins.
+
+Eight bins need the two decodes aligned to the cycle and are waived in
+``dv/coverage_waivers.txt`` with that reason. They can be reached, but no
+short test reaches them. The row job input stays with its owner until every
+row job of that context is answered, so the priority decides there only when
+both contexts start a row pass in the same cycle. A lone solver result is
+taken or held at once, so the hand-off priority decides only when both cores
+finish in the same cycle, which the ``kes`` unit test drives with each
+context as ``ctx.prio``. Two decode ends in one cycle need both pass
+boundaries in that cycle, and two records waiting need the second end within
+the four cycles of the first record's write. The coverage report marks these
+bins as waived while they stay at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Tests
+   * - ``arbitration_point.col_ctx0_first``, ``col_ctx1_older``
+     - yieldrewrite, ctxyield, ctxcombinebusy
+   * - ``arbitration_point.col_ctx0_older``
+     - concurrent8, ctxends, ctxcount, preempt
+   * - ``arbitration_point.col_ctx1_first``
+     - concurrent8, ctxdeadline, ctxredoyounger
+   * - ``arbitration_point.row_*``, ``key_ctx0``, ``key_ctx1``
+     - Waived
+   * - ``early_end_point.preempt_ctx0``, ``preempt_ctx1``
+     - preempt, ctxpreempt
+   * - ``early_end_point.deadline_ctx0``
+     - deadline, early
+   * - ``early_end_point.deadline_ctx1``
+     - ctxdeadline
+   * - ``early_end_point.cap_ctx0``
+     - cap2, trail
+   * - ``early_end_point.cap_ctx1``
+     - trail, ctxreuse
+   * - ``entry_point.overlap_ctx0``
+     - trail, ctxdeadline, ctxredo0
+   * - ``entry_point.overlap_ctx1``
+     - concurrent8, trail, ctxdeadline
+   * - ``entry_point.redecode_beside_ctx0``
+     - ctxredo0
+   * - ``entry_point.redecode_beside_ctx1``
+     - ctxredo, yieldrewrite, ctxredoyounger
+   * - ``entry_point.redecode_older``
+     - ctxredo, yieldrewrite, ctxredo0
+   * - ``entry_point.redecode_younger``
+     - ctxredoyounger
+   * - ``occasion_point.both_busy``
+     - trail, concurrent8 and every test with an overlap
+   * - ``occasion_point.ends_together``, ``records_waiting``
+     - Waived
+   * - ``occasion_point.contexts_to_one_busy``
+     - ctxcount
+   * - ``occasion_point.contexts_to_two_busy``
+     - ctxcount, ctxreuse
+   * - ``occasion_point.first_pass_waits_bank``
+     - preempt, ctxpreempt, ctxcount, ctxevents, ctxstaged
+   * - ``occasion_point.repass_waits_bank``
+     - ctxstaged
+   * - ``occasion_point.block_waits_both_busy``
+     - ctxdeadline, preempt, ctxpreempt
+   * - ``occasion_point.block_waits_contexts_one``
+     - ctxcount, ctxreuse
+   * - ``occasion_point.block_waits_context1``
+     - ctxcount
+   * - ``occasion_point.repass_yields``
+     - yieldrewrite, ctxyield, ctxredo, ctxstaged
 
 Target measurements
 -------------------
@@ -2098,6 +2284,19 @@ listed in the known issues.
        retention, only by the end of the combine pass while a combine owns
        it, and at most one block is retained
      - Unbounded, induction at depth 3
+   * - ``seq_owner``
+     - With two decode contexts, a bank serves one block: the contexts never
+       share one, and a running syndrome pass shares its bank only with the
+       context that decodes the same slot. A slot is in one context at most,
+       and a block offered to the contexts is in neither
+     - Bounded, 20 cycles
+   * - ``seq_arb``
+     - The engine arbiter keeps one row table load in flight, starts each
+       requested load once with its context's slot and returns its done to
+       that context alone. Each job reaches the engine with its own
+       context's fields, a handshake there belongs to that context alone,
+       contention goes to ``ctx.prio`` and descriptor writes go one at a time
+     - Unbounded, induction at depth 4
 
 The update proof watches syndrome 0 of one column chosen by the solver, with
 one marked update of value 1 among zero-valued ones. The path is linear and
@@ -2160,8 +2359,8 @@ bound grows with these figures. It is not a measure of the design's speed. The
 cover task reaches a pass step of 12 cycles, the vote pass and a block end.
 
 The same property runs in ``make test-unit-seq`` and every top-level test
-through the sequencer's bound checker, with figures that fit the real partners: every step ends within
-16,384 cycles, and a block ends within (4 x CAP + 3) steps, or within DEADLINE
+through ``sam_seq_dec_checker``, bound once for each decode context, with
+figures that fit the real partners: every step ends within 32,768 cycles, and a block ends within (4 x CAP + 3) steps, or within DEADLINE
 plus 9 steps when DEADLINE is set and that is less. The block bound is checked
 only while CAP and DEADLINE keep the values they had when the block was taken.
 
@@ -2220,6 +2419,57 @@ ownership, ``a_release_valid``, ``a_release_one_cause``,
 ``a_owned_no_release``, ``a_combine_owned`` and ``a_kept_until_release`` the
 release, ``a_one_retained`` the single retention, and ``a_hand_ended`` the
 hand-off of an ended block only.
+
+Decode contexts
+~~~~~~~~~~~~~~~
+
+The ownership proof runs the slot module with its bank pool and entry order
+at the design's sizes, beside two free decode contexts. A context takes any
+offered block while it is free, ends once its bank's pass is done, in the
+same cycle as the other context or not, and finishes in a cycle of its own.
+Ingest, the syndrome pass (one at a time), the drain and the staging windows
+are the free partners of ``seq_slots``. The cover task reaches both contexts
+busy while a pass runs, and both contexts ending in one cycle.
+
+The arbiter proof runs ``sam_seq_arb`` alone. Its contexts hold an offered
+job until it is taken and ask for one table load at a time, keeping its
+slot, and the row unit answers only the jobs and the load in flight. The row
+input stays with its last context until that context's row jobs are
+answered, because the row unit reads the pass fields of a job late, so
+contention on it goes to ``ctx.prio`` only once that context has none in
+flight. The cover task reaches a column request and a row job of context 1
+taken while context 0 offers one too, and a load that waited for another.
+
+Both run through ``make -f formal/formal.mk formal``, which takes every
+``.sby`` file in ``formal/``. Their CPU times, as SymbiYosys reports them on
+a machine shared with other runs, are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - CPU time
+   * - ``seq_owner``
+     - 77 to 79 s for the bounded task, and 7 s for the cover task run
+       alone (86 s as SymbiYosys reports it beside the bounded task)
+   * - ``seq_arb``
+     - 1 s for each task
+
+The properties are concurrent assertions in ``sam_seq_ctx_checker`` in
+``rtl/seq``, which is bound into ``sam_seq`` in ``make test-unit-seq`` and
+the top-level tests. ``a_ctx_banks``, ``a_pass_banks`` and ``a_pass_start``
+cover the banks, and ``a_ctx_slots`` the slots. ``a_job_tags`` and
+``a_result_tags`` check that every job leaves and every result returns with
+its context's slot, ``a_no_extra`` that a result comes only with a job of
+its kind in flight for its context, and ``a_none_lost`` that a context holds
+no job once free. ``a_pass_end`` checks that h rises only with none of the
+context's jobs in flight, and ``a_one_load``, ``a_load_done`` and
+``a_load_ctx`` that one table load is in flight, for a context that holds
+the named slot. Each is written as one expression, and the ownership proof
+takes the same module with ``IMMEDIATE`` set, which turns them into
+immediate assertions. The proofs do not cover the job accounting and the
+pass end on the decode contexts themselves, which are checked in simulation
+only.
 
 .. list-table:: Proofs of the write path and the port owners
    :header-rows: 1
@@ -2402,10 +2652,11 @@ once per run:
   merges. ``make coverage-clean`` drops the data.
 * ``make mutants`` keeps one copy of the tree per worker. A row changes its
   line in that copy and puts it back afterwards. The unit testbench of the row
-  is built without coverage at ``-O0``, with every generated C++ file compiled
+  is built without coverage at ``-Og``, with every generated C++ file compiled
   alone, so that ccache compiles again only the files that the row changed.
   The test ends at its first failed check (``+stop_on_fail``), which is all
-  that the verdict needs. A surviving row runs its test to the end.
+  that the verdict needs. A surviving row runs its test to the end. Each row
+  and baseline prints its wall and CPU time.
 * ``make formal`` runs the two mutant equivalence proofs beside the other
   proofs.
 
@@ -2582,6 +2833,130 @@ with line coverage alone (no covergroups), 26 s with the line coverage
 limited to the RTL, and 21 s with every C++ file at ``-O2``, at a build of
 999 s of CPU time. The top-level tests are therefore the largest share of
 ``make test``.
+
+Room for the two decode contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second decode context adds about 20 top-level tests, unit cases, proofs
+and about 18 mutant rows, together about 2,500 s of CPU time. The cuts below
+make room for them. No test, unit case, proof, mutant row or cover point was
+dropped, and no goal, proof depth or kill rule was changed. The CPU times are
+user plus system time on the shared 8-core machine at a load of 8 to 17. Each
+pair of figures was measured under about the same load.
+
+The mutant builds moved from ``-O0`` to ``-Og``. At ``-O0`` a unit test ran
+seven to eleven times as long as at ``-Og``, and most of the stage was spent
+in baselines, survivors and rows killed late. A row whose change removes a
+signal of an inlined module changes the testbench's root header, and then
+every generated file compiles again (M19 recompiled 69 of 72 files), so
+``-O1``, which took twice the compile time of ``-O0`` for ``seq``, was not
+used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - ``-O0``
+     - ``-Og``
+   * - ``make mutant-unit-seq``, empty cache (build and run)
+     - 76 s and 88 s
+     - 95 s and 12 s
+   * - ``make mutant-unit-csyn``, empty cache (build and run)
+     - 79 s and 40 s
+     - 89 s and 4 s
+   * - Row M19 (``csyn``, killed late, every file compiled again)
+     - 92 s
+     - 84 s
+   * - Row M21 (``csyn``, killed early)
+     - 29 s
+     - 22 s
+   * - ``make mutants``
+     - 4,675 s in the last CI run (88 rows, eight workers)
+     - 2,080 s with ``JOBS=2`` and an empty cache, on an earlier tree whose
+       ``seq`` unit testbench still builds (89 rows with M40, whose line is
+       gone there)
+
+Both ``make mutants`` runs gave the same verdicts: every row killed before is
+killed, and the survivors are the same (M37, M56, M61, M62, M72 and M76
+listed, M17 and M49 waived). The run on the earlier tree failed only on M40.
+No mutant row names a top-level test.
+
+The top-level tests below were shortened. Most of them run their stream at
+twice the line rate (``+rate=200``), where the rate is not what the test is
+there to show, and some stalls end sooner after the last row is sent. Each
+shortened test passed with the same block, drop, retention and combine
+figures, except where the table says otherwise, and with the same functional
+cover points and RTL line and branch points as before (``make coverage`` lists the points that one run alone hits).
+Each figure is one run of the command of ``make test-top-NAME`` on the
+coverage build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Change
+     - CPU time before
+     - CPU time after
+   * - queuefull
+     - host stall 240,000 cycles instead of 600,000, twice the line rate.
+       The stall still outlasts the stream, so the blocks are dropped in the
+       same 16 records and 6 status records are lost, as before
+     - 110 s
+     - 47 s
+   * - retainsame16 (both runs)
+     - twice the line rate
+     - 145 s
+     - 98 s
+   * - retainsamedrop (both runs)
+     - twice the line rate, stalls 60,000 and 65,000 cycles instead of
+       120,000 and 130,000. A block still takes the retained slot and two
+       drop records are compared (7 blocks dropped instead of 6)
+     - 110 s
+     - 63 s
+   * - combineplain
+     - twice the line rate
+     - 76 s
+     - 55 s
+   * - combinec4
+     - twice the line rate
+     - 63 s
+     - 48 s
+   * - combinec1
+     - twice the line rate
+     - 34 s
+     - 25 s
+   * - hoststall
+     - host stall 100,000 cycles instead of 200,000, twice the line rate,
+       so that the same seven blocks are dropped in one record
+     - 44 s
+     - 23 s
+   * - trackdie
+     - host stall 75,000 cycles instead of 150,000, twice the line rate
+     - 45 s
+     - 23 s
+   * - retainunsent, retaindrop
+     - host stall 120,000 cycles instead of 200,000, which still ends after
+       the re-read
+     - 41 s and 40 s
+     - 27 s and 27 s
+   * - retainhold, retainhold0
+     - host stall 100,000 cycles instead of 150,000
+     - 33 s and 31 s
+     - 24 s and 23 s
+   * - flagb3, wrap, skew, dtdwrite, retaintake
+     - twice the line rate
+     - 37 s, 37 s, 27 s, 25 s and 28 s
+     - 20 s, 20 s, 15 s, 13 s and 21 s
+   * - single, colerr, missing, row255, dead5, flagb1
+     - twice the line rate
+     - 19 s, 19 s, 19 s, 21 s, 21 s and 20 s
+     - 11 s, 10 s, 12 s, 12 s, 12 s and 12 s
+
+Together the tests above take about 400 s less, and ``make mutants`` about
+2,600 s less. At twice the line rate ``flush`` dropped a block, ``flush`` and
+``flagext`` missed two branches of ingest that they hit at the line rate,
+``malformed`` failed a check and ``combinec3`` failed its slot prediction, so
+these four keep the line rate. The proofs were not changed.
 
 Not covered
 -----------
