@@ -158,9 +158,9 @@ Weaknesses
      - The probe sees a context end when its record has been written, and
        two ends in one cycle write their records one after the other, so it
        counts ends of both contexts within two cycles. None were seen in
-       ``ctxends``, ``concurrent8`` and ``concurrent``. The coverage data of
-       these runs holds no cover point of the design for two ends in one
-       cycle
+       ``ctxends``, ``concurrent8`` and ``concurrent``, and the context cover
+       module's ``ends_together`` bin stays at 0 in ``ctxends`` and
+       ``concurrent8``
    * - Early ends given to a decode by rule
      - PREEMPT and DEADLINE carry no context. The probe gives each to a
        decode that ended in the last two cycles, else to the oldest block
