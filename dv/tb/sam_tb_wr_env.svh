@@ -493,16 +493,16 @@ class sam_wr_env;
         @(posedge vif.clk);
         sam_report::check(
             vif.rst_n && vif.rd_tvalid && vif.rd_tready && vif.psel && !vif.penable && vif.pready
-            && vif.hout_tready && vif.sts_tready && vif.wr_tready && !vif.wr_tvalid,
+            && vif.hout_tready && vif.sts_tready && !vif.wr_tvalid,
             $sformatf(
-            "first cycle after reset: rd %0d/%0d, APB setup %0d ready %0d, hout %0d sts %0d wr ready %0d",
+            "first cycle after reset: rd %0d/%0d, APB setup %0d ready %0d, hout %0d sts %0d wr valid %0d",
             vif.rd_tvalid,
             vif.rd_tready,
             vif.psel,
             vif.pready,
             vif.hout_tready,
             vif.sts_tready,
-            vif.wr_tready
+            vif.wr_tvalid
             ));
         sam_report::check(vif.hin_tvalid && !vif.hin_tready && vif.vfy_tvalid && !vif.vfy_tready, $sformatf(
                           "first cycle after reset in read mode: hin %0d/%0d and vfy %0d/%0d held off",

@@ -142,8 +142,9 @@ module sam_seq_retain_checker
   a_finish_stable :
   assert property (dec_finish |-> $stable(fin_failed));
 
-  // a slot taken from the retained copy by ingest releases the copy in the same cycle
+  // A slot taken from the retained copy by ingest releases the copy in the same cycle. A
+  // descriptor handed off in that cycle may be retained after the release, in another slot.
   a_take_releases :
-  assert property (keep_valid && alloc_kept |-> released ##1 !keep_valid);
+  assert property (keep_valid && alloc_kept |-> released ##1 (!keep_valid || keep_slot != $past(keep_slot)));
 
 endmodule
