@@ -11,10 +11,8 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-Three top-level tests are listed as failing in ``make test``: ``ctxtrail``,
-which shows a retention case at a take of the retained slot, and
-``wresetbusy`` and ``wresetrand``, which fail on a draw of the testbench's own
-tape sink. No unit test case and no run of ``make test-sim-assert`` is listed
+One top-level test is listed as failing in ``make test``: ``ctxtrail``,
+which shows a retention case at a take of the retained slot. No unit test case and no run of ``make test-sim-assert`` is listed
 as failing. Six mutant rows survive without a waiver. Five of them are proved
 equal to the product, and M76 is equal by reasoning only. The table allows two
 waivers, and M17 and M49 hold them.
@@ -34,15 +32,6 @@ waivers, and M17 and M49 hold them.
        where the retention reference releases block 103 one cycle later and
        retains block 105, and RETAIN_STATUS ends with block 104 (00680001,
        reference 00690001)
-   * - ``top/wresetbusy``, ``top/wresetrand``
-     - Fail on one check only: the first cycle after a reset in write mode
-       must see every port ready, ``wr_tready`` included, but ``wr_tready``
-       comes from the testbench's own tape sink, which draws it at random in
-       these tests. The write-path register check now also reads DECODE (at
-       its reset value 2) and CNT_OVERLAP below the new end of the register
-       map at 0x0DC, which moves the reset by a few cycles onto a cycle in
-       which the sink draws 0. The check must hold the sink ready in that
-       cycle rather than depend on the draw
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
@@ -278,8 +267,15 @@ Weaknesses
        comparison. They never enter it, because an open copy takes only
        corrections of its own slot.
    * - Cover points
-     - Every cover point of the test plan is a covergroup bin, and the last
-       ``make coverage``, in the last CI run, hit all 152. The refusals with
+     - Every cover point of the test plan is a covergroup bin. Eight bins of
+       the decode contexts (``cg_ctx``) are reachable but waived, because no
+       short test aligns the two contexts to one cycle: the four bins of row
+       job arbitration, the two of the solver hand-off by context (the kes
+       unit test drives both), two decode ends in one cycle and two records
+       waiting. So the priority at the row job input and at the solver
+       hand-off, and the serialized record writes, are shown by unit tests
+       only (``make test-unit-kes``, ``make test-unit-seq``
+       ``two_decode_ends_one_cycle``). The refusals with
        an unarmed copy kept and for a lost re-read mark
        rest on retainswap and retainswaparm, the slot-taken release and the
        refusal with no other slot free on retaintake, the ranks 1 and 3 of
