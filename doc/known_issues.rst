@@ -178,6 +178,29 @@ Weaknesses
        becomes ready only after one context has become free. ``ctxstaged`` and
        ``ctxcombinebusy`` therefore keep a third block out of the store, and
        the case with all three banks held is not checked for its entry order.
+   * - Decode time with two decode contexts
+     - The current RTL takes a few more cycles for the same work than the
+       one-context design, though every target is still met. The time from
+       block close to the end of half-iteration 2 rose from 8,576 to 8,593
+       cycles highest (8,433 to 8,450 mean) in ``make test-top-throughput`` and
+       from 8,573 to 8,589 (8,562 to 8,578 mean) in ``make test-top-linerate``,
+       and the decoder cycles per block rose by one. Each context's pass
+       boundary sees the bank's update status through a register, which keeps
+       the bank select off the boundary's enables. A copy of the current RTL
+       without that register gives 8,592 cycles to h = 2 and 9,701 decoder
+       cycles in ``throughput``, so the register costs one cycle there. The
+       other 16 cycles came with the change to two contexts, in the RTL or in
+       the probe, which now reads the h of each context. Since the decode
+       length stayed the same, they lie in where h = 2 is seen inside the
+       decode, and the change that moved it was not isolated. The register
+       costs more on a long decode, which crosses 302 pass boundaries. Without
+       it a long-decode block takes 23,409 to 23,428 cycles in
+       ``make test-top-concurrent1``, the blocks behind it reach h = 2 at most
+       12,045 cycles after their last rows and wait at most 3,168 cycles for
+       the context, and the long-decode blocks of ``make test-top-deadchain``
+       end by DEADLINE 29,023 to 29,075 cycles after their syndrome passes.
+       With it these are 23,437 to 23,475, 12,088, 3,215 and 29,036 to 29,091
+       cycles.
    * - Wrong bytes reported clean at eps = 32
      - With four dead tracks the column code has no check left, so a live row
        with two flipped bits that the row code miscorrects past the filter is
@@ -457,14 +480,16 @@ Checks outside CI or incomplete
      - State
    * - Deadline stream
      - ``make test-top-deadchain`` runs the stream that the deadline rule was
-       set for, outside CI because it is long, and fails as listed above. Its
-       long-decode blocks reach DEADLINE only by waiting behind the long block
-       before them, because no block that the channel model builds decodes
-       past DEADLINE = 29,000 alone (see the verification guide, Long-decode
-       blocks). The review's rule that deadline-bound blocks end by DEADLINE
-       is therefore checked by the probe times of every block (DEADLINE set
-       only once a block's count has reached it, and no block running more
-       than a column pass past it), not by naming the long blocks.
+       set for, outside CI because it is long, and passes. No block that the
+       channel model builds decodes past DEADLINE = 29,000 alone (see the
+       verification guide, Long-decode blocks). With one context the
+       long-decode blocks reached DEADLINE only by waiting behind the long
+       block before them. With two they wait for no context and reach it
+       because they share the engines with the blocks beside them. The
+       review's rule that deadline-bound blocks end by DEADLINE is therefore
+       checked by the probe times of every block (DEADLINE set only once a
+       block's count has reached it, and no block running more than a column
+       pass past it), not by naming the long blocks.
        ``make test-top-deadwait`` lets a block's deadline pass before its
        decode starts only by writing DEADLINE down to 2,000 while the block
        waits, because with one context the block in the decoder reaches an

@@ -184,8 +184,11 @@ other dead tracks live. A chain column then holds (32 - eps) / 2 heavy errors,
 and each link also fills the erased rows and puts them on the row list. The
 erased bytes of the chain columns are heavy and drawn from the last link back,
 so that no state of an erased row is miscorrected by a row solve. At eps = 16
-a link costs about 16 cycles more than at eps = 0, and 172 links decode in
-26,379 cycles from the end of the syndrome pass (``make test-top-deadchain``).
+a link costs about 16 cycles more than at eps = 0, and 172 links decoded in
+26,379 cycles from the end of the syndrome pass in ``make test-top-deadchain``
+when the decoder had one context. With two contexts the long-decode blocks of
+that test share the engines with the blocks beside them and end by DEADLINE
+(Target measurements).
 The staircase is bounded by the 175 columns and by CAP, since h = 2 L + 2, so
 no long-decode block decodes past DEADLINE = 29,000 alone. A one-block run of
 ``longdec`` with ``+long_links=174 +long_erased=00002004
@@ -2182,29 +2185,32 @@ the figures.
      - 2
      - none
    * - ``make test-top-concurrent``
-     - 8,594 and 7,844 cycles
+     - 8,595 and 7,846 cycles
      - 0 of 64
      - 0 cycles
      - 16
      - none
    * - ``make test-top-concurrent1``
-     - 12,045 and 8,706 cycles
-     - 16 of 64, each right behind a long-decode block (11,990 to 12,045)
-     - 3,168 cycles
+     - 12,088 and 8,718 cycles
+     - 16 of 64, each right behind a long-decode block (12,029 to 12,088)
+     - 3,215 cycles
      - 0
      - none
    * - ``make test-top-deadchain``
-     - 8,593 cycles highest over the eight four-dead-track blocks
+     - 8,595 cycles highest over the eight four-dead-track blocks
      - 0 of 8
      - 0 cycles
      - 3
-     - the three long-decode blocks end by DEADLINE, 29,023 to 29,075
+     - the three long-decode blocks end by DEADLINE, 29,036 to 29,091
        cycles after their syndrome passes
 
-A long-decode block of 150 links takes 29,366 and 29,373 cycles from its take
-to its end in ``concurrent8`` beside the other context's blocks, against
-23,415 and 23,429 with one context, because the two contexts share the
-solvers, Chien and the row unit.
+A long-decode block of 150 links takes 29,378 to 29,738 cycles from its take
+to its end in ``concurrent`` beside the other context's blocks, against 23,437
+to 23,475 in ``concurrent1`` with one context, because the two contexts share
+the solvers, Chien and the row unit. The long-decode blocks of 172 links in
+``deadchain`` take 31,846 to 31,901 cycles. Each 64-block stream took 5 to 7
+minutes of wall time on the coverage build, run three at a time, and
+``deadchain`` took 41 s.
 
 Coverage, proofs and mutants
 ----------------------------

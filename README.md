@@ -141,16 +141,18 @@ targets are given beside them.
 | --- | --- | --- | --- |
 | Buffer reads per block, clean channel | 5,280 words (2,816 syndrome pass, 2,464 drain), 0 solver and Chien cycles | two full-block reads (5,632 words), 0 solver cycles | `make test-top-clean` |
 | Solver and Chien activity, one flipped bit per 20 rows, 64 blocks | 3.78% of block time (430 solver and 228 Chien cycles per block) | at most 5% | `make test-top-activity` |
-| Block close to end of the second half-iteration, four dead tracks and one flipped bit per eight live rows | 8,576 cycles highest, 8,433 mean | 10,000 | `make test-top-throughput` |
-| Stream of 64 blocks at line rate, same channel | No drop or early end. The decoder, the slowest stage, takes 9,701 cycles per block at most (9,231 mean). The 48 failed blocks were held for rewritten rows that never came, without a drop | one block per 17,440 cycles | `make test-top-throughput` |
-| Line rate with four dead tracks and one flipped bit in each of 28 live rows, 64 blocks | 64 of 64 blocks end clean with the data written. The time from block close to end of the second half-iteration is 8,573 cycles at most (8,562 mean), and the decoder takes 9,527 cycles per block at most (9,457 mean) | every block clean, one block per 17,440 cycles, 10,000 | `make test-top-linerate` |
+| Block close to end of the second half-iteration, four dead tracks and one flipped bit per eight live rows | 8,593 cycles highest, 8,450 mean | 10,000 | `make test-top-throughput` |
+| Stream of 64 blocks at line rate, same channel | No drop or early end. The decoder, the slowest stage, takes 9,702 cycles per block at most (9,232 mean). The 48 failed blocks were held for rewritten rows that never came, without a drop | one block per 17,440 cycles | `make test-top-throughput` |
+| Line rate with four dead tracks and one flipped bit in each of 28 live rows, 64 blocks | 64 of 64 blocks end clean with the data written. The time from block close to end of the second half-iteration is 8,589 cycles at most (8,578 mean), and the decoder takes 9,528 cycles per block at most (9,458 mean) | every block clean, one block per 17,440 cycles, 10,000 | `make test-top-linerate` |
 | Encoder, write channel never stalled | 3,072 cycles per block (12 per row, one bubble), 650 host wait cycles per block | 16 bytes per cycle | `make test-top-wcycles`, `make test-unit-enc` |
 | Host rate with the write channel at the tape rate and about 8 rewrites per block | 970.2 MB/s with 7.83 rewrites per block | 1,000 x 256 / (256 + 7.83) = 970.3 MB/s | `make test-top-wrate` |
 | Dead-track detection of a track replaced by random bytes | 32 rows, 37 for a track dying mid-block under full slots, and 63 rows worst over 96 offsets | 64 rows | `make test-top-trackdie`, `make test-unit-dtd` |
 | Live tracks at one flipped bit per row | no track declared dead in 64 blocks, nor in 65,536 rows per track | never | `make test-top-livetrack`, `make test-unit-dtd` |
 | Solver cycles per column | 33, and 36 for a column whose flags add rows to E | at most 40 | `make test-unit-coldec` |
 | Byte flags, 64 blocks with 17 to 30 wrong bytes in every column, most flagged | 64 of 64 blocks clean with the data written at the default FLAG_LIMIT, and 0 of 64 clean at FLAG_LIMIT 0, as the model says | every block clean | `make test-top-flagbenefit`, `make test-top-flagbenefit0` |
-| Line rate with byte flags, three dead tracks, flagged bursts and one flipped bit per eight live rows, 64 blocks | No drop or early end. The time from block close to end of the second half-iteration is 7,428 cycles at most (7,289 mean), with 35.5 solver cycles per column job. 61 of 64 blocks end clean, the first three failing before the dead tracks are detected, as the model says | one block per 17,440 cycles, 10,000 | `make test-top-flagthroughput` |
+| Line rate with byte flags, three dead tracks, flagged bursts and one flipped bit per eight live rows, 64 blocks | No drop or early end. The time from block close to end of the second half-iteration is 7,406 cycles at most (7,271 mean), with 35.5 solver cycles per column job. 61 of 64 blocks end clean, the first three failing before the dead tracks are detected, as the model says | one block per 17,440 cycles, 10,000 | `make test-top-flagthroughput` |
+| Long-decode blocks beside four-dead-track blocks, 64 blocks at line rate with every fourth a long-decode block of 150 links, two decode contexts | No drop or early end, and every block matches the model. The first decode of every block reaches h = 2 at most 8,595 cycles after its last row (7,846 mean), no block waits for a context, and CNT_OVERLAP counts 16. A long-decode block takes 29,378 to 29,738 cycles beside the other context | every block at h = 2 within 10,000 cycles of its last row, no drop or early end | `make test-top-concurrent` |
+| The same stream with one decode context (DECODE.CONTEXTS = 1) | No drop or early end. The 16 blocks right behind a long-decode block reach h = 2 12,029 to 12,088 cycles after their last rows (8,718 mean over all 64), and a block waits up to 3,215 cycles for the context. A long-decode block takes 23,437 to 23,475 cycles | no target, run for comparison | `make test-top-concurrent1` |
 | Combining two reads, 32 blocks each read twice with five dead tracks in each read (two dead in both) and one flipped bit per eight live rows | Every read fails alone, and 32 of 32 combined blocks end clean with the data written. With RETAIN.ENABLE = 0, 64 of 64 reads fail | every combined block clean | `make test-top-combine`, `make test-top-combine0` |
 | Combine pass | 2,944 cycles, the same as a re-pass of the slot | re-pass plus 64 cycles (3,008) | `make test-unit-csyn` |
 | Row flag bits read by one syndrome pass | 109,824 (one 39-bit word per buffer word), 720,896 before the store was rebuilt | no target set | `make test-unit-csyn` |
@@ -199,3 +201,19 @@ failed and some end clean with wrong bytes, because live rows with two flipped
 bits are beyond the code at eps = 32. The RTL matches the reference model
 block for block there (`make test-top-throughput`). The known issues list this
 and every other known issue.
+
+With two decode contexts, a block that needs a long decode no longer holds
+back the blocks behind it. In `make test-top-concurrent` every block reaches
+h = 2 within the 10,000-cycle target while a long-decode block runs in the
+other context, and no block waits for a context. The same stream with
+DECODE.CONTEXTS = 1 (`make test-top-concurrent1`) puts each block that follows
+a long-decode block about 2,000 cycles past the target. The long-decode block
+pays for this with about 6,000 more cycles of decode, because the solvers,
+Chien and the row unit serve both contexts. In `make test-top-deadchain` three
+long-decode blocks of 172 links at eps = 16 end by DEADLINE 29,036 to 29,091
+cycles after their syndrome passes, and the eight four-dead-track blocks
+behind them reach h = 2 at most 8,595 cycles after their last rows. The other
+streams of the table keep one context busy at a time. Their activity and
+buffer reads are those of the one-context design, and their times to h = 2
+and decoder cycles are at most 17 cycles longer (known issues, Decode time
+with two decode contexts).
