@@ -67,15 +67,18 @@ apart from the Galois-field tables that a committed script generates.
   specification (Combining two reads). The descriptor
   flags RETAINED and COMBINED and gives the rows taken, and four counters and
   RETAIN_STATUS report retention to firmware.
-- Groundwork for two blocks decoded concurrently, with one decode context:
-  every column and row job carries its block's slot through to its buffer
-  correction, and the buffer counts pending corrections per slot, so a decode
-  ends without waiting for the buffer and only that slot's drain or re-pass
-  waits. The syndrome store has three banks, so the pass of a block can run
-  while one block decodes and the next waits with its bank, and a re-pass or
+- Two blocks decoded concurrently, in two decode contexts that share the
+  solvers, Chien-Forney, the row unit and the update paths. Every job, result
+  and correction carries its context, and every buffer correction its slot,
+  and the buffer counts pending corrections per slot, so a decode ends
+  without waiting for the buffer. The syndrome store has three banks, so the
+  pass of the next block runs while two blocks decode, and a re-pass or
   combine pass yields the pass unit to a first pass at its next slice
-  boundary. DEADLINE counts from the end of each block's syndrome pass
-  (default 29,000 cycles). The second decode context is not built yet.
+  boundary. Blocks enter decode in block order, and a block in the first two
+  half-iterations of its first decode wins the shared engines. DEADLINE
+  counts from the end of each block's syndrome pass (default 29,000 cycles).
+  DECODE.CONTEXTS selects one or two contexts (default 2), and STATUS.CTX_BUSY
+  and CNT_OVERLAP show their use.
 - APB4 registers with a 16-entry block-status queue, counters and an
   interrupt. The register header is `include/sam_regs.h`.
 
@@ -91,10 +94,10 @@ rather than one beat in every cycle, which is listed with its figures in the
 known issues. Wrong bytes reported clean at eps = 32 are a limit of the code,
 stated in the algorithm specification, not of the design.
 
-Since the release, main adds the first two items of the requirements' later
-work, per-byte reliability erasures and combining two reads of one block, with
-their tests and layouts, registers the APB read data, and builds the parts of
-the third item that stand with one decode context.
+Since the release, main adds the first three items of the requirements' later
+work, per-byte reliability erasures, combining two reads of one block and two
+blocks decoded concurrently, with their tests and layouts, and registers the
+APB read data.
 
 ## Layout
 
