@@ -2179,7 +2179,7 @@ the figures.
      - CNT_OVERLAP
      - Early ends and drops
    * - ``make test-top-concurrent8``
-     - 8,571 and 7,837 cycles
+     - 8,572 and 7,838 cycles
      - 0 of 8
      - 0 cycles
      - 2
@@ -2207,10 +2207,10 @@ the figures.
 A long-decode block of 150 links takes 29,378 to 29,738 cycles from its take
 to its end in ``concurrent`` beside the other context's blocks, against 23,437
 to 23,475 in ``concurrent1`` with one context, because the two contexts share
-the solvers, Chien and the row unit. The long-decode blocks of 172 links in
-``deadchain`` take 31,846 to 31,901 cycles. Each 64-block stream took 5 to 7
-minutes of wall time on the coverage build, run three at a time, and
-``deadchain`` took 41 s.
+the solvers, Chien and the row unit. The two in ``concurrent8`` take 29,497
+and 29,502 cycles. The long-decode blocks of 172 links in ``deadchain`` take
+31,846 to 31,901 cycles. Each 64-block stream took 3 to 7 minutes of wall time
+on the coverage build, run three at a time, and ``deadchain`` took 41 s.
 
 Coverage, proofs and mutants
 ----------------------------
