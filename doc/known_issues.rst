@@ -25,13 +25,18 @@ waivers, and M17 and M49 hold them.
    * - ``top/ctxtrail``
      - Ten failed blocks at six times line rate, each retained in turn while
        the next opening takes the retained slot. In cycle 26,179 the
-       descriptor of block 104 is handed to the drain as an opening takes the
-       retained slot of block 103. The sequencer's retention checker fails
-       there (``a_take_releases``), on the one-context design as well. With
-       the checker left out, block 104 is retained and block 105 is not,
-       where the retention reference releases block 103 one cycle later and
-       retains block 105, and RETAIN_STATUS ends with block 104 (00680001,
-       reference 00690001)
+       descriptor of block 104 is handed to the drain in the cycle in which an
+       opening takes the retained slot of block 103. The design releases block
+       103 and retains block 104 in that cycle, as the specification judges
+       retention after a release of the same cycle. The retention reference
+       sees the take only from STATUS, a cycle or more later, so it keeps
+       block 103 at the hand-off, expects block 104 not retained and block
+       105 retained, and ends with RETAIN_STATUS 00690001 where the design
+       reads 00680001. Releasing the copy at the reference's own prediction
+       of the take was tried and fails ``preempt`` and ``ctxpreempt``, whose
+       predicted takes are not exact. The sequencer's checker
+       ``a_take_releases`` had the same fault and now allows the retention of
+       a new descriptor in the cycle of the take
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
