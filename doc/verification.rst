@@ -867,6 +867,14 @@ Top-level tests
        re-decoded in context 1 while the older long block still decodes
        (``cg_ctx`` bin ``redecode_younger``). Both blocks must end clean and
        match the model
+   * - ctxrepasswait
+     - Five blocks at three times line rate. Block 0 fails on four bad
+       tracks and its rows are rewritten three blocks later, blocks 1 and 2
+       are long-decode blocks, and blocks 3 and 4 follow them. When block 0's
+       staging window closes, both contexts hold the long blocks and block
+       3's pass holds the third bank, so the re-pass waits for a bank
+       (``cg_ctx`` bin ``repass_waits_bank``). Every block must match the
+       model and block 0's re-decode must end clean
    * - deadwait
      - Four blocks at line rate, entry 0 a long-decode block of 150 links and
        the others with four dead tracks and one flipped bit per eight live
@@ -2101,7 +2109,7 @@ bins as waived while they stay at zero.
    * - ``occasion_point.first_pass_waits_bank``
      - preempt, ctxpreempt, ctxcount, ctxevents, ctxstaged
    * - ``occasion_point.repass_waits_bank``
-     - ctxstaged
+     - ctxrepasswait
    * - ``occasion_point.block_waits_both_busy``
      - ctxdeadline, preempt, ctxpreempt
    * - ``occasion_point.block_waits_contexts_one``
