@@ -2680,6 +2680,18 @@ goals and kill rules are unchanged.
 Measurements
 ~~~~~~~~~~~~
 
+The last whole run on the 8-core machine, on a clean clone of the tree with two
+decode contexts and an empty HOME, took 1,239 s of wall time and 7,648 s of
+CPU time: ``make lint`` 11 s, ``make elab`` 2 s, ``make test`` 621 s of wall
+time and 3,984 s of CPU time (model cross-check, 14 unit tests and 165
+top-level tests passed, ``ctxtrail`` failing as listed), ``make coverage`` 9 s,
+``make formal`` 597 s and 594 s of CPU time (every proof passed),
+``make mutants`` 422 s and 2,836 s of CPU time (every row killed or listed).
+In that run ``make test-sim-assert`` failed in its source scan only, because
+slang refused a class member of the testbench hub used before its
+declaration. The member was moved, and ``make test-sim-assert`` then passed
+15 of 15 on its own in 31 s of wall time.
+
 The earlier layout built the top-level and unit testbenches twice (once for
 ``make test`` and once with coverage), copied the tree and built its unit
 testbench from scratch for every mutant row, and ran every mutant's test to

@@ -141,6 +141,9 @@ class sam_probe_hub;
 
   // binding of blocks to contexts, and the cases of two contexts
   longint unsigned t_take[NUM_CTX];
+  // A context is busy from its take until its decode end, and a take beside a busy context counts
+  // into CNT_OVERLAP.
+  bit ctx_busy[NUM_CTX];
   int takes[NUM_CTX];
   int overlap_pulses;
   int overlap_expected;
@@ -633,10 +636,6 @@ class sam_probe_hub;
   endfunction
 
   // decoder activity, per context
-  // A context is busy from its take until its decode end, and a take beside a busy context counts
-  // into CNT_OVERLAP.
-  bit ctx_busy[NUM_CTX];
-
   function void on_take(int ctx);
     t_take[ctx] = cycle_now;
     takes[ctx]++;

@@ -162,7 +162,7 @@ targets are given beside them.
 | Chien cycles per column | 16 | 16 | `make test-unit-coldec` |
 | Syndrome pass | 2,834 cycles | 2,816 plus a tail | `make test-unit-csyn` |
 | Drain of one block | 2,464 cycles for 2,422 beats | one beat per cycle | `make test-unit-out` |
-| Line and branch coverage of the RTL | 99.4% of lines (4,107 of 4,131), 98.9% of branches (1,483 of 1,500), and all 152 cover points of the test plan hit | 90%, every cover point | `make coverage` |
+| Line and branch coverage of the RTL | 99.4% of lines (4,296 of 4,324), 98.8% of branches (1,534 of 1,552), and 177 of the 185 cover points of the test plan hit. The other 8, of the two decode contexts, are reachable but waived, as the known issues list | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
 ps) of the current RTL, with two decode contexts, gave 594,197 cells and
