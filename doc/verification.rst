@@ -2681,16 +2681,14 @@ Measurements
 ~~~~~~~~~~~~
 
 The last whole run on the 8-core machine, on a clean clone of the tree with two
-decode contexts and an empty HOME, took 1,239 s of wall time and 7,648 s of
-CPU time: ``make lint`` 11 s, ``make elab`` 2 s, ``make test`` 621 s of wall
-time and 3,984 s of CPU time (model cross-check, 14 unit tests and 165
-top-level tests passed, ``ctxtrail`` failing as listed), ``make coverage`` 9 s,
-``make formal`` 597 s and 594 s of CPU time (every proof passed),
-``make mutants`` 422 s and 2,836 s of CPU time (every row killed or listed).
-In that run ``make test-sim-assert`` failed in its source scan only, because
-slang refused a class member of the testbench hub used before its
-declaration. The member was moved, and ``make test-sim-assert`` then passed
-15 of 15 on its own in 31 s of wall time.
+decode contexts and an empty HOME, passed in 1,423 s of wall time and 8,407 s
+of CPU time: ``make lint`` 12 s, ``make elab`` 2 s, ``make test`` 676 s of
+wall time and 4,196 s of CPU time (model cross-check, 14 unit tests and 165
+top-level tests passed, ``ctxtrail`` failing as listed), ``make coverage``
+10 s, ``make formal`` 722 s and 704 s of CPU time (every proof passed),
+``make mutants`` 475 s and 3,220 s of CPU time (every row killed, waived or
+listed), and ``make test-sim-assert`` 326 s and 262 s of CPU time (15 of 15
+passed). The whole run was not repeated on two cores.
 
 The earlier layout built the top-level and unit testbenches twice (once for
 ``make test`` and once with coverage), copied the tree and built its unit
