@@ -23,6 +23,7 @@ rtl/seq/sam_seq_bind.sv
 rtl/seq/sam_seq_checker.sv
 rtl/seq/sam_seq_dec_checker.sv
 rtl/seq/sam_seq_ctx_checker.sv
+rtl/seq/sam_seq_entry_checker.sv
 rtl/seq/sam_seq_flags_checker.sv
 rtl/seq/sam_seq_retain_checker.sv
 rtl/out/sam_out_checker.sv

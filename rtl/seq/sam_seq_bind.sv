@@ -196,3 +196,17 @@ bind sam_seq sam_seq_retain_checker u_retain_checker (
     .free_valid(desc.free_valid),
     .free_slot_ret(desc.free_slot)
 );
+
+bind sam_seq sam_seq_entry_checker u_entry_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .two_contexts(cfg.two_contexts),
+    .dec_avail(dec_avail),
+    .dec_slot(dec_slot),
+    .dec_redo(dec_redo),
+    .take(ctx_take),
+    .ctx_busy(ctx_busy),
+    .slot_state(u_slots.state_q),
+    .slot_pos(u_slots.pos_q),
+    .head(u_slots.head_q)
+);
