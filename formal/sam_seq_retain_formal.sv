@@ -49,65 +49,9 @@ module sam_seq_retain_formal
     input logic             mode_pending
 );
 
-  logic                 free_ok;
-  slot_t                free_slot;
-  logic                 alloc;
-  logic                 drop;
   logic                 open_jump;
-  logic                 close_valid;
-  logic                 window         [NUM_SLOTS];
-  logic                 eligible       [NUM_SLOTS];
-  logic                 held           [NUM_SLOTS];
-  logic                 filling        [NUM_SLOTS];
-  logic                 redo_done;
-  slot_t                redo_slot;
-  logic                 start_valid;
-  slot_t                start_slot;
-  bank_t                start_bank;
-  row_map_t             start_missing;
-  logic                 start_redo;
-  row_map_t             start_exact;
-  logic                 start_ready;
-  logic                 start_combine;
-  logic                 pass_done;
-  bank_t                pass_done_bank;
-  logic                 pass_done_redo;
-  row_map_t             pass_done_replaced;
-  row_map_t             pass_done_taken;
-  logic                 bank_done      [NUM_BANKS];
-  logic                 dec_avail;
-  slot_t                dec_slot;
-  bank_t                dec_bank;
-  logic                 dec_redo;
-  logic                 dec_take;
   logic                 dec_end;
-  logic                 dec_finish;
   logic                 finishing;
-  slot_t                ctx_slot;
-  bank_t                ctx_bank;
-  row_map_t             ctx_missing   [NUM_CTX];
-  track_map_t           ctx_mask      [NUM_CTX];
-  logic                 ctx_erase_off [NUM_CTX];
-  blk_t                 ctx_block     [NUM_CTX];
-  row_map_t             ctx_exact     [NUM_CTX];
-  logic                 ctx_redecoded [NUM_CTX];
-  logic                 ctx_combined  [NUM_CTX];
-  logic                 preempt_req   [NUM_CTX];
-  logic                 take_older    [NUM_CTX];
-  logic                 ctx_end       [NUM_CTX];
-  logic                 ctx_busy      [NUM_CTX];
-  slot_t                ctx_slots     [NUM_CTX];
-  logic                 head_valid;
-  logic                 head_drop;
-  slot_t                head_slot;
-  blk_t                 head_block;
-  blk_t                 head_count;
-  logic                 head_ended;
-  logic                 hand;
-  logic                 free_valid;
-  logic [2:0]           free_slots;
-  logic                 idle;
-
   logic                 keep_valid;
   slot_t                keep_slot;
   logic                 keep_owned;
@@ -121,10 +65,6 @@ module sam_seq_retain_formal
   row_map_t             keep_zero;
   track_map_t           keep_mask;
   logic                 keep_decoded;
-  logic                 plain_free;
-  logic                 combine_done;
-  row_map_t             out_missing;
-  logic                 out_redo;
   logic                 retain_take;
   taken_count_t         taken_count;
   logic                 retain_armed;
@@ -141,93 +81,9 @@ module sam_seq_retain_formal
   logic                 out_await;
   logic                 desc_valid;
 
-  sam_seq_slots u_slots (
-      .clk(clk),
-      .rst_n(rst_n),
-      .free_ok(free_ok),
-      .free_slot(free_slot),
-      .alloc(alloc),
-      .drop(drop),
-      .drop_block(open_block),
-      .flush(flush),
-      .close_valid(close_valid),
-      .close_slot(close_slot),
-      .close_block(close_block),
-      .close_arrived(close_arrived),
-      .close_exact(close_exact),
-      .close_mask(close_mask),
-      .close_erase_off(close_erase_off),
-      .window(window),
-      .eligible(eligible),
-      .held(held),
-      .filling(filling),
-      .redo_done(redo_done),
-      .redo_slot(redo_slot),
-      .start_valid(start_valid),
-      .start_slot(start_slot),
-      .start_bank(start_bank),
-      .start_missing(start_missing),
-      .start_redo(start_redo),
-      .start_exact(start_exact),
-      .start_ready(start_ready),
-      .pass_done(pass_done),
-      .pass_done_bank(pass_done_bank),
-      .pass_done_redo(pass_done_redo),
-      .pass_done_replaced(pass_done_replaced),
-      .pass_done_taken(pass_done_taken),
-      .bank_done(bank_done),
-      .start_combine(start_combine),
-      .keep_valid(keep_valid),
-      .keep_slot(keep_slot),
-      .keep_owned(keep_owned),
-      .keep_start(keep_start),
-      .keep_exact(keep_exact),
-      .await_decision(await_decision),
-      .slot_idle(slot_idle_in),
-      .map_done(map_done),
-      .map_slot(map_slot),
-      .map_missing(map_missing),
-      .map_mask(map_mask),
-      .map_erase_off(map_erase_off),
-      .plain_free(plain_free),
-      .combine_done(combine_done),
-      .sel_slot(out_slot),
-      .sel_missing(out_missing),
-      .sel_redo(out_redo),
-      .dec_avail(dec_avail),
-      .dec_slot(dec_slot),
-      .dec_bank(dec_bank),
-      .dec_redo(dec_redo),
-      .dec_take(dec_take),
-      .take_older(take_older),
-      .dec_end(ctx_end),
-      .dec_finish(dec_finish),
-      .fin_slot(ctx_slot),
-      .fin_bank(ctx_bank),
-      .fin_failed(fin_failed),
-      .fin_early(fin_early),
-      .ctx_busy(ctx_busy),
-      .ctx_slot(ctx_slots),
-      .ctx_missing(ctx_missing),
-      .ctx_mask(ctx_mask),
-      .ctx_erase_off(ctx_erase_off),
-      .ctx_block(ctx_block),
-      .ctx_exact(ctx_exact),
-      .ctx_redecoded(ctx_redecoded),
-      .ctx_combined(ctx_combined),
-      .preempt_req(preempt_req),
-      .head_valid(head_valid),
-      .head_drop(head_drop),
-      .head_slot(head_slot),
-      .head_block(head_block),
-      .head_count(head_count),
-      .head_ended(head_ended),
-      .hand(hand),
-      .free_valid(free_valid),
-      .free_slot_ret(free_slot_ret),
-      .free_slots(free_slots),
-      .idle(idle)
-  );
+`define SAM_SEQ_HARNESS_RETAIN
+  `include "sam_seq_slots_harness.svh"
+`undef SAM_SEQ_HARNESS_RETAIN
 
   sam_seq_retain u_retain (
       .clk(clk),
@@ -322,42 +178,14 @@ module sam_seq_retain_formal
   assign desc_valid = out_valid && !out_await;
   assign hand = desc_valid && desc_ready;
 
-  logic [1:0] cycle = 2'd0;
-
-  always_ff @(posedge clk) begin
-    if (cycle != 2'd3) begin
-      cycle <= cycle + 2'd1;
-    end
-  end
-
-  // Ingest opens a block in the offered slot or drops it, reports a reposition only with an
-  // opening, and closes only filling slots. A drop with a slot offered is allowed, because
-  // ingest drops a block when its four trackers are busy.
+  // Ingest opens a block in the offered slot or drops it, and reports a reposition only with an
+  // opening. A drop with a slot offered is allowed, because ingest drops a block when its four
+  // trackers are busy.
   assign alloc = rst_n && alloc_try && free_ok;
   assign drop = rst_n && drop_try && !alloc;
   assign open_jump = jump_in && (alloc || drop);
-  assign close_valid = rst_n && close_try && u_slots.state_q[close_slot] == SLOT_FILL;
 
-  // staging windows as the hold unit would give them
-  always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      window[s]   = window_in[s];
-      eligible[s] = eligible_in[s];
-    end
-  end
-
-  // One syndrome pass at a time. A re-pass answers with its replaced rows and a combine pass
-  // with the rows it took.
-  logic  pass_running;
-  logic  pass_redo;
-  logic  pass_combine;
-  bank_t pass_bank;
-
-  assign start_ready = rst_n && start_try && !pass_running;
-  assign pass_done = rst_n && done_try && pass_running;
-  assign pass_done_bank = pass_bank;
-  assign pass_done_redo = pass_done && pass_redo;
-  assign pass_done_replaced = row_map_t'(pass_done_redo && replaced_in);
+  // A combine pass answers with the rows it took
   assign pass_done_taken = (pass_done && pass_combine) ? taken_in : '0;
 
   // One block in the decoder at a time. It ends only once its bank is done, and finishes when
@@ -387,27 +215,12 @@ module sam_seq_retain_formal
   assign ctx_slots[0] = taken_slot;
   assign ctx_slots[1] = '0;
 
-  // The drain frees a slot once it has sent its descriptor.
-  assign free_valid = rst_n && free_try && u_slots.state_q[free_slot_ret] == SLOT_HANDED;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pass_running <= 1'b0;
-      pass_redo <= 1'b0;
-      pass_combine <= 1'b0;
-      pass_bank <= '0;
       decoder <= DECODER_IDLE;
       taken_slot <= '0;
       taken_bank <= '0;
     end else begin
-      if (start_valid && start_ready) begin
-        pass_running <= 1'b1;
-        pass_redo <= start_redo;
-        pass_combine <= start_combine;
-        pass_bank <= start_bank;
-      end else if (pass_done) begin
-        pass_running <= 1'b0;
-      end
       case (decoder)
         DECODER_IDLE: begin
           if (dec_take) begin
@@ -420,17 +233,6 @@ module sam_seq_retain_formal
         default: if (dec_finish) decoder <= DECODER_IDLE;
       endcase
     end
-  end
-
-  // reset first, then no reset
-  always_comb begin
-    if (cycle == 2'd0) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-    assume (close_slot < slot_t'(NUM_SLOTS));
-    assume (free_slot_ret < slot_t'(NUM_SLOTS));
   end
 
   // Shadow of the retention, set by a descriptor handed with RETAINED and cleared by a release

@@ -33,4 +33,5 @@ opt -fast
 ../rtl/seq/sam_seq_banks.sv
 ../rtl/seq/sam_seq_slots.sv
 ../rtl/seq/sam_seq_ctx_checker.sv
+sam_seq_slots_harness.svh
 sam_seq_owner_formal.sv

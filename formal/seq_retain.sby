@@ -32,4 +32,5 @@ opt -fast
 ../rtl/seq/sam_seq_slots.sv
 ../rtl/seq/sam_seq_retain.sv
 ../rtl/seq/sam_seq_store.sv
+sam_seq_slots_harness.svh
 sam_seq_retain_formal.sv

@@ -26,4 +26,5 @@ opt -fast
 ../rtl/seq/sam_seq_entry.sv
 ../rtl/seq/sam_seq_banks.sv
 ../rtl/seq/sam_seq_slots.sv
+sam_seq_slots_harness.svh
 sam_seq_slots_formal.sv
