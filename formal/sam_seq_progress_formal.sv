@@ -10,6 +10,7 @@ module sam_seq_progress_formal
     input logic                  dec_avail,
     input slot_t                 dec_slot,
     input bank_t                 dec_bank,
+    input logic                  dec_redo,
     input logic                  bank_done_in [NUM_BANKS],
     input logic                  desc_free,
     input logic                  preempt_req,
@@ -21,6 +22,7 @@ module sam_seq_progress_formal
     input logic                  verdict_in,
     input col_t                  verdict_col,
     input logic                  verdict_ok,
+    input logic                  verdict_dropped,
     input logic        [5:0]     verdict_num,
     input logic                  col_corr_in,
     input logic                  col_corr_ready,
@@ -66,130 +68,93 @@ module sam_seq_progress_formal
   sam_rowres_if rowres ();
 
   logic        bank_done     [NUM_BANKS];
+  col_map_t    bank_col_nz   [NUM_BANKS];
+  logic        bank_upd_busy [NUM_BANKS];
+  logic        bank_expired  [NUM_BANKS];
+  logic        busy;
+  logic        first_decode;
   logic        dec_take;
   logic        dec_end;
   logic        dec_finish;
   logic        finishing;
-  logic        ctx_start;
-  logic        ctx_done;
-  logic        four_track;
-  logic        undecoded;
-  row_map_t    erase_map;
-  eps_t        eps;
-  erase_list_t erase_row;
-  eps_t        missing_count;
+  logic        end_preempt;
+  logic        end_deadline;
   logic        ctx_active;
   slot_t       ctx_slot;
   bank_t       ctx_bank;
-  logic        vote_clear;
-  logic        vote_valid;
-  col_t        vote_col;
-  logic        vote_busy;
-  logic        judge;
-  logic        judge_done;
-  col_map_t    judged;
-  logic        any_judged;
-  logic  [1:0] stall_num;
-  col_t        stall_col0;
-  col_t        stall_col1;
+  eps_t        eps;
+  erase_list_t erase_row;
+  row_map_t    erase_map;
+  logic        four_track;
+  logic        flags_en;
+  flag_limit_t flag_limit;
   hcount_t     h;
-  logic  [PPW-1:0] pp_rounds;
-  logic        flag_cap;
-  logic        flag_preempt;
-  logic        flag_deadline;
-  logic        flag_undecoded;
-  col_map_t    anchor;
-  logic        end_preempt;
-  logic        end_deadline;
+  desc_t       block_desc;
+  logic        fin_failed;
+  logic        fin_early;
 
-  sam_seq_ctx u_ctx (
+  // Every bank shows the same column map, update status and deadline, so the context's bank
+  // select passes them through whatever bank it holds.
+  sam_seq_dec u_dec (
       .clk(clk),
       .rst_n(rst_n),
-      .start(ctx_start),
-      .missing(missing),
-      .mask(mask),
-      .erase_off(erase_off),
-      .done(ctx_done),
-      .erase_map(erase_map),
-      .eps(eps),
-      .erase_row(erase_row),
-      .four_track(four_track),
-      .undecoded(undecoded),
-      .missing_count(missing_count)
-  );
-
-  sam_seq_pass #(
-      .SETTLE_CYCLES(SETTLE)
-  ) u_pass (
-      .clk(clk),
-      .rst_n(rst_n),
-      .dec_avail(dec_avail),
-      .dec_slot(dec_slot),
-      .dec_bank(dec_bank),
+      .take(dec_avail),
+      .take_slot(dec_slot),
+      .take_bank(dec_bank),
+      .take_redo(dec_redo),
       .bank_done(bank_done),
-      .dec_take(dec_take),
+      .preempt_req(preempt_req),
+      .desc_free(desc_free),
+      .busy(busy),
+      .first_decode(first_decode),
       .dec_end(dec_end),
       .dec_finish(dec_finish),
       .finishing(finishing),
-      .desc_free(desc_free),
-      .preempt_req(preempt_req),
-      .ctx_start(ctx_start),
-      .ctx_done(ctx_done),
-      .four_track(four_track),
-      .undecoded(undecoded),
-      .erase_map(erase_map),
-      .ctx_active(ctx_active),
-      .ctx_slot(ctx_slot),
-      .ctx_bank(ctx_bank),
+      .end_preempt(end_preempt),
+      .end_deadline(end_deadline),
+      .slot_missing(missing),
+      .slot_mask(mask),
+      .slot_erase_off(erase_off),
+      .slot_block('0),
+      .slot_exact('0),
+      .slot_redecoded(1'b0),
+      .slot_combined(1'b0),
+      .slot_replaced('0),
+      .taken_count('0),
+      .cap(CAP),
+      .cfg_flag_limit('0),
+      .vote_thr(vote_thr),
+      .pass_done(1'b0),
+      .pass_done_bank('0),
+      .pass_done_flagged('0),
+      .col_nz(bank_col_nz),
+      .upd_busy(bank_upd_busy),
+      .bank_expired(bank_expired),
       .colreq(colreq),
       .verdict(verdict),
       .col_corr(col_corr),
       .row_corr(row_corr),
       .rowjob(rowjob),
       .rowres(rowres),
-      .col_nz(col_nz),
-      .upd_busy(upd_busy_in),
-      .cap(CAP),
-      .deadline_hit(deadline_hit),
-      .vote_clear(vote_clear),
-      .vote_valid(vote_valid),
-      .vote_col(vote_col),
-      .vote_busy(vote_busy),
-      .judge(judge),
-      .judge_done(judge_done),
-      .judged(judged),
-      .any_judged(any_judged),
-      .stall_num(stall_num),
-      .stall_col0(stall_col0),
-      .stall_col1(stall_col1),
+      .ctx_active(ctx_active),
+      .ctx_slot(ctx_slot),
+      .ctx_bank(ctx_bank),
+      .eps(eps),
+      .erase_row(erase_row),
+      .erase_map(erase_map),
+      .four_track(four_track),
+      .flags_en(flags_en),
+      .flag_limit(flag_limit),
       .h(h),
-      .pp_rounds(pp_rounds),
-      .flag_cap(flag_cap),
-      .flag_preempt(flag_preempt),
-      .flag_deadline(flag_deadline),
-      .flag_undecoded(flag_undecoded),
-      .anchor(anchor),
-      .end_preempt(end_preempt),
-      .end_deadline(end_deadline)
+      .block_desc(block_desc),
+      .fin_failed(fin_failed),
+      .fin_early(fin_early)
   );
 
-  sam_seq_post u_post (
-      .clk(clk),
-      .rst_n(rst_n),
-      .vote_clear(vote_clear),
-      .vote_valid(vote_valid),
-      .vote_col(vote_col),
-      .vote_busy(vote_busy),
-      .vote_thr(vote_thr),
-      .judge(judge),
-      .col_nz(col_nz),
-      .judge_done(judge_done),
-      .judged(judged),
-      .any_judged(any_judged),
-      .stall_num(stall_num),
-      .stall_col0(stall_col0),
-      .stall_col1(stall_col1)
-  );
+  // The context keeps the design's settle count, so shorten it here with a defparam.
+  defparam u_dec.u_pass.SETTLE_CYCLES = SETTLE;
+
+  assign dec_take = u_dec.dec_take;
 
   // connect the partners
   assign colreq.ready = col_ready_in;
@@ -197,6 +162,7 @@ module sam_seq_progress_formal
   assign verdict.col = verdict_col;
   assign verdict.ok = verdict_ok;
   assign verdict.num_corr = verdict_num;
+  assign verdict.dropped = verdict_dropped;
   assign verdict.slot = ctx_slot;
   assign col_corr.valid = col_corr_in;
   assign col_corr.ready = col_corr_ready;
@@ -229,6 +195,9 @@ module sam_seq_progress_formal
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_done[b] = bank_done_in[b];
+      bank_col_nz[b] = col_nz;
+      bank_upd_busy[b] = upd_busy_in;
+      bank_expired[b] = deadline_hit;
     end
   end
 
@@ -284,7 +253,7 @@ module sam_seq_progress_formal
         load_pending <= 1'b0;
       end
       load_wait <= (load_pending && !load_done_in) ? load_wait + wait_t'(1) : '0;
-      bank_wait <= ((u_pass.state_q == DEC_LOAD) && !bank_done[ctx_bank]) ?
+      bank_wait <= ((u_dec.u_pass.state_q == DEC_LOAD) && !bank_done[ctx_bank]) ?
           bank_wait + wait_t'(1) : '0;
       if (active) begin
         quiet_age <= '0;
@@ -343,8 +312,8 @@ module sam_seq_progress_formal
   logic [3:0] steps;
   logic       step;
 
-  assign step = (u_pass.action != ACT_NONE) ||
-      ((u_pass.state_q == DEC_CTX) && ctx_done && !u_pass.ctx_start_q);
+  assign step = (u_dec.u_pass.action != ACT_NONE) ||
+      ((u_dec.u_pass.state_q == DEC_CTX) && u_dec.ctx_done && !u_dec.u_pass.ctx_start_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -373,16 +342,16 @@ module sam_seq_progress_formal
   logic [3:0] expected_steps;
 
   always_comb begin
-    case (u_pass.state_q)
+    case (u_dec.u_pass.state_q)
       DEC_CTX: expected_steps = 4'd0;
       DEC_LOAD: expected_steps = 4'd1;
-      DEC_JUDGE: expected_steps = 4'd4 + 4'(u_pass.h_q) + 4'd3 * 4'(u_pass.pp_q);
+      DEC_JUDGE: expected_steps = 4'd4 + 4'(u_dec.u_pass.h_q) + 4'd3 * 4'(u_dec.u_pass.pp_q);
       default: begin
-        case (u_pass.kind_q)
+        case (u_dec.u_pass.kind_q)
           PASS_NONE: expected_steps = 4'd2;
           PASS_FORCE, PASS_STALL:
-          expected_steps = 4'd5 + 4'(u_pass.h_q) + 4'd3 * 4'(u_pass.pp_q);
-          default: expected_steps = 4'd3 + 4'(u_pass.h_q) + 4'd3 * 4'(u_pass.pp_q);
+          expected_steps = 4'd5 + 4'(u_dec.u_pass.h_q) + 4'd3 * 4'(u_dec.u_pass.pp_q);
+          default: expected_steps = 4'd3 + 4'(u_dec.u_pass.h_q) + 4'd3 * 4'(u_dec.u_pass.pp_q);
         endcase
       end
     endcase
@@ -398,23 +367,28 @@ module sam_seq_progress_formal
   logic       list_rest;
 
   always_comb begin
-    col_left = 9'(u_pass.u_col_ffs.pending_q[0][0]) + 9'(u_pass.u_col_ffs.pending_q[0][1]) +
-        9'(u_pass.u_col_ffs.word_q[0]) + 9'(u_pass.u_col_ffs.word_q[1]) +
-        9'(u_pass.u_col_ffs.out_valid_q) + cols_out;
-    row_left = 9'(u_pass.u_row_ffs.pending_q[0][0]) + 9'(u_pass.u_row_ffs.pending_q[0][1]) +
-        9'(u_pass.u_row_ffs.word_q[0]) + 9'(u_pass.u_row_ffs.word_q[1]) +
-        9'(u_pass.u_row_ffs.out_valid_q) + rows_out;
-    list_left = 9'(u_ctx.u_list_ffs.pending_q[0][0]) + 9'(u_ctx.u_list_ffs.pending_q[0][1]) +
-        9'(u_ctx.u_list_ffs.word_q[0]) + 9'(u_ctx.u_list_ffs.word_q[1]) +
-        9'(u_ctx.u_list_ffs.out_valid_q);
-    col_rest = (u_pass.u_col_ffs.pending_q[0] >> 2) != '0 || (u_pass.u_col_ffs.word_q >> 2) != '0;
-    row_rest = (u_pass.u_row_ffs.pending_q[0] >> 2) != '0 || (u_pass.u_row_ffs.word_q >> 2) != '0;
-    list_rest = (u_ctx.u_list_ffs.pending_q[0] >> 2) != '0 ||
-        (u_ctx.u_list_ffs.word_q >> 2) != '0 || (u_ctx.erase_map_q & ~SMALL_ROWS) != '0;
+    col_left = 9'(u_dec.u_pass.u_col_ffs.pending_q[0][0]) +
+        9'(u_dec.u_pass.u_col_ffs.pending_q[0][1]) +
+        9'(u_dec.u_pass.u_col_ffs.word_q[0]) + 9'(u_dec.u_pass.u_col_ffs.word_q[1]) +
+        9'(u_dec.u_pass.u_col_ffs.out_valid_q) + cols_out;
+    row_left = 9'(u_dec.u_pass.u_row_ffs.pending_q[0][0]) +
+        9'(u_dec.u_pass.u_row_ffs.pending_q[0][1]) +
+        9'(u_dec.u_pass.u_row_ffs.word_q[0]) + 9'(u_dec.u_pass.u_row_ffs.word_q[1]) +
+        9'(u_dec.u_pass.u_row_ffs.out_valid_q) + rows_out;
+    list_left = 9'(u_dec.u_ctx.u_list_ffs.pending_q[0][0]) +
+        9'(u_dec.u_ctx.u_list_ffs.pending_q[0][1]) +
+        9'(u_dec.u_ctx.u_list_ffs.word_q[0]) + 9'(u_dec.u_ctx.u_list_ffs.word_q[1]) +
+        9'(u_dec.u_ctx.u_list_ffs.out_valid_q);
+    col_rest = (u_dec.u_pass.u_col_ffs.pending_q[0] >> 2) != '0 ||
+        (u_dec.u_pass.u_col_ffs.word_q >> 2) != '0;
+    row_rest = (u_dec.u_pass.u_row_ffs.pending_q[0] >> 2) != '0 ||
+        (u_dec.u_pass.u_row_ffs.word_q >> 2) != '0;
+    list_rest = (u_dec.u_ctx.u_list_ffs.pending_q[0] >> 2) != '0 ||
+        (u_dec.u_ctx.u_list_ffs.word_q >> 2) != '0 || (u_dec.u_ctx.erase_map_q & ~SMALL_ROWS) != '0;
     for (int g = 1; g < 16; g++) begin
-      col_rest = col_rest || (u_pass.u_col_ffs.pending_q[g] != '0);
-      row_rest = row_rest || (u_pass.u_row_ffs.pending_q[g] != '0);
-      list_rest = list_rest || (u_ctx.u_list_ffs.pending_q[g] != '0);
+      col_rest = col_rest || (u_dec.u_pass.u_col_ffs.pending_q[g] != '0);
+      row_rest = row_rest || (u_dec.u_pass.u_row_ffs.pending_q[g] != '0);
+      list_rest = list_rest || (u_dec.u_ctx.u_list_ffs.pending_q[g] != '0);
     end
   end
 
@@ -426,54 +400,57 @@ module sam_seq_progress_formal
       assert (!open || (open_cycles <= 8'(STEP_BOUND) * 8'(steps) + 8'(step_cycles)));
       assert (!open || (steps == expected_steps));
       assert (!open || (steps < 4'(STEPS)));
-      assert ((u_pass.pp_q == '0) || (u_pass.pp_q < PPW'(u_pass.h_q)));
-      assert (!open || (u_pass.h_q < CAP));
-      assert (open == u_pass.in_block);
+      assert ((u_dec.u_pass.pp_q == '0) || (u_dec.u_pass.pp_q < PPW'(u_dec.u_pass.h_q)));
+      assert (!open || (u_dec.u_pass.h_q < CAP));
+      assert (open == u_dec.u_pass.in_block);
       // The pass selects its bank's done by compare, so a bank number past the last bank
       // would never see its pass end. Induction needs this stated.
-      assert (u_pass.ctx_bank_q < bank_t'(NUM_BANKS));
+      assert (u_dec.u_pass.ctx_bank_q < bank_t'(NUM_BANKS));
 
       // invariants the induction needs
-      assert (cols_out == 9'(u_pass.cols_out_q));
-      assert (rows_out == u_pass.rows_out_q);
+      assert (cols_out == 9'(u_dec.u_pass.cols_out_q));
+      assert (rows_out == u_dec.u_pass.rows_out_q);
       assert (col_left <= 9'd2);
       assert (row_left <= 9'd2);
       assert (list_left <= 9'd2);
       assert (!col_rest && !row_rest && !list_rest);
-      assert (u_pass.state_q <= DEC_HAND);
-      assert (u_pass.settle_q < 2'(SETTLE));
-      assert (u_pass.kind_q <= PASS_STALL);
-      if (open && ((u_pass.state_q != DEC_PASS) && (u_pass.state_q != DEC_JUDGE) ||
-                   (u_pass.kind_q == PASS_NONE))) begin
-        assert ((u_pass.h_q == '0) && (u_pass.pp_q == '0));
+      assert ((u_dec.judge_col_nz_q & ~SMALL_COLS) == '0);
+      assert (u_dec.u_pass.state_q <= DEC_HAND);
+      assert (u_dec.u_pass.settle_q < 2'(SETTLE));
+      assert (u_dec.u_pass.kind_q <= PASS_STALL);
+      if (open && ((u_dec.u_pass.state_q != DEC_PASS) && (u_dec.u_pass.state_q != DEC_JUDGE) ||
+                   (u_dec.u_pass.kind_q == PASS_NONE))) begin
+        assert ((u_dec.u_pass.h_q == '0) && (u_dec.u_pass.pp_q == '0));
       end
-      if (open && ((u_pass.state_q == DEC_CTX) || (u_pass.state_q == DEC_LOAD))) begin
-        assert (u_pass.kind_q == PASS_NONE);
+      if (open && ((u_dec.u_pass.state_q == DEC_CTX) || (u_dec.u_pass.state_q == DEC_LOAD))) begin
+        assert (u_dec.u_pass.kind_q == PASS_NONE);
       end
-      if (open && (u_pass.state_q == DEC_JUDGE)) begin
-        assert (u_pass.kind_q == PASS_VOTE);
+      if (open && (u_dec.u_pass.state_q == DEC_JUDGE)) begin
+        assert (u_dec.u_pass.kind_q == PASS_VOTE);
       end
-      if (open && (u_pass.kind_q >= PASS_VOTE)) begin
-        assert (u_pass.h_q >= hcount_t'(2));
+      if (open && (u_dec.u_pass.kind_q >= PASS_VOTE)) begin
+        assert (u_dec.u_pass.h_q >= hcount_t'(2));
       end
-      assert (!u_pass.ctx_start_q || (u_pass.state_q == DEC_CTX));
-      assert ((3'(u_ctx.state_q) == 3'd0) || (u_pass.state_q == DEC_CTX));
-      if (u_pass.state_q == DEC_CTX) begin
-        assert ((u_pass.ctx_start_q && (3'(u_ctx.state_q) == 3'd0)) ||
-                (!u_pass.ctx_start_q && ((3'(u_ctx.state_q) != 3'd0) || u_ctx.done_q)));
-        assert (!u_ctx.done_q || (3'(u_ctx.state_q) == 3'd0));
+      assert (!u_dec.u_pass.ctx_start_q || (u_dec.u_pass.state_q == DEC_CTX));
+      assert ((3'(u_dec.u_ctx.state_q) == 3'd0) || (u_dec.u_pass.state_q == DEC_CTX));
+      if (u_dec.u_pass.state_q == DEC_CTX) begin
+        assert ((u_dec.u_pass.ctx_start_q && (3'(u_dec.u_ctx.state_q) == 3'd0)) ||
+                (!u_dec.u_pass.ctx_start_q &&
+                 ((3'(u_dec.u_ctx.state_q) != 3'd0) || u_dec.u_ctx.done_q)));
+        assert (!u_dec.u_ctx.done_q || (3'(u_dec.u_ctx.state_q) == 3'd0));
       end
-      assert (!u_pass.load_start_q || (u_pass.state_q == DEC_LOAD));
-      if (u_pass.state_q == DEC_LOAD) begin
-        assert (u_pass.load_start_q || load_pending || u_pass.load_seen_q);
+      assert (!u_dec.u_pass.load_start_q || (u_dec.u_pass.state_q == DEC_LOAD));
+      if (u_dec.u_pass.state_q == DEC_LOAD) begin
+        assert (u_dec.u_pass.load_start_q || load_pending || u_dec.u_pass.load_seen_q);
       end
-      if (u_pass.state_q == DEC_JUDGE) begin
-        assert (u_post.judge_q || u_post.sum_q);
+      if (u_dec.u_pass.state_q == DEC_JUDGE) begin
+        assert (u_dec.u_post.judge_q || u_dec.u_post.sum_q);
       end
-      assert (!(u_post.judge_q || u_post.sum_q) || (u_pass.state_q == DEC_JUDGE));
-      if ((u_pass.cols_out_q != '0) || (u_pass.rows_out_q != '0) || u_pass.col_busy ||
-          u_pass.row_busy) begin
-        assert (u_pass.state_q == DEC_PASS);
+      assert (!(u_dec.u_post.judge_q || u_dec.u_post.sum_q) ||
+              (u_dec.u_pass.state_q == DEC_JUDGE));
+      if ((u_dec.u_pass.cols_out_q != '0) || (u_dec.u_pass.rows_out_q != '0) ||
+          u_dec.u_pass.col_busy || u_dec.u_pass.row_busy) begin
+        assert (u_dec.u_pass.state_q == DEC_PASS);
       end
     end
   end
@@ -482,7 +459,7 @@ module sam_seq_progress_formal
   always_comb begin
     if (cycle != 2'd0 && rst_n) begin
       cover (open && (step_cycles == 5'(STEP_BOUND - 2)));
-      cover (vote_clear);
+      cover (u_dec.vote_clear);
       cover (dec_end);
     end
   end

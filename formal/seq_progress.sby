@@ -15,7 +15,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --top sam_seq_progress_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_pkg.sv sam_colreq_if.sv sam_verdict_if.sv sam_corr_if.sv sam_rowjob_if.sv sam_rowres_if.sv sam_seq_ffs.sv sam_seq_ctx.sv sam_seq_post.sv sam_seq_pass.sv sam_seq_progress_formal.sv
+read_slang --top sam_seq_progress_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_pkg.sv sam_colreq_if.sv sam_verdict_if.sv sam_corr_if.sv sam_rowjob_if.sv sam_rowres_if.sv sam_seq_ffs.sv sam_seq_ctx.sv sam_seq_flags.sv sam_seq_post.sv sam_seq_pass.sv sam_seq_dec.sv sam_seq_progress_formal.sv
 prep -top sam_seq_progress_formal
 flatten
 memory_map
@@ -34,6 +34,8 @@ opt -fast
 ../rtl/if/sam_rowres_if.sv
 ../rtl/seq/sam_seq_ffs.sv
 ../rtl/seq/sam_seq_ctx.sv
+../rtl/seq/sam_seq_flags.sv
 ../rtl/seq/sam_seq_post.sv
 ../rtl/seq/sam_seq_pass.sv
+../rtl/seq/sam_seq_dec.sv
 sam_seq_progress_formal.sv
