@@ -318,9 +318,12 @@ module sam_seq_retain_formal
   assign to_pass = u_slots.pass_ptr_q - u_slots.head_q;
 
   // Each held slot has one live entry, in the region of its state: taken by the decoder, passed,
-  // or waiting for its pass.
+  // or waiting for its pass. The slot's queue place names that entry.
+  logic pos_ok;
+
   always_comb begin
     region_ok = 1'b1;
+    pos_ok = 1'b1;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       owners[s] = '0;
     end
@@ -330,6 +333,7 @@ module sam_seq_retain_formal
         for (int s = 0; s < NUM_SLOTS; s++) begin
           if (u_slots.entry_slot_q[e] == slot_t'(s)) begin
             owners[s] = owners[s] + 4'd1;
+            pos_ok &= (u_slots.pos_q[s] - u_slots.head_q) == {1'b0, offset};
             if ({1'b0, offset} >= to_pass) begin
               region_ok &= (u_slots.state_q[s] == SLOT_FILL || u_slots.state_q[s] == SLOT_CLOSED);
             end else if ({1'b0, offset} >= to_dec) begin
@@ -366,6 +370,7 @@ module sam_seq_retain_formal
 
       assert (to_dec <= to_pass && to_pass <= level);
       assert (region_ok);
+      assert (pos_ok);
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (u_slots.state_q[s] == SLOT_FREE || u_slots.state_q[s] == SLOT_HANDED) begin
           assert (owners[s] == 4'd0);
@@ -453,5 +458,29 @@ module sam_seq_retain_formal
       end
     end
   end
+
+  // Block order of the offer. One context decodes here, and the offer does not depend on how
+  // many blocks decode.
+  logic take_ctx [NUM_CTX];
+
+  assign take_ctx[0] = dec_take;
+  assign take_ctx[1] = 1'b0;
+
+  sam_seq_entry_checker #(
+      .IMMEDIATE(1'b1),
+      .BINDING(1'b0)
+  ) u_entry_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .two_contexts(1'b0),
+      .dec_avail(dec_avail),
+      .dec_slot(dec_slot),
+      .dec_redo(dec_redo),
+      .take(take_ctx),
+      .ctx_busy(ctx_busy),
+      .slot_state(u_slots.state_q),
+      .slot_pos(u_slots.pos_q),
+      .head(u_slots.head_q)
+  );
 
 endmodule
