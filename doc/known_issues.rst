@@ -125,11 +125,26 @@ Weaknesses
        ``ctx.prio`` only in cycles where both blocks are in the middle of a
        pass, and ``seq_arb`` proves that contention goes to ``ctx.prio``
        without proving how ``ctx.prio`` is formed.
-   * - Ownership proof
+   * - Ownership and entry proofs
      - ``seq_owner`` is bounded at 20 cycles, and its contexts take any
-       offered block into either free context. The entry rule of
-       ``sam_seq`` (DECODE.CONTEXTS, context 0 first) is checked in
-       simulation only.
+       offered block into either free context. Block order of the offer is
+       proved by induction in ``seq_retain``, whose decoder model holds one
+       block at a time, so that proof never has two slots decoding at once.
+       ``seq_entry`` proves the binding rule (DECODE.CONTEXTS, context 0
+       first) by induction on the whole ``sam_seq``, but with the slot module
+       cut out, so no proof runs the real offer and the real contexts
+       together. No proof states that a started first pass is offered without
+       delay. The offer is held back for a cycle at each drop record at the
+       decoder pointer, and this is checked in simulation only.
+   * - Undriven signals in the proof harnesses
+     - The front end reads an undriven variable (an interface signal that
+       a harness leaves alone, for example) as an unknown constant, and
+       ``prep`` folds it before ``setundef`` can make it free. Such a signal
+       is then a constant in the proof, not a free input. ``seq_entry``
+       drives every input of the sequencer from a harness input for this
+       reason, and the harnesses of ``seq_slots``, ``seq_owner``,
+       ``seq_retain`` and ``seq_progress`` were read and drive every input
+       of their units. The other harnesses were not checked for it.
    * - Two decode ends in one cycle not seen at the top level
      - The probe sees a context end when its record has been written, and
        two ends in one cycle write their records one after the other, so it
@@ -547,7 +562,9 @@ Checks outside CI or incomplete
    * - Formal
      - ``make formal`` runs ten proofs and the M17 and M49 equivalences
        in CI, and in the last CI run all twelve passed in 1,499 s with
-       ``JOBS=1``, their share in CI. The solver handshake, the solvers' front stage
+       ``JOBS=1``, their share in CI. ``seq_entry`` was added after that
+       run and takes about 46 s of CPU time for its two tasks (verification
+       guide, Decode contexts). The solver handshake, the solvers' front stage
        (``kes_front``), the port owners, the rewrite queue, the drain's
        descriptor queue, decoder progress and the retained slot's ownership
        (``seq_retain``) are proved by induction. The

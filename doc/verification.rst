@@ -2296,7 +2296,10 @@ listed in the known issues.
      - The retained slot is never allocated to ingest while it is retained
        and never offered while a combine owns it. It is released once per
        retention, only by the end of the combine pass while a combine owns
-       it, and at most one block is retained
+       it, and at most one block is retained. The decoder offer keeps block
+       order: a re-decode whose re-pass has ended is offered first, otherwise
+       the oldest block whose first pass has started, and no block that
+       opened before it still waits for its first decode
      - Unbounded, induction at depth 3
    * - ``seq_owner``
      - With two decode contexts, a bank serves one block: the contexts never
@@ -2304,6 +2307,12 @@ listed in the known issues.
        context that decodes the same slot. A slot is in one context at most,
        and a block offered to the contexts is in neither
      - Bounded, 20 cycles
+   * - ``seq_entry``
+     - One block enters decode per cycle, only while offered and into a free
+       context, only while fewer contexts than DECODE.CONTEXTS are busy, and
+       whenever that holds. Context 1 takes a block only while context 0 is
+       busy, and the context that takes a block is busy in the next cycle
+     - Unbounded, induction at depth 5
    * - ``seq_arb``
      - The engine arbiter keeps one row table load in flight, starts each
        requested load once with its context's slot and returns its done to
@@ -2336,9 +2345,13 @@ that the step would form from its count, step, last locator and discrepancy.
 Progress
 ~~~~~~~~
 
-The progress proof runs the sequencer's pass control, erasure context and
-post-processing together. A block moves through steps: the context, the
-row-table load, each pass and the judge. The harness counts the cycles of the
+The progress proof runs one decode context, ``sam_seq_dec`` as the
+sequencer instantiates it, with its pass control, erasure context, byte flags,
+post-processing and bank selects. Every bank shows the same column map,
+update status and deadline, so the context's bank select passes them through
+whichever bank it holds, and a ``defparam`` sets the settle count. A block
+moves through steps: the context, the row-table load, each pass and the
+judge. The harness counts the cycles of the
 block from its take to its end and of the current step, and asserts that the
 step count follows from the decoder state, h and the post-processing rounds.
 This lets induction close at a depth just above one step instead of a whole
@@ -2442,8 +2455,10 @@ at the design's sizes, beside two free decode contexts. A context takes any
 offered block while it is free, ends once its bank's pass is done, in the
 same cycle as the other context or not, and finishes in a cycle of its own.
 Ingest, the syndrome pass (one at a time), the drain and the staging windows
-are the free partners of ``seq_slots``. The cover task reaches both contexts
-busy while a pass runs, and both contexts ending in one cycle.
+are the free partners of ``seq_slots``, and the slot module and these
+partners come from one include, ``formal/sam_seq_slots_harness.svh``, that
+``seq_slots``, ``seq_owner`` and ``seq_retain`` share. The cover task reaches
+both contexts busy while a pass runs, and both contexts ending in one cycle.
 
 The arbiter proof runs ``sam_seq_arb`` alone. Its contexts hold an offered
 job until it is taken and ask for one table load at a time, keeping its
@@ -2454,9 +2469,9 @@ contention on it goes to ``ctx.prio`` only once that context has none in
 flight. The cover task reaches a column request and a row job of context 1
 taken while context 0 offers one too, and a load that waited for another.
 
-Both run through ``make -f formal/formal.mk formal``, which takes every
-``.sby`` file in ``formal/``. Their CPU times, as SymbiYosys reports them on
-a machine shared with other runs, are below.
+The proofs of this section run through ``make -f formal/formal.mk formal``,
+which takes every ``.sby`` file in ``formal/``. Their CPU times, as
+SymbiYosys reports them on a machine shared with other runs, are below.
 
 .. list-table::
    :header-rows: 1
@@ -2468,6 +2483,38 @@ a machine shared with other runs, are below.
        alone (86 s as SymbiYosys reports it beside the bounded task)
    * - ``seq_arb``
      - 1 s for each task
+   * - ``seq_entry``
+     - 15 s for the induction and 31 s for the cover task
+
+The ``seq_entry`` figures and those below come from each proof's own
+``build/formal/NAME.result`` target of ``make -f formal/formal.mk``, on a
+machine at a load of 17 to 24 on 8 cores, before and after the entry proofs
+and the shared harness. The ``seq_slots`` pair ran side by side, and the
+others at different times of the same session, so a difference of about
+10 % is within the spread of these runs. The whole ``make formal`` was not
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - CPU time before
+     - CPU time after
+   * - ``seq_slots``
+     - 123 s
+     - 133 s
+   * - ``seq_owner``
+     - 264 s bounded, 24 s cover
+     - 281 s bounded, 29 s cover
+   * - ``seq_retain``
+     - 87 s
+     - 107 s, with the block-order properties
+   * - ``seq_progress``
+     - 242 s induction, 109 s cover
+     - 241 s induction, 112 s cover
+   * - ``seq_entry``
+     - Not present
+     - 15 s induction, 31 s cover
 
 The properties are concurrent assertions in ``sam_seq_ctx_checker`` in
 ``rtl/seq``, which is bound into ``sam_seq`` in ``make test-unit-seq`` and
@@ -2484,6 +2531,43 @@ takes the same module with ``IMMEDIATE`` set, which turns them into
 immediate assertions. The proofs do not cover the job accounting and the
 pass end on the decode contexts themselves, which are checked in simulation
 only.
+
+The entry rule is proved in two parts. Block order is a property of the
+slot module's offer alone, which reads slot states and queue pointers and
+not the contexts, and it is proved in ``seq_retain``, whose induction already
+places every held slot's queue entry in the region of its state. That
+harness also asserts that each slot's queue place names its own entry. By
+induction this covers every depth, where ``seq_owner`` is bounded at 20
+cycles. A copy of the slot module that offers a first decode ahead of a
+waiting re-decode fails the induction of ``seq_retain`` on ``a_offer_redo``.
+Its base case of 3 cycles cannot reach a re-decode, so the fault shows only
+as an induction trace there. A copy of ``seq_owner`` with the same checker
+added failed on the same fault at step 12. The binding part,
+``seq_entry``, runs the whole ``sam_seq`` with both decode contexts and the
+engine arbiter. The slot module, the hold and retention units, the source
+map, the deadline counters, the descriptor store and each context's erasure
+context, byte flags and post-processing are cut out, so the offer and every
+output of these units are free in every cycle, and every input of the
+sequencer is a free input of the harness. The induction also
+asserts that each context is busy exactly while its pass control holds a
+block. The cover task reaches a take into context 1 beside a busy context 0,
+a block waiting with DECODE.CONTEXTS at 1 while only context 1 is busy, and a
+take into context 0 after it has finished a block while context 1 is busy.
+A copy of ``sam_seq`` that gives an offered block to context 1 whenever
+context 1 is busy fails ``seq_entry`` at step 3.
+
+The entry rule's concurrent assertions are in ``sam_seq_entry_checker`` in
+``rtl/seq``, bound into ``sam_seq`` in ``make test-unit-seq`` and the
+top-level tests. ``a_offer_redo``,
+``a_offer_started`` and ``a_offer_oldest`` cover block order, and
+``a_take_one``, ``a_take_free``, ``a_take_first``, ``a_take_room``,
+``a_take_ready`` and ``a_take_held`` the binding. ``seq_retain`` and
+``seq_entry`` take the module with ``IMMEDIATE`` set, and its ``OFFER`` and
+``BINDING`` parameters select the part that each proof checks. With the
+checker bound, ``make test-unit-seq``, ``make test-top-ctxcount``
+(DECODE.CONTEXTS written 2 to 1 and 1 to 2 while busy) and
+``make test-top-ctxredo`` (two re-decodes) passed with no failed assertion.
+The other top-level tests were not run with it.
 
 .. list-table:: Proofs of the write path and the port owners
    :header-rows: 1
