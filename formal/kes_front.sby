@@ -15,7 +15,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang --top sam_kes_front_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_kes_front.sv sam_kes_front_formal.sv
+read_slang --top sam_kes_front_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_kes_start.sv sam_kes_front.sv sam_kes_front_formal.sv
 prep -top sam_kes_front_formal
 flatten
 memory_map
@@ -26,5 +26,6 @@ opt -fast
 [files]
 ../rtl/pkg/sam_gf_tables_pkg.sv
 ../rtl/pkg/sam_pkg.sv
+../rtl/kes/sam_kes_start.sv
 ../rtl/kes/sam_kes_front.sv
 sam_kes_front_formal.sv

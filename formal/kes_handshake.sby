@@ -8,7 +8,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --top sam_kes_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_blkctx_if.sv sam_coljob_if.sv sam_keyeq_if.sv sam_stat_if.sv sam_kes_front.sv sam_kes_core.sv sam_kes.sv sam_kes_formal.sv
+read_slang --top sam_kes_formal sam_gf_tables_pkg.sv sam_pkg.sv sam_blkctx_if.sv sam_coljob_if.sv sam_keyeq_if.sv sam_stat_if.sv sam_kes_start.sv sam_kes_front.sv sam_kes_core.sv sam_kes.sv sam_kes_formal.sv
 prep -top sam_kes_formal
 flatten
 memory_map
@@ -23,6 +23,7 @@ opt -fast
 ../rtl/if/sam_coljob_if.sv
 ../rtl/if/sam_keyeq_if.sv
 ../rtl/if/sam_stat_if.sv
+../rtl/kes/sam_kes_start.sv
 ../rtl/kes/sam_kes_front.sv
 ../rtl/kes/sam_kes_core.sv
 ../rtl/kes/sam_kes.sv

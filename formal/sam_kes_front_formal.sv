@@ -20,6 +20,8 @@ module sam_kes_front_formal
   localparam int Rows = Groups * GroupBits;
   localparam int RowW = $clog2(Rows);
   localparam int FrontCycles = 3;
+  localparam int GroupW = $clog2(Groups);
+  localparam int ScanW = 3 * GroupBits + 2 * GroupW + Groups - GroupBits;
 
   typedef logic [Rows-1:0] map_t;
   typedef logic [RowW-1:0] row_index_t;
@@ -83,6 +85,12 @@ module sam_kes_front_formal
   logic         run_pop;
   logic         busy;
 
+  // erasure start of each context
+  logic             erase_fresh  [NUM_CTX];
+  row_index_t       erase_row    [NUM_CTX];
+  gf_t              erase_locator[NUM_CTX];
+  logic [ScanW-1:0] erase_rest   [NUM_CTX];
+
   assign core_idle = model_state == MODEL_IDLE;
   assign start = job_valid && core_idle && rst_n;
 
@@ -117,13 +125,26 @@ module sam_kes_front_formal
     end
   end
 
+  sam_kes_start #(
+      .GROUPS(Groups),
+      .GROUP_BITS(GroupBits)
+  ) u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx_active(ctx_active),
+      .ctx_erase_map(ctx_erase_map),
+      .fresh(erase_fresh),
+      .first_row(erase_row),
+      .first_locator(erase_locator),
+      .rest_scan(erase_rest)
+  );
+
   sam_kes_front #(
       .GROUPS(Groups),
       .GROUP_BITS(GroupBits)
   ) u_front (
       .clk(clk),
       .rst_n(rst_n),
-      .ctx_active(ctx_active),
       .ctx_erase_map(ctx_erase_map),
       .ctx_erase_count(ctx_erase_count),
       .ctx_flags_en(ctx_flags_en),
@@ -132,6 +153,10 @@ module sam_kes_front_formal
       .start_ctx(job_ctx),
       .start_flags(job_flags),
       .core_idle(core_idle),
+      .erase_fresh(erase_fresh),
+      .erase_row(erase_row),
+      .erase_locator(erase_locator),
+      .erase_rest(erase_rest),
       .go(go),
       .go_count(go_count),
       .go_dropped(go_dropped),
@@ -242,8 +267,6 @@ module sam_kes_front_formal
   end
 
   // Helper invariants for the induction, on the front stage's registers
-  localparam int GroupW = $clog2(Groups);
-  localparam int ScanW = 3 * GroupBits + 2 * GroupW + Groups - GroupBits;
 
   typedef logic [GroupBits-1:0] word_t;
   typedef logic [GroupW-1:0] group_t;
@@ -311,8 +334,8 @@ module sam_kes_front_formal
   always_comb begin
     if (rst_n) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (u_front.erase_fresh[c] || (model_state != MODEL_IDLE && model_ctx == ctx_t'(c))) begin
-          assert (scan_holds(u_front.erase_start[c], ctx_erase_map[c], ctx_erase_map[c]));
+        if (u_start.erase_fresh[c] || (model_state != MODEL_IDLE && model_ctx == ctx_t'(c))) begin
+          assert (scan_holds(u_start.erase_start[c], ctx_erase_map[c], ctx_erase_map[c]));
         end
       end
       if (model_state != MODEL_IDLE) begin

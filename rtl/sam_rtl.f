@@ -44,6 +44,7 @@ rtl/csyn/sam_csyn_take.sv
 rtl/csyn/sam_csyn_pass.sv
 rtl/csyn/sam_csyn_upd.sv
 rtl/csyn/sam_csyn.sv
+rtl/kes/sam_kes_start.sv
 rtl/kes/sam_kes_front.sv
 rtl/kes/sam_kes_core.sv
 rtl/kes/sam_kes.sv

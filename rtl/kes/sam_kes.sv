@@ -14,6 +14,7 @@ module sam_kes
   localparam int NumCores = 2;
   localparam int ScanGroups = 16;
   localparam int ScanGroupBits = NUM_ROWS / ScanGroups;
+  localparam int ScanW = 2 * ScanGroupBits + 2 * $clog2(ScanGroups) + ScanGroups;
 
   logic    [NumCores-1:0] core_idle;
   logic    [NumCores-1:0] core_done;
@@ -39,6 +40,11 @@ module sam_kes
   logic    [NumCores-1:0] core_run_pop;
   logic    [NumCores-1:0] front_busy;
 
+  logic                   erase_fresh     [NUM_CTX];
+  row_t                   erase_row       [NUM_CTX];
+  gf_t                    erase_locator   [NUM_CTX];
+  logic    [ScanW-1:0]    erase_rest      [NUM_CTX];
+
   logic                   job_next;
   logic                   job_pick;
   logic                   key_next;
@@ -58,6 +64,21 @@ module sam_kes
     end
   end
 
+  // form the erasure start of each context once for both solvers
+  sam_kes_start #(
+      .GROUPS(ScanGroups),
+      .GROUP_BITS(ScanGroupBits)
+  ) u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx_active(ctx.active),
+      .ctx_erase_map(ctx.erase_map),
+      .fresh(erase_fresh),
+      .first_row(erase_row),
+      .first_locator(erase_locator),
+      .rest_scan(erase_rest)
+  );
+
   // instantiate the solvers
   for (genvar i = 0; i < NumCores; i++) begin : g_core
     sam_kes_front #(
@@ -66,7 +87,6 @@ module sam_kes
     ) u_front (
         .clk(clk),
         .rst_n(rst_n),
-        .ctx_active(ctx.active),
         .ctx_erase_map(ctx.erase_map),
         .ctx_erase_count(ctx.eps),
         .ctx_flags_en(ctx.flags_en),
@@ -75,6 +95,10 @@ module sam_kes
         .start_ctx(job.ctx),
         .start_flags(job.flags),
         .core_idle(core_idle[i]),
+        .erase_fresh(erase_fresh),
+        .erase_row(erase_row),
+        .erase_locator(erase_locator),
+        .erase_rest(erase_rest),
         .go(front_go[i]),
         .go_count(front_count[i]),
         .go_dropped(front_dropped[i]),

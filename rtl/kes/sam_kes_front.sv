@@ -6,25 +6,28 @@ module sam_kes_front
     parameter int GROUPS = 16,
     parameter int GROUP_BITS = 16
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                ctx_active      [NUM_CTX],
-    input  logic        [                GROUPS*GROUP_BITS-1:0] ctx_erase_map   [NUM_CTX],
-    input  eps_t                                                ctx_erase_count [NUM_CTX],
-    input  logic                                                ctx_flags_en    [NUM_CTX],
-    input  flag_limit_t                                         ctx_flag_limit  [NUM_CTX],
-    input  logic                                                start,
-    input  ctx_t                                                start_ctx,
-    input  logic        [                GROUPS*GROUP_BITS-1:0] start_flags,
-    input  logic                                                core_idle,
-    output logic                                                go,
-    output eps_t                                                go_count,
-    output logic                                                go_dropped,
-    output logic        [$clog2(GROUPS)+$clog2(GROUP_BITS)-1:0] row,
-    output gf_t                                                 locator,
-    input  logic                                                pop,
-    input  logic                                                run_pop,
-    output logic                                                busy
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic        [                   GROUPS*GROUP_BITS-1:0] ctx_erase_map   [NUM_CTX],
+    input  eps_t                                                   ctx_erase_count [NUM_CTX],
+    input  logic                                                   ctx_flags_en    [NUM_CTX],
+    input  flag_limit_t                                            ctx_flag_limit  [NUM_CTX],
+    input  logic                                                   start,
+    input  ctx_t                                                   start_ctx,
+    input  logic        [                   GROUPS*GROUP_BITS-1:0] start_flags,
+    input  logic                                                   core_idle,
+    input  logic                                                   erase_fresh     [NUM_CTX],
+    input  logic        [   $clog2(GROUPS)+$clog2(GROUP_BITS)-1:0] erase_row       [NUM_CTX],
+    input  gf_t                                                    erase_locator   [NUM_CTX],
+    input  logic        [2*GROUP_BITS+2*$clog2(GROUPS)+GROUPS-1:0] erase_rest      [NUM_CTX],
+    output logic                                                   go,
+    output eps_t                                                   go_count,
+    output logic                                                   go_dropped,
+    output logic        [   $clog2(GROUPS)+$clog2(GROUP_BITS)-1:0] row,
+    output gf_t                                                    locator,
+    input  logic                                                   pop,
+    input  logic                                                   run_pop,
+    output logic                                                   busy
 );
 
   localparam int Rows = GROUPS * GROUP_BITS;
@@ -144,12 +147,7 @@ module sam_kes_front
     return next;
   endfunction
 
-  // erasure start of each context, loaded while no decode holds the context
-  logic         erase_fresh    [NUM_CTX];
-  scan_t        erase_start    [NUM_CTX];
-  scan_t        start_popped_of[NUM_CTX];
-  index_t       start_row_of   [NUM_CTX];
-  gf_t          start_locator  [NUM_CTX];
+  // flags outside the map of each context
   logic         outside_of     [NUM_CTX];
 
   // constants of the selected context
@@ -185,22 +183,6 @@ module sam_kes_front
   logic         scan_step;
   index_t       start_row;
   index_t       scan_row;
-
-  // keep the erasure start of each context
-  // The start is taken again in the first cycle of every decode, and a column taken in that
-  // cycle or outside a decode goes through the count, so a stale start is never fed.
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (!rst_n) begin
-        erase_fresh[c] <= 1'b0;
-      end else begin
-        erase_fresh[c] <= ctx_active[c];
-      end
-      if (!erase_fresh[c]) begin
-        erase_start[c] <= scan_prime(ctx_erase_map[c], group_flags(ctx_erase_map[c]));
-      end
-    end
-  end
 
   // Select the context of the new job while the core is idle and the held one after, because
   // a fast start feeds its first row in the cycle of the start.
@@ -293,23 +275,16 @@ module sam_kes_front
   // on that map, and every later row comes from the scan.
   assign from_erase = core_idle || (state == FRONT_READY && !use_union);
 
-  // Step both sources, and the start of each context, so that the choices come last.
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      start_popped_of[c] = scan_pop(erase_start[c], ctx_erase_map[c]);
-      start_row_of[c] = {erase_start[c].word_group, first_bit(erase_start[c].word)};
-      start_locator[c] = row_locator(start_row_of[c]);
-    end
-  end
-
-  assign start_popped = start_popped_of[sel_ctx];
+  // Step both sources so that the choice comes last. The erasure start of each context comes
+  // stepped past its first row.
+  assign start_popped = erase_rest[sel_ctx];
   assign scan_popped = scan_pop(scan, scan_union ? union_map : erase_map);
 
   // Look up the locators of both rows, so that the choice of the source comes last.
-  assign start_row = start_row_of[sel_ctx];
+  assign start_row = erase_row[sel_ctx];
   assign scan_row = {scan.word_group, first_bit(scan.word)};
   assign row = from_erase ? start_row : scan_row;
-  assign locator = from_erase ? start_locator[sel_ctx] : row_locator(scan_row);
+  assign locator = from_erase ? erase_locator[sel_ctx] : row_locator(scan_row);
 
   // Step the scan while the core is idle as well, where it starts from the erasure start and is
   // not read before a start, so that a fast start does not wait for the late go.

@@ -4,6 +4,7 @@
 ../../../rtl/if/sam_coljob_if.sv
 ../../../rtl/if/sam_keyeq_if.sv
 ../../../rtl/if/sam_stat_if.sv
+../../../rtl/kes/sam_kes_start.sv
 ../../../rtl/kes/sam_kes_front.sv
 ../../../rtl/kes/sam_kes_core.sv
 ../../../rtl/kes/sam_kes.sv
