@@ -41,7 +41,9 @@ module sam_kes_checker
     input logic        [NumCores-1:0] front_dropped,
     input row_t                       front_row    [NumCores],
     input logic        [NumCores-1:0] front_pop,
-    input logic        [NumCores-1:0] front_busy
+    input logic        [NumCores-1:0] front_busy,
+    input logic                       erase_fresh    [NUM_CTX],
+    input row_t                       erase_row      [NUM_CTX]
 );
 
   localparam int FrontCycles = 3;
@@ -181,6 +183,16 @@ module sam_kes_checker
     else $error("block context %0d changed during a decode", c);
   end
 
+  // check the shared erasure start of each context
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_start
+    a_start_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      erase_fresh[c] && ctx_active[c] && ctx_erase_map[c] != '0
+        |-> ctx_erase_map[c][erase_row[c]]
+        && (ctx_erase_map[c] & ((row_map_t'(1) << erase_row[c]) - row_map_t'(1))) == '0)
+    else $error("erasure start of context %0d is not the lowest row of its map", c);
+  end
+
   // erasure rule of each column
   row_map_t union_now;
   logic     union_now_fits;
@@ -310,5 +322,7 @@ bind sam_kes sam_kes_checker #(
     .front_dropped(front_dropped),
     .front_row(front_row),
     .front_pop(front_pop),
-    .front_busy(front_busy)
+    .front_busy(front_busy),
+    .erase_fresh(erase_fresh),
+    .erase_row(erase_row)
 );
