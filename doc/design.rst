@@ -69,7 +69,7 @@ Units
      - Two errors-and-erasures solvers, reformulated inversionless
        Berlekamp-Massey over S_0 to S_31, each with a front stage that
        chooses the column's erasures from E of the job's context and its
-       byte flags.
+       byte flags, and one erasure start per context for both solvers.
    * - sam_chf
      - Chien search over 16 rows per cycle, Forney values, the extension-row
        value and the column verdict.
@@ -682,17 +682,22 @@ bit of the word. When the word runs out, the next word takes its place and the
 lowest group left is fetched from the chosen map, so a row is ready in every
 cycle and no loop is wider than 16 bits. For a column on E the scan starts
 from the erasure start, the scan position of E with its first two words
-fetched. Each solver keeps one per context in a register, loaded in every
-cycle outside that context's decode and in its first cycle. A column taken in
-that first cycle, or outside a decode, goes through the three cycles, because
-the erasure start is not yet valid then.
+fetched. The erasure start depends only on the context, so sam_kes keeps one
+per context in a register (``sam_kes_start``) for both solvers. It is loaded
+in every cycle outside that context's decode and in its first cycle. A column
+taken in that first cycle, or outside a decode, goes through the three cycles,
+because the erasure start is not yet valid then. From the erasure start of
+each context, ``sam_kes_start`` also forms the first row, its locator and the
+scan position past the first row, without a register, so a column on the
+fast path feeds its first row in the cycle in which it is taken.
 
 The front stage reads the context constants of the job in its core. While the
 core is idle it selects the context of the job being offered
 (``coljob.ctx``), because a column on the fast path feeds its first row in the
 cycle in which it is taken. From the start on it selects the context held in
-the core. The flags-outside-E test, the first row of the erasure start and its
-locator are formed for both contexts and the one of the selected context is
+the core. The flags-outside-E test is formed for both contexts in each front
+stage, and the first row of the erasure start and its locator come formed for
+both contexts from ``sam_kes_start``. The one of the selected context is
 chosen last, which keeps the context select off the wide compare and the
 locator lookup.
 
@@ -743,12 +748,13 @@ solvers do not read ``ctx.erase_row``.
    * - Scan position
      - 57
      - Cycle 2, and at every erasure row fed
-   * - Erasure start, one per context
-     - 2 x 56
-     - Outside the context's decode and in its first cycle
    * - Context of the job
      - 1
      - When a column is taken
+
+The erasure starts (2 x 56 bits) and the two bits that mark them valid are
+kept once in ``sam_kes_start`` for both solvers, and are loaded outside the
+context's decode and in its first cycle.
 
 Checks
 ~~~~~~
@@ -765,13 +771,16 @@ the rule at the job and the rows fed, and it asserts the following:
   was taken, and every core finishes its 32 steps after it starts them;
 * each context holds during its decode, and ``ctx.eps`` is the size of
   ``ctx.erase_map`` of the job's context at every job taken;
+* the first row of the erasure start of a context that decodes is the lowest
+  row of its map;
 * every result carries the column, slot and context of a job held in a core,
   no context has more results than jobs taken, and at most two jobs are open;
 * when both cores hold results of different contexts and none is held, the
   result presented is the one of ``ctx.prio``.
 
 The formal proof ``kes_front`` (``make formal``) checks the front stage with
-the same properties at a size of 16 rows in four groups, with a model of the
+the same properties at a size of 16 rows in four groups, on the front stage
+and ``sam_kes_start`` together as sam_kes connects them, with a model of the
 core that takes the rows one per cycle from the start of its steps and holds
 its result for any number of cycles. Jobs of both contexts arrive, each
 context with its own map and flag rule. A context may change only between its
@@ -810,13 +819,22 @@ that are ready while none is held leave in the order of ``ctx.prio``.
      - unchanged without flags
      - ``make test-unit-coldec``
    * - Synthesis of sam_kes, slow corner
-     - 48,510 cells, worst setup slack +223.3 ps
+     - 48,510 cells, 6,045.7 um2, worst setup slack +223.3 ps
      - no negative slack at 2,222 ps
      - ``make synth-unit-kes``
    * - Synthesis of sam_chf, slow corner
      - 36,202 cells, worst setup slack +356.3 ps
      - no negative slack at 2,222 ps
      - ``make synth-unit-chf``
+
+Keeping one erasure start per context for both solvers saves no area in
+synthesis. With a copy in each front stage and with the shared
+``sam_kes_start``, ``make synth-unit-kes`` gives the same 48,510 cells, 3,378
+of them registers, 6,045.7 um2 and worst setup slack of +223.3 ps. The netlist
+of the design with a copy in each front stage already held only the first
+solver's erasure start registers, because synthesis had merged the second
+solver's copy, which has the same inputs, into them. The shared module makes
+that sharing part of the RTL instead of leaving it to synthesis.
 
 Row unit
 --------
