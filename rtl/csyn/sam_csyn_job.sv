@@ -42,44 +42,45 @@ module sam_csyn_job
 
   localparam int COL_CODES = 2 ** $bits(col_t);
 
-  logic   [COL_CODES-1:0] flags;
-  logic                   nonzero;
-  logic                   request_fire;
-  logic                   fetch_valid;
-  col_t                   fetch_col;
-  slot_t                  fetch_slot;
-  ctx_t                   fetch_ctx;
-  bank_t                  fetch_bank;
-  logic                   fetch_nonzero;
-  logic   [COL_CODES-1:0] flagged;
-  logic                   fetch_flagged;
-  col_map_t               bank_nz;
-  col_map_t               bank_flagged;
-  csyn_vec_t              fetch_syn;
-  row_map_t               fetch_flags;
+  logic      [COL_CODES-1:0] flags;
+  logic                      nonzero;
+  logic                      request_fire;
+  logic                      fetch_valid;
+  col_t                      fetch_col;
+  slot_t                     fetch_slot;
+  ctx_t                      fetch_ctx;
+  bank_t                     fetch_bank;
+  logic                      fetch_nonzero;
+  logic      [COL_CODES-1:0] flagged;
+  logic                      fetch_flagged;
+  col_map_t                  bank_nz;
+  col_map_t                  bank_flagged;
+  csyn_vec_t                 fetch_syn;
+  row_map_t                  fetch_flags;
+  bank_sel_t                 bank_sel;
+  bank_sel_t                 fetch_sel;
 
-  entry_t                 fifo          [DEPTH];
-  logic   [    PTR_W-1:0] write_ptr;
-  logic   [    PTR_W-1:0] read_ptr;
-  logic   [      PTR_W:0] count;
-  logic                   push;
-  logic                   pop;
+  entry_t                    fifo          [DEPTH];
+  logic      [    PTR_W-1:0] write_ptr;
+  logic      [    PTR_W-1:0] read_ptr;
+  logic      [      PTR_W:0] count;
+  logic                      push;
+  logic                      pop;
 
-  // Select banks by compare, so that no bank number reads past the last bank.
+  // select the request's bank and the fetched bank
+  assign bank_sel  = bank_select(bank);
+  assign fetch_sel = bank_select(fetch_bank);
+
   always_comb begin
-    bank_nz = '0;
-    bank_flagged = '0;
-    fetch_syn = '0;
-    fetch_flags = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (bank == bank_t'(b)) begin
-        bank_nz = col_nz[b];
-        bank_flagged = col_flagged[b];
-      end
-      if (fetch_bank == bank_t'(b)) begin
-        fetch_syn = rdata[b];
-        fetch_flags = flag_rdata[b];
-      end
+    bank_nz = col_nz[0] & {NUM_COLS{bank_sel[0]}};
+    bank_flagged = col_flagged[0] & {NUM_COLS{bank_sel[0]}};
+    fetch_syn = rdata[0] & {$bits(csyn_vec_t) {fetch_sel[0]}};
+    fetch_flags = flag_rdata[0] & {NUM_ROWS{fetch_sel[0]}};
+    for (int b = 1; b < NUM_BANKS; b++) begin
+      bank_nz |= col_nz[b] & {NUM_COLS{bank_sel[b]}};
+      bank_flagged |= col_flagged[b] & {NUM_COLS{bank_sel[b]}};
+      fetch_syn |= rdata[b] & {$bits(csyn_vec_t) {fetch_sel[b]}};
+      fetch_flags |= flag_rdata[b] & {NUM_ROWS{fetch_sel[b]}};
     end
   end
 

@@ -94,14 +94,19 @@ module sam_csyn_upd
   csyn_vec_t                 captured;
   col_map_t                  head_nz;
   csyn_vec_t                 read_rdata;
+  bank_sel_t                 head_sel;
+  bank_sel_t                 read_sel;
 
-  // Select banks by compare, so that no bank number reads past the last bank.
+  // select the head's bank and the read entry's bank
+  assign head_sel = bank_select(head_bank);
+  assign read_sel = bank_select(read_entry.bank);
+
   always_comb begin
-    head_nz = '0;
-    read_rdata = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (head_bank == bank_t'(b)) head_nz = col_nz[b];
-      if (read_entry.bank == bank_t'(b)) read_rdata = rdata[b];
+    head_nz = col_nz[0] & {NUM_COLS{head_sel[0]}};
+    read_rdata = rdata[0] & {$bits(csyn_vec_t) {read_sel[0]}};
+    for (int b = 1; b < NUM_BANKS; b++) begin
+      head_nz |= col_nz[b] & {NUM_COLS{head_sel[b]}};
+      read_rdata |= rdata[b] & {$bits(csyn_vec_t) {read_sel[b]}};
     end
   end
 

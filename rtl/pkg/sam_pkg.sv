@@ -110,6 +110,7 @@ package sam_pkg;
   typedef logic [FLAG_WORD_W-1:0] flag_word_t;
   typedef logic [2:0] flag_idx_t;
   typedef logic [TAKEN_W-1:0] taken_count_t;
+  typedef logic [NUM_BANKS-1:0] bank_sel_t;
 
   // AXI4-Stream TUSER layout of the read, verify and write ports. The read and verify
   // ports carry the byte flags above the row fields
@@ -193,6 +194,14 @@ package sam_pkg;
       return col_t'(0);
     end
     return col_t'(slice * SLICE_COLS + lane);
+  endfunction
+
+  // A bank number has codes past the last bank, so per-bank values are selected by compare,
+  // through one select line per bank. A code past the last bank selects none.
+  function automatic bank_sel_t bank_select(input bank_t bank);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_select[b] = (bank == bank_t'(b));
+    end
   endfunction
 
   // GF(2^8) arithmetic

@@ -36,6 +36,7 @@ module sam_seq_flags
   flag_count_t                 flagged_q     [NUM_BANKS];
 
   logic        [COL_CODES-1:0] dropped_codes;
+  bank_sel_t                   bank_sel;
 
   // Read the map over every code of a column number, so that no read passes its end.
   assign dropped_codes = COL_CODES'(dropped_q);
@@ -84,14 +85,16 @@ module sam_seq_flags
     end
   end
 
-  assign flags_en = flags_en_q;
+  assign flags_en   = flags_en_q;
   assign flag_limit = limit_q;
   assign drop_count = drop_count_q;
-  // Select the bank by compare, so that no bank number reads past the last bank.
+  // select the count of the block's bank
+  assign bank_sel   = bank_select(ctx_bank);
+
   always_comb begin
-    flagged_count = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (ctx_bank == bank_t'(b)) flagged_count = flagged_q[b];
+    flagged_count = flagged_q[0] & {FLAG_COUNT_W{bank_sel[0]}};
+    for (int b = 1; b < NUM_BANKS; b++) begin
+      flagged_count |= flagged_q[b] & {FLAG_COUNT_W{bank_sel[b]}};
     end
   end
 
