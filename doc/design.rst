@@ -374,7 +374,7 @@ own (verdicts, row results and both correction streams). Its counts of jobs
 in flight and its pass boundary therefore see only its own traffic, and the
 boundary looks only at the ``upd_busy`` entry of its own bank. The column
 nonzero map, the update status and the deadline of the context's bank are
-selected by compare, as before.
+selected by an AND-OR over the context's one-hot bank register.
 
 A context is busy from the cycle in which it takes a block until its decode
 end has been written to the slot's descriptor. The busy bit is a register of
@@ -893,7 +893,10 @@ pass the lowest-numbered bank that is free, marks it busy when the pass
 starts and frees it when the decode of its block has finished, or at once
 after a re-pass that replaced no row. A bank number has two bits and can name
 a fourth bank, so the reads of per-bank arrays in the store and the
-sequencer select their bank by compare. The one exception is the bank-done
+sequencer select their bank by compare. The package function
+``bank_select`` gives one select line per bank, none for the fourth code, and
+each read is an AND-OR of the per-bank values with these lines, so no select
+has a default value. The one exception is the bank-done
 bit that the sequencer's pass control reads by index, which synthesis
 reports as a read that can pass the third bank.
 

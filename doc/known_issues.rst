@@ -13,9 +13,9 @@ Failing tests
 
 One top-level test is listed as failing in ``make test``: ``ctxtrail``,
 which shows a retention case at a take of the retained slot. No unit test case and no run of ``make test-sim-assert`` is listed
-as failing. Six mutant rows survive without a waiver. Five of them are proved
-equal to the product, and M76 is equal by reasoning only. The table allows two
-waivers, and M17 and M49 hold them.
+as failing. Five mutant rows survive without a waiver, and each of them is
+proved equal to the product. The table allows two waivers, and M17 and M49
+hold them.
 
 .. list-table::
    :header-rows: 1
@@ -74,12 +74,6 @@ waivers, and M17 and M49 hold them.
        no live entry, or with a live entry in an empty queue, and the queue
        reaches neither. ``make mutant-equiv-M72`` proves the mutant equal to
        the product at the module's ports with no constraint on the inputs.
-   * - ``mutant/M76``
-     - The default of the decoder's bank select in ``rtl/seq/sam_seq.sv``
-       set to ones in bit 0 survives ``make test-unit-seq``. The default is
-       read only for bank number 3, and the bank pick never gives it, so the
-       mutant is equal to the product by that reasoning. No equivalence
-       harness covers the sequencer's top module, so this is not proved.
 
 Missed targets
 --------------
@@ -514,8 +508,10 @@ Checks outside CI or incomplete
      - ``make mutants`` runs in CI over the twelve units and their 88 rows.
        M74 to M91 were drawn over the lines changed for per-slot corrections,
        the deadline rule and the third bank, and their run killed 17 of 18.
-       M76 survives and is listed under Failing tests. M40 left the table
-       because its line is gone.
+       M40 left the table because its line is gone. M76, the default of the
+       decoder's bank select, survived and left the table once the select
+       became an AND-OR over the one-hot bank with no default
+       (``scripts/mutants.py prune``).
        M37 to M54 were drawn over the lines changed for byte flags, the
        registered APB read and the queue timing, and their run killed 16 of
        18 (``scripts/mutants.py run``). M17 (buffer drain word default) survives and

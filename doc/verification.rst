@@ -2790,7 +2790,7 @@ two cores, on a clean clone of a later tree with 89 rows (M74 to M91 added)::
 It took 2,529 s of wall time and 4,562 s of CPU time (4,047 s user, 515 s
 system) at a load of 5 to 33. It ended failed on two rows of that table, which
 have since been dealt with: M40, whose line is gone (pruned), and M76, a
-survivor not yet listed then (now a listed known issue). All other rows were
+survivor not yet listed then (since pruned, as its line is gone). All other rows were
 killed or were listed or waived survivors. With this stage, the stages of the
 two-core run add up to 9,961 s of CPU time, 2.8 CPU-hours, within the three
 CPU-hours, though the tests added since make ``make test`` somewhat longer.

@@ -69,7 +69,7 @@ module sam_seq_dec
 
   logic                 busy_q;
   logic                 redo_q;
-  logic                 bank_hot_q    [NUM_BANKS];
+  bank_sel_t            bank_hot_q;
   col_map_t             judge_col_nz_q;
 
   logic                 ctx_start;
@@ -108,18 +108,14 @@ module sam_seq_dec
     if (!rst_n) begin
       busy_q <= 1'b0;
       redo_q <= 1'b0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        bank_hot_q[b] <= 1'b0;
-      end
+      bank_hot_q <= '0;
       judge_col_nz_q <= '0;
       bank_upd_busy_q <= 1'b0;
     end else begin
       if (dec_take) begin
         busy_q <= 1'b1;
         redo_q <= take_redo;
-        for (int b = 0; b < NUM_BANKS; b++) begin
-          bank_hot_q[b] <= (take_bank == bank_t'(b));
-        end
+        bank_hot_q <= bank_select(take_bank);
       end else if (dec_finish) begin
         busy_q <= 1'b0;
       end
@@ -180,15 +176,13 @@ module sam_seq_dec
   // Select the bank values with a one-hot copy of the bank, decoded at the take. This keeps the
   // compare off the pass boundary, whose path into the vote counters is the longest here.
   always_comb begin
-    bank_col_nz = '0;
-    bank_upd_busy = 1'b0;
-    deadline_hit = 1'b0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (bank_hot_q[b]) begin
-        bank_col_nz = col_nz[b];
-        bank_upd_busy = upd_busy[b];
-        deadline_hit = bank_expired[b];
-      end
+    bank_col_nz = col_nz[0] & {NUM_COLS{bank_hot_q[0]}};
+    bank_upd_busy = upd_busy[0] && bank_hot_q[0];
+    deadline_hit = bank_expired[0] && bank_hot_q[0];
+    for (int b = 1; b < NUM_BANKS; b++) begin
+      bank_col_nz |= col_nz[b] & {NUM_COLS{bank_hot_q[b]}};
+      bank_upd_busy |= upd_busy[b] && bank_hot_q[b];
+      deadline_hit |= bank_expired[b] && bank_hot_q[b];
     end
   end
 
