@@ -276,6 +276,8 @@ holds one module, and every port is connected by name.
 
    * - Module
      - Job
+   * - sam_seq_close
+     - The register of ingest's close report
    * - sam_seq_slots
      - Slot states, the block order queue with its drop and spill records
        and the start of syndrome passes
@@ -318,6 +320,15 @@ holds one module, and every port is connected by name.
      - The finished descriptor of each slot
    * - sam_seq_ffs
      - The find-first-set scanner of the worklists
+
+Ingest's close report is registered in sam_seq_close before any unit of the
+sequencer sees it. The report's slot and maps are read through ingest's walk
+queue and entry records, and the record write spreads them over six slots, so
+this path had the least slack of the whole design. The slot states, the slot
+records, the staging windows and IRQ ERASE_OFF all take the registered
+copy, one cycle after ``slot.close_valid``. They therefore change together,
+and the first syndrome pass of a block can start one cycle later than it could
+without the register.
 
 The deadline is counted per syndrome bank. A bank's count restarts when a
 syndrome pass takes the bank and runs from the end of that pass until the
@@ -608,8 +619,8 @@ table through the port in the same cycle. Bound assertions check that no read
 and write meet on one macro, and that the port never asks for both on one
 table.
 
-A block can close on the last beat of its last row, and the syndrome pass can
-start as soon as the close is reported. The write of word 5 of that row comes
+A block can close on the last beat of its last row, and the syndrome pass of
+the block can be requested from the third cycle after the close is reported. The write of word 5 of that row comes
 one cycle after the beat is handled, while the close travels through the event
 registers and the close walk, so ``slot.close_valid`` comes at least six
 cycles after the last flag write of its block. The syndrome pass issues no

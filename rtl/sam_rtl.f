@@ -63,6 +63,7 @@ rtl/seq/sam_seq_pass.sv
 rtl/seq/sam_seq_dec.sv
 rtl/seq/sam_seq_arb.sv
 rtl/seq/sam_seq_post.sv
+rtl/seq/sam_seq_close.sv
 rtl/seq/sam_seq_record.sv
 rtl/seq/sam_seq_offer.sv
 rtl/seq/sam_seq_entry.sv

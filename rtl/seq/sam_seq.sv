@@ -20,6 +20,15 @@ module sam_seq
           sam_stat_if.sequencer  stat
 );
 
+  // close record, a cycle after ingest
+  logic                         close_valid;
+  slot_t                        close_slot;
+  blk_t                         close_block;
+  row_map_t                     close_arrived;
+  row_map_t                     close_exact;
+  track_map_t                   close_mask;
+  logic                         close_erase_off;
+
   // slots to decoder
   logic                         bank_done         [NUM_BANKS];
   logic                         dec_avail;
@@ -163,6 +172,25 @@ module sam_seq
   logic                         overlap_q;
   logic                         slots_idle;
 
+  sam_seq_close u_close (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(slot.close_valid),
+      .in_slot(slot.close_slot),
+      .in_block(slot.close_block),
+      .in_arrived(slot.close_arrived),
+      .in_exact(slot.close_exact),
+      .in_mask(slot.close_mask),
+      .in_erase_off(slot.close_erase_off),
+      .close_valid(close_valid),
+      .close_slot(close_slot),
+      .close_block(close_block),
+      .close_arrived(close_arrived),
+      .close_exact(close_exact),
+      .close_mask(close_mask),
+      .close_erase_off(close_erase_off)
+  );
+
   sam_seq_slots u_slots (
       .clk(clk),
       .rst_n(rst_n),
@@ -172,13 +200,13 @@ module sam_seq
       .drop(slot.drop),
       .drop_block(slot.drop_block),
       .flush(cfg.flush),
-      .close_valid(slot.close_valid),
-      .close_slot(slot.close_slot),
-      .close_block(slot.close_block),
-      .close_arrived(slot.close_arrived),
-      .close_exact(slot.close_exact),
-      .close_mask(slot.close_mask),
-      .close_erase_off(slot.close_erase_off),
+      .close_valid(close_valid),
+      .close_slot(close_slot),
+      .close_block(close_block),
+      .close_arrived(close_arrived),
+      .close_exact(close_exact),
+      .close_mask(close_mask),
+      .close_erase_off(close_erase_off),
       .window(window),
       .eligible(eligible),
       .held(held),
@@ -259,9 +287,9 @@ module sam_seq
       .mode_pending(cfg.mode_pending),
       .newest_valid(slot.newest_valid),
       .newest_block(slot.newest_block),
-      .close_valid(slot.close_valid),
-      .close_slot(slot.close_slot),
-      .close_block(slot.close_block),
+      .close_valid(close_valid),
+      .close_slot(close_slot),
+      .close_block(close_block),
       .stage_open(slot.stage_open),
       .stage_block(slot.stage_block),
       .release_valid(slot.release_valid),
@@ -602,7 +630,7 @@ module sam_seq
       deadline_owed_q <= (end_deadline[0] && end_deadline[1]) ||
           (deadline_owed_q && (end_deadline[0] || end_deadline[1]));
 
-      erase_off_q <= slot.close_valid && slot.close_erase_off;
+      erase_off_q <= close_valid && close_erase_off;
       redecoded_q <= dec_take && dec_redo;
       retained_q <= desc_fire && retain_take;
       combined_q <= desc_fire && !out_drop && out_desc[DB_COMBINED];

@@ -22,6 +22,7 @@
 ../../../rtl/seq/sam_seq_ctx.sv
 ../../../rtl/seq/sam_seq_flags.sv
 ../../../rtl/seq/sam_seq_post.sv
+../../../rtl/seq/sam_seq_close.sv
 ../../../rtl/seq/sam_seq_record.sv
 ../../../rtl/seq/sam_seq_offer.sv
 ../../../rtl/seq/sam_seq_entry.sv
