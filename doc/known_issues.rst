@@ -395,46 +395,50 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run, on the current RTL with two decode
-       contexts, met the clock before buffering with +22.3 ps and no failing
-       endpoint (594,197 cells, 278,110.4 um2), and the synthesis tool's
-       layout estimate met it with 3 ps to spare, its latest path running
-       inside the encoder (``u_enc.s2_place`` to ``u_enc.s3_state``). The run
-       before the decode contexts met it with +60.7 ps (540,093 cells) and
-       an estimate of 0 ps to spare. The run before that, on the same RTL
-       but for the deadline select, which then read a three-entry array by a
-       two-bit index, missed the clock by 218.1 ps before buffering, with 605
-       failing endpoints (total -94,464.9 ps, 538,692 cells, 270,720.5 um2).
-       ``build/synth/failing.txt`` gave three groups:
+     - The last ``make synth`` run, on the RTL with the close report
+       registered at the sequencer's input, missed the clock before
+       buffering by 56.0 ps, with 15 failing endpoints (total -166.3 ps,
+       598,054 cells, 278,550.7 um2). The synthesis tool's layout estimate
+       met it with 17 ps to spare, its latest path running from ``rst_n``
+       into a buffer macro's write data. No failing endpoint lies on the
+       close path any more, and ``build/synth/failing.txt`` gave three other
+       groups:
 
-       ======  =========  ====================================  ==============================================
-       Unit    Endpoints  Start                                 End (worst slack)
-       ======  =========  ====================================  ==============================================
-       u_seq   470        ``u_ing.u_walk.queue_head``           ``u_seq.u_slots.u_record.missing_q`` (-218.1 ps)
-       u_seq   133        ``u_ing.u_walk.queue_head``           ``u_seq.u_slots.u_record.exact_q`` (-93.8 ps)
-       u_kes   2          ``u_kes.g_core[1].u_core.step``       ``u_kes.g_core[1].u_front.scan`` (-142.5 ps)
-       ======  =========  ====================================  ==============================================
+       ======  =========  ======================================  =========================================================
+       Unit    Endpoints  Start                                   End (worst slack)
+       ======  =========  ======================================  =========================================================
+       u_kes   3          ``u_csyn.u_job.read_ptr``               ``u_kes.g_core[1].u_core.coef_basis`` (-56.0 ps)
+       u_fmt   8          ``u_fmt.u_table.look_row``              ``u_fmt.u_table.queued`` (-7.2 ps)
+       u_seq   4          ``u_row.u_fork.read_ptr``               ``u_seq.g_ctx.u_dec.u_post.group_low_q`` (-6.5 ps)
+       ======  =========  ======================================  =========================================================
 
-       The sequencer endpoints are the row maps of slots 3 and 5 (missing)
-       and slot 2 (exact). The worst path leaves ``queue_head[3]`` at 132.9
-       ps, selects the walk queue's head entry and the closing slot, and
-       then passes an ``AND2x6``, an ``INVx5`` and an ``AND2x6`` that drive
-       119, 125 and 109 loads, and an ``INVx1`` that drives 37.5 fF (321.6
-       ps) into a ``BUFx24`` of 395 loads, arriving at 2,390.2 ps against
-       2,172.0 ps required. The unit layout of the sequencer times this input
-       only against its port budget in the SDC, so it does not see the path.
-       The solver pair is two bits of the second core's front stage. None
-       of these paths changed between that run and the next, so the miss came
-       from the netlist being drawn anew, and the path from ingest's walk queue into
-       the sequencer's slot records is the thinnest margin of the design.
-       Registering the close entry before the record write would cut it, at
-       the cost of a cycle before the slot's syndrome pass may start. The run
-       before, on the RTL whose hold unit releases staged rows at the end of
-       a re-pass only for a block with a staging window, met the clock with
-       +58.1 ps and no failing endpoint (535,170 cells). Earlier runs
-       gave +80.1, +22.0, -20.4, +50.6, +38.0 and -318.3 ps, and one path
-       moved by about 200 ps between two runs whose RTL differed only in the
-       solvers' front stage, so the slack of one run is not a bound.
+       The worst path leaves the read pointer of the syndrome store's job
+       FIFO, whose decode drives an ``INVx1`` of 35 loads (310.4 ps) and a
+       ``BUFx24`` of 404 loads, reads the head entry's syndromes and runs
+       through the solver's front stage to its basis register. None of the
+       three paths was changed, so the miss again came from the netlist being
+       drawn anew, and none is mended here. The goal of positive slack before
+       buffering is not met by this run.
+
+       The run before, on the RTL without the close register and the shared
+       bank select, met the clock before buffering with +22.3 ps and no
+       failing endpoint (594,197 cells, 278,110.4 um2), with a layout
+       estimate of 3 ps to spare. The
+       run before the decode contexts met it with +60.7 ps (540,093 cells).
+       The run before that, with the deadline select reading a three-entry
+       array by a two-bit index, missed it by 218.1 ps with 605 failing
+       endpoints, 603 of them from ``u_ing.u_walk.queue_head`` into the slot
+       records ``missing_q`` and ``exact_q`` of ``u_seq.u_slots.u_record``.
+       That path selected the walk queue's head entry and the closing slot
+       and then fanned out through gates of 109 to 395 loads, and it did not
+       change between that run and the next. It is now cut by
+       ``sam_seq_close``, which
+       registers the whole close report before any sequencer unit sees it,
+       at the cost of one cycle before the block's syndrome pass may start.
+       Earlier runs gave +58.1, +80.1, +22.0, -20.4, +50.6, +38.0 and
+       -318.3 ps, and one path moved by about 200 ps between two runs whose
+       RTL differed only in the solvers' front stage, so the slack of one run
+       is not a bound.
    * - Detector figure under flagged bursts
      - The lowest exact count of a filled window is taken at row reports
        only. A window that fills on a missing row at block close is not
@@ -647,7 +651,8 @@ Checks outside CI or incomplete
        Cross-unit paths are timed only against the port budgets of the SDC,
        because no layout of the whole design has been done. The failing paths
        of the whole-design synthesis (Timing margin of the whole design) are
-       such paths, from ingest into the sequencer.
+       such paths, from the syndrome store into a solver and from the row
+       unit into the sequencer, and one path inside the formatter.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
        ``make gl-test-mode``, ``make gl-test-combine`` and
