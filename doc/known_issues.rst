@@ -11,9 +11,8 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-One top-level test is listed as failing in ``make test``: ``ctxtrail``,
-which shows a retention case at a take of the retained slot. No unit test case and no run of ``make test-sim-assert`` is listed
-as failing. Six mutant rows survive without a waiver. Five of them are proved
+No top-level test, no unit test case and no run of ``make test-sim-assert``
+is listed as failing. Six mutant rows survive without a waiver. Five of them are proved
 equal to the product, and M76 is equal by reasoning only. The table allows two
 waivers, and M17 and M49 hold them.
 
@@ -22,21 +21,6 @@ waivers, and M17 and M49 hold them.
 
    * - Check
      - State
-   * - ``top/ctxtrail``
-     - Ten failed blocks at six times line rate, each retained in turn while
-       the next opening takes the retained slot. In cycle 26,179 the
-       descriptor of block 104 is handed to the drain in the cycle in which an
-       opening takes the retained slot of block 103. The design releases block
-       103 and retains block 104 in that cycle, as the specification judges
-       retention after a release of the same cycle. The retention reference
-       sees the take only from STATUS, a cycle or more later, so it keeps
-       block 103 at the hand-off, expects block 104 not retained and block
-       105 retained, and ends with RETAIN_STATUS 00690001 where the design
-       reads 00680001. Releasing the copy at the reference's own prediction
-       of the take was tried and fails ``preempt`` and ``ctxpreempt``, whose
-       predicted takes are not exact. The sequencer's checker
-       ``a_take_releases`` had the same fault and now allows the retention of
-       a new descriptor in the cycle of the take
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair

@@ -354,10 +354,14 @@ change by the sequencer's own events can show up to two cycles later.
 The reference also watches ``sts`` for the retained block's own descriptor,
 because the retained slot drains like any other slot until that descriptor has
 been sent. From then on STATUS must count the slot as free, within four cycles
-of the last beat. A retained slot taken by a block is seen as STATUS showing
-no free slot after the send while a block is retained, and the block must then
-close in the retained slot. Any decode of a re-read that ends clean frees the
-copy at its end.
+of the last beat. The probe gives the reference every opening with the slot
+that the sequencer offers in that cycle, so a block that takes the retained
+slot releases the copy in the cycle of its opening, ahead of any hand-off of
+the same cycle. Such a take before the descriptor has been sent or during a
+combine fails the test, and the block must then close in the retained slot.
+STATUS showing no free slot after the send while a block is retained, with no
+opening in the eight cycles before, also fails the test. Any decode of a
+re-read that ends clean frees the copy at its end.
 
 In read mode the free-slot count of STATUS is also compared in every cycle
 with the slots held, counted from each opening with a slot to the last beat of
@@ -904,7 +908,9 @@ Top-level tests
    * - ctxtrail
      - Ten blocks as in ``ctxreuse`` with 40 such columns and two contexts,
        where failed blocks are retained one after the other while openings
-       take the retained slot
+       take the retained slot. A descriptor is handed to the drain in the
+       cycle in which an opening takes the retained slot of the block before
+       it, and the new block must be retained in that cycle
    * - ctxredo
      - Re-decodes after staged rows, one while a long-decode block decodes in
        the other context and one with the other context idle. The held row

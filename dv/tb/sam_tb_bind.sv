@@ -62,6 +62,7 @@ bind sam_top sam_tb_probe u_tb_probe (
     .rstrd_rsp_s2(rst_rd.rsp_s2),
     .slot_alloc(slot_bus.alloc),
     .slot_alloc_block(slot_bus.alloc_block),
+    .slot_alloc_slot(slot_bus.free_slot),
     .slot_drop(slot_bus.drop),
     .slot_drop_block(slot_bus.drop_block),
     .slot_close_valid(slot_bus.close_valid),

@@ -598,12 +598,12 @@ class sam_probe_hub;
   endfunction
 
   // ingest and slots
-  function void on_alloc(int unsigned number);
+  function void on_alloc(int unsigned number, int slot);
     dut_opens.push_back(number);
     dut_open_dropped.push_back(1'b0);
     slots_held++;
     slot_event_time = cycle_now;
-    retain.on_open(number, 1'b1);
+    retain.on_open(number, 1'b1, slot);
   endfunction
 
   function void on_drop(int unsigned number);

@@ -74,6 +74,7 @@ module sam_tb_probe
     // slots
     input logic slot_alloc,
     input blk_t slot_alloc_block,
+    input slot_t slot_alloc_slot,
     input logic slot_drop,
     input blk_t slot_drop_block,
     input logic slot_close_valid,
@@ -356,7 +357,7 @@ module sam_tb_probe
       if (stat_preempt || stat_deadline) hub.on_early();
 
       // slot events
-      if (slot_alloc) hub.on_alloc(int'(slot_alloc_block));
+      if (slot_alloc) hub.on_alloc(int'(slot_alloc_block), int'(slot_alloc_slot));
       if (slot_drop) hub.on_drop(int'(slot_drop_block));
       if (slot_close_valid) begin
         hub.on_close(int'(slot_close_slot), int'(slot_close_block), slot_close_arrived,

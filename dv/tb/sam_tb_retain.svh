@@ -150,7 +150,7 @@ class sam_retain_ref;
   int preempts_predicted;
   int preempts_uncertain;
   int preempts_seen;
-  int retained_takes_predicted;
+  int retained_takes;
   int preempts_by_take;
 
   // pass engine and the combine bounds
@@ -232,10 +232,6 @@ class sam_retain_ref;
         sam_report::note($sformatf("retention: %s ignored, the combine holds block %0d", name, number));
       ignored[name] = 1'b1;
       return;
-    end
-    if (name == "a block took the retained slot" && held_numbers.size() > 0) begin
-      take_number = held_numbers[held_numbers.size()-1];
-      take_slot = slot;
     end
     valid = 1'b0;
     armed = 1'b0;
@@ -522,8 +518,10 @@ class sam_retain_ref;
     return null;
   endfunction
 
-  // a block opens in ingest, with a slot or dropped
-  function void on_open(int unsigned block, bit with_slot);
+  // A block opens in ingest, with a slot or dropped. The probe gives the slot that the sequencer
+  // offers in the cycle of the opening, so a take of the retained slot is seen in its own cycle and
+  // releases the copy ahead of any hand-off of that cycle.
+  function void on_open(int unsigned block, bit with_slot, int open_slot = -1);
     int delta;
     bit takes_retained;
     bit reposition;
@@ -531,14 +529,23 @@ class sam_retain_ref;
     newest_valid = 1'b1;
     newest_number = block;
     if (with_slot) begin
-      takes_retained = valid && sent && !owned && NUM_SLOTS - slots_held - 1 <= 0;
-      if (takes_retained) retained_takes_predicted++;
+      takes_retained = valid && open_slot == slot;
+      if (takes_retained && (!sent || owned)) begin
+        sam_report::fail($sformatf("block %0d opens in slot %0d, which holds retained block %0d (descriptor sent %0d, combining %0d)",
+                                   block, open_slot, number, sent, owned));
+      end
+      if (takes_retained) retained_takes++;
       held_serials.push_back(open_serial);
       held_numbers.push_back(block);
       slots_held++;
       take_watch = cycle_now;
       note_free();
       judge_preempt(block, takes_retained);
+      if (takes_retained && !owned) begin
+        release_cause("a block took the retained slot");
+        take_number = block;
+        take_slot = open_slot;
+      end
     end
     if (valid && !owned) begin
       delta = signed_delta(block, number);
@@ -562,29 +569,22 @@ class sam_retain_ref;
     open_serial++;
   endfunction
 
-  // Once its descriptor has been sent, STATUS counts the retained slot as free, so none free
-  // then means that a block opening since took it. Until then the slot is busy like any other.
+  // Once its descriptor has been sent, STATUS counts the retained slot as free, and a take of it
+  // has already released the copy. STATUS follows a send or an opening a few cycles late.
   function void on_free_slots(int free_slots);
     bit opened_since;
     if (!valid || !sent || owned || free_slots != 0) return;
     opened_since = take_watch != 0 && take_watch >= t_sent && cycle_now <= take_watch + 8;
-
-    // STATUS follows the send a few cycles late
-    if (!opened_since && cycle_now < t_sent + SENT_STATUS_LAG) return;
+    if (opened_since || cycle_now < t_sent + SENT_STATUS_LAG) return;
     if (cycle_now < t_owned_change + 8) return;
-    if (!opened_since) begin
-      if (!status_zero_seen) begin
-        sam_report::fail($sformatf("STATUS shows no free slot with block %0d retained in slot %0d and no block opening",
-                                   number, slot));
-      end
-      status_zero_seen = 1'b1;
-      return;
+    if (!status_zero_seen) begin
+      sam_report::fail($sformatf("STATUS shows no free slot with block %0d retained in slot %0d and no block taking it",
+                                 number, slot));
     end
-    release_cause("a block took the retained slot");
+    status_zero_seen = 1'b1;
   endfunction
 
-  // The block taken to have opened in the retained slot closes in it, else STATUS did not count
-  // the retained slot as free. A re-read learns its slot at its close.
+  // The block that opened in the retained slot closes in it. A re-read learns its slot at its close.
   function void on_close(int close_slot, int unsigned block);
     foreach (rereads[i]) begin
       if (rereads[i].slot < 0 && rereads[i].number == block) begin
@@ -594,7 +594,7 @@ class sam_retain_ref;
     end
     if (take_slot < 0 || block != take_number) return;
     sam_report::check(close_slot == take_slot, $sformatf(
-                      "block %0d closes in slot %0d, STATUS showed it taking the retained slot %0d", block,
+                      "block %0d closes in slot %0d, it opened in the retained slot %0d", block,
                       close_slot, take_slot));
     take_slot = -1;
   endfunction
@@ -850,7 +850,7 @@ class sam_retain_ref;
     text = {text, $sformatf(" %0d decisions (%0d taken from the sequencer with a slot freed in the same cycles), RETAIN_STATUS reads %0d (%0d matched a sequencer event late);",
                             decisions, decisions_from_dut, status_reads, status_late)};
     text = {text, $sformatf(" preemptions %0d predicted, %0d raised, %0d judged either way, %0d openings took the retained slot",
-                            preempts_predicted, preempts_seen, preempts_uncertain, retained_takes_predicted)};
+                            preempts_predicted, preempts_seen, preempts_uncertain, retained_takes)};
     if (combine_checks > 0) begin
       text = {text, $sformatf("; %0d combine passes checked, pass requested at most %0d cycles after the decision (budget %0d), reads at most %0d cycles net and at least %0d cycles under the first pass plus %0d, start to first read at most %0d cycles",
                               combine_checks, map_max, COMBINE_MAP_CYCLES, combine_net_max, combine_margin_min,
