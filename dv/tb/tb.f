@@ -1,4 +1,5 @@
 +incdir+.
++incdir+../unit/buf
 ../model/sam_model_pkg.sv
 ../checkers/sam_check_pkg.sv
 ../checkers/sam_axis_checker.sv

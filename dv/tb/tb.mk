@@ -5,7 +5,7 @@ TB_MODEL_C := $(filter-out %_selftest.c,$(wildcard $(ROOT)/dv/model/*.c))
 # The unit checkers bind themselves into the units. Their assertions report with $$error, which
 # stops the run at the first failure because no error limit is given.
 TB_CHECKERS_F := rtl/sam_checkers.f
-TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/tb.f dv/checkers/*.sv dv/model/*.c dv/model/*.h dv/model/*.sv) \
+TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/tb.f dv/unit/buf/sam_buf_words.svh dv/checkers/*.sv dv/model/*.c dv/model/*.h dv/model/*.sv) \
   $(wildcard rtl/*/*.sv rtl/*/models/*.sv include/*) $(RTL_F) $(MODELS_F) $(wildcard $(TB_CHECKERS_F)) \
   Makefile dv/tb/tb.mk
 # unit folders as libraries, so a submodule missing from the file list is still found

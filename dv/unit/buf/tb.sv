@@ -166,35 +166,10 @@ module tb;
     mem[correction.slot][slice][correction.row][8*lane+:8] ^= correction.value;
   endfunction
 
-  // macro words of a slot, one function per slice
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-    function automatic word_t word(int slot, int row);
-      case (slot)
-        0: return dut.g_bank[slice].u_bank.g_slot[0].u_ram.g_256x128.u_macro.u_model.mem[row];
-        1: return dut.g_bank[slice].u_bank.g_slot[1].u_ram.g_256x128.u_macro.u_model.mem[row];
-        2: return dut.g_bank[slice].u_bank.g_slot[2].u_ram.g_256x128.u_macro.u_model.mem[row];
-        3: return dut.g_bank[slice].u_bank.g_slot[3].u_ram.g_256x128.u_macro.u_model.mem[row];
-        4: return dut.g_bank[slice].u_bank.g_slot[4].u_ram.g_256x128.u_macro.u_model.mem[row];
-        default: return dut.g_bank[slice].u_bank.g_slot[5].u_ram.g_256x128.u_macro.u_model.mem[row];
-      endcase
-    endfunction
-  end
-
-  function automatic word_t macro_word(int slot, int slice, int row);
-    case (slice)
-      0: return g_slice[0].word(slot, row);
-      1: return g_slice[1].word(slot, row);
-      2: return g_slice[2].word(slot, row);
-      3: return g_slice[3].word(slot, row);
-      4: return g_slice[4].word(slot, row);
-      5: return g_slice[5].word(slot, row);
-      6: return g_slice[6].word(slot, row);
-      7: return g_slice[7].word(slot, row);
-      8: return g_slice[8].word(slot, row);
-      9: return g_slice[9].word(slot, row);
-      default: return g_slice[10].word(slot, row);
-    endcase
-  endfunction
+  // macro words of a slot
+`define SAM_BUF_INST dut
+`include "sam_buf_words.svh"
+`undef SAM_BUF_INST
 
   // A slot that turns idle has every correction taken two cycles ago or earlier in its macros.
   // Corrections taken in the last cycle kept it busy, so the model is compared before this
@@ -203,7 +178,7 @@ module tb;
     int wrong = 0;
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       for (int row = 0; row < CORR_ROWS; row++) begin
-        if (macro_word(slot, slice, row) !== mem[slot][slice][row]) wrong++;
+        if (buffer_word(slot, slice, row) !== mem[slot][slice][row]) wrong++;
       end
     end
     check(wrong == 0, $sformatf("slot %0d idle with %0d words not yet corrected", slot, wrong));
