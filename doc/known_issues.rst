@@ -154,8 +154,11 @@ Weaknesses
        two blocks decoding and a third holding the last bank after its
        syndrome pass, the re-pass waits until a decode ends, so the re-decode
        becomes ready only after one context has become free. ``ctxstaged`` and
-       ``ctxcombinebusy`` therefore keep a third block out of the store, and
-       the case with all three banks held is not checked for its entry order.
+       ``ctxcombinebusy`` therefore keep a third block out of the store.
+       ``make test-top-ctxrepassorder`` holds all three banks, and there the
+       re-decode entered ahead of the next first decode, in the cycle in
+       which a context became free (cycle 46,076, 443 cycles after its
+       re-pass ended).
    * - Decode time with two decode contexts
      - The current RTL takes a few more cycles for the same work than the
        one-context design, though every target is still met. The time from

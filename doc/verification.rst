@@ -879,6 +879,20 @@ Top-level tests
        3's pass holds the third bank, so the re-pass waits for a bank
        (``cg_ctx`` bin ``repass_waits_bank``). Every block must match the
        model and block 0's re-decode must end clean
+   * - ctxrepassorder
+     - Six blocks at three times line rate with DEADLINE at 60,000. Block 0
+       fails on four bad tracks and its rows are rewritten three blocks
+       later, and blocks 1 to 4 are long-decode blocks. The rows of block 4
+       wait until the pass of block 3 has started, so when block 0's staging
+       window closes, blocks 1 and 2 hold the contexts, block 3 holds the
+       third bank and the re-pass waits for a bank. The re-pass ends while
+       blocks 2 and 3 decode. When block 2 ends, block 0's re-decode must
+       take the free context ahead of block 4, whose first pass starts with
+       the freed bank. The test requires first decodes to enter in block
+       order, no first decode to enter between the end of a re-pass and the
+       entry of its re-decode, and descriptors to leave in block order. Every
+       block must match the model with no early end, and block 0's re-decode
+       must end clean
    * - deadwait
      - Four blocks at line rate, entry 0 a long-decode block of 150 links and
        the others with four dead tracks and one flipped bit per eight live
@@ -2115,9 +2129,9 @@ bins as waived while they stay at zero.
    * - ``occasion_point.first_pass_waits_bank``
      - preempt, ctxpreempt, ctxcount, ctxevents, ctxstaged
    * - ``occasion_point.repass_waits_bank``
-     - ctxrepasswait
+     - ctxrepasswait, ctxrepassorder
    * - ``occasion_point.block_waits_both_busy``
-     - ctxdeadline, preempt, ctxpreempt
+     - ctxdeadline, preempt, ctxpreempt, ctxrepassorder
    * - ``occasion_point.block_waits_contexts_one``
      - ctxcount, ctxreuse
    * - ``occasion_point.block_waits_context1``

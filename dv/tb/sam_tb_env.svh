@@ -37,6 +37,9 @@ class sam_env extends sam_marker_sink;
   // longest lead of STATUS.CTX_BUSY over the probe's decode start that the watch accepts
   localparam int WATCH_LEAD = 256;
 
+  // cycles from a pass end to the offer of its re-decode, in which a first decode may still enter
+  localparam int ENTRY_OFFER_LAG = 2;
+
   // DECODE.CONTEXTS in force and the STATUS watch of the contexts
   int contexts_now = DECODE_CONTEXTS_DEFAULT;
   longint unsigned contexts_written;
@@ -1400,6 +1403,10 @@ class sam_env extends sam_marker_sink;
         decode_lines();
         redecode_busy();
       end
+      "entry_order": begin
+        decode_lines();
+        entry_order();
+      end
       "flags_two": begin
         decode_lines();
         flags_two();
@@ -2073,6 +2080,82 @@ class sam_env extends sam_marker_sink;
       end
     end
     sam_report::check(seen > 0, $sformatf("%0d re-decodes ready while both contexts were busy", seen));
+  endfunction
+
+  // Blocks enter decode in block order, with a re-decode whose pass has ended offered ahead of
+  // every first decode. Entries are ordered by the take of a context.
+  function void entry_order();
+    sam_decode_info entries[$];
+    sam_decode_info last_first;
+    string order;
+    string drained;
+    int unsigned closed[$];
+    int redos;
+    int firsts;
+    for (int i = seen_from; i < seen_decodes.size(); i++) begin
+      if (hub.events.exists(seen_decodes[i].number)) entries.push_back(seen_decodes[i]);
+    end
+    entries.sort(item) with (item.t_bind);
+
+    // first decodes by the close of their blocks
+    last_first = null;
+    redos = 0;
+    firsts = 0;
+    order = "";
+    foreach (entries[i]) begin
+      sam_decode_info item;
+      item = entries[i];
+      order = {order, $sformatf(" %0d%s", item.number, decode_order(item) > 0 ? string'(" again") : string'(""))};
+      if (decode_order(item) > 0) continue;
+      sam_report::figure($sformatf("block %0d: first pass started at %0d, context taken at %0d", item.number,
+                                   hub.events[item.number].t_pass_start, item.t_bind));
+      firsts++;
+      if (last_first != null) begin
+        sam_report::check(hub.events[item.number].t_close > hub.events[last_first.number].t_close, $sformatf(
+                          "block %0d enters decode at %0d after block %0d, which closed later", item.number,
+                          item.t_bind, last_first.number));
+      end
+      last_first = item;
+    end
+
+    // no first decode taken while a re-decode waited with its pass ended
+    foreach (entries[i]) begin
+      sam_decode_info item;
+      longint unsigned ready;
+      item = entries[i];
+      if (decode_order(item) == 0 || !hub.events[item.number].redo_done) continue;
+      ready = hub.events[item.number].t_redo_done;
+      if (ready > item.t_bind) continue;
+      redos++;
+      sam_report::figure($sformatf("block %0d: pass ended at %0d, taken again at %0d with %0d decodes active",
+                                   item.number, ready, item.t_bind, active_at(ready)));
+      foreach (entries[k]) begin
+        if (decode_order(entries[k]) > 0) continue;
+        sam_report::check(!(entries[k].t_bind > ready + ENTRY_OFFER_LAG && entries[k].t_bind < item.t_bind), $sformatf(
+                          "block %0d enters decode at %0d, while the re-decode of block %0d waited from %0d to %0d",
+                          entries[k].number, entries[k].t_bind, item.number, ready, item.t_bind));
+      end
+    end
+
+    // descriptors as they left on sts, in the close order of the blocks
+    drained = "";
+    foreach (board.records[i]) drained = {drained, $sformatf(" %0d", int'(board.records[i][15:0]))};
+    closed.delete();
+    foreach (hub.events[number]) closed.push_back(number);
+    closed.sort(number) with (hub.events[number].t_close);
+    sam_report::check(board.records.size() == closed.size(), $sformatf(
+                      "%0d descriptors for %0d closed blocks", board.records.size(), closed.size()));
+    foreach (board.records[i]) begin
+      if (i >= closed.size()) break;
+      sam_report::check(int'(board.records[i][15:0]) == int'(closed[i]), $sformatf(
+                        "descriptor %0d is of block %0d, block %0d closed next", i, int'(board.records[i][15:0]),
+                        closed[i]));
+    end
+    sam_report::figure($sformatf("entry order:%s", order));
+    sam_report::figure($sformatf("drain order:%s", drained));
+    sam_report::check(redos > 0 && firsts == cfg.blocks, $sformatf(
+                      "%0d first decodes of %0d blocks and %0d re-decodes checked for entry order", firsts,
+                      cfg.blocks, redos));
   endfunction
 
   // two flagged blocks decoding at once with a FLAG_LIMIT write between their decode starts
