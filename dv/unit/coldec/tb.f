@@ -15,6 +15,7 @@
 ../../../rtl/chf/sam_chf.sv
 ../../../rtl/chf/sam_chf_checker.sv
 ../sam_unit_pkg.sv
+../sam_unit_ctx_pkg.sv
 sam_coldec_tb_pkg.sv
 tb.sv
 sam_coldec_ref.c

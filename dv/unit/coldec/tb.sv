@@ -4,6 +4,7 @@ module tb;
   import sam_pkg::*;
   import sam_coldec_tb_pkg::*;
   import sam_unit_pkg::*;
+  import sam_unit_ctx_pkg::*;
 
   localparam int NumCores = 2;
   localparam int CycleLimit = 1500000;
@@ -376,19 +377,7 @@ module tb;
     job.valid = 1'b0;
     corr_buf.ready = 1'b0;
     corr_row.ready = 1'b0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      ctx.active[c] = 1'b0;
-      ctx.eps[c] = '0;
-      ctx.erase_row[c] = '0;
-      ctx.slot[c] = '0;
-      ctx.bank[c] = '0;
-      ctx.erase_map[c] = '0;
-      ctx.missing_map[c] = '0;
-      ctx.four_track[c] = 1'b0;
-      ctx.flags_en[c] = 1'b0;
-      ctx.flag_limit[c] = '0;
-    end
-    ctx.prio = '0;
+    clear_contexts(ctx);
     job.flags = '0;
     job.ctx = '0;
     settled = '{default: 1'b0};

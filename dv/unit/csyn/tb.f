@@ -31,4 +31,5 @@
 ../../../rtl/csyn/sam_csyn_job_checker.sv
 ../../../rtl/csyn/sam_csyn_flow_checker.sv
 ../sam_unit_pkg.sv
+../sam_unit_ctx_pkg.sv
 tb.sv

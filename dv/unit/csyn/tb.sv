@@ -3,6 +3,7 @@
 module tb;
   import sam_pkg::*;
   import sam_unit_pkg::*;
+  import sam_unit_ctx_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int PASS_TAIL = 40;
@@ -1223,19 +1224,11 @@ module tb;
     req.ctx = '0;
     row_corr.ctx = '0;
     verdict.ctx = '0;
+    clear_contexts(ctx);
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx.active[c] = 1'b1;
       ctx.slot[c] = slot_t'(c);
-      ctx.bank[c] = bank_t'(0);
-      ctx.eps[c] = '0;
-      ctx.erase_row[c] = '0;
-      ctx.erase_map[c] = '0;
-      ctx.missing_map[c] = '0;
-      ctx.four_track[c] = 1'b0;
-      ctx.flags_en[c] = 1'b0;
-      ctx.flag_limit[c] = '0;
     end
-    ctx.prio = '0;
     wait_cycles(4);
     rst_n <= 1'b1;
     wait_cycles(2);

@@ -10,6 +10,7 @@
 ../../../rtl/kes/sam_kes_checker.sv
 ../../../rtl/kes/sam_kes_core_checker.sv
 ../sam_unit_pkg.sv
+../sam_unit_ctx_pkg.sv
 ../coldec/sam_coldec_tb_pkg.sv
 tb.sv
 ../coldec/sam_coldec_ref.c

@@ -4,6 +4,7 @@ module tb;
   import sam_pkg::*;
   import sam_coldec_tb_pkg::*;
   import sam_unit_pkg::*;
+  import sam_unit_ctx_pkg::*;
 
   localparam int NumCores = 2;
   localparam int CycleLimit = 600000;
@@ -301,19 +302,7 @@ module tb;
     key.ready = 1'b0;
     job.flags = '0;
     job.ctx = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      ctx.active[c] = 1'b0;
-      ctx.eps[c] = '0;
-      ctx.erase_row[c] = '0;
-      ctx.flags_en[c] = 1'b0;
-      ctx.flag_limit[c] = '0;
-      ctx.slot[c] = '0;
-      ctx.bank[c] = '0;
-      ctx.erase_map[c] = '0;
-      ctx.missing_map[c] = '0;
-      ctx.four_track[c] = 1'b0;
-    end
-    ctx.prio = '0;
+    clear_contexts(ctx);
     prio_random = 1'b0;
     job_gap = 0;
     gap_left = 0;

@@ -13,4 +13,5 @@
 ../../../rtl/row/sam_row.sv
 ../../../rtl/row/sam_row_checker.sv
 ../sam_unit_pkg.sv
+../sam_unit_ctx_pkg.sv
 tb.sv

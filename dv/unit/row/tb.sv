@@ -3,6 +3,7 @@
 module tb;
   import sam_pkg::*;
   import sam_unit_pkg::*;
+  import sam_unit_ctx_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
 
@@ -658,19 +659,7 @@ module tb;
     void'($urandom(seed));
 
     idle_inputs();
-    for (int c = 0; c < NUM_CTX; c++) begin
-      ctx.active[c] = 1'b0;
-      ctx.slot[c] = '0;
-      ctx.bank[c] = '0;
-      ctx.eps[c] = '0;
-      ctx.erase_row[c] = '0;
-      ctx.erase_map[c] = '0;
-      ctx.missing_map[c] = '0;
-      ctx.four_track[c] = 1'b0;
-      ctx.flags_en[c] = 1'b0;
-      ctx.flag_limit[c] = '0;
-    end
-    ctx.prio = '0;
+    clear_contexts(ctx);
     rst_n = 1'b0;
     wait_cycles(4);
     rst_n = 1'b1;
