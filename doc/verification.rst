@@ -2653,6 +2653,11 @@ seed, checks, cases, progress lines, watchdog and final verdict, and
 for the stimulus and reference helpers that more than one testbench needs:
 random words, field arithmetic built from the polynomial apart from the design
 tables, the row and column locators, and the C1 syndromes and parity of a row.
+The row, coldec, kes and csyn testbenches also use ``sam_unit_ctx_pkg``,
+whose ``clear_contexts`` idles every decode context. It is a package of its
+own because the other testbenches do not compile the context interface. The
+buffer testbench and the top-level probe read the buffer's macro words
+through the same include file, ``dv/unit/buf/sam_buf_words.svh``.
 The fmt testbench opens its cases with a helper of its own. A failed check
 prints ``NAME: ERROR``, a hang prints ``watchdog``, and the last line is
 ``NAME: N passed, N failed``. The first figure counts the passed checks
