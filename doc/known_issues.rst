@@ -11,32 +11,16 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-One top-level test is listed as failing in ``make test``: ``ctxtrail``,
-which shows a retention case at a take of the retained slot. No unit test case and no run of ``make test-sim-assert`` is listed
-as failing. Five mutant rows survive without a waiver, and each of them is
-proved equal to the product. The table allows two waivers, and M17 and M49
-hold them.
+No top-level test, no unit test case and no run of ``make test-sim-assert``
+is listed as failing. Five mutant rows survive without a waiver, and each of
+them is proved equal to the product. The table allows two waivers, and M17
+and M49 hold them.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - State
-   * - ``top/ctxtrail``
-     - Ten failed blocks at six times line rate, each retained in turn while
-       the next opening takes the retained slot. In cycle 26,179 the
-       descriptor of block 104 is handed to the drain in the cycle in which an
-       opening takes the retained slot of block 103. The design releases block
-       103 and retains block 104 in that cycle, as the specification judges
-       retention after a release of the same cycle. The retention reference
-       sees the take only from STATUS, a cycle or more later, so it keeps
-       block 103 at the hand-off, expects block 104 not retained and block
-       105 retained, and ends with RETAIN_STATUS 00690001 where the design
-       reads 00680001. Releasing the copy at the reference's own prediction
-       of the take was tried and fails ``preempt`` and ``ctxpreempt``, whose
-       predicted takes are not exact. The sequencer's checker
-       ``a_take_releases`` had the same fault and now allows the retention of
-       a new descriptor in the cycle of the take
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
@@ -179,8 +163,11 @@ Weaknesses
        two blocks decoding and a third holding the last bank after its
        syndrome pass, the re-pass waits until a decode ends, so the re-decode
        becomes ready only after one context has become free. ``ctxstaged`` and
-       ``ctxcombinebusy`` therefore keep a third block out of the store, and
-       the case with all three banks held is not checked for its entry order.
+       ``ctxcombinebusy`` therefore keep a third block out of the store.
+       ``make test-top-ctxrepassorder`` holds all three banks, and there the
+       re-decode entered ahead of the next first decode, in the cycle in
+       which a context became free (cycle 46,076, 443 cycles after its
+       re-pass ended).
    * - Decode time with two decode contexts
      - The current RTL takes a few more cycles for the same work than the
        one-context design, though every target is still met. The time from

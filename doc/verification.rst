@@ -354,10 +354,14 @@ change by the sequencer's own events can show up to two cycles later.
 The reference also watches ``sts`` for the retained block's own descriptor,
 because the retained slot drains like any other slot until that descriptor has
 been sent. From then on STATUS must count the slot as free, within four cycles
-of the last beat. A retained slot taken by a block is seen as STATUS showing
-no free slot after the send while a block is retained, and the block must then
-close in the retained slot. Any decode of a re-read that ends clean frees the
-copy at its end.
+of the last beat. The probe gives the reference every opening with the slot
+that the sequencer offers in that cycle, so a block that takes the retained
+slot releases the copy in the cycle of its opening, ahead of any hand-off of
+the same cycle. Such a take before the descriptor has been sent or during a
+combine fails the test, and the block must then close in the retained slot.
+STATUS showing no free slot after the send while a block is retained, with no
+opening in the eight cycles before, also fails the test. Any decode of a
+re-read that ends clean frees the copy at its end.
 
 In read mode the free-slot count of STATUS is also compared in every cycle
 with the slots held, counted from each opening with a slot to the last beat of
@@ -875,6 +879,20 @@ Top-level tests
        3's pass holds the third bank, so the re-pass waits for a bank
        (``cg_ctx`` bin ``repass_waits_bank``). Every block must match the
        model and block 0's re-decode must end clean
+   * - ctxrepassorder
+     - Six blocks at three times line rate with DEADLINE at 60,000. Block 0
+       fails on four bad tracks and its rows are rewritten three blocks
+       later, and blocks 1 to 4 are long-decode blocks. The rows of block 4
+       wait until the pass of block 3 has started, so when block 0's staging
+       window closes, blocks 1 and 2 hold the contexts, block 3 holds the
+       third bank and the re-pass waits for a bank. The re-pass ends while
+       blocks 2 and 3 decode. When block 2 ends, block 0's re-decode must
+       take the free context ahead of block 4, whose first pass starts with
+       the freed bank. The test requires first decodes to enter in block
+       order, no first decode to enter between the end of a re-pass and the
+       entry of its re-decode, and descriptors to leave in block order. Every
+       block must match the model with no early end, and block 0's re-decode
+       must end clean
    * - deadwait
      - Four blocks at line rate, entry 0 a long-decode block of 150 links and
        the others with four dead tracks and one flipped bit per eight live
@@ -904,7 +922,9 @@ Top-level tests
    * - ctxtrail
      - Ten blocks as in ``ctxreuse`` with 40 such columns and two contexts,
        where failed blocks are retained one after the other while openings
-       take the retained slot
+       take the retained slot. A descriptor is handed to the drain in the
+       cycle in which an opening takes the retained slot of the block before
+       it, and the new block must be retained in that cycle
    * - ctxredo
      - Re-decodes after staged rows, one while a long-decode block decodes in
        the other context and one with the other context idle. The held row
@@ -2109,9 +2129,9 @@ bins as waived while they stay at zero.
    * - ``occasion_point.first_pass_waits_bank``
      - preempt, ctxpreempt, ctxcount, ctxevents, ctxstaged
    * - ``occasion_point.repass_waits_bank``
-     - ctxrepasswait
+     - ctxrepasswait, ctxrepassorder
    * - ``occasion_point.block_waits_both_busy``
-     - ctxdeadline, preempt, ctxpreempt
+     - ctxdeadline, preempt, ctxpreempt, ctxrepassorder
    * - ``occasion_point.block_waits_contexts_one``
      - ctxcount, ctxreuse
    * - ``occasion_point.block_waits_context1``
@@ -2717,6 +2737,11 @@ seed, checks, cases, progress lines, watchdog and final verdict, and
 for the stimulus and reference helpers that more than one testbench needs:
 random words, field arithmetic built from the polynomial apart from the design
 tables, the row and column locators, and the C1 syndromes and parity of a row.
+The row, coldec, kes and csyn testbenches also use ``sam_unit_ctx_pkg``,
+whose ``clear_contexts`` idles every decode context. It is a package of its
+own because the other testbenches do not compile the context interface. The
+buffer testbench and the top-level probe read the buffer's macro words
+through the same include file, ``dv/unit/buf/sam_buf_words.svh``.
 The fmt testbench opens its cases with a helper of its own. A failed check
 prints ``NAME: ERROR``, a hang prints ``watchdog``, and the last line is
 ``NAME: N passed, N failed``. The first figure counts the passed checks
