@@ -842,6 +842,18 @@ context and the slot run down the pipeline into the result queue, so the
 result and both corrections of the row carry them, and an applied correction
 clears the row in the job's table.
 
+The mode and the stall columns run down the pipeline with the job. Stage 4
+looks up one column of a map, the anchors in a solve pass and the judged
+columns in a forced pass, so the unit keeps one such map per context (350
+flops) and writes the job's context's map from ``rowjob.anchor`` or
+``rowjob.judged`` whenever it takes a job. The sequencer holds a context's
+pass fields from the first job of a pass until its last result, so every job
+of a pass writes the same map, and jobs of the two contexts can interleave
+in any order. Carrying both maps with each job through stages 0 to 3 would
+take 1,400 flops. Stage 4 selects the map by the registered context of the
+job, which adds one 2:1 select in front of the column select and takes the
+sequencer's pass fields off that path.
+
 .. list-table::
    :header-rows: 1
 
@@ -871,8 +883,9 @@ asserts that each result carries the tags of the oldest open job, that each
 correction on both streams carries those of the oldest job not yet reported,
 and that no more than nine jobs are open, so none is lost or duplicated. It
 also checks the load (one at a time, reads of the captured slot, no job of the
-loading context), the hazard rules above per context, and that each column
-correction carries the slot of its context.
+loading context), the hazard rules above per context, that each column
+correction carries the slot of its context, and that a job taken while jobs
+of its context are open brings the column map that they used.
 
 The update pipeline registers each column correction before the locator
 lookup, because the lookup from the port missed the clock by 77 ps in the unit

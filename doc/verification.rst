@@ -1567,9 +1567,13 @@ Unit tests
        interleaved in one stream, one context with four dead tracks, and both
        tables are compared with the reference after the pass. Column
        corrections of one context arrive while the other context's row pass
-       runs, in both directions, and a vote pass reads them back. The load
-       fields are scrambled after load_start, and the reset case loads
-       context 1 in the first cycle after reset
+       runs, in both directions, and a vote pass reads them back. Passes of
+       the two contexts in different modes (solve beside forced, forced
+       beside solve, two-column stall beside solve), each with its own anchor
+       and judged maps and stall columns, are interleaved job by job. The
+       pass fields are random on the input between jobs and the load fields
+       after load_start, and the reset case loads context 1 in the first
+       cycle after reset
    * - seq
      - Passes, erasures, post-processing, cap, deadline (also one that passes
        while the block waits for the decoder), preemption, stream,

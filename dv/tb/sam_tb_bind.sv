@@ -201,6 +201,8 @@ bind sam_row sam_row_checker u_checker (
     .job_stall_num(job.stall_num),
     .job_stall_col0(job.stall_col0),
     .job_stall_col1(job.stall_col1),
+    .job_anchor(job.anchor),
+    .job_judged(job.judged),
     .job_load_start(job.load_start),
     .job_load_done(job.load_done),
     .job_load_ctx(job.load_ctx),

@@ -19,6 +19,8 @@ module sam_row_checker
     input logic      [1:0] job_stall_num,
     input col_t            job_stall_col0,
     input col_t            job_stall_col1,
+    input col_map_t        job_anchor,
+    input col_map_t        job_judged,
     input logic            job_load_start,
     input logic            job_load_done,
     input ctx_t            job_load_ctx,
@@ -67,6 +69,8 @@ module sam_row_checker
   row_map_t            rows_open     [NUM_CTX];
   logic     [    15:0] jobs_open     [NUM_CTX];
   logic     [    15:0] jobs_total;
+  col_map_t            job_map;
+  col_map_t            pass_map      [NUM_CTX];
 
   // open jobs in issue order
   tag_t                tags          [TagDepth];
@@ -79,6 +83,7 @@ module sam_row_checker
 
   assign job_fire = job_valid && job_ready;
   assign col_fire = col_valid && col_ready;
+  assign job_map  = (job_mode == ROW_FORCE) ? job_judged : job_anchor;
 
   // track loads, reads and open jobs
   always_ff @(posedge clk) begin
@@ -113,6 +118,15 @@ module sam_row_checker
             - 16'(res_valid && res_ctx == ctx_t'(c));
       end
       jobs_total <= jobs_total + 16'(job_fire) - 16'(res_valid);
+    end
+  end
+
+  // note the column map that each context's last job used
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (job_fire && job_ctx == ctx_t'(c)) begin
+        pass_map[c] <= job_map;
+      end
     end
   end
 
@@ -158,6 +172,12 @@ module sam_row_checker
   a_no_job_in_load :
   assert property (@(posedge clk) disable iff (!rst_n)
       loading && !job_load_done && job_valid |-> job_ctx != loading_ctx);
+
+  // The solve pipeline keeps one column map per context, so a job taken while jobs of its
+  // context are open must bring the map that they used.
+  a_pass_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_fire && (jobs_open[job_ctx] != '0) |-> job_map == pass_map[job_ctx]);
 
   // within a pass no two open jobs of one context touch one row
   a_row_hazard :

@@ -13,10 +13,10 @@ module sam_row_solve
     input  logic      [1:0] in_stall_num,
     input  col_t            in_stall_col0,
     input  col_t            in_stall_col1,
+    input  col_map_t        in_anchor,
+    input  col_map_t        in_judged,
     input  row_map_t        erase_map  [NUM_CTX],
     input  logic            four_track [NUM_CTX],
-    input  col_map_t        anchor,
-    input  col_map_t        judged,
     output ctx_t            read_ctx,
     output row_t            read_row,
     input  gf_t             read_s1,
@@ -97,14 +97,12 @@ module sam_row_solve
   logic         located4;
   col_t         col4;
   gf_t          value4;
-  logic         anchored4;
-  logic         judged4;
+  logic         marked4;
   gf_t          erasure1_4;
   gf_t          erasure2_4;
   gf_t          single_4;
   logic         single_match_4;
-  logic [255:0] anchor_wide;
-  logic [255:0] judged_wide;
+  logic [255:0] map_wide;
 
   gf_t          x1;
   gf_t          x2;
@@ -136,6 +134,19 @@ module sam_row_solve
   end
 
   assign in_flight = 3'(valid0) + 3'(valid1) + 3'(valid2) + 3'(valid3) + 3'(valid4);
+
+  col_map_t pass_map_q[NUM_CTX];
+
+  // Keep a column map per context, the anchors of a solve pass or the judged columns of a forced
+  // pass. Every job of a pass writes the same map, since the sequencer holds a context's fields
+  // until the pass's last result, and no reset is needed because a job writes it before stage 4.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (in_valid && (in_ctx == ctx_t'(c))) begin
+        pass_map_q[c] <= (in_mode == ROW_FORCE) ? in_judged : in_anchor;
+      end
+    end
+  end
 
   // stage 0, take the job
   always_ff @(posedge clk) begin
@@ -226,9 +237,8 @@ module sam_row_solve
     end
   end
 
-  // stage 4, error values and the anchor and judged bits
-  assign anchor_wide = {(256 - NUM_COLS)'(0), anchor};
-  assign judged_wide = {(256 - NUM_COLS)'(0), judged};
+  // stage 4, error values and the map bit of the job's context
+  assign map_wide = {(256 - NUM_COLS)'(0), pass_map_q[job3.ctx]};
 
   always_ff @(posedge clk) begin
     if (valid3) begin
@@ -238,8 +248,7 @@ module sam_row_solve
       located4       <= located3;
       col4           <= col3;
       value4         <= gf_exp(power3);
-      anchored4      <= anchor_wide[col3];
-      judged4        <= judged_wide[col3];
+      marked4        <= map_wide[col3];
       erasure1_4     <= gf_mul(numerator1_3, denominator1_inv_3);
       erasure2_4     <= gf_mul(numerator2_3, denominator2_inv_3);
       single_4       <= single_3;
@@ -269,13 +278,13 @@ module sam_row_solve
 
     unique case (job4.mode)
       ROW_SOLVE: begin
-        use0 = located4 && !anchored4 && bit_weight_le2(value4);
+        use0 = located4 && !marked4 && bit_weight_le2(value4);
       end
       ROW_VOTE: begin
         use0 = 1'b0;
       end
       ROW_FORCE: begin
-        use0 = located4 && judged4;
+        use0 = located4 && marked4;
       end
       ROW_STALL: begin
         out_col0 = job4.col0;

@@ -68,6 +68,8 @@ module tb;
       .job_stall_num(job.stall_num),
       .job_stall_col0(job.stall_col0),
       .job_stall_col1(job.stall_col1),
+      .job_anchor(job.anchor),
+      .job_judged(job.judged),
       .job_load_start(job.load_start),
       .job_load_done(job.load_done),
       .job_load_ctx(job.load_ctx),
@@ -118,6 +120,14 @@ module tb;
   int slot_mix = 0;
   int ctx_mix = 0;
   int held_cycles = 0;
+
+  // pass fields of each context, placed on the job input with each of its jobs
+  row_mode_e pass_mode[NUM_CTX];
+  col_map_t pass_anchor[NUM_CTX];
+  col_map_t pass_judged[NUM_CTX];
+  int pass_stall_num[NUM_CTX];
+  int pass_stall_col0[NUM_CTX];
+  int pass_stall_col1[NUM_CTX];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -230,15 +240,17 @@ module tb;
     end
   endtask
 
-  // reference row solve
-  function automatic expect_t model_job(int c, int row, row_mode_e mode);
+  // reference row solve with the pass fields of the job's context
+  function automatic expect_t model_job(int c, int row);
     expect_t e;
     int s1;
     int s2;
     int k;
     int value;
     bit excluded;
+    row_mode_e mode;
 
+    mode = pass_mode[c];
     s1 = ref_s1[c][row];
     s2 = ref_s2[c][row];
     excluded = ctx.four_track[c] && ctx.erase_map[c][row];
@@ -261,14 +273,14 @@ module tb;
 
     case (mode)
       ROW_SOLVE: begin
-        if (e.located && !job.anchor[e.col] && bit_weight(value) <= 2) begin
+        if (e.located && !pass_anchor[c][e.col] && bit_weight(value) <= 2) begin
           e.cols[0] = e.col;
           e.values[0] = value;
           e.num = 1;
         end
       end
       ROW_FORCE: begin
-        if (e.located && job.judged[e.col]) begin
+        if (e.located && pass_judged[c][e.col]) begin
           e.cols[0] = e.col;
           e.values[0] = value;
           e.num = 1;
@@ -279,25 +291,25 @@ module tb;
         int x2;
         int e1;
         int e2;
-        x1 = column_locator(int'(job.stall_col0));
-        x2 = column_locator(int'(job.stall_col1));
-        if (!excluded && job.stall_num == 2) begin
+        x1 = column_locator(pass_stall_col0[c]);
+        x2 = column_locator(pass_stall_col1[c]);
+        if (!excluded && pass_stall_num[c] == 2) begin
           e1 = field_divide(s2 ^ field_multiply(s1, x2), field_multiply(x1, x1 ^ x2));
           e2 = field_divide(s2 ^ field_multiply(s1, x1), field_multiply(x2, x1 ^ x2));
           if (e1 != 0) begin
-            e.cols[e.num]   = int'(job.stall_col0);
+            e.cols[e.num]   = pass_stall_col0[c];
             e.values[e.num] = e1;
             e.num++;
           end
           if (e2 != 0) begin
-            e.cols[e.num]   = int'(job.stall_col1);
+            e.cols[e.num]   = pass_stall_col1[c];
             e.values[e.num] = e2;
             e.num++;
           end
-        end else if (!excluded && job.stall_num == 1) begin
+        end else if (!excluded && pass_stall_num[c] == 1) begin
           e1 = field_divide(s1, x1);
           if (e1 != 0 && s2 == field_multiply(e1, field_multiply(x1, x1))) begin
-            e.cols[0] = int'(job.stall_col0);
+            e.cols[0] = pass_stall_col0[c];
             e.values[0] = e1;
             e.num = 1;
           end
@@ -487,18 +499,48 @@ module tb;
     @(negedge clk);
   endtask
 
+  // Put a job's pass fields on the input, or random ones between jobs, which the row unit must
+  // not use.
+  task automatic drive_fields(int c, bit scramble);
+    if (scramble) begin
+      col_map_t anchor;
+      col_map_t judged;
+      for (int i = 0; i < NUM_COLS; i++) begin
+        anchor[i] = 1'($urandom);
+        judged[i] = 1'($urandom);
+      end
+      job.mode = row_mode_e'($urandom_range(3));
+      job.anchor = anchor;
+      job.judged = judged;
+      job.stall_num = 2'($urandom);
+      job.stall_col0 = col_t'($urandom);
+      job.stall_col1 = col_t'($urandom);
+    end else begin
+      job.mode = pass_mode[c];
+      job.anchor = pass_anchor[c];
+      job.judged = pass_judged[c];
+      job.stall_num = 2'(pass_stall_num[c]);
+      job.stall_col0 = col_t'(pass_stall_col0[c]);
+      job.stall_col1 = col_t'(pass_stall_col1[c]);
+    end
+  endtask
+
   // run a pass over a list of rows
   // Jobs of context c, and with ctx_mix percent of them of the other context drawn from
-  // others, interleaved in one stream as the sequencer issues two row passes.
+  // others, interleaved in one stream as the sequencer issues two row passes. The other
+  // context's pass runs in other_mode, by default the same mode.
   task automatic run_pass(int c, row_mode_e mode, int rows[$], int gap_pct,
-                          int min_applied = -1, int others[$] = {});
+                          int min_applied = -1, int others[$] = {}, int other_mode = -1);
     int applied;
     int located_single;
     int jobs[$];
     int job_ctx[$];
+    int other_count;
     applied = 0;
     located_single = 0;
-    job.mode = mode;
+    other_count = others.size();
+    pass_mode[c] = mode;
+    pass_mode[1-c] = (other_mode < 0) ? mode : row_mode_e'(other_mode);
     foreach (rows[i]) begin
       while (others.size() != 0 && $urandom_range(99) < ctx_mix) begin
         jobs.push_back(others.pop_front());
@@ -520,7 +562,7 @@ module tb;
       row = jobs[i];
       jc  = job_ctx[i];
       while ($urandom_range(99) < gap_pct) @(negedge clk);
-      e = model_job(jc, row, mode);
+      e = model_job(jc, row);
       e.slot = ($urandom_range(99) < slot_mix) ? $urandom_range(NUM_SLOTS - 1) : int'(ctx.slot[jc]);
 
       // the model must find every row built with a single error
@@ -549,6 +591,7 @@ module tb;
       job.row   = row_t'(row);
       job.slot  = slot_t'(e.slot);
       job.ctx   = ctx_t'(jc);
+      drive_fields(jc, 1'b0);
       // Sample ready at the clock edge, because it follows job.ctx set just above.
       forever begin
         bit accepted;
@@ -560,14 +603,16 @@ module tb;
       end
       job.valid = 1'b0;
       job.ctx   = ctx_t'($urandom);
+      drive_fields(jc, 1'b1);
       if (abort) return;
     end
     wait_results();
     if (abort) return;
     check_table(c, $sformatf("after %s pass", mode.name()));
-    if (others.size() != 0) check_table(1 - c, $sformatf("after %s pass", mode.name()));
-    $display("[%0d] %s pass of ctx %0d over %0d rows, %0d of the other ctx: %0d applied, %0d built single errors",
-             cycle, mode.name(), c, rows.size(), others.size(), applied, located_single);
+    if (other_count != 0) check_table(1 - c, $sformatf("after %s pass", mode.name()));
+    $display("[%0d] %s pass of ctx %0d over %0d rows, %0d of the other ctx in %s: %0d applied, %0d built single errors",
+             cycle, mode.name(), c, rows.size(), other_count, pass_mode[1-c].name(), applied,
+             located_single);
     if (min_applied >= 0 && applied < min_applied) begin
       fail($sformatf(
            "only %0d corrections applied, test expected at least %0d", applied, min_applied));
@@ -610,22 +655,24 @@ module tb;
     col_corr.valid = 1'b0;
   endtask
 
+  // anchor and judged maps drawn for each context on its own
   task automatic random_maps(int anchor_pct, int judged_pct);
-    col_map_t anchor;
-    col_map_t judged;
-    for (int c = 0; c < NUM_COLS; c++) begin
-      anchor[c] = ($urandom_range(99) < anchor_pct);
-      judged[c] = ($urandom_range(99) < judged_pct);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int i = 0; i < NUM_COLS; i++) begin
+        pass_anchor[c][i] = ($urandom_range(99) < anchor_pct);
+        pass_judged[c][i] = ($urandom_range(99) < judged_pct);
+      end
     end
-    job.anchor = anchor;
-    job.judged = judged;
     @(negedge clk);
   endtask
 
-  task automatic set_stall(int num, int col0, int col1);
-    job.stall_num  = 2'(num);
-    job.stall_col0 = col_t'(col0);
-    job.stall_col1 = col_t'(col1);
+  task automatic set_stall(int num, int col0, int col1, int only_ctx = -1);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (only_ctx >= 0 && c != only_ctx) continue;
+      pass_stall_num[c]  = num;
+      pass_stall_col0[c] = col0;
+      pass_stall_col1[c] = col1;
+    end
     @(negedge clk);
   endtask
 
@@ -649,6 +696,14 @@ module tb;
     col_corr.row = '0;
     col_corr.col = '0;
     col_corr.value = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      pass_mode[c] = ROW_SOLVE;
+      pass_anchor[c] = '0;
+      pass_judged[c] = '0;
+      pass_stall_num[c] = 0;
+      pass_stall_col0[c] = 0;
+      pass_stall_col1[c] = 0;
+    end
   endtask
 
   int rows[$];
@@ -893,6 +948,50 @@ module tb;
     buf_ready_pct = 100;
     syn_ready_pct = 100;
     slot_mix = 0;
+    ctx_mix = 0;
+
+    // passes of the two contexts in different modes and with their own maps, interleaved job by
+    // job, with random pass fields on the input between jobs
+    for (int iteration = 0; iteration < 3; iteration++) begin
+      int others[$];
+      int c;
+      row_mode_e mode;
+      row_mode_e other_mode;
+      c = iteration % NUM_CTX;
+      case (iteration)
+        0: begin
+          mode = ROW_SOLVE;
+          other_mode = ROW_FORCE;
+        end
+        1: begin
+          mode = ROW_FORCE;
+          other_mode = ROW_SOLVE;
+        end
+        default: begin
+          mode = ROW_STALL;
+          other_mode = ROW_SOLVE;
+        end
+      endcase
+      case_begin($sformatf("pass fields per context %0d", iteration));
+      fill_slot(2 * iteration, 15, 60, 10);
+      set_context(c, 2 * iteration, 5, 1'b0);
+      load_slot(c, 2 * iteration);
+      fill_slot(2 * iteration + 1, 15, 60, 10);
+      set_context(1 - c, 2 * iteration + 1, 5, 1'b0);
+      load_slot(1 - c, 2 * iteration + 1);
+      random_maps(40, 50);
+      set_stall(2, 9, 140, c);
+      set_stall(1, 60, 0, 1 - c);
+      buf_ready_pct = 100 - 25 * iteration;
+      syn_ready_pct = 60 + 20 * iteration;
+      ctx_mix = 60;
+      all_rows(rows, 1'b1);
+      all_rows(others, 1'b1);
+      run_pass(c, mode, rows, 10 * iteration, 20, others, int'(other_mode));
+      case_end();
+    end
+    buf_ready_pct = 100;
+    syn_ready_pct = 100;
     ctx_mix = 0;
 
     // column updates of one context while the other context's row pass runs, in both directions
