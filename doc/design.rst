@@ -415,12 +415,12 @@ A job that is offered and not taken keeps its context until it is taken, so
 the engine input holds still. The pass fields of the row job (mode, anchor,
 judged columns and stall columns) are those of the selected context.
 
-The row job input stays on one context, with or without a job, until the
-row unit has answered every job of that context. The row unit reads the
-anchor and judged columns from its input a few stages after it takes a job,
-so the other context's fields must not appear there while such a job is in
-flight. The other context's row jobs wait for this, which can be up to one
-row pass. Column jobs carry no pass fields and interleave freely.
+Row jobs of the two contexts interleave like column jobs, and the arbiter
+picks the context of every row job by the rule below. The row unit keeps a
+column map per context, which the jobs of a pass write as they are taken (see
+Row unit), so a job of one context never reads the other context's fields.
+The arbiter does not count row jobs in flight, because each context's pass
+counts its own.
 
 ``prio`` is a register that follows the rule below, one cycle late.
 

@@ -148,14 +148,6 @@ Weaknesses
        at the end of a pass that was running at the combine decision,
        because only one pass runs at a time. The wait of a combine pass for a
        free bank after that pass is not bounded by the testbench
-   * - Row jobs of the two contexts do not interleave
-     - The row unit reads the anchor and judged columns of a row job from its
-       job input a few stages after taking the job, not from a copy taken with
-       the job. The sequencer therefore keeps the row job input on one context
-       until the row unit has answered every job of that context, so the
-       other context's row jobs wait for up to one row pass, even when they
-       have priority. Column jobs interleave freely. The wait ends when the
-       row unit keeps these fields per job or per context
    * - Context rules judged from STATUS reads
      - The watch of ``+ctx_watch`` reads STATUS about every nine cycles, so
        a block that enters context 1 within a few cycles of both contexts

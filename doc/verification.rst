@@ -1650,7 +1650,9 @@ cases of the table above. Throughout, the testbench checks that the two
 contexts never hold one slot or one bank, that ``ctx.prio`` follows the
 arbitration rule whenever both blocks are in the middle of a pass (a first
 decode below h = 2 wins over the other block, a re-decode never takes that
-rule, otherwise the older block in block order wins), that CNT_OVERLAP's
+rule, otherwise the older block in block order wins), that a row job offered
+and not taken keeps the row job input and that otherwise every row job
+contention goes to ``ctx.prio``, that CNT_OVERLAP's
 pulse comes once for each block that enters while the other context is
 active, and that a re-decode loads its table only after its own pass has
 ended.
@@ -1695,6 +1697,12 @@ ended.
      - Two long first decodes entered back to back, with the engines taking
        half the offered jobs. The priority is checked both while both are
        below h = 2 and while only the younger is
+   * - ``row_jobs_interleave``
+     - A block enters once a long first decode in the other context has
+       passed h = 2, with the row unit taking 40 % of the offered jobs. The
+       case passes when the younger block's row jobs win the row job input
+       by the first-decode rule while the older block's row jobs are in
+       flight, within four rounds
    * - ``flush_and_mode_two_decoding``
      - FLUSH, then a pending mode change, each while two failed held blocks
        decode. Both windows close, both blocks are released after their
@@ -2313,7 +2321,8 @@ listed in the known issues.
        requested load once with its context's slot and returns its done to
        that context alone. Each job reaches the engine with its own
        context's fields, a handshake there belongs to that context alone,
-       contention goes to ``ctx.prio`` and descriptor writes go one at a time
+       contention goes to ``ctx.prio`` (at the row job input whatever either
+       context has in flight) and descriptor writes go one at a time
      - Unbounded, induction at depth 4
 
 The update proof watches syndrome 0 of one column chosen by the solver, with
@@ -2451,12 +2460,13 @@ busy while a pass runs, and both contexts ending in one cycle.
 
 The arbiter proof runs ``sam_seq_arb`` alone. Its contexts hold an offered
 job until it is taken and ask for one table load at a time, keeping its
-slot, and the row unit answers only the jobs and the load in flight. The row
-input stays with its last context until that context's row jobs are
-answered, because the row unit reads the pass fields of a job late, so
-contention on it goes to ``ctx.prio`` only once that context has none in
-flight. The cover task reaches a column request and a row job of context 1
-taken while context 0 offers one too, and a load that waited for another.
+slot, and the row unit finishes only the load in flight. An offered row job
+holds until it is taken, the row input carries a job whenever a context
+offers one, and contention goes to ``ctx.prio`` whatever either context has
+in flight. The cover task reaches a column request and a row job of context
+1 taken while context 0 offers one too, a row job of context 0 taken in the
+cycle after one of context 1 while context 1 still offers, and a load that
+waited for another.
 
 Both run through ``make -f formal/formal.mk formal``, which takes every
 ``.sby`` file in ``formal/``. Their CPU times, as SymbiYosys reports them on

@@ -22,8 +22,6 @@ module sam_seq_arb_formal
     input logic [1:0] row_stall_num [NUM_CTX],
     input col_t       row_stall_col0[NUM_CTX],
     input col_t       row_stall_col1[NUM_CTX],
-    input logic       rowres_valid,
-    input ctx_t       rowres_ctx,
     input logic       load_request  [NUM_CTX],
     input slot_t      load_slot     [NUM_CTX],
     input logic       finishing     [NUM_CTX],
@@ -32,10 +30,6 @@ module sam_seq_arb_formal
     input logic       row_ready_in,
     input logic       load_done_in
 );
-
-  localparam int COUNT_W = 9;
-
-  typedef logic [COUNT_W-1:0] count_t;
 
   sam_colreq_if colreq ();
   sam_rowjob_if rowjob ();
@@ -71,8 +65,6 @@ module sam_seq_arb_formal
       .row_stall_col0(row_stall_col0),
       .row_stall_col1(row_stall_col1),
       .row_ready(row_ready),
-      .rowres_valid(rowres_valid),
-      .rowres_ctx(rowres_ctx),
       .load_request(load_request),
       .load_slot(load_slot),
       .load_done(load_done),
@@ -97,13 +89,12 @@ module sam_seq_arb_formal
     end
   end
 
-  // partner state: jobs offered, row jobs in flight, loads asked for and the load in flight
+  // partner state: jobs offered, loads asked for and the load in flight
   logic   col_wait_q [NUM_CTX];
   col_t   col_col_q  [NUM_CTX];
   slot_t  col_slot_q [NUM_CTX];
   logic   row_wait_q [NUM_CTX];
   row_t   row_row_q  [NUM_CTX];
-  count_t rows_q     [NUM_CTX];
   logic   asked_q    [NUM_CTX];
   logic   started_q  [NUM_CTX];
   slot_t  asked_slot_q [NUM_CTX];
@@ -112,7 +103,11 @@ module sam_seq_arb_formal
   logic   offered_q;
   ctx_t   offered_ctx_q;
   col_t   offered_col_q;
-  ctx_t   row_last_q;
+  logic   row_offered_q;
+  ctx_t   row_offered_ctx_q;
+  row_t   row_offered_row_q;
+  logic   row_taken_q;
+  ctx_t   row_taken_ctx_q;
   logic   write_wait_q;
   ctx_t   write_ctx_q;
 
@@ -124,7 +119,6 @@ module sam_seq_arb_formal
         col_slot_q[c] <= '0;
         row_wait_q[c] <= 1'b0;
         row_row_q[c] <= '0;
-        rows_q[c] <= '0;
         asked_q[c] <= 1'b0;
         started_q[c] <= 1'b0;
         asked_slot_q[c] <= '0;
@@ -134,7 +128,11 @@ module sam_seq_arb_formal
       offered_q <= 1'b0;
       offered_ctx_q <= '0;
       offered_col_q <= '0;
-      row_last_q <= '0;
+      row_offered_q <= 1'b0;
+      row_offered_ctx_q <= '0;
+      row_offered_row_q <= '0;
+      row_taken_q <= 1'b0;
+      row_taken_ctx_q <= '0;
       write_wait_q <= 1'b0;
       write_ctx_q <= '0;
     end else begin
@@ -144,8 +142,6 @@ module sam_seq_arb_formal
         col_slot_q[c] <= col_slot[c];
         row_wait_q[c] <= row_valid[c] && !row_ready[c];
         row_row_q[c] <= row_row[c];
-        rows_q[c] <= rows_q[c] + count_t'(row_valid[c] && row_ready[c]) -
-            count_t'(rowres_valid && (rowres_ctx == ctx_t'(c)));
         if (load_done[c]) begin
           asked_q[c] <= 1'b0;
           started_q[c] <= 1'b0;
@@ -166,14 +162,18 @@ module sam_seq_arb_formal
       offered_q <= colreq.valid && !colreq.ready;
       offered_ctx_q <= colreq.ctx;
       offered_col_q <= colreq.col;
-      row_last_q <= rowjob.ctx;
+      row_offered_q <= rowjob.valid && !rowjob.ready;
+      row_offered_ctx_q <= rowjob.ctx;
+      row_offered_row_q <= rowjob.row;
+      row_taken_q <= rowjob.valid && rowjob.ready;
+      row_taken_ctx_q <= rowjob.ctx;
       write_wait_q <= write_active && !write_done;
       write_ctx_q <= write_ctx;
     end
   end
 
   // Reset first, then contexts that hold an offered job until taken, ask for one load at a
-  // time and keep its slot, and engines that answer only what is in flight.
+  // time and keep its slot, and a row unit that finishes only the load in flight.
   always_comb begin
     if (cycle == 2'd0) begin
       assume (!rst_n);
@@ -193,13 +193,8 @@ module sam_seq_arb_formal
       end
     end
     assume (!load_done_in || flight_q);
-    assume (!rowres_valid || (rows_q[rowres_ctx] != '0));
     assume (!write_done || write_active);
   end
-
-  logic row_free;
-
-  assign row_free = (rows_q[row_last_q] == '0);
 
   always_comb begin
     if (cycle != 2'd0) begin
@@ -236,17 +231,18 @@ module sam_seq_arb_formal
                 (colreq.valid && colreq.ready && colreq.ctx == ctx_t'(c)));
         assert ((row_valid[c] && row_ready[c]) ==
                 (rowjob.valid && rowjob.ready && rowjob.ctx == ctx_t'(c)));
-        assert (u_arb.rows_out_q[c] == rows_q[c]);
       end
 
       // an offered column request holds, and contention goes to the priority context
       assert (!offered_q || (colreq.valid && colreq.ctx == offered_ctx_q &&
                              colreq.col == offered_col_q));
       assert (!(col_valid[0] && col_valid[1] && !offered_q) || (colreq.ctx == prio));
-      // The row input stays with its last context until that context's row jobs are answered.
-      assert (!(row_valid[0] && row_valid[1] && !u_arb.row_lock_q && row_free) ||
-              (rowjob.ctx == prio));
-      assert (!(rows_q[row_last_q] != '0) || (rowjob.ctx == row_last_q));
+      // An offered row job holds, the input serves any context with a job, and contention goes
+      // to the priority context whatever either context has in flight.
+      assert (!row_offered_q || (rowjob.valid && rowjob.ctx == row_offered_ctx_q &&
+                                 rowjob.row == row_offered_row_q));
+      assert (rowjob.valid == (row_valid[0] || row_valid[1]));
+      assert (!(row_valid[0] && row_valid[1] && !row_offered_q) || (rowjob.ctx == prio));
 
       // descriptor writes one at a time, each for a finishing context
       assert (!(desc_free[0] && desc_free[1]));
@@ -259,11 +255,14 @@ module sam_seq_arb_formal
     end
   end
 
-  // reach contention on both engine inputs and a load that waited for another
+  // reach contention on both engine inputs, row jobs that switch context while the other
+  // context still offers one, and a load that waited for another
   always_comb begin
     if (cycle != 2'd0) begin
       cover (col_valid[0] && col_valid[1] && colreq.ready && colreq.ctx == ctx_t'(1));
       cover (row_valid[0] && row_valid[1] && rowjob.ready && rowjob.ctx == ctx_t'(1));
+      cover (row_taken_q && row_taken_ctx_q == ctx_t'(1) && row_valid[1] && rowjob.ready &&
+             rowjob.ctx == ctx_t'(0));
       cover (rowjob.load_start && asked_q[rowjob.load_ctx]);
     end
   end

@@ -30,7 +30,6 @@ module sam_tb_ctx_cover
     input ctx_t               col_ctx,
     input logic [NUM_CTX-1:0] row_valid,
     input logic               row_lock,
-    input logic               row_owner_busy,
     input ctx_t               row_ctx,
     input logic               key_contend,
     input logic               key_lock,
@@ -173,8 +172,7 @@ module sam_tb_ctx_cover
 
       // arbitration at each engine input, where the choice is free
       if (col_valid[0] && col_valid[1] && !col_lock) hit_arbitration(INPUT_COL, col_ctx, rule_first);
-      if (row_valid[0] && row_valid[1] && !row_lock && !row_owner_busy)
-        hit_arbitration(INPUT_ROW, row_ctx, rule_first);
+      if (row_valid[0] && row_valid[1] && !row_lock) hit_arbitration(INPUT_ROW, row_ctx, rule_first);
       if (key_contend && !key_lock) hit_arbitration(INPUT_KEY, key_ctx, rule_first);
 
       // early ends
@@ -276,7 +274,6 @@ bind sam_top sam_tb_ctx_cover u_tb_ctx_cover (
     .col_ctx(colreq.ctx),
     .row_valid({u_seq.row_valid[1], u_seq.row_valid[0]}),
     .row_lock(u_seq.u_arb.row_lock_q),
-    .row_owner_busy(u_seq.u_arb.rows_out_q[u_seq.u_arb.row_owner_q] != '0),
     .row_ctx(rowjob.ctx),
     .key_contend(u_kes.key_contend),
     .key_lock(u_kes.key_lock),

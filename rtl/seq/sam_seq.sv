@@ -491,8 +491,6 @@ module sam_seq
       .row_stall_col0(row_stall_col0),
       .row_stall_col1(row_stall_col1),
       .row_ready(row_ready),
-      .rowres_valid(rowres.valid),
-      .rowres_ctx(rowres.ctx),
       .load_request(load_request),
       .load_slot(ctx_slot),
       .load_done(load_done),

@@ -28,8 +28,6 @@ module sam_seq_arb
     input  col_t                 row_stall_col0[NUM_CTX],
     input  col_t                 row_stall_col1[NUM_CTX],
     output logic                 row_ready     [NUM_CTX],
-    input  logic                 rowres_valid,
-    input  ctx_t                 rowres_ctx,
     // row table loads
     input  logic                 load_request  [NUM_CTX],
     input  slot_t                load_slot     [NUM_CTX],
@@ -51,7 +49,6 @@ module sam_seq_arb
   ctx_t  col_owner_q;
   logic  row_lock_q;
   ctx_t  row_owner_q;
-  logic  [8:0] rows_out_q [NUM_CTX];
   logic  load_pending_q [NUM_CTX];
   logic  load_busy_q;
   ctx_t  load_ctx_q;
@@ -68,10 +65,7 @@ module sam_seq_arb
   logic  load_issue;
 
   // A job offered and not yet taken keeps its context, so that the engine input holds still.
-  // The row job input also stays on its context, with or without a job, until the row unit
-  // has answered every job of that context. The row unit reads the anchor and judged columns
-  // from its input a few stages after taking a job, so another context's fields there would
-  // apply to these jobs.
+  // Row jobs of the two contexts interleave, because the row unit keeps each context's pass map.
   always_comb begin
     if (col_lock_q || (!col_valid[0] && !col_valid[1])) begin
       col_pick = col_owner_q;
@@ -80,7 +74,7 @@ module sam_seq_arb
     end else begin
       col_pick = ctx_t'(col_valid[1]);
     end
-    if (row_lock_q || (rows_out_q[row_owner_q] != '0) || (!row_valid[0] && !row_valid[1])) begin
+    if (row_lock_q || (!row_valid[0] && !row_valid[1])) begin
       row_pick = row_owner_q;
     end else if (row_valid[0] && row_valid[1]) begin
       row_pick = prio_q;
@@ -152,9 +146,6 @@ module sam_seq_arb
       row_lock_q <= 1'b0;
       row_owner_q <= '0;
       for (int c = 0; c < NUM_CTX; c++) begin
-        rows_out_q[c] <= '0;
-      end
-      for (int c = 0; c < NUM_CTX; c++) begin
         load_pending_q[c] <= 1'b0;
       end
       load_busy_q <= 1'b0;
@@ -179,10 +170,6 @@ module sam_seq_arb
       col_owner_q <= col_pick;
       row_lock_q <= rowjob.valid && !rowjob.ready;
       row_owner_q <= row_pick;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        rows_out_q[c] <= rows_out_q[c] + 9'(row_ready[c] && row_valid[c]) -
-            9'(rowres_valid && (rowres_ctx == ctx_t'(c)));
-      end
 
       // queue and issue loads
       for (int c = 0; c < NUM_CTX; c++) begin

@@ -3174,6 +3174,47 @@ module tb;
     end
   end
 
+  // Row job input: an offer that was not taken keeps its context, and otherwise contention goes
+  // to ctx.prio, whatever the losing context has in the row unit. Contests won by a first decode
+  // below h = 2 while the other context's row jobs are in flight show the two passes interleave.
+  int row_contests = 0;
+  int row_first_past_flight = 0;
+  bit row_offer_held = 1'b0;
+  int row_offer_ctx = 0;
+
+  always @(posedge clk) begin
+    tblock b[NUM_CTX];
+    bit fast[NUM_CTX];
+    int in_flight;
+    int winner;
+    if (!rst_n) begin
+      row_offer_held = 1'b0;
+    end else begin
+      winner = int'(rowjob.ctx);
+      if (row_offer_held) begin
+        check(rowjob.valid && winner == row_offer_ctx, $sformatf(
+              "row job of context %0d offered and not taken, then context %0d valid %0d",
+              row_offer_ctx, winner, rowjob.valid));
+      end else if (dut.row_valid[0] && dut.row_valid[1]) begin
+        row_contests++;
+        check(rowjob.ctx == ctx.prio, $sformatf("row job of context %0d taken the input, ctx.prio %0d",
+              winner, ctx.prio));
+        // The pass of the last job taken tells h, pass 1 being the first row pass.
+        for (int c = 0; c < NUM_CTX; c++) begin
+          b[c] = dec_blk[c];
+          fast[c] = b[c] != null && !b[c].redecoded && b[c].last_pass <= 1;
+        end
+        in_flight = 0;
+        foreach (rp_ctx[i]) if (rp_ctx[i] != winner) in_flight++;
+        if (fast[winner] && b[1-winner] != null && !b[1-winner].redecoded && b[1-winner].last_pass >= 2 &&
+            in_flight > 0)
+          row_first_past_flight++;
+      end
+      row_offer_held = rowjob.valid && !rowjob.ready;
+      row_offer_ctx = winner;
+    end
+  end
+
   // last binding of a block to a context, from the sequencer's take
   longint tap_take_cycle = -1;
   int tap_take_ctx = -1;
@@ -3458,6 +3499,53 @@ module tb;
     end_test();
   endtask
 
+  // An older block, past h = 2, is stopped in the middle of a row pass by a row unit that takes
+  // nothing, until a first decode in the other context offers its first row job. Once the row
+  // unit takes jobs again, the first decode's jobs must win the input while the older block's
+  // jobs are still in flight.
+  task automatic test_row_interleave();
+    tblock a;
+    tblock b;
+    int wins_start;
+    int contests_start;
+    int row_pass;
+    longint start;
+    begin_test("row_jobs_interleave");
+    default_knobs();
+    set_contexts(2);
+    wins_start = row_first_past_flight;
+    contests_start = row_contests;
+    a = find_block(WANT_DEEP);
+    b = find_block(WANT_ROWS);
+
+    // the longest row pass of the older block past h = 2
+    row_pass = -1;
+    foreach (a.m.trace[p]) begin
+      if (p >= 3 && a.m.trace[p].kind == K_ROW &&
+          (row_pass < 0 || a.m.trace[p].jobs.size() > a.m.trace[row_pass].jobs.size()))
+        row_pass = p;
+    end
+    check(row_pass >= 0 && a.m.trace[row_pass].jobs.size() > 8, "no long row pass past h 2");
+    run_block(a, 2);
+    wait_pass(a, row_pass);
+    p_rowjob = 0;
+    run_block(b, 2);
+    start = cycle;
+    while (!dut.row_valid[1] && cycle - start < 200000) @(negedge clk);
+    check(dut.row_valid[1] && dut.row_valid[0] && a.last_pass == row_pass, $sformatf(
+          "row passes not both waiting: offers %0d %0d, older block in pass %0d of %0d",
+          dut.row_valid[0], dut.row_valid[1], a.last_pass, row_pass));
+    repeat (10) @(negedge clk);
+    p_rowjob = 100;
+    wait_drained(2000000);
+    check(a.dec_ctx == 0 && b.dec_ctx == 1, $sformatf("contexts %0d and %0d", a.dec_ctx, b.dec_ctx));
+    $display("  blocks %0d and %0d: %0d row contests, %0d won by the first decode with the older block's jobs in flight",
+             a.number, b.number, row_contests - contests_start, row_first_past_flight - wins_start);
+    check(row_first_past_flight > wins_start,
+          "no row contest won by a first decode while the other context's row jobs were in flight");
+    end_test();
+  endtask
+
   // STATUS.CTX_BUSY follows each context's active flag, one cycle late at most
   task automatic test_busy_status();
     tblock a;
@@ -3657,6 +3745,7 @@ module tb;
     test_contexts_write();
     test_redecode_beside();
     test_arbitration();
+    test_row_interleave();
     test_flush_mode_two();
     test_combine_both_busy();
 
