@@ -846,13 +846,15 @@ The mode and the stall columns run down the pipeline with the job. Stage 4
 looks up one column of a map, the anchors in a solve pass and the judged
 columns in a forced pass, so the unit keeps one such map per context (350
 flops) and writes the job's context's map from ``rowjob.anchor`` or
-``rowjob.judged`` whenever it takes a job. The sequencer holds a context's
-pass fields from the first job of a pass until its last result, so every job
-of a pass writes the same map, and jobs of the two contexts can interleave
-in any order. Carrying both maps with each job through stages 0 to 3 would
-take 1,400 flops. Stage 4 selects the map by the registered context of the
-job, which adds one 2:1 select in front of the column select and takes the
-sequencer's pass fields off that path.
+``rowjob.judged`` in every cycle in which a job of that context is offered.
+The sequencer holds a context's pass fields from the first job of a pass
+until its last result, so every job of a pass writes the same map, and jobs
+of the two contexts can interleave in any order. The write follows the offer
+rather than the handshake, to keep ``rowjob.ready`` off the 350 enables.
+Carrying both maps with each job through stages 0 to 3 would take 1,400
+flops. Stage 4 selects the map by the registered context of the job, which
+adds one 2:1 select in front of the column select and takes the sequencer's
+pass fields off that path.
 
 .. list-table::
    :header-rows: 1
@@ -889,9 +891,12 @@ of its context are open brings the column map that they used.
 
 The update pipeline registers each column correction before the locator
 lookup, because the lookup from the port missed the clock by 77 ps in the unit
-synthesis. With the second table the unit synthesis (``make synth-unit-row``,
-slow corner) gives 51,216 cells and a worst setup slack of +643.8 ps at
-2,222 ps, against 28,841 cells with one table.
+synthesis. With the second table and the maps per context the unit synthesis
+(``make synth-unit-row``, slow corner) gives 52,539 cells (7,801.9 um2) and a
+worst setup slack of +642.2 ps at 2,222 ps. Without the maps it gave 51,216
+cells (7,618.9 um2) and +643.8 ps, and with one table 28,841 cells. With the
+maps written only at the handshake, the fan-out of ``rowjob.ready`` to their
+enables became the worst path, at +489.6 ps.
 
 Syndrome store
 --------------

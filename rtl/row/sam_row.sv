@@ -175,6 +175,7 @@ module sam_row
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(job_fire),
+      .in_offer(job.valid),
       .in_row(job.row),
       .in_slot(job.slot),
       .in_ctx(job.ctx),

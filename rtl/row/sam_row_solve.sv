@@ -6,6 +6,7 @@ module sam_row_solve
     input  logic            clk,
     input  logic            rst_n,
     input  logic            in_valid,
+    input  logic            in_offer,
     input  row_t            in_row,
     input  slot_t           in_slot,
     input  ctx_t            in_ctx,
@@ -140,9 +141,11 @@ module sam_row_solve
   // Keep a column map per context, the anchors of a solve pass or the judged columns of a forced
   // pass. Every job of a pass writes the same map, since the sequencer holds a context's fields
   // until the pass's last result, and no reset is needed because a job writes it before stage 4.
+  // A job writes it while offered, not only when taken, which keeps the late ready off the 350
+  // enables.
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (in_valid && (in_ctx == ctx_t'(c))) begin
+      if (in_offer && (in_ctx == ctx_t'(c))) begin
         pass_map_q[c] <= (in_mode == ROW_FORCE) ? in_judged : in_anchor;
       end
     end
