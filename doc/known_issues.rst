@@ -148,6 +148,19 @@ Weaknesses
        at the end of a pass that was running at the combine decision,
        because only one pass runs at a time. The wait of a combine pass for a
        free bank after that pass is not bounded by the testbench
+   * - A first decode's row pass begun inside the other context's row pass
+     - No top-level stream reached a first decode below h = 2 that starts a
+       row pass while the other context still offers row jobs or awaits
+       their results. In every stream tried (the streams of ``ctxyounger``
+       and ``concurrent8`` and four-dead-track streams at 2 to 3.4 times line
+       rate) the other context was in a column pass at that moment, or had
+       all jobs of a short row pass answered, because the first decode wins
+       the column requests and so holds up the other context's column pass
+       until its own ends. The contests that ``ctxrowfirst`` needs come from
+       the other order, the other context starting a row pass while the
+       first decode's runs. The start order of the review case is driven by
+       ``make test-unit-seq`` (``row_jobs_interleave``), where the row unit
+       stops taking jobs until both passes wait
    * - Context rules judged from STATUS reads
      - The watch of ``+ctx_watch`` reads STATUS about every nine cycles, so
        a block that enters context 1 within a few cycles of both contexts
@@ -287,15 +300,18 @@ Weaknesses
        comparison. They never enter it, because an open copy takes only
        corrections of its own slot.
    * - Cover points
-     - Every cover point of the test plan is a covergroup bin. Eight bins of
-       the decode contexts (``cg_ctx``) are reachable but waived, because no
-       short test aligns the two contexts to one cycle: the four bins of row
-       job arbitration, the two of the solver hand-off by context (the kes
-       unit test drives both), two decode ends in one cycle and two records
-       waiting. So the priority at the row job input and at the solver
-       hand-off, and the serialized record writes, are shown by unit tests
-       only (``make test-unit-kes``, ``make test-unit-seq``
-       ``two_decode_ends_one_cycle``). The refusals with
+     - Every cover point of the test plan is a covergroup bin. Five bins of
+       the decode contexts (``cg_ctx``) are reachable but waived: the row job
+       won by context 1 by the older block, which no top-level test reached,
+       and, because no short test aligns the two contexts to one cycle, the
+       two of the solver hand-off by context (the kes unit test drives
+       both), two decode ends in one cycle and two records waiting. So
+       context 1 winning the row job input by the older block rests on the
+       arbiter proof (``seq_arb``, contention goes to ``ctx.prio`` whatever
+       its value) and the priority checks of ``make test-unit-seq``, and the
+       priority at the solver hand-off and the serialized record writes are
+       shown by unit tests only (``make test-unit-kes``, ``make
+       test-unit-seq`` ``two_decode_ends_one_cycle``). The refusals with
        an unarmed copy kept and for a lost re-read mark
        rest on retainswap and retainswaparm, the slot-taken release and the
        refusal with no other slot free on retaintake, the ranks 1 and 3 of

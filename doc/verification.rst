@@ -931,6 +931,18 @@ Top-level tests
      - A long-decode block followed by two four-dead-track blocks, so that a
        younger block ends its decode first. Descriptors must still come in
        block order, with no early end
+   * - ctxrowfirst
+     - The stream of ``concurrent8``, checked on the row job stream. While a
+       first decode below h = 2 offers row jobs and the other context, not in
+       that state, offers one too, the input must go to the first decode,
+       and a job of the other context may be taken during the first decode's
+       row pass only when it was offered and held in the cycle before. This
+       check runs in every top-level test, and ``ctxrowfirst`` needs at
+       least one such contest. It also reports the row passes of a first
+       decode that began in the middle of a row pass of the other context,
+       with the wait of their first job and the other context's jobs still
+       unanswered then. In ``make test-top-ctxrowfirst`` all 11 contests went
+       to the first decode and no such pass began (see the known issues)
    * - flagb1
      - Flags that change from beat to beat, byte 3 of beat 4 of row 40
        flagged and lane 15 of beat 10 set in every row, with malformed,
@@ -2051,10 +2063,9 @@ Decode contexts
 
 ``cg_ctx`` takes the RTL's own signals in the cycle in which the design acts.
 An arbitration bin counts every cycle in which both contexts offer a job at
-that input and the arbiter is free to choose. At the column request no job
-may be waiting there for a ready. At the row job input no job may be
-waiting, and the context that owns the input must have no row job left
-unanswered. At the hand-off both solver cores must hold results of different
+that input and the arbiter is free to choose. At the column request and at
+the row job input no job may be waiting there for a ready. At the hand-off
+both solver cores must hold results of different
 contexts, and neither may already be presented and waiting for Chien-Forney. The sequencer registers ``ctx.prio``, so
 the rule behind it is taken from the first-decode flags of the cycle before:
 the first-decode rule when exactly one context is in h < 2 of a first
@@ -2063,11 +2074,14 @@ so their bins name the winner alone. A change of DECODE.CONTEXTS is taken
 from ``cfg.two_contexts``, so a write of the value already stored has no
 bin. The other bins count each occurrence once, in the cycle it begins.
 
-Eight bins need the two decodes aligned to the cycle and are waived in
-``dv/coverage_waivers.txt`` with that reason. They can be reached, but no
-short test reaches them. The row job input stays with its owner until every
-row job of that context is answered, so the priority decides there only when
-both contexts start a row pass in the same cycle. A lone solver result is
+Five bins are waived in ``dv/coverage_waivers.txt`` with their reasons.
+They can be reached, but no short test reaches them. The row job bin of
+context 1 winning by the older block needs both contexts in a row pass at once
+while context 1 holds the older block and the first-decode rule does not
+decide. Context 1 holds the older block only after context 0 has ended its
+block and taken a younger one, and the row passes of a decode past h = 2 last
+a few jobs. The other four need two decodes aligned to the cycle. A lone
+solver result is
 taken or held at once, so the hand-off priority decides only when both cores
 finish in the same cycle, which the ``kes`` unit test drives with each
 context as ``ctx.prio``. Two decode ends in one cycle need both pass

@@ -159,6 +159,36 @@ class sam_probe_hub;
   int ends_together;
   int younger_ends_first;
   int early_unowned;
+
+  // Row passes of a first decode below h 2, followed on the row job stream from the first offer
+  // to the last job. A race is such a pass begun while the other context is in the middle of a
+  // row pass: it has taken row jobs since its last boundary and still offers one or awaits
+  // results. Contests are cycles in which both contexts offer and no offer is held.
+  int row_races;
+  int row_races_offering;
+  int row_races_ahead;
+  int row_race_jobs;
+  int row_race_other_jobs;
+  int row_first_contests;
+  int row_first_unheld;
+  longint unsigned row_race_wait_max;
+  string row_race_list;
+  int race_ctx = -1;
+  bit race_counted;
+  bit race_offering;
+  int race_ahead;
+  longint unsigned race_offer_time;
+  longint unsigned race_first_take;
+  int race_jobs;
+  int race_other_jobs;
+  int race_other_before;
+  int row_pass_h[NUM_CTX] = '{default: -1};
+  int row_pass_jobs[NUM_CTX];
+  int rows_in_flight[NUM_CTX];
+  bit row_offer_before[NUM_CTX];
+  bit row_held_before;
+  int row_held_ctx;
+  bit row_race_log = $test$plusargs("row_race_log");
   longint unsigned corr_stream_row;
   longint unsigned corr_stream_col;
   longint unsigned row_corr_total;
@@ -773,6 +803,104 @@ class sam_probe_hub;
     info.row_jobs++;
     if (info.phase == 0) info.phase = 1;
     else if (info.phase == 1 && mode != ROW_SOLVE) info.phase = 2;
+  endfunction
+
+  // A decode that takes the first engine rule: a first decode, not a re-decode, below h 2
+  function bit row_first_rule(int ctx, int h);
+    return ctx_decode[ctx] != null && !ctx_decode[ctx].redo && h < 2;
+  endfunction
+
+  // One cycle of the row job input, with the offers of both contexts and the row results. While
+  // a first decode's pass offers, a contest must go to it, and a job of the other context may
+  // only be one offered and held at the input in the cycle before.
+  function void on_row_cycle(bit offer[NUM_CTX], bit valid, bit ready, int ctx, int h[NUM_CTX],
+                             bit result, int result_ctx);
+    int other;
+    bit take;
+    take = valid && ready;
+    foreach (h[c]) begin
+      if (h[c] != row_pass_h[c]) begin
+        row_pass_h[c] = h[c];
+        row_pass_jobs[c] = 0;
+      end
+    end
+
+    // end a pass once its context offers no more jobs
+    if (race_ctx >= 0 && race_jobs > 0 && !offer[race_ctx]) begin
+      if (race_counted) begin
+        row_races++;
+        if (race_offering) row_races_offering++;
+        if (race_ahead > 0) row_races_ahead++;
+        row_race_jobs += race_jobs;
+        row_race_other_jobs += race_other_jobs;
+        if (race_first_take - race_offer_time > row_race_wait_max)
+          row_race_wait_max = race_first_take - race_offer_time;
+        row_race_list = {row_race_list, $sformatf(
+                         " Context %0d at %0d, %0d jobs, the first taken after %0d cycles with %0d of the other context's %0d jobs of its pass unanswered%s, %0d of the other context taken meanwhile.",
+                         race_ctx, race_offer_time, race_jobs, race_first_take - race_offer_time,
+                         race_ahead, race_other_before, race_offering ? " and more offered" : "",
+                         race_other_jobs)};
+      end
+      race_ctx = -1;
+    end
+
+    // follow a first decode's pass from its first offer
+    if (race_ctx < 0) begin
+      foreach (offer[c]) begin
+        other = NUM_CTX - 1 - c;
+        if (race_ctx < 0 && offer[c] && !row_offer_before[c] && row_pass_jobs[c] == 0 &&
+            row_first_rule(c, h[c]) && !row_first_rule(other, h[other])) begin
+          race_ctx = c;
+          race_counted = row_pass_jobs[other] > 0 && (offer[other] || rows_in_flight[other] > 0);
+          race_offering = offer[other];
+          race_ahead = -1;
+          race_offer_time = cycle_now;
+          race_first_take = 0;
+          race_jobs = 0;
+          race_other_jobs = 0;
+          race_other_before = row_pass_jobs[other];
+          if (row_race_log)
+            sam_report::note($sformatf(
+                             "row pass of a first decode in context %0d, context %0d at h %0d with %0d row jobs since its boundary, %0d in flight, offering %0d",
+                             c, other, h[other], row_pass_jobs[other], rows_in_flight[other], offer[other]));
+        end
+      end
+    end
+    if (race_ctx >= 0) begin
+      other = NUM_CTX - 1 - race_ctx;
+      if (offer[race_ctx] && offer[other] && !row_held_before) begin
+        row_first_contests++;
+        if (ctx != race_ctx) begin
+          row_first_unheld++;
+          sam_report::fail($sformatf("row job input given to context %0d against the first decode in context %0d",
+                                     ctx, race_ctx));
+        end
+      end
+      if (take && ctx == race_ctx) begin
+        if (race_jobs == 0) begin
+          race_first_take = cycle_now;
+          race_ahead = rows_in_flight[other];
+        end
+        race_jobs++;
+      end else if (take) begin
+        race_other_jobs++;
+        if (offer[race_ctx] && !(row_held_before && row_held_ctx == ctx)) begin
+          row_first_unheld++;
+          sam_report::fail($sformatf("row job of context %0d taken ahead of the first decode in context %0d",
+                                     ctx, race_ctx));
+        end
+      end
+    end
+
+    // jobs in flight of each context
+    if (take) begin
+      row_pass_jobs[ctx]++;
+      rows_in_flight[ctx]++;
+    end
+    if (result) rows_in_flight[result_ctx]--;
+    row_held_before = valid && !ready;
+    row_held_ctx = ctx;
+    row_offer_before = offer;
   endfunction
 
   // syndromes of the first column pass, as the syndrome pass left them

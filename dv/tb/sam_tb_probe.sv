@@ -23,6 +23,7 @@ module sam_tb_probe
     input slot_t coljob_slot,
     input col_t coljob_col,
     input csyn_vec_t coljob_syn,
+    input logic rowjob_offer[NUM_CTX],
     input logic rowjob_valid,
     input logic rowjob_ready,
     input ctx_t rowjob_ctx,
@@ -30,6 +31,7 @@ module sam_tb_probe
     input col_map_t rowjob_judged,
     input logic [1:0] rowjob_stall_num,
     input logic rowres_valid,
+    input ctx_t rowres_ctx,
     input row_map_t rowres_row_nz[NUM_CTX],
     input col_map_t col_nz_banks[NUM_BANKS],
     input hcount_t h[NUM_CTX],
@@ -391,6 +393,16 @@ module sam_tb_probe
       if (coljob_valid && coljob_ready)
         hub.on_coljob(int'(coljob_ctx), int'(coljob_slot), int'(coljob_col), coljob_syn);
       if (rowjob_valid && rowjob_ready) hub.on_rowjob(int'(rowjob_ctx), rowjob_mode);
+      begin
+        bit offer[NUM_CTX];
+        int pass_h[NUM_CTX];
+        foreach (offer[c]) begin
+          offer[c] = rowjob_offer[c];
+          pass_h[c] = int'(h[c]);
+        end
+        hub.on_row_cycle(offer, rowjob_valid, rowjob_ready, int'(rowjob_ctx), pass_h, rowres_valid,
+                         int'(rowres_ctx));
+      end
       if (col_corr_valid && col_corr_ready) hub.on_buffer_correction(int'(col_corr_slot), 1'b0);
       if (row_corr_valid && row_corr_ready) hub.on_buffer_correction(int'(row_corr_slot), 1'b1);
 

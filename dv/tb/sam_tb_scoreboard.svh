@@ -1411,6 +1411,15 @@ class sam_scoreboard;
       sam_report::check(retained_after_younger > 0 && combined_blocks > 0, $sformatf(
                         "%0d retained blocks handed off after a younger failed block ended, %0d combined",
                         retained_after_younger, combined_blocks));
+      "row_first": begin
+        string text;
+        text = $sformatf(
+            "%0d row passes of a first decode below h 2 began in the middle of the other context's row pass (%0d while it still offered jobs, %0d taking their first job ahead of its unanswered jobs), with %0d jobs, and %0d jobs of the other context were taken during them. The first job was taken at most %0d cycles after its offer. %0d contests during first-decode row passes, %0d jobs of the other context taken without a held offer",
+            hub.row_races, hub.row_races_offering, hub.row_races_ahead, hub.row_race_jobs,
+            hub.row_race_other_jobs, hub.row_race_wait_max, hub.row_first_contests, hub.row_first_unheld);
+        sam_report::figure({"row job races: ", text, ".", hub.row_race_list});
+        sam_report::check(hub.row_first_contests > 0 && hub.row_first_unheld == 0, text);
+      end
       "no_early":
       sam_report::check(early_blocks == 0, $sformatf(
                         "no early end: %0d preempted, %0d at the deadline", preempt_blocks, deadline_blocks));
