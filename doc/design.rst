@@ -426,12 +426,12 @@ A job that is offered and not taken keeps its context until it is taken, so
 the engine input holds still. The pass fields of the row job (mode, anchor,
 judged columns and stall columns) are those of the selected context.
 
-The row job input stays on one context, with or without a job, until the
-row unit has answered every job of that context. The row unit reads the
-anchor and judged columns from its input a few stages after it takes a job,
-so the other context's fields must not appear there while such a job is in
-flight. The other context's row jobs wait for this, which can be up to one
-row pass. Column jobs carry no pass fields and interleave freely.
+Row jobs of the two contexts interleave like column jobs, and the arbiter
+picks the context of every row job by the rule below. The row unit keeps a
+column map per context, which the jobs of a pass write as they are taken (see
+Row unit), so a job of one context never reads the other context's fields.
+The arbiter does not count row jobs in flight, because each context's pass
+counts its own.
 
 ``prio`` is a register that follows the rule below, one cycle late.
 
@@ -871,6 +871,20 @@ context and the slot run down the pipeline into the result queue, so the
 result and both corrections of the row carry them, and an applied correction
 clears the row in the job's table.
 
+The mode and the stall columns run down the pipeline with the job. Stage 4
+looks up one column of a map, the anchors in a solve pass and the judged
+columns in a forced pass, so the unit keeps one such map per context (350
+flops) and writes the job's context's map from ``rowjob.anchor`` or
+``rowjob.judged`` in every cycle in which a job of that context is offered.
+The sequencer holds a context's pass fields from the first job of a pass
+until its last result, so every job of a pass writes the same map, and jobs
+of the two contexts can interleave in any order. The write follows the offer
+rather than the handshake, to keep ``rowjob.ready`` off the 350 enables.
+Carrying both maps with each job through stages 0 to 3 would take 1,400
+flops. Stage 4 selects the map by the registered context of the job, which
+adds one 2:1 select in front of the column select and takes the sequencer's
+pass fields off that path.
+
 .. list-table::
    :header-rows: 1
 
@@ -900,14 +914,18 @@ asserts that each result carries the tags of the oldest open job, that each
 correction on both streams carries those of the oldest job not yet reported,
 and that no more than nine jobs are open, so none is lost or duplicated. It
 also checks the load (one at a time, reads of the captured slot, no job of the
-loading context), the hazard rules above per context, and that each column
-correction carries the slot of its context.
+loading context), the hazard rules above per context, that each column
+correction carries the slot of its context, and that a job taken while jobs
+of its context are open brings the column map that they used.
 
 The update pipeline registers each column correction before the locator
 lookup, because the lookup from the port missed the clock by 77 ps in the unit
-synthesis. With the second table the unit synthesis (``make synth-unit-row``,
-slow corner) gives 51,216 cells and a worst setup slack of +643.8 ps at
-2,222 ps, against 28,841 cells with one table.
+synthesis. With the second table and the maps per context the unit synthesis
+(``make synth-unit-row``, slow corner) gives 52,539 cells (7,801.9 um2) and a
+worst setup slack of +642.2 ps at 2,222 ps. Without the maps it gave 51,216
+cells (7,618.9 um2) and +643.8 ps, and with one table 28,841 cells. With the
+maps written only at the handshake, the fan-out of ``rowjob.ready`` to their
+enables became the worst path, at +489.6 ps.
 
 Syndrome store
 --------------

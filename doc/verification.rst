@@ -951,6 +951,18 @@ Top-level tests
      - A long-decode block followed by two four-dead-track blocks, so that a
        younger block ends its decode first. Descriptors must still come in
        block order, with no early end
+   * - ctxrowfirst
+     - The stream of ``concurrent8``, checked on the row job stream. While a
+       first decode below h = 2 offers row jobs and the other context, not in
+       that state, offers one too, the input must go to the first decode,
+       and a job of the other context may be taken during the first decode's
+       row pass only when it was offered and held in the cycle before. This
+       check runs in every top-level test, and ``ctxrowfirst`` needs at
+       least one such contest. It also reports the row passes of a first
+       decode that began in the middle of a row pass of the other context,
+       with the wait of their first job and the other context's jobs still
+       unanswered then. In ``make test-top-ctxrowfirst`` all 11 contests went
+       to the first decode and no such pass began (see the known issues)
    * - flagb1
      - Flags that change from beat to beat, byte 3 of beat 4 of row 40
        flagged and lane 15 of beat 10 set in every row, with malformed,
@@ -1587,9 +1599,13 @@ Unit tests
        interleaved in one stream, one context with four dead tracks, and both
        tables are compared with the reference after the pass. Column
        corrections of one context arrive while the other context's row pass
-       runs, in both directions, and a vote pass reads them back. The load
-       fields are scrambled after load_start, and the reset case loads
-       context 1 in the first cycle after reset
+       runs, in both directions, and a vote pass reads them back. Passes of
+       the two contexts in different modes (solve beside forced, forced
+       beside solve, two-column stall beside solve), each with its own anchor
+       and judged maps and stall columns, are interleaved job by job. The
+       pass fields are random on the input between jobs and the load fields
+       after load_start, and the reset case loads context 1 in the first
+       cycle after reset
    * - seq
      - Passes, erasures, post-processing, cap, deadline (also one that passes
        while the block waits for the decoder), preemption, stream,
@@ -1666,7 +1682,9 @@ cases of the table above. Throughout, the testbench checks that the two
 contexts never hold one slot or one bank, that ``ctx.prio`` follows the
 arbitration rule whenever both blocks are in the middle of a pass (a first
 decode below h = 2 wins over the other block, a re-decode never takes that
-rule, otherwise the older block in block order wins), that CNT_OVERLAP's
+rule, otherwise the older block in block order wins), that a row job offered
+and not taken keeps the row job input and that otherwise every row job
+contention goes to ``ctx.prio``, that CNT_OVERLAP's
 pulse comes once for each block that enters while the other context is
 active, and that a re-decode loads its table only after its own pass has
 ended.
@@ -1711,6 +1729,12 @@ ended.
      - Two long first decodes entered back to back, with the engines taking
        half the offered jobs. The priority is checked both while both are
        below h = 2 and while only the younger is
+   * - ``row_jobs_interleave``
+     - A block enters once a long first decode in the other context has
+       passed h = 2, with the row unit taking 40 % of the offered jobs. The
+       case passes when the younger block's row jobs win the row job input
+       by the first-decode rule while the older block's row jobs are in
+       flight, within four rounds
    * - ``flush_and_mode_two_decoding``
      - FLUSH, then a pending mode change, each while two failed held blocks
        decode. Both windows close, both blocks are released after their
@@ -2059,10 +2083,9 @@ Decode contexts
 
 ``cg_ctx`` takes the RTL's own signals in the cycle in which the design acts.
 An arbitration bin counts every cycle in which both contexts offer a job at
-that input and the arbiter is free to choose. At the column request no job
-may be waiting there for a ready. At the row job input no job may be
-waiting, and the context that owns the input must have no row job left
-unanswered. At the hand-off both solver cores must hold results of different
+that input and the arbiter is free to choose. At the column request and at
+the row job input no job may be waiting there for a ready. At the hand-off
+both solver cores must hold results of different
 contexts, and neither may already be presented and waiting for Chien-Forney. The sequencer registers ``ctx.prio``, so
 the rule behind it is taken from the first-decode flags of the cycle before:
 the first-decode rule when exactly one context is in h < 2 of a first
@@ -2071,11 +2094,14 @@ so their bins name the winner alone. A change of DECODE.CONTEXTS is taken
 from ``cfg.two_contexts``, so a write of the value already stored has no
 bin. The other bins count each occurrence once, in the cycle it begins.
 
-Eight bins need the two decodes aligned to the cycle and are waived in
-``dv/coverage_waivers.txt`` with that reason. They can be reached, but no
-short test reaches them. The row job input stays with its owner until every
-row job of that context is answered, so the priority decides there only when
-both contexts start a row pass in the same cycle. A lone solver result is
+Five bins are waived in ``dv/coverage_waivers.txt`` with their reasons.
+They can be reached, but no short test reaches them. The row job bin of
+context 1 winning by the older block needs both contexts in a row pass at once
+while context 1 holds the older block and the first-decode rule does not
+decide. Context 1 holds the older block only after context 0 has ended its
+block and taken a younger one, and the row passes of a decode past h = 2 last
+a few jobs. The other four need two decodes aligned to the cycle. A lone
+solver result is
 taken or held at once, so the hand-off priority decides only when both cores
 finish in the same cycle, which the ``kes`` unit test drives with each
 context as ``ctx.prio``. Two decode ends in one cycle need both pass
@@ -2338,7 +2364,8 @@ listed in the known issues.
        requested load once with its context's slot and returns its done to
        that context alone. Each job reaches the engine with its own
        context's fields, a handshake there belongs to that context alone,
-       contention goes to ``ctx.prio`` and descriptor writes go one at a time
+       contention goes to ``ctx.prio`` (at the row job input whatever either
+       context has in flight) and descriptor writes go one at a time
      - Unbounded, induction at depth 4
 
 The update proof watches syndrome 0 of one column chosen by the solver, with
@@ -2482,12 +2509,13 @@ both contexts busy while a pass runs, and both contexts ending in one cycle.
 
 The arbiter proof runs ``sam_seq_arb`` alone. Its contexts hold an offered
 job until it is taken and ask for one table load at a time, keeping its
-slot, and the row unit answers only the jobs and the load in flight. The row
-input stays with its last context until that context's row jobs are
-answered, because the row unit reads the pass fields of a job late, so
-contention on it goes to ``ctx.prio`` only once that context has none in
-flight. The cover task reaches a column request and a row job of context 1
-taken while context 0 offers one too, and a load that waited for another.
+slot, and the row unit finishes only the load in flight. An offered row job
+holds until it is taken, the row input carries a job whenever a context
+offers one, and contention goes to ``ctx.prio`` whatever either context has
+in flight. The cover task reaches a column request and a row job of context
+1 taken while context 0 offers one too, a row job of context 0 taken in the
+cycle after one of context 1 while context 1 still offers, and a load that
+waited for another.
 
 The proofs of this section run through ``make -f formal/formal.mk formal``,
 which takes every ``.sby`` file in ``formal/``. Their CPU times, as
