@@ -22,6 +22,8 @@ rtl/if/sam_wrow_if.sv
 rtl/if/sam_stage_if.sv
 rtl/if/sam_rstwr_if.sv
 rtl/if/sam_rflag_if.sv
+rtl/if/sam_accin_if.sv
+rtl/if/sam_accho_if.sv
 rtl/ram/sam_ram_sp.sv
 rtl/ing/sam_ing_pool.sv
 rtl/ing/sam_ing_rst.sv

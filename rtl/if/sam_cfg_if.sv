@@ -23,6 +23,7 @@ interface sam_cfg_if;
   logic                         retain_arm;
   logic                         retain_release;
   logic                         two_contexts;
+  logic                         accum_enable;
 
   modport source(
       output mode_write,
@@ -44,7 +45,8 @@ interface sam_cfg_if;
       output retain_enable,
       output retain_arm,
       output retain_release,
-      output two_contexts
+      output two_contexts,
+      output accum_enable
   );
   modport sink(
       input mode_write,
@@ -66,6 +68,7 @@ interface sam_cfg_if;
       input retain_enable,
       input retain_arm,
       input retain_release,
-      input two_contexts
+      input two_contexts,
+      input accum_enable
   );
 endinterface

@@ -49,10 +49,16 @@ interface sam_stat_if;
   // decode contexts
   logic        [  1:0] ctx_busy;
   logic                overlap;
+  // accumulation fallbacks, one pulse per block
+  logic                acc_fb_disabled;
+  logic                acc_fb_none;
+  logic                acc_fb_dup;
+  logic                acc_fb_ovf;
 
   modport solver(output kes_active);
   modport chien(output chf_active);
   modport buffer(output buf_rd);
+  modport store(output acc_fb_disabled, output acc_fb_none, output acc_fb_dup, output acc_fb_ovf);
   modport ingest(
       output late_row,
       output dup_row,
@@ -141,6 +147,10 @@ interface sam_stat_if;
       input combined_clean,
       input retain_released,
       input ctx_busy,
-      input overlap
+      input overlap,
+      input acc_fb_disabled,
+      input acc_fb_none,
+      input acc_fb_dup,
+      input acc_fb_ovf
   );
 endinterface

@@ -13,6 +13,7 @@ interface sam_synpass_if;
   logic        start_combine;
   slot_t       start_src_slot;
   row_map_t    start_take;
+  logic        start_accum;
   logic        done;
   bank_t       done_bank;
   logic        done_redo;
@@ -21,6 +22,8 @@ interface sam_synpass_if;
   flag_count_t done_flagged;
   col_map_t    col_nz        [NUM_BANKS];
   logic        upd_busy      [NUM_BANKS];
+  logic        accum_pending [NUM_SLOTS];
+  logic        accum_ready   [NUM_SLOTS];
 
   modport control(
       output start_valid,
@@ -32,6 +35,7 @@ interface sam_synpass_if;
       output start_combine,
       output start_src_slot,
       output start_take,
+      output start_accum,
       input start_ready,
       input done,
       input done_bank,
@@ -40,7 +44,9 @@ interface sam_synpass_if;
       input done_taken,
       input done_flagged,
       input col_nz,
-      input upd_busy
+      input upd_busy,
+      input accum_pending,
+      input accum_ready
   );
   modport store(
       input start_valid,
@@ -52,6 +58,7 @@ interface sam_synpass_if;
       input start_combine,
       input start_src_slot,
       input start_take,
+      input start_accum,
       output start_ready,
       output done,
       output done_bank,
@@ -60,6 +67,8 @@ interface sam_synpass_if;
       output done_taken,
       output done_flagged,
       output col_nz,
-      output upd_busy
+      output upd_busy,
+      output accum_pending,
+      output accum_ready
   );
 endinterface

@@ -70,6 +70,11 @@ package sam_pkg;
   localparam int TAKEN_W = 9;
   localparam int RETAIN_ENABLE_DEFAULT = 1;
 
+  // C2 syndromes accumulated at ingest
+  localparam int NUM_ACC = 2;
+  localparam int ACC_STAGE_ROWS = 8;
+  localparam int ACCUM_ENABLE_DEFAULT = 1;
+
   // widths
   localparam int HW = 10;
   localparam int PPW = 6;
@@ -85,6 +90,7 @@ package sam_pkg;
   typedef logic [2:0] slot_t;
   typedef logic [1:0] bank_t;
   typedef logic ctx_t;
+  typedef logic acc_t;
   typedef logic [4:0] track_t;
   typedef logic [15:0] blk_t;
   typedef logic [127:0] word_t;
@@ -146,6 +152,7 @@ package sam_pkg;
   localparam int DB_WRITE = 26;
   localparam int DB_RETAINED = 27;
   localparam int DB_COMBINED = 28;
+  localparam int DB_ACCUMULATED = 29;
   localparam int DB_H_LSB = 32;
   localparam int DB_PP_LSB = 42;
   localparam int DB_COUNT_LSB = 48;
