@@ -277,7 +277,8 @@ Slots and order
 Six slots hold blocks from their opening until their descriptor has been sent.
 Blocks enter decode and drain in the order in which they opened, and up to two
 blocks decode at once (see Decode contexts). A slot's life is: filling,
-closed, syndrome pass, waiting, decoding, corrections draining, drain, free.
+closed, syndrome pass (or hand-over of its accumulated syndromes, see
+Syndrome accumulation), waiting, decoding, corrections draining, drain, free.
 
 The syndrome store has three banks. A syndrome pass (first pass, re-pass or
 combine pass) fills a free bank, the block keeps that bank through its decode,
@@ -303,8 +304,8 @@ pass that finds all three banks held waits for one (see Syndrome pass order).
        rule. When the oldest block is decoded and waiting for the host,
        nothing is ended
    * - DEADLINE cycles have passed since the end of the block's syndrome
-       pass (of its re-pass for a re-decode, of the combine pass for a
-       combined block)
+       pass (of its hand-over or sparse pass for an accumulated block, of its
+       re-pass for a re-decode, of the combine pass for a combined block)
      - The block is ended at its next pass boundary, flagged DEADLINE and
        REREAD. IRQ DEADLINE. The time the block waits for a context counts.
        A block whose deadline has passed before its decode starts is still
@@ -377,7 +378,8 @@ cycle.
    * - Row table load
      - The context's working row table is loaded from the slot's row status
        table, 256 rows in order. One load runs at a time. The load of a first
-       decode runs during the syndrome pass. A re-decode is offered only after
+       decode runs during the syndrome pass or the hand-over, and can outlast
+       a hand-over. A re-decode is offered only after
        its re-pass or combine pass has ended, so its load reads the
        recomputed row syndromes
    * - Decode
@@ -652,7 +654,9 @@ Syndrome pass order
 
 One pass unit runs first passes, re-passes and combine passes, and a pass
 starts only with a free bank. First passes start in block order, each once its
-block has closed. A re-pass or combine pass that waits starts before the next
+block has closed. The hand-over of an accumulated block, with its sparse pass,
+is its first pass here, and a first pass in block order waits while the
+block's last accepted rows are still being added. A re-pass or combine pass that waits starts before the next
 first pass, because its block is older, and only one of them runs at a time.
 
 A running re-pass or combine pass yields the pass unit to a first pass that
@@ -692,6 +696,100 @@ yield to the cycle after the first pass ends. Its source map is formed before
 the combine pass is requested and is kept by the pass unit over the yield, so a yield changes
 neither the rows taken nor the combined missing rows, and the retained slot
 stays with the combine until the combine pass ends.
+
+Syndrome accumulation
+~~~~~~~~~~~~~~~~~~~~~
+
+The column syndromes of a block are normally accumulated as its rows arrive,
+so that its decode can start a few hundred cycles after its close instead of
+after a syndrome pass that reads the whole slot. Accumulation changes no
+result. A block's column syndromes, column flag maps, row syndromes, buffer
+content, decode and descriptor are the same whether they were accumulated or
+computed by a pass, except the descriptor bit ACCUMULATED, which tells you
+which path the block took. Only the time at which the decode starts differs.
+
+There are two accumulators, each holding S_0 to S_31 of the 175 columns of one
+block, and each with a stage of ACC_STAGE_ROWS (8) rows in front of it. A
+row's beats are held in the stage until ingest has accepted the row into its
+open block (well-formed, the first copy of its row number, and the block still
+open at its last beat), and only then added. A row that is malformed, late,
+of a dropped block or cut by a flush is never added, so an accumulator holds
+exactly the rows that a pass would read.
+
+When a block opens into a slot with ACCUM.ENABLE set, it takes a free
+accumulator, which starts from zero. When none is free, it takes an
+accumulator whose block has closed and that no other block waits for (the one
+that closed first when both qualify), and its accepted rows wait in its stage
+until that accumulator's hand-over ends. A stage that waits never holds back
+the rows of the other open block. A dropped block takes no accumulator.
+
+.. list-table:: Fallback to a syndrome pass
+   :header-rows: 1
+
+   * - Cause
+     - Decided
+     - Counter
+   * - ACCUM.ENABLE was 0 when the block opened
+     - At the open
+     - CNT_ACC_FB_DISABLED
+   * - No accumulator free, and none closed without a waiting block
+     - At the open
+     - CNT_ACC_FB_NONE
+   * - A row number arrives a second time in the block, well-formed or not
+     - At the end of the second copy
+     - CNT_ACC_FB_DUP
+   * - A beat finds the block's stage full
+     - At that beat
+     - CNT_ACC_FB_OVF
+
+A block that falls back gets its first syndrome pass from the buffer exactly
+as before, and its descriptor has ACCUMULATED clear. A fallback costs time
+only: ingest never stalls and no row is lost. A block that falls back after
+taking an accumulator releases it once its rows have left the stage. A block
+that waits for a hand-over that itself waits for a free bank fills its stage
+and falls back by overflow. The first and third causes follow from the stream
+alone. The second and fourth depend on how fast earlier blocks leave the
+accumulators, so a test reads them from the counters and the descriptors.
+
+When an accumulated block has closed and its last accepted row has been
+added, its syndromes are handed over to a free syndrome bank, one column per
+cycle (about 176 cycles), and the accumulator is then free. If the block has
+rows that did not arrive well-formed, or rows with byte flags, a sparse pass
+follows on the syndrome pass unit. It writes the 11 words of each such missing
+row as zeros, reads each row flag word that holds a flag once, and builds the
+column flag maps of both slices of each word. It never reads the buffer. Every
+flag word with a flag is read whatever FLAG_LIMIT and the erasure mask say,
+because FLAG_LIMIT is sampled later, at decode start, and the flagged-byte
+count is reported in every case. A block with no missing row and no flag has
+no sparse pass. Every column flag map of the bank that the sparse pass does
+not write reads as zero, whatever the bank held before.
+
+The hand-over, with its sparse pass, takes the place of the block's first
+syndrome pass in every rule that names that pass. It runs in block order with
+the other first passes and needs a free bank. A context can be bound to the
+block at its start, and the row table load runs during it. DEADLINE counts
+from its end. A re-pass or combine pass yields to it as to a first pass (see
+Syndrome pass order). A closed block that finds no free bank keeps its
+accumulator until a bank is free. The decode's first column job waits until
+the hand-over and the sparse pass have ended and the row table has been
+loaded. No correction, drain read or re-pass of the slot reaches a missing
+row before its zeros have been written.
+
+With DECODE.CONTEXTS = 2 and every port ready, the first column job of an
+accumulated block with no missing row and no flag comes within 400 cycles of
+the later of its close and the first cycle in which a context is free and no
+other row table load runs. Each missing row adds 11 cycles, each flag word
+read 1 and each slice with flags 16. A clean accumulated block is read from
+the buffer once, by the drain.
+
+ACCUM.ENABLE is sampled when a block opens, so a write affects blocks that
+open after it. With 0, every block takes a syndrome pass as before. A re-pass
+and a combine pass always read the slot, because they recompute from corrected
+or combined content, and a re-decoded block keeps the ACCUMULATED bit of its
+first decode. FLUSH and a reposition close both open blocks, and each then
+hands over as any closed block. Reset empties the accumulators and their
+stages. A mode change takes effect only once every slot is free, so no
+accumulator is in use at a change.
 
 Drain and descriptors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -754,6 +852,10 @@ leave in block order. The slot is free once its descriptor has been sent.
    * - 0
      - [28]
      - COMBINED, decoded again from two reads combined
+   * - 0
+     - [29]
+     - ACCUMULATED, the first syndromes of the block were accumulated at
+       ingest (see Syndrome accumulation)
    * - 0
      - [41:32]
      - h, half-iterations run
@@ -1104,7 +1206,7 @@ Registers
 
 APB4, 32-bit data, 12-bit byte address, no wait states (PREADY is high in
 every cycle out of reset and low in reset). PSLVERR is high for an access to
-an address at or above 0x0DC or not word-aligned. PPROT is ignored. PSTRB
+an address at or above 0x0F4 or not word-aligned. PPROT is ignored. PSTRB
 selects the written bytes of read-write registers. Writes to read-only
 registers are ignored.
 
@@ -1415,6 +1517,38 @@ registers are ignored.
      - RO
      - 0
      - Blocks whose decode started while the other decode context was busy
+   * - 0x0DC
+     - ACCUM
+     - RW
+     - 1
+     - [0] ENABLE, accumulate the column syndromes of blocks that open from
+       now on (see Syndrome accumulation)
+   * - 0x0E0
+     - CNT_ACCUM
+     - RO
+     - 0
+     - Read descriptors with ACCUMULATED
+   * - 0x0E4
+     - CNT_ACC_FB_DISABLED
+     - RO
+     - 0
+     - Blocks that fell back because ACCUM.ENABLE was 0 at their open
+   * - 0x0E8
+     - CNT_ACC_FB_NONE
+     - RO
+     - 0
+     - Blocks that fell back because no accumulator could be taken at their
+       open
+   * - 0x0EC
+     - CNT_ACC_FB_DUP
+     - RO
+     - 0
+     - Blocks that fell back on a row that arrived twice
+   * - 0x0F0
+     - CNT_ACC_FB_OVF
+     - RO
+     - 0
+     - Blocks that fell back because their stage was full
 
 Counters are 32 bits and saturate. The block-status queue holds 16 records.
 A record is pushed when a descriptor is handed to the drain, so records are in
@@ -1501,8 +1635,8 @@ Reset
 -----
 
 There is one clock domain. Reset clears all control state: open blocks,
-slots, queues, worklists, counters, registers and the dead-track state. It
-does not clear SRAM contents. Blocks in flight, written blocks, queued
+slots, queues, worklists, counters, registers, the accumulators with their
+stages and the dead-track state. It does not clear SRAM contents. Blocks in flight, written blocks, queued
 rewrites, staged rows and a retained block are lost without a descriptor.
 No port accepts a transfer while ``rst_n`` is low: rd_tready, vfy_tready,
 hin_tready and pready are low, and hout_tvalid, sts_tvalid and wr_tvalid are
