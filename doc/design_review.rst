@@ -4,8 +4,8 @@ Design review
 Each row is a failing case of the plan, worked through before design work.
 Cases DR1 to DR11 cover the first plan, and R1 to R3 were added to it. Cases
 W1 to W5 cover the write path and the re-decode of rewritten rows, B1 to B4
-the byte flags, C1 to C6 combining two reads and D1 to D6 two blocks decoded
-concurrently. Each row gives the failing case, its severity, the fix taken
+the byte flags, C1 to C6 combining two reads, D1 to D6 two blocks decoded
+concurrently and E1 to E5 C2 syndromes accumulated at ingest. Each row gives the failing case, its severity, the fix taken
 into the specification, and the test or run that covers it. Tests are run by
 ``make test-top-NAME`` (top level) or ``make test-unit-NAME`` (unit).
 
@@ -384,6 +384,71 @@ into the specification, and the test or run that covers it. Tests are run by
        writes and reset value, CTX_BUSY, CNT_OVERLAP), top ``ctxcount``
        (DECODE.CONTEXTS written 2 to 1 with both contexts busy and 1 to 2 with
        one busy, STATUS.CTX_BUSY watched and CNT_OVERLAP checked)
+   * - E1
+     - Block 5's sparse pass writes the flag maps of slices 2 and 3 into bank
+       0. Block 6 takes bank 0 with no flag and no sparse pass, and its column
+       45 is decoded with block 5's flagged row 100 as an erasure: 25
+       erasures and four errors fail where the reference, with E alone,
+       succeeds. Separately, maps built only when flags are enabled miss a
+       FLAG_LIMIT written from 0 to 30 between close and decode start, and
+       nothing forms the flagged-byte count at FLAG_LIMIT 0.
+     - Data corruption
+     - Every column flag map of a bank that the sparse pass does not write
+       reads as zero after a hand-over. The sparse pass visits every flag
+       word with a flag whatever FLAG_LIMIT and the mask say, and the
+       flagged-byte count is formed as before.
+     - top ``accbankflags``, ``accflaglimit``, ``flagbenefit0`` (now with
+       accumulation on), the held-versus-buffer check at every decode start
+   * - E2
+     - Track 7 loses sync, so every block closes on the first row of the
+       block two numbers later. That row closes block 10 (accumulator A, in
+       hand-over for about 176 cycles) and opens block 12 while B is held by
+       block 11, so block 12 falls back, and so does one block in three.
+     - Missed target
+     - A block that opens with no free accumulator takes one whose block has
+       closed and that no other block waits for, and its rows wait in its own
+       stage until that hand-over ends, never holding back the other open
+       block. It falls back only if its stage overflows.
+     - top ``syncloss8``, ``make test-top-syncloss``, ``accnextfirst``
+   * - E3
+     - The host stalls with six slots held and blocks 20 to 22 are dropped,
+       each taking an accumulator that only a hand-over frees. The hand-overs
+       take all three banks for blocks that never decode, and the stream
+       hangs. A block that falls back on a duplicate row never hands over
+       either, so its accumulator is lost until reset.
+     - Hang
+     - A dropped block takes no accumulator. A block that falls back after
+       taking one releases it once its rows have left the stage. Only an
+       accumulated block that holds a slot hands over.
+     - top ``acchoststall``, ``accdupclean``, unit ``acc``, proof of the
+       accumulator's ownership
+   * - E4
+     - A flagthroughput block has about 117 rows with flags over all 11
+       slices. With 16 map registers the sparse pass reads those rows again
+       for each slice, about 1,860 cycles from close to the first column
+       job, so close to h = 2 falls by only about 970 cycles against the
+       2,000 required.
+     - Missed target
+     - A mask of the flag words with a flag is kept per row, and the sparse
+       pass reads each such word once and builds the maps of both its
+       slices. The budget is 1 cycle per flag word read and 16 per slice with
+       flags.
+     - ``make test-top-flagthroughput`` with accumulation on and off, unit
+       ``csyn`` cycle counts
+   * - E5
+     - A re-decode takes context 0 and starts its row table load 10 cycles
+       before block N closes clean, so N's load waits about 246 cycles and its
+       first column job comes about 510 cycles after close. With blocks ahead
+       at their deadlines, or with DECODE.CONTEXTS = 1, the wait is longer.
+       A 400-cycle bound cannot hold from the close alone.
+     - Missed target
+     - The 400-cycle bound counts from the later of the close and the first
+       cycle in which a context is free and no other row table load runs,
+       with DECODE.CONTEXTS = 2.
+     - top ``accrepassclose``, the close to first column job, context wait
+       and load wait reported by ``concurrent``, ``concurrent1`` and
+       ``deadchain``
+
 
 Review of the combine RTL
 -------------------------
