@@ -10,6 +10,7 @@ rtl/buf/sam_buf_corr_checker.sv
 rtl/csyn/sam_csyn_checker.sv
 rtl/csyn/sam_csyn_job_checker.sv
 rtl/csyn/sam_csyn_pass_checker.sv
+rtl/csyn/sam_csyn_columns_checker.sv
 rtl/csyn/sam_csyn_copy_checker.sv
 rtl/csyn/sam_csyn_flagmap_checker.sv
 rtl/csyn/sam_csyn_take_checker.sv

@@ -43,6 +43,9 @@ rtl/csyn/sam_csyn_copy.sv
 rtl/csyn/sam_csyn_rowsyn.sv
 rtl/csyn/sam_csyn_flagmap.sv
 rtl/csyn/sam_csyn_take.sv
+rtl/csyn/sam_csyn_columns.sv
+rtl/csyn/sam_csyn_hand.sv
+rtl/csyn/sam_csyn_sparse.sv
 rtl/csyn/sam_csyn_pass.sv
 rtl/csyn/sam_csyn_upd.sv
 rtl/csyn/sam_csyn.sv

@@ -49,8 +49,10 @@ module sam_csyn_flagmap_checker
   assert property (@(posedge clk) disable iff (!rst_n) start |->
       (!going || pause) && tag_valid == '0 && !drain_active);
 
+  // A hand-over in a yield leaves the maps paused where the re-pass stopped.
   a_resume_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) resume |-> !going && quiet && !start);
+  assert property (@(posedge clk) disable iff (!rst_n) resume |->
+      (!going || pause) && quiet && !start);
 
 endmodule
 

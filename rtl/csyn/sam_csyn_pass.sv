@@ -15,11 +15,13 @@ module sam_csyn_pass
     input  logic                 start_combine,
     input  slot_t                start_src_slot,
     input  row_map_t             start_take,
+    input  logic                 start_accum,
            sam_bufport_if.client buf_port,
            sam_bufport_if.client cmb_port,
            sam_stage_if.client   stage,
            sam_rstwr_if.client   rst_wr,
            sam_rflag_if.client   rflag,
+           sam_accho_if.pass     accho,
     output logic                 clear_valid,
     output bank_t                clear_bank,
     output logic                 write_valid,
@@ -38,8 +40,6 @@ module sam_csyn_pass
 );
 
   localparam slice_t LAST_SLICE = slice_t'(NUM_SLICES - 1);
-  localparam lane_t LAST_LANE = lane_t'(SLICE_COLS - 1);
-  localparam lane_t LAST_LANE_OF_BLOCK = lane_t'(LAST_BEAT_BYTES - 1);
 
   typedef struct packed {
     logic   missing;
@@ -48,16 +48,19 @@ module sam_csyn_pass
     row_t   row;
   } tag_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PHASE_IDLE,
     PHASE_COPY,
-    PHASE_READ
+    PHASE_READ,
+    PHASE_HAND,
+    PHASE_SPARSE
   } phase_e;
 
   phase_e                       phase;
   logic                         busy;
   logic                         start_fire;
   logic                         fresh_fire;
+  logic                         fresh_accum;
   logic                         queue_fire;
   logic                         accept_first;
   logic                         copy_start;
@@ -94,6 +97,7 @@ module sam_csyn_pass
   logic                         flag_room;
   logic                         flag_hold;
   logic                         flag_take;
+  flag_idx_t                    flag_rd_word;
   logic                         flag_copy_read;
   logic                         flag_copy_valid;
   row_t                         flag_copy_row;
@@ -113,10 +117,12 @@ module sam_csyn_pass
   slot_t                        first_slot;
   bank_t                        first_bank;
   row_map_t                     first_missing;
+  logic                         first_accum;
   logic                         yielded;
   logic                         yield_go;
   logic                         plain_go;
   logic                         launch;
+  logic                         launch_read;
   logic                         resume;
   logic                         req_wait;
   logic                         copy_hold;
@@ -146,18 +152,12 @@ module sam_csyn_pass
   flag_count_t                  saved_count;
 
   logic        [BUF_RD_LAT-1:0] tag_valid;
-  tag_t                         tag             [BUF_RD_LAT];
+  tag_t                         tag                 [BUF_RD_LAT];
   logic                         arrival_valid;
   tag_t                         arrival;
   word_t                        word;
-  logic                         slice_end;
-  csyn_vec_t                    next            [SLICE_COLS];
 
-  csyn_vec_t                    shadow          [SLICE_COLS];
   logic                         drain_active;
-  slice_t                       drain_slice;
-  lane_t                        drain_lane;
-  logic                         drain_last;
 
   flag_count_t                  slot_count;
   logic                         slot_busy;
@@ -165,7 +165,33 @@ module sam_csyn_pass
   logic                         flags_end;
   logic                         flags_written;
   flag_count_t                  flag_count;
-  flag_count_t                  slot_flagged    [ NUM_SLOTS];
+  flag_count_t                  slot_flagged        [ NUM_SLOTS];
+  flag_count_t                  pass_count;
+
+  // hand-over and sparse pass
+  logic                         hand_start;
+  logic                         hand_load;
+  slice_t                       hand_slice;
+  csyn_vec_t                    hand_data           [SLICE_COLS];
+  logic                         hand_finish;
+  logic                         sparse_need;
+  logic                         sparse_start;
+  logic                         sparse_phase;
+  logic                         zero_valid;
+  slice_t                       zero_slice;
+  row_t                         zero_row;
+  logic                         sparse_rd_valid;
+  row_t                         sparse_rd_row;
+  flag_idx_t                    sparse_rd_word;
+  logic                         sparse_write_valid;
+  col_t                         sparse_write_col;
+  row_map_t                     sparse_write_data;
+  logic                         sparse_done;
+  flag_count_t                  sparse_count;
+  logic                         flagmap_rd_valid;
+  logic                         flagmap_write_valid;
+  col_t                         flagmap_write_col;
+  row_map_t                     flagmap_write_data;
 
   // One pass at a time, except that a first pass is taken while a re-pass still has a slice
   // boundary ahead, and then runs in a yield of the re-pass.
@@ -176,6 +202,7 @@ module sam_csyn_pass
   assign start_ready = rst_n && ((!busy && !first_pending) || accept_first);
   assign start_fire = start_valid && start_ready;
   assign fresh_fire = start_fire && !busy;
+  assign fresh_accum = start_accum && !start_redo;
   assign queue_fire = start_fire && busy;
 
   always_ff @(posedge clk) begin
@@ -193,6 +220,7 @@ module sam_csyn_pass
       first_slot    <= start_slot;
       first_bank    <= start_bank;
       first_missing <= start_missing;
+      first_accum   <= start_accum;
     end
   end
 
@@ -207,6 +235,7 @@ module sam_csyn_pass
       (at_copy_boundary || at_read_boundary);
   assign plain_go = first_pending && !busy;
   assign launch = yield_go || plain_go;
+  assign launch_read = launch && !first_accum;
   assign resume = done && yielded;
 
   always_ff @(posedge clk) begin
@@ -259,7 +288,8 @@ module sam_csyn_pass
   assign copy_start = fresh_fire && start_redo;
   assign copy_empty = copy_replaced == '0;
   assign empty_end = copy_done && copy_empty && !combine;
-  assign read_start = (fresh_fire && !start_redo) || (copy_done && (!copy_empty || combine));
+  assign read_start = (fresh_fire && !start_redo && !fresh_accum) ||
+      (copy_done && (!copy_empty || combine));
   assign read_missing = fresh_fire ? start_missing : missing & ~copy_replaced;
   assign read_taken = (fresh_fire || !combine) ? '0 : take & ~copy_replaced & ~missing;
 
@@ -290,23 +320,26 @@ module sam_csyn_pass
     if (!rst_n) begin
       phase <= PHASE_IDLE;
     end else if (launch) begin
-      phase <= PHASE_READ;
+      phase <= first_accum ? PHASE_HAND : PHASE_READ;
     end else if (resume) begin
       phase <= saved_phase;
     end else if (fresh_fire) begin
-      phase <= start_redo ? PHASE_COPY : PHASE_READ;
+      phase <= start_redo ? PHASE_COPY : (fresh_accum ? PHASE_HAND : PHASE_READ);
     end else if (copy_done && (!copy_empty || combine)) begin
       phase <= PHASE_READ;
+    end else if (sparse_start) begin
+      phase <= PHASE_SPARSE;
     end else if (done) begin
       phase <= PHASE_IDLE;
     end
   end
 
   // the bank's flags clear when its reads begin
-  assign clear_valid = read_start || launch;
+  assign clear_valid = read_start || launch || hand_start;
   assign clear_bank  = fresh_fire ? start_bank : (launch ? first_bank : write_bank);
 
-  // requests, copy writes first, then slice-major reads with zero writes for missing rows
+  // requests, copy writes first, then slice-major reads with zero writes for missing rows, or
+  // zero writes alone in a sparse pass
   always_comb begin
     if (phase == PHASE_COPY) begin
       buf_port.req_valid = copy_write && !copy_hold;
@@ -314,6 +347,12 @@ module sam_csyn_pass
       buf_port.req_slice = copy_slice;
       buf_port.req_row   = copy_row;
       buf_port.req_wdata = copy_data;
+    end else if (sparse_phase) begin
+      buf_port.req_valid = zero_valid;
+      buf_port.req_write = 1'b1;
+      buf_port.req_slice = zero_slice;
+      buf_port.req_row   = zero_row;
+      buf_port.req_wdata = '0;
     end else begin
       buf_port.req_valid = rst_n && phase == PHASE_READ && !issue_done && word_room && !buf_pause;
       buf_port.req_write = issue_missing;
@@ -465,32 +504,26 @@ module sam_csyn_pass
   assign arrival_valid = tag_valid[BUF_RD_LAT-1];
   assign arrival = tag[BUF_RD_LAT-1];
   assign word = arrival.missing ? '0 : buf_port.rsp_rdata;
-  assign slice_end = arrival_valid && arrival.row == row_t'(EXT_ROW);
 
-  // sixteen column accumulators
-  for (genvar lane = 0; lane < SLICE_COLS; lane++) begin : g_column
-    sam_csyn_horner u_horner (
-        .clk(clk),
-        .load(arrival_valid),
-        .first(arrival.row == '0),
-        .extension(arrival.row == row_t'(EXT_ROW)),
-        .symbol(word[8*lane+:8]),
-        .next(next[lane])
-    );
-  end
-
-  // hand a finished slice to the shadow and write it out while the next one runs
-  always_ff @(posedge clk) begin
-    if (slice_end) begin
-      shadow <= next;
-    end else if (drain_active) begin
-      for (int lane = 0; lane < SLICE_COLS - 1; lane++) begin
-        shadow[lane] <= shadow[lane+1];
-      end
-    end
-  end
-
-  assign drain_last = drain_lane == ((drain_slice == LAST_SLICE) ? LAST_LANE_OF_BLOCK : LAST_LANE);
+  // column syndromes from the words, or from the accumulator in a hand-over
+  sam_csyn_columns u_columns (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restart(fresh_fire || launch || resume),
+      .word_valid(arrival_valid),
+      .word_slice(arrival.slice),
+      .word_row(arrival.row),
+      .word_data(word),
+      .load(hand_load),
+      .load_slice(hand_slice),
+      .load_data(hand_data),
+      .write_valid(write_valid),
+      .write_col(write_col),
+      .write_data(write_data),
+      .busy(drain_active),
+      .last_write(columns_end),
+      .written(columns_done)
+  );
 
   // row syndromes of a re-pass, written back into the row status table
   sam_csyn_rowsyn u_rowsyn (
@@ -507,7 +540,7 @@ module sam_csyn_pass
   );
 
   // build the column flag maps beside the syndromes, a taken row's from the retained slot
-  assign flag_start = read_start || launch;
+  assign flag_start = read_start || launch_read;
   assign flag_start_missing = launch ? first_missing[0] :
       (resume ? saved_missing[0] : read_missing[0]);
   assign flag_start_take = launch ? 1'b0 : (resume ? saved_taken[0] : read_taken[0]);
@@ -519,37 +552,42 @@ module sam_csyn_pass
       .resume(resume && saved_phase == PHASE_READ),
       .resume_slice(saved_slice),
       .resume_count(saved_count),
-      .pause(flag_pause),
+      .pause(flag_pause || phase == PHASE_HAND || sparse_phase),
       .start_missing(flag_start_missing),
       .missing(missing),
       .start_take(flag_start_take),
       .take(taken),
-      .rd_valid(rflag.rd_valid),
+      .rd_valid(flagmap_rd_valid),
       .rd_ready(rflag.rd_ready),
       .rd_row(flag_row),
       .rd_slice(flag_slice),
       .rd_going(flag_going),
-      .rd_word(rflag.rd_word),
+      .rd_word(flag_rd_word),
       .rd_take(flag_take),
       .copy_read(flag_copy_read),
-      .rsp_valid(rflag.rsp_valid),
+      .rsp_valid(rflag.rsp_valid && !sparse_phase),
       .rsp_flags(rflag.rsp_flags),
       .busy(flag_hold),
       .copy_valid(flag_copy_valid),
       .copy_row(flag_copy_row),
       .copy_word(flag_copy_word),
-      .write_valid(flag_write_valid),
-      .write_col(flag_write_col),
-      .write_data(flag_write_data),
+      .write_valid(flagmap_write_valid),
+      .write_col(flagmap_write_col),
+      .write_data(flagmap_write_data),
       .last_write(flags_end),
       .written(flags_written),
       .count(flag_count),
       .quiet(flag_quiet)
   );
 
-  assign rflag.rd_row = flag_row;
-
-  assign rflag.rd_slot = flag_take ? source_slot : slot;
+  // one flag read port and one flag macro write, the sparse pass's in its own phase
+  assign rflag.rd_valid = sparse_phase ? sparse_rd_valid : flagmap_rd_valid;
+  assign rflag.rd_row = sparse_phase ? sparse_rd_row : flag_row;
+  assign rflag.rd_word = sparse_phase ? sparse_rd_word : flag_rd_word;
+  assign rflag.rd_slot = (flag_take && !sparse_phase) ? source_slot : slot;
+  assign flag_write_valid = sparse_phase ? sparse_write_valid : flagmap_write_valid;
+  assign flag_write_col = sparse_phase ? sparse_write_col : flagmap_write_col;
+  assign flag_write_data = sparse_phase ? sparse_write_data : flagmap_write_data;
 
   // write taken words and flags into read 2's slot while the reads go on
   sam_csyn_take u_take (
@@ -610,9 +648,12 @@ module sam_csyn_pass
 
   // done once the columns and their flag maps are written and, in a re-pass, every row
   // syndrome is taken
-  assign columns_end = drain_active && drain_last && drain_slice == LAST_SLICE;
   assign finish = empty_end || (phase == PHASE_READ && !done && (columns_end || columns_done) &&
-      (flags_end || flags_written) && (!done_redo || rows_done) && take_idle);
+      (flags_end || flags_written) && (!done_redo || rows_done) && take_idle) ||
+      (phase == PHASE_HAND && !done && columns_end) ||
+      (sparse_phase && !done && sparse_done && (columns_end || columns_done));
+
+  assign pass_count = (phase == PHASE_READ) ? flag_count : (sparse_phase ? sparse_count : '0);
 
   // A re-pass that replaced no row rebuilt nothing, so it reports the count of the slot's last
   // pass that did.
@@ -626,10 +667,10 @@ module sam_csyn_pass
       if (empty_end) begin
         done_flagged <= slot_count;
       end else begin
-        done_flagged <= flag_count;
+        done_flagged <= pass_count;
         for (int i = 0; i < NUM_SLOTS; i++) begin
           if (slot == slot_t'(i)) begin
-            slot_flagged[i] <= flag_count;
+            slot_flagged[i] <= pass_count;
           end
         end
       end
@@ -637,36 +678,63 @@ module sam_csyn_pass
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || fresh_fire || launch || resume) begin
-      columns_done <= 1'b0;
-    end else if (columns_end) begin
-      columns_done <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      drain_active <= 1'b0;
-      drain_slice <= '0;
-      drain_lane <= '0;
       done <= 1'b0;
     end else begin
       done <= finish;
-      if (slice_end) begin
-        drain_active <= 1'b1;
-        drain_slice  <= arrival.slice;
-        drain_lane   <= '0;
-      end else if (drain_active) begin
-        drain_lane   <= drain_lane + 1'b1;
-        drain_active <= !drain_last;
-      end
     end
   end
 
-  assign write_valid = drain_active;
-  assign write_col   = col_t'({drain_slice, drain_lane});
-  assign write_data  = shadow[0];
-  assign done_bank   = write_bank;
+  // Read the accumulator into the shadow, then visit the missing rows and flagged words if the
+  // block has any.
+  assign hand_start   = (fresh_fire && fresh_accum) || (launch && first_accum);
+  assign sparse_phase = phase == PHASE_SPARSE;
+
+  sam_csyn_hand u_hand (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(hand_start),
+      .slot(slot),
+      .accho(accho),
+      .load(hand_load),
+      .load_slice(hand_slice),
+      .load_data(hand_data),
+      .finish(hand_finish)
+  );
+
+  always_comb begin
+    sparse_need = missing != '0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      sparse_need = sparse_need || accho.mask[row] != '0;
+    end
+  end
+
+  assign sparse_start = hand_finish && sparse_need;
+
+  sam_csyn_sparse u_sparse (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(sparse_start),
+      .start_missing(missing),
+      .start_mask(accho.mask),
+      .busy(slot_busy),
+      .zero_valid(zero_valid),
+      .zero_ready(buf_port.req_ready),
+      .zero_slice(zero_slice),
+      .zero_row(zero_row),
+      .rd_valid(sparse_rd_valid),
+      .rd_ready(rflag.rd_ready),
+      .rd_row(sparse_rd_row),
+      .rd_word(sparse_rd_word),
+      .rsp_flags(rflag.rsp_flags),
+      .write_valid(sparse_write_valid),
+      .write_col(sparse_write_col),
+      .write_data(sparse_write_data),
+      .done(sparse_done),
+      .count(sparse_count)
+  );
+
+  assign done_bank = write_bank;
 
   logic unused_response;
   assign unused_response = buf_port.rsp_valid;

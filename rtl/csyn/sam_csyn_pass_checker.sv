@@ -5,9 +5,6 @@ module sam_csyn_pass_checker
 (
     input logic clk,
     input logic rst_n,
-    input logic slice_end,
-    input logic drain_active,
-    input logic drain_last,
     input logic busy,
     input logic done,
     input logic copy_phase,
@@ -51,7 +48,17 @@ module sam_csyn_pass_checker
     input slot_t saved_slot,
     input logic saved_combine,
     input logic read_phase,
-    input logic copy_done
+    input logic copy_done,
+    input logic hand_phase,
+    input logic sparse_phase,
+    input logic first_accum,
+    input logic buf_ready,
+    input logic buf_zero,
+    input flag_idx_t flag_rd_word,
+    input logic accho_start,
+    input logic accho_rd_valid,
+    input logic accho_finish,
+    input logic [FLAG_WORDS-1:0] accho_mask[NUM_ROWS]
 );
 
   localparam int WORDS_W = $clog2(BLOCK_WORDS + 1);
@@ -62,10 +69,9 @@ module sam_csyn_pass_checker
   row_map_t                  flag_rows;
   logic                      cmb_fire;
   logic                      flag_fire;
-
-  // a slice never reaches the shadow before the previous one is written
-  a_shadow_free :
-  assert property (@(posedge clk) disable iff (!rst_n) slice_end |-> !drain_active || drain_last);
+  logic     [FLAG_WORDS-1:0] mask_seen    [NUM_ROWS];
+  logic     [   WORDS_W-1:0] zero_writes;
+  logic                      hand_yield;
 
   // done pulses once at the end of a pass
   a_done_pulse :
@@ -132,8 +138,7 @@ module sam_csyn_pass_checker
       flag_rd_slot != saved_slot && !(saved_combine && flag_rd_slot == source_slot));
 
   a_yield_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n) yielded |->
-      !cmb_valid && !flag_wr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) yielded |-> !cmb_valid && !flag_wr_valid);
 
   // the re-pass hands over with nothing of its own in flight
   a_yield_quiet :
@@ -192,14 +197,73 @@ module sam_csyn_pass_checker
       taken
   )) && flag_rows == taken);
 
+  // The hand-over reads only the accumulator, and nothing else touches it.
+  a_hand_no_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_phase |-> !buf_valid && !flag_rd_valid);
+
+  a_accho_hand :
+  assert property (@(posedge clk) disable iff (!rst_n) accho_start || accho_rd_valid ||
+      accho_finish |-> hand_phase);
+
+  // the sparse pass writes zeros into missing rows of its slot and reads no word of the buffer
+  a_sparse_zeros :
+  assert property (@(posedge clk) disable iff (!rst_n) sparse_phase && buf_valid |->
+      buf_write && buf_zero && buf_slot == slot && missing[buf_row]);
+
+  // it reads the row flag store only at words of arrived rows that the mask names
+  always_ff @(posedge clk) begin
+    if (accho_finish) begin
+      mask_seen <= accho_mask;
+    end
+  end
+
+  a_sparse_flag_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) sparse_phase && flag_rd_valid |->
+      flag_rd_slot == slot && flag_rd_word < flag_idx_t'(FLAG_WORDS) && !missing[flag_rd_row] &&
+      mask_seen[flag_rd_row][flag_rd_word]);
+
+  // done only once every zero write was accepted, and a hand-over alone only without missing rows
+  always_ff @(posedge clk) begin
+    if (!rst_n || accho_finish) begin
+      zero_writes <= '0;
+    end else if (sparse_phase && buf_valid && buf_ready) begin
+      zero_writes <= zero_writes + 1'b1;
+    end
+  end
+
+  a_sparse_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done && sparse_phase |->
+      !buf_valid && zero_writes == WORDS_W'(NUM_SLICES * $countones(
+      missing
+  )));
+
+  a_hand_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done && hand_phase |-> missing == '0);
+
+  // a yield into a hand-over lasts until its done and resumes once
+  always_ff @(posedge clk) begin
+    if (!rst_n || resume) begin
+      hand_yield <= 1'b0;
+    end else if (yield_go && first_accum) begin
+      hand_yield <= 1'b1;
+    end
+  end
+
+  a_hand_yield_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_yield |-> hand_phase || sparse_phase);
+
+  a_hand_yield_resume :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_yield && done |-> resume);
+
+  a_hand_resume_once :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_yield && resume |=>
+      !yielded && !resume && !hand_phase && !sparse_phase);
+
 endmodule
 
 bind sam_csyn_pass sam_csyn_pass_checker u_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .slice_end(slice_end),
-    .drain_active(drain_active),
-    .drain_last(drain_last),
     .busy(busy),
     .done(done),
     .copy_phase(phase == PHASE_COPY),
@@ -243,5 +307,15 @@ bind sam_csyn_pass sam_csyn_pass_checker u_checker (
     .saved_slot(saved_slot),
     .saved_combine(saved_combine),
     .read_phase(phase == PHASE_READ),
-    .copy_done(copy_done)
+    .copy_done(copy_done),
+    .hand_phase(phase == PHASE_HAND),
+    .sparse_phase(phase == PHASE_SPARSE),
+    .first_accum(first_accum),
+    .buf_ready(buf_port.req_ready),
+    .buf_zero(buf_port.req_wdata == '0),
+    .flag_rd_word(rflag.rd_word),
+    .accho_start(accho.start),
+    .accho_rd_valid(accho.rd_valid),
+    .accho_finish(accho.finish),
+    .accho_mask(accho.mask)
 );

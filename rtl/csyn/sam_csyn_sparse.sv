@@ -1,0 +1,242 @@
+// Sparse pass after a hand-over
+
+module sam_csyn_sparse
+  import sam_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         start,
+    input  row_map_t                     start_missing,
+    input  logic        [FLAG_WORDS-1:0] start_mask   [NUM_ROWS],
+    input  logic                         busy,
+    output logic                         zero_valid,
+    input  logic                         zero_ready,
+    output slice_t                       zero_slice,
+    output row_t                         zero_row,
+    output logic                         rd_valid,
+    input  logic                         rd_ready,
+    output row_t                         rd_row,
+    output flag_idx_t                    rd_word,
+    input  flag_word_t                   rsp_flags,
+    output logic                         write_valid,
+    output col_t                         write_col,
+    output row_map_t                     write_data,
+    output logic                         done,
+    output flag_count_t                  count
+);
+
+  localparam slice_t LAST_SLICE = slice_t'(NUM_SLICES - 1);
+  localparam lane_t LAST_LANE = lane_t'(SLICE_COLS - 1);
+  localparam lane_t LAST_LANE_OF_BLOCK = lane_t'(LAST_BEAT_BYTES - 1);
+  localparam flag_idx_t LAST_WORD = flag_idx_t'(FLAG_WORDS - 1);
+  localparam int ONES_W = $clog2(FLAG_WORD_W) + 1;
+
+  typedef enum logic [1:0] {
+    FLAG_IDLE,
+    FLAG_LOAD,
+    FLAG_READ,
+    FLAG_WRITE
+  } flag_state_e;
+
+  row_map_t                       zero_left;
+  logic                           zero_fire;
+
+  flag_state_e                    state;
+  row_map_t                       word_rows      [  FLAG_WORDS];
+  flag_idx_t                      word;
+  row_map_t                       rows_left;
+  logic                           read_fire;
+  logic        [RFLAG_RD_LAT-1:0] tag_valid;
+  row_t                           tag_row        [RFLAG_RD_LAT];
+  logic                           arrival_valid;
+  row_t                           arrival_row;
+  flag_word_t                     arrival_flags;
+  logic        [             1:0] arrival_halves;
+  logic        [             1:0] flagged;
+  logic        [             1:0] flagged_next;
+  logic                           reads_end;
+  row_map_t                       map            [ FLAG_WORD_W];
+  logic                           half;
+  lane_t                          lane;
+  slice_t                         write_slice;
+  logic                           write_last;
+  logic                           held_valid;
+  logic        [      ONES_W-1:0] held_ones;
+
+  function automatic row_t first_row(input row_map_t rows);
+    row_t row = '0;
+    for (int r = NUM_ROWS - 1; r >= 0; r--) begin
+      if (rows[r]) row = row_t'(r);
+    end
+    return row;
+  endfunction
+
+  // zero writes, eleven per missing row
+  assign zero_valid = rst_n && zero_left != '0;
+  assign zero_row   = first_row(zero_left);
+  assign zero_fire  = zero_valid && zero_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zero_left  <= '0;
+      zero_slice <= '0;
+    end else if (start) begin
+      zero_left  <= start_missing;
+      zero_slice <= '0;
+    end else if (zero_fire) begin
+      if (zero_slice == LAST_SLICE) begin
+        zero_slice <= '0;
+        zero_left  <= zero_left & ~(row_map_t'(1) << zero_row);
+      end else begin
+        zero_slice <= zero_slice + 1'b1;
+      end
+    end
+  end
+
+  // rows to read for each flag word, never a missing one
+  always_ff @(posedge clk) begin
+    if (start) begin
+      for (int k = 0; k < FLAG_WORDS; k++) begin
+        for (int r = 0; r < NUM_ROWS; r++) begin
+          word_rows[k][r] <= start_mask[r][k] && !start_missing[r];
+        end
+      end
+    end
+  end
+
+  // Visit the flag words in order. Each word's rows are read one per cycle, then the maps of
+  // each of its two slices that holds a flag are written out.
+  assign rd_valid = rst_n && state == FLAG_READ && rows_left != '0 && !busy;
+  assign rd_row = first_row(rows_left);
+  assign rd_word = word;
+  assign read_fire = rd_valid && rd_ready;
+  assign reads_end = state == FLAG_READ && rows_left == '0 && tag_valid[RFLAG_RD_LAT-2:0] == '0;
+
+  assign write_slice = slice_t'({word, half});
+  assign write_last = lane == ((write_slice == LAST_SLICE) ? LAST_LANE_OF_BLOCK : LAST_LANE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= FLAG_IDLE;
+      word  <= '0;
+      half  <= 1'b0;
+      lane  <= '0;
+    end else if (start) begin
+      state <= FLAG_LOAD;
+      word  <= '0;
+    end else begin
+      case (state)
+        FLAG_LOAD: state <= FLAG_READ;
+        FLAG_READ: begin
+          if (reads_end) begin
+            half <= !flagged_next[0];
+            lane <= '0;
+            if (flagged_next != '0) begin
+              state <= FLAG_WRITE;
+            end else begin
+              state <= (word == LAST_WORD) ? FLAG_IDLE : FLAG_LOAD;
+              word  <= word + 1'b1;
+            end
+          end
+        end
+        FLAG_WRITE: begin
+          lane <= lane + 1'b1;
+          if (write_last) begin
+            lane <= '0;
+            if (!half && flagged[1]) begin
+              half <= 1'b1;
+            end else begin
+              state <= (word == LAST_WORD) ? FLAG_IDLE : FLAG_LOAD;
+              word  <= word + 1'b1;
+            end
+          end
+        end
+        default:   state <= FLAG_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == FLAG_LOAD) begin
+      for (int k = 0; k < FLAG_WORDS; k++) begin
+        if (word == flag_idx_t'(k)) begin
+          rows_left <= word_rows[k];
+        end
+      end
+    end else if (read_fire) begin
+      rows_left <= rows_left & ~(row_map_t'(1) << rd_row);
+    end
+  end
+
+  // track each read until its flags are due
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      tag_valid <= '0;
+    end else begin
+      tag_valid <= {tag_valid[RFLAG_RD_LAT-2:0], read_fire};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_row[0] <= rd_row;
+    for (int i = 1; i < RFLAG_RD_LAT; i++) begin
+      tag_row[i] <= tag_row[i-1];
+    end
+  end
+
+  // Drop the upper half of the last word, which holds no slice.
+  assign arrival_valid = tag_valid[RFLAG_RD_LAT-1];
+  assign arrival_row = tag_row[RFLAG_RD_LAT-1];
+  assign arrival_flags = (word == LAST_WORD) ? {{SLICE_COLS{1'b0}}, rsp_flags[0+:SLICE_COLS]} :
+      rsp_flags;
+  assign arrival_halves = arrival_valid ? {|arrival_flags[SLICE_COLS+:SLICE_COLS],
+                                           |arrival_flags[0+:SLICE_COLS]} : 2'b00;
+  assign flagged_next = flagged | arrival_halves;
+
+  // set each read row's bit in the 32 column maps of the word
+  always_ff @(posedge clk) begin
+    if (state == FLAG_LOAD) begin
+      flagged <= '0;
+      for (int bit_index = 0; bit_index < FLAG_WORD_W; bit_index++) begin
+        map[bit_index] <= '0;
+      end
+    end else begin
+      flagged <= flagged_next;
+      if (arrival_valid) begin
+        for (int bit_index = 0; bit_index < FLAG_WORD_W; bit_index++) begin
+          map[bit_index][arrival_row] <= arrival_flags[bit_index];
+        end
+      end
+    end
+  end
+
+  assign write_valid = state == FLAG_WRITE;
+  assign write_col   = col_t'({write_slice, lane});
+  assign write_data  = map[{half, lane}];
+
+  // count the flag bits a cycle behind the maps
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      held_valid <= 1'b0;
+    end else begin
+      held_valid <= arrival_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrival_valid) begin
+      held_ones <= ONES_W'($countones(arrival_flags));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      count <= '0;
+    end else if (held_valid) begin
+      count <= count + flag_count_t'(held_ones);
+    end
+  end
+
+  assign done = zero_left == '0 && state == FLAG_IDLE && !held_valid;
+
+endmodule
