@@ -10,6 +10,7 @@
 ../../../rtl/if/sam_stage_if.sv
 ../../../rtl/if/sam_rstwr_if.sv
 ../../../rtl/if/sam_rflag_if.sv
+../../../rtl/if/sam_accho_if.sv
 ../../../rtl/ram/models/fakeram7_256x256.sv
 ../../../rtl/ram/sam_ram_sp.sv
 ../../../rtl/csyn/sam_csyn_horner.sv
@@ -17,12 +18,16 @@
 ../../../rtl/csyn/sam_csyn_rowsyn.sv
 ../../../rtl/csyn/sam_csyn_flagmap.sv
 ../../../rtl/csyn/sam_csyn_take.sv
+../../../rtl/csyn/sam_csyn_columns.sv
+../../../rtl/csyn/sam_csyn_hand.sv
+../../../rtl/csyn/sam_csyn_sparse.sv
 ../../../rtl/csyn/sam_csyn_pass.sv
 ../../../rtl/csyn/sam_csyn_upd.sv
 ../../../rtl/csyn/sam_csyn_job.sv
 ../../../rtl/csyn/sam_csyn.sv
 ../../../rtl/csyn/sam_csyn_checker.sv
 ../../../rtl/csyn/sam_csyn_pass_checker.sv
+../../../rtl/csyn/sam_csyn_columns_checker.sv
 ../../../rtl/csyn/sam_csyn_copy_checker.sv
 ../../../rtl/csyn/sam_csyn_flagmap_checker.sv
 ../../../rtl/csyn/sam_csyn_take_checker.sv

@@ -316,6 +316,35 @@ module tb;
   int pass_yield_cycles = 0;
   int last_pass_request = 0;
   logic yield_after_end = 1'b0;
+  logic yield_accum = 1'b0;
+
+  // Accumulator stand-in on the accumulator side of the hand-over port. It sums the rows that
+  // arrived in the slot and records their flag-word masks, and it changes the mask and the
+  // read data outside their valid cycles.
+  logic pass_accum = 1'b0;
+  csyn_vec_t acc_data[SLICE_COLS];
+  logic [FLAG_WORDS-1:0] acc_mask[NUM_ROWS];
+  logic [FLAG_WORDS-1:0] acc_mask_kept[NUM_ROWS];
+  csyn_vec_t acc_syn[NUM_COLS];
+  row_map_t acc_missing;
+  logic acc_holding = 1'b0;
+  slot_t acc_slot;
+  int acc_next_slice = 0;
+  int acc_last_read = 0;
+  int acc_starts = 0;
+  int acc_finishes = 0;
+  int acc_mask_bits = 0;
+  int acc_flag_reads = 0;
+  int zero_writes = 0;
+  int map_writes = 0;
+  logic [NUM_SLICES-1:0] zero_seen[NUM_ROWS];
+
+  for (genvar lane = 0; lane < SLICE_COLS; lane++) begin : g_acc_data
+    initial force dut.accho.rd_data[lane] = acc_data[lane];
+  end
+  for (genvar row = 0; row < NUM_ROWS; row++) begin : g_acc_mask
+    initial force dut.accho.mask[row] = acc_mask[row];
+  end
 
   // a correction of a random row and nonzero value
   function automatic update_t random_update(input col_t col, input int context_index);
@@ -377,24 +406,24 @@ module tb;
     end else begin
       // The first pass of a yield reads its own slot slice-major. It starts at a slice boundary
       // of the re-pass, no later than the one after the slice in progress when it was taken.
-      if (buf_fire && yield_running && buf_port.req_slot == yield_slot) begin
+      if (buf_fire && ((yield_running && yield_accum && buf_port.req_slot == yield_slot) ||
+                       (pass_running && pass_accum && !yield_running))) begin
+        automatic int slice = int'(buf_port.req_slice);
+        automatic int row = int'(buf_port.req_row);
+        automatic row_map_t zero_rows = yield_running ? yield_missing : pass_missing;
+        check(buf_port.req_write && buf_port.req_wdata == '0 && slice < NUM_SLICES &&
+              zero_rows[row] && !zero_seen[row][slice], $sformatf(
+              "hand-over request to slice %0d row %0d, write %0b, not a first zero write",
+              slice, row, buf_port.req_write));
+        check(buf_port.req_slot == (yield_running ? yield_slot : pass_slot),
+              "zero write to the wrong slot");
+        zero_seen[row][slice] = 1'b1;
+        bufmem[buf_port.req_slot][buf_port.req_slice][buf_port.req_row] = '0;
+        zero_writes++;
+      end else if (buf_fire && yield_running && buf_port.req_slot == yield_slot) begin
         automatic int slice = yield_index / NUM_ROWS;
         automatic int row = yield_index % NUM_ROWS;
-        if (yield_index == 0) begin
-          yield_started = 1'b1;
-          yield_stop_index = pass_index;
-          yield_copies_left = copy_expect.size();
-          yield_hold_from = last_pass_request + 1;
-          yield_delay = cycle - yield_accept_cycle;
-          if (pass_running) begin
-            check(pass_index % NUM_ROWS == 0, $sformatf(
-                  "yield after re-pass request %0d, not at a slice boundary", pass_index));
-            check(pass_index / NUM_ROWS <= yield_accept_index / NUM_ROWS + 1, $sformatf(
-                  "yield at re-pass request %0d, taken at %0d", pass_index, yield_accept_index));
-          end
-          check(pass_running != yield_after_end, pass_running ?
-                "first pass yielded to in the last slice" : "first pass waited for the re-pass end");
-        end
+        if (yield_index == 0) yield_begins();
         check(buf_port.req_slice == slice_t'(slice) && buf_port.req_row == row_t'(row), $sformatf(
               "first pass request %0d went to slice %0d row %0d", yield_index, buf_port.req_slice,
               buf_port.req_row));
@@ -470,20 +499,34 @@ module tb;
       end
 
       if (pass.done && yield_running && pass.done_bank == yield_bank) begin
-        check(yield_started && yield_index == BLOCK_WORDS, "first pass done before its reads");
+        if (yield_accum) begin
+          check(yield_started && acc_finishes == acc_starts, "hand-over done before its finish");
+          check_value(zero_writes, NUM_SLICES * $countones(yield_missing),
+                      "zero writes of the hand-over");
+        end else begin
+          check(yield_started && yield_index == BLOCK_WORDS, "first pass done before its reads");
+        end
         check(!pass.done_redo && pass.done_taken == '0 && pass.done_replaced == '0,
               "first pass reported re-pass results");
         yield_expect();
         check_value(pass.done_flagged, slot_count[yield_slot], "flagged bytes of the first pass");
-        check_value(yield_flag_reads, NUM_SLICES * (NUM_ROWS - $countones(yield_missing)),
+        check_value(yield_flag_reads, yield_accum ? acc_mask_bits :
+                    NUM_SLICES * (NUM_ROWS - $countones(yield_missing)),
                     "flag reads of the first pass");
         if (pass_running) pass_yield_cycles += cycle + 1 - yield_hold_from;
         yield_running = 1'b0;
         yield_count++;
       end else if (pass.done) begin
         automatic bit empty_redo = pass_redo && !pass_combine && replaced_expect == '0;
-        check(pass_running && pass_index == (empty_redo ? 0 : BLOCK_WORDS),
-              "done before every word was requested");
+        if (pass_accum) begin
+          check(pass_running && acc_starts == acc_finishes && acc_starts != 0,
+                "hand-over done before its finish");
+          check_value(zero_writes, NUM_SLICES * $countones(pass_missing),
+                      "zero writes of the hand-over");
+        end else begin
+          check(pass_running && pass_index == (empty_redo ? 0 : BLOCK_WORDS),
+                "done before every word was requested");
+        end
         check(copy_expect.size() == 0, "done before every copy was written");
         check(pass.done_bank == pass_bank, "done names the wrong bank");
         check(pass.done_redo == pass_redo, "done_redo wrong");
@@ -519,8 +562,8 @@ module tb;
           build_pass_flags();
           for (int col = 0; col < NUM_COLS; col++) held_flags[pass_bank][col] = pass_flags[col];
           slot_count[pass_slot] = count_expect;
-          check_value(pass_flag_reads, NUM_SLICES * (NUM_ROWS - $countones(pass_missing)),
-                      "flag reads of the pass");
+          check_value(pass_flag_reads, pass_accum ? acc_mask_bits :
+                      NUM_SLICES * (NUM_ROWS - $countones(pass_missing)), "flag reads of the pass");
         end else begin
           count_expect = slot_count[pass_slot];
         end
@@ -542,6 +585,7 @@ module tb;
       if (rflag.rd_valid && yield_running && rflag.rd_slot == yield_slot) begin
         check(!yield_missing[rflag.rd_row], $sformatf(
               "first pass flag read of missing row %0d", rflag.rd_row));
+        if (yield_accum) accum_flag_read();
         if (rflag.rd_ready) begin
           flag_responses.push_back(
               '{cycle + 1,
@@ -556,6 +600,7 @@ module tb;
         check(!busy_model[rflag.rd_slot], "flag read while the slot's table is being written");
         check(!pass_missing[rflag.rd_row], $sformatf("flag read of missing row %0d", rflag.rd_row));
         check(int'(rflag.rd_word) < FLAG_WORDS, $sformatf("flag read of word %0d", rflag.rd_word));
+        if (pass_accum) accum_flag_read();
         if (rflag.rd_ready) begin
           flag_responses.push_back(
               '{cycle + 1,
@@ -729,6 +774,8 @@ module tb;
         yield_slot = pass.start_slot;
         yield_bank = pass.start_bank;
         yield_missing = pass.start_missing;
+        yield_accum = pass.start_accum;
+        if (yield_accum) accum_starts();
         yield_index = 0;
         yield_flag_reads = 0;
         yield_accept_cycle = cycle;
@@ -747,6 +794,7 @@ module tb;
         pass_bank = pass.start_bank;
         pass_missing = pass.start_missing;
         pass_redo = pass.start_redo;
+        pass_accum = pass.start_accum && !pass.start_redo;
         pass_combine = pass.start_combine;
         pass_source = pass.start_src_slot;
         taken_expect = '0;
@@ -783,6 +831,10 @@ module tb;
             for (int k = 0; k < NUM_SLICES; k++) source_copy[k][row] = bufmem[pass_source][k][row];
             if (taken_expect[row]) flag_kept[pass_slot][row] = flag_table[pass_source][row];
           end
+        end
+        if (pass_accum) begin
+          accum_starts();
+          build_pass_block();
         end
       end
     end
@@ -906,6 +958,109 @@ module tb;
     verdict.num_corr <= '0;
   endtask
 
+  // The first pass of a yield starts at a slice boundary of the re-pass, no later than the one
+  // after the slice in progress when it was taken.
+  task automatic yield_begins();
+    yield_started = 1'b1;
+    yield_stop_index = pass_index;
+    yield_copies_left = copy_expect.size();
+    yield_hold_from = last_pass_request + 1;
+    yield_delay = cycle - yield_accept_cycle;
+    if (pass_running) begin
+      check(pass_index % NUM_ROWS == 0, $sformatf(
+            "yield after re-pass request %0d, not at a slice boundary", pass_index));
+      check(pass_index / NUM_ROWS <= yield_accept_index / NUM_ROWS + 1, $sformatf(
+            "yield at re-pass request %0d, taken at %0d", pass_index, yield_accept_index));
+    end
+    check(pass_running != yield_after_end, pass_running ?
+          "first pass yielded to in the last slice" : "first pass waited for the re-pass end");
+  endtask
+
+  task automatic accum_starts();
+    zero_writes = 0;
+    map_writes = 0;
+    for (int row = 0; row < NUM_ROWS; row++) zero_seen[row] = '0;
+  endtask
+
+  // a flag read of a hand-over's sparse pass names a word of the row's mask
+  task automatic accum_flag_read();
+    check(acc_mask_kept[rflag.rd_row][rflag.rd_word], $sformatf(
+          "sparse pass read flag word %0d of row %0d, not in its mask", rflag.rd_word,
+          rflag.rd_row));
+    check(!acc_holding || acc_next_slice == NUM_SLICES, "flag read before the hand-over's reads");
+    if (rflag.rd_ready) acc_flag_reads++;
+  endtask
+
+  // the accumulator's sums and masks of the arrived rows of a slot
+  task automatic accumulate(input int slot, input row_map_t missing);
+    acc_mask_bits = 0;
+    for (int col = 0; col < NUM_COLS; col++) acc_syn[col] = '0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      acc_mask_kept[row] = '0;
+      if (!missing[row]) begin
+        for (int col = 0; col < NUM_COLS; col++) begin
+          gf_t symbol = bufmem[slot][col/SLICE_COLS][row][8*(col%SLICE_COLS)+:8];
+          if (symbol != 8'h00) begin
+            for (int j = 0; j < NUM_CSYN; j++) begin
+              acc_syn[col][j] ^= field_multiply(symbol, locator_power[row][j]);
+            end
+          end
+        end
+        for (int k = 0; k < FLAG_WORDS; k++) begin
+          acc_mask_kept[row][k] = flag_word_of(flag_kept[slot][row], k) != '0;
+        end
+        acc_mask_bits += $countones(acc_mask_kept[row]);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_holding <= 1'b0;
+    end else begin
+      if (dut.accho.start) begin
+        automatic logic yielded = yield_running && yield_accum;
+        check(!acc_holding, "hand-over started while one runs");
+        check((yielded || pass_accum) && dut.accho.start_slot == (yielded ? yield_slot : pass_slot),
+              "hand-over start outside a hand-over or of the wrong slot");
+        acc_slot = dut.accho.start_slot;
+        acc_missing = yielded ? yield_missing : pass_missing;
+        accumulate(int'(acc_slot), acc_missing);
+        if (yielded && !yield_started) yield_begins();
+        acc_holding <= 1'b1;
+        acc_next_slice = 0;
+        acc_starts++;
+        for (int row = 0; row < NUM_ROWS; row++) acc_mask[row] <= acc_mask_kept[row];
+      end
+      if (dut.accho.rd_valid) begin
+        check(acc_holding && !dut.accho.start && int'(dut.accho.rd_slice) == acc_next_slice,
+              $sformatf("accumulator read of slice %0d, expected %0d", dut.accho.rd_slice,
+                        acc_next_slice));
+        for (int lane = 0; lane < SLICE_COLS; lane++) begin
+          automatic int col = SLICE_COLS * int'(dut.accho.rd_slice) + lane;
+          acc_data[lane] <= (col < NUM_COLS) ? acc_syn[col] : '0;
+        end
+        acc_next_slice++;
+        acc_last_read = cycle;
+      end else if (acc_holding) begin
+        for (int lane = 0; lane < SLICE_COLS; lane++) begin
+          acc_data[lane] <= csyn_vec_t'(random_bits($bits(csyn_vec_t)));
+        end
+      end
+      if (dut.flag_write && ((pass_running && pass_accum && !yield_running) ||
+                             (yield_running && yield_accum))) begin
+        map_writes++;
+      end
+      if (dut.accho.finish) begin
+        check(acc_holding && acc_next_slice == NUM_SLICES && acc_last_read == cycle - 1,
+              "hand-over finish before its last read or not right after it");
+        acc_holding <= 1'b0;
+        acc_finishes++;
+        for (int row = 0; row < NUM_ROWS; row++) acc_mask[row] <= FLAG_WORDS'($urandom());
+      end
+    end
+  end
+
   // source handshakes of the unit
   always @(posedge clk) begin
     if (rst_n && $past(rst_n) && $past(buf_port.req_valid && !buf_port.req_ready)) begin
@@ -962,7 +1117,7 @@ module tb;
   task automatic run_pass(input int slot, input int bank, input row_map_t missing,
                           input bit redo = 1'b0, input row_map_t exact = '0,
                           input bit combine = 1'b0, input int source = 0,
-                          input row_map_t take = '0);
+                          input row_map_t take = '0, input bit accum = 1'b0);
     for (int row = 0; row < NUM_ROWS; row++) begin
       if (missing[row])
         flag_table[slot][row] = random_flags() | (row_flags_t'(1) << (row % NUM_COLS));
@@ -976,6 +1131,7 @@ module tb;
     pass.start_combine <= combine;
     pass.start_src_slot <= slot_t'(source);
     pass.start_take <= take;
+    pass.start_accum <= accum;
     @(posedge clk);
     while (!(pass.start_valid && pass.start_ready)) @(posedge clk);
     pass.start_valid <= 1'b0;
@@ -984,6 +1140,7 @@ module tb;
     pass.start_combine <= $urandom_range(1);
     pass.start_src_slot <= slot_t'($urandom_range(7));
     pass.start_take <= {8{$urandom()}};
+    pass.start_accum <= !accum;
   endtask
 
   // The combined slot holds the retained copy's rows where taken, and the retained slot is as it
@@ -1085,7 +1242,7 @@ module tb;
   // until both are done.
   task automatic yield_at(input int index, input int slot, input int bank,
                           input row_map_t missing, input bit after_end = 1'b0,
-                          input int delay = 0);
+                          input int delay = 0, input bit accum = 1'b0);
     int waited = 0;
     yield_after_end = after_end;
     @(posedge clk);
@@ -1097,7 +1254,7 @@ module tb;
     wait_cycles(delay);
     check(pass_running, "re-pass ended before the first pass was offered");
     fill_slot(slot, 0);
-    run_pass(slot, bank, missing);
+    run_pass(slot, bank, missing, 1'b0, '0, 1'b0, 0, '0, accum);
     if (after_end) check(!yield_running, "first pass taken in the last slice of a re-pass");
     wait_pass();
     waited = 0;
@@ -1165,6 +1322,75 @@ module tb;
     @(posedge clk);
   endtask
 
+  // flags of a slot: none, random, or single slices and both slices of some words
+  task automatic shape_flags(input int slot, input int shape);
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      row_flags_t flags = '0;
+      if (shape == 1) flags = random_flags();
+      if (shape == 2) begin
+        if (row % 7 == 0) flags[2*SLICE_COLS+$urandom_range(SLICE_COLS-1)] = 1'b1;
+        if (row % 11 == 3) flags[7*SLICE_COLS+$urandom_range(SLICE_COLS-1)] = 1'b1;
+        if (row % 13 == 5) begin
+          flags[4*SLICE_COLS+$urandom_range(SLICE_COLS-1)] = 1'b1;
+          flags[5*SLICE_COLS+$urandom_range(SLICE_COLS-1)] = 1'b1;
+        end
+        if (row == 200) flags[10*SLICE_COLS+$urandom_range(LAST_BEAT_BYTES-1)] = 1'b1;
+      end
+      flag_kept[slot][row]  = flags;
+      flag_table[slot][row] = flags;
+    end
+  endtask
+
+  // cycle budget of a hand-over: 200, 11 per missing row, 1 per flag word read and 16 per
+  // slice with flags, and the map writes that the flagged slices take
+  function automatic int accum_budget(input int slot, input row_map_t missing, output int writes);
+    int reads = 0;
+    logic [NUM_SLICES-1:0] slices = '0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      if (!missing[row]) begin
+        padded_flags_t padded = padded_flags_t'(flag_kept[slot][row]);
+        for (int k = 0; k < FLAG_WORDS; k++) begin
+          if (padded[FLAG_WORD_W*k+:FLAG_WORD_W] != '0) reads++;
+        end
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          if (padded[SLICE_COLS*slice+:SLICE_COLS] != '0) slices[slice] = 1'b1;
+        end
+      end
+    end
+    writes = SLICE_COLS * $countones(slices) - (slices[NUM_SLICES-1] ? 1 : 0);
+    return 200 + NUM_SLICES * $countones(missing) + reads + SLICE_COLS * $countones(slices);
+  endfunction
+
+  // A hand-over of a block, then a full pass of the same content into another bank. Both banks
+  // and both counts must match the content.
+  task automatic accum_case(input string name, input int slot, input int bank,
+                            input int full_bank, input row_map_t missing, input int shape,
+                            input bit fill = 1'b1, input bit timed = 1'b1);
+    int budget;
+    int writes;
+    flag_count_t accum_count;
+    string note;
+    if (fill) fill_slot(slot, 0);
+    shape_flags(slot, shape);
+    budget = accum_budget(slot, missing, writes);
+    note = timed ? "" : ", not applied under back-pressure";
+    run_pass(slot, bank, missing, 1'b0, '0, 1'b0, 0, '0, 1'b1);
+    wait_pass();
+    accum_count = pass.done_flagged;
+    $display("csyn: %s: hand-over took %0d cycles with %0d missing rows, %0d flag reads and %0d map writes (budget %0d%s)",
+             name, pass_cycles, $countones(missing), pass_flag_reads, map_writes, budget, note);
+    if (timed) check(pass_cycles <= budget, $sformatf("hand-over took %0d cycles", pass_cycles));
+    check_value(map_writes, writes, "map writes of the sparse pass");
+    check_buffer_zeroed(slot, missing);
+    sweep_columns(bank);
+    run_pass(slot, full_bank, missing);
+    wait_pass();
+    check_value(accum_count, pass.done_flagged, "flagged bytes of the hand-over and the full pass");
+    check_buffer_zeroed(slot, missing);
+    sweep_columns(full_bank);
+    report(name);
+  endtask
+
   task automatic stop_random();
     req_rate = 0;
     update_rate = 0;
@@ -1192,6 +1418,7 @@ module tb;
     pass.start_combine = 1'b0;
     pass.start_src_slot = '0;
     pass.start_take = '0;
+    pass.start_accum = 1'b0;
     for (int e = 0; e < STAGE_ROWS; e++) begin
       stage.tag_valid[e] = 1'b0;
       stage.tag_slot[e]  = '0;
@@ -1692,6 +1919,7 @@ module tb;
     pass.start_bank <= bank_t'(0);
     pass.start_missing <= '0;
     pass.start_combine <= 1'b0;
+    pass.start_accum <= 1'b0;
     first_col = col_t'(9);
     first_update = '{row_t'(3), col_t'(9), 8'h77, ctx_t'(0)};
     reset_left = 3;
@@ -1790,6 +2018,83 @@ module tb;
     sweep_columns(0);
     sweep_columns(2);
     report("clear and update of two banks");
+
+    // Hand-overs of accumulated blocks, each against a full pass of the same content
+    buf_ready_rate  = 100;
+    flag_ready_rate = 100;
+    job_ready_rate  = 100;
+    accum_case("hand-over only", 1, 0, 1, '0, 0);
+    accum_case("hand-over with missing rows", 2, 1, 2, random_missing(10), 0);
+    accum_case("hand-over with flags", 3, 2, 0, '0, 1);
+    accum_case("hand-over with missing rows and flags", 4, 0, 2, random_missing(8), 1);
+    accum_case("hand-over with flags in one and both slices of a word", 5, 1, 0,
+               random_missing(3), 2);
+    missing = random_missing(4);
+    missing[EXT_ROW] = 1'b1;
+    accum_case("hand-over with row 255 missing", 0, 2, 1, missing, 1);
+
+    // a bank that held a flagged block, handed over to an unflagged one
+    fill_slot(3, 0);
+    run_pass(3, 1, random_missing(2));
+    wait_pass();
+    flag_checks = flagged_columns;
+    sweep_columns(1);
+    check(flagged_columns > flag_checks, "no flagged column in the bank before the hand-over");
+    flag_checks = flagged_columns;
+    accum_case("hand-over of an unflagged block into a flagged bank", 2, 1, 0, random_missing(2), 0);
+
+    // back-pressure on the buffer and the flag table, and the table still written at the start
+    buf_ready_rate  = 60;
+    flag_ready_rate = 60;
+    fill_slot(4, 0);
+    busy_model[4] = 1'b1;
+    fork
+      begin
+        wait_cycles(190);
+        busy_model[4] <= 1'b0;
+      end
+    join_none
+    accum_case("hand-over under back-pressure", 4, 0, 2, random_missing(6), 1, 1'b0, 1'b0);
+    buf_ready_rate  = 100;
+    flag_ready_rate = 100;
+
+    // re-passes and a combine yielding to hand-overs
+    yield_count = 0;
+    for (int point = 0; point < 4; point++) begin
+      fill_slot(4, 0);
+      fill_stage(4, 8, 4);
+      run_pass(4, 0, random_missing(6), 1'b1, '0);
+      yield_at(yield_points[point], 1, 2, random_missing(5), 1'b0, 0, 1'b1);
+      $display("csyn: hand-over offered at re-pass request %0d started at %0d, %0d cycles later",
+               yield_points[point], yield_stop_index, yield_delay);
+      check(yield_delay <= NUM_ROWS + PASS_TAIL, $sformatf(
+            "hand-over waited %0d cycles for the yield", yield_delay));
+      $display("csyn: re-pass took %0d cycles less its yield", pass_cycles);
+      check(pass_cycles <= BLOCK_WORDS + NUM_SLICES * 8 + STAGE_ROWS + 2 * PASS_TAIL, $sformatf(
+            "re-pass took %0d cycles less its yield", pass_cycles));
+      sweep_columns(0);
+      sweep_columns(2);
+    end
+    fill_slot(5, 0);
+    fill_slot(2, 0);
+    fill_stage(5, 8, 4);
+    missing = random_missing(6);
+    run_pass(5, 0, missing, 1'b1, '0);
+    wait_pass();
+    redo_cycles = pass_cycles;
+    take = random_missing(128);
+    run_pass(5, 0, missing, 1'b1, '0, 1'b1, 2, take);
+    yield_at(yield_points[2], 3, 1, random_missing(5), 1'b0, 0, 1'b1);
+    $display("csyn: combine of %0d taken rows yielded to a hand-over at request %0d, took %0d cycles less its yield, the re-pass %0d",
+             $countones(taken_expect), yield_stop_index, pass_cycles, redo_cycles);
+    check(pass_cycles <= redo_cycles + COMBINE_EXTRA, $sformatf(
+          "combine took %0d cycles less its yield", pass_cycles));
+    sweep_columns(0);
+    sweep_columns(1);
+    check(yield_count == 5, $sformatf("%0d yields to a hand-over seen, 5 expected", yield_count));
+    check(acc_starts == acc_finishes && acc_starts == 13, $sformatf(
+          "%0d hand-overs started, %0d finished, 13 expected", acc_starts, acc_finishes));
+    report("re-pass and combine yields to hand-overs");
 
     $display("csyn: %0d passes, %0d updates, %0d verdicts, %0d jobs checked", pass_done_count,
              updates_accepted, clears_sent, jobs_checked);
