@@ -1074,8 +1074,9 @@ idle.
 
 The added logic is a 4-bit compare and a few gates on the request valid of
 each side and one more source for the registers loaded at a start, all from
-registers, so no new long path is made. The saved registers hold 796 bits
-(three 256-bit maps among them) and the waiting register 261 bits.
+registers, so no new long path is made. The saved registers hold 797 bits,
+three 256-bit maps and a 3-bit phase among them. The waiting register holds
+262 bits, ``start_accum`` among them.
 
 .. list-table::
    :header-rows: 1
@@ -1119,6 +1120,119 @@ The bound checker of the pass asserts that a first pass in a yield never
 requests the re-pass's slot or the retained slot, on the buffer or the flag
 table, that no combine or flag write happens during it, that the hand-over
 finds nothing in flight and that each yield is followed by one resume.
+
+Hand-over of accumulated syndromes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A first pass started with ``start_accum`` takes the column syndromes that the
+accumulators built at ingest instead of reading the slot. In its first cycle
+the bank's nonzero and flagged column maps are cleared. ``accho.start`` follows
+a cycle later with the slot, and from the cycle after that one slice of the
+accumulator is read every 16 cycles. Each slice arrives the cycle after its
+read and is loaded into the column shadow, which writes its 16 columns (15 in
+slice 10) into the bank and sets the nonzero map as in a full pass. The reads
+are spaced so that a slice reaches the shadow in the cycle in which the
+previous one writes its last column. The shadow, its drain and the Horner
+accumulators sit in ``sam_csyn_columns``, which either path loads, and the
+accumulator reads in ``sam_csyn_hand``.
+
+``accho.finish`` pulses in the cycle in which slice 10 arrives. The unit takes
+the flag-word masks in that same cycle, because the accumulator can be taken
+by another block from the next one. A hand-over never reads the buffer or the
+row flag table. Since the flagged map was cleared, every column flag map of
+the bank reads as zero until the sparse pass writes it.
+
+Sparse pass
+~~~~~~~~~~~
+
+If the block has a missing row or a mask bit, ``sam_csyn_sparse`` starts at
+``accho.finish``, while the shadow still writes slice 10. It runs two streams
+side by side:
+
+- Zero writes go to the buffer, eleven per missing row, one row after the
+  other from the lowest. Nothing is read from the buffer.
+- The flag words are visited in order, k = 0 to 5. Every row whose mask bit k
+  is set and that is not missing is read once at word k. The 32 bits of each
+  response are set at the row's place in 32 column maps of 256 bits, which
+  are cleared at the start of each word. Once the last response of the word
+  has arrived, the maps of slice 2k and of slice 2k+1 are written into the
+  bank's flag macro if that slice holds a flag (16 writes, 15 for slice 10).
+  A written map with a flag sets the flagged map. The upper half of word 5
+  holds no slice and is dropped.
+
+Every flag word is visited whatever FLAG_LIMIT and the erasure mask say. Flag
+reads wait while ``wr_busy`` of the slot is high, as in a full pass. The pass
+counts the bits of every response into ``done_flagged``. A row outside the
+mask holds no flag in the word, so the count equals that of a full pass of
+the same content. A full first pass writes nothing into the row status table,
+and neither does the sparse pass. ``done`` follows once the shadow has written
+its last column, the last zero write was accepted and the last map was
+written, so no later reader of the slot meets a missing row before its zeros.
+
+The sparse pass holds 8,192 flops of maps, 1,536 of masks and two 256-bit
+row lists. The next row of each list is found by a priority encoder over 256
+bits. Synthesis of the store with these changes has not been run.
+
+Yield to a hand-over
+~~~~~~~~~~~~~~~~~~~~
+
+A hand-over start is a first pass for the yield. The waiting register also
+holds ``start_accum``, and a launch from it starts the hand-over in place of
+the reads. The flag map unit of the re-pass stays paused through the
+hand-over and the sparse pass, at the first row of the slice where it
+stopped. The saved registers are the same as for a plain first pass, because
+the hand-over changes only what a plain first pass changes (phase, slot,
+bank and missing map, and the shadow, which is empty at the yield). The
+sparse pass keeps its maps and counters to itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Target run
+   * - Hand-over with every port ready, no missing row and no flag, cycles
+       from start to done
+     - 179
+     - 200
+     - ``make test-unit-csyn``
+   * - The same with 10 missing rows
+     - 275
+     - 310
+     - ``make test-unit-csyn``
+   * - The same with random flags (422 flag reads, every slice flagged)
+     - 780
+     - 798
+     - ``make test-unit-csyn``
+   * - The same with 8 missing rows and random flags (335 reads)
+     - 693
+     - 799
+     - ``make test-unit-csyn``
+   * - The same with 3 missing rows and flags in single slices and in both
+       slices of a word (81 reads, 5 slices)
+     - 341
+     - 394
+     - ``make test-unit-csyn``
+   * - Hand-over offered to a re-pass, cycles from the offer to the start
+     - 2 in the copy, 174, 197 and 74 when offered at reads 100, 1,357 and
+       2,504
+     - one slice and its pipeline (296)
+     - ``make test-unit-csyn``
+
+The targets are 200 cycles plus 11 per missing row, 1 per flag word read and
+16 per slice with flags. Each case of the testbench also runs a full pass of
+the same content into another bank and compares both banks and both counts.
+
+The bound checker of the pass asserts that a hand-over never requests the
+buffer or the row flag table, that nothing but a hand-over drives the
+accumulator port, that a sparse pass only writes zeros into missing rows of
+its slot, that it reads the row flag table only at arrived rows and words that
+the mask taken at ``accho.finish`` names, that ``done`` comes only after every
+zero write was accepted, and that a yield into a hand-over lasts until its
+``done`` and resumes the re-pass once. The bound checker of
+``sam_csyn_columns`` asserts that no slice reaches the shadow before the
+previous one is written and that the two paths never load it together.
 
 Flagged-byte count
 ~~~~~~~~~~~~~~~~~~
