@@ -69,24 +69,6 @@ module sam_csyn
     end
   end
 
-  // Tie the accumulator side off until the accumulators are in.
-  sam_accho_if accho ();
-
-  assign accho.rd_data = '{default: '0};
-  for (genvar row = 0; row < NUM_ROWS; row++) begin : g_mask_tie
-    assign accho.mask[row] = '0;
-  end
-  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_accum_tie
-    assign accho.pending[slot]      = 1'b0;
-    assign accho.ready[slot]        = 1'b0;
-    assign pass.accum_pending[slot] = accho.pending[slot];
-    assign pass.accum_ready[slot]   = accho.ready[slot];
-  end
-
-  logic unused_handover;
-  assign unused_handover = ^{accho.start, accho.start_slot, accho.rd_valid, accho.rd_slice,
-                             accho.finish};
-
   // syndrome pass
   sam_csyn_pass u_pass (
       .clk(clk),
@@ -101,13 +83,11 @@ module sam_csyn
       .start_combine(pass.start_combine),
       .start_src_slot(pass.start_src_slot),
       .start_take(pass.start_take),
-      .start_accum(pass.start_accum),
       .buf_port(buf_port),
       .cmb_port(cmb_port),
       .stage(stage),
       .rst_wr(rst_wr),
       .rflag(rflag),
-      .accho(accho),
       .clear_valid(pass_clear),
       .clear_bank(pass_clear_bank),
       .write_valid(pass_write),
@@ -274,7 +254,7 @@ module sam_csyn
     end
   end
 
-  assign pass.col_nz   = col_nz;
+  assign pass.col_nz = col_nz;
 
   assign pass.upd_busy = bank_upd_busy;
 
