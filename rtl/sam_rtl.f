@@ -45,6 +45,11 @@ rtl/csyn/sam_csyn_flagmap.sv
 rtl/csyn/sam_csyn_take.sv
 rtl/csyn/sam_csyn_pass.sv
 rtl/csyn/sam_csyn_upd.sv
+rtl/csyn/sam_csyn_acc_term.sv
+rtl/csyn/sam_csyn_acc_ctrl.sv
+rtl/csyn/sam_csyn_acc_stage.sv
+rtl/csyn/sam_csyn_acc_store.sv
+rtl/csyn/sam_csyn_acc.sv
 rtl/csyn/sam_csyn.sv
 rtl/kes/sam_kes_front.sv
 rtl/kes/sam_kes_core.sv

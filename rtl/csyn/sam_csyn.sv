@@ -15,7 +15,9 @@ module sam_csyn
           sam_corr_if.sink      row_corr,
           sam_stage_if.client   stage,
           sam_rflag_if.client   rflag,
-          sam_rstwr_if.client   rst_wr
+          sam_rstwr_if.client   rst_wr,
+          sam_accin_if.store    acc_in,
+          sam_stat_if.store     stat
 );
 
   localparam int JOB_DEPTH = 4;
@@ -68,6 +70,27 @@ module sam_csyn
       if (verdict.ctx == ctx_t'(c)) clear_bank = ctx.bank[c];
     end
   end
+
+  sam_accho_if accho ();
+
+  // accumulators
+  sam_csyn_acc u_acc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .acc_in(acc_in),
+      .accho(accho.accum),
+      .stat(stat)
+  );
+
+  assign pass.accum_pending = accho.pending;
+  assign pass.accum_ready   = accho.ready;
+
+  // Hold the pass side of the hand-over idle until the pass unit drives it.
+  assign accho.start        = 1'b0;
+  assign accho.start_slot   = '0;
+  assign accho.rd_valid     = 1'b0;
+  assign accho.rd_slice     = '0;
+  assign accho.finish       = 1'b0;
 
   // syndrome pass
   sam_csyn_pass u_pass (

@@ -72,6 +72,7 @@ module sam_top
   sam_dtd_if dtd ();
   sam_cfg_if cfg ();
   sam_stat_if stat ();
+  sam_accin_if acc_in ();
   sam_bufstat_if bufstat ();
   sam_synpass_if synpass ();
   sam_blkctx_if ctx ();
@@ -151,8 +152,27 @@ module sam_top
       .row_corr(row_corr_syn.sink),
       .stage(stage.client),
       .rflag(rflag.client),
-      .rst_wr(rst_wr.client)
+      .rst_wr(rst_wr.client),
+      .acc_in(acc_in.store),
+      .stat(stat.store)
   );
+
+  // Hold the accumulation events idle until ingest drives them.
+  assign acc_in.open_valid    = 1'b0;
+  assign acc_in.open_slot     = '0;
+  assign acc_in.open_enable   = 1'b0;
+  assign acc_in.beat_valid    = 1'b0;
+  assign acc_in.beat_slot     = '0;
+  assign acc_in.beat_row      = '0;
+  assign acc_in.beat_slice    = '0;
+  assign acc_in.beat_data     = '0;
+  assign acc_in.beat_flags    = '0;
+  assign acc_in.end_valid     = 1'b0;
+  assign acc_in.end_slot      = '0;
+  assign acc_in.end_accept    = 1'b0;
+  assign acc_in.end_duplicate = 1'b0;
+  assign acc_in.close_valid   = 1'b0;
+  assign acc_in.close_slot    = '0;
 
   // column decoder
   sam_kes u_kes (
