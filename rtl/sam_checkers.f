@@ -15,6 +15,8 @@ rtl/csyn/sam_csyn_flagmap_checker.sv
 rtl/csyn/sam_csyn_take_checker.sv
 rtl/csyn/sam_csyn_rowsyn_checker.sv
 rtl/csyn/sam_csyn_upd_checker.sv
+rtl/csyn/sam_csyn_acc_checker.sv
+rtl/csyn/sam_csyn_acc_term_checker.sv
 rtl/kes/sam_kes_checker.sv
 rtl/kes/sam_kes_core_checker.sv
 rtl/chf/sam_chf_checker.sv
