@@ -10,6 +10,9 @@
 ../../../rtl/if/sam_stage_if.sv
 ../../../rtl/if/sam_rstwr_if.sv
 ../../../rtl/if/sam_rflag_if.sv
+../../../rtl/if/sam_accin_if.sv
+../../../rtl/if/sam_accho_if.sv
+../../../rtl/if/sam_stat_if.sv
 ../../../rtl/ram/models/fakeram7_256x256.sv
 ../../../rtl/ram/sam_ram_sp.sv
 ../../../rtl/csyn/sam_csyn_horner.sv
@@ -19,6 +22,11 @@
 ../../../rtl/csyn/sam_csyn_take.sv
 ../../../rtl/csyn/sam_csyn_pass.sv
 ../../../rtl/csyn/sam_csyn_upd.sv
+../../../rtl/csyn/sam_csyn_acc_term.sv
+../../../rtl/csyn/sam_csyn_acc_ctrl.sv
+../../../rtl/csyn/sam_csyn_acc_stage.sv
+../../../rtl/csyn/sam_csyn_acc_store.sv
+../../../rtl/csyn/sam_csyn_acc.sv
 ../../../rtl/csyn/sam_csyn_job.sv
 ../../../rtl/csyn/sam_csyn.sv
 ../../../rtl/csyn/sam_csyn_checker.sv
@@ -28,6 +36,8 @@
 ../../../rtl/csyn/sam_csyn_take_checker.sv
 ../../../rtl/csyn/sam_csyn_rowsyn_checker.sv
 ../../../rtl/csyn/sam_csyn_upd_checker.sv
+../../../rtl/csyn/sam_csyn_acc_checker.sv
+../../../rtl/csyn/sam_csyn_acc_term_checker.sv
 ../../../rtl/csyn/sam_csyn_job_checker.sv
 ../../../rtl/csyn/sam_csyn_flow_checker.sv
 ../sam_unit_pkg.sv

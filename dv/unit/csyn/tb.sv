@@ -74,6 +74,8 @@ module tb;
   sam_stage_if stage ();
   sam_rstwr_if rst_wr ();
   sam_rflag_if rflag ();
+  sam_accin_if acc_in ();
+  sam_stat_if stat ();
 
   sam_csyn dut (
       .clk(clk),
@@ -88,8 +90,29 @@ module tb;
       .row_corr(row_corr.sink),
       .stage(stage.client),
       .rst_wr(rst_wr.client),
-      .rflag(rflag.client)
+      .rflag(rflag.client),
+      .acc_in(acc_in.store),
+      .stat(stat.store)
   );
+
+  // no accumulation events, so every block takes a full pass
+  initial begin
+    acc_in.open_valid = 1'b0;
+    acc_in.open_slot = '0;
+    acc_in.open_enable = 1'b0;
+    acc_in.beat_valid = 1'b0;
+    acc_in.beat_slot = '0;
+    acc_in.beat_row = '0;
+    acc_in.beat_slice = '0;
+    acc_in.beat_data = '0;
+    acc_in.beat_flags = '0;
+    acc_in.end_valid = 1'b0;
+    acc_in.end_slot = '0;
+    acc_in.end_accept = 1'b0;
+    acc_in.end_duplicate = 1'b0;
+    acc_in.close_valid = 1'b0;
+    acc_in.close_slot = '0;
+  end
 
   // behavioural buffer and the block content behind each syndrome bank
   word_t bufmem[NUM_SLOTS][NUM_SLICES][NUM_ROWS];
