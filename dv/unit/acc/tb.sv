@@ -865,7 +865,7 @@ module tb;
              blocks_opened, handovers, slices_checked, masks_checked);
     $display("acc: fallbacks disabled %0d, none %0d, duplicate %0d, overflow %0d, %0d waits",
              fallbacks[0], fallbacks[1], fallbacks[2], fallbacks[3], waits);
-    $display("acc: %0d stage overflows of a holder, longest close to ready %0d cycles",
+    $display("acc: %0d stage overflows of a holder, longest close to hand-over start %0d cycles",
              unexpected_ovf, ready_latency_max);
     unit_finish();
   end
