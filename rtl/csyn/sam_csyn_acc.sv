@@ -83,6 +83,7 @@ module sam_csyn_acc
   for (genvar a = 0; a < NUM_ACC; a++) begin : g_stage
     sam_csyn_acc_stage u_stage (
         .clk(clk),
+        .rst_n(rst_n),
         .write_valid(stage_write[a]),
         .write_entry(stage_write_entry),
         .write_slice(acc_in.beat_slice),
