@@ -3,6 +3,7 @@ rtl/ing/sam_ing_pool_checker.sv
 rtl/ing/sam_ing_walk_checker.sv
 rtl/ing/sam_ing_stage_checker.sv
 rtl/ing/sam_ing_flag_checker.sv
+rtl/ing/sam_ing_acc_checker.sv
 rtl/dtd/sam_dtd_checker.sv
 rtl/buf/sam_buf_bank_checker.sv
 rtl/buf/sam_buf_checker.sv

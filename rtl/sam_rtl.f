@@ -31,6 +31,7 @@ rtl/ing/sam_ing_syn.sv
 rtl/ing/sam_ing_walk.sv
 rtl/ing/sam_ing_stage.sv
 rtl/ing/sam_ing_flag.sv
+rtl/ing/sam_ing_acc.sv
 rtl/ing/sam_ing.sv
 rtl/dtd/sam_dtd.sv
 rtl/buf/sam_buf_bank.sv

@@ -19,7 +19,8 @@ module sam_ing
            sam_slot_if.ingest                     slot,
            sam_dtd_if.ingest                      dtd,
            sam_cfg_if.sink                        cfg,
-           sam_stat_if.ingest                     stat
+           sam_stat_if.ingest                     stat,
+           sam_accin_if.ingest                    acc_out
 );
 
   // Four block records cover two open blocks and two waiting for their close walk. A block
@@ -168,6 +169,8 @@ module sam_ing
   logic                     report;
   logic                     flag_write;
   flag_word_t               pair_flags;
+  lane_map_t                held_flags;
+  logic                     acc_take;
 
   // block records
   logic                     free_any;
@@ -537,11 +540,43 @@ module sam_ing
       .beat_odd(beat[0]),
       .beat_last(beat == LAST_BEAT),
       .pair_flags(pair_flags),
+      .held_flags(held_flags),
       .write_valid(flag_write),
       .write_slot(buf_port.req_slot),
       .write_row(buf_port.req_row),
       .write_word(flag_idx_t'(buf_port.req_slice[$bits(slice_t)-1:1])),
       .rflag(rflag)
+  );
+
+  // accumulation events of slot-holding blocks
+  assign acc_take = in_valid && take_beat && cur_store;
+
+  sam_ing_acc u_acc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(cfg.accum_enable),
+      .open_valid(slot.alloc),
+      .open_slot(slot.free_slot),
+      .flush(flush_pending),
+      .pre_close(pre_close),
+      .older_pos(older_pos),
+      .pos_store(open_store),
+      .pos_slot(open_slot),
+      .post_close(post_close),
+      .take_valid(acc_take),
+      .take_first(first_beat),
+      .take_last(in_last),
+      .take_bad(row_bad_now),
+      .take_dup(head_hit && seen_hit),
+      .take_slot(cur_slot),
+      .take_keep(in_keep),
+      .take_flags(held_flags),
+      .write_valid(buf_port.req_valid),
+      .write_slot(buf_port.req_slot),
+      .write_row(buf_port.req_row),
+      .write_slice(buf_port.req_slice),
+      .write_data(s1_data),
+      .acc_out(acc_out)
   );
 
   // block records

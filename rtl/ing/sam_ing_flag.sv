@@ -12,6 +12,7 @@ module sam_ing_flag
     input  logic               beat_odd,
     input  logic               beat_last,
     output flag_word_t         pair_flags,
+    output lane_map_t          held_flags,
     // ingest write of a word, in the cycle after its beat
     input  logic               write_valid,
     input  slot_t              write_slot,
@@ -52,6 +53,8 @@ module sam_ing_flag
       beat_flags <= port_flags;
     end
   end
+
+  assign held_flags = beat_flags;
 
   // Pair beats 2k and 2k+1 into word k. Beat 10 starts word 5 alone, without lane 15.
   always_ff @(posedge clk) begin

@@ -159,6 +159,26 @@ module tb;
     int value;
   } write_back_t;
 
+  // accumulation events as the model expects them
+  typedef struct {
+    int slot;
+    bit enable;
+  } acc_open_t;
+
+  typedef struct {
+    int        slot;
+    int        row;
+    int        slice;
+    word_t     data;
+    lane_map_t flags;
+  } acc_beat_t;
+
+  typedef struct {
+    int slot;
+    bit accept;
+    bit duplicate;
+  } acc_end_t;
+
   // model, stand-ins and stimulus
   class IngEnv;
     virtual sam_ing_tb_port_if port;
@@ -171,6 +191,7 @@ module tb;
     virtual sam_stage_if stage;
     virtual sam_rstwr_if rst_wr;
     virtual sam_rflag_if rflag;
+    virtual sam_accin_if acc;
     int queue_peak = 0;
 
     function new(virtual sam_ing_tb_port_if port, virtual sam_bufport_if buf_port,
@@ -225,6 +246,23 @@ module tb;
     int m_late = 0;
     int m_dup = 0;
     int m_malformed = 0;
+
+    // accumulation events of slot-holding blocks
+    acc_open_t exp_acc_open[$];
+    acc_beat_t exp_acc_beat[$];
+    acc_end_t exp_acc_end[$];
+    int exp_acc_close[$];
+    bit m_row_dup;
+    int count_acc_open = 0;
+    int count_acc_beat = 0;
+    int count_acc_accept = 0;
+    int count_acc_reject = 0;
+    int count_acc_dup = 0;
+    int count_acc_close = 0;
+
+    function void m_acc_end(input bit accept);
+      exp_acc_end.push_back('{m_target.slot, accept && !m_row_dup, m_row_dup});
+    endfunction
     bit m_written[NUM_SLOTS][NUM_SLICES][NUM_ROWS];
     word_t m_word[NUM_SLOTS][NUM_SLICES][NUM_ROWS];
 
@@ -340,6 +378,7 @@ module tb;
       if (block.store) begin
         expect_close = new();
         expect_close.slot = block.slot;
+        exp_acc_close.push_back(block.slot);
         expect_close.block = block.block;
         expect_close.arrived = block.arrived;
         expect_close.exact = block.exact;
@@ -381,6 +420,9 @@ module tb;
         event_record.alloc = 1'b0;
       end
       exp_slot_events.push_back(event_record);
+      if (block.store) begin
+        exp_acc_open.push_back('{block.slot, cfg.accum_enable});
+      end
       m_ref_valid = 1'b1;
       m_ref_block = number;
       m_open.push_back(block);
@@ -388,6 +430,9 @@ module tb;
     endfunction
 
     function void m_flush();
+      if (m_row_active && m_take && m_target.store) begin
+        m_acc_end(1'b0);
+      end
       while (m_open.size() > 0) begin
         m_close(m_open[0]);
       end
@@ -408,14 +453,16 @@ module tb;
       jump = 1'b0;
       m_completes = 1'b0;
       m_stage_cand = 1'b0;
+      m_row_dup = 1'b0;
       foreach (m_open[i]) begin
         if (m_open[i].block == number) begin
           hit_block = m_open[i];
         end
       end
       if (hit_block != null) begin
-        m_take   = 1'b1;
+        m_take = 1'b1;
         m_target = hit_block;
+        m_row_dup = hit_block.seen[row];
         if (hit_block.seen[row]) begin
           m_dup++;
         end else begin
@@ -501,6 +548,19 @@ module tb;
         end
         m_stage_words[beat] = word;
         if (m_take && m_target.store) begin
+          acc_beat_t acc_beat;
+          acc_beat.slot  = m_target.slot;
+          acc_beat.row   = row;
+          acc_beat.slice = beat;
+          acc_beat.data  = word;
+          acc_beat.flags = flags;
+          for (int k = 0; k < SLICE_COLS; k++) begin
+            if (!keep[k] || SLICE_COLS * beat + k >= NUM_COLS) begin
+              acc_beat.data[8*k+:8] = 8'h00;
+              acc_beat.flags[k] = 1'b0;
+            end
+          end
+          exp_acc_beat.push_back(acc_beat);
           m_written[m_target.slot][beat][row] = 1'b1;
           m_word[m_target.slot][beat][row] = word;
           // the table takes a word with the second beat of its pair, word 5 with beat 10
@@ -515,6 +575,9 @@ module tb;
       m_row_active = !last;
       if (last && m_stage_cand) begin
         m_stage_end(row);
+      end
+      if (last && m_take && m_target.store) begin
+        m_acc_end(!m_bad);
       end
       if (last && m_take) begin
         if (m_bad) begin
@@ -579,6 +642,10 @@ module tb;
       exp_slot_events.delete();
       exp_reports.delete();
       exp_closes.delete();
+      exp_acc_open.delete();
+      exp_acc_beat.delete();
+      exp_acc_end.delete();
+      exp_acc_close.delete();
     endfunction
 
     // dead-track stand-in: registered, and its map moves with every report it takes
@@ -1081,6 +1148,97 @@ module tb;
       end
     endfunction
 
+    // accumulation events against the model, each kind in its own order
+    function void on_acc();
+      if (acc.open_valid) begin
+        count_acc_open++;
+        if (strict) begin
+          if (exp_acc_open.size() == 0) begin
+            check(1'b0, $sformatf("unexpected accumulation open of slot %0d", acc.open_slot));
+          end else begin
+            acc_open_t expect_open;
+            expect_open = exp_acc_open.pop_front();
+            check(int'(acc.open_slot) == expect_open.slot && acc.open_enable == expect_open.enable,
+                  $sformatf(
+                  "accumulation open slot %0d enable %0d, expected slot %0d enable %0d",
+                  acc.open_slot,
+                  acc.open_enable,
+                  expect_open.slot,
+                  expect_open.enable
+                  ));
+          end
+        end
+      end
+      if (acc.beat_valid) begin
+        count_acc_beat++;
+        if (strict) begin
+          if (exp_acc_beat.size() == 0) begin
+            check(1'b0, $sformatf(
+                  "unexpected accumulation beat of slot %0d row %0d", acc.beat_slot, acc.beat_row));
+          end else begin
+            acc_beat_t expect_beat;
+            expect_beat = exp_acc_beat.pop_front();
+            check(
+                int'(acc.beat_slot) == expect_beat.slot && int'(acc.beat_row) == expect_beat.row &&
+                      int'(acc.beat_slice) == expect_beat.slice &&
+                      acc.beat_data == expect_beat.data && acc.beat_flags == expect_beat.flags,
+                $sformatf(
+                "accumulation beat slot %0d row %0d slice %0d data %h flags %h, expected %0d %0d %0d %h %h",
+                acc.beat_slot,
+                acc.beat_row,
+                acc.beat_slice,
+                acc.beat_data,
+                acc.beat_flags,
+                expect_beat.slot,
+                expect_beat.row,
+                expect_beat.slice,
+                expect_beat.data,
+                expect_beat.flags
+                ));
+          end
+        end
+      end
+      if (acc.end_valid) begin
+        count_acc_accept += int'(acc.end_accept);
+        count_acc_reject += int'(!acc.end_accept);
+        count_acc_dup += int'(acc.end_duplicate);
+        if (strict) begin
+          if (exp_acc_end.size() == 0) begin
+            check(1'b0, $sformatf("unexpected accumulation end of slot %0d", acc.end_slot));
+          end else begin
+            acc_end_t expect_end;
+            expect_end = exp_acc_end.pop_front();
+            check(
+                int'(acc.end_slot) == expect_end.slot && acc.end_accept == expect_end.accept &&
+                      acc.end_duplicate == expect_end.duplicate,
+                $sformatf(
+                "accumulation end slot %0d accept %0d duplicate %0d, expected %0d %0d %0d",
+                acc.end_slot,
+                acc.end_accept,
+                acc.end_duplicate,
+                expect_end.slot,
+                expect_end.accept,
+                expect_end.duplicate
+                ));
+          end
+        end
+      end
+      if (acc.close_valid) begin
+        count_acc_close++;
+        if (strict) begin
+          if (exp_acc_close.size() == 0) begin
+            check(1'b0, $sformatf("unexpected accumulation close of slot %0d", acc.close_slot));
+          end else begin
+            int expect_slot;
+            expect_slot = exp_acc_close.pop_front();
+            check(int'(acc.close_slot) == expect_slot, $sformatf(
+                  "accumulation close of slot %0d, expected slot %0d", acc.close_slot, expect_slot
+                  ));
+          end
+        end
+      end
+    endfunction
+
     // every monitor samples at the rising edge, close before writes
 
     function void sample ();
@@ -1115,6 +1273,7 @@ module tb;
         dtd.dead <= dead_of(dtd_state);
       end else begin
         check(port.tready == 1'b1, "rd_tready high out of reset");
+        on_acc();
         if (slot.close_valid) begin
           on_close();
         end
@@ -1337,6 +1496,16 @@ module tb;
         check(exp_closes.size() == 0, $sformatf("%0d closes never came", exp_closes.size()));
         check(exp_slot_events.size() == 0, $sformatf(
               "%0d allocs or drops never came", exp_slot_events.size()));
+        check(
+            exp_acc_open.size() == 0 && exp_acc_beat.size() == 0 && exp_acc_end.size() == 0 &&
+                  exp_acc_close.size() == 0,
+            $sformatf(
+            "accumulation events never came: %0d opens, %0d beats, %0d ends, %0d closes",
+            exp_acc_open.size(),
+            exp_acc_beat.size(),
+            exp_acc_end.size(),
+            exp_acc_close.size()
+            ));
       end
       check_value(count_late, m_late, "late rows");
       check_value(count_dup, m_dup, "duplicate rows");
@@ -2095,6 +2264,151 @@ module tb;
                eager_delay_max, count_flag_busy_waits);
     endtask
 
+    // expect these accumulation event counts since the marks
+    int mark_beat;
+    int mark_accept;
+    int mark_reject;
+    int mark_dup;
+    int mark_open;
+    int mark_close;
+
+    function void acc_mark();
+      mark_beat   = count_acc_beat;
+      mark_accept = count_acc_accept;
+      mark_reject = count_acc_reject;
+      mark_dup    = count_acc_dup;
+      mark_open   = count_acc_open;
+      mark_close  = count_acc_close;
+    endfunction
+
+    function void acc_expect(input string what, input int beats, input int accepts,
+                             input int rejects, input int dups, input int opens, input int closes);
+      check_value(count_acc_beat - mark_beat, beats, {what, ": beats"});
+      check_value(count_acc_accept - mark_accept, accepts, {what, ": accepted ends"});
+      check_value(count_acc_reject - mark_reject, rejects, {what, ": refused ends"});
+      check_value(count_acc_dup - mark_dup, dups, {what, ": duplicate ends"});
+      check_value(count_acc_open - mark_open, opens, {what, ": opens"});
+      check_value(count_acc_close - mark_close, closes, {what, ": closes"});
+      acc_mark();
+    endfunction
+
+    // accumulation events of each row rule, counted here and checked event by event
+    task test_accum();
+      bit [TUSER_W-1:0] user;
+      report("accumulation events by row rule");
+      idle(SETTLE_CYCLES);
+      acc_mark();
+
+      // open and well-formed rows
+      for (int r = 0; r < 4; r++) begin
+        send_row(7000, r, ROW_WELL, int'($urandom % 2));
+      end
+      idle(SETTLE_CYCLES);
+      acc_expect("well-formed rows", 4 * NUM_SLICES, 4, 0, 0, 1, 0);
+
+      // malformed rows send their first eleven beats at most
+      send_row(7000, 10, ROW_SHORT, 0, 1'b0, 0, 3);
+      send_row(7000, 11, ROW_LONG);
+      send_row(7000, 12, ROW_KEEP);
+      send_row(7000, 13, ROW_TRACK);
+      send_row(7000, 14, ROW_USER);
+      idle(SETTLE_CYCLES);
+      acc_expect("malformed rows", 3 + 4 * NUM_SLICES, 0, 5, 0, 0, 0);
+
+      // duplicates: well-formed twice, malformed then well-formed, well-formed then malformed
+      send_row(7000, 20, ROW_WELL, 0);
+      send_row(7000, 20, ROW_WELL, 1);
+      send_row(7000, 21, ROW_SHORT, 0, 1'b0, 0, 2);
+      send_row(7000, 21, ROW_WELL, 0);
+      send_row(7000, 22, ROW_WELL, 0);
+      send_row(7000, 22, ROW_SHORT, 0, 1'b0, 0, 5);
+      idle(SETTLE_CYCLES);
+      acc_expect("duplicate rows", 4 * NUM_SLICES + 7, 2, 4, 3, 0, 0);
+
+      // a late row and a write-mode-free row of a block before the newest send nothing
+      send_row(6999, 0, ROW_WELL, 0);
+      idle(SETTLE_CYCLES);
+      acc_expect("late row", 0, 0, 0, 0, 0, 0);
+
+      // flush in mid-row cuts the row and closes the block behind its end
+      send_row(7000, 30, ROW_WELL, 0, 1'b0, 0, 0, 4);
+      idle(CLOSE_SPACING);
+      acc_expect("flush in mid-row", 4, 0, 1, 0, 0, 1);
+      release_slots();
+      acc_mark();
+
+      // the block two numbers later closes the open one
+      for (int r = 0; r < 3; r++) begin
+        send_row(7100, r, ROW_WELL, 0);
+      end
+      idle(CLOSE_SPACING);
+      send_row(7102, 0, ROW_WELL, 0);
+      idle(CLOSE_SPACING);
+      acc_expect("block two numbers later", 4 * NUM_SLICES, 4, 0, 0, 2, 1);
+
+      // a reposition closes every open block
+      send_row(7102 + 20000, 0, ROW_WELL, 0);
+      idle(CLOSE_SPACING);
+      acc_expect("reposition", NUM_SLICES, 1, 0, 0, 1, 1);
+      flush_now();
+      release_slots();
+      acc_mark();
+
+      // the 256th row closes its block right behind its own end
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        send_row(7200, NUM_ROWS - 1 - r, ROW_WELL, int'($urandom % 2));
+      end
+      idle(CLOSE_SPACING);
+      acc_expect("256th row", NUM_ROWS * NUM_SLICES, NUM_ROWS, 0, 0, 1, 1);
+      release_slots();
+      acc_mark();
+
+      // ACCUM.ENABLE is taken at the open
+      cfg.accum_enable = 1'b0;
+      send_row(7300, 0, ROW_WELL, 0);
+      cfg.accum_enable = 1'b1;
+      send_row(7300, 1, ROW_WELL, 0);
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+      acc_expect("open with ACCUM.ENABLE low", 2 * NUM_SLICES, 2, 0, 0, 1, 1);
+
+      // write mode sends nothing
+      idle(4);
+      set_mode(1'b1);
+      for (int r = 0; r < 3; r++) begin
+        send_row(7400, r, ROW_WELL, 0);
+      end
+      user = make_user(7400, 3, 3, 1'b0);
+      drive(1'b1, random_word(), 16'hffff, 1'b1, user, 1'b0);
+      idle(4);
+      set_mode(1'b0);
+      idle(SETTLE_CYCLES);
+      acc_expect("write mode", 0, 0, 0, 0, 0, 0);
+
+      // reset in mid-row drops the row's end with everything else
+      for (int r = 0; r < 2; r++) begin
+        send_row(7500, r, ROW_WELL, 0);
+      end
+      for (int b = 0; b < 5; b++) begin
+        drive(1'b1, random_word(), 16'hffff, 1'b0, make_user(7500, 2, 2, 1'b0), 1'b0);
+      end
+      reset_unit(3, 1'b0, 0, 0);
+      idle(SETTLE_CYCLES);
+      check(
+          count_acc_beat - mark_beat <= 2 * NUM_SLICES + 5 &&
+                count_acc_beat - mark_beat >= 2 * NUM_SLICES + 3,
+          $sformatf("reset in mid-row: %0d beats", count_acc_beat - mark_beat));
+      acc_mark();
+      for (int r = 0; r < 3; r++) begin
+        send_row(7500, r, ROW_WELL, 0);
+      end
+      idle(CLOSE_SPACING);
+      flush_now();
+      release_slots();
+      acc_expect("rows after reset", 3 * NUM_SLICES, 3, 0, 0, 1, 1);
+    endtask
+
     // random stream of skewed blocks with every kind of fault
     task test_random(input int blocks);
       int number;
@@ -2215,6 +2529,7 @@ module tb;
       cfg.dtd_dead_thr = DTD_W'(DTD_DEAD_DEFAULT);
       cfg.dtd_live_thr = DTD_W'(DTD_LIVE_DEFAULT);
       cfg.flush = 1'b0;
+      cfg.accum_enable = 1'b1;
       cfg.dtd_restart = 1'b0;
       rst_rd.req_slot = '0;
       rst_rd.req_row = '0;
@@ -2259,6 +2574,7 @@ module tb;
       test_write_back();
       test_close_flags();
       test_reset();
+      test_accum();
       test_random(14);
       test_storm();
       test_basic();
@@ -2272,6 +2588,11 @@ module tb;
       $display("ing: %0d table reads, %0d of them held off by a table write", count_table_reads,
                count_table_stalls);
       $display("ing: report queue peaked at %0d items", queue_peak);
+      $display(
+          "ing: accumulation events, %0d opens, %0d beats, %0d accepted, %0d refused and %0d duplicate ends, %0d closes",
+          count_acc_open, count_acc_beat, count_acc_accept, count_acc_reject, count_acc_dup,
+          count_acc_close);
+      check_value(count_acc_open, count_alloc, "accumulation opens against allocs");
       $display("ing: %0d rows staged, %0d staged words read, %0d beats discarded in write mode",
                count_staged, count_stage_reads, count_discard);
       $display("ing: %0d flag reads, %0d checked, %0d held off; %0d flag writes, %0d held off",
@@ -2294,6 +2615,7 @@ module tb;
   sam_stage_if stage ();
   sam_rstwr_if rst_wr ();
   sam_rflag_if rflag ();
+  sam_accin_if acc ();
 
   sam_ing dut (
       .clk(clk),
@@ -2312,7 +2634,8 @@ module tb;
       .slot(slot.ingest),
       .dtd(dtd.ingest),
       .cfg(cfg.sink),
-      .stat(stat.ingest)
+      .stat(stat.ingest),
+      .acc_out(acc.ingest)
   );
 
   assign buf_port.req_ready = 1'b1;
@@ -2341,6 +2664,7 @@ module tb;
     env.stage = stage;
     env.rst_wr = rst_wr;
     env.rflag = rflag;
+    env.acc = acc;
     env.run();
     unit_finish();
   end
