@@ -97,6 +97,9 @@ module sam_top
   // row flag table, ingest to the syndrome pass
   sam_rflag_if rflag ();
 
+  // accumulation events, ingest to the syndrome store
+  sam_accin_if acc_events ();
+
   // read path
   sam_ing u_ing (
       .clk(clk),
@@ -115,7 +118,8 @@ module sam_top
       .stat(stat.ingest),
       .stage(stage.server),
       .rflag(rflag.server),
-      .rst_wr(rst_wr.server)
+      .rst_wr(rst_wr.server),
+      .acc_out(acc_events.ingest)
   );
 
   sam_dtd u_dtd (
