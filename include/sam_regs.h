@@ -58,9 +58,15 @@
 #define SAM_CNT_RETAIN_FREED_OFFSET   0x0D0u
 #define SAM_DECODE_OFFSET         0x0D4u
 #define SAM_CNT_OVERLAP_OFFSET    0x0D8u
+#define SAM_ACCUM_OFFSET          0x0DCu
+#define SAM_CNT_ACCUM_OFFSET      0x0E0u
+#define SAM_CNT_ACC_FB_DISABLED_OFFSET 0x0E4u
+#define SAM_CNT_ACC_FB_NONE_OFFSET     0x0E8u
+#define SAM_CNT_ACC_FB_DUP_OFFSET      0x0ECu
+#define SAM_CNT_ACC_FB_OVF_OFFSET      0x0F0u
 
 /* Accesses at or above this offset, or not word-aligned, return PSLVERR */
-#define SAM_REG_END               0x0DCu
+#define SAM_REG_END               0x0F4u
 
 /* ID */
 #define SAM_ID_VALUE              0x53414D01u
@@ -145,6 +151,7 @@
 #define SAM_BSQ_WRITE             0x04000000u
 #define SAM_BSQ_RETAINED          0x08000000u
 #define SAM_BSQ_COMBINED          0x10000000u
+#define SAM_BSQ_ACCUMULATED       0x20000000u
 /* BSQ_DATA1 */
 #define SAM_BSQ_H_SHIFT           0u
 #define SAM_BSQ_H_MASK            0x000003FFu
@@ -222,6 +229,10 @@
 #define SAM_DECODE_CONTEXTS_MASK  0x00000003u
 #define SAM_DECODE_CONTEXTS_MAX   2u
 
+/* ACCUM, accumulate the column syndromes of a block as its rows arrive, sampled at the open */
+#define SAM_ACCUM_ENABLE_SHIFT    0u
+#define SAM_ACCUM_ENABLE_MASK     0x00000001u
+
 /* Reset values */
 #define SAM_ID_RESET              0x53414D01u
 #define SAM_CTRL_RESET            0x00000000u
@@ -243,6 +254,7 @@
 #define SAM_RETAIN_RESET          0x00000001u
 #define SAM_RETAIN_STATUS_RESET   0x00000000u
 #define SAM_DECODE_RESET          0x00000002u
+#define SAM_ACCUM_RESET           0x00000001u
 #define SAM_CNT_RESET             0x00000000u
 
 /* Counters are 32 bits and saturate at this value */

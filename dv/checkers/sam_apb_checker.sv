@@ -16,7 +16,7 @@ module sam_apb_checker (
 );
   import sam_check_pkg::*;
 
-  localparam logic [11:0] MAP_END = 12'h0DC;
+  localparam logic [11:0] MAP_END = 12'h0F4;
   localparam logic [31:0] ID_VALUE = 32'h5341_4D01;
 
   logic setup;

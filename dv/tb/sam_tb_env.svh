@@ -553,6 +553,7 @@ class sam_env extends sam_marker_sink;
     want[REG_HOLD] = HOLD_DEFAULT;
     want[REG_RETAIN] = RETAIN_ENABLE_DEFAULT;
     want[REG_DECODE] = 2;
+    want[REG_ACCUM] = ACCUM_ENABLE_DEFAULT;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
@@ -562,8 +563,8 @@ class sam_env extends sam_marker_sink;
     // error responses
     apb.access(1'b0, REG_END, 0, 0, value, error);
     sam_report::check(error, "PSLVERR for a read past the register map");
-    apb.access(1'b0, REG_CNT_OVERLAP, 0, 0, value, error);
-    sam_report::check(!error, "no PSLVERR for a read of CNT_OVERLAP, the last register");
+    apb.access(1'b0, REG_CNT_ACC_FB_OVF, 0, 0, value, error);
+    sam_report::check(!error, "no PSLVERR for a read of CNT_ACC_FB_OVF, the last register");
     apb.access(1'b1, 12'hFFC, 0, 4'hF, value, error);
     sam_report::check(error, "PSLVERR for a write past the register map");
     apb.access(1'b0, REG_CAP + 2, 0, 0, value, error);
@@ -849,7 +850,7 @@ class sam_env extends sam_marker_sink;
     sam_report::check(value == 0, $sformatf("CTRL reads %08h after STATS_CLR", value));
     for (logic [11:0] addr = REG_CNT_BLOCKS; addr < REG_END; addr += 4) begin
       if ((addr >= REG_WR_BLOCK && addr < REG_CNT_WR_BLOCKS) || addr == REG_FLAG_LIMIT || addr == REG_RETAIN
-          || addr == REG_RETAIN_STATUS || addr == REG_DECODE)
+          || addr == REG_RETAIN_STATUS || addr == REG_DECODE || addr == REG_ACCUM)
         continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("counter %03h reads %0d after STATS_CLR", addr, value

@@ -347,13 +347,14 @@ class sam_wr_env;
     want[WREG_FLAG_LIMIT] = FLAG_LIMIT_DEFAULT;
     want[WREG_RETAIN] = RETAIN_ENABLE_DEFAULT;
     want[WREG_DECODE] = 2;
+    want[WREG_ACCUM] = ACCUM_ENABLE_DEFAULT;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
                         "register %03h resets to %0d, reads %0d", addr, want[addr], value));
     end
     apb.access(1'b0, WREG_WR_END, 0, 0, value, error);
-    sam_report::check(error, "PSLVERR for a read at 0x0DC");
+    sam_report::check(error, "PSLVERR for a read at 0x0F4");
     apb.write(WREG_RETRY, 0);
     apb.read(WREG_RETRY, value);
     sam_report::check(value == 1, $sformatf("RETRY write of 0 stores 1, reads %0d", value));

@@ -53,7 +53,9 @@ module sam_csr
   localparam logic [11:0] ADDR_RETAIN_COUNTERS = 12'h0C4;
   localparam logic [11:0] ADDR_DECODE = 12'h0D4;
   localparam logic [11:0] ADDR_CNT_OVERLAP = 12'h0D8;
-  localparam logic [11:0] ADDR_END = 12'h0DC;
+  localparam logic [11:0] ADDR_ACCUM = 12'h0DC;
+  localparam logic [11:0] ADDR_ACC_COUNTERS = 12'h0E0;
+  localparam logic [11:0] ADDR_END = 12'h0F4;
 
   localparam logic [31:0] ID_VALUE = 32'h53414D01;
 
@@ -122,7 +124,12 @@ module sam_csr
   localparam int CNT_COMBINED_CLEAN = 28;
   localparam int CNT_RETAIN_FREED = 29;
   localparam int CNT_OVERLAP = 30;
-  localparam int NUM_COUNTERS = 31;
+  localparam int CNT_ACCUM = 31;
+  localparam int CNT_ACC_FB_DISABLED = 32;
+  localparam int CNT_ACC_FB_NONE = 33;
+  localparam int CNT_ACC_FB_DUP = 34;
+  localparam int CNT_ACC_FB_OVF = 35;
+  localparam int NUM_COUNTERS = 36;
   localparam int NUM_PULSE_EVENTS = NUM_COUNTERS - NUM_AMOUNT_COUNTERS;
 
   // DECODE.CONTEXTS, 1 or 2
@@ -152,6 +159,9 @@ module sam_csr
     if (index == CNT_OVERLAP) begin
       return ADDR_CNT_OVERLAP;
     end
+    if (index >= CNT_ACCUM) begin
+      return ADDR_ACC_COUNTERS + 12'(4 * (index - CNT_ACCUM));
+    end
     return ADDR_RETAIN_COUNTERS + 12'(4 * (index - NUM_AMOUNT_COUNTERS));
   endfunction
 
@@ -172,6 +182,7 @@ module sam_csr
   flag_limit_t                  flag_limit;
   logic                         retain_enable;
   logic        [           1:0] contexts;
+  logic                         accum_enable;
   logic        [   COUNT_W-1:0] counter       [      NUM_COUNTERS];
 
   // block-status queue
@@ -245,6 +256,7 @@ module sam_csr
       ADDR_FLAG_LIMIT:  merged = strobe_merge(32'(flag_limit));
       ADDR_RETAIN:      merged = strobe_merge(32'(retain_enable));
       ADDR_DECODE:      merged = strobe_merge(32'(contexts));
+      ADDR_ACCUM:       merged = strobe_merge(32'(accum_enable));
       default:          merged = '0;
     endcase
   end
@@ -269,6 +281,7 @@ module sam_csr
       flag_limit    <= flag_limit_t'(FLAG_LIMIT_DEFAULT);
       retain_enable <= 1'(RETAIN_ENABLE_DEFAULT);
       contexts      <= CONTEXTS_DEFAULT;
+      accum_enable  <= 1'(ACCUM_ENABLE_DEFAULT);
     end else if (write_en) begin
       case (paddr)
         ADDR_CTRL: mode <= merged[CTRL_MODE];
@@ -306,6 +319,7 @@ module sam_csr
           end
         end
         ADDR_RETAIN: retain_enable <= merged[0];
+        ADDR_ACCUM: accum_enable <= merged[0];
         ADDR_DECODE: begin
           if (merged[1:0] == 2'd0) begin
             contexts <= 2'd1;
@@ -370,6 +384,7 @@ module sam_csr
   assign cfg.flag_limit    = flag_limit;
   assign cfg.retain_enable = retain_enable;
   assign cfg.two_contexts  = contexts == 2'd2;
+  assign cfg.accum_enable  = accum_enable;
 
   // free slots and idle of the mode in force
   assign free_in_force     = mode_active ? stat.wr_free_slots : stat.free_slots;
@@ -492,6 +507,13 @@ module sam_csr
   assign pulse_event[CNT_RETAIN_FREED-NUM_AMOUNT_COUNTERS] = stat.retain_released;
   assign pulse_event[CNT_OVERLAP-NUM_AMOUNT_COUNTERS] = stat.overlap;
 
+  // accumulated blocks and fallbacks
+  assign pulse_event[CNT_ACCUM-NUM_AMOUNT_COUNTERS] = read_rec && stat.rec[DB_ACCUMULATED];
+  assign pulse_event[CNT_ACC_FB_DISABLED-NUM_AMOUNT_COUNTERS] = stat.acc_fb_disabled;
+  assign pulse_event[CNT_ACC_FB_NONE-NUM_AMOUNT_COUNTERS] = stat.acc_fb_none;
+  assign pulse_event[CNT_ACC_FB_DUP-NUM_AMOUNT_COUNTERS] = stat.acc_fb_dup;
+  assign pulse_event[CNT_ACC_FB_OVF-NUM_AMOUNT_COUNTERS] = stat.acc_fb_ovf;
+
   // count every event one cycle late
   // The events come from distant units and the queue overflow depends on a
   // BSQ_POP decoded from paddr in the same cycle, so none of them has time
@@ -570,8 +592,9 @@ module sam_csr
       ADDR_IRQ_EN: read_value = 32'(irq_en);
       ADDR_IRQ_STATUS: read_value = 32'(irq_status);
       ADDR_STATUS:
-      read_value = {14'b0, stat.ctx_busy, 3'b000, queue_level, 3'b000, mode_active, idle_in_force,
-                    free_in_force};
+      read_value = {
+        14'b0, stat.ctx_busy, 3'b000, queue_level, 3'b000, mode_active, idle_in_force, free_in_force
+      };
       ADDR_BSQ_DATA0: read_value = queue_top[31:0];
       ADDR_BSQ_DATA1: read_value = queue_top[63:32];
       ADDR_BSQ_DATA2: read_value = queue_top[95:64];
@@ -585,6 +608,7 @@ module sam_csr
       ADDR_RETAIN: read_value = 32'(retain_enable);
       ADDR_RETAIN_STATUS: read_value = retain_status;
       ADDR_DECODE: read_value = 32'(contexts);
+      ADDR_ACCUM: read_value = 32'(accum_enable);
       default: ;
     endcase
 

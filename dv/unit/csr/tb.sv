@@ -6,11 +6,11 @@ module tb;
 
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int SHORT_W = 8;
-  localparam int NUM_COUNTERS = 31;
+  localparam int NUM_COUNTERS = 36;
   localparam int NUM_READ_COUNTERS = 14;
   localparam int NUM_EVENT_COUNTERS = 24;
   localparam int NUM_AMOUNT_COUNTERS = 26;
-  localparam int NUM_REGS = 55;
+  localparam int NUM_REGS = 61;
   localparam int NUM_IRQ = 10;
   localparam logic [31:0] IRQ_ALL = 32'h3ff;
 
@@ -40,7 +40,13 @@ module tb;
   localparam logic [11:0] A_CNT_RETAIN_FREED = 12'h0D0;
   localparam logic [11:0] A_DECODE = 12'h0D4;
   localparam logic [11:0] A_CNT_OVERLAP = 12'h0D8;
-  localparam logic [11:0] A_END = 12'h0DC;
+  localparam logic [11:0] A_ACCUM = 12'h0DC;
+  localparam logic [11:0] A_CNT_ACCUM = 12'h0E0;
+  localparam logic [11:0] A_CNT_ACC_FB_DISABLED = 12'h0E4;
+  localparam logic [11:0] A_CNT_ACC_FB_NONE = 12'h0E8;
+  localparam logic [11:0] A_CNT_ACC_FB_DUP = 12'h0EC;
+  localparam logic [11:0] A_CNT_ACC_FB_OVF = 12'h0F0;
+  localparam logic [11:0] A_END = 12'h0F4;
 
   // CTRL command bits
   localparam logic [31:0] CTRL_FLUSH = 32'h100;
@@ -67,9 +73,15 @@ module tb;
   localparam int C_COMBINED_CLEAN = 28;
   localparam int C_RETAIN_FREED = 29;
   localparam int C_OVERLAP = 30;
+  localparam int C_ACCUM = 31;
+  localparam int C_ACC_FB_DISABLED = 32;
+  localparam int C_ACC_FB_NONE = 33;
+  localparam int C_ACC_FB_DUP = 34;
+  localparam int C_ACC_FB_OVF = 35;
 
   // model_reg index of DECODE
   localparam int R_DECODE = 53;
+  localparam int R_ACCUM = 55;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -162,7 +174,7 @@ module tb;
     return (addr >= 12'h040 && addr < A_WR_BLOCK) ||
         (addr >= A_CNT_WR_BLOCKS && addr < A_FLAG_LIMIT) ||
         (addr >= A_CNT_FLAGGED && addr < A_RETAIN) || (addr >= A_CNT_RETAINED && addr < A_DECODE) ||
-        addr == A_CNT_OVERLAP;
+        addr == A_CNT_OVERLAP || (addr >= A_CNT_ACCUM && addr < A_END);
   endfunction
 
   function automatic int counter_index(logic [11:0] addr);
@@ -170,6 +182,7 @@ module tb;
     if (addr < A_FLAG_LIMIT) return NUM_READ_COUNTERS + int'((addr - A_CNT_WR_BLOCKS) >> 2);
     if (addr < A_RETAIN) return NUM_EVENT_COUNTERS + int'((addr - A_CNT_FLAGGED) >> 2);
     if (addr == A_CNT_OVERLAP) return C_OVERLAP;
+    if (addr >= A_CNT_ACCUM) return C_ACCUM + int'((addr - A_CNT_ACCUM) >> 2);
     return NUM_AMOUNT_COUNTERS + int'((addr - A_CNT_RETAINED) >> 2);
   endfunction
 
@@ -178,6 +191,7 @@ module tb;
     if (index < NUM_EVENT_COUNTERS) return 12'(A_CNT_WR_BLOCKS + 4 * (index - NUM_READ_COUNTERS));
     if (index < NUM_AMOUNT_COUNTERS) return 12'(A_CNT_FLAGGED + 4 * (index - NUM_EVENT_COUNTERS));
     if (index == C_OVERLAP) return A_CNT_OVERLAP;
+    if (index >= C_ACCUM) return 12'(A_CNT_ACCUM + 4 * (index - C_ACCUM));
     return 12'(A_CNT_RETAINED + 4 * (index - NUM_AMOUNT_COUNTERS));
   endfunction
 
@@ -305,6 +319,7 @@ module tb;
           default: model_reg[R_DECODE] = 2;
         endcase
       end
+      A_ACCUM: model_reg[R_ACCUM] = merged & 32'h1;
       12'h038: if (model_queue.size() != 0) void'(model_queue.pop_front());
       default: ;
     endcase
@@ -316,17 +331,29 @@ module tb;
     if (is_counter(addr)) begin
       longint limit;
       limit = short_counters ? (64'd1 << SHORT_W) - 1 : 64'hffffffff;
-      return 32'((model_count[counter_index(addr)] > limit) ?
-                 limit : model_count[counter_index(addr)]);
+      return 32'((model_count[counter_index(
+          addr
+      )] > limit) ? limit : model_count[counter_index(
+          addr
+      )]);
     end
     case (addr)
       12'h024: begin
         if (cfg.mode_write) begin
-          return {14'b0, stat.ctx_busy, 3'b0, 5'(model_queue.size()), 3'b0, 1'b1, stat.wr_idle,
-                  stat.wr_free_slots};
+          return {
+            14'b0,
+            stat.ctx_busy,
+            3'b0,
+            5'(model_queue.size()),
+            3'b0,
+            1'b1,
+            stat.wr_idle,
+            stat.wr_free_slots
+          };
         end
-        return {14'b0, stat.ctx_busy, 3'b0, 5'(model_queue.size()), 3'b0, 1'b0, stat.idle,
-                stat.free_slots};
+        return {
+          14'b0, stat.ctx_busy, 3'b0, 5'(model_queue.size()), 3'b0, 1'b0, stat.idle, stat.free_slots
+        };
       end
       12'h028: return (model_queue.size() != 0) ? model_queue[0][31:0] : 0;
       12'h02C: return (model_queue.size() != 0) ? model_queue[0][63:32] : 0;
@@ -357,6 +384,7 @@ module tb;
     model_reg[44] = 30;
     model_reg[47] = 1;
     model_reg[R_DECODE] = 2;
+    model_reg[R_ACCUM] = 1;
     for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = 0;
     model_queue.delete();
   endtask
@@ -389,6 +417,8 @@ module tb;
       fail($sformatf("cfg.retain_enable %0d", cfg.retain_enable));
     if (cfg.two_contexts !== (model_reg[R_DECODE] == 2))
       fail($sformatf("cfg.two_contexts %0d", cfg.two_contexts));
+    if (cfg.accum_enable !== model_reg[R_ACCUM][0])
+      fail($sformatf("cfg.accum_enable %0d", cfg.accum_enable));
   endtask
 
   task automatic idle_stat();
@@ -423,6 +453,10 @@ module tb;
     stat.combined_clean = 1'b0;
     stat.retain_released = 1'b0;
     stat.overlap = 1'b0;
+    stat.acc_fb_disabled = 1'b0;
+    stat.acc_fb_none = 1'b0;
+    stat.acc_fb_dup = 1'b0;
+    stat.acc_fb_ovf = 1'b0;
   endtask
 
   function automatic logic [127:0] random_write_record();
@@ -439,6 +473,7 @@ module tb;
     if (r[DB_CLEAN]) model_count[1]++;
     if (r[DB_FAILED]) model_count[2]++;
     if (r[DB_PREEMPT] || r[DB_DEADLINE]) model_count[3]++;
+    if (r[DB_ACCUMULATED]) model_count[C_ACCUM]++;
     model_count[C_FLAGGED] += r[DB_FLAGGED_LSB+:FLAG_COUNT_W];
     model_count[C_FLAG_DROP] += drop_cols;
   endtask
@@ -495,6 +530,10 @@ module tb;
       stat.combined_clean = heavy || ($urandom_range(99) < pct / 4);
       stat.retain_released = heavy || ($urandom_range(99) < pct / 4);
       stat.overlap = heavy || ($urandom_range(99) < pct / 4);
+      stat.acc_fb_disabled = heavy || ($urandom_range(99) < pct / 4);
+      stat.acc_fb_none = heavy || ($urandom_range(99) < pct / 4);
+      stat.acc_fb_dup = heavy || ($urandom_range(99) < pct / 4);
+      stat.acc_fb_ovf = heavy || ($urandom_range(99) < pct / 4);
       stat.late_row = ($urandom_range(99) < pct);
       stat.dup_row = ($urandom_range(99) < pct);
       stat.malformed_row = ($urandom_range(99) < pct);
@@ -527,6 +566,10 @@ module tb;
       model_count[C_COMBINED_CLEAN] += stat.combined_clean;
       model_count[C_RETAIN_FREED] += stat.retain_released;
       model_count[C_OVERLAP] += stat.overlap;
+      model_count[C_ACC_FB_DISABLED] += stat.acc_fb_disabled;
+      model_count[C_ACC_FB_NONE] += stat.acc_fb_none;
+      model_count[C_ACC_FB_DUP] += stat.acc_fb_dup;
+      model_count[C_ACC_FB_OVF] += stat.acc_fb_ovf;
       if (stat.full_rewrite) model_reg[8][7] = 1'b1;
       if (stat.host_err) model_reg[8][8] = 1'b1;
       if (stat.redecoded) model_reg[8][9] = 1'b1;
@@ -553,8 +596,8 @@ module tb;
   logic [31:0] value;
   bit error;
   logic [11:0] bad_addresses[12] = '{
-      12'h0DC,
-      12'h0E0,
+      12'h0F4,
+      12'h0F8,
       12'h0C1,
       12'h0D2,
       12'h100,
@@ -569,9 +612,11 @@ module tb;
 
   // random address of a read-write register
   function automatic logic [11:0] random_rw_addr();
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: return A_FLAG_LIMIT;
-      5: return A_RETAIN;
+      5: return ($urandom_range(1) == 0) ? A_RETAIN : A_ACCUM;
       1, 2: return 12'(4 * $urandom_range(7, 1));
       default: return 12'(A_WR_BLOCK + 4 * $urandom_range(3));
     endcase
@@ -602,8 +647,7 @@ module tb;
   endtask
 
   // push one read record with chosen flag counts
-  task automatic push_read_record(flag_count_t flagged, drop_count_t drop_cols,
-                                  bit dropped = 1'b0);
+  task automatic push_read_record(flag_count_t flagged, drop_count_t drop_cols, bit dropped = 1'b0);
     idle_stat();
     stat.rec_valid = 1'b1;
     stat.rec = random_record(1'b0);
@@ -686,8 +730,9 @@ module tb;
     #1;
     if (pslverr) fail($sformatf("%s: pslverr", what));
     if (prdata !== expected)
-      fail($sformatf("%s: read %03x = %08x, expected the setup-phase value %08x", what, addr,
-                     prdata, expected));
+      fail($sformatf(
+           "%s: read %03x = %08x, expected the setup-phase value %08x", what, addr, prdata, expected
+           ));
     @(negedge clk);
     bus_idle();
     check_reg(addr, model_read(addr), {what, ", next read"});
@@ -727,8 +772,14 @@ module tb;
     release_pulses = 0;
     repeat (3) @(negedge clk);
     if (arm_pulses != arms || release_pulses != releases)
-      fail($sformatf("%s: %0d arm and %0d release pulses, expected %0d and %0d", what,
-                     arm_pulses, release_pulses, arms, releases));
+      fail($sformatf(
+           "%s: %0d arm and %0d release pulses, expected %0d and %0d",
+           what,
+           arm_pulses,
+           release_pulses,
+           arms,
+           releases
+           ));
   endtask
 
   // one retention event for some cycles, then a check of every counter
@@ -739,6 +790,10 @@ module tb;
       C_COMBINED: stat.combined = 1'b1;
       C_COMBINED_CLEAN: stat.combined_clean = 1'b1;
       C_OVERLAP: stat.overlap = 1'b1;
+      C_ACC_FB_DISABLED: stat.acc_fb_disabled = 1'b1;
+      C_ACC_FB_NONE: stat.acc_fb_none = 1'b1;
+      C_ACC_FB_DUP: stat.acc_fb_dup = 1'b1;
+      C_ACC_FB_OVF: stat.acc_fb_ovf = 1'b1;
       default: stat.retain_released = 1'b1;
     endcase
     model_count[index] += cycles;
@@ -746,8 +801,8 @@ module tb;
     idle_stat();
     @(negedge clk);
     for (int c = 0; c < NUM_COUNTERS; c++) begin
-      check_reg(counter_addr(c), model_read(counter_addr(c)),
-                $sformatf("%0d cycles of retention event %0d", cycles, index));
+      check_reg(counter_addr(c), model_read(counter_addr(c)), $sformatf(
+                "%0d cycles of retention event %0d", cycles, index));
     end
   endtask
 
@@ -789,6 +844,11 @@ module tb;
     check_reg(A_DECODE, 2, "DECODE");
     check_reg(A_CNT_OVERLAP, 0, "CNT_OVERLAP");
     if (cfg.two_contexts !== 1'b1) fail("two contexts not in use at reset");
+    check_reg(A_ACCUM, 1, "ACCUM");
+    for (int c = C_ACCUM; c <= C_ACC_FB_OVF; c++) begin
+      check_reg(counter_addr(c), 0, $sformatf("accumulation counter %0d", c));
+    end
+    if (cfg.accum_enable !== 1'b1) fail("accumulation off at reset");
     case_end();
 
     case_begin("read write");
@@ -940,8 +1000,7 @@ module tb;
     stat.rec_valid = 1'b0;
     for (int i = 0; i < NUM_REGS; i++) begin
       read_reg(12'(4 * i), value);
-      if (12'(4 * i) == A_BSQ_POP && value !== 32'h0)
-        fail($sformatf("BSQ_POP reads %08x", value));
+      if (12'(4 * i) == A_BSQ_POP && value !== 32'h0) fail($sformatf("BSQ_POP reads %08x", value));
     end
     check_reg(A_BSQ_DATA0, model_read(A_BSQ_DATA0), "head record still queued");
     for (int i = 0; i < 16; i++) begin
@@ -1373,8 +1432,11 @@ module tb;
     bus_idle();
     repeat (3) @(negedge clk);
     if (arm_pulses != 2 || release_pulses != 1)
-      fail($sformatf("back-to-back: %0d arm and %0d release pulses, expected 2 and 1", arm_pulses,
-                     release_pulses));
+      fail($sformatf(
+           "back-to-back: %0d arm and %0d release pulses, expected 2 and 1",
+           arm_pulses,
+           release_pulses
+           ));
     // the bits read as zero and leave MODE as written
     write_reg(A_CTRL, 32'h00000c01);
     check_reg(A_CTRL, 32'h1, "CTRL reads the retention bits as 0");
@@ -1566,7 +1628,9 @@ module tb;
       addr = random_rw_addr();
       data = $urandom;
       if (addr == A_CTRL) data &= 32'h201;
-      case ($urandom_range(6))
+      case ($urandom_range(
+          6
+      ))
         0: write_reg(addr, data, 4'($urandom), 1'b0, 1'b1);
         1: check_reg(addr, model_read(addr), "back-to-back read", 1'b1);
         2: begin
@@ -1653,8 +1717,7 @@ module tb;
                       "CNT_RETAINED with an event in the setup phase");
     read_across_event(A_CNT_OVERLAP, EV_OVERLAP, 1,
                       "CNT_OVERLAP with an event before the setup phase");
-    read_across_event(A_CNT_OVERLAP, EV_OVERLAP, 0,
-                      "CNT_OVERLAP with an event in the setup phase");
+    read_across_event(A_CNT_OVERLAP, EV_OVERLAP, 0, "CNT_OVERLAP with an event in the setup phase");
     // the status changes at the edge that ends the setup phase, as the sequencer's registers do
     for (int n = 0; n < 2; n++) begin
       logic [31:0] old_status;
@@ -1672,8 +1735,12 @@ module tb;
       penable = 1'b1;
       #1;
       if (prdata !== old_status)
-        fail($sformatf("RETAIN_STATUS change %0d: read %08x, expected the setup-phase value %08x",
-                       n, prdata, old_status));
+        fail($sformatf(
+             "RETAIN_STATUS change %0d: read %08x, expected the setup-phase value %08x",
+             n,
+             prdata,
+             old_status
+             ));
       @(negedge clk);
       bus_idle();
       check_reg(A_RETAIN_STATUS, model_read(A_RETAIN_STATUS), "RETAIN_STATUS, next read");
@@ -1712,11 +1779,18 @@ module tb;
     abandon_setup(1'b1, A_WR_BLOCK, 32'h1111);
     abandon_setup(1'b1, A_END, 32'hffffffff);
     if (flush_pulses != 0 || restart_pulses != 0 || wr_block_pulses != 0)
-      fail($sformatf("pulses after abandoned writes: flush %0d, restart %0d, WR_BLOCK %0d",
-                     flush_pulses, restart_pulses, wr_block_pulses));
+      fail($sformatf(
+           "pulses after abandoned writes: flush %0d, restart %0d, WR_BLOCK %0d",
+           flush_pulses,
+           restart_pulses,
+           wr_block_pulses
+           ));
     if (arm_pulses != 0 || release_pulses != 0)
-      fail($sformatf("retention pulses after abandoned writes: arm %0d, release %0d", arm_pulses,
-                     release_pulses));
+      fail($sformatf(
+           "retention pulses after abandoned writes: arm %0d, release %0d",
+           arm_pulses,
+           release_pulses
+           ));
     if (cfg.mode_pending) fail("mode pending after an abandoned CTRL write");
     check_all("after abandoned setup phases");
     check_cfg();
@@ -1816,8 +1890,8 @@ module tb;
     penable = 1'b1;
     #1;
     if (prdata !== 32'h0 || pslverr)
-      fail($sformatf("CNT_RETAIN_FREED in the first cycle after reset: %08x, pslverr %0d",
-                     prdata, pslverr));
+      fail($sformatf(
+           "CNT_RETAIN_FREED in the first cycle after reset: %08x, pslverr %0d", prdata, pslverr));
     @(negedge clk);
     bus_idle();
     rst_n = 1'b0;
@@ -1838,8 +1912,11 @@ module tb;
       fail("no retention pulses after a write in the first cycle after reset");
     repeat (2) @(negedge clk);
     if (arm_pulses != 1 || release_pulses != 1)
-      fail($sformatf("%0d arm and %0d release pulses after a write in the first cycle after reset",
-                     arm_pulses, release_pulses));
+      fail($sformatf(
+           "%0d arm and %0d release pulses after a write in the first cycle after reset",
+           arm_pulses,
+           release_pulses
+           ));
     rst_n = 1'b0;
     psel = 1'b1;
     penable = 1'b0;
@@ -1943,7 +2020,56 @@ module tb;
     use_short = 1'b0;
     write_reg(A_CTRL, CTRL_STATS_CLR);
 
-    // the map ends at 0x0DC
+    // ACCUM drives its enable, and each accumulation counter counts alone and clears
+    write_reg(A_ACCUM, 32'h0);
+    check_reg(A_ACCUM, 0, "ACCUM after a write of 0");
+    check_cfg();
+    write_reg(A_ACCUM, 32'hfffffffe, 4'h1);
+    check_reg(A_ACCUM, 0, "ACCUM after a write of bit 0 low");
+    write_reg(A_ACCUM, 32'h00000001, 4'h2);
+    check_reg(A_ACCUM, 0, "ACCUM after a write without the strobe of byte 0");
+    write_reg(A_ACCUM, 32'hffffffff);
+    check_reg(A_ACCUM, 1, "ACCUM after a write of all ones");
+    check_cfg();
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    for (int c = C_ACC_FB_DISABLED; c <= C_ACC_FB_OVF; c++) begin
+      retain_event_alone(c, 3 + c - C_ACC_FB_DISABLED);
+      check_reg(counter_addr(c), 3 + c - C_ACC_FB_DISABLED, $sformatf(
+                "accumulation fallback counter %0d", c));
+    end
+    for (int n = 0; n < 20; n++) begin
+      logic [127:0] r;
+      r = random_record(1'b1);
+      r[DB_ACCUMULATED] = (n % 3) != 0;
+      idle_stat();
+      stat.rec_valid = 1'b1;
+      stat.rec = r;
+      model_record(r, 1'b0, '0);
+      @(negedge clk);
+      idle_stat();
+      @(negedge clk);
+    end
+    repeat (2) @(negedge clk);
+    check_all("counters after accumulated records");
+    if (model_count[C_ACCUM] == 0) fail("no accumulated read record was counted");
+    empty_queue();
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    for (int c = C_ACCUM; c <= C_ACC_FB_OVF; c++) begin
+      check_reg(counter_addr(c), 0, $sformatf("accumulation counter %0d after STATS_CLR", c));
+    end
+    use_short = 1'b1;
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    idle_stat();
+    stat.acc_fb_ovf = 1'b1;
+    repeat (300) @(negedge clk);
+    idle_stat();
+    repeat (2) @(negedge clk);
+    check_reg(A_CNT_ACC_FB_OVF, 32'hff, "short CNT_ACC_FB_OVF held at its limit");
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+    use_short = 1'b0;
+    write_reg(A_CTRL, CTRL_STATS_CLR);
+
+    // the map ends at 0x0F4
     read_reg(A_DECODE, value);
     read_reg(A_CNT_OVERLAP, value);
     read_reg(A_END, value, 1'b1);
