@@ -67,6 +67,7 @@ rtl/seq/sam_seq_dec.sv
 rtl/seq/sam_seq_arb.sv
 rtl/seq/sam_seq_post.sv
 rtl/seq/sam_seq_record.sv
+rtl/seq/sam_seq_accum.sv
 rtl/seq/sam_seq_offer.sv
 rtl/seq/sam_seq_entry.sv
 rtl/seq/sam_seq_banks.sv

@@ -29,6 +29,9 @@ module sam_seq
   ctx_t                         dec_take_ctx;
   logic                         dec_redo;
   logic                         dec_room;
+  slot_t                        pass_head;
+  logic                         pass_hold;
+  logic                         pass_accum;
   logic                         take_older        [NUM_CTX];
   logic                         preempt_req       [NUM_CTX];
 
@@ -52,6 +55,7 @@ module sam_seq
   row_map_t                     slot_exact        [NUM_CTX];
   logic                         slot_redecoded    [NUM_CTX];
   logic                         slot_combined     [NUM_CTX];
+  logic                         slot_accum        [NUM_CTX];
   logic         [          6:0] slot_replaced     [NUM_CTX];
   desc_t                        block_desc        [NUM_CTX];
   logic                         ctx_failed        [NUM_CTX];
@@ -192,6 +196,10 @@ module sam_seq
       .start_redo(pass.start_redo),
       .start_exact(pass.start_exact),
       .start_ready(pass.start_ready),
+      .start_accum(pass.start_accum),
+      .pass_head(pass_head),
+      .pass_hold(pass_hold),
+      .pass_accum(pass_accum),
       .pass_done(pass.done),
       .pass_done_bank(pass.done_bank),
       .pass_done_redo(pass.done_redo),
@@ -249,6 +257,25 @@ module sam_seq
       .free_slot_ret(desc.free_slot),
       .free_slots(stat.free_slots),
       .idle(slots_idle)
+  );
+
+  // first passes held behind accumulation, and the ACCUMULATED records
+  sam_seq_accum u_accum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .accum_pending(pass.accum_pending),
+      .accum_ready(pass.accum_ready),
+      .pass_head(pass_head),
+      .pass_hold(pass_hold),
+      .pass_accum(pass_accum),
+      .alloc(slot.alloc),
+      .alloc_slot(slot.free_slot),
+      .start_fire(pass.start_valid && pass.start_ready),
+      .start_slot(pass.start_slot),
+      .start_redo(pass.start_redo),
+      .start_accum(pass.start_accum),
+      .ctx_slot(ctx_slot),
+      .ctx_accum(slot_accum)
   );
 
   sam_seq_hold u_hold (
@@ -407,6 +434,7 @@ module sam_seq
         .slot_exact(slot_exact[c]),
         .slot_redecoded(slot_redecoded[c]),
         .slot_combined(slot_combined[c]),
+        .slot_accum(slot_accum[c]),
         .slot_replaced(slot_replaced[c]),
         .taken_count(taken_count),
         .cap(cfg.cap),

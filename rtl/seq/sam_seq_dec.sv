@@ -30,6 +30,7 @@ module sam_seq_dec
     input  row_map_t                    slot_exact,
     input  logic                        slot_redecoded,
     input  logic                        slot_combined,
+    input  logic                        slot_accum,
     input  logic          [        6:0] slot_replaced,
     input  taken_count_t                taken_count,
     // registers
@@ -281,6 +282,7 @@ module sam_seq_dec
     block_desc[DB_UNDECODED] = flag_undecoded;
     block_desc[DB_REDECODED] = slot_redecoded;
     block_desc[DB_COMBINED] = slot_combined;
+    block_desc[DB_ACCUMULATED] = slot_accum;
     block_desc[DB_H_LSB+:HW] = h;
     block_desc[DB_PP_LSB+:PPW] = pp_rounds;
     block_desc[DB_FLAGGED_LSB+:FLAG_COUNT_W] = flagged_count;

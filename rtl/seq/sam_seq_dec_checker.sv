@@ -31,6 +31,8 @@ module sam_seq_dec_checker
     input col_t                  rowjob_stall_col0,
     input col_t                  rowjob_stall_col1,
     input logic                  load_request,
+    input logic                  load_done,
+    input logic                  bank_ready,
     // results, all contexts
     input logic                  verdict_valid,
     input ctx_t                  verdict_ctx,
@@ -91,6 +93,23 @@ module sam_seq_dec_checker
   ));
   a_load_ctx :
   assert property (load_request |-> ctx_active);
+
+  // A hand-over ends its pass long before a row table load would, so every column job waits for
+  // both the load of its own block and the pass done of its bank.
+  logic loaded_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else if (dec_take) begin
+      loaded_q <= 1'b0;
+    end else if (load_done) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  a_col_after_load :
+  assert property (colreq_valid |-> loaded_q && bank_ready);
   a_jobs_ctx :
   assert property (colreq_valid || rowjob_valid |-> ctx_active);
 

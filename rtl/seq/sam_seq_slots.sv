@@ -35,6 +35,10 @@ module sam_seq_slots
     output logic                       start_redo,
     output row_map_t                   start_exact,
     input  logic                       start_ready,
+    output logic                       start_accum,
+    output slot_t                      pass_head,
+    input  logic                       pass_hold,
+    input  logic                       pass_accum,
     input  logic                       pass_done,
     input  bank_t                      pass_done_bank,
     input  logic                       pass_done_redo,
@@ -138,6 +142,7 @@ module sam_seq_slots
   slot_t                       start_slot_q;
   bank_t                       start_bank_q;
   logic                        start_redo_q;
+  logic                        start_accum_q;
   logic                        repass_q;
 
   slot_t                       free_slot_q;
@@ -431,7 +436,8 @@ module sam_seq_slots
   assign redo_request = redo_any && !repass_q && !start_valid_q && bank_free;
   assign pass_skip = (pass_ptr_q != tail_q) && entry_drop_q[pass_index];
   assign pass_request = (pass_ptr_q != tail_q) && !entry_drop_q[pass_index] && pass_closed &&
-      !start_valid_q && bank_free && !(redo_any && !repass_q);
+      !pass_hold && !start_valid_q && bank_free && !(redo_any && !repass_q);
+  assign pass_head = entry_slot_q[pass_index];
   assign start_fire = start_valid_q && start_ready;
 
   // A re-decode goes ahead of the in-order decoder pointer.
@@ -476,6 +482,7 @@ module sam_seq_slots
       start_slot_q <= '0;
       start_bank_q <= '0;
       start_redo_q <= 1'b0;
+      start_accum_q <= 1'b0;
       repass_q <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -534,11 +541,13 @@ module sam_seq_slots
         start_slot_q  <= redo_pick;
         start_bank_q  <= bank_pick;
         start_redo_q  <= 1'b1;
+        start_accum_q <= 1'b0;
       end else if (pass_request && !pass_skip) begin
         start_valid_q <= 1'b1;
         start_slot_q  <= entry_slot_q[pass_index];
         start_bank_q  <= bank_pick;
         start_redo_q  <= 1'b0;
+        start_accum_q <= pass_accum;
       end else if (start_fire) begin
         start_valid_q <= 1'b0;
         if (!start_redo_q) begin
@@ -572,6 +581,7 @@ module sam_seq_slots
   assign start_slot = start_slot_q;
   assign start_bank = start_bank_q;
   assign start_redo = start_redo_q;
+  assign start_accum = start_accum_q;
 
   assign redo_done = pass_done && pass_done_redo;
 

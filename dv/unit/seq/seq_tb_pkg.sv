@@ -601,6 +601,10 @@ package seq_tb_pkg;
     bit exp_retained;
     bit combined;
     int taken_count;
+    // first pass taken as a hand-over of accumulated syndromes
+    bit accumulated;
+    longint pass_start_cycle;
+    longint load_end_cycle;
 
     function new(int number);
       this.number = number;
@@ -646,6 +650,9 @@ package seq_tb_pkg;
       exp_retained = 0;
       combined = 0;
       taken_count = 0;
+      accumulated = 0;
+      pass_start_cycle = -1;
+      load_end_cycle = -1;
     endfunction
 
     function void clear_drops();
@@ -1062,6 +1069,7 @@ package seq_tb_pkg;
       d[DB_ROW_EXACT_LSB+:NUM_ROWS] = b.exact;
       d[DB_RETAINED] = b.exp_retained;
       d[DB_COMBINED] = b.combined;
+      d[DB_ACCUMULATED] = b.accumulated;
       d[DB_TAKEN_LSB+:TAKEN_W] = TAKEN_W'(b.taken_count);
       return d;
     endfunction

@@ -70,6 +70,11 @@ module tb;
   bit drop_when_off = 0;
   bit repass_junk = 0;
   int verbose = 0;
+  // accumulation: share of blocks that accumulate, their wait after the close, hand-over length
+  int p_accum = 0;
+  int p_accum_fallback = 10;
+  int accum_wait_max = 400;
+  int handover_lat = 176;
   int contexts = 1;
   int contexts_default = 1;
   string case_suffix = "";
@@ -95,6 +100,96 @@ module tb;
   longint st_erase_off = 0;
 
   // ------------------------------------------------------------------ block patterns
+
+  // ------------------------------------------------------------------ accumulation
+
+  // Per slot, the pending and ready bits of the syndrome store. They change at the falling
+  // edge, and a hand-over start seen at the rising edge clears ready at the next falling edge.
+  bit acc_pending[NUM_SLOTS];
+  bit acc_ready[NUM_SLOTS];
+  bit acc_fallback[NUM_SLOTS];
+  bit acc_started[NUM_SLOTS];
+  longint acc_release[NUM_SLOTS];
+  int handovers = 0;
+  int accum_fallbacks = 0;
+  longint accum_held_cycles = 0;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_accum
+    assign pass.accum_pending[s] = acc_pending[s];
+    assign pass.accum_ready[s] = acc_ready[s];
+  end
+
+  // Draw the accumulation choices from a generator of their own, so that the stimulus of every
+  // other choice stays as it was.
+  int unsigned acc_rng = 32'h2545_f491;
+
+  function automatic int acc_range(int high, int low = 0);
+    acc_rng = acc_rng * 32'd1664525 + 32'd1013904223;
+    return low + int'((acc_rng >> 8) % (high - low + 1));
+  endfunction
+
+  function automatic bit acc_chance(int percent);
+    return acc_range(99) < percent;
+  endfunction
+
+  function automatic void accum_clear();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      acc_pending[s] = 0;
+      acc_ready[s] = 0;
+      acc_fallback[s] = 0;
+      acc_started[s] = 0;
+      acc_release[s] = -1;
+    end
+  endfunction
+
+  // a slot's block takes an accumulator at its open, or does not
+  function automatic void accum_open(int s, bit accumulate);
+    acc_pending[s] = accumulate;
+    acc_ready[s] = 0;
+    acc_fallback[s] = accumulate && acc_chance(p_accum_fallback);
+    acc_started[s] = 0;
+    acc_release[s] = -1;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (acc_started[s]) begin
+          acc_ready[s] = 0;
+          acc_started[s] = 0;
+        end
+        if (acc_pending[s] && acc_release[s] >= 0 && cycle >= acc_release[s]) begin
+          acc_pending[s] = 0;
+          acc_ready[s] = !acc_fallback[s];
+          if (acc_fallback[s]) accum_fallbacks++;
+        end
+      end
+      if (dut.u_slots.pass_ptr_q != dut.u_slots.tail_q && dut.u_slots.pass_closed &&
+          dut.pass_hold)
+        accum_held_cycles++;
+    end
+  end
+
+  // a first pass starts only once its block has left pending, and as a hand-over when ready
+  function automatic int accum_start(tblock b);
+    int s = int'(pass.start_slot);
+    if (pass.start_redo) begin
+      check(!pass.start_accum, "re-pass started as a hand-over");
+      return pass_lat;
+    end
+    check(!acc_pending[s], $sformatf("first pass of slot %0d while its block accumulates", s));
+    check(pass.start_accum == acc_ready[s], $sformatf(
+          "first pass of slot %0d with start_accum %0d, ready %0d", s, pass.start_accum,
+          acc_ready[s]));
+    if (b != null) begin
+      b.accumulated = pass.start_accum;
+      b.pass_start_cycle = cycle;
+    end
+    if (!pass.start_accum) return pass_lat;
+    acc_started[s] = 1;
+    handovers++;
+    return handover_lat;
+  endfunction
 
   // ------------------------------------------------------------------ ingest side
 
@@ -204,6 +299,7 @@ module tb;
       b.slot = slot.free_slot;
       check(slot_blk[b.slot] == null, "allocated slot still holds a block");
       slot_blk[b.slot] = b;
+      accum_open(b.slot, p_accum > 0 && acc_chance(p_accum));
       e = new();
       e.drop = 0;
       e.b = b;
@@ -265,6 +361,9 @@ module tb;
     end
     b.closed = 1;
     b.close_cycle = cycle;
+    if (acc_pending[b.slot] && acc_release[b.slot] < 0) begin
+      acc_release[b.slot] = cycle + acc_range(accum_wait_max);
+    end
     b.eligible = (cfg.hold_cycles != 0) && !b.flushed && !cfg.mode_pending && !cfg.flush;
     if (b.erase_off) tb_erase_off++;
     if (verbose > 0) $display("[%0d] close %s", cycle, b.summary());
@@ -459,7 +558,7 @@ module tb;
         if (b != null) check_bank_free(b, int'(pass.start_bank));
         yield_blk = b;
         yield_busy = 1;
-        yield_count = pass_lat;
+        yield_count = accum_start(b);
         yield_bank = pass.start_bank;
         yields++;
         if (verbose > 0) $display("[%0d] first pass slot %0d in a yield", cycle, pass.start_slot);
@@ -510,7 +609,7 @@ module tb;
         end
         pass_busy  = 1;
         pass_redo  = pass.start_redo;
-        pass_count = pass_lat;
+        pass_count = accum_start(b);
         pass_bank  = pass.start_bank;
         if (verbose > 1) $display("[%0d] pass slot %0d bank %0d", cycle, pass.start_slot,
                                   pass.start_bank);
@@ -844,7 +943,10 @@ module tb;
         load_count--;
         if (load_count <= 0) begin
           rowjob.load_done <= 1'b1;
-          if (dec_blk[load_ctx] != null) dec_blk[load_ctx].loaded = 1;
+          if (dec_blk[load_ctx] != null) begin
+            dec_blk[load_ctx].loaded = 1;
+            dec_blk[load_ctx].load_end_cycle = cycle;
+          end
           loading = 0;
         end
       end
@@ -1232,6 +1334,7 @@ module tb;
     tb_keep = 0;
     tb_keep_slot = -1;
     tb_keep_blk = null;
+    accum_clear();
   endtask
 
   task automatic do_reset(int cycles);
@@ -1287,6 +1390,10 @@ module tb;
     flag_density = 20;
     drop_when_off = 0;
     repass_junk = 0;
+    p_accum = 0;
+    p_accum_fallback = 10;
+    accum_wait_max = 400;
+    handover_lat = 176;
     set_contexts(contexts_default);
   endtask
 
@@ -1315,6 +1422,9 @@ module tb;
     p_drop = flag_rng::range(100);
     flag_density = flag_rng::range(100);
     repass_junk = flag_rng::chance(50);
+    p_accum = acc_chance(30) ? 0 : (acc_chance(50) ? 100 : 50);
+    accum_wait_max = acc_range(600);
+    handover_lat = acc_range(220, 150);
   endtask
 
   task automatic begin_test(string name);
@@ -1424,6 +1534,111 @@ module tb;
   endfunction
 
   // ------------------------------------------------------------------ tests
+
+  // Hand-overs far shorter than the row table load, so each decode waits for its load. The
+  // job monitor checks every job against the load and the pass. Four blocks at a time leave
+  // two slots free, so that no decode is preempted.
+  task automatic test_accum_handover();
+    tblock b[$];
+    int short_passes;
+    begin_test("accum_handover_before_load");
+    default_knobs();
+    pass_lat = 2834;
+    load_lat = 300;
+    p_accum = 100;
+    p_accum_fallback = 0;
+    accum_wait_max = 0;
+    for (int i = 0; i < 8; i++) begin
+      while (free_count() < 3) @(negedge clk);
+      b.push_back(maker::make_block(maker::next_number(), '0, '0, 0, (i % 3) * 8, 1));
+      run_block(b[$], 5);
+      repeat (20) @(negedge clk);
+    end
+    wait_drained(400000);
+    short_passes = 0;
+    foreach (b[i]) begin
+      check(b[i].accumulated, $sformatf("block %0d not handed over", b[i].number));
+      check(b[i].pass_end_cycle - b[i].pass_start_cycle <= handover_lat + 2, $sformatf(
+            "block %0d: pass of %0d cycles", b[i].number,
+            b[i].pass_end_cycle - b[i].pass_start_cycle));
+      if (b[i].load_end_cycle > b[i].pass_end_cycle) short_passes++;
+    end
+    $display("  %0d of %0d hand-overs ended before their row table load", short_passes, b.size());
+    check(short_passes == b.size(), "a hand-over outlasted its row table load");
+    end_test();
+  endtask
+
+  // A block that still accumulates holds back the first pass of every block behind it.
+  task automatic test_accum_pending();
+    tblock a;
+    tblock c;
+    tblock d;
+    longint release_cycle;
+    begin_test("accum_pending_holds_next_pass");
+    default_knobs();
+    pass_lat = 400;
+    load_lat = 100;
+    p_accum = 100;
+    p_accum_fallback = 0;
+    a = maker::make_block(maker::next_number(), '0, '0, 0, 8, 1);
+    open_blk(a);
+    p_accum = 0;
+    c = maker::make_block(maker::next_number(), '0, '0, 0, 0, 1);
+    open_blk(c);
+    acc_release[a.slot] = 64'h7fff_ffff_ffff;
+    close_blk(a);
+    close_blk(c);
+    repeat (3000) @(negedge clk);
+    check(acc_pending[a.slot], "the accumulating block left pending");
+    check(a.pass_start_cycle < 0 && c.pass_start_cycle < 0,
+          "a first pass started while the oldest closed block accumulates");
+    release_cycle = cycle;
+    acc_release[a.slot] = cycle;
+
+    // a block that falls back takes a full pass
+    p_accum = 100;
+    p_accum_fallback = 100;
+    accum_wait_max = 50;
+    d = maker::make_block(maker::next_number(), '0, '0, 0, 4, 1);
+    run_block(d, 5);
+    wait_drained(400000);
+    check(a.accumulated && a.pass_start_cycle > release_cycle, $sformatf(
+          "block %0d: hand-over %0d started at %0d, released at %0d", a.number, a.accumulated,
+          a.pass_start_cycle, release_cycle));
+    check(!c.accumulated && c.pass_start_cycle > a.pass_start_cycle,
+          "the block behind took its full pass after the hand-over");
+    check(!d.accumulated, "a block that fell back was handed over");
+    $display("  first passes held %0d cycles behind an accumulating block", accum_held_cycles);
+    end_test();
+  endtask
+
+  // A held block whose first pass was a hand-over keeps ACCUMULATED through its re-decode.
+  task automatic test_accum_redecode();
+    int n;
+    tblock a;
+    tblock c;
+    begin_test("accum_redecode_keeps_bit");
+    default_knobs();
+    cfg.hold_cycles = 24'd1000000;
+    p_accum = 100;
+    p_accum_fallback = 0;
+    accum_wait_max = 100;
+    n = maker::next_number();
+    a = make_failed(n);
+    a.must_hold = 1;
+    run_block(a, 3);
+    wait_ended(a, 400000);
+    check_held(a, "accumulated block");
+    p_accum = 0;
+    c = maker::make_block(n + 4, '0, '0, 0, 4, 1);
+    a.window_closed = 1;
+    run_block(c, 3);
+    wait_drained(800000);
+    check(a.accumulated && a.redecoded, "accumulated block decoded again");
+    check(!c.accumulated, "block without an accumulator handed over");
+    $display("  %0d hand-overs and %0d fallbacks so far", handovers, accum_fallbacks);
+    end_test();
+  endtask
 
   task automatic test_clean();
     tblock b;
@@ -3575,6 +3790,7 @@ module tb;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     if (!$value$plusargs("contexts=%d", contexts_default)) contexts_default = 1;
     void'($urandom(seed));
+    acc_rng ^= 32'(seed);
     flag_rng::seed(seed);
     slot.alloc = 1'b0;
     slot.alloc_block = '0;
@@ -3659,6 +3875,11 @@ module tb;
     test_arbitration();
     test_flush_mode_two();
     test_combine_both_busy();
+
+    // accumulated first passes
+    test_accum_handover();
+    test_accum_pending();
+    test_accum_redecode();
 
     // cases that allow several blocks at once, again with two contexts
     if (contexts_default == 1) begin
