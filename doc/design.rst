@@ -299,6 +299,9 @@ holds one module, and every port is connected by name.
      - The source map of a combine
    * - sam_seq_deadline
      - The deadline count of each syndrome bank
+   * - sam_seq_accum
+     - The hold of the next first pass while its block accumulates, and the
+       ACCUMULATED record of each slot
    * - sam_seq_dec
      - One decode context, instantiated twice: pass control, erased rows,
        byte flags, post-processing, its bank's values and its block
@@ -527,6 +530,58 @@ the bank select into the vote counters, and the longest path left runs from
 the vote event register into the vote counters. The whole design has not
 been synthesized with two contexts.
 
+Accumulated first passes
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A block whose column syndromes were accumulated at ingest gets a short first
+pass, the hand-over, in place of the full syndrome pass. The next first pass
+in block order waits while ``synpass.accum_pending`` of its slot is high, and
+its request carries ``start_accum``, which is ``synpass.accum_ready`` of the
+slot when the request is made. The store lowers ready only when the
+hand-over starts, and pending never rises again for a closed block, so the
+value taken with the request is still the one in force when the pass unit
+takes the start. sam_seq_accum selects both bits for the slot at the pass
+pointer by a compare per slot, so that a slot number past the sixth reads
+nothing. A re-pass and a combine pass always start with ``start_accum`` low.
+Every other rule of the first pass stays as it was: the free bank, the
+context binding at the pass start, the row table load during the pass,
+DEADLINE counted from the done, and the yield of a re-pass.
+
+Each slot keeps one ACCUMULATED bit. The open clears it and the start of the
+block's first pass sets it to ``start_accum``. Nothing else writes it, so a
+re-decoded block keeps the bit of its first pass, and its context copies the
+bit into beat 0 bit 29 (DB_ACCUMULATED) of the descriptor. A drop record
+never has it.
+
+A context binds its block when the first pass starts and loads the row table
+while the pass runs. A full pass (2,834 cycles, ``make test-unit-csyn``)
+always outlasted the load of 256 rows, but a hand-over of about 176 cycles
+does not. The context leaves its load state only when both the load's done
+and the pass done of its bank have been seen, in either order, so no change
+was needed. The assertion ``a_col_after_load`` in sam_seq_dec_checker states
+it for every column job.
+
+The unit testbench drives the pending and ready bits of each slot, gives a
+hand-over its own length and checks ACCUMULATED in every descriptor. Random
+segments let none, half or all blocks accumulate, with waits of up to 600
+cycles after the close and a fallback for one block in ten. The cases below
+run in ``make test-unit-seq``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - accum_handover_before_load
+     - Eight blocks with 176-cycle hand-overs and 300-cycle row table loads.
+       Every hand-over ended before its load, and every job came after both
+   * - accum_pending_holds_next_pass
+     - A pending block holds back its own first pass and that of the block
+       behind it for 3,000 cycles, then takes a hand-over, and a block that
+       falls back takes a full pass
+   * - accum_redecode_keeps_bit
+     - A held block with a hand-over keeps ACCUMULATED through its re-decode
+
 Byte flags in ingest
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -623,6 +678,116 @@ is allocated again, and that wr_busy is high with every ingest write. The
 ingest unit test reads the flags of a block from its last row on as soon as
 the close is reported, for a close on the last beat, by flush and by a row of
 a block two numbers later (``make test-unit-ing``).
+
+Accumulation events in ingest
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ingest tells the syndrome store what it writes into each slot, so that the
+store can accumulate the column syndromes of a block as its rows arrive. The
+events leave on ``acc_out`` (``sam_accin_if``) from sam_ing_acc, which takes
+the decisions that ingest already makes for its buffer writes and close
+walk. Only a block that holds a slot sends events, and only in read mode. A
+late row, a row of a dropped block, a staged row and a beat discarded in write
+mode send nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Sent
+     - Cycles after the beat is handled
+   * - open
+     - With the slot allocation, carrying ACCUM.ENABLE as it is in that cycle
+     - 1
+   * - beat
+     - With each buffer write of the row, as slice 0 to 10. Bytes and flags
+       of lanes with TKEEP low, and lane 15 of beat 10, are zero
+     - 1
+   * - end
+     - At the TLAST beat of a row that sent a beat
+     - 2
+   * - end of a cut row
+     - When a flush meets the row in mid-row, with end_accept low
+     - 1
+   * - close
+     - For each slot-holding block that a first beat, a row end or a flush
+       closes
+     - 1 for a close by a first beat or a flush, 2 for a close by the
+       256th row, later when queued
+
+A row end carries its accept and duplicate bits as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - end_accept
+     - end_duplicate
+   * - First copy of its row number, well-formed
+     - 1
+     - 0
+   * - First copy, malformed or past 11 beats
+     - 0
+     - 0
+   * - Any later copy of the row number
+     - 0
+     - 1
+   * - Row cut by a flush
+     - 0
+     - As its first beat found it
+
+The end goes out one cycle after the row's last beat event, so at the latest
+it comes with the next row's first beat, and the store handles the end
+first. Beats past the eleventh are not sent, and the end of an overlong row
+still comes at its TLAST. A flush cuts the row in flight before any beat of
+its cycle, so the cut row's last beat went out a cycle earlier and its end
+can go with the closes of the flush.
+
+One handled beat can close up to two blocks with its first beat, and the row
+end of the cycle before can close a third, so the closes pass through a
+four-entry queue in stream order, the older block first as in the close walk.
+The head leaves in the cycle it arrives. The close walk reports a block on
+``sam_slot_if`` at least six cycles after the beat that closed it, and walks
+of eight cycles each follow one another, so every close event leads its
+close record by four cycles or more, also when closes queue.
+
+The checker sam_ing_acc_checker, bound into sam_ing, states these rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - a_event_mode, a_event_range
+     - Opens and beats come in read mode only, and every slot and slice is
+       in range
+   * - a_open_closed, a_beat_open
+     - A block opens into a slot with no open block, no later than its first
+       beat
+   * - a_beat_first, a_beat_next
+     - A row's beats come in slice order in one slot, and a row's end comes
+       no later than the next row's first beat
+   * - a_end_row
+     - Each end belongs to the row in flight, and never has both bits set
+   * - a_close_open, a_close_after_end
+     - A block closes once, no earlier than the end of its last row, and no
+       beat of its slot comes with the close
+   * - a_close_lead
+     - The close record on ``sam_slot_if`` comes four or more cycles after
+       the close event of its slot
+   * - a_close_queue
+     - The close queue never overflows
+
+The ingest unit testbench builds every event from its own model of the row
+rules and compares each kind in order, in every case of ``make
+test-unit-ing``. The accumulation case counts the events of well-formed,
+malformed, duplicate (both copies well-formed, malformed then well-formed,
+and well-formed then malformed), late and write-mode rows, a flush in
+mid-row, a block two numbers later, a reposition, the 256th row, an open with
+ACCUM.ENABLE low and a reset in mid-row. Over the whole run the unit sent 85
+opens, 89,490 beats (one for each buffer write), 7,647 accepted, 537 refused
+and 171 duplicate ends and 83 closes, and every open matched a slot
+allocation.
 
 Solvers
 -------
