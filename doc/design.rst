@@ -783,11 +783,16 @@ rules and compares each kind in order, in every case of ``make
 test-unit-ing``. The accumulation case counts the events of well-formed,
 malformed, duplicate (both copies well-formed, malformed then well-formed,
 and well-formed then malformed), late and write-mode rows, a flush in
-mid-row, a block two numbers later, a reposition, the 256th row, an open with
-ACCUM.ENABLE low and a reset in mid-row. Over the whole run the unit sent 85
-opens, 89,490 beats (one for each buffer write), 7,647 accepted, 537 refused
-and 171 duplicate ends and 83 closes, and every open matched a slot
-allocation.
+mid-row, a block two numbers later, a reposition, the 256th row, a malformed
+256th row, an open with ACCUM.ENABLE low and a reset in mid-row. Over the
+whole run the unit sent 84 opens, 87,352 beats (one for each buffer write),
+7,474 accepted, 511 refused and 167 duplicate ends and 82 closes, and every
+open matched a slot allocation.
+
+A malformed 256th row closes its block with no row report ahead of the close
+walk, which leaves the close event exactly four cycles of lead. On a copy
+whose close events were delayed by one cycle, ``a_close_lead`` fails in that
+case.
 
 Solvers
 -------

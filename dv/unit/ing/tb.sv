@@ -2363,6 +2363,17 @@ module tb;
       release_slots();
       acc_mark();
 
+      // A malformed 256th row closes its block with no row report ahead of the close walk,
+      // which leaves the close event its smallest lead over the close record.
+      for (int r = 0; r < NUM_ROWS - 1; r++) begin
+        send_row(7250, r, ROW_WELL, 0);
+      end
+      send_row(7250, NUM_ROWS - 1, ROW_SHORT, 0, 1'b0, 0, 3);
+      idle(CLOSE_SPACING);
+      acc_expect("malformed 256th row", (NUM_ROWS - 1) * NUM_SLICES + 3, NUM_ROWS - 1, 1, 0, 1, 1);
+      release_slots();
+      acc_mark();
+
       // ACCUM.ENABLE is taken at the open
       cfg.accum_enable = 1'b0;
       send_row(7300, 0, ROW_WELL, 0);
