@@ -31,6 +31,7 @@ rtl/ing/sam_ing_syn.sv
 rtl/ing/sam_ing_walk.sv
 rtl/ing/sam_ing_stage.sv
 rtl/ing/sam_ing_flag.sv
+rtl/ing/sam_ing_acc.sv
 rtl/ing/sam_ing.sv
 rtl/dtd/sam_dtd.sv
 rtl/buf/sam_buf_bank.sv
@@ -74,6 +75,7 @@ rtl/seq/sam_seq_dec.sv
 rtl/seq/sam_seq_arb.sv
 rtl/seq/sam_seq_post.sv
 rtl/seq/sam_seq_record.sv
+rtl/seq/sam_seq_accum.sv
 rtl/seq/sam_seq_offer.sv
 rtl/seq/sam_seq_entry.sv
 rtl/seq/sam_seq_banks.sv
