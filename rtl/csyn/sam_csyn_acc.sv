@@ -13,28 +13,28 @@ module sam_csyn_acc
   localparam int TERM_LATENCY = 2;
   localparam int ENTRY_W = $clog2(ACC_STAGE_ROWS);
 
-  logic                       stage_write       [     NUM_ACC];
-  logic      [   ENTRY_W-1:0] stage_write_entry;
-  logic                       stage_read        [     NUM_ACC];
+  logic                       stage_write      [     NUM_ACC];
+  logic      [   ENTRY_W-1:0] stage_write_entry[     NUM_ACC];
+  logic                       stage_read       [     NUM_ACC];
   logic      [   ENTRY_W-1:0] stage_read_entry;
   slice_t                     stage_read_slice;
-  word_t                      stage_data        [     NUM_ACC];
-  lane_map_t                  stage_flags       [     NUM_ACC];
+  word_t                      stage_data       [     NUM_ACC];
+  lane_map_t                  stage_flags      [     NUM_ACC];
   acc_t                       term_acc;
   row_t                       term_row;
   word_t                      term_data;
-  csyn_vec_t                  term              [  SLICE_COLS];
-  lane_map_t                  flags_delay       [TERM_LATENCY];
-  logic                       add_valid         [     NUM_ACC];
+  csyn_vec_t                  term             [  SLICE_COLS];
+  lane_map_t                  flags_delay      [TERM_LATENCY];
+  logic                       add_valid        [     NUM_ACC];
   slot_t                      add_slot;
   row_t                       add_row;
   slice_t                     add_slice;
-  logic                       take              [     NUM_ACC];
-  logic                       slot_held         [   NUM_SLOTS];
+  logic                       take             [     NUM_ACC];
+  logic                       slot_held        [   NUM_SLOTS];
   acc_t                       ho_acc;
   acc_t                       ho_acc_q;
-  csyn_vec_t                  read_data         [     NUM_ACC] [SLICE_COLS];
-  logic      [FLAG_WORDS-1:0] mask              [     NUM_ACC] [  NUM_ROWS];
+  csyn_vec_t                  read_data        [     NUM_ACC] [SLICE_COLS];
+  logic      [FLAG_WORDS-1:0] mask             [     NUM_ACC] [  NUM_ROWS];
 
   // pool, stages and adder control
   sam_csyn_acc_ctrl #(
@@ -85,7 +85,7 @@ module sam_csyn_acc
         .clk(clk),
         .rst_n(rst_n),
         .write_valid(stage_write[a]),
-        .write_entry(stage_write_entry),
+        .write_entry(stage_write_entry[a]),
         .write_slice(acc_in.beat_slice),
         .write_data(acc_in.beat_data),
         .write_flags(acc_in.beat_flags),

@@ -27,7 +27,7 @@ module sam_csyn_acc_ctrl
     output logic                                ready            [NUM_SLOTS],
     output logic                                slot_held        [NUM_SLOTS],
     output logic                                stage_write      [  NUM_ACC],
-    output logic   [$clog2(ACC_STAGE_ROWS)-1:0] stage_write_entry,
+    output logic   [$clog2(ACC_STAGE_ROWS)-1:0] stage_write_entry[  NUM_ACC],
     output logic                                stage_read       [  NUM_ACC],
     output logic   [$clog2(ACC_STAGE_ROWS)-1:0] stage_read_entry,
     output slice_t                              stage_read_slice,
@@ -130,6 +130,24 @@ module sam_csyn_acc_ctrl
     assign acc_drain[a]    = state_q[a] == ACC_DRAIN;
   end
 
+  // The entry of a beat is the tail after this cycle's end, which the pool's other events
+  // cannot change while the beat is written. Computing it from the registers keeps the hand-over
+  // finish off the entry path.
+  ptr_t entry_base[NUM_ACC];
+  logic row_start_q[NUM_ACC];
+  row_t row_start_row_q;
+  logic [ENTRY_W-1:0] row_start_entry_q[NUM_ACC];
+
+  always_comb begin
+    for (int a = 0; a < NUM_ACC; a++) begin
+      logic end_hit;
+      end_hit = end_valid && ((state_q[a] == ACC_OPEN && holder_q[a] == end_slot) ||
+                              (waiter_q[a] && !waiter_closed_q[a] && waiter_slot_q[a] == end_slot));
+      entry_base[a] = tail_q[a] + ptr_t'(end_hit && !end_duplicate && end_accept && collecting_q[a]);
+      stage_write_entry[a] = entry_base[a][ENTRY_W-1:0];
+    end
+  end
+
   // status of each accumulator from its registers
   always_comb begin
     for (int a = 0; a < NUM_ACC; a++) begin
@@ -168,7 +186,6 @@ module sam_csyn_acc_ctrl
     take_n = '{default: 1'b0};
     row_start = '{default: 1'b0};
     stage_write = '{default: 1'b0};
-    stage_write_entry = '0;
     stage_read = '{default: 1'b0};
 
     // step the adder one beat, and pick the next row when a row ends
@@ -253,14 +270,16 @@ module sam_csyn_acc_ctrl
       end
     end
 
-    // closes
+    // closes, which drop a row that never ended
     if (close_valid) begin
       for (int a = 0; a < NUM_ACC; a++) begin
         if (state_n[a] == ACC_OPEN && holder_n[a] == close_slot) begin
           state_n[a] = ACC_CLOSED;
+          collecting_n[a] = 1'b0;
           last_closed_n = acc_t'(a);
         end else if (waiter_n[a] && waiter_slot_n[a] == close_slot) begin
           waiter_closed_n[a] = 1'b1;
+          collecting_n[a] = 1'b0;
           last_closed_n = acc_t'(a);
         end
       end
@@ -324,7 +343,6 @@ module sam_csyn_acc_ctrl
           end
           stage_write[a] = collecting_n[a];
         end
-        if (stage_write[a]) stage_write_entry = tail_n[a][ENTRY_W-1:0];
       end
     end
   end
@@ -376,10 +394,21 @@ module sam_csyn_acc_ctrl
     end
   end
 
-  // row numbers of the stage entries and the beat sideband
+  // Row numbers of the stage entries, written a cycle after the first beat like the beats
+  // themselves, and the beat sideband
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_start_q <= '{default: 1'b0};
+    end else begin
+      row_start_q <= row_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_start_row_q   <= beat_row;
+    row_start_entry_q <= stage_write_entry;
     for (int a = 0; a < NUM_ACC; a++) begin
-      if (row_start[a]) entry_row_q[a][stage_write_entry] <= beat_row;
+      if (row_start_q[a]) entry_row_q[a][row_start_entry_q[a]] <= row_start_row_q;
     end
     pipe_acc_q[0]   <= add_acc_q;
     pipe_slot_q[0]  <= holder_q[add_acc_q];
