@@ -36,7 +36,7 @@ module sam_csyn_acc
   csyn_vec_t                  read_data        [     NUM_ACC] [SLICE_COLS];
   logic      [FLAG_WORDS-1:0] mask             [     NUM_ACC] [  NUM_ROWS];
 
-  // pool, stages and adder control
+  // control the pool, stages and adder
   sam_csyn_acc_ctrl #(
       .TERM_LATENCY(TERM_LATENCY)
   ) u_ctrl (
@@ -79,7 +79,7 @@ module sam_csyn_acc
       .fb_ovf(stat.acc_fb_ovf)
   );
 
-  // row stages
+  // collect rows in the stages
   for (genvar a = 0; a < NUM_ACC; a++) begin : g_stage
     sam_csyn_acc_stage u_stage (
         .clk(clk),
@@ -97,7 +97,7 @@ module sam_csyn_acc
     );
   end
 
-  // shared term products, with the flags delayed alongside
+  // form the shared term products, delaying the flags alongside
   assign term_data = stage_data[term_acc];
 
   sam_csyn_acc_term u_term (
@@ -112,7 +112,7 @@ module sam_csyn_acc
     for (int k = 1; k < TERM_LATENCY; k++) flags_delay[k] <= flags_delay[k-1];
   end
 
-  // syndrome and mask stores
+  // keep the syndromes and masks
   for (genvar a = 0; a < NUM_ACC; a++) begin : g_store
     sam_csyn_acc_store u_store (
         .clk(clk),
@@ -130,7 +130,7 @@ module sam_csyn_acc
     );
   end
 
-  // hand-over read side
+  // select the accumulator of the hand-over
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ho_acc_q <= '0;

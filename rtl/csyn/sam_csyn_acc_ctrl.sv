@@ -113,7 +113,7 @@ module sam_csyn_acc_ctrl
   logic       free_found;
   acc_t       free_acc;
 
-  // state flags for the bound checker
+  // flag each state for the bound checker
   logic       acc_free       [   NUM_ACC];
   logic       acc_open       [   NUM_ACC];
   logic       acc_closed     [   NUM_ACC];
@@ -148,7 +148,7 @@ module sam_csyn_acc_ctrl
     end
   end
 
-  // status of each accumulator from its registers
+  // derive each accumulator's status from its registers
   always_comb begin
     for (int a = 0; a < NUM_ACC; a++) begin
       holder_rows[a] = (waiter_q[a] ? boundary_q[a] : tail_q[a]) - head_q[a];
@@ -243,7 +243,7 @@ module sam_csyn_acc_ctrl
       endcase
     end
 
-    // row ends
+    // apply row ends
     if (end_valid) begin
       for (int a = 0; a < NUM_ACC; a++) begin
         if (state_n[a] == ACC_OPEN && holder_n[a] == end_slot) begin
@@ -270,7 +270,7 @@ module sam_csyn_acc_ctrl
       end
     end
 
-    // closes, which drop a row that never ended
+    // apply closes, which drop a row that never ended
     if (close_valid) begin
       for (int a = 0; a < NUM_ACC; a++) begin
         if (state_n[a] == ACC_OPEN && holder_n[a] == close_slot) begin
@@ -285,7 +285,7 @@ module sam_csyn_acc_ctrl
       end
     end
 
-    // opens, a free accumulator first, else one in hand-over nobody waits for
+    // assign opens, a free accumulator first, else one whose block closed
     if (open_valid) begin
       if (!open_enable) begin
         fb_disabled_n = 1'b1;
@@ -303,7 +303,7 @@ module sam_csyn_acc_ctrl
           holder_n[free_acc] = open_slot;
           take_n[free_acc]   = 1'b1;
         end else if (eligible[0] || eligible[1]) begin
-          // the accumulator whose block closed first
+          // wait on the accumulator whose block closed first
           free_acc = (eligible[0] && eligible[1]) ? !last_closed_n : acc_t'(eligible[1]);
           waiter_n[free_acc] = 1'b1;
           waiter_slot_n[free_acc] = open_slot;
@@ -315,7 +315,7 @@ module sam_csyn_acc_ctrl
       end
     end
 
-    // beats, a row's first beat takes a stage entry
+    // collect beats, a row's first beat taking a stage entry
     if (beat_valid) begin
       for (int a = 0; a < NUM_ACC; a++) begin
         if (state_n[a] == ACC_OPEN && holder_n[a] == beat_slot) begin
@@ -394,8 +394,7 @@ module sam_csyn_acc_ctrl
     end
   end
 
-  // Row numbers of the stage entries, written a cycle after the first beat like the beats
-  // themselves, and the beat sideband
+  // write the row numbers of new entries a cycle late, like the beats, and carry the sideband
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row_start_q <= '{default: 1'b0};
@@ -422,7 +421,7 @@ module sam_csyn_acc_ctrl
     end
   end
 
-  // outputs
+  // drive the slot status and the adds
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       pending[s]   = 1'b0;

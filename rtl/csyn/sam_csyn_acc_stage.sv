@@ -45,7 +45,7 @@ module sam_csyn_acc_stage
     write_beat_q  <= '{flags: write_flags, data: write_data};
   end
 
-  // one small array per entry, a beat written per cycle
+  // write one beat per cycle into the array of its entry
   for (genvar entry = 0; entry < ACC_STAGE_ROWS; entry++) begin : g_entry
     beat_t beats[NUM_SLICES];
 

@@ -27,7 +27,7 @@ module sam_csyn_acc_store
   slice_word_t                  sum;
   slice_word_t                  read_word;
 
-  // one read of a slice for the add or the hand-over, never both in a cycle
+  // read one slice for the add or the hand-over, never both in a cycle
   assign select = add_valid ? add_slice : read_slice;
 
   always_comb begin
@@ -41,7 +41,7 @@ module sam_csyn_acc_store
     sum = current ^ term_word;
   end
 
-  // one register of 4,096 bits per slice
+  // keep one register of 4,096 bits per slice
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     slice_word_t word;
 
@@ -63,7 +63,7 @@ module sam_csyn_acc_store
     end
   end
 
-  // flag-word masks of the added rows
+  // record the flag-word masks of the added rows
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       mask <= '{default: '0};
@@ -72,7 +72,7 @@ module sam_csyn_acc_store
     end
   end
 
-  // hand-over read, registered, with the pad lane of the last slice at zero
+  // register the hand-over read, with the pad lane of the last slice at zero
   always_ff @(posedge clk) begin
     if (read_valid) begin
       read_word <= current;

@@ -11,7 +11,7 @@ module sam_csyn_acc_term
 
   typedef logic [NUM_ROWS-1:0][7:0] power_table_t;
 
-  // X_r^j for every row, with X_255 = 0
+  // tabulate X_r^j for every row, with X_255 = 0
   function automatic power_table_t locator_powers(input int power);
     power_table_t table_bits;
     for (int row = 0; row < NUM_ROWS; row++) begin
