@@ -85,13 +85,6 @@ module sam_csyn
   assign pass.accum_pending = accho.pending;
   assign pass.accum_ready   = accho.ready;
 
-  // Hold the pass side of the hand-over idle until the pass unit drives it.
-  assign accho.start        = 1'b0;
-  assign accho.start_slot   = '0;
-  assign accho.rd_valid     = 1'b0;
-  assign accho.rd_slice     = '0;
-  assign accho.finish       = 1'b0;
-
   // syndrome pass
   sam_csyn_pass u_pass (
       .clk(clk),
@@ -106,11 +99,13 @@ module sam_csyn
       .start_combine(pass.start_combine),
       .start_src_slot(pass.start_src_slot),
       .start_take(pass.start_take),
+      .start_accum(pass.start_accum),
       .buf_port(buf_port),
       .cmb_port(cmb_port),
       .stage(stage),
       .rst_wr(rst_wr),
       .rflag(rflag),
+      .accho(accho.pass),
       .clear_valid(pass_clear),
       .clear_bank(pass_clear_bank),
       .write_valid(pass_write),
