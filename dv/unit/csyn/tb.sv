@@ -362,11 +362,22 @@ module tb;
   int map_writes = 0;
   logic [NUM_SLICES-1:0] zero_seen[NUM_ROWS];
 
+  // The stand-in overrides the accumulators until the cases of the real ones.
+  logic acc_real = 1'b0;
+
   for (genvar lane = 0; lane < SLICE_COLS; lane++) begin : g_acc_data
-    initial force dut.accho.rd_data[lane] = acc_data[lane];
+    initial begin
+      force dut.accho.rd_data[lane] = acc_data[lane];
+      wait (acc_real);
+      release dut.accho.rd_data[lane];
+    end
   end
   for (genvar row = 0; row < NUM_ROWS; row++) begin : g_acc_mask
-    initial force dut.accho.mask[row] = acc_mask[row];
+    initial begin
+      force dut.accho.mask[row] = acc_mask[row];
+      wait (acc_real);
+      release dut.accho.mask[row];
+    end
   end
 
   // a correction of a random row and nonzero value
@@ -1276,7 +1287,7 @@ module tb;
     end
     wait_cycles(delay);
     check(pass_running, "re-pass ended before the first pass was offered");
-    fill_slot(slot, 0);
+    if (!accum) fill_slot(slot, 0);
     run_pass(slot, bank, missing, 1'b0, '0, 1'b0, 0, '0, accum);
     if (after_end) check(!yield_running, "first pass taken in the last slice of a re-pass");
     wait_pass();
@@ -1384,11 +1395,53 @@ module tb;
     return 200 + NUM_SLICES * $countones(missing) + reads + SLICE_COLS * $countones(slices);
   endfunction
 
+  // Send a block's arrived rows to the accumulators as ingest does, a row's end in the cycle
+  // after its last beat, and wait until its hand-over may start.
+  task automatic ingest_block(input int slot, input row_map_t missing);
+    int waited = 0;
+    acc_in.open_valid  <= 1'b1;
+    acc_in.open_slot   <= slot_t'(slot);
+    acc_in.open_enable <= 1'b1;
+    @(posedge clk);
+    acc_in.open_valid <= 1'b0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      if (!missing[row]) begin
+        padded_flags_t padded = padded_flags_t'(flag_kept[slot][row]);
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          acc_in.beat_valid <= 1'b1;
+          acc_in.beat_slot  <= slot_t'(slot);
+          acc_in.beat_row   <= row_t'(row);
+          acc_in.beat_slice <= slice_t'(slice);
+          acc_in.beat_data  <= bufmem[slot][slice][row];
+          acc_in.beat_flags <= padded[SLICE_COLS*slice+:SLICE_COLS];
+          @(posedge clk);
+        end
+        acc_in.beat_valid    <= 1'b0;
+        acc_in.end_valid     <= 1'b1;
+        acc_in.end_slot      <= slot_t'(slot);
+        acc_in.end_accept    <= 1'b1;
+        acc_in.end_duplicate <= 1'b0;
+        @(posedge clk);
+        acc_in.end_valid <= 1'b0;
+      end
+    end
+    acc_in.close_valid <= 1'b1;
+    acc_in.close_slot  <= slot_t'(slot);
+    @(posedge clk);
+    acc_in.close_valid <= 1'b0;
+    while (!pass.accum_ready[slot]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > IDLE_TIMEOUT) $fatal(1, "csyn: accumulated block never ready");
+    end
+  endtask
+
   // A hand-over of a block, then a full pass of the same content into another bank. Both banks
   // and both counts must match the content.
   task automatic accum_case(input string name, input int slot, input int bank,
                             input int full_bank, input row_map_t missing, input int shape,
-                            input bit fill = 1'b1, input bit timed = 1'b1);
+                            input bit fill = 1'b1, input bit timed = 1'b1,
+                            input int busy_cycles = 0);
     int budget;
     int writes;
     flag_count_t accum_count;
@@ -1397,6 +1450,16 @@ module tb;
     shape_flags(slot, shape);
     budget = accum_budget(slot, missing, writes);
     note = timed ? "" : ", not applied under back-pressure";
+    ingest_block(slot, missing);
+    if (busy_cycles != 0) begin
+      busy_model[slot] = 1'b1;
+      fork
+        begin
+          wait_cycles(busy_cycles);
+          busy_model[slot] <= 1'b0;
+        end
+      join_none
+    end
     run_pass(slot, bank, missing, 1'b0, '0, 1'b0, 0, '0, 1'b1);
     wait_pass();
     accum_count = pass.done_flagged;
@@ -2069,25 +2132,20 @@ module tb;
     // back-pressure on the buffer and the flag table, and the table still written at the start
     buf_ready_rate  = 60;
     flag_ready_rate = 60;
-    fill_slot(4, 0);
-    busy_model[4] = 1'b1;
-    fork
-      begin
-        wait_cycles(190);
-        busy_model[4] <= 1'b0;
-      end
-    join_none
-    accum_case("hand-over under back-pressure", 4, 0, 2, random_missing(6), 1, 1'b0, 1'b0);
+    accum_case("hand-over under back-pressure", 4, 0, 2, random_missing(6), 1, 1'b1, 1'b0, 190);
     buf_ready_rate  = 100;
     flag_ready_rate = 100;
 
     // re-passes and a combine yielding to hand-overs
     yield_count = 0;
     for (int point = 0; point < 4; point++) begin
+      fill_slot(1, 0);
+      missing = random_missing(5);
+      ingest_block(1, missing);
       fill_slot(4, 0);
       fill_stage(4, 8, 4);
       run_pass(4, 0, random_missing(6), 1'b1, '0);
-      yield_at(yield_points[point], 1, 2, random_missing(5), 1'b0, 0, 1'b1);
+      yield_at(yield_points[point], 1, 2, missing, 1'b0, 0, 1'b1);
       $display("csyn: hand-over offered at re-pass request %0d started at %0d, %0d cycles later",
                yield_points[point], yield_stop_index, yield_delay);
       check(yield_delay <= NUM_ROWS + PASS_TAIL, $sformatf(
@@ -2105,9 +2163,12 @@ module tb;
     run_pass(5, 0, missing, 1'b1, '0);
     wait_pass();
     redo_cycles = pass_cycles;
+    exact = random_missing(5);
     take = random_missing(128);
+    fill_slot(3, 0);
+    ingest_block(3, exact);
     run_pass(5, 0, missing, 1'b1, '0, 1'b1, 2, take);
-    yield_at(yield_points[2], 3, 1, random_missing(5), 1'b0, 0, 1'b1);
+    yield_at(yield_points[2], 3, 1, exact, 1'b0, 0, 1'b1);
     $display("csyn: combine of %0d taken rows yielded to a hand-over at request %0d, took %0d cycles less its yield, the re-pass %0d",
              $countones(taken_expect), yield_stop_index, pass_cycles, redo_cycles);
     check(pass_cycles <= redo_cycles + COMBINE_EXTRA, $sformatf(
@@ -2118,6 +2179,19 @@ module tb;
     check(acc_starts == acc_finishes && acc_starts == 13, $sformatf(
           "%0d hand-overs started, %0d finished, 13 expected", acc_starts, acc_finishes));
     report("re-pass and combine yields to hand-overs");
+
+    // The same hand-overs from the accumulators alone. The cases above fed them too, so that they
+    // held the block, but the stand-in's sums and masks overrode theirs.
+    acc_real = 1'b1;
+    accum_case("accumulated block alone", 1, 0, 1, '0, 0);
+    accum_case("accumulated block with missing rows and flags", 4, 2, 0, random_missing(8), 1);
+    accum_case("accumulated block with flags in one and both slices of a word", 5, 1, 2,
+               random_missing(3), 2);
+    missing = random_missing(4);
+    missing[EXT_ROW] = 1'b1;
+    accum_case("accumulated block with row 255 missing", 0, 0, 1, missing, 1);
+    check(acc_starts == acc_finishes && acc_starts == 17, $sformatf(
+          "%0d hand-overs started, %0d finished, 17 expected", acc_starts, acc_finishes));
 
     $display("csyn: %0d passes, %0d updates, %0d verdicts, %0d jobs checked", pass_done_count,
              updates_accepted, clears_sent, jobs_checked);
