@@ -72,6 +72,7 @@ module sam_top
   sam_dtd_if dtd ();
   sam_cfg_if cfg ();
   sam_stat_if stat ();
+  // accumulation events, ingest to the syndrome store
   sam_accin_if acc_in ();
   sam_bufstat_if bufstat ();
   sam_synpass_if synpass ();
@@ -98,9 +99,6 @@ module sam_top
   // row flag table, ingest to the syndrome pass
   sam_rflag_if rflag ();
 
-  // accumulation events, ingest to the syndrome store
-  sam_accin_if acc_events ();
-
   // read path
   sam_ing u_ing (
       .clk(clk),
@@ -120,7 +118,7 @@ module sam_top
       .stage(stage.server),
       .rflag(rflag.server),
       .rst_wr(rst_wr.server),
-      .acc_out(acc_events.ingest)
+      .acc_out(acc_in.ingest)
   );
 
   sam_dtd u_dtd (
@@ -160,23 +158,6 @@ module sam_top
       .acc_in(acc_in.store),
       .stat(stat.store)
   );
-
-  // Hold the accumulation events idle until ingest drives them.
-  assign acc_in.open_valid    = 1'b0;
-  assign acc_in.open_slot     = '0;
-  assign acc_in.open_enable   = 1'b0;
-  assign acc_in.beat_valid    = 1'b0;
-  assign acc_in.beat_slot     = '0;
-  assign acc_in.beat_row      = '0;
-  assign acc_in.beat_slice    = '0;
-  assign acc_in.beat_data     = '0;
-  assign acc_in.beat_flags    = '0;
-  assign acc_in.end_valid     = 1'b0;
-  assign acc_in.end_slot      = '0;
-  assign acc_in.end_accept    = 1'b0;
-  assign acc_in.end_duplicate = 1'b0;
-  assign acc_in.close_valid   = 1'b0;
-  assign acc_in.close_slot    = '0;
 
   // column decoder
   sam_kes u_kes (
