@@ -142,6 +142,7 @@ class sam_env extends sam_marker_sink;
     if (cfg.deadline >= 0) apb.write(REG_DEADLINE, cfg.deadline);
     if (cfg.hold >= 0) apb.write(REG_HOLD, cfg.hold);
     if (cfg.retain_enable >= 0) apb.write(REG_RETAIN, cfg.retain_enable);
+    if (cfg.accum_enable >= 0) apb.write(REG_ACCUM, cfg.accum_enable);
     if (cfg.contexts >= 0) write_contexts(cfg.contexts);
     if (cfg.flag_limit >= 0) begin
       apb.write(REG_FLAG_LIMIT, cfg.flag_limit);
