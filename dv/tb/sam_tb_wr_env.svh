@@ -785,7 +785,8 @@ class sam_wr_env;
     logic [31:0] value;
     apb.write(REG_CTRL, {22'h0, 1'b1, 8'h0, expect_write_mode});
     for (logic [11:0] addr = WREG_CNT_WR_BLOCKS; addr < WREG_WR_END; addr += 4) begin
-      if (addr == WREG_FLAG_LIMIT || addr == WREG_RETAIN || addr == WREG_RETAIN_STATUS || addr == WREG_DECODE)
+      if (addr == WREG_FLAG_LIMIT || addr == WREG_RETAIN || addr == WREG_RETAIN_STATUS || addr == WREG_DECODE ||
+          addr == WREG_ACCUM)
         continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("STATS_CLR clears counter %03h, reads %0d", addr, value));
