@@ -115,14 +115,15 @@ Weaknesses
      - Detail
    * - ACCUMULATED at the top level
      - The top-level scoreboard forms the expected descriptor from the
-       reference model, which has no ACCUMULATED bit. Once the syndrome store
-       drives the accumulation bits, every block handed over with ACCUM.ENABLE
-       at its reset value of 1 sets beat 0 bit 29 where the scoreboard expects
-       0. The top-level tests have not been run with the store's accumulation,
-       and without it ``synpass.accum_pending``, ``synpass.accum_ready`` and
-       the fallback pulses are undriven, so ``make test-top-clean`` ends with
-       no descriptor. The unit tests of ingest, the sequencer and the
-       registers check the bit, the events and the counters
+       reference model, which has no ACCUMULATED bit, and reports beat 0
+       bit 29 as an unused bit. On the tree of ingest, sequencer, registers
+       and accumulators, without the hand-over of the syndrome pass, no
+       accumulator is ever handed over, so ``make test-top-clean`` with
+       ACCUM.ENABLE at its reset value of 1 fails on the bit in block 100 and
+       on ``a_open_unheld`` of sam_csyn_acc_checker. With ``+accum=0`` the
+       same test passes. A reset in mid-traffic sets ACCUM.ENABLE back to 1
+       before the testbench writes it again, so ``ctxevents`` fails the same
+       way on block 108 even with ``+accum=0``
    * - Sequencer step bound with two contexts
      - ``sam_seq_dec_checker`` allows 32,768 cycles per step, twice the bound
        of one context, because a step can wait behind a whole pass of the
