@@ -8,15 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sam_seq_slots.sv" -match "*redo_stat
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sam_seq_hold.sv" -match "*release_wait*"
 // rows fed to the solver cores, read only by the bound solver checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kes/sam_kes.sv" -match "*front_row*"
-// Accumulation fields whose other end (sequencer, registers, ingest and the pass side of the
-// hand-over) is not connected yet. Remove each line once both ends are in the tree.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sam_synpass_if.sv" -match "*accum_pending*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sam_synpass_if.sv" -match "*accum_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sam_synpass_if.sv" -match "*start_accum*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sam_cfg_if.sv" -match "*accum_enable*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sam_stat_if.sv" -match "*acc_fb_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sam_accho_if.sv" -match "*rd_data*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sam_accho_if.sv" -match "*mask*"
 // accumulator state flags read only by the bound accumulator checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csyn/sam_csyn_acc_ctrl.sv" -match "*'acc_free'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csyn/sam_csyn_acc_ctrl.sv" -match "*'acc_open'*"
