@@ -1185,6 +1185,131 @@ sequencer's pass boundary of a context reads only the bit of its own bank.
 The path never waits for a macro, because no pass writes a bank in which a
 context decodes. ``a_pass_bank`` in the store's checker asserts this.
 
+Accumulators
+~~~~~~~~~~~~
+
+Two accumulators (NUM_ACC) in sam_csyn_acc form S_0 to S_31 of every column
+while a block's rows arrive, so the block's first pass can be a hand-over of
+about 180 cycles instead of a read of the whole slot. An accumulator holds one
+block. Its syndromes are kept as 11 slices of 16 column vectors, 4,096 bits
+each, with a valid bit per slice, and beside them the 6-bit flag-word mask of
+each of the 256 rows. A take clears only the valid bits and the masks, and a
+slice whose bit is clear reads as zero, so no sweep is needed and a block can
+take an accumulator in the cycle after the previous block left it.
+
+Each accumulator has a stage of eight rows (ACC_STAGE_ROWS), which holds the
+row being collected and the accepted rows that wait to be added, with the
+data and flags of each beat. A row's first beat takes the entry at the tail
+of the stage. Its end with ``end_accept`` queues the entry, and an end
+without it frees the entry again. A close drops a row that has not ended.
+Beats and row numbers are written into the stage a cycle after they arrive,
+which keeps the pool's decisions off the write enables. The adder takes a
+row only in the cycle after its end, so the late write never shows. One adder serves both stages, one beat per
+cycle. It reads a beat from the head of a stage, looks up the row's 31
+locator powers X_r^j by table (all zero for row 255), multiplies the 16 bytes
+by each of them in 496 general multipliers, and adds the 16 column vectors
+into their slice by a read-modify-write in one cycle, with S_0 taking the
+bytes themselves. The power tables and the multipliers have a register stage
+each (sam_csyn_acc_term), so a slice is written three cycles after its beat
+leaves the stage. The adder moves from slice 10 of one row to slice 0 of the
+next without a gap. When both stages hold rows that may be added, it takes
+rows from them in turn. While it adds a row, it also sets bit k of the row's
+mask when any flag of slices 2k and 2k+1 is set.
+
+An open with ``open_enable`` takes the lowest free accumulator. When neither
+is free, the block waits on an accumulator whose block has closed and that no
+other block waits on, the one that closed first if both qualify. Its rows go
+into that accumulator's stage behind the rows of the closed block, which are
+still added first, and the block takes the accumulator when the hand-over
+ends. The adder skips a stage whose head row belongs to a waiting block, so
+the other accumulator's rows are never held back.
+
+.. list-table:: Fallbacks, one pulse of ``stat`` per block
+   :header-rows: 1
+
+   * - Cause
+     - Event
+     - Pulse
+   * - Accumulation disabled
+     - Open with ``open_enable`` low
+     - ``acc_fb_disabled``
+   * - No accumulator
+     - Open that finds no free accumulator and none to wait on
+     - ``acc_fb_none``
+   * - Duplicate row
+     - ``end_duplicate`` for an open accumulated block
+     - ``acc_fb_dup``
+   * - Stage overflow
+     - A row's first beat that finds all eight entries queued, for the holder
+       or for a waiting block
+     - ``acc_fb_ovf``
+
+A fallback drops the block's queued rows at once. The row that the adder has
+started is finished, and the accumulator is free once its last slice is
+written, at most 17 cycles after the fallback (``a_drain_bounded``). A block
+that waits and falls back drops only its own rows. Note that a hand-over
+that waits for a free bank shows as a stage overflow of the block that waits
+on its accumulator.
+
+.. list-table:: Slot status on ``accho``
+   :header-rows: 1
+
+   * - Signal
+     - High
+   * - ``pending[s]``
+     - From the open that took or waits on an accumulator, until the block
+       falls back or has closed with its last accepted row written
+   * - ``ready[s]``
+     - From the end of ``pending[s]`` without a fallback until the hand-over
+       of slot s starts
+
+The pass unit pulses ``start`` with ``start_slot`` of a ready slot, reads
+slice by slice with ``rd_valid`` and ``rd_slice``, and gets the 16 column
+vectors on ``rd_data`` in the next cycle, with lane 15 of slice 10 at zero.
+``mask`` shows the 256 masks of the block from the cycle of ``start`` until
+``finish``. After ``finish`` the accumulator is free, or taken by its waiting
+block. A hand-over read and an add never meet in one accumulator, because a
+block is ready only after its last add and a waiting block adds only after
+the take, so each accumulator needs one read port for both.
+
+The storage is flops, one 4,096-bit register per slice behind an 11-to-1
+read select, chosen by area as the table below shows. The adder reads and
+writes a slice in every cycle, also at a row's wrap from slice 10 to slice 0
+and between rows of the two accumulators, so single-port macros would need
+two banks, as the encoder's column state has. Each stage entry is an array
+of 11 beats of 144 bits in flops.
+
+.. list-table:: Accumulator storage
+   :header-rows: 1
+
+   * - Choice
+     - Area
+     - Source
+   * - Flops (built)
+     - 76,613.0 um2, 444,719 cells of which 132,073 registers, worst setup
+       slack +131.4 ps at 2,222 ps (slow corner), 29 ps to spare by the
+       layout estimate
+     - ``make synth-unit-csyn_acc``
+   * - Macros, estimate
+     - about 81,000 um2, 92,000 um2 with the placement halo
+     - the macro size in the platform's LEF files and the flop build's cell
+       list, as below
+
+The macro estimate takes 32 macros of 64 x 256 (fakeram7_64x256, 33.25 um x
+46.8 um, 1,556.1 um2 each) in two banks of 16 for even and odd slices, as the
+encoder's column state has, with both accumulators in 22 of the 64 words.
+That is 49,795 um2 of macros, or 60,550 um2 with the 2 um halo of the layout
+configuration. Around them stays the flop build less its 90,112 slice
+registers (26,277 um2 of DFFHQNx1) and their write enables, 11-to-1 selects
+and adding XORs, which the cell list puts at about 19,000 um2 (mostly the
+OAI22, AO32 and XOR2 cells). That leaves about 31,300 um2 of stages, term
+unit, masks and pool. The macro build would also need a bypass for a row's
+wrap from slice 10 to slice 0, where a read and a write fall into the same
+bank, which the estimate leaves out. The accumulators were synthesized alone
+through the synthesis script of the units, and their longest path runs
+through a multiplier of the term unit. ``make synth-unit-csyn``, the whole
+store with them, was not run.
+
 Write path
 ----------
 

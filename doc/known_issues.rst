@@ -102,8 +102,10 @@ Every unit and feature of the requirements is built and tested at the top
 level, and so are the first three items of the later work: per-byte
 reliability erasures, combining two reads of one block, and two blocks decoded
 at once in two decode contexts (DECODE.CONTEXTS, STATUS.CTX_BUSY and
-CNT_OVERLAP included). The other later items (C2 syndromes at ingest and error
-histograms) are not started.
+CNT_OVERLAP included). Of C2 syndromes at ingest, only the two accumulators
+of the syndrome store are built. In this tree ingest sends no accumulation
+events and the pass unit tied off the hand-over, so every block still takes a
+full pass. Error histograms are not started.
 
 Weaknesses
 ----------
@@ -113,6 +115,22 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Accumulator stage overflow at the port's peak rate
+     - The two stages share one adder, which adds one beat per cycle, the
+       port's peak. A stage that holds rows from a wait takes turns with the
+       other stage, so while rows arrive at the peak for the other block,
+       that block's stage is served at half rate and can fill. The block then
+       falls back with an overflow. The reference of ``make test-unit-acc``
+       does not model the adder's timing and accepts such an overflow, and
+       counts it (0 in the random case with seed 1). The line rate is far
+       below the peak, so this needs a burst of more than eight rows at one
+       beat per cycle right after a wait.
+   * - Accumulator row-add proof bound
+     - ``acc_ctrl`` is bounded at 15 cycles, which reaches the adds of the
+       first eight slices of a row but not a second row through the adder.
+       Depth 24 did not finish within the time of a proof. The same property
+       runs at full size in simulation as ``a_add_once_after_accept`` in
+       ``sam_csyn_acc_checker``, bound in ``make test-unit-acc``.
    * - Sequencer step bound with two contexts
      - ``sam_seq_dec_checker`` allows 32,768 cycles per step, twice the bound
        of one context, because a step can wait behind a whole pass of the

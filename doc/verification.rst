@@ -1528,6 +1528,21 @@ Unit tests
        updating. The same hot columns in both banks, and a clear of one
        context beside an update of the same column of the other (40 pairs,
        offsets 0 to 4 cycles), checked by a sweep of both banks
+   * - acc
+     - The two accumulators of the store, driven by ingest events and read by
+       a hand-over reader in the place of the pass unit. A block of all 256
+       rows in random order, malformed and missing rows with flags, a
+       duplicate row, flushed blocks and a row cut by the flush, two blocks
+       interleaved, blocks that wait on a held hand-over (the first on the
+       block that closed first) and a third that finds none, a waiting block
+       that overflows its stage, accumulation disabled, reset in the middle of
+       a row, and 40 blocks of random traffic. The syndromes and masks of
+       every hand-over are compared with a reference computed from the
+       accepted rows by the testbench's log and antilog tables, every
+       fallback pulse with a reference pool that follows the assignment
+       rules, and pending and ready of every slot in every cycle. An
+       overflow of a holder's stage is accepted and counted, because the
+       reference does not model the adder's timing
    * - kes
      - Both solvers against the model over erasure sweeps and random columns,
        and byte flags: union below, at and above FLAG_LIMIT, flags inside E,
@@ -2288,6 +2303,20 @@ listed in the known issues.
        the ``upd_busy`` bit of the column's bank is low, whatever the other
        banks hold
      - Bounded, 9 cycles
+   * - ``acc_term``
+     - Every product of the accumulator's term unit equals byte *
+       alpha^(j(254 - r)), and zero for row 255, for every row, byte, lane and
+       j. Each product is compared with the package multiplier applied to the
+       byte and a power taken from antilogs built by doubling 1, and that
+       multiplier is compared with a shift-and-reduce product for every pair
+       of bytes
+     - Complete, a 3-cycle run from any state of the feed-forward pipeline
+   * - ``acc_ctrl``
+     - An accumulator adds a row at most once per slice, and only after
+       ingest accepted it into the block that holds or waits on the
+       accumulator, for one watched row of one watched slot
+     - Bounded, 15 cycles, which reaches the adds of the first eight slices
+       of a row
    * - ``out_queue``
      - Descriptors leave the drain's queue in push order, with their own
        slot, drop flag and words, and the queue never overflows
