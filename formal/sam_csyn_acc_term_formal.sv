@@ -44,11 +44,13 @@ module sam_csyn_acc_term_formal
     return table_bits;
   endfunction
 
-  csyn_vec_t        term       [SLICE_COLS];
-  row_t             row_delay  [   LATENCY];
-  word_t            data_delay [   LATENCY];
+  csyn_vec_t        term           [SLICE_COLS];
+  csyn_vec_t        expect_term    [SLICE_COLS];
+  word_t            data_q;
+  gf_t              power_q        [1:NUM_CSYN-1];
+  row_t             row_q;
+  row_t             row_qq;
   logic      [ 1:0] cycle = 2'd0;
-  gf_t              power      [  NUM_CSYN];
 
   sam_csyn_acc_term u_term (
       .clk(clk),
@@ -59,41 +61,46 @@ module sam_csyn_acc_term_formal
 
   always_ff @(posedge clk) begin
     if (cycle != 2'd3) cycle <= cycle + 2'd1;
-    row_delay[0]  <= in_row;
-    data_delay[0] <= in_data;
-    for (int k = 1; k < LATENCY; k++) begin
-      row_delay[k]  <= row_delay[k-1];
-      data_delay[k] <= data_delay[k-1];
-    end
+    data_q <= in_data;
+    row_q  <= in_row;
+    row_qq <= row_q;
   end
 
-  // X_r^j of the delayed row
-  assign power[0] = 8'h01;
-
+  // The proof has two parts, which together give term = y * alpha^(j(254 - r)). The reference
+  // pipeline takes its powers from antilogs built by doubling 1 and multiplies by the package
+  // multiplier, so its products equal the design's exactly when the power tables agree. The
+  // package multiplier in turn equals the shift-and-reduce product for every pair of bytes.
+  // Comparing the two multiplier forms in all 496 places did not finish, once does.
   for (genvar j = 1; j < NUM_CSYN; j++) begin : g_table
     localparam power_table_t POWERS = doubled_powers(j);
 
-    assign power[j] = POWERS[row_delay[LATENCY-1]];
+    always_ff @(posedge clk) begin
+      power_q[j] <= POWERS[in_row];
+    end
   end
 
-  // The proof has two parts, which together give term = y * alpha^(j(254 - r)). Each product
-  // equals the package multiplier applied to the byte and the reference power, and that
-  // multiplier equals the shift-and-reduce product for every pair of bytes. Comparing two
-  // multiplier forms 496 times over is too slow for the solver, once is not.
+  for (genvar lane = 0; lane < SLICE_COLS; lane++) begin : g_lane
+    always_ff @(posedge clk) begin
+      expect_term[lane][0] <= data_q[8*lane+:8];
+    end
+
+    for (genvar j = 1; j < NUM_CSYN; j++) begin : g_product
+      always_ff @(posedge clk) begin
+        expect_term[lane][j] <= gf_mul(data_q[8*lane+:8], power_q[j]);
+      end
+    end
+  end
+
   always_comb begin
     assert (gf_mul(factor_a, factor_b) == shift_multiply(factor_a, factor_b));
   end
 
   // every lane and power, once the pipeline holds inputs of the harness
-  for (genvar lane = 0; lane < SLICE_COLS; lane++) begin : g_lane
-    gf_t symbol;
-
-    assign symbol = data_delay[LATENCY-1][8*lane+:8];
-
+  for (genvar lane = 0; lane < SLICE_COLS; lane++) begin : g_check
     for (genvar j = 0; j < NUM_CSYN; j++) begin : g_power
       always_comb begin
         if (cycle >= 2'(LATENCY)) begin
-          assert (term[lane][j] == gf_mul(symbol, power[j]));
+          assert (term[lane][j] == expect_term[lane][j]);
         end
       end
     end
@@ -102,8 +109,8 @@ module sam_csyn_acc_term_formal
   // reach a nonzero product of the extension row's neighbour and of row 0
   always_comb begin
     if (cycle >= 2'(LATENCY)) begin
-      cover (row_delay[LATENCY-1] == 8'd254 && term[3][31] != 8'h00);
-      cover (row_delay[LATENCY-1] == 8'd0 && term[15][17] != 8'h00);
+      cover (row_qq == 8'd254 && term[3][31] != 8'h00);
+      cover (row_qq == 8'd0 && term[15][17] != 8'h00);
     end
   end
 
