@@ -140,10 +140,19 @@ module sam_csyn_acc_ctrl
 
   always_comb begin
     for (int a = 0; a < NUM_ACC; a++) begin
-      logic end_hit;
-      end_hit = end_valid && ((state_q[a] == ACC_OPEN && holder_q[a] == end_slot) ||
-                              (waiter_q[a] && !waiter_closed_q[a] && waiter_slot_q[a] == end_slot));
-      entry_base[a] = tail_q[a] + ptr_t'(end_hit && !end_duplicate && end_accept && collecting_q[a]);
+      logic holder_end;
+      logic waiter_end;
+      holder_end = end_valid && state_q[a] == ACC_OPEN && holder_q[a] == end_slot;
+      waiter_end = end_valid && waiter_q[a] && !waiter_closed_q[a] && waiter_slot_q[a] == end_slot;
+
+      // A waiting block that falls back at its end leaves the tail at the boundary, where a
+      // block that opens in the same cycle puts its first row.
+      if (waiter_end && end_duplicate) begin
+        entry_base[a] = boundary_q[a];
+      end else begin
+        entry_base[a] = tail_q[a] +
+            ptr_t'((holder_end || waiter_end) && !end_duplicate && end_accept && collecting_q[a]);
+      end
       stage_write_entry[a] = entry_base[a][ENTRY_W-1:0];
     end
   end
