@@ -1286,8 +1286,8 @@ of 11 beats of 144 bits in flops.
      - Area
      - Source
    * - Flops (built)
-     - 76,613.0 um2, 444,719 cells of which 132,073 registers, worst setup
-       slack +131.4 ps at 2,222 ps (slow corner), 29 ps to spare by the
+     - 76,583.9 um2, 444,672 cells of which 132,069 registers, worst setup
+       slack +160.5 ps at 2,222 ps (slow corner), 58 ps to spare by the
        layout estimate
      - ``make synth-unit-csyn_acc``
    * - Macros, estimate
