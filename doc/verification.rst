@@ -1535,8 +1535,10 @@ Unit tests
        duplicate row, flushed blocks and a row cut by the flush, two blocks
        interleaved, blocks that wait on a held hand-over (the first on the
        block that closed first) and a third that finds none, a waiting block
-       that overflows its stage, accumulation disabled, reset in the middle of
-       a row, and 40 blocks of random traffic. The syndromes and masks of
+       that overflows its stage, a waiting block that falls back at a
+       duplicate end in the cycle in which the next block opens on its
+       accumulator and sends its first beat, accumulation disabled, reset in
+       the middle of a row, and 40 blocks of random traffic. The syndromes and masks of
        every hand-over are compared with a reference computed from the
        accepted rows by the testbench's log and antilog tables, every
        fallback pulse with a reference pool that follows the assignment

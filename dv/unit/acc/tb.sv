@@ -739,6 +739,78 @@ module tb;
     case_end();
   endtask
 
+  // A waiting block falls back at a duplicate end in the cycle in which the next block opens on
+  // the same accumulator and sends its first beat.
+  task automatic case_waiter_dup();
+    word_t data;
+    case_begin("a waiting block falls back as the next one opens on its accumulator");
+    delay_start[0] = 1'b1;
+    delay_start[1] = 1'b1;
+    open_block(0, 1'b1);
+    open_block(1, 1'b1);
+    for (int i = 0; i < 6; i++) begin
+      ingest_row(0, i, 0, 5);
+      ingest_row(1, i + 50, 0, 5);
+    end
+    close_block(0);
+    close_block(1);
+    idle(READY_BOUND);
+    open_block(2, 1'b1);
+    for (int i = 0; i < 3; i++) ingest_row(2, i + 10, 0, 5);
+    flush_item();
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      item.beat_valid = 1'b1;
+      item.beat_slot = 2;
+      item.beat_row = 10;
+      item.beat_slice = slice_t'(slice);
+      item.beat_data = random_word();
+      item_full = 1'b1;
+      flush_item();
+    end
+    seen[3] = '0;
+    seen[3][5] = 1'b1;
+    data = random_word();
+    data[8*15+:8] = 8'h00;
+    item.end_valid = 1'b1;
+    item.end_slot = 2;
+    item.end_accept = 1'b0;
+    item.end_duplicate = 1'b1;
+    item.open_valid = 1'b1;
+    item.open_slot = 3;
+    item.open_enable = 1'b1;
+    item.beat_valid = 1'b1;
+    item.beat_slot = 3;
+    item.beat_row = 5;
+    item.beat_slice = 0;
+    item.beat_data = data;
+    item_full = 1'b1;
+    flush_item();
+    for (int slice = 1; slice < NUM_SLICES; slice++) begin
+      data = random_word();
+      if (slice == NUM_SLICES - 1) data[8*15+:8] = 8'h00;
+      item.beat_valid = 1'b1;
+      item.beat_slot = 3;
+      item.beat_row = 5;
+      item.beat_slice = slice_t'(slice);
+      item.beat_data = data;
+      item_full = 1'b1;
+      flush_item();
+    end
+    item.end_valid = 1'b1;
+    item.end_slot = 3;
+    item.end_accept = 1'b1;
+    item_full = 1'b1;
+    flush_item();
+    for (int i = 0; i < 4; i++) ingest_row(3, i + 100, 0, 5);
+    idle(DRAIN_WINDOW);
+    delay_start[0] = 1'b0;
+    delay_start[1] = 1'b0;
+    close_block(3);
+    close_block(2);
+    settle();
+    case_end();
+  endtask
+
   task automatic case_none();
     case_begin("no accumulator free, and accumulation disabled");
     open_block(0, 1'b1);
@@ -856,6 +928,7 @@ module tb;
     report("interleaved");
     case_wait();
     case_overflow();
+    case_waiter_dup();
     case_none();
     case_reset();
     report("reset");
