@@ -1194,25 +1194,30 @@ sparse pass keeps its maps and counters to itself.
      - Target run
    * - Hand-over with every port ready, no missing row and no flag, cycles
        from start to done
-     - 179
+     - 179, from the stand-in and from the accumulators
      - 200
      - ``make test-unit-csyn``
    * - The same with 10 missing rows
      - 275
      - 310
      - ``make test-unit-csyn``
-   * - The same with random flags (422 flag reads, every slice flagged)
-     - 780
-     - 798
+   * - The same with random flags (344 flag reads, every slice flagged)
+     - 702
+     - 720
      - ``make test-unit-csyn``
-   * - The same with 8 missing rows and random flags (335 reads)
-     - 693
-     - 799
+   * - The same with 8 missing rows and random flags (375 and 388 reads)
+     - 733 from the stand-in, 746 from the accumulators
+     - 839 and 852
+     - ``make test-unit-csyn``
+   * - The same with 5 missing rows, row 255 among them, and random flags
+       (405 and 313 reads)
+     - 763 from the stand-in, 671 from the accumulators
+     - 836 and 744
      - ``make test-unit-csyn``
    * - The same with 3 missing rows and flags in single slices and in both
-       slices of a word (81 reads, 5 slices)
-     - 341
-     - 394
+       slices of a word (80 and 81 reads, 5 slices)
+     - 340 from the stand-in, 341 from the accumulators
+     - 393 and 394
      - ``make test-unit-csyn``
    * - Hand-over offered to a re-pass, cycles from the offer to the start
      - 2 in the copy, 174, 197 and 74 when offered at reads 100, 1,357 and
@@ -1221,8 +1226,12 @@ sparse pass keeps its maps and counters to itself.
      - ``make test-unit-csyn``
 
 The targets are 200 cycles plus 11 per missing row, 1 per flag word read and
-16 per slice with flags. Each case of the testbench also runs a full pass of
-the same content into another bank and compares both banks and both counts.
+16 per slice with flags. The testbench feeds every block to the accumulators
+as ingest sends its rows. In most cases a stand-in then overrides their sums
+and masks with its own, which it changes outside their valid cycles, and the
+last four cases take the accumulators' values unchanged. Each case also runs
+a full pass of the same content into another bank and compares both banks
+and both counts with the content.
 
 The bound checker of the pass asserts that a hand-over never requests the
 buffer or the row flag table, that nothing but a hand-over drives the

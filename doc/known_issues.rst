@@ -510,6 +510,16 @@ Checks outside CI or incomplete
        whole CI run were made later on the current RTL (Layout and
        equivalence, Gate level, and the verification guide, Continuous
        integration).
+   * - Hand-over and sparse pass
+     - ``make test-unit-csyn`` passes with the accumulator stand-in and with
+       the accumulators, and the four rows of the pass whose lines moved
+       (M21, M60, M81 and M82) are killed. No mutant row has been drawn over
+       the new lines, no proof covers the hand-over or the sparse pass, and
+       no top-level test runs them, because the sequencer does not yet start
+       a pass with ``start_accum``. Synthesis of ``sam_csyn`` with the sparse
+       pass has not been run, so the area of its 8,192 map flops and the
+       timing of the 256-bit priority encoders that pick the next missing
+       row and the next masked row are not known.
    * - Mutants
      - ``make mutants`` runs in CI over the twelve units and their 88 rows.
        M74 to M91 were drawn over the lines changed for per-slot corrections,
