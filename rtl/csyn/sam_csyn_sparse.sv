@@ -39,12 +39,17 @@ module sam_csyn_sparse
   } flag_state_e;
 
   row_map_t                       zero_left;
+  row_map_t                       zero_rest;
+  logic                           zero_any;
   logic                           zero_fire;
 
   flag_state_e                    state;
   row_map_t                       word_rows      [  FLAG_WORDS];
   flag_idx_t                      word;
   row_map_t                       rows_left;
+  row_map_t                       rows_rest;
+  row_map_t                       load_rows;
+  logic                           rows_any;
   logic                           read_fire;
   logic        [RFLAG_RD_LAT-1:0] tag_valid;
   row_t                           tag_row        [RFLAG_RD_LAT];
@@ -71,22 +76,29 @@ module sam_csyn_sparse
     return row;
   endfunction
 
-  // zero writes, eleven per missing row
-  assign zero_valid = rst_n && zero_left != '0;
-  assign zero_row   = first_row(zero_left);
+  // Zero writes, eleven per missing row. The next row is found a row ahead, so that the
+  // priority encoder stays off the buffer request.
+  assign zero_valid = rst_n && zero_any;
   assign zero_fire  = zero_valid && zero_ready;
+  assign zero_rest  = zero_left & ~(row_map_t'(1) << zero_row);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       zero_left  <= '0;
+      zero_any   <= 1'b0;
+      zero_row   <= '0;
       zero_slice <= '0;
     end else if (start) begin
       zero_left  <= start_missing;
+      zero_any   <= start_missing != '0;
+      zero_row   <= first_row(start_missing);
       zero_slice <= '0;
     end else if (zero_fire) begin
       if (zero_slice == LAST_SLICE) begin
+        zero_left  <= zero_rest;
+        zero_any   <= zero_rest != '0;
+        zero_row   <= first_row(zero_rest);
         zero_slice <= '0;
-        zero_left  <= zero_left & ~(row_map_t'(1) << zero_row);
       end else begin
         zero_slice <= zero_slice + 1'b1;
       end
@@ -106,11 +118,10 @@ module sam_csyn_sparse
 
   // Visit the flag words in order. Each word's rows are read one per cycle, then the maps of
   // each of its two slices that holds a flag are written out.
-  assign rd_valid = rst_n && state == FLAG_READ && rows_left != '0 && !busy;
-  assign rd_row = first_row(rows_left);
+  assign rd_valid = rst_n && state == FLAG_READ && rows_any && !busy;
   assign rd_word = word;
   assign read_fire = rd_valid && rd_ready;
-  assign reads_end = state == FLAG_READ && rows_left == '0 && tag_valid[RFLAG_RD_LAT-2:0] == '0;
+  assign reads_end = state == FLAG_READ && !rows_any && tag_valid[RFLAG_RD_LAT-2:0] == '0;
 
   assign write_slice = slice_t'({word, half});
   assign write_last = lane == ((write_slice == LAST_SLICE) ? LAST_LANE_OF_BLOCK : LAST_LANE);
@@ -156,15 +167,35 @@ module sam_csyn_sparse
     end
   end
 
+  // pick the next row to read a read ahead, as for the zero writes
+  always_comb begin
+    load_rows = '0;
+    for (int k = 0; k < FLAG_WORDS; k++) begin
+      if (word == flag_idx_t'(k)) begin
+        load_rows = word_rows[k];
+      end
+    end
+  end
+
+  assign rows_rest = rows_left & ~(row_map_t'(1) << rd_row);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rows_any <= 1'b0;
+    end else if (state == FLAG_LOAD) begin
+      rows_any <= load_rows != '0;
+    end else if (read_fire) begin
+      rows_any <= rows_rest != '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state == FLAG_LOAD) begin
-      for (int k = 0; k < FLAG_WORDS; k++) begin
-        if (word == flag_idx_t'(k)) begin
-          rows_left <= word_rows[k];
-        end
-      end
+      rows_left <= load_rows;
+      rd_row    <= first_row(load_rows);
     end else if (read_fire) begin
-      rows_left <= rows_left & ~(row_map_t'(1) << rd_row);
+      rows_left <= rows_rest;
+      rd_row    <= first_row(rows_rest);
     end
   end
 
@@ -237,6 +268,6 @@ module sam_csyn_sparse
     end
   end
 
-  assign done = zero_left == '0 && state == FLAG_IDLE && !held_valid;
+  assign done = !zero_any && state == FLAG_IDLE && !held_valid;
 
 endmodule
