@@ -1484,6 +1484,7 @@ module tb;
   endtask
 
   row_map_t missing;
+  row_map_t handed_missing;
   row_map_t exact;
   row_map_t take;
   col_map_t flags_snapshot;
@@ -2163,12 +2164,12 @@ module tb;
     run_pass(5, 0, missing, 1'b1, '0);
     wait_pass();
     redo_cycles = pass_cycles;
-    exact = random_missing(5);
+    handed_missing = random_missing(5);
     take = random_missing(128);
     fill_slot(3, 0);
-    ingest_block(3, exact);
+    ingest_block(3, handed_missing);
     run_pass(5, 0, missing, 1'b1, '0, 1'b1, 2, take);
-    yield_at(yield_points[2], 3, 1, exact, 1'b0, 0, 1'b1);
+    yield_at(yield_points[2], 3, 1, handed_missing, 1'b0, 0, 1'b1);
     $display("csyn: combine of %0d taken rows yielded to a hand-over at request %0d, took %0d cycles less its yield, the re-pass %0d",
              $countones(taken_expect), yield_stop_index, pass_cycles, redo_cycles);
     check(pass_cycles <= redo_cycles + COMBINE_EXTRA, $sformatf(
