@@ -41,6 +41,7 @@ module sam_csyn_sparse
   row_map_t                       zero_left;
   row_map_t                       zero_rest;
   logic                           zero_any;
+  logic                           zero_pick;
   logic                           zero_fire;
 
   flag_state_e                    state;
@@ -76,8 +77,8 @@ module sam_csyn_sparse
     return row;
   endfunction
 
-  // Zero writes, eleven per missing row. The next row is found a row ahead, so that the
-  // priority encoder stays off the buffer request.
+  // Zero writes, eleven per missing row. The first row is found in the cycle after the start
+  // and each next one a row ahead, so that the priority encoder only feeds registers.
   assign zero_valid = rst_n && zero_any;
   assign zero_fire  = zero_valid && zero_ready;
   assign zero_rest  = zero_left & ~(row_map_t'(1) << zero_row);
@@ -86,13 +87,18 @@ module sam_csyn_sparse
     if (!rst_n) begin
       zero_left  <= '0;
       zero_any   <= 1'b0;
+      zero_pick  <= 1'b0;
       zero_row   <= '0;
       zero_slice <= '0;
     end else if (start) begin
       zero_left  <= start_missing;
-      zero_any   <= start_missing != '0;
-      zero_row   <= first_row(start_missing);
+      zero_any   <= 1'b0;
+      zero_pick  <= 1'b1;
       zero_slice <= '0;
+    end else if (zero_pick) begin
+      zero_any  <= zero_left != '0;
+      zero_pick <= 1'b0;
+      zero_row  <= first_row(zero_left);
     end else if (zero_fire) begin
       if (zero_slice == LAST_SLICE) begin
         zero_left  <= zero_rest;
@@ -268,6 +274,6 @@ module sam_csyn_sparse
     end
   end
 
-  assign done = !zero_any && state == FLAG_IDLE && !held_valid;
+  assign done = !zero_any && !zero_pick && state == FLAG_IDLE && !held_valid;
 
 endmodule
