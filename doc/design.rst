@@ -1171,7 +1171,12 @@ written, so no later reader of the slot meets a missing row before its zeros.
 
 The sparse pass holds 8,192 flops of maps, 1,536 of masks and two 256-bit
 row lists. The next row of each list is found by a priority encoder over 256
-bits. Synthesis of the store with these changes has not been run.
+bits into a register, a row ahead of its use, so no encoder drives a port.
+The first missing row is found in the cycle after the start. Synthesis of the
+sparse pass alone at the slow corner (``make synth-unit-csyn_sparse``) gives
+40,817 cells and 5,820.2 um2, with a worst setup slack of +23.4 ps at
+2,222 ps on the path from the missing-row list to the next missing row.
+Synthesis of the whole store with these changes has not been run.
 
 Yield to a hand-over
 ~~~~~~~~~~~~~~~~~~~~
@@ -1198,26 +1203,26 @@ sparse pass keeps its maps and counters to itself.
      - 200
      - ``make test-unit-csyn``
    * - The same with 10 missing rows
-     - 275
+     - 276
      - 310
      - ``make test-unit-csyn``
-   * - The same with random flags (344 flag reads, every slice flagged)
-     - 702
-     - 720
+   * - The same with random flags (341 flag reads, every slice flagged)
+     - 699
+     - 717
      - ``make test-unit-csyn``
-   * - The same with 8 missing rows and random flags (375 and 388 reads)
-     - 733 from the stand-in, 746 from the accumulators
-     - 839 and 852
+   * - The same with 8 missing rows and random flags (357 and 349 reads)
+     - 715 from the stand-in, 707 from the accumulators
+     - 821 and 813
      - ``make test-unit-csyn``
    * - The same with 5 missing rows, row 255 among them, and random flags
-       (405 and 313 reads)
-     - 763 from the stand-in, 671 from the accumulators
-     - 836 and 744
+       (398 and 321 reads)
+     - 756 from the stand-in, 679 from the accumulators
+     - 829 and 752
      - ``make test-unit-csyn``
    * - The same with 3 missing rows and flags in single slices and in both
-       slices of a word (80 and 81 reads, 5 slices)
-     - 340 from the stand-in, 341 from the accumulators
-     - 393 and 394
+       slices of a word (81 and 77 reads, 5 slices)
+     - 341 from the stand-in, 337 from the accumulators
+     - 394 and 390
      - ``make test-unit-csyn``
    * - Hand-over offered to a re-pass, cycles from the offer to the start
      - 2 in the copy, 174, 197 and 74 when offered at reads 100, 1,357 and

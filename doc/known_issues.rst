@@ -516,10 +516,11 @@ Checks outside CI or incomplete
        (M21, M60, M81 and M82) are killed. No mutant row has been drawn over
        the new lines, no proof covers the hand-over or the sparse pass, and
        no top-level test runs them, because the sequencer does not yet start
-       a pass with ``start_accum``. Synthesis of ``sam_csyn`` with the sparse
-       pass has not been run, so the area of its 8,192 map flops and the
-       timing of the 256-bit priority encoders that pick the next missing
-       row and the next masked row are not known.
+       a pass with ``start_accum``. Synthesis of the sparse pass alone meets
+       2,222 ps with +23.4 ps (``make synth-unit-csyn_sparse``), a thin
+       margin on the 256-bit priority encoder of the missing rows. Synthesis
+       of the whole ``sam_csyn`` with the hand-over and the accumulators has
+       not been run.
    * - Mutants
      - ``make mutants`` runs in CI over the twelve units and their 88 rows.
        M74 to M91 were drawn over the lines changed for per-slot corrections,
