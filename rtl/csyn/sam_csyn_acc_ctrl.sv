@@ -27,7 +27,7 @@ module sam_csyn_acc_ctrl
     output logic                                ready            [NUM_SLOTS],
     output logic                                slot_held        [NUM_SLOTS],
     output logic                                stage_write      [  NUM_ACC],
-    output logic   [$clog2(ACC_STAGE_ROWS)-1:0] stage_write_entry,
+    output logic   [$clog2(ACC_STAGE_ROWS)-1:0] stage_write_entry[  NUM_ACC],
     output logic                                stage_read       [  NUM_ACC],
     output logic   [$clog2(ACC_STAGE_ROWS)-1:0] stage_read_entry,
     output slice_t                              stage_read_slice,
@@ -113,7 +113,7 @@ module sam_csyn_acc_ctrl
   logic       free_found;
   acc_t       free_acc;
 
-  // state flags for the bound checker
+  // flag each state for the bound checker
   logic       acc_free       [   NUM_ACC];
   logic       acc_open       [   NUM_ACC];
   logic       acc_closed     [   NUM_ACC];
@@ -130,7 +130,34 @@ module sam_csyn_acc_ctrl
     assign acc_drain[a]    = state_q[a] == ACC_DRAIN;
   end
 
-  // status of each accumulator from its registers
+  // The entry of a beat is the tail after this cycle's end, which the pool's other events
+  // cannot change while the beat is written. Computing it from the registers keeps the hand-over
+  // finish off the entry path.
+  ptr_t entry_base[NUM_ACC];
+  logic row_start_q[NUM_ACC];
+  row_t row_start_row_q;
+  logic [ENTRY_W-1:0] row_start_entry_q[NUM_ACC];
+
+  always_comb begin
+    for (int a = 0; a < NUM_ACC; a++) begin
+      logic holder_end;
+      logic waiter_end;
+      holder_end = end_valid && state_q[a] == ACC_OPEN && holder_q[a] == end_slot;
+      waiter_end = end_valid && waiter_q[a] && !waiter_closed_q[a] && waiter_slot_q[a] == end_slot;
+
+      // A waiting block that falls back at its end leaves the tail at the boundary, where a
+      // block that opens in the same cycle puts its first row.
+      if (waiter_end && end_duplicate) begin
+        entry_base[a] = boundary_q[a];
+      end else begin
+        entry_base[a] = tail_q[a] +
+            ptr_t'((holder_end || waiter_end) && !end_duplicate && end_accept && collecting_q[a]);
+      end
+      stage_write_entry[a] = entry_base[a][ENTRY_W-1:0];
+    end
+  end
+
+  // derive each accumulator's status from its registers
   always_comb begin
     for (int a = 0; a < NUM_ACC; a++) begin
       holder_rows[a] = (waiter_q[a] ? boundary_q[a] : tail_q[a]) - head_q[a];
@@ -168,7 +195,6 @@ module sam_csyn_acc_ctrl
     take_n = '{default: 1'b0};
     row_start = '{default: 1'b0};
     stage_write = '{default: 1'b0};
-    stage_write_entry = '0;
     stage_read = '{default: 1'b0};
 
     // step the adder one beat, and pick the next row when a row ends
@@ -226,7 +252,7 @@ module sam_csyn_acc_ctrl
       endcase
     end
 
-    // row ends
+    // apply row ends
     if (end_valid) begin
       for (int a = 0; a < NUM_ACC; a++) begin
         if (state_n[a] == ACC_OPEN && holder_n[a] == end_slot) begin
@@ -253,20 +279,22 @@ module sam_csyn_acc_ctrl
       end
     end
 
-    // closes
+    // apply closes, which drop a row that never ended
     if (close_valid) begin
       for (int a = 0; a < NUM_ACC; a++) begin
         if (state_n[a] == ACC_OPEN && holder_n[a] == close_slot) begin
           state_n[a] = ACC_CLOSED;
+          collecting_n[a] = 1'b0;
           last_closed_n = acc_t'(a);
         end else if (waiter_n[a] && waiter_slot_n[a] == close_slot) begin
           waiter_closed_n[a] = 1'b1;
+          collecting_n[a] = 1'b0;
           last_closed_n = acc_t'(a);
         end
       end
     end
 
-    // opens, a free accumulator first, else one in hand-over nobody waits for
+    // assign opens, a free accumulator first, else one whose block closed
     if (open_valid) begin
       if (!open_enable) begin
         fb_disabled_n = 1'b1;
@@ -284,7 +312,7 @@ module sam_csyn_acc_ctrl
           holder_n[free_acc] = open_slot;
           take_n[free_acc]   = 1'b1;
         end else if (eligible[0] || eligible[1]) begin
-          // the accumulator whose block closed first
+          // wait on the accumulator whose block closed first
           free_acc = (eligible[0] && eligible[1]) ? !last_closed_n : acc_t'(eligible[1]);
           waiter_n[free_acc] = 1'b1;
           waiter_slot_n[free_acc] = open_slot;
@@ -296,7 +324,7 @@ module sam_csyn_acc_ctrl
       end
     end
 
-    // beats, a row's first beat takes a stage entry
+    // collect beats, a row's first beat taking a stage entry
     if (beat_valid) begin
       for (int a = 0; a < NUM_ACC; a++) begin
         if (state_n[a] == ACC_OPEN && holder_n[a] == beat_slot) begin
@@ -324,7 +352,6 @@ module sam_csyn_acc_ctrl
           end
           stage_write[a] = collecting_n[a];
         end
-        if (stage_write[a]) stage_write_entry = tail_n[a][ENTRY_W-1:0];
       end
     end
   end
@@ -376,10 +403,20 @@ module sam_csyn_acc_ctrl
     end
   end
 
-  // row numbers of the stage entries and the beat sideband
+  // write the row numbers of new entries a cycle late, like the beats, and carry the sideband
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_start_q <= '{default: 1'b0};
+    end else begin
+      row_start_q <= row_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_start_row_q   <= beat_row;
+    row_start_entry_q <= stage_write_entry;
     for (int a = 0; a < NUM_ACC; a++) begin
-      if (row_start[a]) entry_row_q[a][stage_write_entry] <= beat_row;
+      if (row_start_q[a]) entry_row_q[a][row_start_entry_q[a]] <= row_start_row_q;
     end
     pipe_acc_q[0]   <= add_acc_q;
     pipe_slot_q[0]  <= holder_q[add_acc_q];
@@ -393,7 +430,7 @@ module sam_csyn_acc_ctrl
     end
   end
 
-  // outputs
+  // drive the slot status and the adds
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       pending[s]   = 1'b0;
