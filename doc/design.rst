@@ -1341,7 +1341,12 @@ written, so no later reader of the slot meets a missing row before its zeros.
 
 The sparse pass holds 8,192 flops of maps, 1,536 of masks and two 256-bit
 row lists. The next row of each list is found by a priority encoder over 256
-bits. Synthesis of the store with these changes has not been run.
+bits into a register, a row ahead of its use, so no encoder drives a port.
+The first missing row is found in the cycle after the start. Synthesis of the
+sparse pass alone at the slow corner (``make synth-unit-csyn_sparse``) gives
+40,817 cells and 5,820.2 um2, with a worst setup slack of +23.4 ps at
+2,222 ps on the path from the missing-row list to the next missing row.
+Synthesis of the whole store with these changes has not been run.
 
 Yield to a hand-over
 ~~~~~~~~~~~~~~~~~~~~
@@ -1364,25 +1369,30 @@ sparse pass keeps its maps and counters to itself.
      - Target run
    * - Hand-over with every port ready, no missing row and no flag, cycles
        from start to done
-     - 179
+     - 179, from the stand-in and from the accumulators
      - 200
      - ``make test-unit-csyn``
    * - The same with 10 missing rows
-     - 275
+     - 276
      - 310
      - ``make test-unit-csyn``
-   * - The same with random flags (422 flag reads, every slice flagged)
-     - 780
-     - 798
+   * - The same with random flags (341 flag reads, every slice flagged)
+     - 699
+     - 717
      - ``make test-unit-csyn``
-   * - The same with 8 missing rows and random flags (335 reads)
-     - 693
-     - 799
+   * - The same with 8 missing rows and random flags (357 and 349 reads)
+     - 715 from the stand-in, 707 from the accumulators
+     - 821 and 813
+     - ``make test-unit-csyn``
+   * - The same with 5 missing rows, row 255 among them, and random flags
+       (398 and 321 reads)
+     - 756 from the stand-in, 679 from the accumulators
+     - 829 and 752
      - ``make test-unit-csyn``
    * - The same with 3 missing rows and flags in single slices and in both
-       slices of a word (81 reads, 5 slices)
-     - 341
-     - 394
+       slices of a word (81 and 77 reads, 5 slices)
+     - 341 from the stand-in, 337 from the accumulators
+     - 394 and 390
      - ``make test-unit-csyn``
    * - Hand-over offered to a re-pass, cycles from the offer to the start
      - 2 in the copy, 174, 197 and 74 when offered at reads 100, 1,357 and
@@ -1391,8 +1401,12 @@ sparse pass keeps its maps and counters to itself.
      - ``make test-unit-csyn``
 
 The targets are 200 cycles plus 11 per missing row, 1 per flag word read and
-16 per slice with flags. Each case of the testbench also runs a full pass of
-the same content into another bank and compares both banks and both counts.
+16 per slice with flags. The testbench feeds every block to the accumulators
+as ingest sends its rows. In most cases a stand-in then overrides their sums
+and masks with its own, which it changes outside their valid cycles, and the
+last four cases take the accumulators' values unchanged. Each case also runs
+a full pass of the same content into another bank and compares both banks
+and both counts with the content.
 
 The bound checker of the pass asserts that a hand-over never requests the
 buffer or the row flag table, that nothing but a hand-over drives the
