@@ -301,6 +301,9 @@ holds one module, and every port is connected by name.
      - The source map of a combine
    * - sam_seq_deadline
      - The deadline count of each syndrome bank
+   * - sam_seq_accum
+     - The hold of the next first pass while its block accumulates, and the
+       ACCUMULATED record of each slot
    * - sam_seq_dec
      - One decode context, instantiated twice: pass control, erased rows,
        byte flags, post-processing, its bank's values and its block
@@ -538,6 +541,58 @@ the bank select into the vote counters, and the longest path left runs from
 the vote event register into the vote counters. The whole design has not
 been synthesized with two contexts.
 
+Accumulated first passes
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A block whose column syndromes were accumulated at ingest gets a short first
+pass, the hand-over, in place of the full syndrome pass. The next first pass
+in block order waits while ``synpass.accum_pending`` of its slot is high, and
+its request carries ``start_accum``, which is ``synpass.accum_ready`` of the
+slot when the request is made. The store lowers ready only when the
+hand-over starts, and pending never rises again for a closed block, so the
+value taken with the request is still the one in force when the pass unit
+takes the start. sam_seq_accum selects both bits for the slot at the pass
+pointer by a compare per slot, so that a slot number past the sixth reads
+nothing. A re-pass and a combine pass always start with ``start_accum`` low.
+Every other rule of the first pass stays as it was: the free bank, the
+context binding at the pass start, the row table load during the pass,
+DEADLINE counted from the done, and the yield of a re-pass.
+
+Each slot keeps one ACCUMULATED bit. The open clears it and the start of the
+block's first pass sets it to ``start_accum``. Nothing else writes it, so a
+re-decoded block keeps the bit of its first pass, and its context copies the
+bit into beat 0 bit 29 (DB_ACCUMULATED) of the descriptor. A drop record
+never has it.
+
+A context binds its block when the first pass starts and loads the row table
+while the pass runs. A full pass (2,834 cycles, ``make test-unit-csyn``)
+always outlasted the load of 256 rows, but a hand-over of about 176 cycles
+does not. The context leaves its load state only when both the load's done
+and the pass done of its bank have been seen, in either order, so no change
+was needed. The assertion ``a_col_after_load`` in sam_seq_dec_checker states
+it for every column job.
+
+The unit testbench drives the pending and ready bits of each slot, gives a
+hand-over its own length and checks ACCUMULATED in every descriptor. Random
+segments let none, half or all blocks accumulate, with waits of up to 600
+cycles after the close and a fallback for one block in ten. The cases below
+run in ``make test-unit-seq``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - accum_handover_before_load
+     - Eight blocks with 176-cycle hand-overs and 300-cycle row table loads.
+       Every hand-over ended before its load, and every job came after both
+   * - accum_pending_holds_next_pass
+     - A pending block holds back its own first pass and that of the block
+       behind it for 3,000 cycles, then takes a hand-over, and a block that
+       falls back takes a full pass
+   * - accum_redecode_keeps_bit
+     - A held block with a hand-over keeps ACCUMULATED through its re-decode
+
 Byte flags in ingest
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -634,6 +689,121 @@ is allocated again, and that wr_busy is high with every ingest write. The
 ingest unit test reads the flags of a block from its last row on as soon as
 the close is reported, for a close on the last beat, by flush and by a row of
 a block two numbers later (``make test-unit-ing``).
+
+Accumulation events in ingest
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ingest tells the syndrome store what it writes into each slot, so that the
+store can accumulate the column syndromes of a block as its rows arrive. The
+events leave on ``acc_out`` (``sam_accin_if``) from sam_ing_acc, which takes
+the decisions that ingest already makes for its buffer writes and close
+walk. Only a block that holds a slot sends events, and only in read mode. A
+late row, a row of a dropped block, a staged row and a beat discarded in write
+mode send nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Sent
+     - Cycles after the beat is handled
+   * - open
+     - With the slot allocation, carrying ACCUM.ENABLE as it is in that cycle
+     - 1
+   * - beat
+     - With each buffer write of the row, as slice 0 to 10. Bytes and flags
+       of lanes with TKEEP low, and lane 15 of beat 10, are zero
+     - 1
+   * - end
+     - At the TLAST beat of a row that sent a beat
+     - 2
+   * - end of a cut row
+     - When a flush meets the row in mid-row, with end_accept low
+     - 1
+   * - close
+     - For each slot-holding block that a first beat, a row end or a flush
+       closes
+     - 1 for a close by a first beat or a flush, 2 for a close by the
+       256th row, later when queued
+
+A row end carries its accept and duplicate bits as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - end_accept
+     - end_duplicate
+   * - First copy of its row number, well-formed
+     - 1
+     - 0
+   * - First copy, malformed or past 11 beats
+     - 0
+     - 0
+   * - Any later copy of the row number
+     - 0
+     - 1
+   * - Row cut by a flush
+     - 0
+     - As its first beat found it
+
+The end goes out one cycle after the row's last beat event, so at the latest
+it comes with the next row's first beat, and the store handles the end
+first. Beats past the eleventh are not sent, and the end of an overlong row
+still comes at its TLAST. A flush cuts the row in flight before any beat of
+its cycle, so the cut row's last beat went out a cycle earlier and its end
+can go with the closes of the flush.
+
+One handled beat can close up to two blocks with its first beat, and the row
+end of the cycle before can close a third, so the closes pass through a
+four-entry queue in stream order, the older block first as in the close walk.
+The head leaves in the cycle it arrives. The close walk reports a block on
+``sam_slot_if`` at least six cycles after the beat that closed it, and walks
+of eight cycles each follow one another, so every close event leads its
+close record by four cycles or more, also when closes queue.
+
+The checker sam_ing_acc_checker, bound into sam_ing, states these rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - a_event_mode, a_event_range
+     - Opens and beats come in read mode only, and every slot and slice is
+       in range
+   * - a_open_closed, a_beat_open
+     - A block opens into a slot with no open block, no later than its first
+       beat
+   * - a_beat_first, a_beat_next
+     - A row's beats come in slice order in one slot, and a row's end comes
+       no later than the next row's first beat
+   * - a_end_row
+     - Each end belongs to the row in flight, and never has both bits set
+   * - a_close_open, a_close_after_end
+     - A block closes once, no earlier than the end of its last row, and no
+       beat of its slot comes with the close
+   * - a_close_lead
+     - The close record on ``sam_slot_if`` comes four or more cycles after
+       the close event of its slot
+   * - a_close_queue
+     - The close queue never overflows
+
+The ingest unit testbench builds every event from its own model of the row
+rules and compares each kind in order, in every case of ``make
+test-unit-ing``. The accumulation case counts the events of well-formed,
+malformed, duplicate (both copies well-formed, malformed then well-formed,
+and well-formed then malformed), late and write-mode rows, a flush in
+mid-row, a block two numbers later, a reposition, the 256th row, a malformed
+256th row, an open with ACCUM.ENABLE low and a reset in mid-row. Over the
+whole run the unit sent 84 opens, 87,352 beats (one for each buffer write),
+7,474 accepted, 511 refused and 167 duplicate ends and 82 closes, and every
+open matched a slot allocation.
+
+A malformed 256th row closes its block with no row report ahead of the close
+walk, which leaves the close event exactly four cycles of lead. On a copy
+whose close events were delayed by one cycle, ``a_close_lead`` fails in that
+case.
 
 Solvers
 -------
@@ -1124,8 +1294,9 @@ idle.
 
 The added logic is a 4-bit compare and a few gates on the request valid of
 each side and one more source for the registers loaded at a start, all from
-registers, so no new long path is made. The saved registers hold 796 bits
-(three 256-bit maps among them) and the waiting register 261 bits.
+registers, so no new long path is made. The saved registers hold 797 bits,
+three 256-bit maps and a 3-bit phase among them. The waiting register holds
+262 bits, ``start_accum`` among them.
 
 .. list-table::
    :header-rows: 1
@@ -1169,6 +1340,133 @@ The bound checker of the pass asserts that a first pass in a yield never
 requests the re-pass's slot or the retained slot, on the buffer or the flag
 table, that no combine or flag write happens during it, that the hand-over
 finds nothing in flight and that each yield is followed by one resume.
+
+Hand-over of accumulated syndromes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A first pass started with ``start_accum`` takes the column syndromes that the
+accumulators built at ingest instead of reading the slot. In its first cycle
+the bank's nonzero and flagged column maps are cleared. ``accho.start`` follows
+a cycle later with the slot, and from the cycle after that one slice of the
+accumulator is read every 16 cycles. Each slice arrives the cycle after its
+read and is loaded into the column shadow, which writes its 16 columns (15 in
+slice 10) into the bank and sets the nonzero map as in a full pass. The reads
+are spaced so that a slice reaches the shadow in the cycle in which the
+previous one writes its last column. The shadow, its drain and the Horner
+accumulators sit in ``sam_csyn_columns``, which either path loads, and the
+accumulator reads in ``sam_csyn_hand``.
+
+``accho.finish`` pulses in the cycle in which slice 10 arrives. The unit takes
+the flag-word masks in that same cycle, because the accumulator can be taken
+by another block from the next one. A hand-over never reads the buffer or the
+row flag table. Since the flagged map was cleared, every column flag map of
+the bank reads as zero until the sparse pass writes it.
+
+Sparse pass
+~~~~~~~~~~~
+
+If the block has a missing row or a mask bit, ``sam_csyn_sparse`` starts at
+``accho.finish``, while the shadow still writes slice 10. It runs two streams
+side by side:
+
+- Zero writes go to the buffer, eleven per missing row, one row after the
+  other from the lowest. Nothing is read from the buffer.
+- The flag words are visited in order, k = 0 to 5. Every row whose mask bit k
+  is set and that is not missing is read once at word k. The 32 bits of each
+  response are set at the row's place in 32 column maps of 256 bits, which
+  are cleared at the start of each word. Once the last response of the word
+  has arrived, the maps of slice 2k and of slice 2k+1 are written into the
+  bank's flag macro if that slice holds a flag (16 writes, 15 for slice 10).
+  A written map with a flag sets the flagged map. The upper half of word 5
+  holds no slice and is dropped.
+
+Every flag word is visited whatever FLAG_LIMIT and the erasure mask say. Flag
+reads wait while ``wr_busy`` of the slot is high, as in a full pass. The pass
+counts the bits of every response into ``done_flagged``. A row outside the
+mask holds no flag in the word, so the count equals that of a full pass of
+the same content. A full first pass writes nothing into the row status table,
+and neither does the sparse pass. ``done`` follows once the shadow has written
+its last column, the last zero write was accepted and the last map was
+written, so no later reader of the slot meets a missing row before its zeros.
+
+The sparse pass holds 8,192 flops of maps, 1,536 of masks and two 256-bit
+row lists. The next row of each list is found by a priority encoder over 256
+bits into a register, a row ahead of its use, so no encoder drives a port.
+The first missing row is found in the cycle after the start. Synthesis of the
+sparse pass alone at the slow corner (``make synth-unit-csyn_sparse``) gives
+40,817 cells and 5,820.2 um2, with a worst setup slack of +23.4 ps at
+2,222 ps on the path from the missing-row list to the next missing row.
+Synthesis of the whole store with these changes has not been run.
+
+Yield to a hand-over
+~~~~~~~~~~~~~~~~~~~~
+
+A hand-over start is a first pass for the yield. The waiting register also
+holds ``start_accum``, and a launch from it starts the hand-over in place of
+the reads. The flag map unit of the re-pass stays paused through the
+hand-over and the sparse pass, at the first row of the slice where it
+stopped. The saved registers are the same as for a plain first pass, because
+the hand-over changes only what a plain first pass changes (phase, slot,
+bank and missing map, and the shadow, which is empty at the yield). The
+sparse pass keeps its maps and counters to itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Target run
+   * - Hand-over with every port ready, no missing row and no flag, cycles
+       from start to done
+     - 179, from the stand-in and from the accumulators
+     - 200
+     - ``make test-unit-csyn``
+   * - The same with 10 missing rows
+     - 276
+     - 310
+     - ``make test-unit-csyn``
+   * - The same with random flags (341 flag reads, every slice flagged)
+     - 699
+     - 717
+     - ``make test-unit-csyn``
+   * - The same with 8 missing rows and random flags (357 and 349 reads)
+     - 715 from the stand-in, 707 from the accumulators
+     - 821 and 813
+     - ``make test-unit-csyn``
+   * - The same with 5 missing rows, row 255 among them, and random flags
+       (398 and 321 reads)
+     - 756 from the stand-in, 679 from the accumulators
+     - 829 and 752
+     - ``make test-unit-csyn``
+   * - The same with 3 missing rows and flags in single slices and in both
+       slices of a word (81 and 77 reads, 5 slices)
+     - 341 from the stand-in, 337 from the accumulators
+     - 394 and 390
+     - ``make test-unit-csyn``
+   * - Hand-over offered to a re-pass, cycles from the offer to the start
+     - 2 in the copy, 174, 197 and 74 when offered at reads 100, 1,357 and
+       2,504
+     - one slice and its pipeline (296)
+     - ``make test-unit-csyn``
+
+The targets are 200 cycles plus 11 per missing row, 1 per flag word read and
+16 per slice with flags. The testbench feeds every block to the accumulators
+as ingest sends its rows. In most cases a stand-in then overrides their sums
+and masks with its own, which it changes outside their valid cycles, and the
+last four cases take the accumulators' values unchanged. Each case also runs
+a full pass of the same content into another bank and compares both banks
+and both counts with the content.
+
+The bound checker of the pass asserts that a hand-over never requests the
+buffer or the row flag table, that nothing but a hand-over drives the
+accumulator port, that a sparse pass only writes zeros into missing rows of
+its slot, that it reads the row flag table only at arrived rows and words that
+the mask taken at ``accho.finish`` names, that ``done`` comes only after every
+zero write was accepted, and that a yield into a hand-over lasts until its
+``done`` and resumes the re-pass once. The bound checker of
+``sam_csyn_columns`` asserts that no slice reaches the shadow before the
+previous one is written and that the two paths never load it together.
 
 Flagged-byte count
 ~~~~~~~~~~~~~~~~~~
@@ -1234,6 +1532,131 @@ sequencer's pass boundary of a context reads only the bit of its own bank.
 
 The path never waits for a macro, because no pass writes a bank in which a
 context decodes. ``a_pass_bank`` in the store's checker asserts this.
+
+Accumulators
+~~~~~~~~~~~~
+
+Two accumulators (NUM_ACC) in sam_csyn_acc form S_0 to S_31 of every column
+while a block's rows arrive, so the block's first pass can be a hand-over of
+about 180 cycles instead of a read of the whole slot. An accumulator holds one
+block. Its syndromes are kept as 11 slices of 16 column vectors, 4,096 bits
+each, with a valid bit per slice, and beside them the 6-bit flag-word mask of
+each of the 256 rows. A take clears only the valid bits and the masks, and a
+slice whose bit is clear reads as zero, so no sweep is needed and a block can
+take an accumulator in the cycle after the previous block left it.
+
+Each accumulator has a stage of eight rows (ACC_STAGE_ROWS), which holds the
+row being collected and the accepted rows that wait to be added, with the
+data and flags of each beat. A row's first beat takes the entry at the tail
+of the stage. Its end with ``end_accept`` queues the entry, and an end
+without it frees the entry again. A close drops a row that has not ended.
+Beats and row numbers are written into the stage a cycle after they arrive,
+which keeps the pool's decisions off the write enables. The adder takes a
+row only in the cycle after its end, so the late write never shows. One adder serves both stages, one beat per
+cycle. It reads a beat from the head of a stage, looks up the row's 31
+locator powers X_r^j by table (all zero for row 255), multiplies the 16 bytes
+by each of them in 496 general multipliers, and adds the 16 column vectors
+into their slice by a read-modify-write in one cycle, with S_0 taking the
+bytes themselves. The power tables and the multipliers have a register stage
+each (sam_csyn_acc_term), so a slice is written three cycles after its beat
+leaves the stage. The adder moves from slice 10 of one row to slice 0 of the
+next without a gap. When both stages hold rows that may be added, it takes
+rows from them in turn. While it adds a row, it also sets bit k of the row's
+mask when any flag of slices 2k and 2k+1 is set.
+
+An open with ``open_enable`` takes the lowest free accumulator. When neither
+is free, the block waits on an accumulator whose block has closed and that no
+other block waits on, the one that closed first if both qualify. Its rows go
+into that accumulator's stage behind the rows of the closed block, which are
+still added first, and the block takes the accumulator when the hand-over
+ends. The adder skips a stage whose head row belongs to a waiting block, so
+the other accumulator's rows are never held back.
+
+.. list-table:: Fallbacks, one pulse of ``stat`` per block
+   :header-rows: 1
+
+   * - Cause
+     - Event
+     - Pulse
+   * - Accumulation disabled
+     - Open with ``open_enable`` low
+     - ``acc_fb_disabled``
+   * - No accumulator
+     - Open that finds no free accumulator and none to wait on
+     - ``acc_fb_none``
+   * - Duplicate row
+     - ``end_duplicate`` for an open accumulated block
+     - ``acc_fb_dup``
+   * - Stage overflow
+     - A row's first beat that finds all eight entries queued, for the holder
+       or for a waiting block
+     - ``acc_fb_ovf``
+
+A fallback drops the block's queued rows at once. The row that the adder has
+started is finished, and the accumulator is free once its last slice is
+written, at most 17 cycles after the fallback (``a_drain_bounded``). A block
+that waits and falls back drops only its own rows. Note that a hand-over
+that waits for a free bank shows as a stage overflow of the block that waits
+on its accumulator.
+
+.. list-table:: Slot status on ``accho``
+   :header-rows: 1
+
+   * - Signal
+     - High
+   * - ``pending[s]``
+     - From the open that took or waits on an accumulator, until the block
+       falls back or has closed with its last accepted row written
+   * - ``ready[s]``
+     - From the end of ``pending[s]`` without a fallback until the hand-over
+       of slot s starts
+
+The pass unit pulses ``start`` with ``start_slot`` of a ready slot, reads
+slice by slice with ``rd_valid`` and ``rd_slice``, and gets the 16 column
+vectors on ``rd_data`` in the next cycle, with lane 15 of slice 10 at zero.
+``mask`` shows the 256 masks of the block from the cycle of ``start`` until
+``finish``. After ``finish`` the accumulator is free, or taken by its waiting
+block. A hand-over read and an add never meet in one accumulator, because a
+block is ready only after its last add and a waiting block adds only after
+the take, so each accumulator needs one read port for both.
+
+The storage is flops, one 4,096-bit register per slice behind an 11-to-1
+read select, chosen by area as the table below shows. The adder reads and
+writes a slice in every cycle, also at a row's wrap from slice 10 to slice 0
+and between rows of the two accumulators, so single-port macros would need
+two banks, as the encoder's column state has. Each stage entry is an array
+of 11 beats of 144 bits in flops.
+
+.. list-table:: Accumulator storage
+   :header-rows: 1
+
+   * - Choice
+     - Area
+     - Source
+   * - Flops (built)
+     - 76,583.9 um2, 444,672 cells of which 132,069 registers, worst setup
+       slack +160.5 ps at 2,222 ps (slow corner), 58 ps to spare by the
+       layout estimate
+     - ``make synth-unit-csyn_acc``
+   * - Macros, estimate
+     - about 81,000 um2, 92,000 um2 with the placement halo
+     - the macro size in the platform's LEF files and the flop build's cell
+       list, as below
+
+The macro estimate takes 32 macros of 64 x 256 (fakeram7_64x256, 33.25 um x
+46.8 um, 1,556.1 um2 each) in two banks of 16 for even and odd slices, as the
+encoder's column state has, with both accumulators in 22 of the 64 words.
+That is 49,795 um2 of macros, or 60,550 um2 with the 2 um halo of the layout
+configuration. Around them stays the flop build less its 90,112 slice
+registers (26,277 um2 of DFFHQNx1) and their write enables, 11-to-1 selects
+and adding XORs, which the cell list puts at about 19,000 um2 (mostly the
+OAI22, AO32 and XOR2 cells). That leaves about 31,300 um2 of stages, term
+unit, masks and pool. The macro build would also need a bypass for a row's
+wrap from slice 10 to slice 0, where a read and a write fall into the same
+bank, which the estimate leaves out. The accumulators were synthesized alone
+through the synthesis script of the units, and their longest path runs
+through a multiplier of the term unit. ``make synth-unit-csyn``, the whole
+store with them, was not run.
 
 Write path
 ----------

@@ -80,8 +80,10 @@ Every unit and feature of the requirements is built and tested at the top
 level, and so are the first three items of the later work: per-byte
 reliability erasures, combining two reads of one block, and two blocks decoded
 at once in two decode contexts (DECODE.CONTEXTS, STATUS.CTX_BUSY and
-CNT_OVERLAP included). The other later items (C2 syndromes at ingest and error
-histograms) are not started.
+CNT_OVERLAP included). Of C2 syndromes at ingest, only the two accumulators
+of the syndrome store are built. In this tree ingest sends no accumulation
+events and the pass unit tied off the hand-over, so every block still takes a
+full pass. Error histograms are not started.
 
 Weaknesses
 ----------
@@ -91,6 +93,22 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Accumulator stage overflow at the port's peak rate
+     - The two stages share one adder, which adds one beat per cycle, the
+       port's peak. A stage that holds rows from a wait takes turns with the
+       other stage, so while rows arrive at the peak for the other block,
+       that block's stage is served at half rate and can fill. The block then
+       falls back with an overflow. The reference of ``make test-unit-acc``
+       does not model the adder's timing and accepts such an overflow, and
+       counts it (0 in the random case with seed 1). The line rate is far
+       below the peak, so this needs a burst of more than eight rows at one
+       beat per cycle right after a wait.
+   * - Accumulator row-add proof bound
+     - ``acc_ctrl`` is bounded at 15 cycles, which reaches the adds of the
+       first eight slices of a row but not a second row through the adder.
+       Depth 24 did not finish within the time of a proof. The same property
+       runs at full size in simulation as ``a_add_once_after_accept`` in
+       ``sam_csyn_acc_checker``, bound in ``make test-unit-acc``.
    * - Sequencer step bound with two contexts
      - ``sam_seq_dec_checker`` allows 32,768 cycles per step, twice the bound
        of one context, because a step can wait behind a whole pass of the
@@ -518,6 +536,17 @@ Checks outside CI or incomplete
        whole CI run were made later on the current RTL (Layout and
        equivalence, Gate level, and the verification guide, Continuous
        integration).
+   * - Hand-over and sparse pass
+     - ``make test-unit-csyn`` passes with the accumulator stand-in and with
+       the accumulators, and the four rows of the pass whose lines moved
+       (M21, M60, M81 and M82) are killed. No mutant row has been drawn over
+       the new lines, no proof covers the hand-over or the sparse pass, and
+       no top-level test runs them, because the sequencer does not yet start
+       a pass with ``start_accum``. Synthesis of the sparse pass alone meets
+       2,222 ps with +23.4 ps (``make synth-unit-csyn_sparse``), a thin
+       margin on the 256-bit priority encoder of the missing rows. Synthesis
+       of the whole ``sam_csyn`` with the hand-over and the accumulators has
+       not been run.
    * - Mutants
      - ``make mutants`` runs in CI over the twelve units and their 88 rows.
        M74 to M91 were drawn over the lines changed for per-slot corrections,

@@ -8,3 +8,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sam_seq_slots.sv" -match "*redo_stat
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sam_seq_hold.sv" -match "*release_wait*"
 // rows fed to the solver cores, read only by the bound solver checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kes/sam_kes.sv" -match "*front_row*"
+// accumulator state flags read only by the bound accumulator checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csyn/sam_csyn_acc_ctrl.sv" -match "*'acc_free'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csyn/sam_csyn_acc_ctrl.sv" -match "*'acc_open'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csyn/sam_csyn_acc_ctrl.sv" -match "*'acc_closed'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csyn/sam_csyn_acc_ctrl.sv" -match "*'acc_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csyn/sam_csyn_acc_ctrl.sv" -match "*'acc_handover'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csyn/sam_csyn_acc_ctrl.sv" -match "*'acc_drain'*"
