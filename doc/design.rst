@@ -1566,7 +1566,7 @@ mask when any flag of slices 2k and 2k+1 is set.
 
 An open with ``open_enable`` takes the lowest free accumulator. When neither
 is free, the block waits on an accumulator whose block has closed and that no
-other block waits on, the one that closed first if both qualify. Its rows go
+other block waits on, the one whose block opened first if both qualify. Its rows go
 into that accumulator's stage behind the rows of the closed block, which are
 still added first, and the block takes the accumulator when the hand-over
 ends. The adder skips a stage whose head row belongs to a waiting block, so

@@ -719,8 +719,9 @@ exactly the rows that a pass would read.
 When a block opens into a slot with ACCUM.ENABLE set, it takes a free
 accumulator, which starts from zero. When none is free, it takes an
 accumulator whose block has closed and that no other block waits for (the one
-that closed first when both qualify), and its accepted rows wait in its stage
-until that accumulator's hand-over ends. A stage that waits never holds back
+whose block opened first when both qualify, because its hand-over comes
+first), and its accepted rows wait in its stage until that accumulator's
+hand-over ends. A stage that waits never holds back
 the rows of the other open block. A dropped block takes no accumulator.
 
 .. list-table:: Fallback to a syndrome pass
@@ -775,11 +776,14 @@ the hand-over and the sparse pass have ended and the row table has been
 loaded. No correction, drain read or re-pass of the slot reaches a missing
 row before its zeros have been written.
 
-With DECODE.CONTEXTS = 2 and every port ready, the first column job of an
-accumulated block with no missing row and no flag comes within 400 cycles of
-the later of its close and the first cycle in which a context is free and no
-other row table load runs. Each missing row adds 11 cycles, each flag word
-read 1 and each slice with flags 16. A clean accumulated block is read from
+With DECODE.CONTEXTS = 2 and every port ready, the context of an accumulated
+block with no missing row and no flag requests its first column job within
+400 cycles of the later of its close and the first cycle in which a context is
+free and no other row table load runs. Each missing row adds 11 cycles, each
+flag word read 1 and each slice with flags 16. The solvers then take the job
+by the engine priority of Decode contexts, so when an older block in the first
+two half-iterations of its first decode holds them, as after a FLUSH that
+closes two blocks at once, the job waits for that block's column pass. A clean accumulated block is read from
 the buffer once, by the drain.
 
 ACCUM.ENABLE is sampled when a block opens, so a write affects blocks that

@@ -1566,7 +1566,7 @@ Unit tests
        rows in random order, malformed and missing rows with flags, a
        duplicate row, flushed blocks and a row cut by the flush, two blocks
        interleaved, blocks that wait on a held hand-over (the first on the
-       block that closed first) and a third that finds none, a waiting block
+       block that opened first) and a third that finds none, a waiting block
        that overflows its stage, a waiting block that falls back at a
        duplicate end in the cycle in which the next block opens on its
        accumulator and sends its first beat, accumulation disabled, reset in

@@ -81,8 +81,8 @@ module sam_csyn_acc_ctrl
   logic       collecting_n   [   NUM_ACC];
   logic       row_start      [   NUM_ACC];
   row_t       entry_row_q    [   NUM_ACC] [ACC_STAGE_ROWS];
-  acc_t       last_closed_q;
-  acc_t       last_closed_n;
+  acc_t       last_opened_q;
+  acc_t       last_opened_n;
 
   logic       add_busy_q;
   logic       add_busy_n;
@@ -180,7 +180,7 @@ module sam_csyn_acc_ctrl
     tail_n = tail_q;
     boundary_n = boundary_q;
     collecting_n = collecting_q;
-    last_closed_n = last_closed_q;
+    last_opened_n = last_opened_q;
     add_busy_n = add_busy_q;
     add_acc_n = add_acc_q;
     add_slice_n = add_slice_q;
@@ -285,11 +285,9 @@ module sam_csyn_acc_ctrl
         if (state_n[a] == ACC_OPEN && holder_n[a] == close_slot) begin
           state_n[a] = ACC_CLOSED;
           collecting_n[a] = 1'b0;
-          last_closed_n = acc_t'(a);
         end else if (waiter_n[a] && waiter_slot_n[a] == close_slot) begin
           waiter_closed_n[a] = 1'b1;
           collecting_n[a] = 1'b0;
-          last_closed_n = acc_t'(a);
         end
       end
     end
@@ -311,9 +309,12 @@ module sam_csyn_acc_ctrl
           state_n[free_acc]  = ACC_OPEN;
           holder_n[free_acc] = open_slot;
           take_n[free_acc]   = 1'b1;
+          last_opened_n      = free_acc;
         end else if (eligible[0] || eligible[1]) begin
-          // wait on the accumulator whose block closed first
-          free_acc = (eligible[0] && eligible[1]) ? !last_closed_n : acc_t'(eligible[1]);
+          // Wait on the accumulator whose block opened first. Its hand-over comes first, because
+          // first passes run in open order.
+          free_acc = (eligible[0] && eligible[1]) ? !last_opened_n : acc_t'(eligible[1]);
+          last_opened_n = free_acc;
           waiter_n[free_acc] = 1'b1;
           waiter_slot_n[free_acc] = open_slot;
           waiter_closed_n[free_acc] = 1'b0;
@@ -367,7 +368,7 @@ module sam_csyn_acc_ctrl
       tail_q <= '{default: '0};
       boundary_q <= '{default: '0};
       collecting_q <= '{default: 1'b0};
-      last_closed_q <= '0;
+      last_opened_q <= '0;
       add_busy_q <= 1'b0;
       add_acc_q <= '0;
       add_slice_q <= '0;
@@ -388,7 +389,7 @@ module sam_csyn_acc_ctrl
       tail_q <= tail_n;
       boundary_q <= boundary_n;
       collecting_q <= collecting_n;
-      last_closed_q <= last_closed_n;
+      last_opened_q <= last_opened_n;
       add_busy_q <= add_busy_n;
       add_acc_q <= add_acc_n;
       add_slice_q <= add_slice_n;

@@ -27,6 +27,7 @@ module tb;
     bit        handed;
     int        acc;
     longint    close_cycle;
+    int        open_seq;
     longint    take_cycle;
     row_map_t  accepted;
     int        waiter_rows;
@@ -217,6 +218,7 @@ module tb;
     blk[slot].active = 1'b1;
     blk[slot].enable = enable;
     blk[slot].acc = -1;
+    blk[slot].open_seq = blocks_opened;
     blocks_opened++;
     if (!enable) begin
       exp_disabled = 1;
@@ -234,7 +236,7 @@ module tb;
     for (int a = 0; a < NUM_ACC; a++) begin
       if ((macc[a].state == MODEL_USED || macc[a].state == MODEL_HANDOVER) &&
           blk[macc[a].holder].closed && macc[a].waiter < 0) begin
-        if (pick < 0 || blk[macc[a].holder].close_cycle < blk[macc[pick].holder].close_cycle) begin
+        if (pick < 0 || blk[macc[a].holder].open_seq < blk[macc[pick].holder].open_seq) begin
           pick = a;
         end
       end
@@ -672,7 +674,7 @@ module tb;
   endtask
 
   // Two closed blocks, one in a held hand-over: the next opens wait, the first on the block
-  // that closed first.
+  // that opened first.
   task automatic case_wait();
     case_begin("blocks that wait for a hand-over");
     delay_start[2] = 1'b1;
