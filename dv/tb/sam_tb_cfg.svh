@@ -148,6 +148,21 @@ class sam_tb_cfg;
   int deadwait_value = 2000;
   int deadwait_delay = 3000;
 
+  // ACCUM.ENABLE at the start (-1 keeps the reset value), the counter ranges that a test expects in
+  // the order CNT_ACCUM, FB_DISABLED, FB_NONE, FB_DUP, FB_OVF (-1 leaves one unchecked), and the
+  // stream entries whose rows arrive from row 255 down to row 0
+  int accum = -1;
+  int acc_lo[5] = '{-1, -1, -1, -1, -1};
+  int acc_hi[5] = '{-1, -1, -1, -1, -1};
+  int reverse_at[$];
+  bit first_accum;
+
+  // entries whose second half of rows is sent beside the next entry's, copies of chosen rows as
+  // entry:row:kind, and the flagged and unflagged entries in turn of the bank flag case
+  int interleave_at[$];
+  int dup_at[$];
+  bit bank_flags;
+
   // run limits
   longint unsigned timeout_cycles = 0;
   int idle_limit = 200000;
@@ -271,7 +286,8 @@ class sam_tb_cfg;
     void'($value$plusargs("flag_rewrite=%d", flag_rewrite_pct));
     flags_on = $test$plusargs("flags") || flag_limit >= 0 || flag_limit_at.size() > 0 || flag_bursts > 0
         || false_flags > 0 || flag_spread.size() > 0 || flag_tracks != 0 || flag_dead_pct > 0 || flag_ext > 0
-        || flag_b1 || flag_twopass > 0 || flag_at > 0 || flag_zero > 0 || flag_dups || flag_rewrite_pct > 0;
+        || flag_b1 || flag_twopass > 0 || flag_at > 0 || flag_zero > 0 || flag_dups || flag_rewrite_pct > 0
+        || $test$plusargs("bank_flags");
 
     if ($value$plusargs("reread=%s", text)) begin
       int pairs[$];
@@ -315,6 +331,24 @@ class sam_tb_cfg;
     void'($value$plusargs("deadwait=%d", deadwait_entry));
     void'($value$plusargs("deadwait_value=%d", deadwait_value));
     void'($value$plusargs("deadwait_delay=%d", deadwait_delay));
+
+    void'($value$plusargs("accum=%d", accum));
+    begin
+      string knobs[5] = '{"acc_count", "acc_disabled", "acc_none", "acc_dup", "acc_ovf"};
+      foreach (knobs[k]) begin
+        int bounds[$];
+        if (!$value$plusargs({knobs[k], "=%s"}, text)) continue;
+        parse_list(text, bounds);
+        if (bounds.size() == 0) continue;
+        acc_lo[k] = bounds[0];
+        acc_hi[k] = bounds.size() > 1 ? bounds[1] : bounds[0];
+      end
+    end
+    if ($value$plusargs("reverse_at=%s", text)) parse_list(text, reverse_at);
+    first_accum = $test$plusargs("first_accum");
+    if ($value$plusargs("interleave_at=%s", text)) parse_list(text, interleave_at);
+    if ($value$plusargs("dup_at=%s", text)) parse_list(text, dup_at);
+    bank_flags = $test$plusargs("bank_flags");
 
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = longint'(value);
     void'($value$plusargs("idle_limit=%d", idle_limit));

@@ -37,6 +37,13 @@ class sam_env extends sam_marker_sink;
   // longest lead of STATUS.CTX_BUSY over the probe's decode start that the watch accepts
   localparam int WATCH_LEAD = 256;
 
+  // ACCUM.ENABLE in force, its writes, and the read descriptors with ACCUMULATED since the last reset
+  int accum_now = ACCUM_ENABLE_DEFAULT;
+  int accum_writes;
+  int accumulated_seen;
+  int accum_descriptors;
+  bit accumulated_block[int unsigned];
+
   // DECODE.CONTEXTS in force and the STATUS watch of the contexts
   int contexts_now = DECODE_CONTEXTS_DEFAULT;
   longint unsigned contexts_written;
@@ -109,6 +116,10 @@ class sam_env extends sam_marker_sink;
     hub.reset();
     host.flush();
     contexts_now = DECODE_CONTEXTS_DEFAULT;
+    accum_now = ACCUM_ENABLE_DEFAULT;
+    accumulated_block.delete();
+    accumulated_seen = 0;
+    accum_descriptors = 0;
     single_drained = 1'b0;
     single_empty = 1'b0;
     foreach (seen_decodes[i]) begin
@@ -143,6 +154,7 @@ class sam_env extends sam_marker_sink;
     if (cfg.hold >= 0) apb.write(REG_HOLD, cfg.hold);
     if (cfg.retain_enable >= 0) apb.write(REG_RETAIN, cfg.retain_enable);
     if (cfg.contexts >= 0) write_contexts(cfg.contexts);
+    if (cfg.accum >= 0) write_accum(cfg.accum);
     if (cfg.flag_limit >= 0) begin
       apb.write(REG_FLAG_LIMIT, cfg.flag_limit);
       board.note_limit(cfg.flag_limit & 8'hFF);
@@ -247,6 +259,7 @@ class sam_env extends sam_marker_sink;
       "mode": mode_round_trip(index);
       "reset": mid_traffic_reset();
       "decode": write_contexts(value);
+      "accum": write_accum(value);
       "busy": wait_ctx_busy(value);
       "waitpass": wait_event_of(value, 1);
       "waitdecode": wait_event_of(value, 2);
@@ -504,10 +517,16 @@ class sam_env extends sam_marker_sink;
     vif.sts_tready  <= 1'b1;
     fork
       begin
+        if (cfg.first_accum) begin
+          apb.access(1'b0, REG_ACCUM, 32'h0, 4'h0, rdata, error, 1'b1);
+          sam_report::check(rdata == ACCUM_ENABLE_DEFAULT && !error, $sformatf(
+                            "first access after reset reads ACCUM %08h", rdata));
+        end
         apb.access(1'b0, REG_ID, 32'h0, 4'h0, rdata, error, 1'b1);
         sam_report::check(rdata == ID_VALUE && !error, $sformatf(
                           "first access after reset reads ID %08h", rdata));
         check_contexts_after_reset();
+        check_accum_after_reset();
         configure(1'b0);
         watch_pause = 1'b0;
       end
@@ -553,6 +572,7 @@ class sam_env extends sam_marker_sink;
     want[REG_HOLD] = HOLD_DEFAULT;
     want[REG_RETAIN] = RETAIN_ENABLE_DEFAULT;
     want[REG_DECODE] = 2;
+    want[REG_ACCUM] = ACCUM_ENABLE_DEFAULT;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
@@ -562,8 +582,10 @@ class sam_env extends sam_marker_sink;
     // error responses
     apb.access(1'b0, REG_END, 0, 0, value, error);
     sam_report::check(error, "PSLVERR for a read past the register map");
-    apb.access(1'b0, REG_CNT_OVERLAP, 0, 0, value, error);
-    sam_report::check(!error, "no PSLVERR for a read of CNT_OVERLAP, the last register");
+    apb.access(1'b0, REG_CNT_ACC_FB_OVF, 0, 0, value, error);
+    sam_report::check(!error, "no PSLVERR for a read of CNT_ACC_FB_OVF, the last register");
+    apb.access(1'b1, REG_END, 32'hFFFF_FFFF, 4'hF, value, error);
+    sam_report::check(error, "PSLVERR for a write at 0x0F4");
     apb.access(1'b1, 12'hFFC, 0, 4'hF, value, error);
     sam_report::check(error, "PSLVERR for a write past the register map");
     apb.access(1'b0, REG_CAP + 2, 0, 0, value, error);
@@ -590,6 +612,7 @@ class sam_env extends sam_marker_sink;
     if (cfg.flags_on) check_flag_limit_writes();
     check_retain_writes();
     check_decode_writes();
+    check_accum_writes();
 
     // write mode takes effect at once when every slot is free
     apb.write(REG_CTRL, 32'h0000_0001);
@@ -683,6 +706,10 @@ class sam_env extends sam_marker_sink;
       @(posedge vif.clk);
       while (host.descriptors.size() > 0) begin
         t_desc_of[int'(host.descriptors[0][DB_BLOCK_LSB+:16])] = host.desc_times[0];
+        accum_descriptors++;
+        if (host.descriptors[0][DB_ACCUMULATED]) accumulated_seen++;
+        if (!accumulated_block.exists(int'(host.descriptors[0][DB_BLOCK_LSB+:16])))
+          accumulated_block[int'(host.descriptors[0][DB_BLOCK_LSB+:16])] = host.descriptors[0][DB_ACCUMULATED];
         board.take_descriptor(host.descriptors.pop_front(), host.desc_times.pop_front());
       end
     end
@@ -770,6 +797,7 @@ class sam_env extends sam_marker_sink;
     records = board.records.size();
     check_counter(REG_CNT_QUEUE_OVF, "CNT_QUEUE_OVF", hub.queue_ovf_count);
     if (cfg.ctx_watch) check_counter(REG_CNT_OVERLAP, "CNT_OVERLAP", overlap_expected());
+    accum_checks();
     if (!cfg.irq_storm) begin
       sam_report::check(
           hub.queue_ovf_count == (records > BSQ_DEPTH ? records - BSQ_DEPTH : 0), $sformatf(
@@ -849,7 +877,7 @@ class sam_env extends sam_marker_sink;
     sam_report::check(value == 0, $sformatf("CTRL reads %08h after STATS_CLR", value));
     for (logic [11:0] addr = REG_CNT_BLOCKS; addr < REG_END; addr += 4) begin
       if ((addr >= REG_WR_BLOCK && addr < REG_CNT_WR_BLOCKS) || addr == REG_FLAG_LIMIT || addr == REG_RETAIN
-          || addr == REG_RETAIN_STATUS || addr == REG_DECODE)
+          || addr == REG_RETAIN_STATUS || addr == REG_DECODE || addr == REG_ACCUM)
         continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("counter %03h reads %0d after STATS_CLR", addr, value
@@ -1738,6 +1766,85 @@ class sam_env extends sam_marker_sink;
     apb.read(REG_DECODE, value);
     sam_report::check(value == 2, $sformatf("DECODE write without PSTRB ignored, reads %08h", value));
     apb.write(REG_DECODE, DECODE_CONTEXTS_DEFAULT);
+  endtask
+
+  // ACCUM keeps bit 0 and PSTRB selects it, the accumulation counters ignore writes
+  task check_accum_writes();
+    logic [31:0] value;
+    apb.write(REG_ACCUM, 32'hFFFF_FFFE);
+    apb.read(REG_ACCUM, value);
+    sam_report::check(value == 0, $sformatf("ACCUM write of FFFFFFFE reads %08h", value));
+    apb.write(REG_ACCUM, 32'h0000_0001, 4'b0000);
+    apb.read(REG_ACCUM, value);
+    sam_report::check(value == 0, $sformatf("ACCUM write without PSTRB ignored, reads %08h", value));
+    apb.write(REG_ACCUM, 32'hFFFF_FFFF);
+    apb.read(REG_ACCUM, value);
+    sam_report::check(value == 1, $sformatf("ACCUM write of FFFFFFFF reads %08h", value));
+    for (logic [11:0] addr = REG_CNT_ACCUM; addr < REG_END; addr += 4) begin
+      apb.write(addr, 32'hFFFF_FFFF);
+      apb.read(addr, value);
+      sam_report::check(value == 0, $sformatf("counter %03h ignores writes, reads %0d", addr, value));
+    end
+    apb.write(REG_ACCUM, accum_now);
+  endtask
+
+  // ACCUM.ENABLE for blocks that open from now on
+  task write_accum(int value);
+    apb.write(REG_ACCUM, value);
+    accum_now = value & 1;
+    accum_writes++;
+    sam_report::note($sformatf("ACCUM.ENABLE written with %0d", value & 1));
+  endtask
+
+  // CNT_ACCUM against the descriptors seen, and the counters against the ranges of the test
+  task accum_checks();
+    logic [31:0] counts[5];
+    string names[5] = '{"CNT_ACCUM", "CNT_ACC_FB_DISABLED", "CNT_ACC_FB_NONE", "CNT_ACC_FB_DUP", "CNT_ACC_FB_OVF"};
+    for (int k = 0; k < 5; k++) apb.read(REG_CNT_ACCUM + 12'(4 * k), counts[k]);
+    sam_report::figure($sformatf(
+                       "accumulation: %0d of %0d read descriptors ACCUMULATED, CNT_ACCUM %0d, fallbacks disabled %0d, none %0d, duplicate %0d, overflow %0d, %0d ACCUM writes",
+                       accumulated_seen, accum_descriptors, counts[0], counts[1], counts[2], counts[3], counts[4],
+                       accum_writes));
+    sam_report::check(counts[0] == accumulated_seen, $sformatf(
+                      "CNT_ACCUM %0d, %0d read descriptors with ACCUMULATED", counts[0], accumulated_seen));
+
+    // close to decode start by the first descriptor's ACCUMULATED bit
+    begin
+      longint unsigned highest[2];
+      longint unsigned total[2];
+      int count[2];
+      foreach (accumulated_block[number]) begin
+        sam_block_events item;
+        int kind;
+        if (!hub.events.exists(number)) continue;
+        item = hub.events[number];
+        if (!item.decode_started || item.t_decode_start < item.t_close) continue;
+        kind = int'(accumulated_block[number]);
+        count[kind]++;
+        total[kind] += item.t_decode_start - item.t_close;
+        if (item.t_decode_start - item.t_close > highest[kind]) highest[kind] = item.t_decode_start - item.t_close;
+      end
+      sam_report::figure($sformatf(
+                         "close to decode start (make test-top-%s): %0d accumulated blocks, highest %0d and mean %.0f cycles, %0d blocks with a syndrome pass, highest %0d and mean %.0f cycles",
+                         cfg.name, count[1], highest[1], count[1] > 0 ? real'(total[1]) / count[1] : 0.0, count[0],
+                         highest[0], count[0] > 0 ? real'(total[0]) / count[0] : 0.0));
+    end
+    for (int k = 0; k < 5; k++) begin
+      if (cfg.acc_lo[k] < 0) continue;
+      sam_report::check(int'(counts[k]) >= cfg.acc_lo[k] && int'(counts[k]) <= cfg.acc_hi[k], $sformatf(
+                        "%s reads %0d, test expects %0d to %0d", names[k], counts[k], cfg.acc_lo[k], cfg.acc_hi[k]));
+    end
+  endtask
+
+  // ACCUM and its counters back at their reset values
+  task check_accum_after_reset();
+    logic [31:0] value;
+    apb.read(REG_ACCUM, value);
+    sam_report::check(value == ACCUM_ENABLE_DEFAULT, $sformatf("ACCUM %08h after reset", value));
+    for (logic [11:0] addr = REG_CNT_ACCUM; addr < REG_END; addr += 4) begin
+      apb.read(addr, value);
+      sam_report::check(value == 0, $sformatf("counter %03h reads %0d after reset", addr, value));
+    end
   endtask
 
   // both contexts free and the reset values back

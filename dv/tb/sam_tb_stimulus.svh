@@ -275,6 +275,21 @@ class sam_stimulus;
       if (cfg.malformed_at[i] == index) sm_ch_row_state(handle, cfg.malformed_at[i+1], SM_ROW_MALFORMED);
     end
 
+    // Flagged rows 96 to 111 over slices 2 and 3 with row 100 wrong in both, or, in the
+    // next entry, 24 missing rows and four errors in column 45 below the flagged rows
+    if (cfg.bank_flags) begin
+      if (index % 2 == 0) begin
+        for (int row = 96; row < 112; row++) begin
+          for (int c = 2 * SLICE_COLS; c < 4 * SLICE_COLS; c++) sm_ch_flag(handle, row, c, 1);
+        end
+        for (int c = 2 * SLICE_COLS; c < 4 * SLICE_COLS; c += 3)
+          sm_ch_add_error(handle, 100, c, int'(sam_rand::nonzero_byte()));
+      end else begin
+        for (int row = 0; row < 24; row++) sm_ch_row_state(handle, row, SM_ROW_MISSING);
+        for (int k = 0; k < 4; k++) sm_ch_add_error(handle, 140 + 10 * k, 45, heavy_error(k));
+      end
+    end
+
     // two flipped bits in one live row, beyond the row code
     for (int i = 0; i + 1 < cfg.flip2_at.size(); i += 2) begin
       if (cfg.flip2_at[i] != index) continue;
@@ -495,6 +510,10 @@ class sam_stimulus;
       int state;
       state = sm_row_state(handle, row);
       stamp = base + row + skew_of_track[row%NUM_TRACKS];
+      if (index inside {cfg.reverse_at}) stamp = base + (NUM_ROWS - 1 - row);
+
+      // The second half goes beside the same rows of the next entry, each one first.
+      if (index inside {cfg.interleave_at} && row >= NUM_ROWS / 2) stamp = base + NUM_ROWS + row;
       if (row == cfg.last_row_of(index)) stamp = base + NUM_ROWS + cfg.skew_rows;
       if (dead[row%NUM_TRACKS] && dead_rows_before[row%NUM_TRACKS] < 0 && track_dead(
               index, row
@@ -514,6 +533,8 @@ class sam_stimulus;
       item.cut_beats = 5;
       add_row(item, base + NUM_ROWS + 64);
     end
+
+    add_copies(handle, index, base, last_row);
 
     // Duplicates, either a stray copy first or a malformed copy last. With flags the copies carry
     // other flags, and a third kind is a well-formed copy with other flags last, whose flags are kept.
@@ -536,6 +557,34 @@ class sam_stimulus;
       end else begin
         add_row(copy, stamp + sam_rand::range(1, 20));
       end
+    end
+  endfunction
+
+  // Chosen copies: 0 an exact copy after the row, 1 a malformed copy after it, 2 a well-formed
+  // copy with other bytes before it
+  function void add_copies(int handle, int index, longint base, int last_row);
+    sam_row_item copy;
+    longint stamp;
+    int row;
+    for (int i = 0; i + 2 < cfg.dup_at.size(); i += 3) begin
+      if (cfg.dup_at[i] != index) continue;
+      row = cfg.dup_at[i+1];
+      if (row >= last_row) continue;
+      stamp = base + row + skew_of_track[row%NUM_TRACKS];
+      if (index inside {cfg.reverse_at}) stamp = base + (NUM_ROWS - 1 - row);
+      copy = row_of(handle, index, row);
+      case (cfg.dup_at[i+2])
+        0: add_row(copy, stamp + 2);
+        1: begin
+          malform(copy);
+          if (copy.form == FORM_BAD_TRACK) copy.form = FORM_BAD_KEEP;
+          add_row(copy, stamp + 2);
+        end
+        default: begin
+          for (int c = 0; c < NUM_COLS; c++) copy.data[c] = 8'(sam_rand::range(0, 255));
+          add_row(copy, stamp - 2);
+        end
+      endcase
     end
   endfunction
 

@@ -19,7 +19,8 @@ localparam logic [11:0] WREG_FLAG_LIMIT = 12'h0B0;
 localparam logic [11:0] WREG_RETAIN = 12'h0BC;
 localparam logic [11:0] WREG_RETAIN_STATUS = 12'h0C0;
 localparam logic [11:0] WREG_DECODE = 12'h0D4;
-localparam logic [11:0] WREG_WR_END = 12'h0DC;
+localparam logic [11:0] WREG_ACCUM = 12'h0DC;
+localparam logic [11:0] WREG_WR_END = 12'h0F4;
 
 localparam int WIRQ_FULL_REWRITE = 7;
 localparam int WIRQ_HOST_ERR = 8;

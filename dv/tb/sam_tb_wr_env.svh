@@ -347,13 +347,14 @@ class sam_wr_env;
     want[WREG_FLAG_LIMIT] = FLAG_LIMIT_DEFAULT;
     want[WREG_RETAIN] = RETAIN_ENABLE_DEFAULT;
     want[WREG_DECODE] = 2;
+    want[WREG_ACCUM] = ACCUM_ENABLE_DEFAULT;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
                         "register %03h resets to %0d, reads %0d", addr, want[addr], value));
     end
     apb.access(1'b0, WREG_WR_END, 0, 0, value, error);
-    sam_report::check(error, "PSLVERR for a read at 0x0DC");
+    sam_report::check(error, "PSLVERR for a read at 0x0F4");
     apb.write(WREG_RETRY, 0);
     apb.read(WREG_RETRY, value);
     sam_report::check(value == 1, $sformatf("RETRY write of 0 stores 1, reads %0d", value));
@@ -784,7 +785,8 @@ class sam_wr_env;
     logic [31:0] value;
     apb.write(REG_CTRL, {22'h0, 1'b1, 8'h0, expect_write_mode});
     for (logic [11:0] addr = WREG_CNT_WR_BLOCKS; addr < WREG_WR_END; addr += 4) begin
-      if (addr == WREG_FLAG_LIMIT || addr == WREG_RETAIN || addr == WREG_RETAIN_STATUS || addr == WREG_DECODE)
+      if (addr == WREG_FLAG_LIMIT || addr == WREG_RETAIN || addr == WREG_RETAIN_STATUS || addr == WREG_DECODE
+          || addr == WREG_ACCUM)
         continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("STATS_CLR clears counter %03h, reads %0d", addr, value));
