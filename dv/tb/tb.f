@@ -12,6 +12,7 @@ sam_tb_cover.sv
 sam_tb_front_cover.sv
 sam_tb_combine_cover.sv
 sam_tb_ctx_cover.sv
+sam_tb_acc_cover.sv
 sam_tb_bind.sv
 sam_tb_retain_tap.sv
 tb.sv
