@@ -13,7 +13,7 @@ import reedsolo
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 MODEL = os.path.join(ROOT, "dv", "model")
 BUILD = os.path.join(ROOT, "build", "model")
-SOURCES = ["sam_gf.c", "sam_codec.c", "sam_channel.c", "sam_decoder.c", "sam_dtd.c"]
+SOURCES = ["sam_gf.c", "sam_codec.c", "sam_channel.c", "sam_decoder.c", "sam_dtd.c", "sam_accum.c"]
 
 ROWS = 256
 COLS = 175

@@ -170,6 +170,15 @@ int sm_dtd_mask(void);                                       // dead tracks, bit
 int sm_dtd_exact(int track);                                 // exact rows in the open window of a track
 int sm_dtd_seen(int track);                                  // rows in the open window of a track
 
+// C2 syndrome accumulation (sam_accum.c): the fallbacks that follow from the stream alone
+#define SM_ACC_YES 0        // accumulated, unless no accumulator was free or the stage overflowed
+#define SM_ACC_DISABLED 1   // ACCUM.ENABLE 0 at the open
+#define SM_ACC_DUPLICATE 2  // a row number arrived twice in the block, well-formed or not
+#define SM_ACC_DROPPED 3    // drop record, never accumulated
+int sm_acc_predict(int enable_at_open, int duplicate, int dropped); // SM_ACC_* of a block, disabled ahead of duplicate
+void sm_acc_block(int handle, int enable_at_open, int duplicate); // ingest's view of a closed block
+int sm_acc_fallback(int handle);                             // SM_ACC_* of the block, SM_ACC_DISABLED when never noted
+int sm_accumulated(int handle);                              // 1 when the block may show ACCUMULATED (SM_ACC_YES)
 
 // write path: host framing, verify and rewrite rules (sam_write.c)
 #define SM_WR_HOST_SHORT 1

@@ -114,6 +114,11 @@ typedef struct sm_block {
   int taken_count;
   uint8_t source[SM_ROWS];
   uint8_t rank[SM_ROWS];
+
+  // C2 syndrome accumulation as ingest saw the block: enable at the open, a row number twice
+  int acc_noted;
+  int acc_enable;
+  int acc_duplicate;
 } sm_block;
 
 sm_block *sm_block_get(int handle);

@@ -153,6 +153,16 @@ package sam_model_pkg;
   import "DPI-C" function int sm_dtd_exact(input int track);
   import "DPI-C" function int sm_dtd_seen(input int track);
 
+  // C2 syndrome accumulation
+  localparam int SM_ACC_YES = 0;
+  localparam int SM_ACC_DISABLED = 1;
+  localparam int SM_ACC_DUPLICATE = 2;
+  localparam int SM_ACC_DROPPED = 3;
+  import "DPI-C" function int sm_acc_predict(input int enable_at_open, input int duplicate, input int dropped);
+  import "DPI-C" function void sm_acc_block(input int handle, input int enable_at_open, input int duplicate);
+  import "DPI-C" function int sm_acc_fallback(input int handle);
+  import "DPI-C" function int sm_accumulated(input int handle);
+
   // write path
   localparam int SM_WR_HOST_SHORT = 1;
   localparam int SM_WR_HOST_LONG = 2;
