@@ -19,6 +19,7 @@ bind sam_top sam_tb_probe u_tb_probe (
     .coljob_slot(coljob.slot),
     .coljob_col(coljob.col),
     .coljob_syn(coljob.syn),
+    .coljob_flags(coljob.flags),
     .rowjob_valid(rowjob.valid),
     .rowjob_ready(rowjob.ready),
     .rowjob_ctx(rowjob.ctx),

@@ -117,6 +117,15 @@ class sam_tb_cfg;
   logic [31:0] dead_at[int];
   int retain_enable = -1;
   int malformed_at[$];
+
+  // ACCUM.ENABLE at the start (-1 keeps the reset value), and the fallbacks to a syndrome pass that
+  // depend on timing (no accumulator, stage full) that the test allows (-1 for any number)
+  int accum_enable = -1;
+  int acc_timing_fallbacks = -1;
+  bit acc_rule;
+
+  // tracks whose rows never arrive, in every block
+  logic [31:0] lost_tracks;
   int flip2_at[$];
   int flip2_col = 17;
   string fw_ops[int][$];
@@ -284,6 +293,10 @@ class sam_tb_cfg;
     if ($value$plusargs("reread_dead=%h", value)) reread_dead = value;
     if ($value$plusargs("dead_at=%s", text)) parse_masks(text, dead_at);
     void'($value$plusargs("retain=%d", retain_enable));
+    void'($value$plusargs("accum=%d", accum_enable));
+    void'($value$plusargs("acc_timing_fallbacks=%d", acc_timing_fallbacks));
+    acc_rule = $test$plusargs("acc_rule");
+    if ($value$plusargs("lost_tracks=%h", value)) lost_tracks = value;
     if ($value$plusargs("malformed_at=%s", text)) parse_list(text, malformed_at);
     if ($value$plusargs("flip2_at=%s", text)) parse_list(text, flip2_at);
     void'($value$plusargs("flip2_col=%d", flip2_col));

@@ -47,7 +47,13 @@ localparam logic [11:0] REG_CNT_COMBINED_CLEAN = 12'h0CC;
 localparam logic [11:0] REG_CNT_RETAIN_FREED = 12'h0D0;
 localparam logic [11:0] REG_DECODE = 12'h0D4;
 localparam logic [11:0] REG_CNT_OVERLAP = 12'h0D8;
-localparam logic [11:0] REG_END = 12'h0DC;
+localparam logic [11:0] REG_ACCUM = 12'h0DC;
+localparam logic [11:0] REG_CNT_ACCUM = 12'h0E0;
+localparam logic [11:0] REG_CNT_ACC_FB_DISABLED = 12'h0E4;
+localparam logic [11:0] REG_CNT_ACC_FB_NONE = 12'h0E8;
+localparam logic [11:0] REG_CNT_ACC_FB_DUP = 12'h0EC;
+localparam logic [11:0] REG_CNT_ACC_FB_OVF = 12'h0F0;
+localparam logic [11:0] REG_END = 12'h0F4;
 
 // CTRL command bits
 localparam int CTRL_FLUSH_BIT = 8;

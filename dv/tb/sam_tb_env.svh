@@ -142,6 +142,7 @@ class sam_env extends sam_marker_sink;
     if (cfg.deadline >= 0) apb.write(REG_DEADLINE, cfg.deadline);
     if (cfg.hold >= 0) apb.write(REG_HOLD, cfg.hold);
     if (cfg.retain_enable >= 0) apb.write(REG_RETAIN, cfg.retain_enable);
+    if (cfg.accum_enable >= 0) apb.write(REG_ACCUM, cfg.accum_enable);
     if (cfg.contexts >= 0) write_contexts(cfg.contexts);
     if (cfg.flag_limit >= 0) begin
       apb.write(REG_FLAG_LIMIT, cfg.flag_limit);
@@ -234,6 +235,7 @@ class sam_env extends sam_marker_sink;
       "release": apb.write(REG_CTRL, 32'(1) << CTRL_RETAIN_RELEASE_BIT);
       "armrelease": apb.write(REG_CTRL, (32'(1) << CTRL_RETAIN_ARM_BIT) | (32'(1) << CTRL_RETAIN_RELEASE_BIT));
       "retain": apb.write(REG_RETAIN, value);
+      "accum": apb.write(REG_ACCUM, value);
       "deadline": apb.write(REG_DEADLINE, value);
       "hold": begin
         apb.write(REG_HOLD, value);
@@ -553,6 +555,7 @@ class sam_env extends sam_marker_sink;
     want[REG_HOLD] = HOLD_DEFAULT;
     want[REG_RETAIN] = RETAIN_ENABLE_DEFAULT;
     want[REG_DECODE] = 2;
+    want[REG_ACCUM] = ACCUM_ENABLE_DEFAULT;
     foreach (want[addr]) begin
       apb.read(addr, value);
       sam_report::check(value == want[addr], $sformatf(
@@ -562,8 +565,8 @@ class sam_env extends sam_marker_sink;
     // error responses
     apb.access(1'b0, REG_END, 0, 0, value, error);
     sam_report::check(error, "PSLVERR for a read past the register map");
-    apb.access(1'b0, REG_CNT_OVERLAP, 0, 0, value, error);
-    sam_report::check(!error, "no PSLVERR for a read of CNT_OVERLAP, the last register");
+    apb.access(1'b0, REG_CNT_ACC_FB_OVF, 0, 0, value, error);
+    sam_report::check(!error, "no PSLVERR for a read of CNT_ACC_FB_OVF, the last register");
     apb.access(1'b1, 12'hFFC, 0, 4'hF, value, error);
     sam_report::check(error, "PSLVERR for a write past the register map");
     apb.access(1'b0, REG_CAP + 2, 0, 0, value, error);
@@ -589,6 +592,7 @@ class sam_env extends sam_marker_sink;
     sam_report::check(value == ID_VALUE, "writes to ID are ignored");
     if (cfg.flags_on) check_flag_limit_writes();
     check_retain_writes();
+    check_accum_writes();
     check_decode_writes();
 
     // write mode takes effect at once when every slot is free
@@ -613,6 +617,21 @@ class sam_env extends sam_marker_sink;
     apb.write(REG_VOTE, VOTE_DEFAULT);
     apb.write(REG_DTD_WINDOW, DTD_WINDOW_DEFAULT);
     apb.write(REG_DEADLINE, DEADLINE_DEFAULT);
+  endtask
+
+  // ACCUM keeps bit 0 and PSTRB selects it
+  task check_accum_writes();
+    logic [31:0] value;
+    apb.write(REG_ACCUM, 32'hFFFF_FFFE);
+    apb.read(REG_ACCUM, value);
+    sam_report::check(value == 0, $sformatf("ACCUM write of FFFFFFFE reads %08h", value));
+    apb.write(REG_ACCUM, 32'h0000_0001, 4'b0000);
+    apb.read(REG_ACCUM, value);
+    sam_report::check(value == 0, $sformatf("ACCUM write without PSTRB ignored, reads %08h", value));
+    apb.write(REG_ACCUM, 32'hFFFF_FFFF);
+    apb.read(REG_ACCUM, value);
+    sam_report::check(value == 1, $sformatf("ACCUM write of FFFFFFFF reads %08h", value));
+    apb.write(REG_ACCUM, ACCUM_ENABLE_DEFAULT);
   endtask
 
   // RETAIN keeps bit 0, PSTRB selects it, the command bits read 0 and do nothing with no block retained
@@ -725,6 +744,7 @@ class sam_env extends sam_marker_sink;
     board.overlap_register = int'(value);
     sam_report::check(value == hub.overlap_since_clear, $sformatf(
                       "CNT_OVERLAP %0d, expected %0d takes beside a busy context", value, hub.overlap_since_clear));
+    check_accum_counters();
     apb.read(REG_RETAIN_STATUS, value);
     sam_report::check(value == hub.retain.status_word(), $sformatf(
                       "RETAIN_STATUS %08h at the end, reference %08h", value, hub.retain.status_word()));
@@ -737,8 +757,8 @@ class sam_env extends sam_marker_sink;
     end
     if (board.comparing()) begin
       sam_report::figure($sformatf(
-                         "%0d descriptors and %0d drop records equal to the run with retention off, %0d combined blocks left out",
-                         board.compared_blocks, board.compared_drops, board.compare_skipped));
+                         "%0d descriptors, %0d drained blocks and %0d drop records equal to the first run, %0d combined blocks left out",
+                         board.compared_blocks, board.compared_data, board.compared_drops, board.compare_skipped));
       sam_report::check(board.compared_blocks > 0, "descriptors compared with the first run");
       board.check_other_seen();
     end
@@ -849,12 +869,34 @@ class sam_env extends sam_marker_sink;
     sam_report::check(value == 0, $sformatf("CTRL reads %08h after STATS_CLR", value));
     for (logic [11:0] addr = REG_CNT_BLOCKS; addr < REG_END; addr += 4) begin
       if ((addr >= REG_WR_BLOCK && addr < REG_CNT_WR_BLOCKS) || addr == REG_FLAG_LIMIT || addr == REG_RETAIN
-          || addr == REG_RETAIN_STATUS || addr == REG_DECODE)
+          || addr == REG_RETAIN_STATUS || addr == REG_DECODE || addr == REG_ACCUM)
         continue;
       apb.read(addr, value);
       sam_report::check(value == 0, $sformatf("counter %03h reads %0d after STATS_CLR", addr, value
                         ));
     end
+  endtask
+
+  // Accumulation counters: the causes that follow from the stream equal the model's counts, and the
+  // two timing causes add up to the blocks that fell back although the model lets them accumulate.
+  task check_accum_counters();
+    logic [31:0] none;
+    logic [31:0] overflow;
+    check_counter(REG_CNT_ACCUM, "CNT_ACCUM", board.reg_accum);
+    check_counter(REG_CNT_ACC_FB_DISABLED, "CNT_ACC_FB_DISABLED", board.acc_model_disabled);
+    check_counter(REG_CNT_ACC_FB_DUP, "CNT_ACC_FB_DUP", board.acc_model_dup);
+    apb.read(REG_CNT_ACC_FB_NONE, none);
+    apb.read(REG_CNT_ACC_FB_OVF, overflow);
+    sam_report::check(int'(none + overflow) == board.acc_timing, $sformatf(
+                      "CNT_ACC_FB_NONE %0d plus CNT_ACC_FB_OVF %0d, expected %0d blocks that fell back on timing",
+                      none, overflow, board.acc_timing));
+    if (cfg.acc_timing_fallbacks >= 0) begin
+      sam_report::check(board.acc_timing == cfg.acc_timing_fallbacks, $sformatf(
+                        "%0d blocks fell back on timing, the test allows %0d", board.acc_timing,
+                        cfg.acc_timing_fallbacks));
+    end
+    sam_report::figure($sformatf("accumulation: %s (CNT_ACC_FB_NONE %0d, CNT_ACC_FB_OVF %0d)",
+                                 board.accumulation_summary(), none, overflow));
   endtask
 
   task check_counter(logic [11:0] addr, string name, int want);
@@ -948,6 +990,14 @@ class sam_env extends sam_marker_sink;
                        "trailing corrections: %0d blocks taken by the decoder with corrections of another block in the buffer, longest trail %0d cycles past the take, mean %0d",
                        hub.trail_starts, hub.trail_longest,
                        hub.trail_starts > 0 ? hub.trail_total / longint'(hub.trail_starts) : 0));
+    sam_report::figure(board.first_job_summary(cfg.name));
+    sam_report::figure($sformatf(
+                       "buffer words per decoded block (make test-top-%s): %.1f read by syndrome passes, %.1f read by the drain, %.1f zero-fill and re-pass writes",
+                       cfg.name, real'(hub.syn_read_total) / blocks, real'(hub.drain_read_total) / blocks,
+                       real'(hub.syn_write_total) / blocks));
+    sam_report::figure($sformatf(
+                       "missing rows read back as zero at the first decode: %0d checks over %0d rows, %0d failed; %0d column flag maps of first-pass jobs checked",
+                       hub.zero_checks, hub.zero_rows_checked, hub.zero_check_bad, board.flag_maps_checked));
     sam_report::figure(board.context_summary());
     sam_report::figure({"cover points: ", hub.cover_summary()});
     sam_report::figure($sformatf("solver erasure choices: %0d checked against the model, %0d differ",
@@ -1024,6 +1074,17 @@ class sam_env extends sam_marker_sink;
             board.dropped_blocks
             ));
       end
+    end
+    // A block of the sync-loss stream closes on the first row of the block two numbers later, about
+    // a block period after its last row arrived, so its 10,000 cycles count from that close.
+    if ($test$plusargs("target_syncloss")) begin
+      sam_report::check(
+          board.data_blocks > 0 && board.max_h == 2 && board.sum_h == 2 * longint'(board.data_blocks)
+          && board.dropped_blocks == 0 && board.early_blocks == 0 && board.undecoded_blocks == 0
+          && board.h2_count > 0 && board.h2_over == 0, $sformatf(
+          "sync-loss target: %0d blocks with h highest %0d and sum %0d, %0d dropped, %0d early, %0d undecoded, close to h 2 highest %0d cycles, %0d past 10000",
+          board.data_blocks, board.max_h, board.sum_h, board.dropped_blocks, board.early_blocks,
+          board.undecoded_blocks, board.h2_latency_max, board.h2_over));
     end
     if ($test$plusargs("target_h2")) begin
       sam_report::check(board.h2_count > 0 && board.h2_over == 0, $sformatf(

@@ -31,6 +31,7 @@ class sam_decode_info;
   logic [NUM_COLS-1:0] col_nz_end;
   logic [NUM_ROWS-1:0] row_nz_end;
   csyn_vec_t first_syn[int];
+  row_map_t first_flags[int];
   sam_front_choice choices[$];
   int row_corr;
   int col_corr;
@@ -104,6 +105,9 @@ class sam_block_events;
   longint unsigned t_redo_start;
   longint unsigned t_redo_done;
   logic [255:0] replaced;
+  bit first_job_seen;
+  longint unsigned t_first_job;
+  longint unsigned t_acc_start;
 endclass
 
 class sam_close_info;
@@ -243,6 +247,23 @@ class sam_probe_hub;
   int irq_en_writes;
   bit regs_unchecked;
 
+  // ACCUM.ENABLE as written on the register port, which ingest's reference samples at each open
+  bit accum_enable = ACCUM_ENABLE_DEFAULT;
+
+  // Start of the 400-cycle rule of a closed block: the later of its close and the first cycle in
+  // which a context is free (or its own) and no row table load of another slot runs
+  bit acc_waiting[NUM_SLOTS];
+  bit acc_start_set[NUM_SLOTS];
+  longint unsigned acc_start[NUM_SLOTS];
+  bit load_active[NUM_SLOTS];
+
+  // missing rows of a slot at its close, read back from the buffer at its first decode start
+  logic [255:0] close_arrived[NUM_SLOTS];
+  bit zero_check_due[NUM_SLOTS];
+  int zero_checks;
+  int zero_rows_checked;
+  int zero_check_bad;
+
   // buffer words seen by the syndrome pass and the drain
   word_t syn_word[NUM_SLOTS][NUM_ROWS][NUM_SLICES];
   byte syn_reads[NUM_SLOTS][NUM_ROWS][NUM_SLICES];
@@ -255,6 +276,7 @@ class sam_probe_hub;
   gf_t row_s2[NUM_SLOTS][NUM_ROWS];
   byte row_loads[NUM_SLOTS][NUM_ROWS];
   longint unsigned syn_read_total;
+  longint unsigned syn_write_total;
   longint unsigned handed_slot_reads;
   longint unsigned drain_read_total;
   longint unsigned buf_rd_events;
@@ -263,7 +285,12 @@ class sam_probe_hub;
   longint unsigned last_buf_rd;
 
   function void reset();
+    accum_enable = ACCUM_ENABLE_DEFAULT;
     for (int s = 0; s < NUM_SLOTS; s++) begin
+      acc_waiting[s] = 1'b0;
+      acc_start_set[s] = 1'b0;
+      load_active[s] = 1'b0;
+      zero_check_due[s] = 1'b0;
       slot_known[s] = 1'b0;
       slot_decode[s] = null;
       clear_syn(s);
@@ -298,6 +325,7 @@ class sam_probe_hub;
     bsq.delete();
     queue_ovf_count = 0;
     syn_read_total = 0;
+    syn_write_total = 0;
     drain_read_total = 0;
     buf_rd_events = 0;
     events.delete();
@@ -630,6 +658,10 @@ class sam_probe_hub;
     clear_syn(slot);
     redo_fresh[slot] = 1'b0;
     slot_handed[slot] = 1'b0;
+    acc_waiting[slot] = 1'b1;
+    acc_start_set[slot] = 1'b0;
+    close_arrived[slot] = arrived;
+    zero_check_due[slot] = 1'b1;
     events[number] = new();
     events[number].slot = slot;
     events[number].t_close = cycle_now;
@@ -776,17 +808,57 @@ class sam_probe_hub;
   endfunction
 
   // syndromes of the first column pass, as the syndrome pass left them
-  function void on_coljob(int ctx, int slot, int col, csyn_vec_t syn);
+  function void on_coljob(int ctx, int slot, int col, csyn_vec_t syn, row_map_t flags);
     sam_decode_info info;
     col_jobs_total++;
     on_coljob_taken(slot, col);
     info = ctx_decode[ctx];
     if (info == null || info.phase != 0) return;
     info.first_syn[col] = syn;
+    info.first_flags[col] = flags;
+    if (!info.redo && events.exists(info.number) && !events[info.number].first_job_seen) begin
+      events[info.number].first_job_seen = 1'b1;
+      events[info.number].t_first_job = cycle_now;
+      events[info.number].t_acc_start = acc_start_set[slot] ? acc_start[slot] : cycle_now;
+      acc_waiting[slot] = 1'b0;
+    end
+  endfunction
+
+  // one cycle of the rule's start condition for every closed block still before its first job
+  function void acc_cycle();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      bit own;
+      bit other_load;
+      if (!acc_waiting[s] || acc_start_set[s]) continue;
+      own = slot_known[s] && events.exists(slot_block[s]) && events[slot_block[s]].decode_started;
+      other_load = 1'b0;
+      for (int o = 0; o < NUM_SLOTS; o++) if (o != s && load_active[o]) other_load = 1'b1;
+      if ((own || !ctx_busy[0] || !ctx_busy[NUM_CTX-1]) && !other_load) begin
+        acc_start[s] = cycle_now;
+        acc_start_set[s] = 1'b1;
+      end
+    end
+  endfunction
+
+  // missing rows of the slot read as zero in the buffer when its first decode starts
+  function void on_zero_check(int slot, int rows, int bad, int first_row);
+    zero_checks++;
+    zero_rows_checked += rows;
+    if (bad > 0) begin
+      zero_check_bad++;
+      sam_report::fail($sformatf(
+                       "slot %0d block %0d: %0d of %0d missing rows not zero in the buffer at the decode start (first row %0d)",
+                       slot, slot_block[slot], bad, rows, first_row));
+    end
+  endfunction
+
+  function void on_row_status_req(int slot);
+    if (slot < NUM_SLOTS) load_active[slot] = 1'b1;
   endfunction
 
   function void on_row_status(int slot, int row, gf_t s1, gf_t s2);
     if (slot >= NUM_SLOTS) return;
+    if (row == NUM_ROWS - 1) load_active[slot] = 1'b0;
     redo_touch(slot);
     row_s1[slot][row] = s1;
     row_s2[slot][row] = s2;
@@ -824,6 +896,7 @@ class sam_probe_hub;
     int entry_bsq_size;
     int entry_queue_ovf_count;
     retention_cycle(done, write, addr, wdata, strb, rdata);
+    if (done && write && addr == REG_ACCUM && strb[0]) accum_enable = wdata[0];
     if (regs_unchecked) return;
 
     // keep the state before this edge for the read whose setup phase is this cycle
@@ -988,6 +1061,7 @@ class sam_probe_hub;
   function void on_syn_write(int slot, int slice, int row, word_t data);
     if (slot >= NUM_SLOTS || slice >= NUM_SLICES) return;
     redo_touch(slot);
+    syn_write_total++;
     if (data != '0) syn_nonzero_writes[slot]++;
     if (syn_writes[slot][row][slice] < 100) syn_writes[slot][row][slice]++;
   endfunction

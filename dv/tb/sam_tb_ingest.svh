@@ -82,6 +82,7 @@ class sam_ingest_model;
     rec.flush_epoch = flushes;
     rec.cap = cap;
     rec.vote = vote;
+    rec.acc_enable = hub.accum_enable;
     rec.t_open = cycle_now;
     open_blocks.push_back(rec);
     opened.push_back(rec);
@@ -113,6 +114,7 @@ class sam_ingest_model;
     if (handle >= 0) handle = sm_block_copy(handle);
     else handle = sm_block_new(int'(rec.number));
     rec.handle = handle;
+    sm_acc_block(handle, int'(rec.acc_enable), int'(rec.duplicate));
     for (int row = 0; row < NUM_ROWS; row++) begin
       sm_ch_row_flags(handle, row, rec.arrived[row] ? rec.recv_flags[row] : '0);
       if (rec.arrived[row]) begin
@@ -229,7 +231,10 @@ class sam_ingest_model;
                        rec.seen[row] ? string'(", duplicate") : string'("")
                        ));
     end
-    if (rec.seen[row]) dup_rows++;
+    if (rec.seen[row]) begin
+      dup_rows++;
+      rec.duplicate = 1'b1;
+    end
     rec.seen[row] = 1'b1;
     if (!well_formed) begin
       malformed_rows++;

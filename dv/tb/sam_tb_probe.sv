@@ -23,6 +23,7 @@ module sam_tb_probe
     input slot_t coljob_slot,
     input col_t coljob_col,
     input csyn_vec_t coljob_syn,
+    input row_map_t coljob_flags,
     input logic rowjob_valid,
     input logic rowjob_ready,
     input ctx_t rowjob_ctx,
@@ -302,6 +303,29 @@ module sam_tb_probe
     return check;
   endfunction
 
+  // The missing rows of a slot must read as zero once its first decode begins its first column pass,
+  // whether a syndrome pass or the sparse pass of an accumulated block wrote them.
+  function automatic void check_missing_zero(int slot);
+    int rows;
+    int bad;
+    int first_row;
+    rows = 0;
+    bad = 0;
+    first_row = -1;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      bit zero;
+      if (hub.close_arrived[slot][row]) continue;
+      rows++;
+      zero = 1'b1;
+      for (int slice = 0; slice < NUM_SLICES; slice++) if (buffer_word(slot, slice, row) != '0) zero = 1'b0;
+      if (!zero) begin
+        bad++;
+        if (first_row < 0) first_row = row;
+      end
+    end
+    hub.on_zero_check(slot, rows, bad, first_row);
+  endfunction
+
   // Buffer image of the slot, with the corrections that the held syndromes do not include taken out
   function automatic void finish_check(sam_syn_check check);
     byte unsigned content[NUM_ROWS*NUM_COLS];
@@ -389,7 +413,7 @@ module sam_tb_probe
       end
       if (colreq_valid && colreq_ready) hub.on_colreq(int'(colreq_ctx));
       if (coljob_valid && coljob_ready)
-        hub.on_coljob(int'(coljob_ctx), int'(coljob_slot), int'(coljob_col), coljob_syn);
+        hub.on_coljob(int'(coljob_ctx), int'(coljob_slot), int'(coljob_col), coljob_syn, coljob_flags);
       if (rowjob_valid && rowjob_ready) hub.on_rowjob(int'(rowjob_ctx), rowjob_mode);
       if (col_corr_valid && col_corr_ready) hub.on_buffer_correction(int'(col_corr_slot), 1'b0);
       if (row_corr_valid && row_corr_ready) hub.on_buffer_correction(int'(row_corr_slot), 1'b1);
@@ -431,6 +455,10 @@ module sam_tb_probe
         if (ctx_active[c] && (!active_before[c] || h[c] != h_before[c])) begin
           syn_check_armed[c] = 1'b1;
           foreach (checks_open[i]) if (checks_open[i].ctx == c) checks_open[i].later_boundary = 1'b1;
+        end
+        if (ctx_active[c] && syn_check_armed[c] && (col_first || row_first) && hub.zero_check_due[slot_held[c]]) begin
+          check_missing_zero(int'(slot_held[c]));
+          hub.zero_check_due[slot_held[c]] = 1'b0;
         end
         if (ctx_active[c] && syn_check_armed[c] && (col_first || row_first)) begin
           foreach (checks_open[i]) begin
@@ -487,8 +515,11 @@ module sam_tb_probe
                           rstrd_rsp_s2);
         void'(row_pending.pop_front());
       end
-      if (rstrd_req_valid && rstrd_req_ready)
+      if (rstrd_req_valid && rstrd_req_ready) begin
         row_pending.push_back('{rstrd_req_slot, rstrd_req_row});
+        hub.on_row_status_req(int'(rstrd_req_slot));
+      end
+      hub.acc_cycle();
 
       // descriptor to the drain
       if (desc_valid && desc_ready) hub.on_handoff(desc_is_drop, int'(desc_slot), desc_desc);

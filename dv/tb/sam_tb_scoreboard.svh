@@ -63,10 +63,35 @@ class sam_scoreboard;
   desc_t other_run[int];
   bit other_combined[int];
   desc_t other_drops[int];
+  desc_t other_data[int];
+  int compared_data;
   bit other_seen[string];
   int compared_blocks;
   int compare_skipped;
   int compared_drops;
+
+  // C2 syndrome accumulation: the model's deterministic outcomes of the scored blocks, the blocks
+  // that the model lets accumulate but that fell back on timing, and the descriptors read with
+  // ACCUMULATED, all since the last reset
+  int acc_model_yes;
+  int acc_model_disabled;
+  int acc_model_dup;
+  int acc_timing;
+  int reg_accum;
+  int flag_maps_checked;
+
+  // first decodes: close to the first column job, the 400-cycle rule's start to that job, and close
+  // to the end of half-iteration 2, over every block and over the accumulated ones
+  longint unsigned job_from_close_max[2];
+  longint unsigned job_from_close_sum[2];
+  longint unsigned job_from_start_max[2];
+  longint unsigned job_from_start_sum[2];
+  longint unsigned h2_from_close_max[2];
+  longint unsigned h2_from_close_sum[2];
+  int job_count[2];
+  int rule_checked;
+  int rule_over;
+  string rule_late;
 
   // staging store occupancy of scored blocks, from the row's arrival to its release
   longint unsigned stage_start[$];
@@ -156,6 +181,8 @@ class sam_scoreboard;
       while ($fscanf(file, "%s %d %h\n", kind, index, value) == 3) begin
         if (kind == "drop") begin
           other_drops[index] = value;
+        end else if (kind == "data") begin
+          other_data[index] = value;
         end else begin
           other_run[index] = value;
           other_combined[index] = value[DB_COMBINED];
@@ -167,11 +194,15 @@ class sam_scoreboard;
     end
   endfunction
 
-  // a block combined in either run is left out, and RETAINED may differ
-  function void log_descriptor(int index, desc_t got);
+  // A block combined in either run is left out, and RETAINED and ACCUMULATED may differ. The drained
+  // bytes are compared by their digest.
+  function void log_descriptor(int index, desc_t got, longint unsigned data_digest);
     desc_t mine;
     desc_t theirs;
-    if (desc_file != 0) $fwrite(desc_file, "block %0d %h\n", index, got);
+    if (desc_file != 0) begin
+      $fwrite(desc_file, "block %0d %h\n", index, got);
+      $fwrite(desc_file, "data %0d %h\n", index, data_digest);
+    end
     if (!comparing()) return;
     other_seen[$sformatf("block %0d", index)] = 1'b1;
     if (!other_run.exists(index)) begin
@@ -186,6 +217,13 @@ class sam_scoreboard;
     theirs = other_run[index];
     mine[DB_RETAINED] = 1'b0;
     theirs[DB_RETAINED] = 1'b0;
+    mine[DB_ACCUMULATED] = 1'b0;
+    theirs[DB_ACCUMULATED] = 1'b0;
+    if (other_data.exists(index)) begin
+      compared_data++;
+      sam_report::check(desc_t'(data_digest) === other_data[index], $sformatf(
+                        "read %0d block %0d: drained bytes differ from the first run", index, got[15:0]));
+    end
     compared_blocks++;
     sam_report::check(mine === theirs, $sformatf("read %0d block %0d: descriptor differs from the first run:%s",
                                                  index, got[15:0], desc_diff(mine, theirs)));
@@ -273,6 +311,11 @@ class sam_scoreboard;
     reg_col_corr = 0;
     reg_flagged = 0;
     reg_flag_drop = 0;
+    acc_model_yes = 0;
+    acc_model_disabled = 0;
+    acc_model_dup = 0;
+    acc_timing = 0;
+    reg_accum = 0;
     note_limit(FLAG_LIMIT_DEFAULT);
     if (retained_handle >= 0) sm_block_free(retained_handle);
     retained_handle = -1;
@@ -305,6 +348,7 @@ class sam_scoreboard;
     names[DB_WRITE] = "WRITE";
     names[DB_RETAINED] = "RETAINED";
     names[DB_COMBINED] = "COMBINED";
+    names[DB_ACCUMULATED] = "ACCUMULATED";
     text = "";
     g0 = beat_of(got, 0);
     w0 = beat_of(want, 0);
@@ -313,7 +357,7 @@ class sam_scoreboard;
       if (g0[bit_index] != w0[bit_index])
         text = {text, $sformatf(" %s %0d/%0d", names[bit_index], g0[bit_index], w0[bit_index])};
     end
-    if (g0[31:29] != w0[31:29]) text = {text, " beat0 unused bits"};
+    if (g0[31:30] != w0[31:30]) text = {text, " beat0 unused bits"};
     if (g0[41:32] != w0[41:32]) text = {text, $sformatf(" h %0d/%0d", g0[41:32], w0[41:32])};
     if (g0[47:42] != w0[47:42]) text = {text, $sformatf(" pp %0d/%0d", g0[47:42], w0[47:42])};
     if (g0[63:48] != w0[63:48]) text = {text, $sformatf(" flagged or dropped-block count %0d/%0d", g0[63:48], w0[63:48])};
@@ -407,6 +451,7 @@ class sam_scoreboard;
     want[DB_MASK_LSB+:32] = sm_combined(handle) == 1 ? 32'(sm_mask(handle)) : rec.mask;
     want[DB_RETAINED] = handoff != null ? handoff.retained_want : got[DB_RETAINED];
     want[DB_COMBINED] = sm_combined(handle) == 1;
+    want[DB_ACCUMULATED] = sm_accumulated(handle) == 1 ? got[DB_ACCUMULATED] : 1'b0;
     if (sm_combined(handle) == 1) want[DB_TAKEN_LSB+:TAKEN_W] = TAKEN_W'(sm_taken(handle));
     want[DB_EPS_LSB+:EPS_W] = EPS_W'(sm_eps(handle));
     want[DB_MISSING_LSB+:9] = 9'(sm_missing_count(handle));
@@ -665,6 +710,8 @@ class sam_scoreboard;
 
     // outcome counts
     reg_blocks++;
+    count_accumulation(rec, got);
+    if (first != null) first_job_timing(rec, first, got);
     if (got[DB_CLEAN]) reg_clean++;
     if (got[DB_FAILED]) reg_failed++;
     if (early) reg_early++;
@@ -715,7 +762,7 @@ class sam_scoreboard;
     check_close(rec);
     if (slot >= 0 && slot < NUM_SLOTS) begin
       if (!got[DB_UNDECODED]) begin
-        check_syn_words(rec, slot);
+        check_syn_words(rec, slot, got[DB_ACCUMULATED]);
         check_row_status(rec, slot);
       end
       check_drain_words(rec, slot);
@@ -742,7 +789,7 @@ class sam_scoreboard;
                      got[DB_RETAINED] ? string'(", retained") : string'("")
                      ));
 
-    log_descriptor(rec.open_index, got);
+    log_descriptor(rec.open_index, got, rec.data_digest);
 
     // the model keeps a retained read for its combine
     if (want[DB_RETAINED]) begin
@@ -753,6 +800,113 @@ class sam_scoreboard;
       sm_block_free(rec.handle);
     end
     rec.handle = -1;
+  endfunction
+
+  // A block that the model lets accumulate and whose descriptor has ACCUMULATED clear fell back on
+  // timing, which the counters CNT_ACC_FB_NONE and CNT_ACC_FB_OVF must add up to.
+  function void count_accumulation(sam_block_rec rec, desc_t got);
+    int fallback;
+    fallback = sm_acc_fallback(rec.handle);
+    if (got[DB_ACCUMULATED]) reg_accum++;
+    case (fallback)
+      SM_ACC_YES: begin
+        acc_model_yes++;
+        if (!got[DB_ACCUMULATED]) begin
+          acc_timing++;
+          sam_report::note($sformatf("block %0d: fell back to a syndrome pass on timing", rec.number));
+        end
+      end
+      SM_ACC_DISABLED: acc_model_disabled++;
+      SM_ACC_DUPLICATE: acc_model_dup++;
+      default: sam_report::fail($sformatf("block %0d: accumulation outcome %0d from the model", rec.number, fallback));
+    endcase
+  endfunction
+
+  // With DECODE.CONTEXTS 2 and every port ready, an accumulated block's first column job comes within
+  // 400 cycles of the rule's start, plus 11 per missing row, 1 per flag word read and 16 per slice
+  // with flags.
+  function void first_job_timing(sam_block_rec rec, sam_decode_info info, desc_t got);
+    sam_block_events item;
+    longint unsigned from_close;
+    longint unsigned from_start;
+    longint unsigned h2;
+    int allowed;
+    int missing;
+    int flag_words;
+    int flag_slices;
+    logic [NUM_SLICES-1:0] slices;
+    int kind;
+    if (!hub.events.exists(rec.number)) return;
+    item = hub.events[rec.number];
+    if (!item.first_job_seen || info.redo) return;
+    from_close = item.t_first_job > item.t_close ? item.t_first_job - item.t_close : 0;
+    from_start = item.t_first_job > item.t_acc_start ? item.t_first_job - item.t_acc_start : 0;
+    h2 = info.t_h2 > rec.t_close ? info.t_h2 - rec.t_close : 0;
+    for (kind = 0; kind < 2; kind++) begin
+      if (kind == 1 && !got[DB_ACCUMULATED]) break;
+      job_count[kind]++;
+      job_from_close_sum[kind] += from_close;
+      job_from_start_sum[kind] += from_start;
+      h2_from_close_sum[kind] += h2;
+      if (from_close > job_from_close_max[kind]) job_from_close_max[kind] = from_close;
+      if (from_start > job_from_start_max[kind]) job_from_start_max[kind] = from_start;
+      if (h2 > h2_from_close_max[kind]) h2_from_close_max[kind] = h2;
+    end
+    if (!got[DB_ACCUMULATED] || !cfg.acc_rule) return;
+
+    // allowance of the block's missing rows and flags
+    missing = popcount256(rec.missing);
+    flag_words = 0;
+    slices = '0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      if (!rec.arrived[row]) continue;
+      for (int word = 0; word < FLAG_WORDS; word++) begin
+        bit any;
+        any = 1'b0;
+        for (int k = 0; k < 2 * SLICE_COLS; k++) begin
+          int col;
+          col = 2 * SLICE_COLS * word + k;
+          if (col < NUM_COLS && rec.recv_flags[row][col]) begin
+            any = 1'b1;
+            slices[col/SLICE_COLS] = 1'b1;
+          end
+        end
+        if (any) flag_words++;
+      end
+    end
+    flag_slices = $countones(slices);
+    allowed = 400 + 11 * missing + flag_words + 16 * flag_slices;
+    rule_checked++;
+    if (from_start > longint'(allowed)) begin
+      rule_over++;
+      if (rule_over <= 8) rule_late = {rule_late, $sformatf(" %0d (%0d of %0d)", rec.number, from_start, allowed)};
+      sam_report::fail($sformatf(
+                       "block %0d: first column job %0d cycles after the rule's start (close at %0d, start at %0d), %0d allowed for %0d missing rows, %0d flag words and %0d slices with flags",
+                       rec.number, from_start, item.t_close, item.t_acc_start, allowed, missing, flag_words,
+                       flag_slices));
+    end
+  endfunction
+
+  function string first_job_summary(string name);
+    string text;
+    text = $sformatf("first column job (make test-top-%s):", name);
+    for (int kind = 0; kind < 2; kind++) begin
+      if (job_count[kind] == 0) continue;
+      text = {text, $sformatf(
+              " %s %0d blocks, close to first job highest %0d mean %.0f, rule start to first job highest %0d mean %.0f, close to h 2 highest %0d mean %.0f cycles;",
+              kind == 0 ? "all" : "accumulated", job_count[kind], job_from_close_max[kind],
+              real'(job_from_close_sum[kind]) / real'(job_count[kind]), job_from_start_max[kind],
+              real'(job_from_start_sum[kind]) / real'(job_count[kind]), h2_from_close_max[kind],
+              real'(h2_from_close_sum[kind]) / real'(job_count[kind]))};
+    end
+    if (cfg.acc_rule) text = {text, $sformatf(" 400-cycle rule checked on %0d blocks, %0d over%s", rule_checked, rule_over, rule_late)};
+    return text;
+  endfunction
+
+  function string accumulation_summary();
+    return $sformatf(
+        "%0d accumulated, %0d fell back with ACCUM.ENABLE 0, %0d on a duplicate row, %0d on timing",
+        reg_accum, acc_model_disabled, acc_model_dup, acc_timing);
   endfunction
 
   // cover points of a scored block, from its descriptor and its last decode
@@ -934,11 +1088,13 @@ class sam_scoreboard;
                       "block %0d: %0d host beats with TKEEP not FFFF", rec.number, data.bad_keep));
     wrong = 0;
     first = "";
+    rec.data_digest = 64'hCBF2_9CE4_8422_2325;
     foreach (data.beats[i]) begin
       for (int k = 0; k < 16; k++) begin
         int index;
         int want;
         index = 16 * i + k;
+        rec.data_digest = (rec.data_digest ^ 64'(data.beats[i][8*k+:8])) * 64'h0000_0100_0000_01B3;
         if (index >= USER_BYTES) continue;
         want = sm_out_user(rec.handle, index);
         if (int'(data.beats[i][8*k+:8]) != want) begin
@@ -985,8 +1141,9 @@ class sam_scoreboard;
   endfunction
 
   // The syndrome pass reads each present row once and zeroes each missing row once. A re-decode
-  // pass also writes each replaced row once, and may read it back.
-  function void check_syn_words(sam_block_rec rec, int slot);
+  // pass also writes each replaced row once, and may read it back. The sparse pass of an
+  // accumulated block reads no word and zeroes each missing row once.
+  function void check_syn_words(sam_block_rec rec, int slot, bit accumulated);
     int bad_count;
     int bad_data;
     int nonzero_fills;
@@ -997,6 +1154,7 @@ class sam_scoreboard;
     nonzero_fills = 0;
     first = "";
     redo = sm_redecoded(rec.handle) == 1;
+    accumulated = accumulated && !redo && sm_combined(rec.handle) != 1;
     for (int row = 0; row < NUM_ROWS; row++) begin
       bit present;
       bit replaced;
@@ -1026,6 +1184,9 @@ class sam_scoreboard;
             continue;
           end
           if (hub.syn_reads[slot][row][slice] == 0) continue;
+        end else if (present && accumulated) begin
+          if (hub.syn_reads[slot][row][slice] != 0 || hub.syn_writes[slot][row][slice] != 0) bad_count++;
+          continue;
         end else if (present) begin
           if (hub.syn_reads[slot][row][slice] != 1 || hub.syn_writes[slot][row][slice] != 0) begin
             bad_count++;
@@ -1054,7 +1215,7 @@ class sam_scoreboard;
                       "block %0d: %0d buffer words not read exactly once (present rows), zeroed once (missing rows) or written once (replaced rows) by the syndrome pass%s",
                       rec.number,
                       bad_count,
-                      redo ? string'(" of the re-decode") : string'("")
+                      redo ? string'(" of the re-decode") : (accumulated ? string'(" (sparse pass)") : string'(""))
                       ));
     sam_report::check(bad_data == 0 && hub.syn_nonzero_writes[slot] == nonzero_fills, $sformatf(
                       "block %0d: %0d syndrome pass words differ from the block content, %0d nonzero writes (expected %0d)%s",
@@ -1164,11 +1325,12 @@ class sam_scoreboard;
   endfunction
 
   // column syndromes seen by the first column pass
-  function void check_first_syndromes(sam_block_rec rec, sam_decode_info info);
+  function void check_first_syndromes(sam_block_rec rec, sam_decode_info info, bit first_decode);
     int bad;
     string first;
     bad   = 0;
     first = "";
+    if (first_decode) check_first_flags(rec, info);
     foreach (info.first_syn[col]) begin
       for (int j = 0; j < NUM_CSYN; j++) begin
         if (int'(info.first_syn[col][j]) != sm_rx_col_syn(rec.handle, col, j)) begin
@@ -1194,6 +1356,41 @@ class sam_scoreboard;
                       info.first_syn.size(),
                       first
                       ));
+  endfunction
+
+  // Column flag maps that the first column pass of a first decode carried, against the flags of the
+  // kept copies of the arrived rows. Only columns with a job are seen here.
+  function void check_first_flags(sam_block_rec rec, sam_decode_info info);
+    logic [NUM_COLS-1:0] row_flags[NUM_ROWS];
+    int bad;
+    string first;
+    bad = 0;
+    first = "";
+    if (info.first_flags.size() == 0) return;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      row_flags[row] = '0;
+      if (sm_row_state(rec.handle, row) == SM_ROW_OK) void'(sm_row_flags(rec.handle, row, row_flags[row]));
+    end
+    foreach (info.first_flags[col]) begin
+      row_map_t want;
+      for (int row = 0; row < NUM_ROWS; row++) want[row] = row_flags[row][col];
+      if (info.first_flags[col] !== want) begin
+        if (bad == 0) begin
+          for (int row = 0; row < NUM_ROWS; row++) begin
+            if (info.first_flags[col][row] !== want[row]) begin
+              first = $sformatf(" (first column %0d row %0d: %0d, model %0d)", col, row, info.first_flags[col][row],
+                                want[row]);
+              break;
+            end
+          end
+        end
+        bad++;
+      end
+    end
+    flag_maps_checked += info.first_flags.size();
+    sam_report::check(bad == 0, $sformatf(
+                      "block %0d: %0d column flag maps of %0d first-pass jobs differ from the received flags%s",
+                      rec.number, bad, info.first_flags.size(), first));
   endfunction
 
   // Each solver's erasure choice for a column job of the decode against the model's rule for that
@@ -1237,7 +1434,7 @@ class sam_scoreboard;
     longint unsigned latency;
     string which;
     which = first ? "" : " (re-decode)";
-    check_first_syndromes(rec, info);
+    check_first_syndromes(rec, info, first);
 
     // a column with zero syndromes never reaches a solver, whatever its flags
     if (cfg.flags_on) begin

@@ -271,6 +271,10 @@ class sam_stimulus;
     for (int i = 0; i + 1 < cfg.missing_at.size(); i += 2) begin
       if (cfg.missing_at[i] == index) sm_ch_row_state(handle, cfg.missing_at[i+1], SM_ROW_MISSING);
     end
+    if (cfg.lost_tracks != '0) begin
+      for (int row = 0; row < NUM_ROWS; row++)
+        if (cfg.lost_tracks[row%NUM_TRACKS]) sm_ch_row_state(handle, row, SM_ROW_MISSING);
+    end
     for (int i = 0; i + 1 < cfg.malformed_at.size(); i += 2) begin
       if (cfg.malformed_at[i] == index) sm_ch_row_state(handle, cfg.malformed_at[i+1], SM_ROW_MALFORMED);
     end
