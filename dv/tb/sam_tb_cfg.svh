@@ -117,6 +117,15 @@ class sam_tb_cfg;
   logic [31:0] dead_at[int];
   int retain_enable = -1;
   int malformed_at[$];
+
+  // ACCUM.ENABLE at the start (-1 keeps the reset value), and the fallbacks to a syndrome pass that
+  // depend on timing (no accumulator, stage full) that the test allows (-1 for any number)
+  int accum_enable = -1;
+  int acc_timing_fallbacks = -1;
+  bit acc_rule;
+
+  // tracks whose rows never arrive, in every block
+  logic [31:0] lost_tracks;
   int flip2_at[$];
   int flip2_col = 17;
   string fw_ops[int][$];
@@ -148,10 +157,8 @@ class sam_tb_cfg;
   int deadwait_value = 2000;
   int deadwait_delay = 3000;
 
-  // ACCUM.ENABLE at the start (-1 keeps the reset value), the counter ranges that a test expects in
-  // the order CNT_ACCUM, FB_DISABLED, FB_NONE, FB_DUP, FB_OVF (-1 leaves one unchecked), and the
-  // stream entries whose rows arrive from row 255 down to row 0
-  int accum = -1;
+  // Counter ranges that a test expects in the order CNT_ACCUM, FB_DISABLED, FB_NONE, FB_DUP, FB_OVF
+  // (-1 leaves one unchecked), and the stream entries whose rows arrive from row 255 down to row 0
   int acc_lo[5] = '{-1, -1, -1, -1, -1};
   int acc_hi[5] = '{-1, -1, -1, -1, -1};
   int reverse_at[$];
@@ -300,6 +307,10 @@ class sam_tb_cfg;
     if ($value$plusargs("reread_dead=%h", value)) reread_dead = value;
     if ($value$plusargs("dead_at=%s", text)) parse_masks(text, dead_at);
     void'($value$plusargs("retain=%d", retain_enable));
+    void'($value$plusargs("accum=%d", accum_enable));
+    void'($value$plusargs("acc_timing_fallbacks=%d", acc_timing_fallbacks));
+    acc_rule = $test$plusargs("acc_rule");
+    if ($value$plusargs("lost_tracks=%h", value)) lost_tracks = value;
     if ($value$plusargs("malformed_at=%s", text)) parse_list(text, malformed_at);
     if ($value$plusargs("flip2_at=%s", text)) parse_list(text, flip2_at);
     void'($value$plusargs("flip2_col=%d", flip2_col));
@@ -332,7 +343,6 @@ class sam_tb_cfg;
     void'($value$plusargs("deadwait_value=%d", deadwait_value));
     void'($value$plusargs("deadwait_delay=%d", deadwait_delay));
 
-    void'($value$plusargs("accum=%d", accum));
     begin
       string knobs[5] = '{"acc_count", "acc_disabled", "acc_none", "acc_dup", "acc_ovf"};
       foreach (knobs[k]) begin
