@@ -265,6 +265,58 @@ The streams that need one context (``concurrent1``, ``deadwait`` and the first
 five blocks of ``ctxreuse``) write DECODE.CONTEXTS with the firmware step
 ``decode=N``, for example ``+fw=0:decode=1``.
 
+Syndrome accumulation
+~~~~~~~~~~~~~~~~~~~~~
+
+Every test runs with ACCUM.ENABLE at its reset value of 1 unless it says
+otherwise, so the existing streams take the hand-over and the sparse pass
+wherever the design can accumulate. ``+accum=N`` writes ACCUM before the
+stream, and the firmware step ``accum=N`` writes it before the rows of a
+stream entry, for example ``+fw=2:accum=0``.
+
+At the end of every test CNT_ACCUM must equal the number of read descriptors
+with ACCUMULATED that the host port saw since the last reset. A test can also
+bound each counter with ``+acc_count``, ``+acc_disabled``, ``+acc_none``,
+``+acc_dup`` and ``+acc_ovf``, given as one value or as ``LOW:HIGH``. The
+disabled and duplicate causes follow from the stream, so their bounds are
+exact. The NONE and overflow causes depend on how fast earlier blocks leave
+the accumulators, so a test that aims at one of them gives a range from 1,
+and a test at line rate whose purpose needs accumulation bounds them at 0.
+Each test prints the counters and the time from close to decode start
+(``u_seq.dec_take`` as the probe sees it) of the accumulated blocks and of the
+blocks with a syndrome pass, by the first descriptor's ACCUMULATED bit.
+
+The stimulus has four knobs for the cases of the accumulators:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Stimulus
+   * - ``+dup_at=ENTRY:ROW:KIND``
+     - A second copy of the row. Kind 0 is an exact copy after the row, 1 a
+       malformed copy after it, and 2 a well-formed copy with other bytes
+       before it
+   * - ``+interleave_at=ENTRIES``
+     - Rows 128 to 255 of the entry go beside the same rows of the next
+       entry, each one first. With row 255 of the next entry missing, the
+       first row of the entry after that arrives right behind the entry's
+       last row
+   * - ``+reverse_at=ENTRIES``
+     - The rows of the entry arrive from row 255 down to row 0
+   * - ``+bank_flags``
+     - Even entries carry flags on rows 96 to 111 over slices 2 and 3 with
+       errors in row 100. Odd entries have rows 0 to 23 missing and four
+       errors in column 45, which a stale flag on row 100 would push past
+       the column code
+
+With ``+regs`` the reset test also checks that ACCUM resets to 1, keeps bit 0
+of a write under PSTRB, that the five counters reset to 0, ignore writes and
+clear with STATS_CLR, that CNT_ACC_FB_OVF at 0x0F0 answers without PSLVERR,
+and that 0x0F4 answers with it. A mid-traffic reset reads ACCUM and the five
+counters back at their reset values, and ``+first_accum`` makes ACCUM the
+access in the first cycle after the reset, ahead of the ID read.
+
 Two reads of one block
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1172,7 +1224,7 @@ within ``+ctx_enter_max`` cycles (8) of the end of the access phase.
 
 With ``+regs`` the reset test also checks that DECODE resets to 2, that a
 write of 0 stores 1 and a write of 3 stores 2, that PSTRB selects byte 0, that
-CNT_OVERLAP at 0x0D8 answers without PSLVERR, and that 0x0DC answers with it.
+CNT_OVERLAP at 0x0D8 answers without PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -1287,6 +1339,79 @@ fails on that probe's checks.
      - Pass
      - The four-dead-track blocks reach h = 2 8,596 and 8,568 cycles after
        their last rows
+
+Syndrome accumulation
+~~~~~~~~~~~~~~~~~~~~~
+
+Each test runs a few blocks, and every descriptor is judged by the model as
+in every other test. The counter bounds of each test are in its
+``dv/tests/NAME.test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - accbankflags
+     - Flagged and unflagged blocks in turn with ``+bank_flags``, so that a
+       bank passes from a block whose sparse pass wrote flag maps to one with
+       no flag, 24 missing rows and four errors in column 45
+   * - accflaglimit
+     - FLAG_LIMIT at 0, written to 30 at row 1 of the third entry, between
+       the close of the second block and its decode start
+   * - accnextfirst
+     - ``+interleave_at`` with the last row of the next block missing, so the
+       first row of block N+2 arrives behind block N's last accepted row and
+       opens while block N+1 holds the other accumulator
+   * - acchoststall
+     - A host stall of 100,000 cycles with accumulation on and blocks
+       dropped, followed by blocks that complete and are accumulated
+   * - accdupclean
+     - Two blocks falling back on duplicates, then four clean blocks that
+       must all accumulate
+   * - accrepassclose
+     - Re-passes of two held blocks at three times line rate while later
+       blocks close clean
+   * - accfbdisabled
+     - ACCUM.ENABLE 0 for the whole stream
+   * - accfbnone
+     - Four blocks opened by their row 0 alone, so that both accumulators
+       are held by closed blocks that other blocks wait for
+   * - accfbdup
+     - An exact copy, a malformed copy and a stray copy in three blocks
+   * - accfbovf
+     - Two long decodes at three times line rate, so that a hand-over waits
+       for a bank and the block waiting for it fills its stage
+   * - accenablemid
+     - ACCUM.ENABLE written to 0 before the third entry and to 1 before the
+       fifth
+   * - accreposition
+     - A reposition of 10 back closing both open blocks
+   * - accflush
+     - A flush closing both open blocks
+   * - accmalformed
+     - A malformed copy after a well-formed row in two blocks
+   * - accmissing
+     - Missing and malformed rows filled by corrections
+   * - accorder
+     - Extension-row errors, and two blocks whose rows arrive from row 255
+       down
+   * - accrepass
+     - A re-pass of an accumulated block with rewritten rows
+   * - acccombine
+     - The ``combinemissing`` stream, a combine of an accumulated block
+   * - accmode
+     - Write mode asked for and taken back while blocks accumulate
+   * - accflushrow
+     - FLUSH in the middle of a row at beats 5 and 3
+   * - accreset
+     - Resets at rows 10 and 120 with a row cut in the stage, ACCUM read in
+       the first cycle after each
+   * - accbacktoback
+     - A flush closing two accumulated blocks while two long decodes hold
+       two banks, so the hand-overs run back to back with one free bank
+
+``flagbenefit0`` now runs with accumulation on, because ACCUM resets to 1.
 
 Write-path testbench
 --------------------
@@ -2118,6 +2243,56 @@ bins as waived while they stay at zero.
      - ctxcount
    * - ``occasion_point.repass_yields``
      - yieldrewrite, ctxyield, ctxredo, ctxstaged
+
+Syndrome accumulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``cg_acc`` in ``sam_tb_acc_cover`` is bound at ``sam_top`` and reads only
+interface signals there: the fallback pulses of ``stat``, the open and close
+of ``slot_bus``, ACCUM.ENABLE from ``cfg``, and the requests, starts and
+done of ``synpass`` with ``accum_pending`` and ``accum_ready`` of each slot.
+A hand-over is a start with ``start_accum`` that is neither a re-pass nor a
+combine, and it lasts to the next done of a first pass. Its sparse pass
+kind is taken from ``start_missing`` and from ``done_flagged``, so a
+hand-over whose flags all lie outside the flagged-byte count would be binned
+as without flags. The occasion bins are read as follows. An open with
+ACCUM.ENABLE set, with both accumulators taken and one of them by a closed
+block, that is not followed by a NONE fallback within 8 cycles waits for a
+hand-over. A hand-over request that the pass unit holds back is the nearest
+view of a hand-over waiting for a bank, because the free banks are not on
+an interface at the top. Both accumulators hold closed blocks when the
+hand-over in progress and the slots with ``accum_ready``, or with
+``accum_pending`` after their close, number two or more. Each occasion is
+counted once, in the cycle it begins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Aimed at by
+   * - ``cause_point.disabled``
+     - accfbdisabled, accenablemid
+   * - ``cause_point.none``
+     - accfbnone
+   * - ``cause_point.duplicate``
+     - accfbdup, accdupclean, accmalformed
+   * - ``cause_point.overflow``
+     - accfbovf
+   * - ``sparse_point.handover_only``
+     - accdupclean, accflush
+   * - ``sparse_point.missing_only``
+     - accmissing, accnextfirst
+   * - ``sparse_point.flags_only``
+     - accflaglimit
+   * - ``sparse_point.missing_and_flags``
+     - accbankflags is not one, because its flagged blocks have no missing
+       row. flagb1 has both
+   * - ``occasion_point.open_waits_for_handover``
+     - accnextfirst, accfbnone
+   * - ``occasion_point.handover_held_back``
+     - accfbovf, accbacktoback
+   * - ``occasion_point.both_accumulators_closed``
+     - accflush, accbacktoback, accfbnone
 
 Target measurements
 -------------------
