@@ -514,10 +514,10 @@ class sam_stimulus;
       int state;
       state = sm_row_state(handle, row);
       stamp = base + row + skew_of_track[row%NUM_TRACKS];
-      if (index inside {cfg.reverse_at}) stamp = base + (NUM_ROWS - 1 - row);
+      if (listed(cfg.reverse_at, index)) stamp = base + (NUM_ROWS - 1 - row);
 
       // The second half goes beside the same rows of the next entry, each one first.
-      if (index inside {cfg.interleave_at} && row >= NUM_ROWS / 2) stamp = base + NUM_ROWS + row;
+      if (listed(cfg.interleave_at, index) && row >= NUM_ROWS / 2) stamp = base + NUM_ROWS + row;
       if (row == cfg.last_row_of(index)) stamp = base + NUM_ROWS + cfg.skew_rows;
       if (dead[row%NUM_TRACKS] && dead_rows_before[row%NUM_TRACKS] < 0 && track_dead(
               index, row
@@ -564,6 +564,11 @@ class sam_stimulus;
     end
   endfunction
 
+  static function bit listed(int entries[$], int index);
+    foreach (entries[k]) if (entries[k] == index) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Chosen copies: 0 an exact copy after the row, 1 a malformed copy after it, 2 a well-formed
   // copy with other bytes before it
   function void add_copies(int handle, int index, longint base, int last_row);
@@ -575,7 +580,7 @@ class sam_stimulus;
       row = cfg.dup_at[i+1];
       if (row >= last_row) continue;
       stamp = base + row + skew_of_track[row%NUM_TRACKS];
-      if (index inside {cfg.reverse_at}) stamp = base + (NUM_ROWS - 1 - row);
+      if (listed(cfg.reverse_at, index)) stamp = base + (NUM_ROWS - 1 - row);
       copy = row_of(handle, index, row);
       case (cfg.dup_at[i+2])
         0: add_row(copy, stamp + 2);
