@@ -61,6 +61,23 @@ $(addprefix test-top-,$(RETAINSAME_TESTS)): test-top-%: $(TB_BUILD)/Vtb
 	@echo "top $*: running with RETAIN.ENABLE 1"
 	@$(call top_run,$*,,+retain=1 +desc_compare=$*0.desc)
 
+# One stream run twice, with ACCUM.ENABLE 1 and then 0; the second run compares every descriptor,
+# less ACCUMULATED, and the digest of every drained block with the first.
+ACCSAME_TESTS := accsame accsame16
+
+$(addprefix test-top-,$(ACCSAME_TESTS)): test-top-%: $(TB_BUILD)/Vtb
+	@echo "top $*: running with ACCUM.ENABLE 1"
+	@$(call top_run,$*,.first,+accum=1 +desc_log=$*1.desc)
+	@echo "top $*: running with ACCUM.ENABLE 0"
+	@$(call top_run,$*,,+accum=0 +desc_compare=$*1.desc)
+
+# The line-rate streams with ACCUM.ENABLE 0, for the figures of the syndrome pass path
+ACCUM_OFF_TESTS := throughput linerate flagthroughput concurrent syncloss
+
+$(addprefix test-top-,$(addsuffix 0,$(ACCUM_OFF_TESTS))): test-top-%0: $(TB_BUILD)/Vtb
+	@echo "top $*: running with ACCUM.ENABLE 0"
+	@$(call top_run,$*,.accum0,+accum=0)
+
 test-top-%: $(TB_BUILD)/Vtb
 	@test -f dv/tests/$*.test || { echo "no test dv/tests/$*.test"; exit 1; }
 	@echo "top $*: running"
