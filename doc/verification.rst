@@ -499,6 +499,66 @@ and the one before. ``disable iff (!rst_n)`` alone is not enough, since the
 testbench raises ``rst_n`` at the edge that ends reset, and after a one-cycle
 reset the earlier sample was taken before reset acted.
 
+Syndrome accumulation
+~~~~~~~~~~~~~~~~~~~~~
+
+The model predicts the accumulation outcome of each block from what ingest's
+reference saw: ACCUM.ENABLE at the open, which the testbench takes from the
+register writes it observes on the APB port, and a row number that arrived
+twice in the block, well-formed or not. A block that falls back on either
+cause must have ACCUMULATED clear, and so must every drop record. A block that
+the model lets accumulate may still fall back because no accumulator was free
+or its stage filled, and the scoreboard counts such a block as a timing
+fallback. Every other descriptor field and every drained byte is checked
+against the model as before, whichever path the block took.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - ACCUMULATED
+     - Clear on a block with ACCUM.ENABLE 0 at its open, on a block with a
+       duplicate row and on every drop record
+   * - Counters at the end of every test
+     - CNT_ACCUM, CNT_ACC_FB_DISABLED and CNT_ACC_FB_DUP equal the model's
+       counts, and CNT_ACC_FB_NONE plus CNT_ACC_FB_OVF equals the timing
+       fallbacks. ``+acc_timing_fallbacks=N`` requires exactly N timing
+       fallbacks, and the line-rate streams require none
+   * - Missing rows in the buffer
+     - At the first job of a block's first decode, every row that had not
+       arrived well-formed at the close reads zero in all 11 slices of the
+       slot
+   * - Column flag maps
+     - The flag map of each column job of a first decode's first column pass
+       equals the flags of the kept copies of the arrived rows. Columns with no
+       job are not seen, because the store's flag macro is not read by the
+       probe
+   * - Syndrome words
+     - The sparse pass of an accumulated block reads no buffer word and
+       writes each missing row once, with zeros
+   * - First column job
+     - With ``+acc_rule``, an accumulated block's first column job comes
+       within 400 cycles of the rule's start, plus 11 per missing row, 1 per
+       row flag word with a flag and 16 per slice with a flag
+
+The held-versus-buffer check of the syndrome invariant is taken at every
+decode start as before, whether the block was accumulated or not, so the
+bank that a hand-over and sparse pass filled is compared with the syndromes
+recomputed from the slot's buffer, missing rows as zeros. The rule's start is
+the later of the close inside ``sam_top`` and the first cycle in which a
+context is free, or bound to the block, and no row table load of another slot
+runs. A load is taken to run from its first row status read to the response
+for row 255.
+
+Every test reports a line for the first column job: over all first decodes
+and over the accumulated ones, the highest and mean time from the close to
+the first column job, from the rule's start to that job, and from the close
+to h = 2. It also reports the buffer words read per decoded block by
+syndrome passes and by the drain. ``+lost_tracks=MASK`` keeps every row of
+the masked tracks from arriving, and ``+accum=N`` writes ACCUM before the
+first block.
+
 Running the tests
 -----------------
 
@@ -522,6 +582,17 @@ Running the tests
        block that neither run combined is compared descriptor by descriptor,
        RETAINED aside, every drop record is compared whole, and each run must
        send every record of the other
+   * - ``make test-top-accsame``, ``make test-top-accsame16``
+     - The stream of ``accsame.test`` or ``accsame16.test`` (long) run with
+       ACCUM.ENABLE 1 and then 0. Every block that neither run combined is
+       compared descriptor by descriptor, ACCUMULATED and RETAINED aside,
+       with a digest of its drained bytes, and every drop record is compared
+       whole
+   * - ``make test-top-throughput0``, ``make test-top-linerate0``,
+       ``make test-top-flagthroughput0``, ``make test-top-concurrent0``,
+       ``make test-top-syncloss0``
+     - The long line-rate stream of the same name with ACCUM.ENABLE 0, for
+       the figures of the syndrome pass path
    * - ``make test-unit-NAME``
      - One unit test, ``dv/unit/NAME``
    * - ``make model-check``
@@ -1121,6 +1192,24 @@ Top-level tests
        deadline, and two host stalls fill the slots, so a block takes the
        retained slot and others are dropped. Descriptors and drop records
        must match the run with retention off
+   * - accsame
+     - Run by ``make test-top-accsame``. Four blocks with four dead tracks,
+       missing rows, a duplicate row per block and flagged bursts, with
+       ACCUM.ENABLE 1 and then 0
+   * - accsame16
+     - Long, run by ``make test-top-accsame16``. As accsame over 16 blocks
+       in random order of arrival, with malformed rows as well
+   * - syncloss8
+     - Eight blocks at line rate with track 28 never arriving and tracks 2,
+       13 and 17 dead, so that every block closes on the first row of the
+       block two numbers later and is decoded at eps = 32. The test requires
+       no timing fallback, no drop, no early end, h = 2 for every block within
+       10,000 cycles of its close, and the 400-cycle rule. The 10,000 cycles
+       count from the close because the block's last row arrives about a
+       block period before it
+   * - syncloss
+     - Long. The stream of ``syncloss8`` over 64 blocks, with the throughput
+       target as well
    * - retainpreempt
      - The retained block's descriptor sent, then five blocks opened while
        the next block decodes with four dead tracks. The fourth takes the last

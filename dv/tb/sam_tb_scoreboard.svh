@@ -894,7 +894,7 @@ class sam_scoreboard;
       if (job_count[kind] == 0) continue;
       text = {text, $sformatf(
               " %s %0d blocks, close to first job highest %0d mean %.0f, rule start to first job highest %0d mean %.0f, close to h 2 highest %0d mean %.0f cycles;",
-              kind == 0 ? "all" : "accumulated", job_count[kind], job_from_close_max[kind],
+              kind == 0 ? string'("all") : string'("accumulated"), job_count[kind], job_from_close_max[kind],
               real'(job_from_close_sum[kind]) / real'(job_count[kind]), job_from_start_max[kind],
               real'(job_from_start_sum[kind]) / real'(job_count[kind]), h2_from_close_max[kind],
               real'(h2_from_close_sum[kind]) / real'(job_count[kind]))};
