@@ -125,7 +125,7 @@ class sam_tb_cfg;
   bit acc_rule;
 
   // tracks whose rows never arrive, in every block
-  logic [31:0] lost_tracks;
+  logic [31:0] lost_tracks = '0;
   int flip2_at[$];
   int flip2_col = 17;
   string fw_ops[int][$];
