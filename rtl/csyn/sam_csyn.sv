@@ -15,7 +15,9 @@ module sam_csyn
           sam_corr_if.sink      row_corr,
           sam_stage_if.client   stage,
           sam_rflag_if.client   rflag,
-          sam_rstwr_if.client   rst_wr
+          sam_rstwr_if.client   rst_wr,
+          sam_accin_if.store    acc_in,
+          sam_stat_if.store     stat
 );
 
   localparam int JOB_DEPTH = 4;
@@ -69,6 +71,20 @@ module sam_csyn
     end
   end
 
+  sam_accho_if accho ();
+
+  // accumulators
+  sam_csyn_acc u_acc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .acc_in(acc_in),
+      .accho(accho.accum),
+      .stat(stat)
+  );
+
+  assign pass.accum_pending = accho.pending;
+  assign pass.accum_ready   = accho.ready;
+
   // syndrome pass
   sam_csyn_pass u_pass (
       .clk(clk),
@@ -83,11 +99,13 @@ module sam_csyn
       .start_combine(pass.start_combine),
       .start_src_slot(pass.start_src_slot),
       .start_take(pass.start_take),
+      .start_accum(pass.start_accum),
       .buf_port(buf_port),
       .cmb_port(cmb_port),
       .stage(stage),
       .rst_wr(rst_wr),
       .rflag(rflag),
+      .accho(accho.pass),
       .clear_valid(pass_clear),
       .clear_bank(pass_clear_bank),
       .write_valid(pass_write),

@@ -72,6 +72,8 @@ module sam_top
   sam_dtd_if dtd ();
   sam_cfg_if cfg ();
   sam_stat_if stat ();
+  // accumulation events, ingest to the syndrome store
+  sam_accin_if acc_in ();
   sam_bufstat_if bufstat ();
   sam_synpass_if synpass ();
   sam_blkctx_if ctx ();
@@ -115,7 +117,8 @@ module sam_top
       .stat(stat.ingest),
       .stage(stage.server),
       .rflag(rflag.server),
-      .rst_wr(rst_wr.server)
+      .rst_wr(rst_wr.server),
+      .acc_out(acc_in.ingest)
   );
 
   sam_dtd u_dtd (
@@ -151,7 +154,9 @@ module sam_top
       .row_corr(row_corr_syn.sink),
       .stage(stage.client),
       .rflag(rflag.client),
-      .rst_wr(rst_wr.client)
+      .rst_wr(rst_wr.client),
+      .acc_in(acc_in.store),
+      .stat(stat.store)
   );
 
   // column decoder
