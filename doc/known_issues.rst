@@ -11,8 +11,9 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-One top-level test is listed as failing in ``make test``: ``ctxtrail``,
-which shows a retention case at a take of the retained slot. No unit test case and no run of ``make test-sim-assert`` is listed
+Four top-level tests are listed as failing in ``make test``: ``ctxtrail``,
+which shows a retention case at a take of the retained slot, and
+``accbankflags``, ``acccombine`` and ``resets`` on the accumulation tree. No unit test case and no run of ``make test-sim-assert`` is listed
 as failing. Six mutant rows survive without a waiver. Five of them are proved
 equal to the product, and M76 is equal by reasoning only. The table allows two
 waivers, and M17 and M49 hold them.
@@ -22,6 +23,27 @@ waivers, and M17 and M49 hold them.
 
    * - Check
      - State
+   * - ``top/accbankflags``
+     - Block 103, with rows 0 to 23 missing, opens on the row that closes
+       block 101 while block 102 has closed and waits in block order for
+       101's hand-over. By the rule of the specification it takes 102's
+       accumulator, the one that closed first, whose hand-over comes after
+       101's hand-over and sparse pass of 24 missing rows. Its eight-row
+       stage fills first, so it falls back by overflow at line rate and
+       CNT_ACCUM reads 5 where the test expects 6. The design follows the
+       specification here (see Weaknesses)
+   * - ``top/acccombine``
+     - The ``combinemissing`` stream with accumulation on. The retention
+       reference times a combine pass by the full first pass of the same
+       slot, and an accumulated block has none, so it fails with "combine
+       pass of slot 1 with no first pass of the slot to time it by". The
+       check needs another reference for the re-pass time of the slot. The
+       same failure is expected in the other combine tests whose first
+       reads accumulate, which were not run on the integrated tree
+   * - ``top/resets``
+     - With accumulation on, no mid-traffic reset lands in a syndrome pass
+       or a decode, so ``+expect=resets`` fails with 0 of each. The
+       hand-over is about 176 cycles where the full pass was about 2,834
    * - ``top/ctxtrail``
      - Ten failed blocks at six times line rate, each retained in turn while
        the next opening takes the retained slot. In cycle 26,179 the
@@ -113,6 +135,15 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Accumulator taken by an opening block
+     - An opening block with no free accumulator takes the one whose block
+       closed first. When the other one's block closes on the same row and
+       comes first in block order, the chosen accumulator is freed only
+       after the other hand-over and its sparse pass, and the opening
+       block's stage of 8 rows can fill at line rate. ``accbankflags`` shows
+       it with 24 missing rows ahead. Taking the accumulator whose hand-over
+       comes first would avoid it. This was found by reasoning from that run
+       and has not been tried
    * - ACCUMULATED at the top level
      - The top-level scoreboard forms the expected descriptor from the
        reference model, which has no ACCUMULATED bit, and reports beat 0

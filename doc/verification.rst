@@ -282,9 +282,7 @@ disabled and duplicate causes follow from the stream, so their bounds are
 exact. The NONE and overflow causes depend on how fast earlier blocks leave
 the accumulators, so a test that aims at one of them gives a range from 1,
 and a test at line rate whose purpose needs accumulation bounds them at 0.
-Each test prints the counters and the time from close to decode start
-(``u_seq.dec_take`` as the probe sees it) of the accumulated blocks and of the
-blocks with a syndrome pass, by the first descriptor's ACCUMULATED bit.
+Each test prints the counters beside the first column job figure.
 
 The stimulus has four knobs for the cases of the accumulators:
 
@@ -1501,6 +1499,106 @@ in every other test. The counter bounds of each test are in its
        two banks, so the hand-overs run back to back with one free bank
 
 ``flagbenefit0`` now runs with accumulation on, because ACCUM resets to 1.
+It is long and was not run on the integrated tree.
+
+The results below are from ``make test-top-NAME`` on the integrated tree,
+with the run time of each test on this machine. accflushrow and
+accrepassclose are from the first run, before the scoreboard change that
+lets an in-order pass taken in a yield of another re-pass go ahead of a
+waiting re-pass, and before accflushrow's bounds on the timing causes were
+dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Time (s)
+     - Counters and notes
+   * - accfbdisabled
+     - Pass
+     - 96
+     - DISABLED 4, no hand-over
+   * - accfbdup
+     - Pass
+     - 90
+     - DUP 3, one block accumulated
+   * - accmalformed
+     - Pass
+     - 88
+     - DUP 2
+   * - accdupclean
+     - Pass
+     - 124
+     - DUP 2, the four clean blocks after them accumulated
+   * - accenablemid
+     - Pass
+     - 111
+     - DISABLED 2, CNT_ACCUM 4
+   * - accfbnone
+     - Pass
+     - 145
+     - NONE 1, seven blocks accumulated
+   * - accfbovf
+     - Pass
+     - 59
+     - OVF 1, seven blocks accumulated, the rule's start to the first
+       column job at most 304 cycles
+   * - accflush, accreposition
+     - Pass
+     - 118, 140
+     - Six blocks accumulated, no fallback
+   * - accmissing
+     - Pass
+     - 140
+     - Six hand-overs with missing rows only
+   * - accorder
+     - Pass
+     - 58
+     - Four blocks accumulated
+   * - accnextfirst
+     - Pass
+     - 154
+     - Six blocks accumulated, no fallback
+   * - accflaglimit
+     - Pass
+     - 93
+     - Four hand-overs with flags only
+   * - accreset, accmode, accrepass
+     - Pass
+     - 104, 120, 130
+     - No fallback
+   * - accbacktoback
+     - Pass
+     - 83
+     - Six blocks accumulated, the rule's start to the first column job at
+       most 300 cycles
+   * - acchoststall
+     - Pass
+     - 175
+     - 13 hand-overs after the stall, no hang
+   * - accbankflags
+     - Fail
+     - 151
+     - Block 103 falls back by overflow at line rate, so CNT_ACCUM is 5 of
+       6 (see Known issues). No block decodes with a stale flag
+   * - accflushrow
+     - Fail
+     - 123
+     - OVF 1 after the second flush, against a bound of 0 that the
+       specification does not require. The bound is dropped
+   * - accrepassclose
+     - Fail
+     - 43
+     - The first column job of block 103, which closed during a re-pass,
+       came 292 cycles after its close. The scoreboard failed the pass of
+       block 103, taken in a yield of block 100's re-pass, for going ahead of
+       block 102's waiting re-pass, which the specification allows
+   * - acccombine
+     - Fail
+     - 75
+     - The combine pass bound has no first pass of the slot to be timed by
+       (see Known issues)
 
 Write-path testbench
 --------------------
@@ -2352,7 +2450,10 @@ view of a hand-over waiting for a bank, because the free banks are not on
 an interface at the top. Both accumulators hold closed blocks when the
 hand-over in progress and the slots with ``accum_ready``, or with
 ``accum_pending`` after their close, number two or more. Each occasion is
-counted once, in the cycle it begins.
+counted once, in the cycle it begins. The bins that would need the free
+banks or the accumulators' own state use these views because the signals
+that would decide them exactly (the bank free flag of the sequencer's slots
+and the accumulator owner of each slot in the store) are inside units.
 
 .. list-table::
    :header-rows: 1
@@ -2366,22 +2467,25 @@ counted once, in the cycle it begins.
    * - ``cause_point.duplicate``
      - accfbdup, accdupclean, accmalformed
    * - ``cause_point.overflow``
-     - accfbovf
+     - accfbovf, accflushrow, accbankflags
    * - ``sparse_point.handover_only``
-     - accdupclean, accflush
+     - accdupclean, accflush and most others
    * - ``sparse_point.missing_only``
      - accmissing, accnextfirst
    * - ``sparse_point.flags_only``
      - accflaglimit
    * - ``sparse_point.missing_and_flags``
-     - accbankflags is not one, because its flagged blocks have no missing
-       row. flagb1 has both
+     - Not hit by these tests. accbankflags is not one, because its flagged
+       blocks have no missing row
    * - ``occasion_point.open_waits_for_handover``
-     - accnextfirst, accfbnone
+     - accfbnone (2), accflush, accbacktoback, accfbovf
    * - ``occasion_point.handover_held_back``
-     - accfbovf, accbacktoback
+     - accfbnone (3), accflush, accbacktoback, accmissing, accnextfirst
    * - ``occasion_point.both_accumulators_closed``
-     - accflush, accbacktoback, accfbnone
+     - Hit in every test with hand-overs in the first run. A hand-over was
+       counted together with its own slot's ready bit, so the count was
+       changed to leave out the slot in hand-over, and the bin has not been
+       run since
 
 Target measurements
 -------------------
