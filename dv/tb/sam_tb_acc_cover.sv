@@ -85,6 +85,7 @@ module sam_tb_acc_cover
   // state between samples
   bit closed[NUM_SLOTS];
   bit handing_over;
+  slot_t handover_slot;
   bit handover_missing;
   int open_wait;
   bit event_before[EVENTS];
@@ -126,6 +127,7 @@ module sam_tb_acc_cover
       in_use = int'(handing_over);
       held_closed = int'(handing_over);
       for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (handing_over && slot_t'(s) == handover_slot) continue;
         if (accum_pending[s] || accum_ready[s]) in_use++;
         if (accum_ready[s] || (accum_pending[s] && closed[s])) held_closed++;
       end
@@ -144,6 +146,7 @@ module sam_tb_acc_cover
       // hand-over start and end, and the kind of its sparse pass
       if (start_valid && start_ready && start_accum && !start_redo && !start_combine) begin
         handing_over = 1'b1;
+        handover_slot = start_slot;
         handover_missing = start_missing != '0;
       end
       if (done && !done_redo && handing_over) begin

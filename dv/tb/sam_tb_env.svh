@@ -42,7 +42,6 @@ class sam_env extends sam_marker_sink;
   int accum_writes;
   int accumulated_seen;
   int accum_descriptors;
-  bit accumulated_block[int unsigned];
 
   // DECODE.CONTEXTS in force and the STATUS watch of the contexts
   int contexts_now = DECODE_CONTEXTS_DEFAULT;
@@ -117,7 +116,6 @@ class sam_env extends sam_marker_sink;
     host.flush();
     contexts_now = DECODE_CONTEXTS_DEFAULT;
     accum_now = ACCUM_ENABLE_DEFAULT;
-    accumulated_block.delete();
     accumulated_seen = 0;
     accum_descriptors = 0;
     single_drained = 1'b0;
@@ -708,8 +706,6 @@ class sam_env extends sam_marker_sink;
         t_desc_of[int'(host.descriptors[0][DB_BLOCK_LSB+:16])] = host.desc_times[0];
         accum_descriptors++;
         if (host.descriptors[0][DB_ACCUMULATED]) accumulated_seen++;
-        if (!accumulated_block.exists(int'(host.descriptors[0][DB_BLOCK_LSB+:16])))
-          accumulated_block[int'(host.descriptors[0][DB_BLOCK_LSB+:16])] = host.descriptors[0][DB_ACCUMULATED];
         board.take_descriptor(host.descriptors.pop_front(), host.desc_times.pop_front());
       end
     end
@@ -1849,28 +1845,6 @@ class sam_env extends sam_marker_sink;
                        accum_writes));
     sam_report::check(counts[0] == accumulated_seen, $sformatf(
                       "CNT_ACCUM %0d, %0d read descriptors with ACCUMULATED", counts[0], accumulated_seen));
-
-    // close to decode start by the first descriptor's ACCUMULATED bit
-    begin
-      longint unsigned highest[2];
-      longint unsigned total[2];
-      int count[2];
-      foreach (accumulated_block[number]) begin
-        sam_block_events item;
-        int kind;
-        if (!hub.events.exists(number)) continue;
-        item = hub.events[number];
-        if (!item.decode_started || item.t_decode_start < item.t_close) continue;
-        kind = int'(accumulated_block[number]);
-        count[kind]++;
-        total[kind] += item.t_decode_start - item.t_close;
-        if (item.t_decode_start - item.t_close > highest[kind]) highest[kind] = item.t_decode_start - item.t_close;
-      end
-      sam_report::figure($sformatf(
-                         "close to decode start (make test-top-%s): %0d accumulated blocks, highest %0d and mean %.0f cycles, %0d blocks with a syndrome pass, highest %0d and mean %.0f cycles",
-                         cfg.name, count[1], highest[1], count[1] > 0 ? real'(total[1]) / count[1] : 0.0, count[0],
-                         highest[0], count[0] > 0 ? real'(total[0]) / count[0] : 0.0));
-    end
     for (int k = 0; k < 5; k++) begin
       if (cfg.acc_lo[k] < 0) continue;
       sam_report::check(int'(counts[k]) >= cfg.acc_lo[k] && int'(counts[k]) <= cfg.acc_hi[k], $sformatf(

@@ -1703,11 +1703,12 @@ class sam_scoreboard;
                       ));
     latest = window_end > item.t_decode_end ? window_end : item.t_decode_end;
 
-    // the re-pass goes ahead of every in-order pass that starts after the window closed
+    // The re-pass goes ahead of every in-order pass that starts after the window closed, except one
+    // taken in a yield of another re-pass, which ran while this one waited.
     foreach (hub.events[number]) begin
       sam_block_events other;
       other = hub.events[number];
-      if (number == rec.number || !other.pass_started) continue;
+      if (number == rec.number || !other.pass_started || other.pass_yield) continue;
       if (other.t_pass_start > latest + 8 && other.t_pass_start < item.t_redo_start) begin
         sam_report::fail($sformatf(
                          "block %0d: in-order pass of block %0d at %0d went ahead of the re-pass at %0d (window closed at %0d)",
