@@ -31,6 +31,7 @@ rtl/ing/sam_ing_syn.sv
 rtl/ing/sam_ing_walk.sv
 rtl/ing/sam_ing_stage.sv
 rtl/ing/sam_ing_flag.sv
+rtl/ing/sam_ing_acc.sv
 rtl/ing/sam_ing.sv
 rtl/dtd/sam_dtd.sv
 rtl/buf/sam_buf_bank.sv
@@ -43,8 +44,16 @@ rtl/csyn/sam_csyn_copy.sv
 rtl/csyn/sam_csyn_rowsyn.sv
 rtl/csyn/sam_csyn_flagmap.sv
 rtl/csyn/sam_csyn_take.sv
+rtl/csyn/sam_csyn_columns.sv
+rtl/csyn/sam_csyn_hand.sv
+rtl/csyn/sam_csyn_sparse.sv
 rtl/csyn/sam_csyn_pass.sv
 rtl/csyn/sam_csyn_upd.sv
+rtl/csyn/sam_csyn_acc_term.sv
+rtl/csyn/sam_csyn_acc_ctrl.sv
+rtl/csyn/sam_csyn_acc_stage.sv
+rtl/csyn/sam_csyn_acc_store.sv
+rtl/csyn/sam_csyn_acc.sv
 rtl/csyn/sam_csyn.sv
 rtl/kes/sam_kes_front.sv
 rtl/kes/sam_kes_core.sv
@@ -66,6 +75,7 @@ rtl/seq/sam_seq_dec.sv
 rtl/seq/sam_seq_arb.sv
 rtl/seq/sam_seq_post.sv
 rtl/seq/sam_seq_record.sv
+rtl/seq/sam_seq_accum.sv
 rtl/seq/sam_seq_offer.sv
 rtl/seq/sam_seq_entry.sv
 rtl/seq/sam_seq_banks.sv
