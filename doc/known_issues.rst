@@ -11,8 +11,9 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-One top-level test is listed as failing in ``make test``: ``ctxtrail``,
-which shows a retention case at a take of the retained slot. No unit test case and no run of ``make test-sim-assert`` is listed
+Two top-level tests are listed as failing in ``make test``: ``ctxtrail``,
+which shows a retention case at a take of the retained slot, and
+``syncloss8``, whose last block misses the 400-cycle rule of accumulation. No unit test case and no run of ``make test-sim-assert`` is listed
 as failing. Six mutant rows survive without a waiver. Five of them are proved
 equal to the product, and M76 is equal by reasoning only. The table allows two
 waivers, and M17 and M49 hold them.
@@ -37,6 +38,16 @@ waivers, and M17 and M49 hold them.
        predicted takes are not exact. The sequencer's checker
        ``a_take_releases`` had the same fault and now allows the retention of
        a new descriptor in the cycle of the take
+   * - ``top/syncloss8``
+     - The stream ends with FLUSH, which closes blocks 106 and 107 in the same
+       cycle (135,188). Context 1 is free and no row table load runs then, so
+       the rule allows block 107 400 cycles plus 11 for each of its 8 missing
+       rows, 488 in all. Its first column job is taken at 141,025, 5,837
+       cycles after the close, while block 106 decodes in the other context,
+       and it reaches h = 2 11,542 cycles after its close (target 10,000).
+       Blocks 100 to 106 meet both. The probe takes the job at the handshake
+       of the column job with the solvers, so a wait for a solver counts. The
+       specification does not exclude that wait from the rule
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
@@ -114,16 +125,17 @@ Weaknesses
    * - Weakness
      - Detail
    * - ACCUMULATED at the top level
-     - The top-level scoreboard forms the expected descriptor from the
-       reference model, which has no ACCUMULATED bit, and reports beat 0
-       bit 29 as an unused bit. On the tree of ingest, sequencer, registers
-       and accumulators, without the hand-over of the syndrome pass, no
-       accumulator is ever handed over, so ``make test-top-clean`` with
-       ACCUM.ENABLE at its reset value of 1 fails on the bit in block 100 and
-       on ``a_open_unheld`` of sam_csyn_acc_checker. With ``+accum=0`` the
-       same test passes. A reset in mid-traffic sets ACCUM.ENABLE back to 1
-       before the testbench writes it again, so ``ctxevents`` fails the same
-       way on block 108 even with ``+accum=0``
+     - The model predicts only the fallbacks that follow from the stream
+       (ACCUM.ENABLE 0 at the open, a duplicate row, a drop record). A block
+       that falls back because no accumulator was free or its stage filled is
+       accepted as a timing fallback, so a design that sometimes fails to
+       accumulate a block it could have taken is caught only where a test
+       requires no timing fallback (the line-rate and sync-loss streams)
+   * - Column flag maps seen at the top level
+     - The probe compares the flag maps of the first column pass's jobs with
+       the received flags. A column without a job in that pass, and the flag
+       macro of the bank itself, are not read, so a wrong map of a column that
+       no job reads is not seen at the top level
    * - Sequencer step bound with two contexts
      - ``sam_seq_dec_checker`` allows 32,768 cycles per step, twice the bound
        of one context, because a step can wait behind a whole pass of the

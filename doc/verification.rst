@@ -559,6 +559,51 @@ syndrome passes and by the drain. ``+lost_tracks=MASK`` keeps every row of
 the masked tracks from arriving, and ``+accum=N`` writes ACCUM before the
 first block.
 
+The runs below were made on the tree merged with the accumulators, the
+hand-over and the sparse pass, with simulator seed 1. Times are wall-clock
+seconds on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Result
+     - Seconds
+   * - ``make test-top-accsame``
+     - Pass. 3 of 4 blocks accumulated, 1 fell back with ACCUM.ENABLE 0. All
+       4 descriptors and drained blocks equal to the run with ACCUM.ENABLE 0
+     - 104 and 137
+   * - ``make test-top-accsame16``
+     - Pass. 12 of 16 accumulated, 4 fell back with ACCUM.ENABLE 0. All 16
+       descriptors and drained blocks equal. Close to first column job of an
+       accumulated block 420 cycles highest, 415 mean. Close to h = 2 of an
+       accumulated block 5,647 highest and 5,528 mean, against 13,015 and
+       8,273 over all blocks with ACCUM.ENABLE 0
+     - 450 and 191
+   * - ``make test-top-syncloss8``
+     - Fails on block 107 (see the known issues). All 8 accumulated, no
+       timing fallback, every block clean at h = 2. Close to first column job
+       5,837 highest, 1,007 mean
+     - 167
+   * - ``make test-top-syncloss``
+     - Fails on block 163, the same case. All 64 accumulated, no timing
+       fallback, no drop or early end, every block clean at h = 2. Close to
+       first column job 5,840 highest, 404 mean. Close to h = 2 11,545
+       highest, 6,064 mean. No buffer word is read by a syndrome pass, and 88
+       zero-fill words are written per block
+     - 1,186
+   * - ``make test-top-clean``
+     - Pass. Every block accumulated. 2,464 buffer words read per block, all
+       by the drain, and no zero fill
+     - 159
+   * - ``make test-top-randinit``
+     - Pass, with the register checks of ACCUM and the counters
+     - 96
+   * - ``make test-top-ctxevents``
+     - Pass. The mid-traffic reset sets ACCUM.ENABLE back to 1, which the
+       model follows from the register port
+     - 310
+
 Running the tests
 -----------------
 
