@@ -48,6 +48,11 @@ waivers, and M17 and M49 hold them.
        Blocks 100 to 106 meet both. The probe takes the job at the handshake
        of the column job with the solvers, so a wait for a solver counts. The
        specification does not exclude that wait from the rule
+   * - ``top/syncloss``
+     - Long. The same case on the last block of the 64-block stream, block
+       163, closed by FLUSH together with block 162 at cycle 1,081,308. Its
+       first column job comes 5,840 cycles after the close, against 488
+       allowed, and h = 2 11,545 cycles after it. Blocks 100 to 162 meet both
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
