@@ -1546,12 +1546,9 @@ in every other test. The counter bounds of each test are in its
 ``flagbenefit0`` now runs with accumulation on, because ACCUM resets to 1.
 It is long and was not run on the integrated tree.
 
-The results below are from ``make test-top-NAME`` on the integrated tree,
-with the run time of each test on this machine. accflushrow and
-accrepassclose are from the first run, before the scoreboard change that
-lets an in-order pass taken in a yield of another re-pass go ahead of a
-waiting re-pass, and before accflushrow's bounds on the timing causes were
-dropped.
+The results below are from ``make test-top-NAME`` on the integrated tree
+with the sparse pass changes, with the run time of each test on this
+machine, four tests at a time.
 
 .. list-table::
    :header-rows: 1
@@ -1562,86 +1559,87 @@ dropped.
      - Counters and notes
    * - accfbdisabled
      - Pass
-     - 96
+     - 46
      - DISABLED 4, no hand-over
    * - accfbdup
      - Pass
-     - 90
+     - 46
      - DUP 3, one block accumulated
    * - accmalformed
      - Pass
-     - 88
+     - 33
      - DUP 2
    * - accdupclean
      - Pass
-     - 124
+     - 54
      - DUP 2, the four clean blocks after them accumulated
    * - accenablemid
      - Pass
-     - 111
+     - 46
      - DISABLED 2, CNT_ACCUM 4
    * - accfbnone
      - Pass
-     - 145
+     - 43
      - NONE 1, seven blocks accumulated
    * - accfbovf
      - Pass
-     - 59
+     - 33
      - OVF 1, seven blocks accumulated, the rule's start to the first
        column job at most 304 cycles
    * - accflush, accreposition
      - Pass
-     - 118, 140
+     - 47, 51
      - Six blocks accumulated, no fallback
    * - accmissing
      - Pass
-     - 140
+     - 45
      - Six hand-overs with missing rows only
    * - accorder
      - Pass
-     - 58
+     - 20
      - Four blocks accumulated
    * - accnextfirst
      - Pass
-     - 154
+     - 52
      - Six blocks accumulated, no fallback
    * - accflaglimit
      - Pass
-     - 93
+     - 32
      - Four hand-overs with flags only
    * - accreset, accmode, accrepass
      - Pass
-     - 104, 120, 130
+     - 34, 33, 40
      - No fallback
    * - accbacktoback
      - Pass
-     - 83
+     - 33
      - Six blocks accumulated, the rule's start to the first column job at
        most 300 cycles
    * - acchoststall
      - Pass
-     - 175
+     - 100
      - 13 hand-overs after the stall, no hang
    * - accbankflags
      - Fail
-     - 151
+     - 53
      - Block 103 falls back by overflow at line rate, so CNT_ACCUM is 5 of
        6 (see Known issues). No block decodes with a stale flag
    * - accflushrow
-     - Fail
-     - 123
-     - OVF 1 after the second flush, against a bound of 0 that the
-       specification does not require. The bound is dropped
+     - Pass
+     - 45
+     - OVF 1 after the second flush. A first bound of 0 on the timing
+       causes, which the specification does not require, was dropped
    * - accrepassclose
-     - Fail
-     - 43
+     - Pass
+     - 21
      - The first column job of block 103, which closed during a re-pass,
-       came 292 cycles after its close. The scoreboard failed the pass of
-       block 103, taken in a yield of block 100's re-pass, for going ahead of
-       block 102's waiting re-pass, which the specification allows
+       came 292 cycles after its close. The scoreboard first failed the
+       pass of block 103, taken in a yield of block 100's re-pass, for going
+       ahead of block 102's waiting re-pass, which the specification allows,
+       and now leaves such a pass out
    * - acccombine
      - Fail
-     - 75
+     - 22
      - The combine pass bound has no first pass of the slot to be timed by
        (see Known issues)
 
@@ -2544,10 +2542,9 @@ and the accumulator owner of each slot in the store) are inside units.
    * - ``occasion_point.handover_held_back``
      - accfbnone (3), accflush, accbacktoback, accmissing, accnextfirst
    * - ``occasion_point.both_accumulators_closed``
-     - Hit in every test with hand-overs in the first run. A hand-over was
-       counted together with its own slot's ready bit, so the count was
-       changed to leave out the slot in hand-over, and the bin has not been
-       run since
+     - accflushrow (2), accfbnone, accfbovf, accflush, accbacktoback,
+       accmissing, accnextfirst. A first count that took a hand-over
+       together with its own slot's ready bit hit it in every test
 
 Target measurements
 -------------------
