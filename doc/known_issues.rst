@@ -11,16 +11,49 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-No top-level test, no unit test case and no run of ``make test-sim-assert``
-is listed as failing. Five mutant rows survive without a waiver, and each of
-them is proved equal to the product. The table allows two waivers, and M17
-and M49 hold them.
+FAILING_SUMMARY
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - State
+   * - ``top/accbankflags``
+     - Block 103, with rows 0 to 23 missing, opens on the row that closes
+       block 101 while block 102 has closed and waits in block order for
+       101's hand-over. By the rule of the specification it takes 102's
+       accumulator, the one that closed first, whose hand-over comes after
+       101's hand-over and sparse pass of 24 missing rows. Its eight-row
+       stage fills first, so it falls back by overflow at line rate and
+       CNT_ACCUM reads 5 where the test expects 6. The design follows the
+       specification here (see Weaknesses)
+   * - ``top/acccombine``
+     - The ``combinemissing`` stream with accumulation on. The retention
+       reference times a combine pass by the full first pass of the same
+       slot, and an accumulated block has none, so it fails with "combine
+       pass of slot 1 with no first pass of the slot to time it by". The
+       check needs another reference for the re-pass time of the slot. The
+       same failure is expected in the other combine tests whose first
+       reads accumulate, which were not run on the integrated tree
+   * - ``top/resets``
+     - With accumulation on, no mid-traffic reset lands in a syndrome pass
+       or a decode, so ``+expect=resets`` fails with 0 of each. The
+       hand-over is about 176 cycles where the full pass was about 2,834
+   * - ``top/syncloss8``
+     - The stream ends with FLUSH, which closes blocks 106 and 107 in the same
+       cycle (135,188). Context 1 is free and no row table load runs then, so
+       the rule allows block 107 400 cycles plus 11 for each of its 8 missing
+       rows, 488 in all. Its first column job is taken at 141,025, 5,837
+       cycles after the close, while block 106 decodes in the other context,
+       and it reaches h = 2 11,542 cycles after its close (target 10,000).
+       Blocks 100 to 106 meet both. The probe takes the job at the handshake
+       of the column job with the solvers, so a wait for a solver counts. The
+       specification does not exclude that wait from the rule
+   * - ``top/syncloss``
+     - Long. The same case on the last block of the 64-block stream, block
+       163, closed by FLUSH together with block 162 at cycle 1,081,308. Its
+       first column job comes 5,840 cycles after the close, against 488
+       allowed, and h = 2 11,545 cycles after it. Blocks 100 to 162 meet both
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
@@ -93,6 +126,27 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Accumulator taken by an opening block
+     - An opening block with no free accumulator takes the one whose block
+       closed first. When the other one's block closes on the same row and
+       comes first in block order, the chosen accumulator is freed only
+       after the other hand-over and its sparse pass, and the opening
+       block's stage of 8 rows can fill at line rate. ``accbankflags`` shows
+       it with 24 missing rows ahead. Taking the accumulator whose hand-over
+       comes first would avoid it. This was found by reasoning from that run
+       and has not been tried
+   * - ACCUMULATED at the top level
+     - The model predicts only the fallbacks that follow from the stream
+       (ACCUM.ENABLE 0 at the open, a duplicate row, a drop record). A block
+       that falls back because no accumulator was free or its stage filled is
+       accepted as a timing fallback, so a design that sometimes fails to
+       accumulate a block it could have taken is caught only where a test
+       requires no timing fallback (the line-rate and sync-loss streams)
+   * - Column flag maps seen at the top level
+     - The probe compares the flag maps of the first column pass's jobs with
+       the received flags. A column without a job in that pass, and the flag
+       macro of the bank itself, are not read, so a wrong map of a column that
+       no job reads is not seen at the top level
    * - Accumulator stage overflow at the port's peak rate
      - The two stages share one adder, which adds one beat per cycle, the
        port's peak. A stage that holds rows from a wait takes turns with the

@@ -265,6 +265,56 @@ The streams that need one context (``concurrent1``, ``deadwait`` and the first
 five blocks of ``ctxreuse``) write DECODE.CONTEXTS with the firmware step
 ``decode=N``, for example ``+fw=0:decode=1``.
 
+Syndrome accumulation
+~~~~~~~~~~~~~~~~~~~~~
+
+Every test runs with ACCUM.ENABLE at its reset value of 1 unless it says
+otherwise, so the existing streams take the hand-over and the sparse pass
+wherever the design can accumulate. ``+accum=N`` writes ACCUM before the
+stream, and the firmware step ``accum=N`` writes it before the rows of a
+stream entry, for example ``+fw=2:accum=0``.
+
+At the end of every test CNT_ACCUM must equal the number of read descriptors
+with ACCUMULATED that the host port saw since the last reset. A test can also
+bound each counter with ``+acc_count``, ``+acc_disabled``, ``+acc_none``,
+``+acc_dup`` and ``+acc_ovf``, given as one value or as ``LOW:HIGH``. The
+disabled and duplicate causes follow from the stream, so their bounds are
+exact. The NONE and overflow causes depend on how fast earlier blocks leave
+the accumulators, so a test that aims at one of them gives a range from 1,
+and a test at line rate whose purpose needs accumulation bounds them at 0.
+Each test prints the counters beside the first column job figure.
+
+The stimulus has four knobs for the cases of the accumulators:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Stimulus
+   * - ``+dup_at=ENTRY:ROW:KIND``
+     - A second copy of the row. Kind 0 is an exact copy after the row, 1 a
+       malformed copy after it, and 2 a well-formed copy with other bytes
+       before it
+   * - ``+interleave_at=ENTRIES``
+     - Rows 128 to 255 of the entry go beside the same rows of the next
+       entry, each one first. With row 255 of the next entry missing, the
+       first row of the entry after that arrives right behind the entry's
+       last row
+   * - ``+reverse_at=ENTRIES``
+     - The rows of the entry arrive from row 255 down to row 0
+   * - ``+bank_flags``
+     - Even entries carry flags on rows 96 to 111 over slices 2 and 3 with
+       errors in row 100. Odd entries have rows 0 to 23 missing and four
+       errors in column 45, which a stale flag on row 100 would push past
+       the column code
+
+With ``+regs`` the reset test also checks that ACCUM resets to 1, keeps bit 0
+of a write under PSTRB, that the five counters reset to 0, ignore writes and
+clear with STATS_CLR, that CNT_ACC_FB_OVF at 0x0F0 answers without PSLVERR,
+and that 0x0F4 answers with it. A mid-traffic reset reads ACCUM and the five
+counters back at their reset values, and ``+first_accum`` makes ACCUM the
+access in the first cycle after the reset, ahead of the ID read.
+
 Two reads of one block
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -503,6 +553,111 @@ and the one before. ``disable iff (!rst_n)`` alone is not enough, since the
 testbench raises ``rst_n`` at the edge that ends reset, and after a one-cycle
 reset the earlier sample was taken before reset acted.
 
+Syndrome accumulation
+~~~~~~~~~~~~~~~~~~~~~
+
+The model predicts the accumulation outcome of each block from what ingest's
+reference saw: ACCUM.ENABLE at the open, which the testbench takes from the
+register writes it observes on the APB port, and a row number that arrived
+twice in the block, well-formed or not. A block that falls back on either
+cause must have ACCUMULATED clear, and so must every drop record. A block that
+the model lets accumulate may still fall back because no accumulator was free
+or its stage filled, and the scoreboard counts such a block as a timing
+fallback. Every other descriptor field and every drained byte is checked
+against the model as before, whichever path the block took.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - ACCUMULATED
+     - Clear on a block with ACCUM.ENABLE 0 at its open, on a block with a
+       duplicate row and on every drop record
+   * - Counters at the end of every test
+     - CNT_ACCUM, CNT_ACC_FB_DISABLED and CNT_ACC_FB_DUP equal the model's
+       counts, and CNT_ACC_FB_NONE plus CNT_ACC_FB_OVF equals the timing
+       fallbacks. ``+acc_timing_fallbacks=N`` requires exactly N timing
+       fallbacks, and the line-rate streams require none
+   * - Missing rows in the buffer
+     - At the first job of a block's first decode, every row that had not
+       arrived well-formed at the close reads zero in all 11 slices of the
+       slot
+   * - Column flag maps
+     - The flag map of each column job of a first decode's first column pass
+       equals the flags of the kept copies of the arrived rows. Columns with no
+       job are not seen, because the store's flag macro is not read by the
+       probe
+   * - Syndrome words
+     - The sparse pass of an accumulated block reads no buffer word and
+       writes each missing row once, with zeros
+   * - First column job
+     - With ``+acc_rule``, an accumulated block's first column job comes
+       within 400 cycles of the rule's start, plus 11 per missing row, 1 per
+       row flag word with a flag and 16 per slice with a flag
+
+The held-versus-buffer check of the syndrome invariant is taken at every
+decode start as before, whether the block was accumulated or not, so the
+bank that a hand-over and sparse pass filled is compared with the syndromes
+recomputed from the slot's buffer, missing rows as zeros. The rule's start is
+the later of the close inside ``sam_top`` and the first cycle in which a
+context is free, or bound to the block, and no row table load of another slot
+runs. A load is taken to run from its first row status read to the response
+for row 255.
+
+Every test reports a line for the first column job: over all first decodes
+and over the accumulated ones, the highest and mean time from the close to
+the first column job, from the rule's start to that job, and from the close
+to h = 2. It also reports the buffer words read per decoded block by
+syndrome passes and by the drain. ``+lost_tracks=MASK`` keeps every row of
+the masked tracks from arriving, and ``+accum=N`` writes ACCUM before the
+first block.
+
+The runs below were made on the tree merged with the accumulators, the
+hand-over and the sparse pass, with simulator seed 1. Times are wall-clock
+seconds on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Result
+     - Seconds
+   * - ``make test-top-accsame``
+     - Pass. 3 of 4 blocks accumulated, 1 fell back with ACCUM.ENABLE 0. All
+       4 descriptors and drained blocks equal to the run with ACCUM.ENABLE 0
+     - 104 and 137
+   * - ``make test-top-accsame16``
+     - Pass. 12 of 16 accumulated, 4 fell back with ACCUM.ENABLE 0. All 16
+       descriptors and drained blocks equal. Close to first column job of an
+       accumulated block 420 cycles highest, 415 mean. Close to h = 2 of an
+       accumulated block 5,647 highest and 5,528 mean, against 13,015 and
+       8,273 over all blocks with ACCUM.ENABLE 0
+     - 450 and 191
+   * - ``make test-top-syncloss8``
+     - Fails on block 107 (see the known issues). All 8 accumulated, no
+       timing fallback, every block clean at h = 2. Close to first column job
+       5,837 highest, 1,007 mean
+     - 167
+   * - ``make test-top-syncloss``
+     - Fails on block 163, the same case. All 64 accumulated, no timing
+       fallback, no drop or early end, every block clean at h = 2. Close to
+       first column job 5,840 highest, 404 mean. Close to h = 2 11,545
+       highest, 6,064 mean. No buffer word is read by a syndrome pass, and 88
+       zero-fill words are written per block
+     - 1,186
+   * - ``make test-top-clean``
+     - Pass. Every block accumulated. 2,464 buffer words read per block, all
+       by the drain, and no zero fill
+     - 159
+   * - ``make test-top-randinit``
+     - Pass, with the register checks of ACCUM and the counters
+     - 96
+   * - ``make test-top-ctxevents``
+     - Pass. The mid-traffic reset sets ACCUM.ENABLE back to 1, which the
+       model follows from the register port
+     - 310
+
 Running the tests
 -----------------
 
@@ -526,6 +681,17 @@ Running the tests
        block that neither run combined is compared descriptor by descriptor,
        RETAINED aside, every drop record is compared whole, and each run must
        send every record of the other
+   * - ``make test-top-accsame``, ``make test-top-accsame16``
+     - The stream of ``accsame.test`` or ``accsame16.test`` (long) run with
+       ACCUM.ENABLE 1 and then 0. Every block that neither run combined is
+       compared descriptor by descriptor, ACCUMULATED and RETAINED aside,
+       with a digest of its drained bytes, and every drop record is compared
+       whole
+   * - ``make test-top-throughput0``, ``make test-top-linerate0``,
+       ``make test-top-flagthroughput0``, ``make test-top-concurrent0``,
+       ``make test-top-syncloss0``
+     - The long line-rate stream of the same name with ACCUM.ENABLE 0, for
+       the figures of the syndrome pass path
    * - ``make test-unit-NAME``
      - One unit test, ``dv/unit/NAME``
    * - ``make model-check``
@@ -1153,6 +1319,24 @@ Top-level tests
        deadline, and two host stalls fill the slots, so a block takes the
        retained slot and others are dropped. Descriptors and drop records
        must match the run with retention off
+   * - accsame
+     - Run by ``make test-top-accsame``. Four blocks with four dead tracks,
+       missing rows, a duplicate row per block and flagged bursts, with
+       ACCUM.ENABLE 1 and then 0
+   * - accsame16
+     - Long, run by ``make test-top-accsame16``. As accsame over 16 blocks
+       in random order of arrival, with malformed rows as well
+   * - syncloss8
+     - Eight blocks at line rate with track 28 never arriving and tracks 2,
+       13 and 17 dead, so that every block closes on the first row of the
+       block two numbers later and is decoded at eps = 32. The test requires
+       no timing fallback, no drop, no early end, h = 2 for every block within
+       10,000 cycles of its close, and the 400-cycle rule. The 10,000 cycles
+       count from the close because the block's last row arrives about a
+       block period before it
+   * - syncloss
+     - Long. The stream of ``syncloss8`` over 64 blocks, with the throughput
+       target as well
    * - retainpreempt
      - The retained block's descriptor sent, then five blocks opened while
        the next block decodes with four dead tracks. The fourth takes the last
@@ -1204,7 +1388,7 @@ within ``+ctx_enter_max`` cycles (8) of the end of the access phase.
 
 With ``+regs`` the reset test also checks that DECODE resets to 2, that a
 write of 0 stores 1 and a write of 3 stores 2, that PSTRB selects byte 0, that
-CNT_OVERLAP at 0x0D8 answers without PSLVERR, and that 0x0DC answers with it.
+CNT_OVERLAP at 0x0D8 answers without PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -1319,6 +1503,177 @@ fails on that probe's checks.
      - Pass
      - The four-dead-track blocks reach h = 2 8,596 and 8,568 cycles after
        their last rows
+
+Syndrome accumulation
+~~~~~~~~~~~~~~~~~~~~~
+
+Each test runs a few blocks, and every descriptor is judged by the model as
+in every other test. The counter bounds of each test are in its
+``dv/tests/NAME.test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - accbankflags
+     - Flagged and unflagged blocks in turn with ``+bank_flags``, so that a
+       bank passes from a block whose sparse pass wrote flag maps to one with
+       no flag, 24 missing rows and four errors in column 45
+   * - accflaglimit
+     - FLAG_LIMIT at 0, written to 30 at row 1 of the third entry, between
+       the close of the second block and its decode start
+   * - accnextfirst
+     - ``+interleave_at`` with the last row of the next block missing, so the
+       first row of block N+2 arrives behind block N's last accepted row and
+       opens while block N+1 holds the other accumulator
+   * - acchoststall
+     - A host stall of 100,000 cycles with accumulation on and blocks
+       dropped, followed by blocks that complete and are accumulated
+   * - accdupclean
+     - Two blocks falling back on duplicates, then four clean blocks that
+       must all accumulate
+   * - accrepassclose
+     - Re-passes of two held blocks at three times line rate while later
+       blocks close clean
+   * - accfbdisabled
+     - ACCUM.ENABLE 0 for the whole stream
+   * - accfbnone
+     - Four blocks opened by their row 0 alone, so that both accumulators
+       are held by closed blocks that other blocks wait for
+   * - accfbdup
+     - An exact copy, a malformed copy and a stray copy in three blocks
+   * - accfbovf
+     - Two long decodes at three times line rate, so that a hand-over waits
+       for a bank and the block waiting for it fills its stage
+   * - accenablemid
+     - ACCUM.ENABLE written to 0 before the third entry and to 1 before the
+       fifth
+   * - accreposition
+     - A reposition of 10 back closing both open blocks
+   * - accflush
+     - A flush closing both open blocks
+   * - accmalformed
+     - A malformed copy after a well-formed row in two blocks
+   * - accmissing
+     - Missing and malformed rows filled by corrections
+   * - accorder
+     - Extension-row errors, and two blocks whose rows arrive from row 255
+       down
+   * - accrepass
+     - A re-pass of an accumulated block with rewritten rows
+   * - acccombine
+     - The ``combinemissing`` stream, a combine of an accumulated block
+   * - accmode
+     - Write mode asked for and taken back while blocks accumulate
+   * - accflushrow
+     - FLUSH in the middle of a row at beats 5 and 3
+   * - accreset
+     - Resets at rows 10 and 120 with a row cut in the stage, ACCUM read in
+       the first cycle after each
+   * - accbacktoback
+     - A flush closing two accumulated blocks while two long decodes hold
+       two banks, so the hand-overs run back to back with one free bank
+
+``flagbenefit0`` now runs with accumulation on, because ACCUM resets to 1.
+It is long and was not run on the integrated tree.
+
+The results below are from ``make test-top-NAME`` on the integrated tree
+with the sparse pass changes, with the run time of each test on this
+machine, four tests at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Time (s)
+     - Counters and notes
+   * - accfbdisabled
+     - Pass
+     - 46
+     - DISABLED 4, no hand-over
+   * - accfbdup
+     - Pass
+     - 46
+     - DUP 3, one block accumulated
+   * - accmalformed
+     - Pass
+     - 33
+     - DUP 2
+   * - accdupclean
+     - Pass
+     - 54
+     - DUP 2, the four clean blocks after them accumulated
+   * - accenablemid
+     - Pass
+     - 46
+     - DISABLED 2, CNT_ACCUM 4
+   * - accfbnone
+     - Pass
+     - 43
+     - NONE 1, seven blocks accumulated
+   * - accfbovf
+     - Pass
+     - 33
+     - OVF 1, seven blocks accumulated, the rule's start to the first
+       column job at most 304 cycles
+   * - accflush, accreposition
+     - Pass
+     - 47, 51
+     - Six blocks accumulated, no fallback
+   * - accmissing
+     - Pass
+     - 45
+     - Six hand-overs with missing rows only
+   * - accorder
+     - Pass
+     - 20
+     - Four blocks accumulated
+   * - accnextfirst
+     - Pass
+     - 52
+     - Six blocks accumulated, no fallback
+   * - accflaglimit
+     - Pass
+     - 32
+     - Four hand-overs with flags only
+   * - accreset, accmode, accrepass
+     - Pass
+     - 34, 33, 40
+     - No fallback
+   * - accbacktoback
+     - Pass
+     - 33
+     - Six blocks accumulated, the rule's start to the first column job at
+       most 300 cycles
+   * - acchoststall
+     - Pass
+     - 100
+     - 13 hand-overs after the stall, no hang
+   * - accbankflags
+     - Fail
+     - 53
+     - Block 103 falls back by overflow at line rate, so CNT_ACCUM is 5 of
+       6 (see Known issues). No block decodes with a stale flag
+   * - accflushrow
+     - Pass
+     - 45
+     - OVF 1 after the second flush. A first bound of 0 on the timing
+       causes, which the specification does not require, was dropped
+   * - accrepassclose
+     - Pass
+     - 21
+     - The first column job of block 103, which closed during a re-pass,
+       came 292 cycles after its close. The scoreboard first failed the
+       pass of block 103, taken in a yield of block 100's re-pass, for going
+       ahead of block 102's waiting re-pass, which the specification allows,
+       and now leaves such a pass out
+   * - acccombine
+     - Fail
+     - 22
+     - The combine pass bound has no first pass of the slot to be timed by
+       (see Known issues)
 
 Write-path testbench
 --------------------
@@ -2181,6 +2536,61 @@ bins as waived while they stay at zero.
      - ctxcount
    * - ``occasion_point.repass_yields``
      - yieldrewrite, ctxyield, ctxredo, ctxstaged
+
+Syndrome accumulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``cg_acc`` in ``sam_tb_acc_cover`` is bound at ``sam_top`` and reads only
+interface signals there: the fallback pulses of ``stat``, the open and close
+of ``slot_bus``, ACCUM.ENABLE from ``cfg``, and the requests, starts and
+done of ``synpass`` with ``accum_pending`` and ``accum_ready`` of each slot.
+A hand-over is a start with ``start_accum`` that is neither a re-pass nor a
+combine, and it lasts to the next done of a first pass. Its sparse pass
+kind is taken from ``start_missing`` and from ``done_flagged``, so a
+hand-over whose flags all lie outside the flagged-byte count would be binned
+as without flags. The occasion bins are read as follows. An open with
+ACCUM.ENABLE set, with both accumulators taken and one of them by a closed
+block, that is not followed by a NONE fallback within 8 cycles waits for a
+hand-over. A hand-over request that the pass unit holds back is the nearest
+view of a hand-over waiting for a bank, because the free banks are not on
+an interface at the top. Both accumulators hold closed blocks when the
+hand-over in progress and the slots with ``accum_ready``, or with
+``accum_pending`` after their close, number two or more. Each occasion is
+counted once, in the cycle it begins. The bins that would need the free
+banks or the accumulators' own state use these views because the signals
+that would decide them exactly (the bank free flag of the sequencer's slots
+and the accumulator owner of each slot in the store) are inside units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Aimed at by
+   * - ``cause_point.disabled``
+     - accfbdisabled, accenablemid
+   * - ``cause_point.none``
+     - accfbnone
+   * - ``cause_point.duplicate``
+     - accfbdup, accdupclean, accmalformed
+   * - ``cause_point.overflow``
+     - accfbovf, accflushrow, accbankflags
+   * - ``sparse_point.handover_only``
+     - accdupclean, accflush and most others
+   * - ``sparse_point.missing_only``
+     - accmissing, accnextfirst
+   * - ``sparse_point.flags_only``
+     - accflaglimit
+   * - ``sparse_point.missing_and_flags``
+     - Not hit by these tests. accbankflags is not one, because its flagged
+       blocks have no missing row
+   * - ``occasion_point.open_waits_for_handover``
+     - accfbnone (2), accflush, accbacktoback, accfbovf
+   * - ``occasion_point.handover_held_back``
+     - accfbnone (3), accflush, accbacktoback, accmissing, accnextfirst
+   * - ``occasion_point.both_accumulators_closed``
+     - accflushrow (2), accfbnone, accfbovf, accflush, accbacktoback,
+       accmissing, accnextfirst. A first count that took a hand-over
+       together with its own slot's ready bit hit it in every test
 
 Target measurements
 -------------------

@@ -116,8 +116,16 @@ class sam_tb_cfg;
   int reread_dead = -1;
   logic [31:0] dead_at[int];
   int retain_enable = -1;
-  int accum_enable = -1;
   int malformed_at[$];
+
+  // ACCUM.ENABLE at the start (-1 keeps the reset value), and the fallbacks to a syndrome pass that
+  // depend on timing (no accumulator, stage full) that the test allows (-1 for any number)
+  int accum_enable = -1;
+  int acc_timing_fallbacks = -1;
+  bit acc_rule;
+
+  // tracks whose rows never arrive, in every block
+  logic [31:0] lost_tracks = '0;
   int flip2_at[$];
   int flip2_col = 17;
   string fw_ops[int][$];
@@ -148,6 +156,19 @@ class sam_tb_cfg;
   int deadwait_entry = -1;
   int deadwait_value = 2000;
   int deadwait_delay = 3000;
+
+  // Counter ranges that a test expects in the order CNT_ACCUM, FB_DISABLED, FB_NONE, FB_DUP, FB_OVF
+  // (-1 leaves one unchecked), and the stream entries whose rows arrive from row 255 down to row 0
+  int acc_lo[5] = '{-1, -1, -1, -1, -1};
+  int acc_hi[5] = '{-1, -1, -1, -1, -1};
+  int reverse_at[$];
+  bit first_accum;
+
+  // entries whose second half of rows is sent beside the next entry's, copies of chosen rows as
+  // entry:row:kind, and the flagged and unflagged entries in turn of the bank flag case
+  int interleave_at[$];
+  int dup_at[$];
+  bit bank_flags;
 
   // run limits
   longint unsigned timeout_cycles = 0;
@@ -272,7 +293,8 @@ class sam_tb_cfg;
     void'($value$plusargs("flag_rewrite=%d", flag_rewrite_pct));
     flags_on = $test$plusargs("flags") || flag_limit >= 0 || flag_limit_at.size() > 0 || flag_bursts > 0
         || false_flags > 0 || flag_spread.size() > 0 || flag_tracks != 0 || flag_dead_pct > 0 || flag_ext > 0
-        || flag_b1 || flag_twopass > 0 || flag_at > 0 || flag_zero > 0 || flag_dups || flag_rewrite_pct > 0;
+        || flag_b1 || flag_twopass > 0 || flag_at > 0 || flag_zero > 0 || flag_dups || flag_rewrite_pct > 0
+        || $test$plusargs("bank_flags");
 
     if ($value$plusargs("reread=%s", text)) begin
       int pairs[$];
@@ -286,6 +308,9 @@ class sam_tb_cfg;
     if ($value$plusargs("dead_at=%s", text)) parse_masks(text, dead_at);
     void'($value$plusargs("retain=%d", retain_enable));
     void'($value$plusargs("accum=%d", accum_enable));
+    void'($value$plusargs("acc_timing_fallbacks=%d", acc_timing_fallbacks));
+    acc_rule = $test$plusargs("acc_rule");
+    if ($value$plusargs("lost_tracks=%h", value)) lost_tracks = value;
     if ($value$plusargs("malformed_at=%s", text)) parse_list(text, malformed_at);
     if ($value$plusargs("flip2_at=%s", text)) parse_list(text, flip2_at);
     void'($value$plusargs("flip2_col=%d", flip2_col));
@@ -317,6 +342,23 @@ class sam_tb_cfg;
     void'($value$plusargs("deadwait=%d", deadwait_entry));
     void'($value$plusargs("deadwait_value=%d", deadwait_value));
     void'($value$plusargs("deadwait_delay=%d", deadwait_delay));
+
+    begin
+      string knobs[5] = '{"acc_count", "acc_disabled", "acc_none", "acc_dup", "acc_ovf"};
+      foreach (knobs[k]) begin
+        int bounds[$];
+        if (!$value$plusargs({knobs[k], "=%s"}, text)) continue;
+        parse_list(text, bounds);
+        if (bounds.size() == 0) continue;
+        acc_lo[k] = bounds[0];
+        acc_hi[k] = bounds.size() > 1 ? bounds[1] : bounds[0];
+      end
+    end
+    if ($value$plusargs("reverse_at=%s", text)) parse_list(text, reverse_at);
+    first_accum = $test$plusargs("first_accum");
+    if ($value$plusargs("interleave_at=%s", text)) parse_list(text, interleave_at);
+    if ($value$plusargs("dup_at=%s", text)) parse_list(text, dup_at);
+    bank_flags = $test$plusargs("bank_flags");
 
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = longint'(value);
     void'($value$plusargs("idle_limit=%d", idle_limit));

@@ -39,6 +39,11 @@ class sam_env extends sam_marker_sink;
 
   // cycles from a pass end to the offer of its re-decode, in which a first decode may still enter
   localparam int ENTRY_OFFER_LAG = 2;
+  // ACCUM.ENABLE in force, its writes, and the read descriptors with ACCUMULATED since the last reset
+  int accum_now = ACCUM_ENABLE_DEFAULT;
+  int accum_writes;
+  int accumulated_seen;
+  int accum_descriptors;
 
   // DECODE.CONTEXTS in force and the STATUS watch of the contexts
   int contexts_now = DECODE_CONTEXTS_DEFAULT;
@@ -112,6 +117,9 @@ class sam_env extends sam_marker_sink;
     hub.reset();
     host.flush();
     contexts_now = DECODE_CONTEXTS_DEFAULT;
+    accum_now = ACCUM_ENABLE_DEFAULT;
+    accumulated_seen = 0;
+    accum_descriptors = 0;
     single_drained = 1'b0;
     single_empty = 1'b0;
     foreach (seen_decodes[i]) begin
@@ -145,8 +153,8 @@ class sam_env extends sam_marker_sink;
     if (cfg.deadline >= 0) apb.write(REG_DEADLINE, cfg.deadline);
     if (cfg.hold >= 0) apb.write(REG_HOLD, cfg.hold);
     if (cfg.retain_enable >= 0) apb.write(REG_RETAIN, cfg.retain_enable);
-    if (cfg.accum_enable >= 0) apb.write(REG_ACCUM, cfg.accum_enable);
     if (cfg.contexts >= 0) write_contexts(cfg.contexts);
+    if (cfg.accum_enable >= 0) write_accum(cfg.accum_enable);
     if (cfg.flag_limit >= 0) begin
       apb.write(REG_FLAG_LIMIT, cfg.flag_limit);
       board.note_limit(cfg.flag_limit & 8'hFF);
@@ -251,6 +259,7 @@ class sam_env extends sam_marker_sink;
       "mode": mode_round_trip(index);
       "reset": mid_traffic_reset();
       "decode": write_contexts(value);
+      "accum": write_accum(value);
       "busy": wait_ctx_busy(value);
       "waitpass": wait_event_of(value, 1);
       "waitdecode": wait_event_of(value, 2);
@@ -508,10 +517,16 @@ class sam_env extends sam_marker_sink;
     vif.sts_tready  <= 1'b1;
     fork
       begin
+        if (cfg.first_accum) begin
+          apb.access(1'b0, REG_ACCUM, 32'h0, 4'h0, rdata, error, 1'b1);
+          sam_report::check(rdata == ACCUM_ENABLE_DEFAULT && !error, $sformatf(
+                            "first access after reset reads ACCUM %08h", rdata));
+        end
         apb.access(1'b0, REG_ID, 32'h0, 4'h0, rdata, error, 1'b1);
         sam_report::check(rdata == ID_VALUE && !error, $sformatf(
                           "first access after reset reads ID %08h", rdata));
         check_contexts_after_reset();
+        check_accum_after_reset();
         configure(1'b0);
         watch_pause = 1'b0;
       end
@@ -569,6 +584,8 @@ class sam_env extends sam_marker_sink;
     sam_report::check(error, "PSLVERR for a read past the register map");
     apb.access(1'b0, REG_CNT_ACC_FB_OVF, 0, 0, value, error);
     sam_report::check(!error, "no PSLVERR for a read of CNT_ACC_FB_OVF, the last register");
+    apb.access(1'b1, REG_END, 32'hFFFF_FFFF, 4'hF, value, error);
+    sam_report::check(error, "PSLVERR for a write at 0x0F4");
     apb.access(1'b1, 12'hFFC, 0, 4'hF, value, error);
     sam_report::check(error, "PSLVERR for a write past the register map");
     apb.access(1'b0, REG_CAP + 2, 0, 0, value, error);
@@ -595,6 +612,7 @@ class sam_env extends sam_marker_sink;
     if (cfg.flags_on) check_flag_limit_writes();
     check_retain_writes();
     check_decode_writes();
+    check_accum_writes();
 
     // write mode takes effect at once when every slot is free
     apb.write(REG_CTRL, 32'h0000_0001);
@@ -688,6 +706,8 @@ class sam_env extends sam_marker_sink;
       @(posedge vif.clk);
       while (host.descriptors.size() > 0) begin
         t_desc_of[int'(host.descriptors[0][DB_BLOCK_LSB+:16])] = host.desc_times[0];
+        accum_descriptors++;
+        if (host.descriptors[0][DB_ACCUMULATED]) accumulated_seen++;
         board.take_descriptor(host.descriptors.pop_front(), host.desc_times.pop_front());
       end
     end
@@ -730,6 +750,7 @@ class sam_env extends sam_marker_sink;
     board.overlap_register = int'(value);
     sam_report::check(value == hub.overlap_since_clear, $sformatf(
                       "CNT_OVERLAP %0d, expected %0d takes beside a busy context", value, hub.overlap_since_clear));
+    check_accum_counters();
     apb.read(REG_RETAIN_STATUS, value);
     sam_report::check(value == hub.retain.status_word(), $sformatf(
                       "RETAIN_STATUS %08h at the end, reference %08h", value, hub.retain.status_word()));
@@ -742,8 +763,8 @@ class sam_env extends sam_marker_sink;
     end
     if (board.comparing()) begin
       sam_report::figure($sformatf(
-                         "%0d descriptors and %0d drop records equal to the run with retention off, %0d combined blocks left out",
-                         board.compared_blocks, board.compared_drops, board.compare_skipped));
+                         "%0d descriptors, %0d drained blocks and %0d drop records equal to the first run, %0d combined blocks left out",
+                         board.compared_blocks, board.compared_data, board.compared_drops, board.compare_skipped));
       sam_report::check(board.compared_blocks > 0, "descriptors compared with the first run");
       board.check_other_seen();
     end
@@ -775,6 +796,7 @@ class sam_env extends sam_marker_sink;
     records = board.records.size();
     check_counter(REG_CNT_QUEUE_OVF, "CNT_QUEUE_OVF", hub.queue_ovf_count);
     if (cfg.ctx_watch) check_counter(REG_CNT_OVERLAP, "CNT_OVERLAP", overlap_expected());
+    accum_checks();
     if (!cfg.irq_storm) begin
       sam_report::check(
           hub.queue_ovf_count == (records > BSQ_DEPTH ? records - BSQ_DEPTH : 0), $sformatf(
@@ -860,6 +882,28 @@ class sam_env extends sam_marker_sink;
       sam_report::check(value == 0, $sformatf("counter %03h reads %0d after STATS_CLR", addr, value
                         ));
     end
+  endtask
+
+  // Accumulation counters: the causes that follow from the stream equal the model's counts, and the
+  // two timing causes add up to the blocks that fell back although the model lets them accumulate.
+  task check_accum_counters();
+    logic [31:0] none;
+    logic [31:0] overflow;
+    check_counter(REG_CNT_ACCUM, "CNT_ACCUM", board.reg_accum);
+    check_counter(REG_CNT_ACC_FB_DISABLED, "CNT_ACC_FB_DISABLED", board.acc_model_disabled);
+    check_counter(REG_CNT_ACC_FB_DUP, "CNT_ACC_FB_DUP", board.acc_model_dup);
+    apb.read(REG_CNT_ACC_FB_NONE, none);
+    apb.read(REG_CNT_ACC_FB_OVF, overflow);
+    sam_report::check(int'(none + overflow) == board.acc_timing, $sformatf(
+                      "CNT_ACC_FB_NONE %0d plus CNT_ACC_FB_OVF %0d, expected %0d blocks that fell back on timing",
+                      none, overflow, board.acc_timing));
+    if (cfg.acc_timing_fallbacks >= 0) begin
+      sam_report::check(board.acc_timing == cfg.acc_timing_fallbacks, $sformatf(
+                        "%0d blocks fell back on timing, the test allows %0d", board.acc_timing,
+                        cfg.acc_timing_fallbacks));
+    end
+    sam_report::figure($sformatf("accumulation: %s (CNT_ACC_FB_NONE %0d, CNT_ACC_FB_OVF %0d)",
+                                 board.accumulation_summary(), none, overflow));
   endtask
 
   task check_counter(logic [11:0] addr, string name, int want);
@@ -953,6 +997,14 @@ class sam_env extends sam_marker_sink;
                        "trailing corrections: %0d blocks taken by the decoder with corrections of another block in the buffer, longest trail %0d cycles past the take, mean %0d",
                        hub.trail_starts, hub.trail_longest,
                        hub.trail_starts > 0 ? hub.trail_total / longint'(hub.trail_starts) : 0));
+    sam_report::figure(board.first_job_summary(cfg.name));
+    sam_report::figure($sformatf(
+                       "buffer words per decoded block (make test-top-%s): %.1f read by syndrome passes, %.1f read by the drain, %.1f zero-fill and re-pass writes",
+                       cfg.name, real'(hub.syn_read_total) / blocks, real'(hub.drain_read_total) / blocks,
+                       real'(hub.syn_write_total) / blocks));
+    sam_report::figure($sformatf(
+                       "missing rows read back as zero at the first decode: %0d checks over %0d rows, %0d failed; %0d column flag maps of first-pass jobs checked",
+                       hub.zero_checks, hub.zero_rows_checked, hub.zero_check_bad, board.flag_maps_checked));
     sam_report::figure(board.context_summary());
     sam_report::figure({"cover points: ", hub.cover_summary()});
     sam_report::figure($sformatf("solver erasure choices: %0d checked against the model, %0d differ",
@@ -1029,6 +1081,17 @@ class sam_env extends sam_marker_sink;
             board.dropped_blocks
             ));
       end
+    end
+    // A block of the sync-loss stream closes on the first row of the block two numbers later, about
+    // a block period after its last row arrived, so its 10,000 cycles count from that close.
+    if ($test$plusargs("target_syncloss")) begin
+      sam_report::check(
+          board.data_blocks > 0 && board.max_h == 2 && board.sum_h == 2 * longint'(board.data_blocks)
+          && board.dropped_blocks == 0 && board.early_blocks == 0 && board.undecoded_blocks == 0
+          && board.h2_count > 0 && board.h2_over == 0, $sformatf(
+          "sync-loss target: %0d blocks with h highest %0d and sum %0d, %0d dropped, %0d early, %0d undecoded, close to h 2 highest %0d cycles, %0d past 10000",
+          board.data_blocks, board.max_h, board.sum_h, board.dropped_blocks, board.early_blocks,
+          board.undecoded_blocks, board.h2_latency_max, board.h2_over));
     end
     if ($test$plusargs("target_h2")) begin
       sam_report::check(board.h2_count > 0 && board.h2_over == 0, $sformatf(
@@ -1747,6 +1810,63 @@ class sam_env extends sam_marker_sink;
     apb.read(REG_DECODE, value);
     sam_report::check(value == 2, $sformatf("DECODE write without PSTRB ignored, reads %08h", value));
     apb.write(REG_DECODE, DECODE_CONTEXTS_DEFAULT);
+  endtask
+
+  // ACCUM keeps bit 0 and PSTRB selects it, the accumulation counters ignore writes
+  task check_accum_writes();
+    logic [31:0] value;
+    apb.write(REG_ACCUM, 32'hFFFF_FFFE);
+    apb.read(REG_ACCUM, value);
+    sam_report::check(value == 0, $sformatf("ACCUM write of FFFFFFFE reads %08h", value));
+    apb.write(REG_ACCUM, 32'h0000_0001, 4'b0000);
+    apb.read(REG_ACCUM, value);
+    sam_report::check(value == 0, $sformatf("ACCUM write without PSTRB ignored, reads %08h", value));
+    apb.write(REG_ACCUM, 32'hFFFF_FFFF);
+    apb.read(REG_ACCUM, value);
+    sam_report::check(value == 1, $sformatf("ACCUM write of FFFFFFFF reads %08h", value));
+    for (logic [11:0] addr = REG_CNT_ACCUM; addr < REG_END; addr += 4) begin
+      apb.write(addr, 32'hFFFF_FFFF);
+      apb.read(addr, value);
+      sam_report::check(value == 0, $sformatf("counter %03h ignores writes, reads %0d", addr, value));
+    end
+    apb.write(REG_ACCUM, accum_now);
+  endtask
+
+  // ACCUM.ENABLE for blocks that open from now on
+  task write_accum(int value);
+    apb.write(REG_ACCUM, value);
+    accum_now = value & 1;
+    accum_writes++;
+    sam_report::note($sformatf("ACCUM.ENABLE written with %0d", value & 1));
+  endtask
+
+  // CNT_ACCUM against the descriptors seen, and the counters against the ranges of the test
+  task accum_checks();
+    logic [31:0] counts[5];
+    string names[5] = '{"CNT_ACCUM", "CNT_ACC_FB_DISABLED", "CNT_ACC_FB_NONE", "CNT_ACC_FB_DUP", "CNT_ACC_FB_OVF"};
+    for (int k = 0; k < 5; k++) apb.read(REG_CNT_ACCUM + 12'(4 * k), counts[k]);
+    sam_report::figure($sformatf(
+                       "accumulation: %0d of %0d read descriptors ACCUMULATED, CNT_ACCUM %0d, fallbacks disabled %0d, none %0d, duplicate %0d, overflow %0d, %0d ACCUM writes",
+                       accumulated_seen, accum_descriptors, counts[0], counts[1], counts[2], counts[3], counts[4],
+                       accum_writes));
+    sam_report::check(counts[0] == accumulated_seen, $sformatf(
+                      "CNT_ACCUM %0d, %0d read descriptors with ACCUMULATED", counts[0], accumulated_seen));
+    for (int k = 0; k < 5; k++) begin
+      if (cfg.acc_lo[k] < 0) continue;
+      sam_report::check(int'(counts[k]) >= cfg.acc_lo[k] && int'(counts[k]) <= cfg.acc_hi[k], $sformatf(
+                        "%s reads %0d, test expects %0d to %0d", names[k], counts[k], cfg.acc_lo[k], cfg.acc_hi[k]));
+    end
+  endtask
+
+  // ACCUM and its counters back at their reset values
+  task check_accum_after_reset();
+    logic [31:0] value;
+    apb.read(REG_ACCUM, value);
+    sam_report::check(value == ACCUM_ENABLE_DEFAULT, $sformatf("ACCUM %08h after reset", value));
+    for (logic [11:0] addr = REG_CNT_ACCUM; addr < REG_END; addr += 4) begin
+      apb.read(addr, value);
+      sam_report::check(value == 0, $sformatf("counter %03h reads %0d after reset", addr, value));
+    end
   endtask
 
   // both contexts free and the reset values back
