@@ -32,6 +32,14 @@ module sam_csyn_job
 
   localparam int PTR_W = $clog2(DEPTH);
 
+  // the head register holds one entry, the store the rest
+  localparam int STORE_DEPTH = DEPTH - 1;
+  localparam int STORE_W = (STORE_DEPTH > 1) ? $clog2(STORE_DEPTH) : 1;
+
+  if (DEPTH < 2) begin : g_depth_check
+    $error("sam_csyn_job: DEPTH must be at least two");
+  end
+
   typedef struct packed {
     col_t      col;
     csyn_vec_t syn;
@@ -60,12 +68,19 @@ module sam_csyn_job
   bank_sel_t                 bank_sel;
   bank_sel_t                 fetch_sel;
 
-  entry_t                    fifo          [DEPTH];
-  logic      [    PTR_W-1:0] write_ptr;
-  logic      [    PTR_W-1:0] read_ptr;
+  entry_t                    fifo          [STORE_DEPTH];
+  logic      [  STORE_W-1:0] write_ptr;
+  logic      [  STORE_W-1:0] read_ptr;
   logic      [      PTR_W:0] count;
   logic                      push;
   logic                      pop;
+  entry_t                    fetch_entry;
+  entry_t                    head;
+  logic                      head_valid;
+  logic                      store_empty;
+  logic                      head_load;
+  logic                      store_write;
+  logic                      store_push;
 
   // select the request's bank and the fetched bank
   assign bank_sel  = bank_select(bank);
@@ -117,43 +132,62 @@ module sam_csyn_job
     end
   end
 
-  // output FIFO
+  // output FIFO with its head in a register
   assign push = fetch_valid;
-  assign pop  = job_valid && job_ready;
+  assign pop = job_valid && job_ready;
+  assign store_empty = (count <= (PTR_W + 1)'(1));
+  assign head_load = pop || !head_valid;
+  // An entry that arrives as the only entry leaves is also written into the free store slot
+  // and dropped there. This keeps the pop off the store's write enables.
+  assign store_write = push && head_valid;
+  assign store_push = store_write && !(pop && store_empty);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_ptr <= '0;
-      read_ptr <= '0;
-      count <= '0;
-    end else begin
-      if (push) begin
-        write_ptr <= write_ptr + 1'b1;
-      end
-      if (pop) begin
-        read_ptr <= read_ptr + 1'b1;
-      end
-      count <= count + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push) begin
-      fifo[write_ptr] <= '{
+  assign fetch_entry = '{
           col: fetch_col,
           syn: fetch_nonzero ? fetch_syn : '0,
           flags: fetch_flagged ? fetch_flags : '0,
           slot: fetch_slot,
           ctx: fetch_ctx
       };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr <= '0;
+      count <= '0;
+      head_valid <= 1'b0;
+    end else begin
+      if (store_push) begin
+        write_ptr <= (write_ptr == STORE_W'(STORE_DEPTH - 1)) ? '0 : write_ptr + 1'b1;
+      end
+      if (pop && !store_empty) begin
+        read_ptr <= (read_ptr == STORE_W'(STORE_DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+      end
+      count <= count + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
+      head_valid <= push || (head_valid && !(pop && store_empty));
     end
   end
 
-  assign job_valid = rst_n && count != '0;
-  assign job_col   = fifo[read_ptr].col;
-  assign job_syn   = fifo[read_ptr].syn;
-  assign job_flags = fifo[read_ptr].flags;
-  assign job_slot  = fifo[read_ptr].slot;
-  assign job_ctx   = fifo[read_ptr].ctx;
+  always_ff @(posedge clk) begin
+    if (store_write) begin
+      fifo[write_ptr] <= fetch_entry;
+    end
+  end
+
+  // The solvers' front stage reads the job straight from this register, so the read pointer's
+  // select stays off the path into the basis registers. The source depends on the count alone,
+  // and only the load enable waits for the pop.
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head <= store_empty ? fetch_entry : fifo[read_ptr];
+    end
+  end
+
+  assign job_valid = head_valid;
+  assign job_col   = head.col;
+  assign job_syn   = head.syn;
+  assign job_flags = head.flags;
+  assign job_slot  = head.slot;
+  assign job_ctx   = head.ctx;
 
 endmodule

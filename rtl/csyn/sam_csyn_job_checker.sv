@@ -10,7 +10,8 @@ module sam_csyn_job_checker
     input logic                   push,
     input logic                   pop,
     input logic [$clog2(DEPTH):0] count,
-    input logic                   request_fire
+    input logic                   request_fire,
+    input logic                   head_valid
 );
 
   // every request taken gives exactly one entry, a cycle later
@@ -26,6 +27,10 @@ module sam_csyn_job_checker
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0);
 
+  // the head register is full whenever the FIFO holds an entry
+  a_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid == (count != '0));
+
 endmodule
 
 bind sam_csyn_job sam_csyn_job_checker #(
@@ -36,5 +41,6 @@ bind sam_csyn_job sam_csyn_job_checker #(
     .push(push),
     .pop(pop),
     .count(count),
-    .request_fire(request_fire)
+    .request_fire(request_fire),
+    .head_valid(head_valid)
 );
