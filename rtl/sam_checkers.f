@@ -19,6 +19,7 @@ rtl/kes/sam_kes_checker.sv
 rtl/kes/sam_kes_core_checker.sv
 rtl/chf/sam_chf_checker.sv
 rtl/row/sam_row_checker.sv
+rtl/row/sam_row_fork_checker.sv
 rtl/seq/sam_seq_bind.sv
 rtl/seq/sam_seq_checker.sv
 rtl/seq/sam_seq_dec_checker.sv

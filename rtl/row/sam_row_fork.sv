@@ -45,12 +45,14 @@ module sam_row_fork
     output logic                        res_applied
 );
 
-  localparam int PW = $clog2(DEPTH);
   localparam int CW = $clog2(DEPTH + 1);
 
-  // pointers wrap by overflow
-  if (DEPTH != (1 << PW)) begin : g_depth_check
-    $error("sam_row_fork: DEPTH must be a power of two");
+  // the head register holds one entry, the store the rest
+  localparam int STORE_DEPTH = DEPTH - 1;
+  localparam int PW = (STORE_DEPTH > 1) ? $clog2(STORE_DEPTH) : 1;
+
+  if (DEPTH < 2) begin : g_depth_check
+    $error("sam_row_fork: DEPTH must be at least two");
   end
 
   typedef struct packed {
@@ -68,11 +70,16 @@ module sam_row_fork
     gf_t        value1;
   } entry_t;
 
-  entry_t          entries    [DEPTH];
+  entry_t          entries     [STORE_DEPTH];
   logic   [PW-1:0] write_ptr;
   logic   [PW-1:0] read_ptr;
+  entry_t          in_entry;
   entry_t          head;
   logic            head_valid;
+  logic            store_empty;
+  logic            head_load;
+  logic            store_write;
+  logic            store_push;
   logic            part;
   logic            buf_sent;
   logic            syn_sent;
@@ -82,33 +89,35 @@ module sam_row_fork
   logic            last_part;
   logic            pop;
 
-  assign head       = entries[read_ptr];
-  assign head_valid = (count != '0);
-
   // fork the head correction, each side holds until its own handshake
-  assign buf_valid  = head_valid && (head.num != '0) && !buf_sent;
-  assign syn_valid  = head_valid && (head.num != '0) && !syn_sent;
-  assign buf_slot   = head.slot;
-  assign syn_slot   = head.slot;
-  assign buf_ctx    = head.ctx;
-  assign syn_ctx    = head.ctx;
-  assign buf_row    = head.row;
-  assign syn_row    = head.row;
-  assign buf_col    = part ? head.col1 : head.col0;
-  assign syn_col    = buf_col;
-  assign buf_value  = part ? head.value1 : head.value0;
-  assign syn_value  = buf_value;
+  assign buf_valid = head_valid && (head.num != '0) && !buf_sent;
+  assign syn_valid = head_valid && (head.num != '0) && !syn_sent;
+  assign buf_slot = head.slot;
+  assign syn_slot = head.slot;
+  assign buf_ctx = head.ctx;
+  assign syn_ctx = head.ctx;
+  assign buf_row = head.row;
+  assign syn_row = head.row;
+  assign buf_col = part ? head.col1 : head.col0;
+  assign syn_col = buf_col;
+  assign buf_value = part ? head.value1 : head.value0;
+  assign syn_value = buf_value;
 
-  assign buf_fire   = buf_valid && buf_ready;
-  assign syn_fire   = syn_valid && syn_ready;
-  assign part_done  = (buf_sent || buf_fire) && (syn_sent || syn_fire);
-  assign last_part  = (2'(part) + 2'd1 == head.num);
-  assign pop        = head_valid && ((head.num == '0) || (part_done && last_part));
+  assign buf_fire = buf_valid && buf_ready;
+  assign syn_fire = syn_valid && syn_ready;
+  assign part_done = (buf_sent || buf_fire) && (syn_sent || syn_fire);
+  assign last_part = (2'(part) + 2'd1 == head.num);
+  assign pop = head_valid && ((head.num == '0) || (part_done && last_part));
 
-  // store decisions
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      entries[write_ptr] <= '{
+  // store decisions, the head in a register
+  assign store_empty = (count <= CW'(1));
+  assign head_load = pop || !head_valid;
+  // An entry that arrives as the only entry leaves is also written into the free store slot
+  // and dropped there. This keeps the pop off the store's write enables.
+  assign store_write = in_valid && head_valid;
+  assign store_push = store_write && !(pop && store_empty);
+
+  assign in_entry = '{
           row: in_row,
           slot: in_slot,
           ctx: in_ctx,
@@ -122,26 +131,40 @@ module sam_row_fork
           col1: in_col1,
           value1: in_value1
       };
+
+  always_ff @(posedge clk) begin
+    if (store_write) begin
+      entries[write_ptr] <= in_entry;
+    end
+  end
+
+  // The sequencer's post-processing reads the fork outputs, so the read pointer's select is kept
+  // in front of this register. The source depends on the count alone.
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head <= store_empty ? in_entry : entries[read_ptr];
     end
   end
 
   // pointers and fork state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      count     <= '0;
-      part      <= 1'b0;
-      buf_sent  <= 1'b0;
-      syn_sent  <= 1'b0;
+      write_ptr  <= '0;
+      read_ptr   <= '0;
+      count      <= '0;
+      head_valid <= 1'b0;
+      part       <= 1'b0;
+      buf_sent   <= 1'b0;
+      syn_sent   <= 1'b0;
     end else begin
-      if (in_valid) begin
-        write_ptr <= write_ptr + 1'b1;
+      if (store_push) begin
+        write_ptr <= (write_ptr == PW'(STORE_DEPTH - 1)) ? '0 : write_ptr + 1'b1;
       end
-      if (pop) begin
-        read_ptr <= read_ptr + 1'b1;
+      if (pop && !store_empty) begin
+        read_ptr <= (read_ptr == PW'(STORE_DEPTH - 1)) ? '0 : read_ptr + 1'b1;
       end
       count <= count + CW'(in_valid) - CW'(pop);
+      head_valid <= in_valid || (head_valid && !(pop && store_empty));
 
       if (part_done) begin
         part     <= !last_part;

@@ -12,5 +12,6 @@
 ../../../rtl/row/sam_row_fork.sv
 ../../../rtl/row/sam_row.sv
 ../../../rtl/row/sam_row_checker.sv
+../../../rtl/row/sam_row_fork_checker.sv
 ../sam_unit_pkg.sv
 tb.sv
