@@ -134,6 +134,7 @@ module sam_fmt_table
   logic                           set_verified;
   logic                           req_bad;
   logic                           req_queue;
+  logic                           mark_queued;
   logic                           done_set;
 
   // retry count read and queue decision
@@ -284,6 +285,10 @@ module sam_fmt_table
   assign set_verified = req_vfy && req_held && !req_verified && look_exact && !req_ended;
   assign req_bad = req_vfy ? (req_held && !req_verified && !look_exact) : walk_take;
   assign req_queue = req_vfy ? (req_bad && !req_queued && !req_ended) : (walk_take && !req_ended);
+
+  // Mark the row without looking at its own queued bit. A row already marked stays marked, and
+  // the 256-row select of that bit stays off the path into the map.
+  assign mark_queued = req_bad && !req_ended;
   assign done_set = set_verified && verified_rows[slot_index(look_slot)] == vcount_t'(NUM_ROWS - 1);
   assign vfy_bad = req_bad;
 
@@ -514,7 +519,7 @@ module sam_fmt_table
       if (req_bad && (!req_vfy || !req_ended) && bad_rows[slot_index(req_slot)] != '1) begin
         bad_rows[slot_index(req_slot)] <= bad_rows[slot_index(req_slot)] + 1'b1;
       end
-      if (req_queue) begin
+      if (mark_queued) begin
         queued[slot_index(req_slot)][req_row] <= 1'b1;
       end
 
