@@ -909,6 +909,15 @@ synthesis. With the second table the unit synthesis (``make synth-unit-row``,
 slow corner) gives 51,216 cells and a worst setup slack of +643.8 ps at
 2,222 ps, against 28,841 cells with one table.
 
+The result queue (``sam_row_fork``) holds its head entry in a register and
+the other seven of its eight entries in a store. Both correction streams and
+the result are taken from that register, so the store's read pointer is not
+on the path into the sequencer's post-processing. An entry written into an
+empty queue, or in the cycle in which the only entry leaves, goes straight
+into the head register, so no latency is added. The checker
+``sam_row_fork_checker`` asserts that the head register is full exactly when
+the queue holds an entry and that the queue never overflows.
+
 Syndrome store
 --------------
 
@@ -1196,6 +1205,13 @@ which an update of the other context writes the other bank. The request's
 context only picks between two busy bits that are compared ahead of it, which
 keeps ``req.ctx`` off the bank compares on the path to ``req.ready``.
 
+The read data go into a job FIFO of four entries (JOB_DEPTH). Its head entry
+is held in a register and the other three in a store, so the solvers read
+``job`` straight from flops and the store's read pointer only selects the next
+head. An entry that arrives while the FIFO is empty, or while the only entry
+leaves, is loaded into the head register at once. A job therefore leaves two
+cycles after its request is taken, as before.
+
 Syndrome updates
 ~~~~~~~~~~~~~~~~
 
@@ -1247,6 +1263,13 @@ done when all 256 rows are verified. It is flagged for full rewrite on a full
 queue, at a row's retry limit or at DEADLINE, and its queue entries are then
 purged. Descriptors go to the drain in block order with no data, and each
 slot is freed at its hand-off.
+
+A bad verify row sets its bit in the slot's queued map whether or not the bit
+is already set, because setting a set bit changes nothing. The queued bit
+read by the registered verify row then only decides whether the row is
+counted and pushed, and its 256-row select is not on the path into the map.
+A block start clears the map of a free slot only, and a bad verify row needs
+a held slot, so the two never meet in one cycle.
 
 Two muxes give the shared ports to the mode in force: sam_bufport_mux on the
 buffer's ingest and drain ports, and sam_desc_mux on the drain's descriptor
