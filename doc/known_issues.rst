@@ -410,50 +410,54 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run, on the RTL with the close report
-       registered at the sequencer's input, missed the clock before
-       buffering by 56.0 ps, with 15 failing endpoints (total -166.3 ps,
-       598,054 cells, 278,550.7 um2). The synthesis tool's layout estimate
-       met it with 17 ps to spare, its latest path running from ``rst_n``
-       into a buffer macro's write data. No failing endpoint lies on the
-       close path any more, and ``build/synth/failing.txt`` gave three other
-       groups:
+     - The last ``make synth`` run missed the clock before buffering by
+       5.5 ps, with 2 failing endpoints (total -9.0 ps, 598,544 cells,
+       278,756.7 um2). The synthesis tool's layout estimate met it with 13 ps
+       to spare, its latest path running from ``rst_n`` into a write entry of
+       a buffer bank's correction queue. Both failing endpoints lie in one
+       group that no earlier run listed, inside the first solver:
 
        ======  =========  ======================================  =========================================================
        Unit    Endpoints  Start                                   End (worst slack)
        ======  =========  ======================================  =========================================================
-       u_kes   3          ``u_csyn.u_job.read_ptr``               ``u_kes.g_core[1].u_core.coef_basis`` (-56.0 ps)
-       u_fmt   8          ``u_fmt.u_table.look_row``              ``u_fmt.u_table.queued`` (-7.2 ps)
-       u_seq   4          ``u_row.u_fork.read_ptr``               ``u_seq.g_ctx.u_dec.u_post.group_low_q`` (-6.5 ps)
+       u_kes   2          ``u_kes.g_core.u_core.step``            ``u_kes.g_core.u_front.scan`` (-5.5 ps)
        ======  =========  ======================================  =========================================================
 
-       The worst path leaves the read pointer of the syndrome store's job
-       FIFO, whose decode drives an ``INVx1`` of 35 loads (310.4 ps) and a
-       ``BUFx24`` of 404 loads, reads the head entry's syndromes and runs
-       through the solver's front stage to its basis register. None of the
-       three paths was changed, so the miss again came from the netlist being
-       drawn anew, and none is mended here. The goal of positive slack before
-       buffering is not met by this run.
+       The solver was not changed, so this miss came from the netlist being
+       drawn anew. The five worst endpoints of the run all end in
+       ``u_front.scan`` (-5.5, -3.5, +1.2, +50.8 and +59.2 ps), so every
+       endpoint of the three groups that failed in the run before has at
+       least +59.2 ps. Their own slack was not reported, and the aim of
+       +60 ps on each is therefore not shown. The goal of positive slack
+       before buffering is not met by this run.
 
-       The run before, on the RTL without the close register and the shared
-       bank select, met the clock before buffering with +22.3 ps and no
-       failing endpoint (594,197 cells, 278,110.4 um2), with a layout
-       estimate of 3 ps to spare. The
+       The run before, on the RTL that read the syndrome store's job FIFO,
+       the row result queue and the formatter's queued bit through their
+       read selects, missed the clock by 56.0 ps with 15 failing endpoints
+       (total -166.3 ps, 598,054 cells, 278,550.7 um2) and a layout estimate
+       of 17 ps to spare. Its groups were ``u_csyn.u_job.read_ptr`` into
+       ``u_kes.g_core.u_core.coef_basis`` (3 endpoints, -56.0 ps),
+       ``u_fmt.u_table.look_row`` into ``u_fmt.u_table.queued`` (8, -7.2 ps)
+       and ``u_row.u_fork.read_ptr`` into
+       ``u_seq.g_ctx.u_dec.u_post.group_low_q`` (4, -6.5 ps). The job FIFO
+       and the result queue now hold their head entries in registers, and
+       the queued bit is set without being read first. A run in between, with
+       the job FIFO's head register loaded by two selects that both waited
+       for the solver's ready and with ``rst_n`` gating ``job.valid``, met the
+       clock with +9.6 ps (598,559 cells, 278,786.2 um2), its worst path
+       running from ``rst_n`` through the pop into that register.
+
+       The run before the close register met the clock before buffering with
+       +22.3 ps and no failing endpoint (594,197 cells, 278,110.4 um2). The
        run before the decode contexts met it with +60.7 ps (540,093 cells).
-       The run before that, with the deadline select reading a three-entry
-       array by a two-bit index, missed it by 218.1 ps with 605 failing
-       endpoints, 603 of them from ``u_ing.u_walk.queue_head`` into the slot
-       records ``missing_q`` and ``exact_q`` of ``u_seq.u_slots.u_record``.
-       That path selected the walk queue's head entry and the closing slot
-       and then fanned out through gates of 109 to 395 loads, and it did not
-       change between that run and the next. It is now cut by
-       ``sam_seq_close``, which
-       registers the whole close report before any sequencer unit sees it,
-       at the cost of one cycle before the block's syndrome pass may start.
-       Earlier runs gave +58.1, +80.1, +22.0, -20.4, +50.6, +38.0 and
-       -318.3 ps, and one path moved by about 200 ps between two runs whose
-       RTL differed only in the solvers' front stage, so the slack of one run
-       is not a bound.
+       A run with the deadline select reading a three-entry array by a two-bit
+       index missed it by 218.1 ps with 605 failing endpoints, from
+       ``u_ing.u_walk.queue_head`` into the slot records, a path now cut by
+       ``sam_seq_close`` at the cost of one cycle before the block's syndrome
+       pass may start. Earlier runs gave +58.1, +80.1, +22.0, -20.4, +50.6,
+       +38.0 and -318.3 ps, and one path moved by about 200 ps between two
+       runs whose RTL differed only in the solvers' front stage, so the slack
+       of one run is not a bound.
    * - Detector figure under flagged bursts
      - The lowest exact count of a filled window is taken at row reports
        only. A window that fills on a missing row at block close is not
@@ -666,10 +670,10 @@ Checks outside CI or incomplete
        endpoints from a correction engine's read pointer to its write entry
        and count, and the layout's timing repair closed them.
        Cross-unit paths are timed only against the port budgets of the SDC,
-       because no layout of the whole design has been done. The failing paths
-       of the whole-design synthesis (Timing margin of the whole design) are
-       such paths, from the syndrome store into a solver and from the row
-       unit into the sequencer, and one path inside the formatter.
+       because no layout of the whole design has been done. Two of the three
+       failing paths of the run before the last whole-design synthesis
+       (Timing margin of the whole design) were such paths, from the syndrome
+       store into a solver and from the row unit into the sequencer.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
        ``make gl-test-mode``, ``make gl-test-combine`` and

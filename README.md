@@ -165,21 +165,19 @@ targets are given beside them.
 | Line and branch coverage of the RTL | 99.4% of lines (4,296 of 4,324), 98.8% of branches (1,534 of 1,552), and 177 of the 185 cover points of the test plan hit. The other 8, of the two decode contexts, are reachable but waived, as the known issues list | 90%, every cover point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the current RTL, with two decode contexts and the close report
-registered at the sequencer's input, gave 598,054 cells and 278,550.7 um2 with
-the RAM macros, and a worst setup slack before buffering of -56.0 ps on 15
-failing endpoints (total -166.3 ps). The synthesis tool's estimate of the
-layout meets the clock with 17 ps to spare. The path from ingest's walk queue
-into the sequencer's slot records, which missed the clock by 218.1 ps in an
-earlier run, no longer fails. The failing endpoints lie on three paths that
-did not change: from the syndrome store's job FIFO into a solver's front stage
-(-56.0 ps), inside the formatter's table (-7.2 ps) and from the row unit into
-the sequencer's post-processing (-6.5 ps). The run before, without the close
-register and the shared bank select, met the clock with +22.3 ps, and one path
-moved by about 200 ps between two runs whose RTL differed only in the solvers'
-front stage, so a small slack of either sign is not a bound (known issues,
-Timing margin of the whole design). `build/synth/failing.txt` groups any
-failing endpoints by unit and by start and end register.
+ps) of the current RTL gave 598,544 cells and 278,756.7 um2 with the RAM
+macros, and a worst setup slack before buffering of -5.5 ps on 2 failing
+endpoints (total -9.0 ps). The synthesis tool's estimate of the layout meets
+the clock with 13 ps to spare. Both failing endpoints lie inside the first
+solver, from its step counter into its front stage's scan register, a path
+that did not change. The three paths that failed in the run before (from the
+syndrome store's job FIFO into a solver, -56.0 ps, inside the formatter's
+table, -7.2 ps, and from the row unit into the sequencer, -6.5 ps) no longer
+fail, and each has at least +59.2 ps, the fifth-worst slack of the run. One
+path moved by about 200 ps between two earlier runs whose RTL differed only
+in the solvers' front stage, so a small slack of either sign is not a bound
+(known issues, Timing margin of the whole design). `build/synth/failing.txt`
+groups any failing endpoints by unit and by start and end register.
 
 No layout of the whole design has been run. The layout runs unit by unit from
 one config and SDC (`make pnr`, outside CI), because the whole design is far
