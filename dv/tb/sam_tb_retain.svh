@@ -455,8 +455,8 @@ class sam_retain_ref;
   endfunction
 
   // A combine pass may take COMBINE_EXTRA_CYCLES more than a re-pass of the same slot, less the
-  // cycles it held for yields. The reads of that re-pass are timed by the slot's own first pass,
-  // which read the same slot.
+  // cycles it held for yields. The reads of that re-pass are timed by the slot's own full first
+  // pass, which read the same slot, or by BLOCK_WORDS cycles after an accumulated first pass.
   function void pass_end(sam_pass_run run);
     longint unsigned net;
     longint unsigned first_net;
@@ -481,11 +481,9 @@ class sam_retain_ref;
     combine_yields += run.yields;
     if (run.yielded > combine_yielded_max) combine_yielded_max = run.yielded;
     if (run.t_first_read - run.t_start > combine_lead_max) combine_lead_max = run.t_first_read - run.t_start;
-    if (!first_pass_seen[run.slot]) begin
-      sam_report::fail($sformatf("combine pass of slot %0d with no first pass of the slot to time it by", run.slot));
-      return;
-    end
-    first_net = first_pass_net[run.slot];
+    // An accumulated block has no full first pass, so its slot is timed by the words a full pass
+    // reads, one per cycle.
+    first_net = first_pass_seen[run.slot] ? first_pass_net[run.slot] : longint'(BLOCK_WORDS);
     if (net > combine_net_max) combine_net_max = net;
     if (first_net + COMBINE_EXTRA_CYCLES >= net && first_net + COMBINE_EXTRA_CYCLES - net < combine_margin_min)
       combine_margin_min = first_net + COMBINE_EXTRA_CYCLES - net;
