@@ -592,6 +592,11 @@ seconds on the shared machine.
        highest, 6,064 mean. No buffer word is read by a syndrome pass, and 88
        zero-fill words are written per block
      - 1,186
+   * - ``make test-top-throughput``
+     - Pass. All 64 accumulated, no timing fallback, the 400-cycle rule met
+       by every block. Close to first column job 329 highest, 327 mean. Close
+       to h = 2 6,072 highest, 5,927 mean
+     - 1,268
    * - ``make test-top-clean``
      - Pass. Every block accumulated. 2,464 buffer words read per block, all
        by the drain, and no zero fill
@@ -603,6 +608,9 @@ seconds on the shared machine.
      - Pass. The mid-traffic reset sets ACCUM.ENABLE back to 1, which the
        model follows from the register port
      - 310
+
+The streams ``linerate``, ``flagthroughput`` and ``concurrent`` and their
+runs with ACCUM.ENABLE 0 were not run on the merged tree.
 
 Running the tests
 -----------------
