@@ -597,6 +597,11 @@ seconds on the shared machine.
        by every block. Close to first column job 329 highest, 327 mean. Close
        to h = 2 6,072 highest, 5,927 mean
      - 1,268
+   * - ``make test-top-throughput0``
+     - Pass. All 64 fell back with ACCUM.ENABLE 0. Close to first column job
+       2,850. Close to h = 2 8,593 highest, 8,450 mean, so accumulation takes
+       2,521 cycles off the highest and 2,523 off the mean
+     - 1,060
    * - ``make test-top-clean``
      - Pass. Every block accumulated. 2,464 buffer words read per block, all
        by the drain, and no zero fill
