@@ -916,7 +916,10 @@ on the path into the sequencer's post-processing. An entry written into an
 empty queue, or in the cycle in which the only entry leaves, goes straight
 into the head register, so no latency is added. The checker
 ``sam_row_fork_checker`` asserts that the head register is full exactly when
-the queue holds an entry and that the queue never overflows.
+the queue holds an entry and that the queue never overflows. The unit
+synthesis (``make synth-unit-row``) then gives 51,122 cells and a worst setup
+slack of +458.2 ps, from the port ``corr_syn.ready`` through the pop into the
+head register's load enable.
 
 Syndrome store
 --------------
@@ -1210,7 +1213,9 @@ is held in a register and the other three in a store, so the solvers read
 ``job`` straight from flops and the store's read pointer only selects the next
 head. An entry that arrives while the FIFO is empty, or while the only entry
 leaves, is loaded into the head register at once. A job therefore leaves two
-cycles after its request is taken, as before.
+cycles after its request is taken, as before. With the head register the unit synthesis
+(``make synth-unit-csyn``, slow corner) gives 127,319 cells and a worst setup
+slack of +453.8 ps, on a path inside the syndrome pass.
 
 Syndrome updates
 ~~~~~~~~~~~~~~~~
@@ -1269,7 +1274,9 @@ is already set, because setting a set bit changes nothing. The queued bit
 read by the registered verify row then only decides whether the row is
 counted and pushed, and its 256-row select is not on the path into the map.
 A block start clears the map of a free slot only, and a bad verify row needs
-a held slot, so the two never meet in one cycle.
+a held slot, so the two never meet in one cycle. The unit synthesis
+(``make synth-unit-fmt``, slow corner) gives 48,364 cells and a worst setup
+slack of +331.2 ps, from ``look_slot`` into a slot's reason register.
 
 Two muxes give the shared ports to the mode in force: sam_bufport_mux on the
 buffer's ingest and drain ports, and sam_desc_mux on the drain's descriptor
