@@ -592,6 +592,13 @@ seconds on the shared machine.
        highest, 6,064 mean. No buffer word is read by a syndrome pass, and 88
        zero-fill words are written per block
      - 1,186
+   * - ``make test-top-syncloss0``
+     - Fails the sync-loss target on its last block as well (h = 2 14,081
+       cycles after the close). All 64 fell back with ACCUM.ENABLE 0. Close to
+       first column job 8,376 highest, 2,936 mean. Close to h = 2 14,081
+       highest, 8,596 mean, so accumulation takes 2,536 cycles off the highest
+       and 2,532 off the mean
+     - 684
    * - ``make test-top-throughput``
      - Pass. All 64 accumulated, no timing fallback, the 400-cycle rule met
        by every block. Close to first column job 329 highest, 327 mean. Close
