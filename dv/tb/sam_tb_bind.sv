@@ -20,6 +20,7 @@ bind sam_top sam_tb_probe u_tb_probe (
     .coljob_col(coljob.col),
     .coljob_syn(coljob.syn),
     .rowjob_offer(u_seq.row_valid),
+    .colreq_offer(u_seq.col_valid),
     .coljob_flags(coljob.flags),
     .rowjob_valid(rowjob.valid),
     .rowjob_ready(rowjob.ready),

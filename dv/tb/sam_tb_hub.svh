@@ -108,6 +108,9 @@ class sam_block_events;
   bit first_job_seen;
   longint unsigned t_first_job;
   longint unsigned t_acc_start;
+  bit first_request_seen;
+  longint unsigned t_first_request;
+  longint unsigned t_request_start;
 endclass
 
 class sam_close_info;
@@ -933,6 +936,20 @@ class sam_probe_hub;
     row_held_before = valid && !ready;
     row_held_ctx = ctx;
     row_offer_before = offer;
+  endfunction
+
+  // The first column request of a first decode, offered by its context before the engine priority
+  // picks between the contexts
+  function void on_col_offer(int ctx);
+    sam_decode_info info;
+    int slot;
+    info = ctx_decode[ctx];
+    if (info == null || info.phase != 0 || info.redo || !events.exists(info.number)) return;
+    if (events[info.number].first_request_seen) return;
+    slot = info.slot;
+    events[info.number].first_request_seen = 1'b1;
+    events[info.number].t_first_request = cycle_now;
+    events[info.number].t_request_start = acc_start_set[slot] ? acc_start[slot] : cycle_now;
   endfunction
 
   // syndromes of the first column pass, as the syndrome pass left them

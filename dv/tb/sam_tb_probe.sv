@@ -24,6 +24,7 @@ module sam_tb_probe
     input col_t coljob_col,
     input csyn_vec_t coljob_syn,
     input logic rowjob_offer[NUM_CTX],
+    input logic colreq_offer[NUM_CTX],
     input row_map_t coljob_flags,
     input logic rowjob_valid,
     input logic rowjob_ready,
@@ -390,6 +391,7 @@ module sam_tb_probe
         if (trail_mask != '0) hub.trail_starts++;
       end
       if (colreq_valid && colreq_ready) hub.on_colreq(int'(colreq_ctx));
+      foreach (colreq_offer[c]) if (colreq_offer[c]) hub.on_col_offer(c);
       if (coljob_valid && coljob_ready)
         hub.on_coljob(int'(coljob_ctx), int'(coljob_slot), int'(coljob_col), coljob_syn, coljob_flags);
       if (rowjob_valid && rowjob_ready) hub.on_rowjob(int'(rowjob_ctx), rowjob_mode);

@@ -822,9 +822,9 @@ class sam_scoreboard;
     endcase
   endfunction
 
-  // With DECODE.CONTEXTS 2 and every port ready, an accumulated block's first column job comes within
-  // 400 cycles of the rule's start, plus 11 per missing row, 1 per flag word read and 16 per slice
-  // with flags.
+  // With DECODE.CONTEXTS 2 and every port ready, the context of an accumulated block requests its
+  // first column job within 400 cycles of the rule's start, plus 11 per missing row, 1 per flag word
+  // read and 16 per slice with flags. The solvers then take it by the engine priority.
   function void first_job_timing(sam_block_rec rec, sam_decode_info info, desc_t got);
     sam_block_events item;
     longint unsigned from_close;
@@ -853,6 +853,11 @@ class sam_scoreboard;
       if (h2 > h2_from_close_max[kind]) h2_from_close_max[kind] = h2;
     end
     if (!got[DB_ACCUMULATED] || !cfg.acc_rule) return;
+    if (!item.first_request_seen) begin
+      sam_report::fail($sformatf("block %0d: first column job with no column request of its context seen", rec.number));
+      return;
+    end
+    from_start = item.t_first_request > item.t_request_start ? item.t_first_request - item.t_request_start : 0;
 
     // allowance of the block's missing rows and flags
     missing = popcount256(rec.missing);
@@ -881,8 +886,8 @@ class sam_scoreboard;
       rule_over++;
       if (rule_over <= 8) rule_late = {rule_late, $sformatf(" %0d (%0d of %0d)", rec.number, from_start, allowed)};
       sam_report::fail($sformatf(
-                       "block %0d: first column job %0d cycles after the rule's start (close at %0d, start at %0d), %0d allowed for %0d missing rows, %0d flag words and %0d slices with flags",
-                       rec.number, from_start, item.t_close, item.t_acc_start, allowed, missing, flag_words,
+                       "block %0d: first column request %0d cycles after the rule's start (close at %0d, start at %0d), %0d allowed for %0d missing rows, %0d flag words and %0d slices with flags",
+                       rec.number, from_start, item.t_close, item.t_request_start, allowed, missing, flag_words,
                        flag_slices));
     end
   endfunction
