@@ -409,7 +409,8 @@ into the specification, and the test or run that covers it. Tests are run by
        closed and that no other block waits for, and its rows wait in its own
        stage until that hand-over ends, never holding back the other open
        block. It falls back only if its stage overflows.
-     - top ``syncloss8``, ``make test-top-syncloss``, ``accnextfirst``
+     - top ``syncloss8``, ``accnextfirst``, ``accfbovf``, ``make
+       test-top-syncloss`` and ``make test-top-syncloss0``
    * - E3
      - The host stalls with six slots held and blocks 20 to 22 are dropped,
        each taking an accumulator that only a hand-over frees. The hand-overs
@@ -420,8 +421,8 @@ into the specification, and the test or run that covers it. Tests are run by
      - A dropped block takes no accumulator. A block that falls back after
        taking one releases it once its rows have left the stage. Only an
        accumulated block that holds a slot hands over.
-     - top ``acchoststall``, ``accdupclean``, unit ``acc``, proof of the
-       accumulator's ownership
+     - top ``acchoststall``, ``accdupclean``, ``accfbdup``, unit ``acc``,
+       proof ``acc_ctrl`` and the accumulator checker's ownership assertions
    * - E4
      - A flagthroughput block has about 117 rows with flags over all 11
        slices. With 16 map registers the sparse pass reads those rows again
@@ -433,8 +434,9 @@ into the specification, and the test or run that covers it. Tests are run by
        pass reads each such word once and builds the maps of both its
        slices. The budget is 1 cycle per flag word read and 16 per slice with
        flags.
-     - ``make test-top-flagthroughput`` with accumulation on and off, unit
-       ``csyn`` cycle counts
+     - ``make test-top-flagthroughput`` and ``make test-top-flagthroughput0``
+       (accumulation on and off), unit ``csyn`` cycle counts of the sparse
+       pass against the budget
    * - E5
      - A re-decode takes context 0 and starts its row table load 10 cycles
        before block N closes clean, so N's load waits about 246 cycles and its

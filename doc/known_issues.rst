@@ -110,13 +110,11 @@ Features not built
 ------------------
 
 Every unit and feature of the requirements is built and tested at the top
-level, and so are the first three items of the later work: per-byte
-reliability erasures, combining two reads of one block, and two blocks decoded
+level, and so are the first four items of the later work: per-byte
+reliability erasures, combining two reads of one block, two blocks decoded
 at once in two decode contexts (DECODE.CONTEXTS, STATUS.CTX_BUSY and
-CNT_OVERLAP included). Of C2 syndromes at ingest, only the two accumulators
-of the syndrome store are built. In this tree ingest sends no accumulation
-events and the pass unit tied off the hand-over, so every block still takes a
-full pass. Error histograms are not started.
+CNT_OVERLAP included), and C2 syndromes accumulated at ingest (ACCUM, its
+counters and the ACCUMULATED bit included). Error histograms are not started.
 
 Weaknesses
 ----------

@@ -79,6 +79,17 @@ apart from the Galois-field tables that a committed script generates.
   counts from the end of each block's syndrome pass (default 29,000 cycles).
   DECODE.CONTEXTS selects one or two contexts (default 2), and STATUS.CTX_BUSY
   and CNT_OVERLAP show their use.
+- C2 syndromes accumulated at ingest. Two accumulators sum S_0 to S_31 of
+  every column as accepted rows arrive, each behind a stage of eight rows
+  that holds a row until ingest accepts it. At the close the sums are handed
+  to a syndrome bank in about 176 cycles, and a sparse pass zero-fills the
+  missing rows and builds the flag maps from the row flag words that hold a
+  flag, so a block's decode starts a few hundred cycles after its close and a
+  clean block is read from the buffer once, by the drain. A block falls back
+  to the full syndrome pass when ACCUM.ENABLE was 0 at its open, no
+  accumulator can be taken, a row arrives twice or its stage fills. The
+  descriptor flags ACCUMULATED, and five counters report accumulated blocks
+  and fallbacks by cause.
 - APB4 registers with a 16-entry block-status queue, counters and an
   interrupt. The register header is `include/sam_regs.h`.
 
@@ -94,10 +105,12 @@ beat in every cycle, which is listed with its figures in the
 known issues. Wrong bytes reported clean at eps = 32 are a limit of the code,
 stated in the algorithm specification, not of the design.
 
-Since the release, main adds the first three items of the requirements' later
-work, per-byte reliability erasures, combining two reads of one block and two
-blocks decoded concurrently, with their tests and layouts, and registers the
-APB read data.
+Since the release, main adds the first four items of the requirements' later
+work, per-byte reliability erasures, combining two reads of one block, two
+blocks decoded concurrently and C2 syndromes accumulated at ingest, with their
+tests, and registers the APB read data. The layouts of the first three are
+run. The accumulation's layout, gate-level runs and some of its stream figures
+are not yet run, as the known issues list.
 
 ## Layout
 
