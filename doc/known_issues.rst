@@ -11,7 +11,13 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-FAILING_SUMMARY
+The top-level tests listed below are known to fail in ``make test``, or were
+seen failing on an earlier state of the accumulation tree and are kept listed
+until a whole run shows them passing. No unit test case and no run of ``make
+test-sim-assert`` is listed as failing. Seven mutant rows survive without a
+waiver. Five of them are proved equal to the product, and M127 and M128, drawn
+over the formatter's table, are not. The table allows two waivers, and M17 and
+M49 hold them.
 
 .. list-table::
    :header-rows: 1
@@ -91,6 +97,19 @@ FAILING_SUMMARY
        no live entry, or with a live entry in an empty queue, and the queue
        reaches neither. ``make mutant-equiv-M72`` proves the mutant equal to
        the product at the module's ports with no constraint on the inputs.
+   * - ``mutant/M127``
+     - The verify table's mark of a queued row in ``rtl/fmt/sam_fmt_table.sv``
+       with its condition negated survives ``make test-unit-fmt``. The mutant
+       marks every row of a request that is not bad and no bad row, so a
+       second bad copy of a row still in the rewrite queue, or a close while
+       it waits there, would queue it again. The unit test sends no such
+       copy. No top-level test and no proof was run against it
+   * - ``mutant/M128``
+     - The same mark made with an OR of the bad row and the open window
+       survives ``make test-unit-fmt``. The extra marks fall on rows whose
+       verify copy was exact, which a close skips because they are verified,
+       so it may be equal to the product in every reachable case. This was
+       reasoned, not proved
 
 Missed targets
 --------------
