@@ -120,6 +120,24 @@ Missed targets
    * - Target
      - Measured
      - Reason
+   * - Positive setup slack before buffering, whole design
+     - -1,056.3 ps on 38 endpoints (total -4,390.9 ps, 1,085,790 cells,
+       361,589.9 um2), layout estimate missed by 854 ps (``make synth``).
+       The best run of the RTL without accumulation gave -5.5 ps on 2
+       endpoints
+     - Four groups fail. The sparse pass of the syndrome store finds its
+       next missing row and its next flagged row with a 256-bit priority
+       encoder behind a one-hot clear in one cycle (``u_sparse.zero_left`` to
+       ``zero_row``, -1,056.3 ps, and ``u_sparse.rd_row`` to ``rd_row``,
+       -939.6 ps). It needs the pipelined find-first-set in 16-bit groups
+       that the other scans use. The register block's counters, five more of
+       them now, miss by 137.9 ps (``u_csr.counter``), and the formatter's
+       table into the rewrite queue's write pointer and live bits by 87.8 ps
+       (``u_fmt.u_table.s2_block``). The sparse pass alone met the clock by
+       23.4 ps in an earlier synthesis of that module by itself, and the
+       difference was not analysed. ``make synth-unit-csyn`` on the same RTL
+       gave -1,139.0 ps on the same paths. Two attempts at the clock were made on the RTL
+       without accumulation. None was made on these paths
    * - Drain at one beat per cycle
      - 2,422 beats in 2,464 cycles (``make test-unit-out``)
      - The drain reads one 16-byte word per cycle and a row holds 173 user
@@ -143,15 +161,6 @@ Weaknesses
 
    * - Weakness
      - Detail
-   * - Accumulator taken by an opening block
-     - An opening block with no free accumulator takes the one whose block
-       closed first. When the other one's block closes on the same row and
-       comes first in block order, the chosen accumulator is freed only
-       after the other hand-over and its sparse pass, and the opening
-       block's stage of 8 rows can fill at line rate. ``accbankflags`` shows
-       it with 24 missing rows ahead. Taking the accumulator whose hand-over
-       comes first would avoid it. This was found by reasoning from that run
-       and has not been tried
    * - ACCUMULATED at the top level
      - The model predicts only the fallbacks that follow from the stream
        (ACCUM.ENABLE 0 at the open, a duplicate row, a drop record). A block
@@ -494,7 +503,9 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run missed the clock before buffering by
+     - The last ``make synth`` run, on the RTL with the accumulators, missed
+       the clock before buffering by 1,056.3 ps (see Missed targets). The
+       run before it, on the same RTL without accumulation, missed it by
        5.5 ps, with 2 failing endpoints (total -9.0 ps, 598,544 cells,
        278,756.7 um2). The synthesis tool's layout estimate met it with 13 ps
        to spare, its latest path running from ``rst_n`` into a write entry of

@@ -175,29 +175,42 @@ targets are given beside them.
 | Row flag bits read by one syndrome pass | 109,824 (one 39-bit word per buffer word), 720,896 before the store was rebuilt | no target set | `make test-unit-csyn` |
 | Chien cycles per column | 16 | 16 | `make test-unit-coldec` |
 | Syndrome pass | 2,834 cycles | 2,816 plus a tail | `make test-unit-csyn` |
+| Hand-over of accumulated syndromes, with the sparse pass | 179 cycles with no missing row and no flag, 276 with 10 missing rows, 699 with flags in every slice | 200, plus 11 per missing row, 1 per flag word read and 16 per slice with flags | `make test-unit-csyn` |
 | Drain of one block | 2,464 cycles for 2,422 beats | one beat per cycle | `make test-unit-out` |
 | Line and branch coverage of the RTL | 99.4% of lines (4,296 of 4,324), 98.8% of branches (1,534 of 1,552), and 177 of the 185 cover points of the test plan hit. The other 8, of the two decode contexts, are reachable but waived, as the known issues list | 90%, every cover point | `make coverage` |
 
+The rows of `make test-top-activity`, `linerate`, `flagthroughput`,
+`flagbenefit`, `concurrent`, `concurrent1`, `combine`, `trackdie`,
+`livetrack`, `wcycles` and `wrate` were measured before accumulation and have
+not been run again on the current RTL, where accumulation is on by default.
+The `clean`, `throughput` and `syncloss` rows and the unit figures were
+measured on it.
+
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the current RTL gave 598,544 cells and 278,756.7 um2 with the RAM
-macros, and a worst setup slack before buffering of -5.5 ps on 2 failing
-endpoints (total -9.0 ps). The synthesis tool's estimate of the layout meets
-the clock with 13 ps to spare. Both failing endpoints lie inside the first
-solver, from its step counter into its front stage's scan register, a path
-that did not change. The three paths that failed in the run before (from the
-syndrome store's job FIFO into a solver, -56.0 ps, inside the formatter's
-table, -7.2 ps, and from the row unit into the sequencer, -6.5 ps) no longer
-fail, and each has at least +59.2 ps, the fifth-worst slack of the run. One
-path moved by about 200 ps between two earlier runs whose RTL differed only
-in the solvers' front stage, so a small slack of either sign is not a bound
-(known issues, Timing margin of the whole design). `build/synth/failing.txt`
-groups any failing endpoints by unit and by start and end register.
+ps) of the current RTL, with the accumulators, gave 1,085,790 cells and
+361,589.9 um2 with the RAM macros, and a worst setup slack before buffering of
+-1,056.3 ps on 38 failing endpoints. The synthesis tool's estimate of the
+layout misses the clock by 854 ps. The worst paths lie in the sparse pass of
+the syndrome store, whose scans for the next missing and the next flagged row
+are not yet pipelined, and the others in the register block's counters
+(-137.9 ps) and the formatter's table (-87.8 ps), as the known issues list.
+The run before, on the same RTL without accumulation, gave 598,544 cells,
+278,756.7 um2 and -5.5 ps on 2 endpoints inside the first solver, with the
+layout estimate met by 13 ps, after two rounds of fixes that took the paths
+from the syndrome store's job FIFO into a solver (-56.0 ps), inside the
+formatter's table and from the row unit into the sequencer off the failing
+list. `build/synth/failing.txt` groups any failing endpoints by unit and by
+start and end register.
 
 No layout of the whole design has been run. The layout runs unit by unit from
 one config and SDC (`make pnr`, outside CI), because the whole design is far
 past 40,000 cells. The sequencer, row, solver, Chien-Forney, syndrome and
-register units were laid out on the current RTL with two decode contexts
-(`make pnr-unit-NAME`). Each routed with no DRC error and no unrouted net, was
+register units were laid out on the RTL with two decode contexts before
+accumulation (`make pnr-unit-NAME`). Ingest was laid out on the current RTL
+with its accumulation events (`make pnr-unit-ing`): 47,726 cells, no DRC
+error, +263.9 ps setup and +43.3 ps hold at the slow corner, +887.7 ps and
++8.5 ps at the fast corner, proved equal to its RTL. The syndrome store with
+the accumulators was not laid out, because its synthesis misses the clock. Each routed with no DRC error and no unrouted net, was
 proved equal to its RTL, and has positive setup slack at the slow corner and
 positive hold slack at the fast corner. The syndrome unit meets hold with
 only +1.1 ps (`make pnr-unit-csyn`). Its flag RAMs need 50 ps of hold on their
