@@ -29,6 +29,8 @@ module sam_seq_entry_formal
     input flag_count_t pass_done_flagged,
     input col_map_t pass_col_nz[NUM_BANKS],
     input logic pass_upd_busy[NUM_BANKS],
+    input logic pass_accum_pending[NUM_SLOTS],
+    input logic pass_accum_ready[NUM_SLOTS],
     input logic colreq_ready,
     input logic verdict_valid,
     input col_t verdict_col,
@@ -85,7 +87,8 @@ module sam_seq_entry_formal
     input logic cfg_retain_enable,
     input logic cfg_retain_arm,
     input logic cfg_retain_release,
-    input logic cfg_two_contexts
+    input logic cfg_two_contexts,
+    input logic cfg_accum_enable
 );
 
   sam_slot_if slot ();
@@ -199,11 +202,16 @@ module sam_seq_entry_formal
   assign cfg.retain_arm = cfg_retain_arm;
   assign cfg.retain_release = cfg_retain_release;
   assign cfg.two_contexts = cfg_two_contexts;
+  assign cfg.accum_enable = cfg_accum_enable;
 
   always_comb begin
     for (int i = 0; i < NUM_BANKS; i++) begin
       pass.col_nz[i] = pass_col_nz[i];
       pass.upd_busy[i] = pass_upd_busy[i];
+    end
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      pass.accum_pending[i] = pass_accum_pending[i];
+      pass.accum_ready[i] = pass_accum_ready[i];
     end
     for (int i = 0; i < NUM_CTX; i++) begin
       rowres.row_nz[i] = rowres_row_nz[i];

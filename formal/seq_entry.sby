@@ -17,7 +17,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --top sam_seq_entry_formal --blackboxed-module sam_seq_slots --blackboxed-module sam_seq_hold --blackboxed-module sam_seq_retain --blackboxed-module sam_seq_srcmap --blackboxed-module sam_seq_deadline --blackboxed-module sam_seq_store --blackboxed-module sam_seq_ctx --blackboxed-module sam_seq_flags --blackboxed-module sam_seq_post sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_pkg.sv sam_ram_macro_model.sv fakeram7_64x256.sv sam_ram_sp.sv sam_blkctx_if.sv sam_bufstat_if.sv sam_cfg_if.sv sam_colreq_if.sv sam_corr_if.sv sam_desc_if.sv sam_rowjob_if.sv sam_rowres_if.sv sam_slot_if.sv sam_stat_if.sv sam_synpass_if.sv sam_verdict_if.sv sam_seq_ffs.sv sam_seq_ctx.sv sam_seq_flags.sv sam_seq_post.sv sam_seq_record.sv sam_seq_offer.sv sam_seq_entry.sv sam_seq_banks.sv sam_seq_slots.sv sam_seq_hold.sv sam_seq_store.sv sam_seq_retain.sv sam_seq_srcmap.sv sam_seq_deadline.sv sam_seq_pass.sv sam_seq_dec.sv sam_seq_arb.sv sam_seq.sv sam_seq_entry_checker.sv sam_seq_entry_formal.sv
+read_slang --top sam_seq_entry_formal --blackboxed-module sam_seq_slots --blackboxed-module sam_seq_hold --blackboxed-module sam_seq_retain --blackboxed-module sam_seq_srcmap --blackboxed-module sam_seq_deadline --blackboxed-module sam_seq_store --blackboxed-module sam_seq_ctx --blackboxed-module sam_seq_flags --blackboxed-module sam_seq_post sam_gf_tables_pkg.sv sam_pkg.sv sam_seq_pkg.sv sam_ram_macro_model.sv fakeram7_64x256.sv sam_ram_sp.sv sam_blkctx_if.sv sam_bufstat_if.sv sam_cfg_if.sv sam_colreq_if.sv sam_corr_if.sv sam_desc_if.sv sam_rowjob_if.sv sam_rowres_if.sv sam_slot_if.sv sam_stat_if.sv sam_synpass_if.sv sam_verdict_if.sv sam_seq_ffs.sv sam_seq_ctx.sv sam_seq_flags.sv sam_seq_post.sv sam_seq_record.sv sam_seq_offer.sv sam_seq_entry.sv sam_seq_banks.sv sam_seq_slots.sv sam_seq_hold.sv sam_seq_store.sv sam_seq_retain.sv sam_seq_srcmap.sv sam_seq_deadline.sv sam_seq_close.sv sam_seq_accum.sv sam_seq_pass.sv sam_seq_dec.sv sam_seq_arb.sv sam_seq.sv sam_seq_entry_checker.sv sam_seq_entry_formal.sv
 prep -top sam_seq_entry_formal
 cutpoint -blackbox
 flatten
@@ -59,6 +59,8 @@ opt -fast
 ../rtl/seq/sam_seq_retain.sv
 ../rtl/seq/sam_seq_srcmap.sv
 ../rtl/seq/sam_seq_deadline.sv
+../rtl/seq/sam_seq_close.sv
+../rtl/seq/sam_seq_accum.sv
 ../rtl/seq/sam_seq_pass.sv
 ../rtl/seq/sam_seq_dec.sv
 ../rtl/seq/sam_seq_arb.sv
