@@ -11,9 +11,7 @@ where its survival is reported but does not fail the run.
 Failing tests
 -------------
 
-The top-level tests listed below are known to fail in ``make test``, or were
-seen failing on an earlier state of the accumulation tree and are kept listed
-until a whole run shows them passing. No unit test case and no run of ``make
+The top-level tests listed below fail in ``make test``. No unit test case and no run of ``make
 test-sim-assert`` is listed as failing. Seven mutant rows survive without a
 waiver. Five of them are proved equal to the product, and M127 and M128, drawn
 over the formatter's table, are not. The table allows two waivers, and M17 and
@@ -24,42 +22,38 @@ M49 hold them.
 
    * - Check
      - State
-   * - ``top/accbankflags``
-     - Block 103, with rows 0 to 23 missing, opens on the row that closes
-       block 101 while block 102 has closed and waits in block order for
-       101's hand-over. By the rule of the specification it takes 102's
-       accumulator, the one that closed first, whose hand-over comes after
-       101's hand-over and sparse pass of 24 missing rows. Its eight-row
-       stage fills first, so it falls back by overflow at line rate and
-       CNT_ACCUM reads 5 where the test expects 6. The design follows the
-       specification here (see Weaknesses)
-   * - ``top/acccombine``
-     - The ``combinemissing`` stream with accumulation on. The retention
-       reference times a combine pass by the full first pass of the same
-       slot, and an accumulated block has none, so it fails with "combine
-       pass of slot 1 with no first pass of the slot to time it by". The
-       check needs another reference for the re-pass time of the slot. The
-       same failure is expected in the other combine tests whose first
-       reads accumulate, which were not run on the integrated tree
-   * - ``top/resets``
-     - With accumulation on, no mid-traffic reset lands in a syndrome pass
-       or a decode, so ``+expect=resets`` fails with 0 of each. The
-       hand-over is about 176 cycles where the full pass was about 2,834
+   * - ``top/flagresets``
+     - With accumulation on no reset lands in a decode, and with
+       ACCUM.ENABLE 0 and a fourth reset at block 7 (rows 5 to 90 of it
+       tried) none does either, so ``+expect=resets`` fails with 0 resets in
+       a decode. The test keeps its stimulus until a reset point is found
+   * - ``top/undecodedreread``
+     - The probe's check that a slot's missing rows read zero in the buffer
+       at its decode start, added with accumulation, fails for block 100, a
+       re-read of a block with more than four dead tracks: 32 of the 40 rows
+       it counts as missing are not zero. It fails the same way with
+       ACCUM.ENABLE 0. Whether the check counts rows that the design need not
+       zero, or the design leaves rows that it should zero, was not analysed
    * - ``top/syncloss8``
      - The stream ends with FLUSH, which closes blocks 106 and 107 in the same
        cycle (135,188). Context 1 is free and no row table load runs then, so
-       the rule allows block 107 400 cycles plus 11 for each of its 8 missing
-       rows, 488 in all. Its first column job is taken at 141,025, 5,837
-       cycles after the close, while block 106 decodes in the other context,
-       and it reaches h = 2 11,542 cycles after its close (target 10,000).
-       Blocks 100 to 106 meet both. The probe takes the job at the handshake
-       of the column job with the solvers, so a wait for a solver counts. The
-       specification does not exclude that wait from the rule
+       the rule's start is the close, and block 107 is allowed 400 cycles
+       plus 11 for each of its 8 missing rows, 488 in all. Its context
+       requests its first column job 565 cycles after the close, because
+       first passes run one at a time in block order and its hand-over
+       follows the hand-over, sparse pass and row table load of block 106.
+       Its first column job then waits for block 106's first column pass
+       under the engine priority, and it reaches h = 2 11,543 cycles after
+       its close (target 10,000). Blocks 100 to 106 meet both. The rule's
+       start does not count another block's hand-over, and a continuous
+       stream never closes two blocks in one cycle
    * - ``top/syncloss``
      - Long. The same case on the last block of the 64-block stream, block
        163, closed by FLUSH together with block 162 at cycle 1,081,308. Its
-       first column job comes 5,840 cycles after the close, against 488
-       allowed, and h = 2 11,545 cycles after it. Blocks 100 to 162 meet both
+       first column job comes 5,840 cycles after the close and h = 2 11,545
+       cycles after it. Blocks 100 to 162 meet both. This run timed the rule
+       to the first column job, before the rule was timed to the context's
+       request, and was not run again
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
@@ -161,6 +155,16 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Tests timed against the full syndrome pass
+     - ``rewrite``, ``stagedclean``, ``hold0``, ``holdmax``, ``holdslots``,
+       ``holdstress``, ``trail``, ``ctxtrail``, ``ctxreuse``, ``ctxredo``,
+       ``ctxflags``, ``ctxyield``, ``ctxyieldcombine``, ``yieldrewrite``,
+       ``yieldcombine``, ``longdec`` and ``resets`` aim rewritten rows,
+       yields, resets, long decodes or two decodes at once at moments taken
+       from a block's full syndrome pass. With accumulation on, their decodes
+       start earlier and the aimed cases no longer occur, so they run with
+       ACCUM.ENABLE 0 (``+accum=0``), and ``resets`` resets once more, at
+       block 7. Their cases are not aimed at accumulated blocks
    * - ACCUMULATED at the top level
      - The model predicts only the fallbacks that follow from the stream
        (ACCUM.ENABLE 0 at the open, a duplicate row, a drop record). A block

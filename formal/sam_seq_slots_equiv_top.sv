@@ -23,6 +23,8 @@ module sam_seq_slots_equiv_top
     input logic                 pass_done,
     input bank_t                pass_done_bank,
     input logic                 pass_done_redo,
+    input logic                 pass_hold,
+    input logic                 pass_accum,
     input row_map_t             pass_done_replaced,
     input row_map_t             pass_done_taken,
     input logic                 keep_valid,
@@ -64,6 +66,8 @@ module sam_seq_slots_equiv_top
     bank_t                start_bank;
     row_map_t             start_missing;
     logic                 start_redo;
+    logic                 start_accum;
+    slot_t                pass_head;
     row_map_t             start_exact;
     logic [NUM_BANKS-1:0] bank_done;
     logic                 start_combine;
@@ -136,6 +140,10 @@ module sam_seq_slots_equiv_top
       .start_redo(OUT.start_redo), \
       .start_exact(OUT.start_exact), \
       .start_ready(start_ready), \
+      .start_accum(OUT.start_accum), \
+      .pass_head(OUT.pass_head), \
+      .pass_hold(pass_hold), \
+      .pass_accum(pass_accum), \
       .pass_done(pass_done), \
       .pass_done_bank(pass_done_bank), \
       .pass_done_redo(pass_done_redo), \
@@ -323,6 +331,7 @@ module sam_seq_slots_equiv_top
       assert (u_product.start_slot_q == u_mutant.start_slot_q);
       assert (u_product.start_bank_q == u_mutant.start_bank_q);
       assert (u_product.start_redo_q == u_mutant.start_redo_q);
+      assert (u_product.start_accum_q == u_mutant.start_accum_q);
       assert (u_product.repass_q == u_mutant.repass_q);
 
       // the spill record only waits while the queue is full or one entry either side of full
