@@ -181,8 +181,9 @@ targets are given beside them.
 
 The rows of `make test-top-activity`, `linerate`, `flagthroughput`,
 `flagbenefit`, `concurrent`, `concurrent1`, `combine`, `trackdie`,
-`livetrack`, `wcycles` and `wrate` were measured before accumulation and have
-not been run again on the current RTL, where accumulation is on by default.
+`livetrack`, `wcycles` and `wrate`, and the coverage row, were measured
+before accumulation and have not been run again on the current RTL, where
+accumulation is on by default.
 The `clean`, `throughput` and `syncloss` rows and the unit figures were
 measured on it.
 
@@ -219,7 +220,10 @@ in the repair, without which it missed hold by 6.2 ps. The other units keep
 the figures of their last layout, and the known issues give each unit's
 figures.
 
-On the netlist of the current RTL, `make gl-xreset`, `make gl-test`,
+On the netlist of the RTL with the accumulators, `make gl-test` (two clean
+blocks, both accumulated) and `make gl-test GL_TEST=accsame` (missing,
+malformed and flagged rows, accumulated and not) pass with no difference from
+the RTL copy. On the netlist of the RTL before accumulation, `make gl-xreset`, `make gl-test`,
 `make gl-test-write`, `make gl-test-mode`, `make gl-test-combine` and
 `make gl-test-contexts` pass with no unknown control output and no difference
 from the RTL copy. `make gl-test-combine` retains a failed block, arms it and
