@@ -132,6 +132,15 @@ Missed targets
        difference was not analysed. ``make synth-unit-csyn`` on the same RTL
        gave -1,139.0 ps on the same paths. Two attempts at the clock were made on the RTL
        without accumulation. None was made on these paths
+   * - Whole CI run within 3 CPU-hours
+     - Not measured on the current tree. ``make test`` took 2,333 s wall and
+       11,942 s of CPU on 8 cores in a run beside other builds and
+       simulations, where the whole run before accumulation took 8,407 s
+     - The accumulators add about 115,000 flops to every top-level
+       simulation, and about 40 tests were added. The share of each, and how
+       much of the figure came from the machine being shared, was not
+       measured. If the whole run passes 10,800 s, the top-level tests need
+       shorter streams or a lighter simulation build
    * - Drain at one beat per cycle
      - 2,422 beats in 2,464 cycles (``make test-unit-out``)
      - The drain reads one 16-byte word per cycle and a row holds 173 user
