@@ -135,7 +135,8 @@ Missed targets
    * - Whole CI run within 3 CPU-hours
      - Not measured on the current tree. ``make test`` took 2,333 s wall and
        11,942 s of CPU on 8 cores in a run beside other builds and
-       simulations, where the whole run before accumulation took 8,407 s
+       simulations, and ``make mutants`` 1,259 s wall and 8,732 s of CPU,
+       where the whole run before accumulation took 8,407 s
      - The accumulators add about 115,000 flops to every top-level
        simulation, and about 40 tests were added. The share of each, and how
        much of the figure came from the machine being shared, was not
