@@ -39,7 +39,7 @@ Passes
    at most two bits set (the binary-image filter). Applying it zeroes the row
    syndromes, updates the syndromes of column c and puts c on the column list.
 4. At the end of every pass the decision is taken in this order. A pending
-   early end (preemption or deadline) ends the block. Otherwise, h equal to
+   early end (preemption or deadline) ends the block. Otherwise, h at or above
    the cap ends the block with the CAP flag. Otherwise, when h is at least 2
    and the pass changed no byte, the loop has converged and post-processing
    runs. Otherwise the next pass starts.
@@ -151,7 +151,7 @@ roots over rows 0 to 254 differs from deg Lambda, or when L = deg Lambda and
 the S_0 residual is nonzero. The Forney value at a root X is
 X Omega(X^-1) / Lambda'(X^-1), with Omega = S Lambda mod x^32 and
 S(x) = S_0 + S_1 x + ... + S_31 x^31. A correction of value zero changes
-nothing and is not counted.
+nothing, is not counted and puts no row on the row list.
 
 End of a block
 --------------

@@ -190,19 +190,23 @@ the last flush, so a row of a closed block is late and never reopens it.
      - Reposition. Both open blocks close, oldest first, and the row's block
        opens
 
-A block also closes when all 256 row numbers have been seen (well-formed or
-malformed), and every open block closes on a flush (CTRL.FLUSH). When a third
-block would open while two are open, the oldest closes first. A block that
-opens takes the lowest-numbered free slot. With no free slot the block is
-dropped: it stays open to ingest, its rows are reported to the dead-track
-detector but not stored, and a drop record is made (see Slots and order).
+A malformed row opens, closes and repositions blocks by the TUSER of its first
+beat, as a well-formed row does. A block also closes when all 256 row numbers
+have been seen (well-formed or malformed), and every open block closes on a
+flush (CTRL.FLUSH), oldest first. When a third block would open while two are
+open, the oldest closes first. A block that opens takes the lowest-numbered
+free slot. With no free slot the block is dropped: it stays open to ingest, its
+rows are reported to the dead-track detector but not stored, and a drop record
+is made (see Slots and order).
 
-A flush in the same cycle as a beat acts first, and the rest of a row in
-flight is then discarded without being counted. A late row is counted as late
-only, never also as malformed. Ingest tracks at most four blocks at a time (two
-open and two whose close is being reported). A block that opens while all four
-are busy is dropped like a block with no free slot, which only a burst of
-short malformed rows can cause.
+A flush in the same cycle as a beat acts first, and the rest of a row in flight
+is then discarded without being counted. A row cut by a flush counts as a late
+or duplicate row by its first beat, never as malformed. A cut copy of a row of
+an open block is its latest copy and is not well-formed, so the row is a
+missing row. A late row is counted as late only, never also as malformed.
+Ingest tracks at most four blocks at a time (two open and two whose close is
+being reported). A block that opens while all four are busy is dropped like a
+block with no free slot, which only a burst of short malformed rows can cause.
 
 Rows within a block may arrive in any order. A row number seen again in the
 same block is a duplicate: it is counted, and the latest copy decides the row's
@@ -322,18 +326,20 @@ pass that finds all three banks held waits for one (see Syndrome pass order).
      - Discarded and counted (late row), whether or not the block still holds a
        slot
 
-The sequencer keeps blocks in open order in a queue of 16 entries, one for
-each slot-holding block and one for each drop record, from the opening until
-the descriptor is handed to the drain. The queue can fill only while the host
-stalls with all six slots held and flushes split the drops into separate
-records. While it is full, a block that opens is dropped even when a slot is
-free, and a drop that cannot join the open drop record starts a spill record
-outside the queue. Every later drop joins the spill record, across flushes,
-and no block is given a slot until the record has entered the queue at the
-first free entry. It is then sent in order like any other drop record, with
-the number of its first block and its count, so every block is still
-accounted for in order. The count of a drop record saturates at 65,535, and
-CNT_DROPPED still counts every dropped block.
+The sequencer keeps blocks in open order in a queue of 16 entries, one for each
+slot-holding block and one for each drop record, from the opening until the
+descriptor is handed to the drain. The drain takes up to 16 descriptors, of
+blocks and drop records, in block order ahead of the host, so with the host
+stalled 32 records wait before a spill record starts. The queue can fill only
+while the host stalls with all six slots held and flushes split the drops into
+separate records. While it is full, a block that opens is dropped even when a
+slot is free, and a drop that cannot join the open drop record starts a spill
+record outside the queue. Every later drop joins the spill record, across
+flushes, and no block is given a slot until the record has entered the queue at
+the first free entry. It is then sent in order like any other drop record, with
+the number of its first block and its count, so every block is still accounted
+for in order. The count of a drop record saturates at 65,535, and CNT_DROPPED
+still counts every dropped block.
 
 Preemption takes a decoding block only when no block that opened before it
 still holds a slot. A block that decodes behind a held block (see
@@ -445,15 +451,19 @@ and holding, and late rows are then only discarded.
 
 A late row takes a staging entry at its first beat, when the window of its
 block is open. Should two open windows carry the same block number, the
-lower-numbered slot is taken. The row is staged once its syndromes are known,
-and only if the window of its slot stayed open from its first beat up to and
-including the fourth rising edge after its last beat, with no flush and no
-release of the slot in that time. The store is full when every entry holds a
-staged row or a late row still in flight. This is judged at the first beat,
-and an entry freed by a release or a discarded row can be taken from the
-second cycle after, so a row that finds the store full stays discarded even if
-an entry is freed before its last beat. A second copy of a staged row is
-judged against the rows staged when the second copy ends.
+lower-numbered slot is taken. The row is judged once its syndromes are known,
+at the fourth rising edge after its last beat, and is then staged or discarded.
+It is staged only if the window of its slot stayed open from its first beat up
+to its last beat, with no flush and no release of the slot in that time. A
+window that closes in the four rising edges after the last beat may or may not
+stage the row. The store is full when every entry holds a staged row or a late
+row still in flight. This is judged at the first beat, and an entry freed by a
+release or a discarded row can be taken from the second cycle after. The entry
+of a discarded late row can therefore be taken by a late row whose first beat
+comes at the fifth rising edge after the discarded row's last beat or later. A
+row that finds the store full stays discarded even if an entry is freed before
+its last beat. A second copy of a staged row is judged against the rows staged
+when the second copy ends.
 
 A block whose decode ends failed (not early) is held in its slot until its
 staging window closes. The drain does not take it, and blocks behind it wait
@@ -515,7 +525,8 @@ block left undecoded (eps above 32) has ended failed and is held like any
 other failed block.
 
 CNT_CLEAN, CNT_FAILED and CNT_EARLY count each block once, by the outcome in
-its descriptor, so a re-decoded block counts by its second decode.
+its descriptor, so a re-decoded block counts by its second decode. A block
+ended early counts in CNT_EARLY and also in CNT_CLEAN or CNT_FAILED.
 CNT_ROW_CORR and CNT_COL_CORR count the bytes corrected by both decodes.
 
 Combining two reads
@@ -553,18 +564,19 @@ Arming. Firmware that decides to read the retained block again writes
 CTRL.RETAIN_ARM before it repositions the tape. A write with no block retained
 does nothing, and a write while armed arms it again.
 
-CTRL.RETAIN_ARM, CTRL.RETAIN_RELEASE and CTRL.FLUSH act at the end of the
-cycle after their access phase. ARM and RELEASE act on the block retained in
-that cycle, so a write whose access phase falls in the cycle in which a
-descriptor is retained arms or releases that block. A write that sets both
-releases the copy and arms nothing. An arming that acts in the cycle in which
-a block of the retained number opens comes after that opening, and a flush
-that acts in the cycle of the hand-off comes before it, so neither counts as
-since the arming or since the hand-off in the release rules below. Only an armed copy is
-ever combined, so a block that merely has the same number (after a locate
-elsewhere, or after the number wraps modulo 2^16) is never combined with an
-unarmed copy. A block that opens with a slot while the copy is armed and that
-has the retained block's number is a re-read of it.
+CTRL.RETAIN_ARM, CTRL.RETAIN_RELEASE and CTRL.FLUSH act at the end of the cycle
+after their access phase. ARM and RELEASE act on the block retained in that
+cycle, so a write whose access phase falls in the cycle in which a descriptor
+is retained arms or releases that block. A write that sets both releases the
+copy and arms nothing. An arming that acts in the cycle in which a block of the
+retained number opens comes before that opening, so the block is a re-read of
+the armed copy and counts as opened since the arming. A flush that acts in the
+cycle of the hand-off comes before it, so it does not count as since the
+hand-off in the release rules below. Only an armed copy is ever combined, so a
+block that merely has the same number (after a locate elsewhere, or after the
+number wraps modulo 2^16) is never combined with an unarmed copy. A block that
+opens with a slot while the copy is armed and that has the retained block's
+number is a re-read of it.
 
 .. list-table:: Release of the retained slot
    :header-rows: 1
@@ -737,7 +749,7 @@ the rows of the other open block. A dropped block takes no accumulator.
      - At the open
      - CNT_ACC_FB_NONE
    * - A row number arrives a second time in the block, well-formed or not
-     - At the end of the second copy
+     - At the end of the second copy, or at the flush that cuts it
      - CNT_ACC_FB_DUP
    * - A beat finds the block's stage full
      - At that beat
@@ -786,14 +798,15 @@ two half-iterations of its first decode holds them, as after a FLUSH that
 closes two blocks at once, the job waits for that block's column pass. A clean accumulated block is read from
 the buffer once, by the drain.
 
-ACCUM.ENABLE is sampled when a block opens, so a write affects blocks that
-open after it. With 0, every block takes a syndrome pass as before. A re-pass
-and a combine pass always read the slot, because they recompute from corrected
-or combined content, and a re-decoded block keeps the ACCUMULATED bit of its
-first decode. FLUSH and a reposition close both open blocks, and each then
-hands over as any closed block. Reset empties the accumulators and their
-stages. A mode change takes effect only once every slot is free, so no
-accumulator is in use at a change.
+ACCUM.ENABLE is sampled when a block opens, so a write affects blocks that open
+after it. A write whose access phase ends at the edge at which a block's first
+beat is taken applies to that block. With 0, every block takes a syndrome pass
+as before. A re-pass and a combine pass always read the slot, because they
+recompute from corrected or combined content, and a re-decoded block keeps the
+ACCUMULATED bit of its first decode. FLUSH and a reposition close both open
+blocks, and each then hands over as any closed block. Reset empties the
+accumulators and their stages. A mode change takes effect only once every slot
+is free, so no accumulator is in use at a change.
 
 Drain and descriptors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -832,7 +845,8 @@ leave in block order. The slot is free once its descriptor has been sent.
      - DEADLINE, ended early at the slot deadline
    * - 0
      - [21]
-     - REREAD, the host should read the block again
+     - REREAD, the host should read the block again. Set only with PREEMPT,
+       DEADLINE or UNDECODED, and on drop records
    * - 0
      - [22]
      - DROPPED, a drop record
@@ -865,7 +879,7 @@ leave in block order. The slot is free once its descriptor has been sent.
      - h, half-iterations run
    * - 0
      - [47:42]
-     - Post-processing rounds that changed the block
+     - Post-processing rounds that changed the block, saturating at 63
    * - 0
      - [63:48]
      - Drop record: number of blocks dropped. Otherwise the flagged-byte
@@ -965,16 +979,20 @@ because the change waits for the encoder to be idle.
 Write channel
 ~~~~~~~~~~~~~
 
-Every row leaves on ``wr`` as 11 row beats in row order, with TUSER track =
-row mod 32, the row and the block number, and the rewrite flag. The first
-written block after reset takes the number in WR_BLOCK, and each later block
-the next number modulo 2^16. A write to WR_BLOCK sets the number of the next
-block that starts, also while a block is being written. Software must not
-write the number of a written block that still holds a slot, because a verify
-row names its block by number alone. A block takes the lowest free slot at
-its first row, and each row is written into the slot as it is sent. While
-no slot is free the encoder waits at the block's first row. ``wr_tready`` low
-stalls the encoder and then the host, and no beat is lost or sent twice.
+Every row leaves on ``wr`` as 11 row beats in row order, with TUSER track = row
+mod 32, the row and the block number, and the rewrite flag. The first written
+block after reset takes the number in WR_BLOCK, and each later block the next
+number modulo 2^16. A block starts in the cycle at whose end its first row beat
+is taken into its slot. With the encoder idle, a free slot, no rewrite waiting
+and ``wr`` ready, that cycle begins at the third rising edge after the block's
+first host beat is taken, and otherwise it comes later. A write to WR_BLOCK
+sets the number of the next block that starts, also while a block is being
+written. Software must not write the number of a written block that still holds
+a slot, because a verify row names its block by number alone. A block takes the
+lowest free slot at its first row, and each row is written into the slot as it
+is sent. While no slot is free the encoder waits at the block's first row.
+``wr_tready`` low stalls the encoder and then the host, and no beat is lost or
+sent twice.
 
 Verify
 ~~~~~~
@@ -1184,18 +1202,21 @@ Dead-track detector
 
 Each track has a tumbling window of DTD_WINDOW rows of that track, a count of
 exact rows in the window and a state, live or dead. A well-formed row is
-reported at its end: it is exact when its syndromes are zero and its
-sync-loss flag is low. Missing and malformed rows are reported at block close
-as non-exact. Rows of dropped blocks count. Late rows do not. When a track's
-window fills, a live track with an exact count of DTD_DEAD or fewer becomes
-dead, a dead track with DTD_LIVE or more becomes live, and the window restarts.
-Reports reach the detector in stream order. A well-formed row is reported at
-its last beat. The missing rows of a block are reported when it closes, which
-is at the first beat of the row that closes it, at the last beat of its 256th
-row (after that row's own report), or at a flush. The erasure mask of a block
-is the set of dead tracks at that moment, before its own missing rows count.
-Writing DTD_WINDOW or DTD_THRESH restarts every window without changing the
-states.
+reported as exact when its syndromes are zero and its sync-loss flag is low.
+Missing and malformed rows are reported at block close as non-exact. Rows of
+dropped blocks count. Late rows do not. When a track's window fills, a live
+track with an exact count of DTD_DEAD or fewer becomes dead, a dead track with
+DTD_LIVE or more becomes live, and the window restarts. Reports reach the
+detector in stream order. The detector counts a well-formed row at the sixth
+rising edge after its last beat, and later while block closes are reported
+ahead of it (eight cycles each), but never later than the 26th rising edge
+after its last beat. The missing rows of a block are reported when it closes,
+which is at the first beat of the row that closes it, at the last beat of its
+256th row (after that row's own report), or at a flush. The erasure mask of a
+block is the set of dead tracks at that moment, before its own missing rows
+count. Writing DTD_WINDOW or DTD_THRESH restarts every window without changing
+the states, at the first rising edge after the access phase. A row counted at
+that edge is the first row of its new window.
 
 With the defaults (a window of 32, dead at zero exact rows, live at four), a
 live track at one flipped bit per row (a binary symmetric channel bit rate of
@@ -1274,7 +1295,8 @@ registers are ignored.
      - RW1C
      - 0
      - [0] RECORD, a record entered the block-status queue. [1] QUEUE_OVF.
-       [2] DROPPED. [3] PREEMPT. [4] DEADLINE. [5] ERASE_OFF. [6] FAILED.
+       [2] DROPPED. [3] PREEMPT. [4] DEADLINE. [5] ERASE_OFF, raised when a
+       block closes with more than four dead tracks in its mask. [6] FAILED.
        [7] FULL_REWRITE, a written block was flagged for full rewrite.
        [8] HOST_ERR, a written block had a host framing error.
        [9] REDECODED, a block was decoded again with rewritten rows or after a
@@ -1371,7 +1393,13 @@ registers are ignored.
      - CNT_BUF_READS
      - RO
      - 0
-     - Buffer word reads by the syndrome pass and the drain
+     - Buffer word reads by the syndrome pass and the drain. A first pass
+       reads 2,816 words less 11 for each missing row, whose words it writes
+       as zeros. A re-pass reads 2,816 less 11 for each missing row that no
+       staged row replaced, and none when it replaces no row. A combine pass
+       reads 2,816 less 11 for each missing row of the combined block, the
+       words of rows taken from the retained slot included. The hand-over
+       and sparse pass of an accumulated block read none
    * - 0x06C
      - CNT_SOLVER
      - RO
@@ -1566,8 +1594,9 @@ IRQ_STATUS AND IRQ_EN is set. A write to IRQ_STATUS clears the bits written
 as 1 in the bytes that PSTRB selects. A register write and a hardware event
 that set and clear one IRQ_STATUS bit in the same cycle leave it set. A BSQ_POP and a
 push in the same cycle are both carried out. MODE takes effect as described
-in Modes. A write to WR_BLOCK in the cycle in which a block starts applies to
-the next block, and its bytes with PSTRB low keep the number in force.
+in Modes. A write to WR_BLOCK whose access phase ends at or after the rising
+edge that begins the cycle in which a block starts (see Write channel) applies
+to the next block, and its bytes with PSTRB low keep the number in force.
 
 Access timing
 ~~~~~~~~~~~~~
