@@ -1399,7 +1399,10 @@ registers are ignored.
        staged row replaced, and none when it replaces no row. A combine pass
        reads 2,816 less 11 for each missing row of the combined block, the
        words of rows taken from the retained slot included. The hand-over
-       and sparse pass of an accumulated block read none
+       and sparse pass of an accumulated block read none. The drain reads
+       11 words for each of the 224 data rows of a block, and in write mode
+       11 words for each row read back for a rewrite, because the formatter
+       reads through the drain port
    * - 0x06C
      - CNT_SOLVER
      - RO
