@@ -30,6 +30,10 @@ module sam_csyn_sparse
   localparam lane_t LAST_LANE_OF_BLOCK = lane_t'(LAST_BEAT_BYTES - 1);
   localparam flag_idx_t LAST_WORD = flag_idx_t'(FLAG_WORDS - 1);
   localparam int ONES_W = $clog2(FLAG_WORD_W) + 1;
+  localparam int ROW_GROUPS = 16;
+  localparam int GROUP_ROWS = NUM_ROWS / ROW_GROUPS;
+  localparam int ROW_GROUP_W = $clog2(ROW_GROUPS);
+  localparam int GROUP_ROW_W = $clog2(GROUP_ROWS);
 
   typedef enum logic [1:0] {
     FLAG_IDLE,
@@ -38,22 +42,30 @@ module sam_csyn_sparse
     FLAG_WRITE
   } flag_state_e;
 
-  row_map_t                       zero_left;
-  row_map_t                       zero_rest;
   logic                           zero_any;
-  logic                           zero_pick;
+  logic                           zero_busy;
+  logic                           zero_pop;
   logic                           zero_fire;
+  logic        [ ROW_GROUP_W-1:0] zero_group;
+  logic        [ GROUP_ROW_W-1:0] zero_bit;
 
   flag_state_e                    state;
-  row_map_t                       word_rows      [  FLAG_WORDS];
+  row_map_t                       start_rows     [    FLAG_WORDS];
+  row_map_t                       word_rows      [1:FLAG_WORDS-1];
   flag_idx_t                      word;
-  row_map_t                       rows_left;
-  row_map_t                       rows_rest;
-  row_map_t                       load_rows;
-  logic                           rows_any;
+  logic                           word_step;
+  logic                           scan_load;
+  row_map_t                       scan_map;
+  row_map_t                       next_rows;
+  logic                           scan_ahead;
+  logic                           scan_valid;
+  logic                           scan_busy;
+  logic        [ ROW_GROUP_W-1:0] scan_group;
+  logic        [ GROUP_ROW_W-1:0] scan_bit;
+  logic                           rows_pending;
   logic                           read_fire;
   logic        [RFLAG_RD_LAT-1:0] tag_valid;
-  row_t                           tag_row        [RFLAG_RD_LAT];
+  row_t                           tag_row        [  RFLAG_RD_LAT];
   logic                           arrival_valid;
   row_t                           arrival_row;
   flag_word_t                     arrival_flags;
@@ -61,7 +73,7 @@ module sam_csyn_sparse
   logic        [             1:0] flagged;
   logic        [             1:0] flagged_next;
   logic                           reads_end;
-  row_map_t                       map            [ FLAG_WORD_W];
+  row_map_t                       map            [   FLAG_WORD_W];
   logic                           half;
   lane_t                          lane;
   slice_t                         write_slice;
@@ -69,68 +81,73 @@ module sam_csyn_sparse
   logic                           held_valid;
   logic        [      ONES_W-1:0] held_ones;
 
-  function automatic row_t first_row(input row_map_t rows);
-    row_t row = '0;
-    for (int r = NUM_ROWS - 1; r >= 0; r--) begin
-      if (rows[r]) row = row_t'(r);
-    end
-    return row;
-  endfunction
+  // Zero writes, eleven per missing row, lowest row first. A pipelined scan in groups of 16 rows
+  // gives the rows from registers, its first one three cycles after the start.
+  sam_seq_ffs #(
+      .GROUPS(ROW_GROUPS),
+      .GROUP_BITS(GROUP_ROWS)
+  ) u_zero_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(start),
+      .load_map(start_missing),
+      .out_ready(zero_pop),
+      .out_valid(zero_any),
+      .out_group(zero_group),
+      .out_bit(zero_bit),
+      .busy(zero_busy)
+  );
 
-  // Zero writes, eleven per missing row. The first row is found in the cycle after the start
-  // and each next one a row ahead, so that the priority encoder only feeds registers.
   assign zero_valid = rst_n && zero_any;
   assign zero_fire  = zero_valid && zero_ready;
-  assign zero_rest  = zero_left & ~(row_map_t'(1) << zero_row);
+  assign zero_pop   = zero_fire && zero_slice == LAST_SLICE;
+  assign zero_row   = row_t'({zero_group, zero_bit});
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      zero_left  <= '0;
-      zero_any   <= 1'b0;
-      zero_pick  <= 1'b0;
-      zero_row   <= '0;
+    if (!rst_n || start) begin
       zero_slice <= '0;
-    end else if (start) begin
-      zero_left  <= start_missing;
-      zero_any   <= 1'b0;
-      zero_pick  <= 1'b1;
-      zero_slice <= '0;
-    end else if (zero_pick) begin
-      zero_any  <= zero_left != '0;
-      zero_pick <= 1'b0;
-      zero_row  <= first_row(zero_left);
     end else if (zero_fire) begin
-      if (zero_slice == LAST_SLICE) begin
-        zero_left  <= zero_rest;
-        zero_any   <= zero_rest != '0;
-        zero_row   <= first_row(zero_rest);
-        zero_slice <= '0;
-      end else begin
-        zero_slice <= zero_slice + 1'b1;
-      end
+      zero_slice <= (zero_slice == LAST_SLICE) ? '0 : zero_slice + 1'b1;
     end
   end
 
   // rows to read for each flag word, never a missing one
+  always_comb begin
+    for (int k = 0; k < FLAG_WORDS; k++) begin
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        start_rows[k][r] = start_mask[r][k] && !start_missing[r];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
-      for (int k = 0; k < FLAG_WORDS; k++) begin
-        for (int r = 0; r < NUM_ROWS; r++) begin
-          word_rows[k][r] <= start_mask[r][k] && !start_missing[r];
-        end
+      for (int k = 1; k < FLAG_WORDS; k++) begin
+        word_rows[k] <= start_rows[k];
       end
     end
   end
 
   // Visit the flag words in order. Each word's rows are read one per cycle, then the maps of
   // each of its two slices that holds a flag are written out.
-  assign rd_valid = rst_n && state == FLAG_READ && rows_any && !busy;
+  assign rd_valid = rst_n && state == FLAG_READ && !scan_ahead && scan_valid && !busy;
+  assign rd_row = row_t'({scan_group, scan_bit});
   assign rd_word = word;
   assign read_fire = rd_valid && rd_ready;
-  assign reads_end = state == FLAG_READ && !rows_any && tag_valid[RFLAG_RD_LAT-2:0] == '0;
+  assign rows_pending = !scan_ahead && scan_busy;
+  assign reads_end = state == FLAG_READ && !rows_pending && tag_valid[RFLAG_RD_LAT-2:0] == '0;
 
   assign write_slice = slice_t'({word, half});
   assign write_last = lane == ((write_slice == LAST_SLICE) ? LAST_LANE_OF_BLOCK : LAST_LANE);
+
+  always_comb begin
+    word_step = 1'b0;
+    if (state == FLAG_READ) begin
+      word_step = reads_end && flagged_next == '0;
+    end else if (state == FLAG_WRITE) begin
+      word_step = write_last && !(!half && flagged[1]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -150,9 +167,6 @@ module sam_csyn_sparse
             lane <= '0;
             if (flagged_next != '0) begin
               state <= FLAG_WRITE;
-            end else begin
-              state <= (word == LAST_WORD) ? FLAG_IDLE : FLAG_LOAD;
-              word  <= word + 1'b1;
             end
           end
         end
@@ -162,48 +176,57 @@ module sam_csyn_sparse
             lane <= '0;
             if (!half && flagged[1]) begin
               half <= 1'b1;
-            end else begin
-              state <= (word == LAST_WORD) ? FLAG_IDLE : FLAG_LOAD;
-              word  <= word + 1'b1;
             end
           end
         end
         default:   state <= FLAG_IDLE;
       endcase
-    end
-  end
-
-  // pick the next row to read a read ahead, as for the zero writes
-  always_comb begin
-    load_rows = '0;
-    for (int k = 0; k < FLAG_WORDS; k++) begin
-      if (word == flag_idx_t'(k)) begin
-        load_rows = word_rows[k];
+      if (word_step) begin
+        state <= (word == LAST_WORD) ? FLAG_IDLE : FLAG_LOAD;
+        word  <= word + 1'b1;
       end
     end
   end
 
-  assign rows_rest = rows_left & ~(row_map_t'(1) << rd_row);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rows_any <= 1'b0;
-    end else if (state == FLAG_LOAD) begin
-      rows_any <= load_rows != '0;
-    end else if (read_fire) begin
-      rows_any <= rows_rest != '0;
+  // Load the scan of the next word as soon as the current word has issued its last read, so
+  // that its first row is ready when the word's reads begin. The first word is loaded at the
+  // start.
+  always_comb begin
+    next_rows = '0;
+    for (int k = 1; k < FLAG_WORDS; k++) begin
+      if (word == flag_idx_t'(k - 1)) begin
+        next_rows = word_rows[k];
+      end
     end
   end
 
+  assign scan_load = start || (state != FLAG_IDLE && word != LAST_WORD && !scan_ahead && !scan_busy);
+  assign scan_map = start ? start_rows[0] : next_rows;
+
   always_ff @(posedge clk) begin
-    if (state == FLAG_LOAD) begin
-      rows_left <= load_rows;
-      rd_row    <= first_row(load_rows);
-    end else if (read_fire) begin
-      rows_left <= rows_rest;
-      rd_row    <= first_row(rows_rest);
+    if (!rst_n || start) begin
+      scan_ahead <= 1'b0;
+    end else if (word_step) begin
+      scan_ahead <= 1'b0;
+    end else if (scan_load) begin
+      scan_ahead <= 1'b1;
     end
   end
+
+  sam_seq_ffs #(
+      .GROUPS(ROW_GROUPS),
+      .GROUP_BITS(GROUP_ROWS)
+  ) u_read_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(scan_load),
+      .load_map(scan_map),
+      .out_ready(read_fire),
+      .out_valid(scan_valid),
+      .out_group(scan_group),
+      .out_bit(scan_bit),
+      .busy(scan_busy)
+  );
 
   // track each read until its flags are due
   always_ff @(posedge clk) begin
@@ -274,6 +297,6 @@ module sam_csyn_sparse
     end
   end
 
-  assign done = !zero_any && !zero_pick && state == FLAG_IDLE && !held_valid;
+  assign done = !zero_busy && state == FLAG_IDLE && !held_valid;
 
 endmodule

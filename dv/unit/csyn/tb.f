@@ -21,6 +21,7 @@
 ../../../rtl/csyn/sam_csyn_flagmap.sv
 ../../../rtl/csyn/sam_csyn_take.sv
 ../../../rtl/csyn/sam_csyn_columns.sv
+../../../rtl/seq/sam_seq_ffs.sv
 ../../../rtl/csyn/sam_csyn_hand.sv
 ../../../rtl/csyn/sam_csyn_sparse.sv
 ../../../rtl/csyn/sam_csyn_pass.sv
