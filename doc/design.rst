@@ -1401,14 +1401,39 @@ and neither does the sparse pass. ``done`` follows once the shadow has written
 its last column, the last zero write was accepted and the last map was
 written, so no later reader of the slot meets a missing row before its zeros.
 
-The sparse pass holds 8,192 flops of maps, 1,536 of masks and two 256-bit
-row lists. The next row of each list is found by a priority encoder over 256
-bits into a register, a row ahead of its use, so no encoder drives a port.
-The first missing row is found in the cycle after the start. Synthesis of the
-sparse pass alone at the slow corner (``make synth-unit-csyn_sparse``) gives
-40,817 cells and 5,820.2 um2, with a worst setup slack of +23.4 ps at
-2,222 ps on the path from the missing-row list to the next missing row.
-Synthesis of the whole store with these changes has not been run.
+The sparse pass holds 8,192 flops of maps, 1,280 of masks (the rows of flag
+words 1 to 5) and two instances of the sequencer's find-first-set scanner
+(``sam_seq_ffs``), which also builds its erasure list. A scanner keeps its 256
+rows as 16 groups of 16. It moves the lowest nonempty group into a word
+register and gives the lowest row of that word from an output register, one
+row per cycle in ascending order, so no search is wider than 16 bits and
+every row that reaches a port comes from a register. One scanner is loaded
+with the missing rows at the start and gives the next one after the eleventh
+zero write of a row. The other is loaded with the rows of flag word 0 at the
+start, and with those of the next word as soon as the current word has issued
+its last read. The next word's reads still wait until its maps have been
+cleared. A scanner gives its first row three cycles after its load, so the
+first zero write and the first flag read come three cycles after the start,
+and every later word finds its first row ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Target run
+   * - Synthesis of sam_csyn with the accumulators, slow corner
+     - 600,182 cells, 117,249.2 um2, worst setup slack +161.3 ps on a path
+       from the update path's column into the nonzero map, no failing
+       endpoint, layout estimate met with 24 ps to spare
+     - no negative slack at 2,222 ps
+     - ``make synth-unit-csyn``
+   * - Synthesis of the sparse pass alone, slow corner
+     - 38,468 cells, 5,556.5 um2, worst setup slack +305.8 ps from the
+       ``start`` port into the flag-word scanner
+     - no negative slack at 2,222 ps
+     - ``make synth-unit-csyn_sparse``
 
 Yield to a hand-over
 ~~~~~~~~~~~~~~~~~~~~
@@ -1435,26 +1460,26 @@ sparse pass keeps its maps and counters to itself.
      - 200
      - ``make test-unit-csyn``
    * - The same with 10 missing rows
-     - 276
+     - 277
      - 310
      - ``make test-unit-csyn``
-   * - The same with random flags (341 flag reads, every slice flagged)
-     - 699
-     - 717
+   * - The same with random flags (344 flag reads, every slice flagged)
+     - 703
+     - 720
      - ``make test-unit-csyn``
-   * - The same with 8 missing rows and random flags (357 and 349 reads)
-     - 715 from the stand-in, 707 from the accumulators
-     - 821 and 813
+   * - The same with 8 missing rows and random flags (380 and 392 reads)
+     - 739 from the stand-in, 751 from the accumulators
+     - 844 and 856
      - ``make test-unit-csyn``
    * - The same with 5 missing rows, row 255 among them, and random flags
-       (398 and 321 reads)
-     - 756 from the stand-in, 679 from the accumulators
-     - 829 and 752
+       (441 and 411 reads)
+     - 800 from the stand-in, 770 from the accumulators
+     - 872 and 842
      - ``make test-unit-csyn``
    * - The same with 3 missing rows and flags in single slices and in both
-       slices of a word (81 and 77 reads, 5 slices)
-     - 341 from the stand-in, 337 from the accumulators
-     - 394 and 390
+       slices of a word (81 reads each, 5 slices)
+     - 341 from the stand-in and from the accumulators
+     - 394
      - ``make test-unit-csyn``
    * - Hand-over offered to a re-pass, cycles from the offer to the start
      - 2 in the copy, 174, 197 and 74 when offered at reads 100, 1,357 and
@@ -1468,7 +1493,10 @@ as ingest sends its rows. In most cases a stand-in then overrides their sums
 and masks with its own, which it changes outside their valid cycles, and the
 last four cases take the accumulators' values unchanged. Each case also runs
 a full pass of the same content into another bank and compares both banks
-and both counts with the content.
+and both counts with the content. The testbench draws its port stalls and its
+content from one random stream, also in cycles in which every port is ready,
+so a change of timing in one case changes the content, and the flag reads, of
+the cases after it.
 
 The bound checker of the pass asserts that a hand-over never requests the
 buffer or the row flag table, that nothing but a hand-over drives the
