@@ -134,6 +134,7 @@ module sam_ing
   logic                     user_ok;
   logic                     row_bad_now;
   logic                     row_end;
+  logic                     row_cut;
   logic                     post_close;
   logic                     first_close_pos;
 
@@ -305,6 +306,11 @@ module sam_ing
   assign row_end = in_valid && in_last && take_beat;
   assign post_close = row_end && completes_now;
 
+  // A row cut by a flush is its row's latest copy and not well-formed, so it ends beside the
+  // closes of the flush, as a missing row. The mode test keeps a take left over from read mode
+  // off write-mode rows.
+  assign row_cut = flush_pending && row_active && row_take && !in_write_mode;
+
   // update the open blocks
   always_comb begin
     open_valid_next = open_valid & ~pre_close;
@@ -436,8 +442,8 @@ module sam_ing
 
   always_comb begin
     ev_next = '0;
-    ev_next.row_end = row_end;
-    ev_next.well_formed = !row_bad_now;
+    ev_next.row_end = row_end || row_cut;
+    ev_next.well_formed = !row_bad_now && !row_cut;
     ev_next.flag = first_beat ? in_user[TU_FLAG_BIT] : row_user[TU_FLAG_BIT];
     ev_next.store = cur_store;
     ev_next.tracked = cur_tracked;

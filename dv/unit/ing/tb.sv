@@ -433,6 +433,11 @@ module tb;
       if (m_row_active && m_take && m_target.store) begin
         m_acc_end(1'b0);
       end
+      // a row cut by the flush is its row's latest copy, and missing
+      if (m_row_active && m_take) begin
+        m_target.arrived[int'(m_user[12:5])] = 1'b0;
+        m_target.exact[int'(m_user[12:5])]   = 1'b0;
+      end
       while (m_open.size() > 0) begin
         m_close(m_open[0]);
       end
@@ -1776,6 +1781,62 @@ module tb;
       release_slots();
     endtask
 
+    // first beats of a well-formed row, a flush in the idle cycle after beat count - 1, then the
+    // rest of the row, which is discarded
+    task send_cut_idle(input int number, input int row, input int count);
+      bit [TUSER_W-1:0] user;
+      user = make_user(number, row, row % NUM_TRACKS, 1'b0);
+      for (int b = 0; b < NUM_SLICES; b++) begin
+        if (b == count) begin
+          flush_now();
+        end
+        drive(1'b1, random_word(), b == NUM_SLICES - 1 ? 16'h7fff : 16'hffff, b == NUM_SLICES - 1,
+              user, 1'b0, beat_flags(b));
+      end
+    endtask
+
+    // A copy of a row cut by a flush is the row's latest copy, so its row is missing at the
+    // close that the flush makes, whatever its first copy was. The flush meets beat 1 to 10 of
+    // the copy, or an idle cycle in mid-row.
+    task test_cut_dup();
+      int dup_before;
+      int malformed_before;
+      report("duplicate row cut by a flush at each beat");
+      dup_before = count_dup;
+      malformed_before = count_malformed;
+      for (int cut = 1; cut < NUM_SLICES; cut++) begin
+        for (int r = 0; r < 12; r++) begin
+          send_row(7600 + cut, r, r == 9 ? ROW_SHORT : ROW_WELL, r == 7 ? 1 : 0, r == 8, 0, 4);
+        end
+        send_row(7600 + cut, 5 + cut % 5, ROW_WELL, int'($urandom % 2), 1'b0, 0, 0, cut);
+        last_close_cycle = cycle;
+        idle(CLOSE_SPACING);
+        release_slots();
+      end
+      report("duplicate row cut by a flush in an idle cycle");
+      for (int cut = 1; cut < NUM_SLICES; cut += 3) begin
+        for (int r = 0; r < 12; r++) begin
+          send_row(7620 + cut, r, ROW_WELL, 0);
+        end
+        send_cut_idle(7620 + cut, 6, cut);
+        idle(CLOSE_SPACING);
+        release_slots();
+      end
+      check_value(count_dup - dup_before, NUM_SLICES - 1 + 4, "cut duplicates counted");
+      check_value(count_malformed - malformed_before, NUM_SLICES - 1, "malformed rows beside cuts");
+      report("first copy of a row cut by a flush at each beat");
+      for (int cut = 1; cut < NUM_SLICES; cut++) begin
+        for (int r = 0; r < 4; r++) begin
+          send_row(7640 + cut, r, ROW_WELL, 0);
+        end
+        send_row(7640 + cut, 4, ROW_WELL, 0, 1'b0, 0, 0, cut);
+        last_close_cycle = cycle;
+        idle(CLOSE_SPACING);
+        release_slots();
+      end
+      check_value(count_malformed - malformed_before, NUM_SLICES - 1, "malformed rows after cuts");
+    endtask
+
     // short malformed rows open blocks in consecutive cycles
     task test_consecutive_opens();
       report("blocks opened in consecutive cycles");
@@ -2578,6 +2639,7 @@ module tb;
       test_boundaries();
       test_exhaustion();
       test_flush();
+      test_cut_dup();
       test_consecutive_opens();
       test_staging();
       test_flag_port();
