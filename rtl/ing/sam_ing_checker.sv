@@ -34,7 +34,8 @@ module sam_ing_checker
     input logic         rst_write,
     input slot_t        free_slot,
     input logic         flag_write,
-    input slot_t        flag_slot
+    input slot_t        flag_slot,
+    input logic         flag_arrived
 );
 
   localparam int MARGIN = 6;
@@ -121,12 +122,14 @@ module sam_ing_checker
       flag_slot < slot_t'(NUM_SLOTS) && !slot_closed[flag_slot] &&
       !(close_valid && close_slot == flag_slot));
 
-  // the close of a block is reported six or more cycles after its last flag write
+  // The close of a block is reported six or more cycles after the last flag write of a row
+  // that arrived. A malformed row that closes its block comes with no row report, so its close
+  // may follow its last word by five cycles, and a missing row's flags are never read.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       recent_write <= '0;
     end else begin
-      recent_write <= {recent_write[MARGIN-3:0], flag_write};
+      recent_write <= {recent_write[MARGIN-3:0], flag_write && flag_arrived};
     end
   end
 
@@ -186,5 +189,6 @@ bind sam_ing sam_ing_checker u_checker (
     .rst_write(report && ev3.store),
     .free_slot(slot.free_slot),
     .flag_write(flag_write),
-    .flag_slot(buf_port.req_slot)
+    .flag_slot(buf_port.req_slot),
+    .flag_arrived(ev1.row_end && ev1.well_formed)
 );

@@ -1395,7 +1395,7 @@ module tb;
     task send_row(input int number, input int row, input row_kind_e kind = ROW_WELL,
                   input int errors = 0, input bit flag = 1'b0, input int gap_percent = 0,
                   input int short_beats = 0, input int flush_beat = -1, input int hook_beat = -1,
-                  input int hook_kind = 0, input int hook_slot = 0);
+                  input int hook_kind = 0, input int hook_slot = 0, input int keep_beat = -1);
       row_bytes_t bytes;
       word_t beats[$];
       bit [15:0] keeps[$];
@@ -1448,8 +1448,12 @@ module tb;
           end
         end
         ROW_KEEP: begin
-          pick = int'($urandom % NUM_SLICES);
-          keeps[pick] ^= 16'(1 << ($urandom % 16));
+          if (keep_beat >= 0) begin
+            keeps[keep_beat] = 16'hfff0;
+          end else begin
+            pick = int'($urandom % NUM_SLICES);
+            keeps[pick] ^= 16'(1 << ($urandom % 16));
+          end
         end
         ROW_LAST_KEEP: keeps[NUM_SLICES-1] = 16'hffff;
         ROW_USER: begin
@@ -1835,6 +1839,29 @@ module tb;
         release_slots();
       end
       check_value(count_malformed - malformed_before, NUM_SLICES - 1, "malformed rows after cuts");
+    endtask
+
+    // A malformed row that closes its block, then a well-formed copy of it at once, which is
+    // late. The closing row carries TKEEP 0xFFFF on beat 10, TKEEP 0xFFF0 on beat 3 or TLAST on
+    // beat 5.
+    task test_close_malformed();
+      report("malformed closing row followed by its copy");
+      for (int form = 0; form < 3; form++) begin
+        for (int r = 0; r < NUM_ROWS; r++) begin
+          if (r != 128) begin
+            send_row(7700 + 2 * form, r, ROW_WELL, int'($urandom % 2));
+          end
+        end
+        case (form)
+          0: send_row(7700 + 2 * form, 128, ROW_LAST_KEEP);
+          1: send_row(7700 + 2 * form, 128, ROW_KEEP, 0, 1'b0, 0, 0, -1, -1, 0, 0, 3);
+          default: send_row(7700 + 2 * form, 128, ROW_SHORT, 0, 1'b0, 0, 6);
+        endcase
+        send_row(7700 + 2 * form, 128, ROW_WELL, 0);
+        last_close_cycle = cycle;
+        idle(CLOSE_SPACING);
+        release_slots();
+      end
     endtask
 
     // short malformed rows open blocks in consecutive cycles
@@ -2640,6 +2667,7 @@ module tb;
       test_exhaustion();
       test_flush();
       test_cut_dup();
+      test_close_malformed();
       test_consecutive_opens();
       test_staging();
       test_flag_port();
