@@ -622,7 +622,7 @@ and row. The table therefore follows the buffer's own rule:
      - Each word as the buffer takes the last beat of its pair
    * - Duplicate row
      - Every copy writes its words, so the latest copy wins
-   * - Malformed copy
+   * - Malformed copy, or a copy cut by a flush
      - The words of the beats that the buffer takes. The row is missing, and
        the syndrome pass ignores its flags
    * - Late row, row of a dropped block, beat discarded in write mode, beats
@@ -678,17 +678,23 @@ A block can close on the last beat of its last row, and the syndrome pass of
 the block can be requested from the third cycle after the close is reported. The write of word 5 of that row comes
 one cycle after the beat is handled, while the close travels through the event
 registers and the close walk, so ``slot.close_valid`` comes at least six
-cycles after the last flag write of its block. The syndrome pass issues no
+cycles after the last flag write of a row that arrived. A malformed row that
+closes its block has no row report ahead of its close walk, so the close
+comes five cycles after that row's last flag write, but the row is missing
+and its flags are never read. The syndrome pass issues no
 flag read of slot s while wr_busy[s] is high. Because wr_busy[s] is high with
 every ingest write to the table, it covers any write still pending when the
 close is reported, and it falls as soon as the write is in. Once a block has
 closed, its later rows are late, so ingest writes the table again only after
 the slot has been given to a new block. Bound assertions check the six-cycle
-margin, that no flag write reaches a slot from its close report until the slot
-is allocated again, and that wr_busy is high with every ingest write. The
-ingest unit test reads the flags of a block from its last row on as soon as
-the close is reported, for a close on the last beat, by flush and by a row of
-a block two numbers later (``make test-unit-ing``).
+margin for rows that arrived, that no flag write reaches a slot from its
+close report until the slot is allocated again, and that wr_busy is high with
+every ingest write. The ingest unit test reads the flags of a block from its
+last row on as soon as the close is reported, for a close on the last beat,
+by flush and by a row of a block two numbers later, and closes blocks with a
+malformed 256th row (TKEEP 0xFFFF on beat 10, TKEEP 0xFFF0 on beat 3 or TLAST
+on beat 5), each followed at once by a well-formed copy (``make
+test-unit-ing``).
 
 Accumulation events in ingest
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -754,6 +760,15 @@ still comes at its TLAST. A flush cuts the row in flight before any beat of
 its cycle, so the cut row's last beat went out a cycle earlier and its end
 can go with the closes of the flush.
 
+A cut row is the latest copy of its row and is not well-formed, so it is a
+missing row. Ingest ends it in the event that carries the closes of the
+flush, which marks the row not arrived and not exact in the block record
+before the close walk reads the record. A cut duplicate therefore leaves
+its row missing at the close, zeroed by the syndrome pass, and its
+duplicate end makes an accumulated block fall back at the flush. The cut
+row counts as a duplicate when its first beat found one, never as
+malformed.
+
 One handled beat can close up to two blocks with its first beat, and the row
 end of the cycle before can close a third, so the closes pass through a
 four-entry queue in stream order, the older block first as in the close walk.
@@ -795,10 +810,13 @@ test-unit-ing``. The accumulation case counts the events of well-formed,
 malformed, duplicate (both copies well-formed, malformed then well-formed,
 and well-formed then malformed), late and write-mode rows, a flush in
 mid-row, a block two numbers later, a reposition, the 256th row, a malformed
-256th row, an open with ACCUM.ENABLE low and a reset in mid-row. Over the
-whole run the unit sent 84 opens, 87,352 beats (one for each buffer write),
-7,474 accepted, 511 refused and 167 duplicate ends and 82 closes, and every
-open matched a slot allocation.
+256th row, an open with ACCUM.ENABLE low and a reset in mid-row. Another
+case cuts a duplicate copy with a flush at each of beats 1 to 10 and in an
+idle cycle in mid-row, and a first copy at each beat, and checks the arrived
+and exact maps at the close. Over the whole run the unit sent 113 opens,
+103,901 beats (one for each buffer write), 8,906 accepted, 609 refused and
+199 duplicate ends and 111 closes, and every open matched a slot
+allocation.
 
 A malformed 256th row closes its block with no row report ahead of the close
 walk, which leaves the close event exactly four cycles of lead. On a copy
