@@ -2,39 +2,49 @@ Known issues
 ============
 
 This is the one list of failing tests, missed targets, features not yet built
-and known weaknesses. A test named here as ``units/NAME`` or ``top/NAME`` still
-runs in ``make test``, and its failure is reported but does not fail the run.
-A run named ``sim/NAME`` still runs in ``make test-sim-assert`` in the same
-way, and a mutant row named ``mutant/ID`` still runs in ``make mutants``,
-where its survival is reported but does not fail the run.
+and known weaknesses.
 
 Failing tests
 -------------
 
-The top-level tests listed below fail in ``make test``. No unit test case and no run of ``make
-test-sim-assert`` is listed as failing. Seven mutant rows survive without a
-waiver. Five of them are proved equal to the product, and M127 and M128, drawn
-over the formatter's table, are not. The table allows two waivers, and M17 and
-M49 hold them.
+A test named here as ``units/NAME`` or ``top/NAME`` still runs in ``make
+test``. Its entry names each check that fails, as the text of the check's
+failure line with ``*`` standing for any text. The text is what follows
+``FAIL`` in a line of the top-level testbench, the time in an ``ASSERTION``
+line of a bound checker, or the cycle in an ``ERROR`` line of a unit test. The
+test's failure is reported but does not fail the run only when its log ends
+with its own verdict line (``NAME: N passed, M failed``), all M failures are
+printed, and each of them matches a named check. Any other failure, a crash, a
+time-out, a failure left unprinted past the print limit and a missing log
+fail the run. ``make coverage`` judges a failing run in the same way, and
+``make test-sim-assert`` a run named ``sim/NAME``.
+
+The top-level tests below fail in ``make test``, or in ``make test-top-long``
+for ``syncloss``. No unit test case and no run of ``make test-sim-assert`` is
+listed as failing.
 
 .. list-table::
    :header-rows: 1
 
-   * - Check
-     - State
+   * - Test
+     - Failing check
+     - Reason
    * - ``top/flagresets``
-     - With accumulation on no reset lands in a decode, and with
-       ACCUM.ENABLE 0 and a fourth reset at block 7 (rows 5 to 90 of it
-       tried) none does either, so ``+expect=resets`` fails with 0 resets in
-       a decode. The test keeps its stimulus until a reset point is found
+     - ``resets: * in a syndrome pass, 0 in a decode, *``
+     - No reset of the stimulus lands in a decode, so ``+expect=resets``
+       counts 0 resets in a decode. The test keeps its stimulus until a reset
+       point is found
    * - ``top/undecodedreread``
+     - ``slot * block 100: 32 of 40 missing rows not zero in the buffer at the decode start *``
      - The probe's check that a slot's missing rows read zero in the buffer
-       at its decode start, added with accumulation, fails for block 100, a
-       re-read of a block with more than four dead tracks: 32 of the 40 rows
-       it counts as missing are not zero. It fails the same way with
-       ACCUM.ENABLE 0. Whether the check counts rows that the design need not
-       zero, or the design leaves rows that it should zero, was not analysed
+       at its decode start fails for block 100, a re-read of a block with
+       more than four dead tracks: 32 of the 40 rows it counts as missing are
+       not zero. Whether the check counts rows that the design need not zero,
+       or the design leaves rows that it should zero, was not analysed
    * - ``top/syncloss8``
+     - ``sync-loss target: *``
+
+       ``block 107: first column request * cycles after the rule's start *``
      - The stream ends with FLUSH, which closes blocks 106 and 107 in the same
        cycle (135,188). Context 1 is free and no row table load runs then, so
        the rule's start is the close, and block 107 is allowed 400 cycles
@@ -48,12 +58,30 @@ M49 hold them.
        start does not count another block's hand-over, and a continuous
        stream never closes two blocks in one cycle
    * - ``top/syncloss``
+     - ``sync-loss target: *``
+
+       ``block 163: first column request * cycles after the rule's start *``
      - Long. The same case on the last block of the 64-block stream, block
        163, closed by FLUSH together with block 162 at cycle 1,081,308. Its
        first column job comes 5,840 cycles after the close and h = 2 11,545
        cycles after it. Blocks 100 to 162 meet both. This run timed the rule
        to the first column job, before the rule was timed to the context's
        request, and was not run again
+
+Surviving mutants
+-----------------
+
+A mutant row named ``mutant/ID`` still runs in ``make mutants``, where its
+survival is reported but does not fail the run. Seven mutant rows survive
+without a waiver. Five of them are proved equal to the product, and M127 and
+M128, drawn over the formatter's table, are not. The table allows two
+waivers, and M17 and M49 hold them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - State
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair

@@ -804,8 +804,8 @@ first by their time in the last run, and each writes
 ``build/sim-assert/NAME.log`` and prints a line as it starts and ends. At the
 end each run gets a verdict line, a failure with its error lines, and the
 last line is ``N passed, M failed``. A failing run named ``sim/NAME`` in
-the known issues is reported as a listed known issue and not counted
-in M, as in ``make test``. The target fails when M is not 0. A run is stopped
+the known issues is reported as a listed known issue and not counted in M
+when its entry names each of its failures, as in ``make test``. The target fails when M is not 0. A run is stopped
 after ``SIM_ASSERT_TIMEOUT`` seconds (600 by default). The target fails when the
 simulator is not installed.
 
@@ -2723,7 +2723,7 @@ data is missing or older than its testbench build or its test file. Only
 passing runs are merged. Only the synthesizable
 RTL is counted, so the macro models and the bound checkers are left out. The
 target fails below 90% of the RTL's lines or branches, on a failing run that
-is not a listed known issue, on a cover point that no run hit, and on a waiver
+its entry in the known issues does not excuse, on a cover point that no run hit, and on a waiver
 whose line no longer matches. The waivers are in ``dv/coverage_waivers.txt``,
 and a waiver without a reason is refused.
 

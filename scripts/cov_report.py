@@ -123,10 +123,11 @@ def collect_runs(options, errors, notes):
         status = next((status for status in statuses if status != "0"), "0")
         if status != "0":
             text = f"{label} failed (exit {status}) and is not counted"
-            if label in known:
+            reason = known_issues.excuse(known, label, [part + ".log" for part in parts + [stem]])
+            if reason is None:
                 notes.append(text + ", listed known issue")
             else:
-                errors.append(text + f", see {os.path.relpath(stem)}.log")
+                errors.append(text + f" ({reason}), see {os.path.relpath(stem)}.log")
             continue
         missing = [part for part in parts + [stem] if not os.path.exists(part + ".dat")]
         if missing:

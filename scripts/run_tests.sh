@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Test runner with a summary; known issues do not fail the run
+# Test runner with a summary; a listed test fails the run unless its entry names each failure
 set -u
 mode=$1
 shift
@@ -167,7 +167,7 @@ summarize() {
     if [ "$(cat "$logs/$kind/$name.verdict" 2>/dev/null)" = pass ]; then
       passed=$((passed + 1))
       echo "== $kind/$name: PASS"
-    elif python3 "$root/scripts/known_issues.py" --has "$kind/$name"; then
+    elif python3 "$root/scripts/known_issues.py" --excuses "$kind/$name" "$logs/$kind/$name.log"; then
       xfailed=$((xfailed + 1))
       echo "== $kind/$name: FAIL (listed known issue)"
     else
