@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Top-level tests on the RTL in Poppy with every bound checker and the C model over
 # DPI-C: each test once in four states from unknown registers, and once with the
-# design in two states from a random start. Listed known issues do not fail the run.
+# design in two states from a random start. A listed run is excused only when its
+# entry names each of its failures.
 set -uo pipefail
 
 work=$1
@@ -219,7 +220,7 @@ judge() {
     echo "== sim/$name: PASS ($detail)"
     return
   fi
-  if python3 "$root/scripts/known_issues.py" --has "sim/$name"; then
+  if python3 "$root/scripts/known_issues.py" --excuses "sim/$name" "$log"; then
     xfailed=$((xfailed + 1))
     echo "== sim/$name: FAIL, listed known issue ($detail), log ${log#"$root"/}"
   else

@@ -120,7 +120,8 @@ gl-xreset: $(GL_NETLIST)
 # Top-level tests on the RTL in Poppy with every bound checker and the C model, each in
 # four states from unknown registers and with the design in two states from a random
 # start. The sources come from the file lists and the unit folders, as in the Verilator
-# build. A failure listed in doc/known_issues.rst as sim/NAME does not fail the target.
+# build. A run listed in doc/known_issues.rst as sim/NAME does not fail the target when its
+# entry names each of its failures.
 SIM_ASSERT_DIR := $(BUILD)/sim-assert
 SIM_ASSERT_TESTS ?= clean corrections dead4 wrewrite rewrite wmode randinit
 SIM_ASSERT_LISTS = $(RTL_F) $(MODELS_F) $(wildcard $(TB_CHECKERS_F))
