@@ -34,13 +34,6 @@ listed as failing.
      - No reset of the stimulus lands in a decode, so ``+expect=resets``
        counts 0 resets in a decode. The test keeps its stimulus until a reset
        point is found
-   * - ``top/undecodedreread``
-     - ``slot * block 100: 32 of 40 missing rows not zero in the buffer at the decode start *``
-     - The probe's check that a slot's missing rows read zero in the buffer
-       at its decode start fails for block 100, a re-read of a block with
-       more than four dead tracks: 32 of the 40 rows it counts as missing are
-       not zero. Whether the check counts rows that the design need not zero,
-       or the design leaves rows that it should zero, was not analysed
    * - ``top/syncloss8``
      - ``sync-loss target: *``
 

@@ -582,7 +582,9 @@ against the model as before, whichever path the block took.
    * - Missing rows in the buffer
      - At the first job of a block's first decode, every row that had not
        arrived well-formed at the close reads zero in all 11 slices of the
-       slot
+       slot. When a combine pass ran before that decode, the missing rows are
+       those of the combined block by the rank rule (both copies ranked 0 or
+       1)
    * - Column flag maps
      - The flag map of each column job of a first decode's first column pass
        equals the flags of the kept copies of the arrived rows. Columns with no

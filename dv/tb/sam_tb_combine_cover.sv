@@ -287,6 +287,7 @@ module sam_tb_combine_cover
           expected_take[r] = rank1_of[r] > rank2_of[r] && rank1_of[r] >= 2;
           expected_missing[r] = rank1_of[r] <= 1 && rank2_of[r] <= 1;
         end
+        hub.combine_missing[int'(block)] = expected_missing;
         check_map = 1'b1;
         map_open = 1'b1;
       end

@@ -290,8 +290,10 @@ class sam_probe_hub;
   longint unsigned acc_start[NUM_SLOTS];
   bit load_active[NUM_SLOTS];
 
-  // missing rows of a slot at its close, read back from the buffer at its first decode start
+  // Rows a slot holds at its close, or after its combine pass for a combined block. The others
+  // are read back from the buffer at its first decode start.
   logic [255:0] close_arrived[NUM_SLOTS];
+  logic [255:0] combine_missing[int unsigned];
   bit zero_check_due[NUM_SLOTS];
   int zero_checks;
   int zero_rows_checked;
@@ -330,6 +332,7 @@ class sam_probe_hub;
       clear_drain(s);
     end
     closes.delete();
+    combine_missing.delete();
     dut_opens.delete();
     dut_open_dropped.delete();
     handoffs.delete();
@@ -514,6 +517,13 @@ class sam_probe_hub;
       item.redo_done = 1'b1;
       item.t_redo_done = cycle_now;
       item.replaced = replaced;
+
+      // Take the missing rows of a combined block from the rank rule, because the combine pass has
+      // written the rows taken from the retained copy into the slot.
+      if (combine_missing.exists(slot_block[slot])) begin
+        close_arrived[slot] = ~combine_missing[slot_block[slot]];
+        combine_missing.delete(slot_block[slot]);
+      end
     end else begin
       item.t_pass_done = cycle_now;
     end

@@ -283,7 +283,7 @@ module sam_tb_probe
   endfunction
 
   // The missing rows of a slot must read as zero once its first decode begins its first column pass,
-  // whether a syndrome pass or the sparse pass of an accumulated block wrote them.
+  // whether a syndrome pass, the sparse pass of an accumulated block or a combine pass wrote them.
   function automatic void check_missing_zero(int slot);
     int rows;
     int bad;
