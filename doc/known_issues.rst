@@ -30,36 +30,38 @@ listed as failing.
      - Failing check
      - Reason
    * - ``top/flagresets``
-     - ``resets: * in a syndrome pass, 0 in a decode, *``
-     - No reset of the stimulus lands in a decode, so ``+expect=resets``
-       counts 0 resets in a decode. The test keeps its stimulus until a reset
-       point is found
+     - ``resets: * 0 in a syndrome pass, *``
+     - The blocks of the stimulus accumulate, so the testbench's syndrome
+       pass of a block (from its decode start to its first job) is the short
+       hand-over, and none of the three resets lands in one.
+       ``+expect=resets`` counts 0 resets in a syndrome pass (1 in a decode,
+       1 in a drain). The test keeps its stimulus until a reset point is
+       found
    * - ``top/syncloss8``
-     - ``sync-loss target: *``
+     - ``sync-loss latency target: *``
 
        ``block 107: first column request * cycles after the rule's start *``
-     - The stream ends with FLUSH, which closes blocks 106 and 107 in the same
-       cycle (135,188). Context 1 is free and no row table load runs then, so
-       the rule's start is the close, and block 107 is allowed 400 cycles
-       plus 11 for each of its 8 missing rows, 488 in all. Its context
+     - Every block misses the latency target (Missed targets). Apart from
+       that, the stream ends with FLUSH, which closes blocks 106 and 107 in
+       the same cycle (135,188). Context 1 is free and no row table load runs
+       then, so the rule's start is the close, and block 107 is allowed 400
+       cycles plus 11 for each of its 8 missing rows, 488 in all. Its context
        requests its first column job 565 cycles after the close, because
        first passes run one at a time in block order and its hand-over
        follows the hand-over, sparse pass and row table load of block 106.
-       Its first column job then waits for block 106's first column pass
-       under the engine priority, and it reaches h = 2 11,543 cycles after
-       its close (target 10,000). Blocks 100 to 106 meet both. The rule's
-       start does not count another block's hand-over, and a continuous
-       stream never closes two blocks in one cycle
+       The rule's start does not count another block's hand-over, and a
+       continuous stream never closes two blocks in one cycle
    * - ``top/syncloss``
-     - ``sync-loss target: *``
+     - ``sync-loss latency target: *``
 
        ``block 163: first column request * cycles after the rule's start *``
-     - Long. The same case on the last block of the 64-block stream, block
-       163, closed by FLUSH together with block 162 at cycle 1,081,308. Its
-       first column job comes 5,840 cycles after the close and h = 2 11,545
-       cycles after it. Blocks 100 to 162 meet both. This run timed the rule
-       to the first column job, before the rule was timed to the context's
-       request, and was not run again
+     - Long. The stream of ``syncloss8`` over 64 blocks. It has not been run
+       with the latency measured from each block's last row, so both checks
+       are named after ``syncloss8``. Its last run, with the latency measured
+       from the close, failed the rule on block 163, closed by FLUSH
+       together with block 162 at cycle 1,081,308, with its first column job
+       5,840 cycles after the close. That run timed the rule to the first
+       column job, before the rule was timed to the context's request
 
 Surviving mutants
 -----------------
@@ -163,6 +165,17 @@ Missed targets
        much of the figure came from the machine being shared, was not
        measured. If the whole run passes 10,800 s, the top-level tests need
        shorter streams or a lighter simulation build
+   * - First two half-iterations within 10,000 cycles of each block's last
+       row, sync-loss stream (four dead tracks)
+     - 21,510 cycles mean and 22,939 highest, and all 8 blocks past 10,000
+       (``make test-top-syncloss8``). From the close, 6,674 mean and 11,543
+       highest. The 64-block ``make test-top-syncloss`` and its ACCUM.ENABLE 0
+       run ``make test-top-syncloss0`` have not been run on this measure
+     - A block closes only on the first row of the block two numbers later,
+       about one block period after its last row (14,836 cycles mean),
+       because the close waits for a row of track 28, which the detector
+       already holds dead. From the close, h = 2 follows in 6,674 cycles
+       mean
    * - Drain at one beat per cycle
      - 2,422 beats in 2,464 cycles (``make test-unit-out``)
      - The drain reads one 16-byte word per cycle and a row holds 173 user

@@ -637,19 +637,23 @@ seconds on the shared machine.
        8,273 over all blocks with ACCUM.ENABLE 0
      - 450 and 191
    * - ``make test-top-syncloss8``
-     - Fails on block 107 (see the known issues). All 8 accumulated, no
-       timing fallback, every block clean at h = 2. Close to first column job
-       5,837 highest, 1,007 mean
-     - 167
+     - Fails the latency target on every block and the 400-cycle rule on
+       block 107 (see the known issues). Last row to h = 2 22,939 highest,
+       21,510 mean. All 8 accumulated, no timing fallback, every block clean
+       at h = 2. Close to first column job 5,838 highest, 1,008 mean. Close to
+       h = 2 11,543 highest, 6,674 mean
+     - 57
    * - ``make test-top-syncloss``
-     - Fails on block 163, the same case. All 64 accumulated, no timing
+     - Not run since the latency target counts from the last row. Its last
+       run failed on block 163, the same case as block 107. All 64 accumulated, no timing
        fallback, no drop or early end, every block clean at h = 2. Close to
        first column job 5,840 highest, 404 mean. Close to h = 2 11,545
        highest, 6,064 mean. No buffer word is read by a syndrome pass, and 88
        zero-fill words are written per block
      - 1,186
    * - ``make test-top-syncloss0``
-     - Fails the sync-loss target on its last block as well (h = 2 14,081
+     - Not run since the latency target counts from the last row. Its last
+       run failed the sync-loss target on its last block as well (h = 2 14,081
        cycles after the close). All 64 fell back with ACCUM.ENABLE 0. Close to
        first column job 8,376 highest, 2,936 mean. Close to h = 2 14,081
        highest, 8,596 mean, so accumulation takes 2,536 cycles off the highest
@@ -1353,9 +1357,8 @@ Top-level tests
        13 and 17 dead, so that every block closes on the first row of the
        block two numbers later and is decoded at eps = 32. The test requires
        no timing fallback, no drop, no early end, h = 2 for every block within
-       10,000 cycles of its close, and the 400-cycle rule. The 10,000 cycles
-       count from the close because the block's last row arrives about a
-       block period before it
+       10,000 cycles of the last row it receives, and the 400-cycle rule. It
+       reports the highest and mean time from the last row to h = 2
    * - syncloss
      - Long. The stream of ``syncloss8`` over 64 blocks, with the throughput
        target as well

@@ -1083,15 +1083,23 @@ class sam_env extends sam_marker_sink;
       end
     end
     // A block of the sync-loss stream closes on the first row of the block two numbers later, about
-    // a block period after its last row arrived, so its 10,000 cycles count from that close.
+    // a block period after its last row arrived. Its 10,000 cycles count from that last row.
     if ($test$plusargs("target_syncloss")) begin
+      real mean;
+      mean = board.h2_row_count > 0 ? real'(board.h2_row_sum) / real'(board.h2_row_count) : 0.0;
       sam_report::check(
           board.data_blocks > 0 && board.max_h == 2 && board.sum_h == 2 * longint'(board.data_blocks)
-          && board.dropped_blocks == 0 && board.early_blocks == 0 && board.undecoded_blocks == 0
-          && board.h2_count > 0 && board.h2_over == 0, $sformatf(
-          "sync-loss target: %0d blocks with h highest %0d and sum %0d, %0d dropped, %0d early, %0d undecoded, close to h 2 highest %0d cycles, %0d past 10000",
+          && board.dropped_blocks == 0 && board.early_blocks == 0 && board.undecoded_blocks == 0, $sformatf(
+          "sync-loss target: %0d blocks with h highest %0d and sum %0d, %0d dropped, %0d early, %0d undecoded",
           board.data_blocks, board.max_h, board.sum_h, board.dropped_blocks, board.early_blocks,
-          board.undecoded_blocks, board.h2_latency_max, board.h2_over));
+          board.undecoded_blocks));
+      sam_report::figure($sformatf(
+                         "sync-loss stream (make test-top-%s): last row to end of half-iteration 2 highest %0d, mean %.0f cycles (target 10000), %0d of %0d blocks past it",
+                         cfg.name, board.h2_row_max, mean, board.h2_row_over, board.h2_row_count));
+      sam_report::check(
+          board.h2_row_count == board.data_blocks && board.h2_row_count > 0 && board.h2_row_over == 0, $sformatf(
+          "sync-loss latency target: last row to h 2 highest %0d, mean %.0f cycles, %0d of %0d blocks past 10000, %0d measured",
+          board.h2_row_max, mean, board.h2_row_over, board.data_blocks, board.h2_row_count));
     end
     if ($test$plusargs("target_h2")) begin
       sam_report::check(board.h2_count > 0 && board.h2_over == 0, $sformatf(
