@@ -20,7 +20,7 @@ fail the run. ``make coverage`` judges a failing run in the same way, and
 ``make test-sim-assert`` a run named ``sim/NAME``.
 
 The top-level tests below fail in ``make test``, or in ``make test-top-long``
-for ``syncloss``. No unit test case and no run of ``make test-sim-assert`` is
+for ``syncloss``, or in ``make test-top-syncloss0``. No unit test case and no run of ``make test-sim-assert`` is
 listed as failing.
 
 .. list-table::
@@ -55,13 +55,15 @@ listed as failing.
      - ``sync-loss latency target: *``
 
        ``block 163: first column request * cycles after the rule's start *``
-     - Long. The stream of ``syncloss8`` over 64 blocks. It has not been run
-       with the latency measured from each block's last row, so both checks
-       are named after ``syncloss8``. Its last run, with the latency measured
-       from the close, failed the rule on block 163, closed by FLUSH
-       together with block 162 at cycle 1,081,308, with its first column job
-       5,840 cycles after the close. That run timed the rule to the first
-       column job, before the rule was timed to the context's request
+     - Long. The stream of ``syncloss8`` over 64 blocks, with the same two
+       failures. Every block misses the latency target, and block 163,
+       closed by FLUSH together with block 162 at cycle 1,081,308, requests
+       its first column job 565 cycles after its close (488 allowed)
+   * - ``top/syncloss0``
+     - ``sync-loss latency target: *``
+     - Long, run by ``make test-top-syncloss0`` only. The stream of
+       ``syncloss`` with ACCUM.ENABLE 0, where every block misses the latency
+       target. The 400-cycle rule is not checked without accumulation
 
 Surviving mutants
 -----------------
@@ -167,15 +169,17 @@ Missed targets
        shorter streams or a lighter simulation build
    * - First two half-iterations within 10,000 cycles of each block's last
        row, sync-loss stream (four dead tracks)
-     - 21,510 cycles mean and 22,939 highest, and all 8 blocks past 10,000
-       (``make test-top-syncloss8``). From the close, 6,674 mean and 11,543
-       highest. The 64-block ``make test-top-syncloss`` and its ACCUM.ENABLE 0
-       run ``make test-top-syncloss0`` have not been run on this measure
+     - 22,752 cycles mean and 22,941 highest, all 64 blocks past 10,000
+       (``make test-top-syncloss``), and 25,282 mean and 25,473 highest with
+       ACCUM.ENABLE 0 (``make test-top-syncloss0``). From the close, 6,065
+       mean and 11,546 highest, and 8,597 and 14,082 with ACCUM.ENABLE 0.
+       ``make test-top-syncloss8`` gives 21,510 mean and 22,939 highest over
+       its 8 blocks
      - A block closes only on the first row of the block two numbers later,
-       about one block period after its last row (14,836 cycles mean),
-       because the close waits for a row of track 28, which the detector
-       already holds dead. From the close, h = 2 follows in 6,674 cycles
-       mean
+       about one block period after its last row (16,687 cycles mean in
+       ``syncloss``), because the close waits for a row of track 28, which
+       the detector already holds dead. From the close, h = 2 follows in
+       6,065 cycles mean
    * - Drain at one beat per cycle
      - 2,422 beats in 2,464 cycles (``make test-unit-out``)
      - The drain reads one 16-byte word per cycle and a row holds 173 user

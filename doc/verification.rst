@@ -644,21 +644,20 @@ seconds on the shared machine.
        h = 2 11,543 highest, 6,674 mean
      - 57
    * - ``make test-top-syncloss``
-     - Not run since the latency target counts from the last row. Its last
-       run failed on block 163, the same case as block 107. All 64 accumulated, no timing
+     - Fails the latency target on every block and the 400-cycle rule on
+       block 163, the same case as block 107 of ``syncloss8``. Last row to
+       h = 2 22,941 highest, 22,752 mean. All 64 accumulated, no timing
        fallback, no drop or early end, every block clean at h = 2. Close to
-       first column job 5,840 highest, 404 mean. Close to h = 2 11,545
-       highest, 6,064 mean. No buffer word is read by a syndrome pass, and 88
-       zero-fill words are written per block
-     - 1,186
+       first column job 5,841 highest, 405 mean. Close to h = 2 11,546
+       highest, 6,065 mean
+     - 406
    * - ``make test-top-syncloss0``
-     - Not run since the latency target counts from the last row. Its last
-       run failed the sync-loss target on its last block as well (h = 2 14,081
-       cycles after the close). All 64 fell back with ACCUM.ENABLE 0. Close to
-       first column job 8,376 highest, 2,936 mean. Close to h = 2 14,081
-       highest, 8,596 mean, so accumulation takes 2,536 cycles off the highest
-       and 2,532 off the mean
-     - 684
+     - Fails the latency target on every block. Last row to h = 2 25,473
+       highest, 25,282 mean. All 64 fell back with ACCUM.ENABLE 0. Close to
+       first column job 8,377 highest, 2,937 mean. Close to h = 2 14,082
+       highest, 8,597 mean, so accumulation takes 2,536 cycles off the
+       highest and 2,532 off the mean
+     - 406
    * - ``make test-top-throughput``
      - Pass. All 64 accumulated, no timing fallback, the 400-cycle rule met
        by every block. Close to first column job 329 highest, 327 mean. Close

@@ -169,7 +169,7 @@ targets are given beside them.
 | Line rate with byte flags, three dead tracks, flagged bursts and one flipped bit per eight live rows, 64 blocks | No drop or early end. The time from block close to end of the second half-iteration is 7,406 cycles at most (7,271 mean), with 35.5 solver cycles per column job. 61 of 64 blocks end clean, the first three failing before the dead tracks are detected, as the model says | one block per 17,440 cycles, 10,000 | `make test-top-flagthroughput` |
 | Long-decode blocks beside four-dead-track blocks, 64 blocks at line rate with every fourth a long-decode block of 150 links, two decode contexts | No drop or early end, and every block matches the model. The first decode of every block reaches h = 2 at most 8,595 cycles after its last row (7,846 mean), no block waits for a context, and CNT_OVERLAP counts 16. A long-decode block takes 29,378 to 29,738 cycles beside the other context | every block at h = 2 within 10,000 cycles of its last row, no drop or early end | `make test-top-concurrent` |
 | The same stream with one decode context (DECODE.CONTEXTS = 1) | No drop or early end. The 16 blocks right behind a long-decode block reach h = 2 12,029 to 12,088 cycles after their last rows (8,718 mean over all 64), and a block waits up to 3,215 cycles for the context. A long-decode block takes 23,437 to 23,475 cycles | no target, run for comparison | `make test-top-concurrent1` |
-| Sync loss at line rate: track 28 never arrives and tracks 2, 13 and 17 are dead, so each block closes on the first row of the block two numbers later, 8 blocks | Missed. The first decode of every block reaches h = 2 21,510 cycles mean and 22,939 highest after the block's last row, all 8 past 10,000, because the close comes about one block period after the last row (6,674 mean and 11,543 highest from the close). Every block accumulated and clean at h = 2, no drop or early end, no timing fallback. The last block, closed by FLUSH with the one before it, requests its first column job 565 cycles after its close, past the 488 its rule allows. The known issues list both | first column job within 400 cycles plus 11 per missing row, h = 2 within 10,000 cycles of each block's last row | `make test-top-syncloss8`. The 64-block `make test-top-syncloss` and `make test-top-syncloss0` have not been run on this measure |
+| Sync loss at line rate: track 28 never arrives and tracks 2, 13 and 17 are dead, so each block closes on the first row of the block two numbers later, 64 blocks | Missed. The first decode of every block reaches h = 2 22,752 cycles mean and 22,941 highest after the block's last row, all 64 past 10,000, because the close comes about one block period after the last row (25,282 and 25,473 with ACCUM.ENABLE 0). From the close it takes 6,065 mean and 11,546 highest (8,597 and 14,082). Every block accumulated and clean at h = 2, no drop or early end, no timing fallback. The last block, closed by FLUSH with the one before it, requests its first column job 565 cycles after its close, past the 488 its rule allows. The known issues list both | first column job within 400 cycles plus 11 per missing row, h = 2 within 10,000 cycles of each block's last row | `make test-top-syncloss`, `make test-top-syncloss0` (8 blocks: `make test-top-syncloss8`, 21,510 mean and 22,939 highest) |
 | Combining two reads, 32 blocks each read twice with five dead tracks in each read (two dead in both) and one flipped bit per eight live rows | Every read fails alone, and 32 of 32 combined blocks end clean with the data written. With RETAIN.ENABLE = 0, 64 of 64 reads fail | every combined block clean | `make test-top-combine`, `make test-top-combine0` |
 | Combine pass | 2,944 cycles, the same as a re-pass of the slot | re-pass plus 64 cycles (3,008) | `make test-unit-csyn` |
 | Row flag bits read by one syndrome pass | 109,824 (one 39-bit word per buffer word), 720,896 before the store was rebuilt | no target set | `make test-unit-csyn` |
