@@ -2,58 +2,83 @@ Known issues
 ============
 
 This is the one list of failing tests, missed targets, features not yet built
-and known weaknesses. A test named here as ``units/NAME`` or ``top/NAME`` still
-runs in ``make test``, and its failure is reported but does not fail the run.
-A run named ``sim/NAME`` still runs in ``make test-sim-assert`` in the same
-way, and a mutant row named ``mutant/ID`` still runs in ``make mutants``,
-where its survival is reported but does not fail the run.
+and known weaknesses.
 
 Failing tests
 -------------
 
-The top-level tests listed below fail in ``make test``. No unit test case and no run of ``make
-test-sim-assert`` is listed as failing. Seven mutant rows survive without a
-waiver. Five of them are proved equal to the product, and M127 and M128, drawn
-over the formatter's table, are not. The table allows two waivers, and M17 and
-M49 hold them.
+A test named here as ``units/NAME`` or ``top/NAME`` still runs in ``make
+test``. Its entry names each check that fails, as the text of the check's
+failure line with ``*`` standing for any text. The text is what follows
+``FAIL`` in a line of the top-level testbench, the time in an ``ASSERTION``
+line of a bound checker, or the cycle in an ``ERROR`` line of a unit test. The
+test's failure is reported but does not fail the run only when its log ends
+with its own verdict line (``NAME: N passed, M failed``), all M failures are
+printed, and each of them matches a named check. Any other failure, a crash, a
+time-out, a failure left unprinted past the print limit and a missing log
+fail the run. ``make coverage`` judges a failing run in the same way, and
+``make test-sim-assert`` a run named ``sim/NAME``.
+
+The top-level tests below fail in ``make test``, or in ``make test-top-long``
+for ``syncloss``, or in ``make test-top-syncloss0``. No unit test case and no run of ``make test-sim-assert`` is
+listed as failing.
 
 .. list-table::
    :header-rows: 1
 
-   * - Check
-     - State
+   * - Test
+     - Failing check
+     - Reason
    * - ``top/flagresets``
-     - With accumulation on no reset lands in a decode, and with
-       ACCUM.ENABLE 0 and a fourth reset at block 7 (rows 5 to 90 of it
-       tried) none does either, so ``+expect=resets`` fails with 0 resets in
-       a decode. The test keeps its stimulus until a reset point is found
-   * - ``top/undecodedreread``
-     - The probe's check that a slot's missing rows read zero in the buffer
-       at its decode start, added with accumulation, fails for block 100, a
-       re-read of a block with more than four dead tracks: 32 of the 40 rows
-       it counts as missing are not zero. It fails the same way with
-       ACCUM.ENABLE 0. Whether the check counts rows that the design need not
-       zero, or the design leaves rows that it should zero, was not analysed
+     - ``resets: * 0 in a syndrome pass, *``
+     - The blocks of the stimulus accumulate, so the testbench's syndrome
+       pass of a block (from its decode start to its first job) is the short
+       hand-over, and none of the three resets lands in one.
+       ``+expect=resets`` counts 0 resets in a syndrome pass (1 in a decode,
+       1 in a drain). The test keeps its stimulus until a reset point is
+       found
    * - ``top/syncloss8``
-     - The stream ends with FLUSH, which closes blocks 106 and 107 in the same
-       cycle (135,188). Context 1 is free and no row table load runs then, so
-       the rule's start is the close, and block 107 is allowed 400 cycles
-       plus 11 for each of its 8 missing rows, 488 in all. Its context
+     - ``sync-loss latency target: *``
+
+       ``block 107: first column request * cycles after the rule's start *``
+     - Every block misses the latency target (Missed targets). Apart from
+       that, the stream ends with FLUSH, which closes blocks 106 and 107 in
+       the same cycle (135,188). Context 1 is free and no row table load runs
+       then, so the rule's start is the close, and block 107 is allowed 400
+       cycles plus 11 for each of its 8 missing rows, 488 in all. Its context
        requests its first column job 565 cycles after the close, because
        first passes run one at a time in block order and its hand-over
        follows the hand-over, sparse pass and row table load of block 106.
-       Its first column job then waits for block 106's first column pass
-       under the engine priority, and it reaches h = 2 11,543 cycles after
-       its close (target 10,000). Blocks 100 to 106 meet both. The rule's
-       start does not count another block's hand-over, and a continuous
-       stream never closes two blocks in one cycle
+       The rule's start does not count another block's hand-over, and a
+       continuous stream never closes two blocks in one cycle
    * - ``top/syncloss``
-     - Long. The same case on the last block of the 64-block stream, block
-       163, closed by FLUSH together with block 162 at cycle 1,081,308. Its
-       first column job comes 5,840 cycles after the close and h = 2 11,545
-       cycles after it. Blocks 100 to 162 meet both. This run timed the rule
-       to the first column job, before the rule was timed to the context's
-       request, and was not run again
+     - ``sync-loss latency target: *``
+
+       ``block 163: first column request * cycles after the rule's start *``
+     - Long. The stream of ``syncloss8`` over 64 blocks, with the same two
+       failures. Every block misses the latency target, and block 163,
+       closed by FLUSH together with block 162 at cycle 1,081,308, requests
+       its first column job 565 cycles after its close (488 allowed)
+   * - ``top/syncloss0``
+     - ``sync-loss latency target: *``
+     - Long, run by ``make test-top-syncloss0`` only. The stream of
+       ``syncloss`` with ACCUM.ENABLE 0, where every block misses the latency
+       target. The 400-cycle rule is not checked without accumulation
+
+Surviving mutants
+-----------------
+
+A mutant row named ``mutant/ID`` still runs in ``make mutants``, where its
+survival is reported but does not fail the run. Seven mutant rows survive
+without a waiver. Five of them are proved equal to the product, and M127 and
+M128, drawn over the formatter's table, are not. The table allows two
+waivers, and M17 and M49 hold them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - State
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
@@ -142,6 +167,19 @@ Missed targets
        much of the figure came from the machine being shared, was not
        measured. If the whole run passes 10,800 s, the top-level tests need
        shorter streams or a lighter simulation build
+   * - First two half-iterations within 10,000 cycles of each block's last
+       row, sync-loss stream (four dead tracks)
+     - 22,752 cycles mean and 22,941 highest, all 64 blocks past 10,000
+       (``make test-top-syncloss``), and 25,282 mean and 25,473 highest with
+       ACCUM.ENABLE 0 (``make test-top-syncloss0``). From the close, 6,065
+       mean and 11,546 highest, and 8,597 and 14,082 with ACCUM.ENABLE 0.
+       ``make test-top-syncloss8`` gives 21,510 mean and 22,939 highest over
+       its 8 blocks
+     - A block closes only on the first row of the block two numbers later,
+       about one block period after its last row (16,687 cycles mean in
+       ``syncloss``), because the close waits for a row of track 28, which
+       the detector already holds dead. From the close, h = 2 follows in
+       6,065 cycles mean
    * - Drain at one beat per cycle
      - 2,422 beats in 2,464 cycles (``make test-unit-out``)
      - The drain reads one 16-byte word per cycle and a row holds 173 user

@@ -582,7 +582,9 @@ against the model as before, whichever path the block took.
    * - Missing rows in the buffer
      - At the first job of a block's first decode, every row that had not
        arrived well-formed at the close reads zero in all 11 slices of the
-       slot
+       slot. When a combine pass ran before that decode, the missing rows are
+       those of the combined block by the rank rule (both copies ranked 0 or
+       1)
    * - Column flag maps
      - The flag map of each column job of a first decode's first column pass
        equals the flags of the kept copies of the arrived rows. Columns with no
@@ -635,24 +637,27 @@ seconds on the shared machine.
        8,273 over all blocks with ACCUM.ENABLE 0
      - 450 and 191
    * - ``make test-top-syncloss8``
-     - Fails on block 107 (see the known issues). All 8 accumulated, no
-       timing fallback, every block clean at h = 2. Close to first column job
-       5,837 highest, 1,007 mean
-     - 167
+     - Fails the latency target on every block and the 400-cycle rule on
+       block 107 (see the known issues). Last row to h = 2 22,939 highest,
+       21,510 mean. All 8 accumulated, no timing fallback, every block clean
+       at h = 2. Close to first column job 5,838 highest, 1,008 mean. Close to
+       h = 2 11,543 highest, 6,674 mean
+     - 57
    * - ``make test-top-syncloss``
-     - Fails on block 163, the same case. All 64 accumulated, no timing
+     - Fails the latency target on every block and the 400-cycle rule on
+       block 163, the same case as block 107 of ``syncloss8``. Last row to
+       h = 2 22,941 highest, 22,752 mean. All 64 accumulated, no timing
        fallback, no drop or early end, every block clean at h = 2. Close to
-       first column job 5,840 highest, 404 mean. Close to h = 2 11,545
-       highest, 6,064 mean. No buffer word is read by a syndrome pass, and 88
-       zero-fill words are written per block
-     - 1,186
+       first column job 5,841 highest, 405 mean. Close to h = 2 11,546
+       highest, 6,065 mean
+     - 406
    * - ``make test-top-syncloss0``
-     - Fails the sync-loss target on its last block as well (h = 2 14,081
-       cycles after the close). All 64 fell back with ACCUM.ENABLE 0. Close to
-       first column job 8,376 highest, 2,936 mean. Close to h = 2 14,081
-       highest, 8,596 mean, so accumulation takes 2,536 cycles off the highest
-       and 2,532 off the mean
-     - 684
+     - Fails the latency target on every block. Last row to h = 2 25,473
+       highest, 25,282 mean. All 64 fell back with ACCUM.ENABLE 0. Close to
+       first column job 8,377 highest, 2,937 mean. Close to h = 2 14,082
+       highest, 8,597 mean, so accumulation takes 2,536 cycles off the
+       highest and 2,532 off the mean
+     - 406
    * - ``make test-top-throughput``
      - Pass. All 64 accumulated, no timing fallback, the 400-cycle rule met
        by every block. Close to first column job 329 highest, 327 mean. Close
@@ -804,8 +809,8 @@ first by their time in the last run, and each writes
 ``build/sim-assert/NAME.log`` and prints a line as it starts and ends. At the
 end each run gets a verdict line, a failure with its error lines, and the
 last line is ``N passed, M failed``. A failing run named ``sim/NAME`` in
-the known issues is reported as a listed known issue and not counted
-in M, as in ``make test``. The target fails when M is not 0. A run is stopped
+the known issues is reported as a listed known issue and not counted in M
+when its entry names each of its failures, as in ``make test``. The target fails when M is not 0. A run is stopped
 after ``SIM_ASSERT_TIMEOUT`` seconds (600 by default). The target fails when the
 simulator is not installed.
 
@@ -1351,9 +1356,8 @@ Top-level tests
        13 and 17 dead, so that every block closes on the first row of the
        block two numbers later and is decoded at eps = 32. The test requires
        no timing fallback, no drop, no early end, h = 2 for every block within
-       10,000 cycles of its close, and the 400-cycle rule. The 10,000 cycles
-       count from the close because the block's last row arrives about a
-       block period before it
+       10,000 cycles of the last row it receives, and the 400-cycle rule. It
+       reports the highest and mean time from the last row to h = 2
    * - syncloss
      - Long. The stream of ``syncloss8`` over 64 blocks, with the throughput
        target as well
@@ -2723,7 +2727,7 @@ data is missing or older than its testbench build or its test file. Only
 passing runs are merged. Only the synthesizable
 RTL is counted, so the macro models and the bound checkers are left out. The
 target fails below 90% of the RTL's lines or branches, on a failing run that
-is not a listed known issue, on a cover point that no run hit, and on a waiver
+its entry in the known issues does not excuse, on a cover point that no run hit, and on a waiver
 whose line no longer matches. The waivers are in ``dv/coverage_waivers.txt``,
 and a waiver without a reason is refused.
 
