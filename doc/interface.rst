@@ -1400,7 +1400,7 @@ registers are ignored.
        reads 2,816 less 11 for each missing row of the combined block, the
        words of rows taken from the retained slot included. The hand-over
        and sparse pass of an accumulated block read none. The drain reads
-       11 words for each of the 224 data rows of a block, and in write mode
+       11 words for each of the 224 data rows of a block it drains, and in write mode
        11 words for each row read back for a rewrite, because the formatter
        reads through the drain port
    * - 0x06C

@@ -20,11 +20,7 @@ formal:
 	for proof in $(FORMAL_PROOFS); do \
 	  echo "formal: $$proof"; \
 	  grep -a -E "DONE|failed assertion|summary: engine" $(FORMAL_DIR)/$$proof.log 2>/dev/null | sed 's/^/  /'; \
-	  if [ "$$(cat $(FORMAL_DIR)/$$proof.result 2>/dev/null)" = pass ]; then \
-	    continue; \
-	  elif python3 scripts/known_issues.py --has formal/$$proof; then \
-	    echo "formal: $$proof FAILED (listed known issue)"; \
-	  else \
+	  if [ "$$(cat $(FORMAL_DIR)/$$proof.result 2>/dev/null)" != pass ]; then \
 	    echo "formal: $$proof FAILED"; \
 	    failed=$$((failed + 1)); \
 	  fi; \
