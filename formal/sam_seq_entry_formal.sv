@@ -11,6 +11,7 @@ module sam_seq_entry_formal
     input logic slot_drop,
     input blk_t slot_drop_block,
     input logic slot_open_jump,
+    input logic [NUM_SLOTS-1:0] slot_closing,
     input logic slot_close_valid,
     input slot_t slot_close_slot,
     input blk_t slot_close_block,
@@ -130,6 +131,7 @@ module sam_seq_entry_formal
   assign slot.drop = slot_drop;
   assign slot.drop_block = slot_drop_block;
   assign slot.open_jump = slot_open_jump;
+  assign slot.closing = slot_closing;
   assign slot.close_valid = slot_close_valid;
   assign slot.close_slot = slot_close_slot;
   assign slot.close_block = slot_close_block;

@@ -3,26 +3,27 @@
 interface sam_slot_if;
   import sam_pkg::*;
 
-  logic       free_ok;
-  slot_t      free_slot;
-  logic       alloc;
-  blk_t       alloc_block;
-  logic       drop;
-  blk_t       drop_block;
-  logic       open_jump;
-  logic       close_valid;
-  slot_t      close_slot;
-  blk_t       close_block;
-  row_map_t   close_arrived;
-  row_map_t   close_exact;
-  track_map_t close_mask;
-  logic       close_erase_off;
-  logic       stage_open [NUM_SLOTS];
-  blk_t       stage_block[NUM_SLOTS];
-  logic       release_valid;
-  slot_t      release_slot;
-  logic       newest_valid;
-  blk_t       newest_block;
+  logic                       free_ok;
+  slot_t                      free_slot;
+  logic                       alloc;
+  blk_t                       alloc_block;
+  logic                       drop;
+  blk_t                       drop_block;
+  logic                       open_jump;
+  logic       [NUM_SLOTS-1:0] closing;
+  logic                       close_valid;
+  slot_t                      close_slot;
+  blk_t                       close_block;
+  row_map_t                   close_arrived;
+  row_map_t                   close_exact;
+  track_map_t                 close_mask;
+  logic                       close_erase_off;
+  logic                       stage_open      [NUM_SLOTS];
+  blk_t                       stage_block     [NUM_SLOTS];
+  logic                       release_valid;
+  slot_t                      release_slot;
+  logic                       newest_valid;
+  blk_t                       newest_block;
 
   modport ingest(
       input free_ok,
@@ -32,6 +33,7 @@ interface sam_slot_if;
       output drop,
       output drop_block,
       output open_jump,
+      output closing,
       output close_valid,
       output close_slot,
       output close_block,
@@ -54,6 +56,7 @@ interface sam_slot_if;
       input drop,
       input drop_block,
       input open_jump,
+      input closing,
       input close_valid,
       input close_slot,
       input close_block,

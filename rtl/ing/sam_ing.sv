@@ -305,6 +305,20 @@ module sam_ing
   assign row_end = in_valid && in_last && take_beat;
   assign post_close = row_end && completes_now;
 
+  // Name the slots that close with this beat, ahead of the close walk, so that the sequencer can
+  // open their staging windows for a late row on the next beat. A flush opens no window.
+  always_comb begin
+    slot.closing = '0;
+    for (int p = 0; p < 2; p++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (open_store[p] && open_slot[p] == slot_t'(s) &&
+            ((pre_close[p] && !flush_pending) || (post_close && cur_pos == 1'(p)))) begin
+          slot.closing[s] = 1'b1;
+        end
+      end
+    end
+  end
+
   // update the open blocks
   always_comb begin
     open_valid_next = open_valid & ~pre_close;
