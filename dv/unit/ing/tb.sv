@@ -227,6 +227,9 @@ module tb;
     slot_event_t exp_slot_events[$];
     report_t exp_reports[$];
     CloseExpect exp_closes[$];
+    // slots named as closing, by the cycle in which the unit handles the closing beat
+    bit [NUM_SLOTS-1:0] exp_closing[longint];
+    int count_closing = 0;
 
     // reference model of ingest
     ModelBlock m_open[$];
@@ -357,7 +360,7 @@ module tb;
       m_reports++;
     endfunction
 
-    function void m_close(input ModelBlock block);
+    function void m_close(input ModelBlock block, input bit by_flush = 1'b0);
       CloseExpect expect_close;
       int index;
       index = m_reports;
@@ -390,6 +393,9 @@ module tb;
         end
         exp_closes.push_back(expect_close);
         m_closed[block.slot] = 1'b1;
+        if (!by_flush) begin
+          exp_closing[cycle+1] |= NUM_SLOTS'(1) << block.slot;
+        end
       end
     endfunction
 
@@ -434,7 +440,7 @@ module tb;
         m_acc_end(1'b0);
       end
       while (m_open.size() > 0) begin
-        m_close(m_open[0]);
+        m_close(m_open[0], 1'b1);
       end
       m_ref_valid = 1'b0;
       if (m_row_active) begin
@@ -642,6 +648,7 @@ module tb;
       exp_slot_events.delete();
       exp_reports.delete();
       exp_closes.delete();
+      exp_closing.delete();
       exp_acc_open.delete();
       exp_acc_beat.delete();
       exp_acc_end.delete();
@@ -855,6 +862,24 @@ module tb;
               expect_report.tracks
               ));
       end
+    endfunction
+
+    // A slot is named in the cycle that handles its closing beat, never for a flush. The storm
+    // of one-beat rows runs past the model, so only the slot state is judged there.
+    function void on_closing();
+      bit [NUM_SLOTS-1:0] expect_map;
+      expect_map = exp_closing.exists(cycle) ? exp_closing[cycle] : '0;
+      exp_closing.delete(cycle);
+      count_closing += $countones(slot.closing);
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        check(!slot.closing[s] || slot_state[s] == SLOT_OPEN, $sformatf(
+              "slot %0d named as closing while not open", s));
+      end
+      if (!strict) begin
+        return;
+      end
+      check(slot.closing == expect_map, $sformatf("closing slots %b, expected %b", slot.closing,
+                                                  expect_map));
     endfunction
 
     function void on_slot_event();
@@ -1274,6 +1299,7 @@ module tb;
       end else begin
         check(port.tready == 1'b1, "rd_tready high out of reset");
         on_acc();
+        on_closing();
         if (slot.close_valid) begin
           on_close();
         end
@@ -2590,8 +2616,8 @@ module tb;
       test_storm();
       test_basic();
 
-      $display("ing: %0d allocs, %0d drops, %0d closes, %0d buffer writes", count_alloc,
-               count_drop, count_close, count_writes);
+      $display("ing: %0d allocs, %0d drops, %0d closes, %0d closing notices, %0d buffer writes",
+               count_alloc, count_drop, count_close, count_closing, count_writes);
       $display("ing: %0d row reports, %0d miss vectors, %0d closes with erase_off", seen_rows,
                seen_misses, seen_erase_off);
       $display("ing: %0d late, %0d duplicate, %0d malformed rows", count_late, count_dup,
