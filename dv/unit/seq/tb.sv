@@ -77,6 +77,8 @@ module tb;
   int handover_lat = 176;
   int contexts = 1;
   int contexts_default = 1;
+  // cycles from the close notice at the closing beat to the close record of the walk
+  int close_lag = 7;
   string case_suffix = "";
 
   // ------------------------------------------------------------------ blocks
@@ -189,6 +191,14 @@ module tb;
     acc_started[s] = 1;
     handovers++;
     return handover_lat;
+  endfunction
+
+  // Draw the close lags from a generator of their own too.
+  int unsigned lag_rng = 32'h6c07_8965;
+
+  function automatic int lag_range(int high, int low = 0);
+    lag_rng = lag_rng * 32'd1664525 + 32'd1013904223;
+    return low + int'((lag_rng >> 8) % (high - low + 1));
   endfunction
 
   // ------------------------------------------------------------------ ingest side
@@ -349,8 +359,20 @@ module tb;
     next_jump = 0;
   endtask
 
-  task automatic close_blk(tblock b);
-    if (b.dropped) return;
+  // A block closes at its closing beat, when ingest names its slot, and its window opens in
+  // the next cycle. A flush names no slot. The close record follows from the walk.
+  task automatic notice_blk(tblock b);
+    @(negedge clk);
+    b.closed = 1;
+    b.eligible = (cfg.hold_cycles != 0) && !b.flushed && !cfg.mode_pending && !cfg.flush;
+    if (b.flushed) return;
+    if (verbose > 0) $display("[%0d] closing beat of block %0d", cycle, b.number);
+    slot.closing = NUM_SLOTS'(1) << b.slot;
+    @(negedge clk);
+    slot.closing = '0;
+  endtask
+
+  task automatic report_blk(tblock b);
     @(negedge clk);
     b.cap = int'(cfg.cap);
     b.vote_thr = int'(cfg.vote_thr);
@@ -359,12 +381,10 @@ module tb;
       b.flagged = flag_rng::flagged();
       b.flag_cols = flag_rng::columns(flag_density);
     end
-    b.closed = 1;
     b.close_cycle = cycle;
     if (acc_pending[b.slot] && acc_release[b.slot] < 0) begin
       acc_release[b.slot] = cycle + acc_range(accum_wait_max);
     end
-    b.eligible = (cfg.hold_cycles != 0) && !b.flushed && !cfg.mode_pending && !cfg.flush;
     if (b.erase_off) tb_erase_off++;
     if (verbose > 0) $display("[%0d] close %s", cycle, b.summary());
     slot.close_valid = 1'b1;
@@ -376,6 +396,18 @@ module tb;
     slot.close_erase_off = b.erase_off;
     @(negedge clk);
     slot.close_valid = 1'b0;
+  endtask
+
+  task automatic close_blk(tblock b);
+    if (b.dropped) return;
+    notice_blk(b);
+    if (!b.flushed) begin
+      check(slot.stage_open[b.slot] == b.eligible ||
+            int'($signed(slot.newest_block - 16'(b.number))) >= LATE_WINDOW, $sformatf("window of block %0d in the cycle after its closing beat: %0d",
+                                   b.number, slot.stage_open[b.slot]));
+      repeat (close_lag - 2) @(negedge clk);
+    end
+    report_blk(b);
   endtask
 
   // ------------------------------------------------------------------ job monitor
@@ -1343,6 +1375,7 @@ module tb;
     slot.alloc = 1'b0;
     slot.drop = 1'b0;
     slot.close_valid = 1'b0;
+    slot.closing = '0;
     slot.newest_valid = 1'b0;
     clear_tb();
     repeat (cycles) @(negedge clk);
@@ -1394,6 +1427,7 @@ module tb;
     p_accum_fallback = 10;
     accum_wait_max = 400;
     handover_lat = 176;
+    close_lag = 7;
     set_contexts(contexts_default);
   endtask
 
@@ -1425,6 +1459,7 @@ module tb;
     p_accum = acc_chance(30) ? 0 : (acc_chance(50) ? 100 : 50);
     accum_wait_max = acc_range(600);
     handover_lat = acc_range(220, 150);
+    close_lag = lag_range(1) ? lag_range(9, 2) : lag_range(80, 2);
   endtask
 
   task automatic begin_test(string name);
@@ -2294,6 +2329,119 @@ module tb;
           $sformatf("%s: block %0d not held at the head", what, a.number));
     check(slot.stage_open[a.slot], $sformatf("%s: window of block %0d closed", what, a.number));
     check(!a.released, $sformatf("%s: staged rows of block %0d released", what, a.number));
+  endtask
+
+  // wait, checking that a block's window stays as expected
+  task automatic watch_window(tblock b, bit open, int cycles, string what);
+    repeat (cycles) begin
+      check(slot.stage_open[b.slot] == open && (!open || slot.stage_block[b.slot] == 16'(b.number)),
+            $sformatf("%s: window of block %0d %0d, expected %0d", what, b.number,
+                      slot.stage_open[b.slot], open));
+      @(negedge clk);
+    end
+  endtask
+
+  // The window opens in the cycle after the closing beat, however long the close walk takes,
+  // and the close record neither opens a window nor opens a closed one again.
+  task automatic test_hold_close();
+    int n;
+    tblock a;
+    tblock b;
+    tblock c;
+    begin_test("hold_window_at_close");
+    default_knobs();
+    cfg.hold_cycles = 24'd1000000;
+
+    // a close whose record comes 60 cycles later
+    n = maker::next_number();
+    a = maker::make_block(n, '0, '0, 0, 6, 1);
+    open_blk(a);
+    notice_blk(a);
+    watch_window(a, 1, 60, "walk busy");
+    report_blk(a);
+    watch_window(a, 1, 4, "after the close record");
+    wait_drained(400000);
+
+    // a reposition closes two blocks with one beat
+    a = maker::make_block(n + 1, '0, '0, 0, 6, 1);
+    b = maker::make_block(n + 2, '0, '0, 0, 6, 1);
+    open_blk(a);
+    open_blk(b);
+    @(negedge clk);
+    a.closed = 1;
+    b.closed = 1;
+    a.eligible = 1;
+    b.eligible = 1;
+    slot.closing = (NUM_SLOTS'(1) << a.slot) | (NUM_SLOTS'(1) << b.slot);
+    @(negedge clk);
+    slot.closing = '0;
+    check(slot.stage_open[a.slot] && slot.stage_open[b.slot], "windows of a reposition");
+    c = maker::make_block((n + 65436) % 65536, '0, '0, 0, 6, 1);
+    next_jump = 1;
+    open_blk(c);
+    watch_window(a, 1, 10, "reposition, older block");
+    watch_window(b, 1, 1, "reposition, newer block");
+    report_blk(a);
+    report_blk(b);
+    close_blk(c);
+    wait_drained(400000);
+
+    // a block four numbers ahead, opened while the walk is busy, closes the window for good
+    n = maker::next_number();
+    a = maker::make_block(n, '0, '0, 0, 6, 1);
+    b = maker::make_block(n + 4, '0, '0, 0, 6, 1);
+    open_blk(a);
+    notice_blk(a);
+    watch_window(a, 1, 3, "before the late point");
+    open_blk(b);
+    watch_window(a, 0, 10, "four numbers ahead");
+    report_blk(a);
+    watch_window(a, 0, 10, "late point, after the close record");
+    close_blk(b);
+    wait_drained(400000);
+
+    // a flush while the walk is busy closes the window, and a block still filling gets none
+    n = maker::next_number();
+    a = maker::make_block(n, '0, '0, 0, 6, 1);
+    b = maker::make_block(n + 1, '0, '0, 0, 6, 1);
+    open_blk(a);
+    open_blk(b);
+    notice_blk(a);
+    watch_window(a, 1, 3, "before the flush");
+    do_flush();
+    watch_window(a, 0, 5, "flush");
+    report_blk(a);
+    watch_window(a, 0, 5, "flush, after the close record");
+    close_blk(b);
+    check(!b.eligible, "flushed block eligible");
+    watch_window(b, 0, 10, "flushed block");
+    wait_drained(400000);
+    check(a.released && !b.released, "releases after a flush");
+
+    // a pending mode change while the walk is busy closes the window
+    a = maker::make_block(maker::next_number(), '0, '0, 0, 6, 1);
+    open_blk(a);
+    notice_blk(a);
+    @(negedge clk);
+    cfg.mode_pending = 1'b1;
+    @(negedge clk);
+    watch_window(a, 0, 4, "mode change");
+    cfg.mode_pending = 1'b0;
+    report_blk(a);
+    watch_window(a, 0, 5, "mode change, after the close record");
+    wait_drained(400000);
+
+    // HOLD is judged at the closing beat
+    cfg.hold_cycles = '0;
+    a = maker::make_block(maker::next_number(), '0, '0, 0, 6, 1);
+    open_blk(a);
+    notice_blk(a);
+    cfg.hold_cycles = 24'd1000000;
+    report_blk(a);
+    watch_window(a, 0, 5, "HOLD set after the close");
+    wait_drained(400000);
+    check(!a.released, "release without a window");
+    end_test();
   endtask
 
   task automatic test_hold_newest();
@@ -3879,6 +4027,7 @@ module tb;
     if (!$value$plusargs("contexts=%d", contexts_default)) contexts_default = 1;
     void'($urandom(seed));
     acc_rng ^= 32'(seed);
+    lag_rng ^= 32'(seed);
     flag_rng::seed(seed);
     slot.alloc = 1'b0;
     slot.alloc_block = '0;
@@ -3891,6 +4040,7 @@ module tb;
     slot.close_exact = '0;
     slot.close_mask = '0;
     slot.close_erase_off = 1'b0;
+    slot.closing = '0;
     cfg.mode_write = 1'b0;
     cfg.dtd_window = 13'(DTD_WINDOW_DEFAULT);
     cfg.dtd_dead_thr = '0;
@@ -3927,6 +4077,7 @@ module tb;
     test_reset();
     test_queue_full();
     test_hold_newest();
+    test_hold_close();
     test_hold_flush();
     test_hold_mode();
     test_hold_timer();
