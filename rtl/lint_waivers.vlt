@@ -6,6 +6,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/sam_gf_tables_pkg.sv"
 // slot and release flags read only by the bound sequencer checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sam_seq_slots.sv" -match "*redo_state*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sam_seq_hold.sv" -match "*release_wait*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sam_seq.sv" -match "*'filling'*"
 // rows fed to the solver cores, read only by the bound solver checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kes/sam_kes.sv" -match "*front_row*"
 // accumulator state flags read only by the bound accumulator checker

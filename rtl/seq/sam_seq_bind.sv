@@ -6,6 +6,8 @@ bind sam_seq sam_seq_checker u_checker (
     .free_ok(slot.free_ok),
     .alloc(slot.alloc),
     .drop(slot.drop),
+    .closing(slot.closing),
+    .filling_slot(filling),
     .start_valid(pass.start_valid),
     .start_ready(pass.start_ready),
     .start_slot(pass.start_slot),

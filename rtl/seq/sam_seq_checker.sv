@@ -10,6 +10,8 @@ module sam_seq_checker
     input logic              free_ok,
     input logic              alloc,
     input logic              drop,
+    input logic [NUM_SLOTS-1:0] closing,
+    input logic              filling_slot    [NUM_SLOTS],
     // syndrome pass
     input logic              start_valid,
     input logic              start_ready,
@@ -126,6 +128,12 @@ module sam_seq_checker
   assert property (desc_valid && !desc_is_drop |-> !held_slot[desc_slot] && !redo_slot[desc_slot]);
   a_release_slot :
   assert property (release_valid |-> (release_slot < slot_t'(NUM_SLOTS)));
+
+  // ingest names only slots whose block is still filling as closing
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_closing
+    a_closing_filling :
+    assert property (closing[s] |-> filling_slot[s]);
+  end
 
   // staged rows are given back before their slot is freed
   a_release_before_free :

@@ -13,16 +13,16 @@ module sam_seq_hold
     // ingest
     input  logic                      newest_valid,
     input  blk_t                      newest_block,
-    input  logic                      close_valid,
-    input  slot_t                     close_slot,
-    input  blk_t                      close_block,
+    input  logic                      alloc,
+    input  slot_t                     alloc_slot,
+    input  blk_t                      alloc_block,
+    input  logic     [ NUM_SLOTS-1:0] closing,
     output logic                      stage_open   [NUM_SLOTS],
     output blk_t                      stage_block  [NUM_SLOTS],
     output logic                      release_valid,
     output slot_t                     release_slot,
     // slots
     input  logic                      held         [NUM_SLOTS],
-    input  logic                      filling      [NUM_SLOTS],
     input  logic     [           2:0] free_count,
     output logic                      window       [NUM_SLOTS],
     output logic                      eligible     [NUM_SLOTS],
@@ -48,7 +48,6 @@ module sam_seq_hold
 
   logic                   window_q       [NUM_SLOTS];
   logic                   eligible_q     [NUM_SLOTS];
-  logic                   flushed_q      [NUM_SLOTS];
   blk_t                   block_q        [NUM_SLOTS];
   logic  [DEADLINE_W-1:0] held_for_q     [NUM_SLOTS];
   logic                   pending_q      [NUM_SLOTS];
@@ -111,7 +110,6 @@ module sam_seq_hold
       for (int s = 0; s < NUM_SLOTS; s++) begin
         window_q[s] <= 1'b0;
         eligible_q[s] <= 1'b0;
-        flushed_q[s] <= 1'b0;
         block_q[s] <= '0;
         held_for_q[s] <= '0;
         pending_q[s] <= 1'b0;
@@ -126,19 +124,17 @@ module sam_seq_hold
       end
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        // A flush closes every filling block in ingest, whose close is reported later, so
-        // its window never opens.
-        if (close_valid && (close_slot == slot_t'(s))) begin
-          flushed_q[s] <= 1'b0;
-        end else if (flush && filling[s]) begin
-          flushed_q[s] <= 1'b1;
+        // take the block number at the open
+        if (alloc && (alloc_slot == slot_t'(s))) begin
+          block_q[s] <= alloc_block;
         end
 
-        // open at close, close at the first event
-        if (close_valid && (close_slot == slot_t'(s))) begin
-          window_q[s] <= hold_on && !flush && !mode_pending && !flushed_q[s];
-          eligible_q[s] <= hold_on && !flush && !mode_pending && !flushed_q[s];
-          block_q[s] <= close_block;
+        // Open at the closing beat that ingest names, so that a late row on the next beat finds
+        // the window open. The close record of the walk comes several cycles later and leaves
+        // the window alone. A flush names no slot.
+        if (closing[s]) begin
+          window_q[s] <= hold_on && !flush && !mode_pending;
+          eligible_q[s] <= hold_on && !flush && !mode_pending;
           replaced_q[s] <= '0;
         end else if (flush || mode_pending || late[s] || timed_out[s] || (held[s] && few_free)) begin
           window_q[s] <= 1'b0;
