@@ -117,6 +117,16 @@ Rewritten rows arrive after their block has closed (see the interface
 specification, Rewritten rows). While a block's staging window is open,
 ingest keeps its exact late rows in a staging store beside the slots, tagged
 with slot and row, and a block whose decode ends failed is held in its slot.
+Ingest judges a late row against the windows at its first beat, so the
+window of a block must be open from the cycle after the beat that closes it.
+In the cycle in which ingest handles that beat (the last beat of the 256th
+row, or the first beat of a row that closes the block by its number, which
+in a reposition closes two), it names each closing slot on ``slot.closing``,
+and sam_seq_hold opens the window from that. The close record follows on
+``slot.close_valid`` six or more cycles later, once the close walk has served
+the events queued ahead of it, and leaves the window as it is. A flush names
+no slot, so a block closed by a flush has no window. The block number of a
+window is taken when its slot is allocated.
 When the window of a held block closes, the sequencer asks the
 syndrome store for a re-pass. The re-pass copies each staged row whose stored
 copy was not exact at arrival into the slot, runs the normal syndrome pass over
@@ -328,7 +338,7 @@ Ingest's close report is registered in sam_seq_close before any unit of the
 sequencer sees it. The report's slot and maps are read through ingest's walk
 queue and entry records, and the record write spreads them over six slots, so
 this path had the least slack of the whole design. The slot states, the slot
-records, the staging windows and IRQ ERASE_OFF all take the registered
+records and IRQ ERASE_OFF all take the registered
 copy, one cycle after ``slot.close_valid``. They therefore change together,
 and the first syndrome pass of a block can start one cycle later than it could
 without the register.
