@@ -443,6 +443,7 @@ class sam_env extends sam_marker_sink;
     logic [31:0] rdata;
     bit error;
     apb.access(1'b1, REG_CTRL, 32'h0000_0100, 4'hF, rdata, error);
+    monitor.cut_by_flush();
     ingest.flush();
     if (error) sam_report::fail("apb: flush answered PSLVERR");
 

@@ -18,6 +18,7 @@ class sam_ingest_model;
   int missing_rows;
   int rows_reported;
   int rows_cut_by_flush;
+  int cut_copies;
   int flushes;
   int flushes_two_open;
 
@@ -57,6 +58,7 @@ class sam_ingest_model;
     malformed_rows = 0;
     missing_rows = 0;
     rows_reported = 0;
+    cut_copies = 0;
     lowest_window_exact = -1;
     dead_ever = '0;
     for (int t = 0; t < NUM_TRACKS; t++) begin
@@ -204,6 +206,18 @@ class sam_ingest_model;
       opened[i].late.push_back(item);
       break;
     end
+  endfunction
+
+  // A copy cut by a flush is the latest copy of its row and not well-formed, so the row is missing.
+  // A cut first copy leaves the row unseen, as before.
+  function void row_cut(sam_block_rec rec, int row);
+    if (rec.closed || !rec.seen[row]) return;
+    dup_rows++;
+    cut_copies++;
+    rec.duplicate = 1'b1;
+    rec.arrived[row] = 1'b0;
+    if (cfg.verbose > 0)
+      sam_report::note($sformatf("ingest: copy of row %0d of block %0d cut by a flush", row, rec.number));
   endfunction
 
   // end of a row that was not late

@@ -22,6 +22,11 @@ class sam_rd_monitor;
     in_row = 1'b0;
   endfunction
 
+  // The row in flight is cut by a flush and its block closes with it.
+  function void cut_by_flush();
+    if (in_row && rec != null) ingest.row_cut(rec, int'(first_user[TU_ROW_LSB+:8]));
+  endfunction
+
   // The byte flags sit above bits [29:0] and may change from beat to beat. Lanes past column 174
   // are ignored.
   function void take_beat(logic [127:0] data, logic [15:0] keep, logic last,
