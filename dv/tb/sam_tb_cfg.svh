@@ -170,6 +170,16 @@ class sam_tb_cfg;
   int dup_at[$];
   bit bank_flags;
 
+  // Copies placed against a block's close: a copy with other bytes cut by a flush as entry:row:beat:how
+  // (how 0 pauses the row before the beat, 1 lets the flush act in the cycle of the beat), an exact
+  // copy sent a number of idle cycles behind the row that closes its block as entry:row:gap, and a
+  // row sent last and malformed, then well-formed at once, as entry:row:kind
+  int cut_at[$];
+  int behind_at[$];
+  int close_malformed_at[$];
+  int byte_errors[$];
+  logic [31:0] withheld_tracks[int];
+
   // run limits
   longint unsigned timeout_cycles = 0;
   int idle_limit = 200000;
@@ -359,6 +369,11 @@ class sam_tb_cfg;
     if ($value$plusargs("interleave_at=%s", text)) parse_list(text, interleave_at);
     if ($value$plusargs("dup_at=%s", text)) parse_list(text, dup_at);
     bank_flags = $test$plusargs("bank_flags");
+    if ($value$plusargs("cut_at=%s", text)) parse_list(text, cut_at);
+    if ($value$plusargs("behind=%s", text)) parse_list(text, behind_at);
+    if ($value$plusargs("close_malformed=%s", text)) parse_list(text, close_malformed_at);
+    if ($value$plusargs("byte_err=%s", text)) parse_list(text, byte_errors);
+    if ($value$plusargs("withhold_tracks=%s", text)) parse_masks(text, withheld_tracks);
 
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = longint'(value);
     void'($value$plusargs("idle_limit=%d", idle_limit));

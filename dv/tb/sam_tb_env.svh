@@ -173,6 +173,10 @@ class sam_env extends sam_marker_sink;
   virtual task handle_marker(sam_stream_entry entry);
     case (entry.marker)
       MARK_FLUSH: begin
+        if (entry.values.size() > 0 && entry.values[0] == 1) begin
+          flush_in_beat(entry.value);
+          return;
+        end
         repeat (20) @(posedge vif.clk);
         sam_report::note($sformatf(
                          "flush with %0d open blocks%s",
@@ -449,6 +453,24 @@ class sam_env extends sam_marker_sink;
 
     // let the close reach ingest before the next beat
     repeat (4) @(posedge vif.clk);
+  endtask
+
+  // CTRL.FLUSH written while a row streams on, so that it acts in the cycle of one of its beats.
+  // The monitor closes the reference blocks in that cycle, ahead of the beat.
+  task flush_in_beat(int beat);
+    logic [31:0] rdata;
+    bit error;
+    int open;
+    open = ingest.open_blocks.size();
+    flush_kinds[1][open]++;
+    monitor.flush_armed = 1'b1;
+    apb.access(1'b1, REG_CTRL, 32'h0000_0100, 4'hF, rdata, error);
+    if (error) sam_report::fail("apb: flush answered PSLVERR");
+    while (monitor.flush_armed) @(posedge vif.clk);
+    sam_report::note($sformatf("flush acted in the cycle of beat %0d of a row", monitor.cut_beat));
+    sam_report::check(monitor.cut_beat == beat, $sformatf(
+                      "flush acted in the cycle of beat %0d of the row in flight, aimed at beat %0d",
+                      monitor.cut_beat, beat));
   endtask
 
   // Detector settings in mid-stream, -1 keeps a field. Each write restarts every window and
@@ -1193,6 +1215,33 @@ class sam_env extends sam_marker_sink;
                                  aimed, aimed_full));
   endtask
 
+  // Every exact copy placed behind its block's close came at its gap, was staged, and its block was
+  // decoded again clean with the data written.
+  function void behind_outcome();
+    int wanted;
+    wanted = cfg.behind_at.size() / 3;
+    for (int i = 0; i + 2 < cfg.behind_at.size(); i += 3) begin
+      int unsigned number;
+      bit found;
+      number = stimulus.number_of(cfg.behind_at[i]);
+      found = 1'b0;
+      foreach (ingest.opened[k]) begin
+        if (ingest.opened[k].number != number) continue;
+        foreach (ingest.opened[k].late[m]) begin
+          if (ingest.opened[k].late[m].row != cfg.behind_at[i+1]) continue;
+          found = 1'b1;
+          sam_report::check(ingest.opened[k].late[m].idle_before == cfg.behind_at[i+2], $sformatf(
+                            "block %0d: copy of row %0d sent %0d idle cycles behind the previous row, aimed at %0d",
+                            number, cfg.behind_at[i+1], ingest.opened[k].late[m].idle_before, cfg.behind_at[i+2]));
+        end
+      end
+      sam_report::check(found, $sformatf("block %0d: copy of row %0d seen late", number, cfg.behind_at[i+1]));
+    end
+    sam_report::check(board.staged_rows == wanted && board.redecoded_clean == wanted && board.wrong_clean_blocks == 0,
+                      $sformatf("%0d of %0d copies staged, %0d blocks re-decoded clean, %0d clean with wrong bytes",
+                                board.staged_rows, wanted, board.redecoded_clean, board.wrong_clean_blocks));
+  endfunction
+
   // named expectations at the end, separated by commas
   function void end_expectations();
     string names[$];
@@ -1346,6 +1395,21 @@ class sam_env extends sam_marker_sink;
       sam_report::check(board.staged_rows > 0, $sformatf("%0d late rows staged", board.staged_rows));
       "mode":
       sam_report::check(mode_changes > 0, $sformatf("%0d mode round trips", mode_changes));
+      "cut": begin
+        int wanted;
+        wanted = cfg.cut_at.size() / 4;
+        sam_report::check(ingest.cut_copies == wanted && ingest.rows_cut_by_flush >= wanted, $sformatf(
+                          "%0d of %0d second copies cut by a flush, %0d rows cut in all",
+                          ingest.cut_copies, wanted, ingest.rows_cut_by_flush));
+      end
+      "behind": behind_outcome();
+      "close_malformed": begin
+        int wanted;
+        wanted = cfg.close_malformed_at.size() / 3;
+        sam_report::check(ingest.malformed_rows >= wanted && ingest.late_rows == wanted, $sformatf(
+                          "%0d blocks closed by a malformed row: %0d malformed rows, %0d late copies",
+                          wanted, ingest.malformed_rows, ingest.late_rows));
+      end
       "exact_clean": begin
         sam_report::figure($sformatf(
                            "line-rate correction run (make test-top-%s): %0d of %0d blocks clean with the data written, close to end of h 2 highest %0d and mean %.0f cycles, decoder cycles per block highest %0d and mean %.0f",

@@ -190,7 +190,8 @@ class sam_ingest_model;
 
   // late row, kept with the newest closed block of its number for the staging rule
   function void late_row(int unsigned number, int row, bit flag, bit well_formed,
-                         ref byte unsigned bytes[NUM_COLS], input flag_map_t flags);
+                         ref byte unsigned bytes[NUM_COLS], input flag_map_t flags,
+                         input longint unsigned t_first = 0, input int idle_before = -1);
     sam_late_row item;
     late_rows++;
     for (int i = opened.size() - 1; i >= 0; i--) begin
@@ -202,6 +203,13 @@ class sam_ingest_model;
       item.well_formed = well_formed;
       item.flags = flags;
       item.t_arrive = cycle_now;
+      item.t_first = t_first;
+      item.idle_before = idle_before;
+      if (cfg.verbose > 0 || cfg.behind_at.size() > 0 || cfg.close_malformed_at.size() > 0) begin
+        sam_report::note($sformatf(
+                         "ingest: late row %0d of block %0d, first beat %0d cycles after the block closed and %0d idle cycles after the previous row",
+                         row, number, t_first - opened[i].t_close, idle_before));
+      end
       for (int col = 0; col < NUM_COLS; col++) item.data[col] = bytes[col];
       opened[i].late.push_back(item);
       break;
@@ -216,7 +224,7 @@ class sam_ingest_model;
     cut_copies++;
     rec.duplicate = 1'b1;
     rec.arrived[row] = 1'b0;
-    if (cfg.verbose > 0)
+    if (cfg.verbose > 0 || cfg.cut_at.size() > 0)
       sam_report::note($sformatf("ingest: copy of row %0d of block %0d cut by a flush", row, rec.number));
   endfunction
 

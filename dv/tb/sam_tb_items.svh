@@ -15,6 +15,8 @@ class sam_row_item;
   bit packed_beats;
   int block_index;
   int cut_beats;
+  logic [15:0] keep_value;
+  int gap_before = -1;
 
   function new(int unsigned block, int row);
     this.block = block;
@@ -56,6 +58,8 @@ class sam_late_row;
   byte unsigned data[NUM_COLS];
   flag_map_t flags = '0;
   longint unsigned t_arrive;
+  longint unsigned t_first;
+  int idle_before;
 endclass
 
 class sam_block_rec;

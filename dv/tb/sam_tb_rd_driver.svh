@@ -5,6 +5,9 @@ virtual class sam_marker_sink;
 endclass
 
 class sam_rd_driver;
+  // edges from the start of a CTRL.FLUSH write to the cycle in which the flush acts
+  localparam int FLUSH_LEAD = 3;
+
   sam_tb_cfg cfg;
   virtual sam_tb_if vif;
   sam_stimulus stimulus;
@@ -45,6 +48,8 @@ class sam_rd_driver;
   task drive_row(sam_row_item item, int max_beats);
     int beats;
     logic [TUSER_W-1:0] user;
+    sam_stream_entry aimed;
+    int lead;
     beats = BEATS_PER_ROW;
     if (forms_sent.exists(item.form)) forms_sent[item.form]++;
     else forms_sent[item.form] = 1;
@@ -52,6 +57,22 @@ class sam_rd_driver;
     if (item.form == FORM_LONG) beats = BEATS_PER_ROW + item.extra_beats;
     if (max_beats > 0 && max_beats < beats) beats = max_beats;
     user = item.tuser();
+
+    // A flush aimed at the cycle of a beat starts its register write FLUSH_LEAD edges ahead of it,
+    // before the row when the beat is among the first ones.
+    lead = -1;
+    if (pause != null && pause.values.size() > 0 && pause.values[0] == 1) begin
+      aimed = pause;
+      pause = null;
+      lead  = aimed.value - FLUSH_LEAD;
+      if (lead < 0) begin
+        fork
+          markers.handle_marker(aimed);
+        join_none
+        vif.rd_tvalid <= 1'b0;
+        repeat (-lead) @(posedge vif.clk);
+      end
+    end
 
     for (int beat = 0; beat < beats; beat++) begin
       logic [127:0] data;
@@ -71,9 +92,15 @@ class sam_rd_driver;
       last = beat == beats - 1 && max_beats == 0;
       beat_user = user;
       if (item.form == FORM_BAD_KEEP && beat == item.form_beat)
-        keep = (beat == BEATS_PER_ROW - 1) ? 16'hFFFF : 16'h7FFF;
+        keep = item.keep_value != '0 ? item.keep_value : ((beat == BEATS_PER_ROW - 1) ? 16'hFFFF : 16'h7FFF);
       if (item.form == FORM_TUSER_CHANGE && beat >= item.form_beat)
         beat_user[TU_FLAG_BIT] = ~user[TU_FLAG_BIT];
+
+      if (aimed != null && beat == lead) begin
+        fork
+          markers.handle_marker(aimed);
+        join_none
+      end
 
       // a marker held for this beat, with the row paused around it
       if (pause != null && beat == pause.value) begin
@@ -122,7 +149,13 @@ class sam_rd_driver;
         if (entry.marker == MARK_RESET) restart_schedule();
         continue;
       end
-      while (cycle_now < due_cycle()) @(posedge vif.clk);
+      // A row placed behind another waits its idle cycles instead of the line-rate schedule.
+      if (entry.item.gap_before >= 0) begin
+        vif.rd_tvalid <= 1'b0;
+        repeat (entry.item.gap_before) @(posedge vif.clk);
+      end else begin
+        while (cycle_now < due_cycle()) @(posedge vif.clk);
+      end
       drive_row(entry.item, entry.item.cut_beats);
       rows_sent++;
     end

@@ -278,6 +278,15 @@ class sam_stimulus;
     for (int i = 0; i + 1 < cfg.malformed_at.size(); i += 2) begin
       if (cfg.malformed_at[i] == index) sm_ch_row_state(handle, cfg.malformed_at[i+1], SM_ROW_MALFORMED);
     end
+    if (cfg.withheld_tracks.exists(index)) begin
+      for (int row = 0; row < NUM_ROWS; row++)
+        if (cfg.withheld_tracks[index][row%NUM_TRACKS]) sm_ch_row_state(handle, row, SM_ROW_MISSING);
+    end
+
+    // chosen byte errors as entry:row:column:value
+    for (int i = 0; i + 3 < cfg.byte_errors.size(); i += 4) begin
+      if (cfg.byte_errors[i] == index) sm_ch_add_error(handle, cfg.byte_errors[i+1], cfg.byte_errors[i+2], cfg.byte_errors[i+3]);
+    end
 
     // Flagged rows 96 to 111 over slices 2 and 3 with row 100 wrong in both, or, in the
     // next entry, 24 missing rows and four errors in column 45 below the flagged rows
@@ -525,7 +534,7 @@ class sam_stimulus;
         dead_rows_before[row%NUM_TRACKS] = track_rows_made[row%NUM_TRACKS];
       end
       track_rows_made[row%NUM_TRACKS]++;
-      if (state == SM_ROW_MISSING) continue;
+      if (state == SM_ROW_MISSING || close_malformed_kind(index, row) >= 0) continue;
       item = row_of(handle, index, row);
       if (state == SM_ROW_MALFORMED) malform(item);
       add_row(item, stamp);
@@ -539,6 +548,7 @@ class sam_stimulus;
     end
 
     add_copies(handle, index, base, last_row);
+    add_close_copies(handle, index, base);
 
     // Duplicates, either a stray copy first or a malformed copy last. With flags the copies carry
     // other flags, and a third kind is a well-formed copy with other flags last, whose flags are kept.
@@ -594,6 +604,95 @@ class sam_stimulus;
           add_row(copy, stamp - 2);
         end
       endcase
+    end
+  endfunction
+
+  function int close_malformed_kind(int index, int row);
+    for (int i = 0; i + 2 < cfg.close_malformed_at.size(); i += 3) begin
+      if (cfg.close_malformed_at[i] == index && cfg.close_malformed_at[i+1] == row) return cfg.close_malformed_at[i+2];
+    end
+    return -1;
+  endfunction
+
+  // row item placed at a full stamp, ahead of the serial rule of add_row
+  function void add_row_at(sam_row_item item, longint full_stamp);
+    sam_stream_entry entry;
+    entry = new();
+    entry.item = item;
+    entry.stamp = full_stamp;
+    serial++;
+    pending.push_back(entry);
+  endfunction
+
+  // Copies placed against the close of a block. The stream is assumed in row order without skew,
+  // so the block's own rows end at stamp base + 255 and the next entries follow.
+  function void add_close_copies(int handle, int index, longint base);
+    sam_row_item copy;
+    sam_stream_entry entry;
+    int row;
+    int kind;
+    longint after_rows;
+    after_rows = (base + NUM_ROWS) * 4096;
+
+    // Copy with other bytes behind the block's rows, cut by a flush at a chosen beat
+    for (int i = 0; i + 3 < cfg.cut_at.size(); i += 4) begin
+      if (cfg.cut_at[i] != index) continue;
+      row = cfg.cut_at[i+1];
+      copy = row_of(handle, index, row);
+      for (int c = 0; c < NUM_COLS; c++) copy.data[c] = 8'(sam_rand::range(0, 255));
+      copy.packed_beats = 1'b1;
+      entry = new();
+      entry.marker = MARK_FLUSH;
+      entry.value = cfg.cut_at[i+2];
+      entry.values.push_back(cfg.cut_at[i+3]);
+      entry.stamp = after_rows - 3;
+      pending.push_back(entry);
+      add_row_at(copy, after_rows - 2);
+    end
+
+    // The withheld row sent last and malformed closes the block, and a well-formed copy follows at once
+    for (int i = 0; i + 2 < cfg.close_malformed_at.size(); i += 3) begin
+      if (cfg.close_malformed_at[i] != index) continue;
+      row = cfg.close_malformed_at[i+1];
+      kind = cfg.close_malformed_at[i+2];
+      copy = row_of(handle, index, row);
+      copy.packed_beats = 1'b1;
+      case (kind)
+        0: begin
+          copy.form = FORM_BAD_KEEP;
+          copy.form_beat = BEATS_PER_ROW - 1;
+        end
+        1: begin
+          copy.form = FORM_BAD_KEEP;
+          copy.form_beat = 3;
+          copy.keep_value = 16'hFFF0;
+        end
+        default: begin
+          copy.form = FORM_SHORT;
+          copy.form_beat = 5;
+        end
+      endcase
+      add_row_at(copy, after_rows - 2);
+      copy = row_of(handle, index, row);
+      copy.packed_beats = 1'b1;
+      copy.gap_before = 0;
+      add_row_at(copy, after_rows - 1);
+    end
+
+    // Exact copy a chosen number of idle cycles behind the row that closes the block: its 256th
+    // row, or the first row of the entry two on when a row is withheld
+    for (int i = 0; i + 2 < cfg.behind_at.size(); i += 3) begin
+      bit whole;
+      if (cfg.behind_at[i] != index) continue;
+      row = cfg.behind_at[i+1];
+      copy = new(number_of(index), row);
+      copy.block_index = index;
+      for (int c = 0; c < NUM_COLS; c++) copy.data[c] = 8'(sm_sent_byte(handle, row, c));
+      copy.packed_beats = 1'b1;
+      copy.gap_before = cfg.behind_at[i+2];
+      whole = 1'b1;
+      for (int r = 0; r < NUM_ROWS; r++) if (sm_row_state(handle, r) == SM_ROW_MISSING) whole = 1'b0;
+      add_row_at(copy, whole ? after_rows - 1 : (base + 2 * NUM_ROWS) * 4096 + 4095);
     end
   endfunction
 
