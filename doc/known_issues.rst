@@ -54,6 +54,36 @@ M49 hold them.
        cycles after it. Blocks 100 to 162 meet both. This run timed the rule
        to the first column job, before the rule was timed to the context's
        request, and was not run again
+   * - ``top/flushcutdup``
+     - A second copy of a row cut by CTRL.FLUSH does not end as the row's
+       latest copy in ingest. The row status table and the block record keep
+       the first copy while the buffer holds the cut copy's first beats, so
+       every block of the test ends FAILED at h = 2 with eps 1 and one missing
+       row, where the reference has the cut row missing, eps 2 and the block
+       clean with the data written. The held syndromes differ from the buffer
+       from the first column pass on
+   * - ``top/flushcutdead``
+     - The same fault with tracks 3, 9, 17 and 30 dead. Block 1511 is decoded
+       at eps 32 and ends FAILED with 5,002 user bytes different from the
+       reference, which leaves it UNDECODED at eps 33
+   * - ``top/latebehind``
+     - An exact late row whose first beat comes 0 to 7 idle cycles after the
+       row that closes its block is not staged, because the staging window
+       opens only on the close that the ingest walk reports several cycles
+       later. Blocks 1711 to 1715 end FAILED with REDECODED clear and no
+       second decode, where the reference stages row 100 and decodes each
+       block again clean with the data written
+   * - ``top/closemalformed``
+     - The ingest checker's ``a_close_margin`` (``g_close_margin[4]``) fails
+       at cycle 7,441 on block 1600, which a malformed row closes. The walk
+       reports such a close five cycles after the row's last flag-table
+       write, one cycle sooner than the checker allows, and the failure
+       stops the run
+   * - ``top/closemalformedstaged``
+     - Fails at the same assertion as ``top/closemalformed``, at cycle
+       7,723. With the assertion met, the exact copy that follows the malformed closing row
+       in the next cycle is not staged (CNT_STAGED 0, expected 3), by the
+       fault of ``top/latebehind``
    * - ``mutant/M37``
      - The reset value of the flag beat valid in ``rtl/ing/sam_ing_flag.sv``
        set to 1 survives ``make test-unit-ing``. The extra load of the pair
