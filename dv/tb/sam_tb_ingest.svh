@@ -18,6 +18,7 @@ class sam_ingest_model;
   int missing_rows;
   int rows_reported;
   int rows_cut_by_flush;
+  int cut_copies;
   int flushes;
   int flushes_two_open;
 
@@ -57,6 +58,7 @@ class sam_ingest_model;
     malformed_rows = 0;
     missing_rows = 0;
     rows_reported = 0;
+    cut_copies = 0;
     lowest_window_exact = -1;
     dead_ever = '0;
     for (int t = 0; t < NUM_TRACKS; t++) begin
@@ -188,7 +190,8 @@ class sam_ingest_model;
 
   // late row, kept with the newest closed block of its number for the staging rule
   function void late_row(int unsigned number, int row, bit flag, bit well_formed,
-                         ref byte unsigned bytes[NUM_COLS], input flag_map_t flags);
+                         ref byte unsigned bytes[NUM_COLS], input flag_map_t flags,
+                         input longint unsigned t_first = 0, input int idle_before = -1);
     sam_late_row item;
     late_rows++;
     for (int i = opened.size() - 1; i >= 0; i--) begin
@@ -200,10 +203,29 @@ class sam_ingest_model;
       item.well_formed = well_formed;
       item.flags = flags;
       item.t_arrive = cycle_now;
+      item.t_first = t_first;
+      item.idle_before = idle_before;
+      if (cfg.verbose > 0 || cfg.behind_at.size() > 0 || cfg.close_malformed_at.size() > 0) begin
+        sam_report::note($sformatf(
+                         "ingest: late row %0d of block %0d, first beat %0d cycles after the block closed and %0d idle cycles after the previous row",
+                         row, number, t_first - opened[i].t_close, idle_before));
+      end
       for (int col = 0; col < NUM_COLS; col++) item.data[col] = bytes[col];
       opened[i].late.push_back(item);
       break;
     end
+  endfunction
+
+  // A copy cut by a flush is the latest copy of its row and not well-formed, so the row is missing.
+  // A cut first copy leaves the row unseen, as before.
+  function void row_cut(sam_block_rec rec, int row);
+    if (rec.closed || !rec.seen[row]) return;
+    dup_rows++;
+    cut_copies++;
+    rec.duplicate = 1'b1;
+    rec.arrived[row] = 1'b0;
+    if (cfg.verbose > 0 || cfg.cut_at.size() > 0)
+      sam_report::note($sformatf("ingest: copy of row %0d of block %0d cut by a flush", row, rec.number));
   endfunction
 
   // end of a row that was not late
