@@ -1020,6 +1020,24 @@ Top-level tests
        cycles, and two held blocks with HOLD = 2
    * - stagedclean
      - Rows staged for blocks that end clean, no re-decode
+   * - latebehind
+     - An exact copy of a bad row sent 0 to 7 idle cycles after the last beat
+       of its block's 256th row, and right behind the first row of block
+       N+2 that closes a block whose dead tracks were withheld. Each copy is
+       staged and its block decoded again clean
+   * - flushcutdup
+     - Rows 0 to 254 of eight blocks, then a second copy of a row with other
+       bytes cut by CTRL.FLUSH at beats 1 to 10, paused or in the flush's own
+       cycle, with ACCUM.ENABLE 1 and 0. The row is missing, CNT_DUP counts
+       the copy and an accumulated block falls back as for a duplicate
+   * - flushcutdead
+     - The cut copy of row 56 in a block with four dead tracks and row 3
+       withheld, so eps is 33 and the block ends UNDECODED
+   * - closemalformed, closemalformedstaged
+     - Row 128 withheld, then sent last and malformed (TKEEP 0xFFFF on beat
+       10, TKEEP 0xFFF0 on beat 3, TLAST on beat 5), with a well-formed copy
+       on the next beat, at HOLD = 0 and at its reset value, where the copy
+       is staged
    * - linerate8
      - Eight blocks of the line-rate correction run
    * - throughput
