@@ -677,8 +677,9 @@ Checks outside CI or incomplete
    * - Hand-over and sparse pass
      - ``make test-unit-csyn`` passes with the accumulator stand-in and with
        the accumulators, and the four rows of the pass whose lines moved
-       (M21, M60, M81 and M82) are killed. No mutant row has been drawn over
-       the new lines, no proof covers the hand-over or the sparse pass, and
+       (M21, M60, M81 and M82) are killed, as are M135 to M137, drawn over
+       the pipelined scanners of the sparse pass. No proof covers the
+       hand-over or the sparse pass, and
        no top-level test runs them, because the sequencer does not yet start
        a pass with ``start_accum``. Synthesis of the sparse pass alone meets
        2,222 ps with +23.4 ps (``make synth-unit-csyn_sparse``), a thin
@@ -686,7 +687,10 @@ Checks outside CI or incomplete
        of the whole ``sam_csyn`` with the hand-over and the accumulators has
        not been run.
    * - Mutants
-     - ``make mutants`` runs in CI over the twelve units and their 88 rows.
+     - ``make mutants`` runs in CI over the twelve units and their 131 rows.
+       M129 to M137 were drawn over the lines changed for the row cut by a
+       flush, the early closing slots and the pipelined scanners of the
+       sparse pass, and their run killed all nine.
        M74 to M91 were drawn over the lines changed for per-slot corrections,
        the deadline rule and the third bank, and their run killed 17 of 18.
        M40 left the table because its line is gone. M76, the default of the

@@ -3221,6 +3221,10 @@ byte flags, the registered APB read and the queue timing since the release.
 Seed 24 drew M55 to M72 over ing, csyn, seq, buf, csr and fmt from the lines
 changed for combining two reads, the row flag store, the buffer arbitration
 and the rewrite queue.
+The default seed, 20, drew M129 to M137 over ing, seq and csyn from the lines
+changed for the row cut by a flush, the closing slots that ingest names for
+the staging window and the pipelined scanners of the sparse pass. Their unit
+tests kill all nine, which leaves 131 rows in the table.
 Numbers of rows that left the table are never used again. A row leaves the
 table only if its mutant does not build or its line is gone
 (``scripts/mutants.py prune``).
