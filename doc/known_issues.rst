@@ -203,6 +203,18 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Staging abort on a flush in write mode
+     - A flush in the middle of a write-mode row can raise the staging
+       store's abort from a row-stage bit left over from read mode. The abort
+       only clears a reservation bit of an entry that no row holds, so no
+       output changes. It was found by reading ingest, and no test shows it
+   * - Zero check of combined blocks
+     - The probe checks at a slot's first decode start that its missing rows
+       read zero in the buffer. A combined block whose re-read was decoded
+       before the combine is not checked by the probe at the combine's
+       decode start. The scoreboard's check that a combine pass writes each
+       missing row once as zeros runs there, and the block's content is
+       matched to the model
    * - Tests timed against the full syndrome pass
      - ``rewrite``, ``stagedclean``, ``hold0``, ``holdmax``, ``holdslots``,
        ``holdstress``, ``trail``, ``ctxtrail``, ``ctxreuse``, ``ctxredo``,
