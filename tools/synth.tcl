@@ -53,10 +53,54 @@ foreach cell [get_cells *] {
   set area [expr {$area + [get_property $cell area]}]
 }
 puts $report "area_um2 [format %.1f $area]"
+
+# Add the worst slack at the ports, for the port budgets
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_name $port] ne "rst_n"} {
+    lappend data_inputs $port
+  }
+}
+proc worst_port_slack {ports} {
+  set worst 1e30
+  foreach port $ports {
+    set worst [expr {min($worst, [get_property $port slack_max])}]
+  }
+  if {$worst > 1e29} {
+    return none
+  }
+  return [format %.1f $worst]
+}
+puts $report "output_port_slack_ps [worst_port_slack [all_outputs]]"
+puts $report "input_port_slack_ps [worst_port_slack $data_inputs]"
+puts $report "reset_port_slack_ps [worst_port_slack [get_ports -quiet rst_n]]"
 close $report
 report_results
 report_cell_usage
 report_checks -path_count 5 -digits 1
+
+# Show the latest paths to the outputs, from the inputs and through the unit
+puts "port paths:"
+report_checks -to [all_outputs] -path_count 10 -format end -digits 1
+report_checks -to [all_outputs] -digits 1
+if {[llength $data_inputs] > 0} {
+  report_checks -from $data_inputs -path_count 10 -format end -digits 1
+  report_checks -from $data_inputs -digits 1
+  report_checks -from $data_inputs -to [all_outputs] -digits 1
+  puts "inputs to outputs:"
+  report_checks -from $data_inputs -to [all_outputs] -path_count 100000 -format end -digits 1
+}
+if {[llength [get_ports -quiet rst_n]] > 0} {
+  puts "reset to outputs:"
+  report_checks -from [get_ports rst_n] -to [all_outputs] -path_count 100000 -format end -digits 1
+}
+puts "registers to outputs:"
+report_checks -from [all_registers -clock_pins] -to [all_outputs] -path_count 100000 -format end -digits 1
+if {[llength $data_inputs] > 0} {
+  puts "inputs to registers:"
+  report_checks -from $data_inputs -to [all_registers -data_pins] -path_count 5000 -format end -digits 1
+}
+puts "end of port paths"
 
 # List every failing endpoint, one line each, for the grouping in synth.sh
 puts "failing endpoints:"
