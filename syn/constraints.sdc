@@ -31,41 +31,98 @@ set arrival_default 900
 # A unit that passes a signal through its logic to an output (a ready from a request, a
 # descriptor field from a slot number) needs the arrival of the output to follow that of the
 # input by the logic between them plus the top-level wire. Such outputs arrive later, and the
-# inputs that feed them, like the reset and the register fields, earlier. A name stands for the
-# same signal on both sides of an interface.
-set arrival_by_port {
+# inputs that feed them earlier. A name stands for the same signal on both sides of an
+# interface, and the buffer's clients take the buffer's names. The first matching name counts,
+# so exact names go ahead of patterns.
+set arrival_by_port {}
+
+# Reset and register fields, which reach outputs through logic in several units
+lappend arrival_by_port {*}{
   rst_n 600
   cfg.* 600
   ctx.prio 600
+}
+
+# Write path through the buffer. The buffer passes the reset to ing_port.req_ready within about
+# 170 ps. The formatter turns that ready into wrow.ready and into its own request within 50 ps,
+# and the reset reaches the request within 370 ps. The buffer then weighs that request against
+# the syndrome, combine and drain ports, whose readies go back to their clients within 470 ps of
+# a request. The buffer's address decode needs the ingest slot by 810 ps.
+lappend arrival_by_port {*}{
+  ing_port.req_ready 900
+  ing_port.req_valid 1100
+  ing_port.req_slot 750
+  wrow.ready 1150
+  wrow.* 700
+  *.req_ready 1450
+}
+
+# Slot bus. The sequencer turns the allocated block number into the descriptor within about
+# 1,000 ps and the allocation itself within 300 ps. The allocation leaves ingest at about 1,150 ps.
+lappend arrival_by_port {*}{
   slot.alloc_block 500
   slot.release_slot 400
-  slot.alloc 1200
-  slot.close_* 950
+  slot.alloc 1290
+  slot.close_* 1000
   slot.drop 1150
   slot.stage_open 1000
+  desc.desc 1700
+  desc.ready 1000
+}
+
+# Registered fields that the solver and the sequencer decode deeply, sent early
+lappend arrival_by_port {*}{
+  ctx.erase_map 800
+  row_corr.ctx 700
+  corr_syn.ctx 700
+  corr_buf.ctx 700
+}
+
+# Readies and status that follow a request or a key through the receiving unit
+lappend arrival_by_port {*}{
   key.* 1150
   stat.kes_active 1800
   stat.chf_active 1800
-  wrow.* 700
-  *.req_ready 1450
   rflag.wr_ready 1250
   rflag.rd_ready 1250
   stage.rd_ready 1250
   job.ready 1100
   rowjob.ready 1100
-  desc.desc 1650
-  desc.ready 1000
   rd_tready 1100
   pready 1100
+}
+
+# Buffer ports as each client names them
+set port_alias {
+  sam_ing buf_port ing_port
+  sam_fmt buf_wr ing_port
+  sam_fmt buf_rd drain_port
+  sam_out buf_port drain_port
+  sam_csyn buf_port syn_port
 }
 
 # Earliest change at a port, after the clock edge
 set arrival_min 20
 
+# Name of the unit, which synthesis returns as an object and layout as a string
+proc design_name {} {
+  set design [current_design]
+  if {[catch {get_name $design} name]} {
+    return $design
+  }
+  return $name
+}
+set unit_design [design_name]
+
 # Find the arrival of each port, the first matching name counting
 proc port_arrival {port} {
   set name [get_name $port]
   regsub {\[[0-9]+\]$} $name {} name
+  foreach {unit client buffer} $::port_alias {
+    if {$unit eq $::unit_design && [string match "$client.*" $name]} {
+      set name $buffer[string range $name [string length $client] end]
+    }
+  }
   foreach {pattern arrival} $::arrival_by_port {
     if {[string match $pattern $name]} {
       return $arrival
