@@ -1815,3 +1815,111 @@ rtl/ram/models are the project's own: one parameterized model
 (sam_ram_macro_model) behind a thin wrapper per macro, which keeps the macro's
 name and pins for the layout. Their read data is defined only in the cycle
 after a read.
+
+Timing constraints
+------------------
+
+The design runs on one clock of 2,222 ps with 20 ps of uncertainty.
+syn/constraints.sdc constrains the whole design and every unit alone, and the
+units are laid out one at a time. Each signal between two units is given one
+arrival time, counted from the clock edge at the registers. The receiving unit
+takes it as its maximum input delay, and the driving unit must reach its port
+100 ps before it, which leaves room for the top-level wire and the mode
+multiplexers. The two budgets of a signal therefore add up to the period less
+the uncertainty, and a path that passes through both layouts meets the clock.
+Every port may change 20 ps after the edge at the earliest. Port delays count
+from a virtual clock whose source latency is the expected insertion delay of
+the unit's clock tree in layout (``IO_CLOCK_LATENCY`` in syn/config.mk, 150 ps,
+and 450 ps for the buffer), and synthesis takes both clocks as ideal. Inputs are
+driven by a BUFx2 cell and outputs load 3 fF.
+
+Most signals arrive at 900 ps, because the units do more logic behind their
+inputs than in front of their outputs. When a unit computes an output from an
+input in the same cycle, the output arrives later than the input by the logic
+between them plus the 100 ps of wire, so such a chain steps through the units.
+The buffer's clients name their buffer ports after themselves (``buf_port``,
+``buf_wr``, ``buf_rd``), and the constraints map those names to the buffer's
+own (``ing_port``, ``syn_port``, ``drain_port``) so that both ends of a buffer
+port get the same arrival.
+
+The longest chain is the write path. The buffer drives ``ing_port.req_ready``
+from the reset alone. The formatter turns that ready into ``wrow.ready`` for
+the encoder and into its own request, and the buffer weighs the request
+against the other three ports to form their readies, which go to the syndrome
+store, the drain and the formatter's read port. The whole-design synthesis
+times such chains in one piece.
+
+.. list-table:: Arrivals other than 900 ps
+   :header-rows: 1
+
+   * - Signal
+     - Arrival (ps)
+     - Reason
+   * - ``rst_n``, ``cfg.*``, ``ctx.prio``
+     - 600
+     - Reach outputs through logic in several units
+   * - ``ing_port.req_ready``
+     - 900
+     - Taken from the reset in the buffer, within about 170 ps
+   * - ``ing_port.req_valid``
+     - 1,100
+     - The formatter's request follows the buffer's ready within 50 ps and
+       the reset within 370 ps
+   * - ``ing_port.req_slot``
+     - 750
+     - Decoded into macro addresses in the buffer, needed by about 810 ps
+   * - ``wrow.ready``
+     - 1,150
+     - The formatter computes it from ``ing_port.req_ready`` within 50 ps
+   * - Other ``wrow`` fields
+     - 700
+     - The formatter passes them on to its buffer request
+   * - Other ``req_ready``
+     - 1,450
+     - The buffer's arbitration takes up to 470 ps from a request, and ingest
+       forms the row syndrome readies from the requests
+   * - ``slot.alloc_block``
+     - 500
+     - The sequencer turns it into the descriptor within about 1,000 ps
+   * - ``slot.release_slot``
+     - 400
+     - Sent from a register and decoded across the slot's staging entries
+   * - ``slot.alloc``
+     - 1,290
+     - Leaves ingest at about 1,150 ps
+   * - ``slot.close_*``
+     - 1,000
+     - Leave ingest at about 900 ps
+   * - ``slot.drop``
+     - 1,150
+     - Leaves ingest at about 1,000 ps
+   * - ``slot.stage_open``
+     - 1,000
+     - The sequencer computes it from ``cfg.hold_cycles`` within 220 ps
+   * - ``desc.desc``
+     - 1,700
+     - The sequencer computes it from the slot bus in the same cycle
+   * - ``desc.ready``
+     - 1,000
+     - The drain computes it from the reset
+   * - ``ctx.erase_map``
+     - 800
+     - Sent from a register and needed by the solver's start logic
+   * - ``row_corr.ctx``, ``corr_syn.ctx``, ``corr_buf.ctx``
+     - 700
+     - Sent from a register and needed by the sequencer's anchor update
+   * - ``key.*``
+     - 1,150
+     - The solver computes the key from ``ctx.prio`` within about 310 ps
+   * - ``stat.kes_active``, ``stat.chf_active``
+     - 1,800
+     - Follow a job or a key through the solver and the Chien search
+   * - ``rflag.wr_ready``, ``rflag.rd_ready``, ``stage.rd_ready``
+     - 1,250
+     - Ingest computes them from the request's slot or index within 190 ps
+   * - ``job.ready``, ``rowjob.ready``
+     - 1,100
+     - The row unit computes it from ``job.ctx`` within 80 ps
+   * - ``rd_tready``, ``pready``
+     - 1,100
+     - Computed from the reset in ingest and in the register block
