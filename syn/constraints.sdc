@@ -47,11 +47,14 @@ lappend arrival_by_port {*}{
 # 170 ps. The formatter turns that ready into wrow.ready and into its own request within 50 ps,
 # and the reset reaches the request within 370 ps. The buffer then weighs that request against
 # the syndrome, combine and drain ports, whose readies go back to their clients within 470 ps of
-# a request. The buffer's address decode needs the ingest slot by 810 ps.
+# a request. The drain port's ready, which weighs all three other ports, gets the most room,
+# because its clients have time behind it. The buffer's address decode needs the ingest slot by
+# 810 ps.
 lappend arrival_by_port {*}{
   ing_port.req_ready 900
   ing_port.req_valid 1100
   ing_port.req_slot 750
+  drain_port.req_ready 1550
   wrow.ready 1150
   wrow.* 700
   *.req_ready 1450
@@ -70,9 +73,12 @@ lappend arrival_by_port {*}{
   desc.ready 1000
 }
 
-# Registered fields that the solver and the sequencer decode deeply, sent early
+# Registered fields that the solver and the sequencer decode deeply, and the row job's context,
+# which the row unit turns into its ready, sent early
 lappend arrival_by_port {*}{
   ctx.erase_map 800
+  job.ctx 800
+  rowjob.ctx 800
   row_corr.ctx 700
   corr_syn.ctx 700
   corr_buf.ctx 700
