@@ -1868,6 +1868,10 @@ times such chains in one piece.
    * - ``ing_port.req_slot``
      - 750
      - Decoded into macro addresses in the buffer, needed by about 810 ps
+   * - ``drain_port.req_ready``
+     - 1,550
+     - Weighs the requests of all three other buffer ports, and its clients
+       have time to spare behind it
    * - ``wrow.ready``
      - 1,150
      - The formatter computes it from ``ing_port.req_ready`` within 50 ps
@@ -1905,6 +1909,9 @@ times such chains in one piece.
    * - ``ctx.erase_map``
      - 800
      - Sent from a register and needed by the solver's start logic
+   * - ``job.ctx``, ``rowjob.ctx``
+     - 800
+     - Sent from a register, and the row unit computes its ready from it
    * - ``row_corr.ctx``, ``corr_syn.ctx``, ``corr_buf.ctx``
      - 700
      - Sent from a register and needed by the sequencer's anchor update
