@@ -1825,8 +1825,9 @@ units are laid out one at a time. Each signal between two units is given one
 arrival time, counted from the clock edge at the registers. The receiving unit
 takes it as its maximum input delay, and the driving unit must reach its port
 100 ps before it, which leaves room for the top-level wire and the mode
-multiplexers. The two budgets of a signal therefore add up to the period less
-the uncertainty, and a path that passes through both layouts meets the clock.
+multiplexers. The driver's share, the wire and the receiver's share of a
+signal therefore add up to the period less the uncertainty, and a path that
+passes through both layouts meets the clock.
 Every port may change 20 ps after the edge at the earliest. Port delays count
 from a virtual clock whose source latency is the expected insertion delay of
 the unit's clock tree in layout (``IO_CLOCK_LATENCY`` in syn/config.mk, 150 ps,
