@@ -2,29 +2,154 @@
 
 # Clock at 450 MHz, in picoseconds
 set clock_period 2222
+set clock_uncertainty 20
 create_clock -name core_clock -period $clock_period [get_ports clk]
-set_clock_uncertainty 20 [get_clocks core_clock]
 
-# Port budgets, a fifth of the period at most
-set input_max 440
-set input_min 40
-set output_max 440
-set output_min 20
-
-# Inputs of a unit come from registers of its neighbours on the same clock tree, so the
-# earliest input change follows the clock by about the insertion delay. A layout run sets
-# IO_CLOCK_LATENCY to the delay that it expects. Against an ideal external clock, hold repair
-# would fill the wide inputs of a unit with buffers.
-set io_latency 0
-if {[info exists ::env(IO_CLOCK_LATENCY)]} {
-  set io_latency $::env(IO_CLOCK_LATENCY)
+# Port budgets
+# Every register of the design is taken to be clocked at the same time, IO_CLOCK_LATENCY after the
+# clock port of a unit in its own layout. Port delays therefore count from a virtual clock with
+# that source latency, so that a budget is measured from the registers' clock edge in synthesis
+# and in layout alike. Synthesis leaves the latency out and takes the clock as ideal.
+create_clock -name io_clock -period $clock_period
+set_clock_uncertainty $clock_uncertainty [all_clocks]
+if {[info exists ::env(IO_CLOCK_LATENCY)] && $::env(IO_CLOCK_LATENCY) > 0} {
+  set_clock_latency -source $::env(IO_CLOCK_LATENCY) [get_clocks io_clock]
 }
-set input_min [expr {min($input_min + $io_latency, $input_max)}]
 
-set data_inputs [all_inputs -no_clocks]
-set data_outputs [all_outputs]
+# A signal between two units is given one arrival time at the receiving port, counted from the
+# clock edge. The receiver takes it as its maximum input delay, and the driver must reach its port
+# 100 ps sooner, which leaves room for the top-level wire and the mode muxes. So the driver's
+# output delay and the receiver's input delay add up to the period less the uncertainty, plus
+# those 100 ps, on every interface.
+set top_wire 100
+set arrival_default 900
 
-set_input_delay -max $input_max -clock core_clock $data_inputs
-set_input_delay -min $input_min -clock core_clock $data_inputs
-set_output_delay -max $output_max -clock core_clock $data_outputs
-set_output_delay -min $output_min -clock core_clock $data_outputs
+# The default splits the period after 900 ps, because the units do more logic behind their inputs
+# than in front of their outputs. Synthesis under the old budgets of 440 ps on both sides gave up
+# to 1,700 ps from an input to a register (seq, buf, ing) and up to 1,400 ps from a register to an
+# output (ing), most outputs leaving within 1,000 ps.
+# A unit that passes a signal through its logic to an output (a ready from a request, a
+# descriptor field from a slot number) needs the arrival of the output to follow that of the
+# input by the logic between them plus the top-level wire. Such outputs arrive later, and the
+# inputs that feed them earlier. A name stands for the same signal on both sides of an
+# interface, and the buffer's clients take the buffer's names. The first matching name counts,
+# so exact names go ahead of patterns.
+set arrival_by_port {}
+
+# Reset and register fields, which reach outputs through logic in several units
+lappend arrival_by_port {*}{
+  rst_n 600
+  cfg.* 600
+  ctx.prio 600
+}
+
+# Write path through the buffer. The buffer passes the reset to ing_port.req_ready within about
+# 170 ps. The formatter turns that ready into wrow.ready and into its own request within 50 ps,
+# and the reset reaches the request within 370 ps. The buffer then weighs that request against
+# the syndrome, combine and drain ports, whose readies go back to their clients within 470 ps of
+# a request. The drain port's ready, which weighs all three other ports, gets the most room,
+# because its clients have time behind it. The buffer's address decode needs the ingest slot by
+# 810 ps.
+lappend arrival_by_port {*}{
+  ing_port.req_ready 900
+  ing_port.req_valid 1100
+  ing_port.req_slot 750
+  drain_port.req_ready 1550
+  wrow.ready 1150
+  wrow.* 700
+  *.req_ready 1450
+}
+
+# Slot bus. The sequencer turns the allocated block number into the descriptor within about
+# 1,000 ps and the allocation itself within 300 ps. The allocation leaves ingest at about 1,150 ps.
+lappend arrival_by_port {*}{
+  slot.alloc_block 500
+  slot.release_slot 400
+  slot.alloc 1290
+  slot.close_* 1000
+  slot.drop 1150
+  slot.stage_open 1000
+  desc.desc 1700
+  desc.ready 1000
+}
+
+# Registered fields that the solver and the sequencer decode deeply, and the row job's context,
+# which the row unit turns into its ready, sent early
+lappend arrival_by_port {*}{
+  ctx.erase_map 800
+  job.ctx 800
+  rowjob.ctx 800
+  row_corr.ctx 700
+  corr_syn.ctx 700
+  corr_buf.ctx 700
+}
+
+# Readies and status that follow a request or a key through the receiving unit
+lappend arrival_by_port {*}{
+  key.* 1150
+  stat.kes_active 1800
+  stat.chf_active 1800
+  rflag.wr_ready 1250
+  rflag.rd_ready 1250
+  stage.rd_ready 1250
+  job.ready 1100
+  rowjob.ready 1100
+  rd_tready 1100
+  pready 1100
+}
+
+# Buffer ports as each client names them
+set port_alias {
+  sam_ing buf_port ing_port
+  sam_fmt buf_wr ing_port
+  sam_fmt buf_rd drain_port
+  sam_out buf_port drain_port
+  sam_csyn buf_port syn_port
+}
+
+# Earliest change at a port, after the clock edge
+set arrival_min 20
+
+# Name of the unit, which synthesis returns as an object and layout as a string
+proc design_name {} {
+  set design [current_design]
+  if {[catch {get_name $design} name]} {
+    return $design
+  }
+  return $name
+}
+set unit_design [design_name]
+
+# Find the arrival of each port, the first matching name counting
+proc port_arrival {port} {
+  set name [get_name $port]
+  regsub {\[[0-9]+\]$} $name {} name
+  foreach {unit client buffer} $::port_alias {
+    if {$unit eq $::unit_design && [string match "$client.*" $name]} {
+      set name $buffer[string range $name [string length $client] end]
+    }
+  }
+  foreach {pattern arrival} $::arrival_by_port {
+    if {[string match $pattern $name]} {
+      return $arrival
+    }
+  }
+  return $::arrival_default
+}
+
+# Set the delays of each port
+set budget [expr {$clock_period - $clock_uncertainty + $top_wire}]
+foreach port [all_inputs -no_clocks] {
+  set arrival [port_arrival $port]
+  set_input_delay -max $arrival -clock io_clock $port
+  set_input_delay -min $arrival_min -clock io_clock $port
+}
+foreach port [all_outputs] {
+  set arrival [port_arrival $port]
+  set_output_delay -max [expr {$budget - $arrival}] -clock io_clock $port
+  set_output_delay -min [expr {-$arrival_min}] -clock io_clock $port
+}
+
+# Ports are driven by a small buffer and see a few fF beyond the port buffer
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 3.0 [all_outputs]
