@@ -62,13 +62,14 @@ lappend arrival_by_port {*}{
 
 # Slot bus. The sequencer turns the allocated block number into the descriptor within about
 # 1,000 ps and the allocation itself within 300 ps. The allocation leaves ingest at about 1,150 ps,
-# and so do the closing slots, which come from the same row classification and only set the
-# staging windows behind them.
+# and the closing slots about 100 ps later from the same row classification. They only set the
+# staging windows behind them. The staging block numbers leave sequencer registers.
 lappend arrival_by_port {*}{
   slot.alloc_block 500
   slot.release_slot 400
+  slot.stage_block 500
   slot.alloc 1290
-  slot.closing 1290
+  slot.closing 1400
   slot.close_* 1000
   slot.drop 1150
   slot.stage_open 1000
