@@ -43,6 +43,25 @@ lappend arrival_by_port {*}{
   ctx.prio 600
 }
 
+# Syndrome store. It answers a column request by looking the column up, about 430 ps from the
+# column to the ready, and the sequencer picks that column in its arbiter. The flag table's busy
+# slots reach the store's flag requests within about 180 ps, and the reset within 330 ps. A
+# re-pass start reaches the start ready within 80 ps. The combine port's request leaves the pass
+# state at about 900 ps, so its ready follows later than the other readies of the buffer, and
+# the row status writes of a pass leave at about 960 ps.
+lappend arrival_by_port {*}{
+  req.col 750
+  req.ready 1300
+  rflag.wr_busy 700
+  rflag.wr_valid 1050
+  rflag.rd_valid 1050
+  pass.start_redo 700
+  pass.start_ready 1000
+  cmb_port.req_valid 1000
+  cmb_port.req_ready 1550
+  rst_wr.* 1000
+}
+
 # Write path through the buffer. The buffer passes the reset to ing_port.req_ready within about
 # 170 ps. The formatter turns that ready into wrow.ready and into its own request within 50 ps,
 # and the reset reaches the request within 370 ps. The buffer then weighs that request against
@@ -62,15 +81,17 @@ lappend arrival_by_port {*}{
 
 # Slot bus. The sequencer turns the allocated block number into the descriptor within about
 # 1,000 ps and the allocation itself within 300 ps. The allocation leaves ingest at about 1,150 ps,
-# and the closing slots about 100 ps later from the same row classification. They only set the
-# staging windows behind them. The staging block numbers leave sequencer registers.
+# and the closing slots about 150 ps later from the same row classification. They only set the
+# staging windows behind them. The staging block numbers and the release leave sequencer
+# registers. The close reports leave the walk's queue head at about 1,030 ps.
 lappend arrival_by_port {*}{
   slot.alloc_block 500
   slot.release_slot 400
+  slot.release_valid 400
   slot.stage_block 500
   slot.alloc 1290
-  slot.closing 1400
-  slot.close_* 1000
+  slot.closing 1450
+  slot.close_* 1100
   slot.drop 1150
   slot.stage_open 1000
   desc.desc 1700
