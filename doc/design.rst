@@ -1942,15 +1942,48 @@ times such chains in one piece.
    * - ``slot.alloc_block``
      - 500
      - The sequencer turns it into the descriptor within about 1,000 ps
-   * - ``slot.release_slot``
+   * - ``slot.release_slot``, ``slot.release_valid``
      - 400
      - Sent from a register and decoded across the slot's staging entries
+   * - ``slot.stage_block``
+     - 500
+     - Sent from a register and compared with the block of every late row
    * - ``slot.alloc``
      - 1,290
      - Leaves ingest at about 1,150 ps
+   * - ``slot.closing``
+     - 1,450
+     - Leaves ingest at about 1,300 ps, from the row classification, and
+       only sets the staging windows in the sequencer
    * - ``slot.close_*``
+     - 1,100
+     - Leave the walk's queue head in ingest at about 1,030 ps
+   * - ``req.col``
+     - 750
+     - Picked by the sequencer's arbiter, and looked up in the syndrome
+       store for its ready
+   * - ``req.ready``
+     - 1,300
+     - The syndrome store computes it from ``req.col`` within about 430 ps
+   * - ``rflag.wr_busy``
+     - 700
+     - Formed in ingest from its registered flag write
+   * - ``rflag.wr_valid``, ``rflag.rd_valid``
+     - 1,050
+     - The syndrome store computes them from ``rflag.wr_busy`` within about
+       180 ps and from the reset within 330 ps
+   * - ``pass.start_redo``, ``pass.start_ready``
+     - 700, 1,000
+     - The syndrome store computes the ready from the re-pass start within
+       80 ps
+   * - ``cmb_port.req_valid``, ``cmb_port.req_ready``
+     - 1,000, 1,550
+     - The combine port's request leaves the pass state at about 900 ps, and
+       the buffer weighs it against the other ports
+   * - ``rst_wr.*``
      - 1,000
-     - Leave ingest at about 900 ps
+     - The row status writes of a pass leave the syndrome store at about
+       960 ps
    * - ``slot.drop``
      - 1,150
      - Leaves ingest at about 1,000 ps
