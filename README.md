@@ -175,7 +175,7 @@ targets are given beside them.
 | Row flag bits read by one syndrome pass | 109,824 (one 39-bit word per buffer word), 720,896 before the store was rebuilt | no target set | `make test-unit-csyn` |
 | Chien cycles per column | 16 | 16 | `make test-unit-coldec` |
 | Syndrome pass | 2,834 cycles | 2,816 plus a tail | `make test-unit-csyn` |
-| Hand-over of accumulated syndromes, with the sparse pass | 179 cycles with no missing row and no flag, 276 with 10 missing rows, 699 with flags in every slice | 200, plus 11 per missing row, 1 per flag word read and 16 per slice with flags | `make test-unit-csyn` |
+| Hand-over of accumulated syndromes, with the sparse pass | 179 cycles with no missing row and no flag, 277 with 10 missing rows, 703 with flags in every slice | 200, plus 11 per missing row, 1 per flag word read and 16 per slice with flags | `make test-unit-csyn` |
 | Drain of one block | 2,464 cycles for 2,422 beats | one beat per cycle | `make test-unit-out` |
 | Line and branch coverage of the RTL | 99.4% of lines (4,296 of 4,324), 98.8% of branches (1,534 of 1,552), and 177 of the 185 cover points of the test plan hit. The other 8, of the two decode contexts, are reachable but waived, as the known issues list | 90%, every cover point | `make coverage` |
 
