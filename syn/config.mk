@@ -40,9 +40,18 @@ export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 2
 endif
 
-# The buffer spans 66 macros, and its clock tree is about three times as deep
+# The port delays take every register of the design as clocked at the same time, so a unit
+# whose clock tree is deeper must expect its ports' clock as late as its own registers. The
+# buffer spans 66 macros, ingest and the encoder have tall or wide cores with 12 and 32 macros,
+# and their trees reached about 450, 510 and 390 ps in their layouts.
 ifeq ($(UNIT),buf)
 export IO_CLOCK_LATENCY = 450
+endif
+ifeq ($(UNIT),ing)
+export IO_CLOCK_LATENCY = 500
+endif
+ifeq ($(UNIT),enc)
+export IO_CLOCK_LATENCY = 380
 endif
 
 # The flag store macros of the syndrome store need 50 ps of hold on their write data, and
