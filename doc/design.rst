@@ -1942,12 +1942,13 @@ times such chains in one piece.
    * - ``slot.alloc_block``
      - 500
      - The sequencer turns it into the descriptor within about 1,000 ps
-   * - ``slot.release_slot``, ``slot.release_valid``
+   * - ``slot.release_slot``
      - 400
      - Sent from a register and decoded across the slot's staging entries
-   * - ``slot.stage_block``
+   * - ``slot.release_valid``, ``slot.stage_block``
      - 500
-     - Sent from a register and compared with the block of every late row
+     - Sent from registers and compared with the tags of every staging
+       entry and the block of every late row
    * - ``slot.alloc``
      - 1,290
      - Leaves ingest at about 1,150 ps

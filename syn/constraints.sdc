@@ -87,7 +87,7 @@ lappend arrival_by_port {*}{
 lappend arrival_by_port {*}{
   slot.alloc_block 500
   slot.release_slot 400
-  slot.release_valid 400
+  slot.release_valid 500
   slot.stage_block 500
   slot.alloc 1290
   slot.closing 1450
