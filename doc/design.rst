@@ -2018,6 +2018,7 @@ times such chains in one piece.
    * - ``job.ready``, ``rowjob.ready``
      - 1,100
      - The row unit computes it from ``job.ctx`` within 80 ps
-   * - ``rd_tready``, ``pready``
+   * - ``rd_tready``, ``hin_tready``, ``vfy_tready``, ``pready``
      - 1,100
-     - Computed from the reset in ingest and in the register block
+     - Computed from the reset in ingest, the encoder, the formatter and the
+       register block

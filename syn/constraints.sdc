@@ -120,6 +120,8 @@ lappend arrival_by_port {*}{
   job.ready 1100
   rowjob.ready 1100
   rd_tready 1100
+  hin_tready 1100
+  vfy_tready 1100
   pready 1100
 }
 
