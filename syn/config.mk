@@ -43,9 +43,9 @@ endif
 # The port delays take every register of the design as clocked at the same time, so a unit
 # whose clock tree is deeper must expect its ports' clock as late as its own registers. The
 # buffer spans 66 macros, ingest and the encoder have tall or wide cores with 12 and 32 macros,
-# and their trees reached about 450, 510 and 390 ps in their layouts.
+# and their trees reached about 410, 510 and 390 ps in their layouts.
 ifeq ($(UNIT),buf)
-export IO_CLOCK_LATENCY = 450
+export IO_CLOCK_LATENCY = 410
 endif
 ifeq ($(UNIT),ing)
 export IO_CLOCK_LATENCY = 500

@@ -171,10 +171,18 @@ foreach port [all_inputs -no_clocks] {
   set_input_delay -max $arrival -clock io_clock $port
   set_input_delay -min $arrival_min -clock io_clock $port
 }
+# The receiving unit's registers are clocked at the fast corner about half the expected insertion
+# delay after the edge, as the unit's own are, so an output holds only until then. Against the
+# full latency, hold repair at the fast corner would fill every output path with buffers.
+set io_latency 0
+if {[info exists ::env(IO_CLOCK_LATENCY)]} {
+  set io_latency $::env(IO_CLOCK_LATENCY)
+}
+set output_min [expr {$io_latency / 2 - $arrival_min}]
 foreach port [all_outputs] {
   set arrival [port_arrival $port]
   set_output_delay -max [expr {$budget - $arrival}] -clock io_clock $port
-  set_output_delay -min [expr {-$arrival_min}] -clock io_clock $port
+  set_output_delay -min $output_min -clock io_clock $port
 }
 
 # Ports are driven by a small buffer and see a few fF beyond the port buffer
