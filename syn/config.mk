@@ -43,7 +43,8 @@ endif
 # The port delays take every register of the design as clocked at the same time, so a unit
 # whose clock tree is deeper must expect its ports' clock as late as its own registers. The
 # buffer spans 66 macros, ingest and the encoder have tall or wide cores with 12 and 32 macros,
-# and their trees reached about 410, 510 and 390 ps in their layouts.
+# and their trees reached about 410, 510 and 390 ps in their layouts. The syndrome store's
+# tree drives 172,000 registers and reached about 650 ps.
 ifeq ($(UNIT),buf)
 export IO_CLOCK_LATENCY = 410
 endif
@@ -52,6 +53,9 @@ export IO_CLOCK_LATENCY = 500
 endif
 ifeq ($(UNIT),enc)
 export IO_CLOCK_LATENCY = 380
+endif
+ifeq ($(UNIT),csyn)
+export IO_CLOCK_LATENCY = 650
 endif
 
 # The flag store macros of the syndrome store need 50 ps of hold on their write data, and

@@ -48,7 +48,8 @@ lappend arrival_by_port {*}{
 # slots reach the store's flag requests within about 180 ps, and the reset within 330 ps. A
 # re-pass start reaches the start ready within 80 ps. The combine port's request leaves the pass
 # state at about 900 ps, so its ready follows later than the other readies of the buffer, and
-# the row status writes of a pass leave at about 960 ps.
+# the row status writes of a pass leave at about 960 ps. Ingest answers them with a ready that
+# it forms from its row status reads within about 100 ps.
 lappend arrival_by_port {*}{
   req.col 750
   req.ready 1300
@@ -59,6 +60,7 @@ lappend arrival_by_port {*}{
   pass.start_ready 1000
   cmb_port.req_valid 1000
   cmb_port.req_ready 1550
+  rst_wr.req_ready 1150
   rst_wr.* 1000
 }
 
