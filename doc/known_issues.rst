@@ -140,23 +140,18 @@ Missed targets
      - Measured
      - Reason
    * - Positive setup slack before buffering, whole design
-     - -1,056.3 ps on 38 endpoints (total -4,390.9 ps, 1,085,790 cells,
-       361,589.9 um2), layout estimate missed by 854 ps (``make synth``).
-       The best run of the RTL without accumulation gave -5.5 ps on 2
-       endpoints
-     - Four groups fail. The sparse pass of the syndrome store finds its
-       next missing row and its next flagged row with a 256-bit priority
-       encoder behind a one-hot clear in one cycle (``u_sparse.zero_left`` to
-       ``zero_row``, -1,056.3 ps, and ``u_sparse.rd_row`` to ``rd_row``,
-       -939.6 ps). It needs the pipelined find-first-set in 16-bit groups
-       that the other scans use. The register block's counters, five more of
-       them now, miss by 137.9 ps (``u_csr.counter``), and the formatter's
-       table into the rewrite queue's write pointer and live bits by 87.8 ps
-       (``u_fmt.u_table.s2_block``). The sparse pass alone met the clock by
-       23.4 ps in an earlier synthesis of that module by itself, and the
-       difference was not analysed. ``make synth-unit-csyn`` on the same RTL
-       gave -1,139.0 ps on the same paths. Two attempts at the clock were made on the RTL
-       without accumulation. None was made on these paths
+     - -39.3 ps on 4 endpoints (total -113.6 ps, 1,076,399 cells,
+       361,207.1 um2), layout estimate missed by 111 ps (``make synth``).
+       The run before it, with the chip's host and verify readies at the
+       default arrival, gave -65.5 ps on 2 endpoints
+     - One path inside the syndrome store's accumulator control
+       (``u_csyn.u_acc.u_ctrl.add_acc_q`` to ``tail_q``, -39.3 ps), which
+       met the clock in ``make synth-unit-csyn``, and the reset into three
+       chip outputs of the write channel (``rst_n`` to ``wr_tkeep``,
+       ``wr_tlast`` and ``wr_tvalid``, -35.8 to -18.0 ps), which the port
+       arrivals of the constraints leave 200 ps for. Two attempts were made
+       on the RTL with accumulation: the pipelined scans of the sparse pass,
+       and the port arrivals of the chip's readies
    * - Whole CI run within 3 CPU-hours
      - Not measured on the current tree. ``make test`` took 2,333 s wall and
        11,942 s of CPU on 8 cores in a run beside other builds and
@@ -691,13 +686,12 @@ Checks outside CI or incomplete
        the accumulators, and the four rows of the pass whose lines moved
        (M21, M60, M81 and M82) are killed, as are M135 to M137, drawn over
        the pipelined scanners of the sparse pass. No proof covers the
-       hand-over or the sparse pass, and
-       no top-level test runs them, because the sequencer does not yet start
-       a pass with ``start_accum``. Synthesis of the sparse pass alone meets
-       2,222 ps with +23.4 ps (``make synth-unit-csyn_sparse``), a thin
-       margin on the 256-bit priority encoder of the missing rows. Synthesis
-       of the whole ``sam_csyn`` with the hand-over and the accumulators has
-       not been run.
+       hand-over or the sparse pass. The top-level accumulation tests run
+       both. Synthesis of the sparse pass alone meets 2,222 ps with +305.8 ps
+       (``make synth-unit-csyn_sparse``). ``make synth-unit-csyn`` met the
+       clock with +161.3 ps under the port budgets of 440 ps, and gives
+       -64.6 ps under the port arrivals of the constraints, on the row status
+       writes of a pass (``rst_wr.req_s2``), before its layout
    * - Mutants
      - ``make mutants`` runs in CI over the twelve units and their 131 rows.
        M129 to M137 were drawn over the lines changed for the row cut by a
