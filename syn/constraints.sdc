@@ -49,7 +49,7 @@ lappend arrival_by_port {*}{
 # re-pass start reaches the start ready within 80 ps. The combine port's request leaves the pass
 # state at about 900 ps, so its ready follows later than the other readies of the buffer, and
 # the row status writes of a pass leave at about 960 ps. Ingest answers them with a ready that
-# it forms from its row status reads within about 100 ps.
+# it forms from the row status read request, about 260 ps behind it across its tall core.
 lappend arrival_by_port {*}{
   req.col 750
   req.ready 1300
@@ -60,7 +60,7 @@ lappend arrival_by_port {*}{
   pass.start_ready 1000
   cmb_port.req_valid 1000
   cmb_port.req_ready 1550
-  rst_wr.req_ready 1150
+  rst_wr.req_ready 1350
   rst_wr.* 1000
 }
 
