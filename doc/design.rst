@@ -1981,7 +1981,11 @@ times such chains in one piece.
      - 1,000, 1,550
      - The combine port's request leaves the pass state at about 900 ps, and
        the buffer weighs it against the other ports
-   * - ``rst_wr.*``
+   * - ``rst_wr.req_ready``
+     - 1,350
+     - Ingest forms it from the row status read request about 260 ps after
+       it, across its tall core
+   * - Other ``rst_wr`` fields
      - 1,000
      - The row status writes of a pass leave the syndrome store at about
        960 ps
