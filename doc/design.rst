@@ -1884,11 +1884,15 @@ takes it as its maximum input delay, and the driving unit must reach its port
 multiplexers. The driver's share, the wire and the receiver's share of a
 signal therefore add up to the period less the uncertainty, and a path that
 passes through both layouts meets the clock.
-Every port may change 20 ps after the edge at the earliest. Port delays count
-from a virtual clock whose source latency is the expected insertion delay of
-the unit's clock tree in layout (``IO_CLOCK_LATENCY`` in syn/config.mk, 150 ps,
-and 450 ps for the buffer), and synthesis takes both clocks as ideal. Inputs are
-driven by a BUFx2 cell and outputs load 3 fF.
+Every input may change 20 ps after the edge at the earliest. Port delays count
+from a virtual clock whose source latency is the insertion delay of the unit's
+clock tree in layout (``IO_CLOCK_LATENCY`` in syn/config.mk), because the whole
+design is taken to clock every register at the same time. It is 150 ps by
+default and the measured delay of the deeper trees: 410 ps for the buffer, 500
+ps for ingest, 380 ps for the encoder and 650 ps for the syndrome store. At the
+fast corner the trees take about half that time, so an output need only hold
+until half the latency after the edge. Synthesis takes both clocks as ideal.
+Inputs are driven by a BUFx2 cell and outputs load 3 fF.
 
 Most signals arrive at 900 ps, because the units do more logic behind their
 inputs than in front of their outputs. When a unit computes an output from an
