@@ -846,11 +846,14 @@ Checks outside CI or incomplete
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
        ``make gl-test-mode``, ``make gl-test-combine`` and
        ``make gl-test-contexts`` run the whole-design netlist from unknown
-       registers, outside CI. On the netlist of the current RTL with two
-       decode contexts (594,197 cells) all six passed with no unknown control
-       output and no difference from the RTL copy. The first five passed on
-       the netlists of the two runs before as well (540,093 and 538,692
-       cells):
+       registers, outside CI. On the netlist of the current RTL (1,076,399
+       cells), ``make gl-xreset`` (910 cycles, 212 APB read cycles compared) and
+       ``make gl-test`` (38,161 cycles, 4,844 ``hout`` cycles compared, two
+       accumulated clean blocks) passed with no unknown control output and no
+       difference from the RTL copy. The other four were not run on it. On
+       the netlist of the RTL with two decode contexts (594,197 cells) all
+       six passed in the same way, and the first five passed on the netlists
+       of the two runs before as well (540,093 and 538,692 cells):
 
        ============================  ======  ==============================================
        Run                           Cycles  Cycles compared
