@@ -108,9 +108,8 @@ stated in the algorithm specification, not of the design.
 Since the release, main adds the first four items of the requirements' later
 work, per-byte reliability erasures, combining two reads of one block, two
 blocks decoded concurrently and C2 syndromes accumulated at ingest, with their
-tests, and registers the APB read data. The layouts of the first three are
-run. The accumulation's layout, gate-level runs and some of its stream figures
-are not yet run, as the known issues list.
+tests, and registers the APB read data. Some stream figures of the table below
+were measured before accumulation, as it says.
 
 ## Layout
 
@@ -177,31 +176,24 @@ targets are given beside them.
 | Syndrome pass | 2,834 cycles | 2,816 plus a tail | `make test-unit-csyn` |
 | Hand-over of accumulated syndromes, with the sparse pass | 179 cycles with no missing row and no flag, 277 with 10 missing rows, 703 with flags in every slice | 200, plus 11 per missing row, 1 per flag word read and 16 per slice with flags | `make test-unit-csyn` |
 | Drain of one block | 2,464 cycles for 2,422 beats | one beat per cycle | `make test-unit-out` |
-| Line and branch coverage of the RTL | 99.4% of lines (4,296 of 4,324), 98.8% of branches (1,534 of 1,552), and 177 of the 185 cover points of the test plan hit. The other 8, of the two decode contexts, are reachable but waived, as the known issues list | 90%, every cover point | `make coverage` |
+| Line and branch coverage of the RTL | 99.2% of lines (4,901 of 4,943), 98.7% of branches (1,757 of 1,780), and 191 of the 196 cover points of the test plan hit. The other 5, of the two decode contexts, are reachable but waived, as the known issues list | 90%, every cover point | `make coverage` |
 
 The rows of `make test-top-activity`, `linerate`, `flagthroughput`,
 `flagbenefit`, `concurrent`, `concurrent1`, `combine`, `trackdie`,
-`livetrack`, `wcycles` and `wrate`, and the coverage row, were measured
-before accumulation and have not been run again on the current RTL, where
+`livetrack`, `wcycles` and `wrate` were measured before accumulation and have not been run again on the current RTL, where
 accumulation is on by default.
-The `clean`, `throughput` and `syncloss` rows and the unit figures were
-measured on it.
+The `clean` and `throughput` rows were measured on the RTL with accumulation
+before its sparse pass was pipelined, and the `syncloss` rows and the unit
+figures on the current RTL.
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the current RTL, with the accumulators, gave 1,085,790 cells and
-361,589.9 um2 with the RAM macros, and a worst setup slack before buffering of
--1,056.3 ps on 38 failing endpoints. The synthesis tool's estimate of the
-layout misses the clock by 854 ps. The worst paths lie in the sparse pass of
-the syndrome store, whose scans for the next missing and the next flagged row
-are not yet pipelined, and the others in the register block's counters
-(-137.9 ps) and the formatter's table (-87.8 ps), as the known issues list.
-The run before, on the same RTL without accumulation, gave 598,544 cells,
-278,756.7 um2 and -5.5 ps on 2 endpoints inside the first solver, with the
-layout estimate met by 13 ps, after two rounds of fixes that took the paths
-from the syndrome store's job FIFO into a solver (-56.0 ps), inside the
-formatter's table and from the row unit into the sequencer off the failing
-list. `build/synth/failing.txt` groups any failing endpoints by unit and by
-start and end register.
+ps) of the current RTL gave 1,076,399 cells and 361,207.1 um2 with the RAM
+macros, and a worst setup slack before buffering of -39.3 ps on 4 endpoints,
+with the synthesis tool's estimate of the layout missing the clock by 111 ps.
+One path lies inside the syndrome store's accumulator control and the other
+three run from the reset into chip outputs of the write channel, as the known
+issues list. `build/synth/failing.txt` groups any failing endpoints by unit
+and by start and end register.
 
 No layout of the whole design has been run. The layout runs unit by unit from
 one config and SDC (`make pnr`, outside CI), because the whole design is far
@@ -220,18 +212,11 @@ in the repair, without which it missed hold by 6.2 ps. The other units keep
 the figures of their last layout, and the known issues give each unit's
 figures.
 
-On the netlist of the RTL with the accumulators, `make gl-test` (two clean
-blocks, both accumulated) and `make gl-test GL_TEST=accsame` (missing,
-malformed and flagged rows, accumulated and not) pass with no difference from
-the RTL copy. On the netlist of the RTL before accumulation, `make gl-xreset`, `make gl-test`,
-`make gl-test-write`, `make gl-test-mode`, `make gl-test-combine` and
-`make gl-test-contexts` pass with no unknown control output and no difference
-from the RTL copy. `make gl-test-combine` retains a failed block, arms it and
-combines it with its failed re-read (`undecodedcombine`, 50,667 cycles).
-`make gl-test-contexts` runs `ctxdead4`, in which two four-dead-track blocks
-decode at once, one in each context, and a block at eps = 0 then decodes
-beside the second of them, with every block matched to the model (30,387
-cycles). See `tools/README.rst` for the tools behind each target.
+On the netlist of the current RTL, `make gl-xreset` and `make gl-test` (two
+clean blocks, both accumulated) pass with no unknown control output and no
+difference from the RTL copy. `make gl-test-write`, `make gl-test-mode`,
+`make gl-test-combine` and `make gl-test-contexts` last passed on the netlist
+of the RTL before accumulation. See `tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
 failed and some end clean with wrong bytes, because live rows with two flipped
