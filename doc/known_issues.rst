@@ -153,15 +153,18 @@ Missed targets
        on the RTL with accumulation: the pipelined scans of the sparse pass,
        and the port arrivals of the chip's readies
    * - Whole CI run within 3 CPU-hours
-     - Not measured on the current tree. ``make test`` took 2,333 s wall and
-       11,942 s of CPU on 8 cores in a run beside other builds and
-       simulations, and ``make mutants`` 1,259 s wall and 8,732 s of CPU,
-       where the whole run before accumulation took 8,407 s
+     - 19,696 s of CPU and 4,671 s wall on 8 cores for the whole ``.ci/run``
+       on a clean clone with an empty HOME, which passed, beside layouts
+       and a whole-design synthesis (load 15 to 30). ``make test`` took
+       9,837 s of CPU, ``make mutants`` 7,828 s, ``make formal`` 1,300 s
+       and ``make test-sim-assert`` 677 s. The whole run before
+       accumulation took 8,407 s
      - The accumulators add about 115,000 flops to every top-level
-       simulation, and about 40 tests were added. The share of each, and how
-       much of the figure came from the machine being shared, was not
-       measured. If the whole run passes 10,800 s, the top-level tests need
-       shorter streams or a lighter simulation build
+       simulation, and about 45 tests were added with them and since. How
+       much of the figure came from the machine being shared was not
+       measured. The top-level tests need shorter streams or a lighter
+       simulation build, and the mutant rows of the large units a cheaper
+       unit test
    * - First two half-iterations within 10,000 cycles of each block's last
        row, sync-loss stream (four dead tracks)
      - 22,752 cycles mean and 22,941 highest, all 64 blocks past 10,000
