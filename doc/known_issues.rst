@@ -152,6 +152,23 @@ Missed targets
        arrivals of the constraints leave 200 ps for. Two attempts were made
        on the RTL with accumulation: the pipelined scans of the sparse pass,
        and the port arrivals of the chip's readies
+   * - Layout with no negative setup or hold slack at the slow and fast
+       corners, every unit
+     - The buffer: -233.7 ps of setup at the slow corner and -39.8 ps at the
+       fast corner in its last run, -66.4 ps of setup and -56.3 ps of hold
+       in the run before. The syndrome store: -11.4 ps of setup at the slow
+       corner. The other ten units meet both corners
+       (``make pnr-unit-NAME``)
+     - The formatter's write request passes through the buffer's arbitration
+       into the readies of the other ports and the macros' write data in
+       the same cycle, which the split of the period between the two units
+       cannot hold. The syndrome store's miss is on the reset into an output
+       (Layout and equivalence)
+   * - Routed netlist proved equal to its RTL, every unit
+     - The row unit: no answer within 3,600 s. The syndrome store: not
+       ended when the figures were written. The other ten units are proved
+     - The checker found no relation between the row unit's registers
+       (Layout and equivalence)
    * - Whole CI run within 3 CPU-hours
      - 19,696 s of CPU and 4,671 s wall on 8 cores for the whole ``.ci/run``
        on a clean clone with an empty HOME, which passed, beside layouts
@@ -787,64 +804,63 @@ Checks outside CI or incomplete
        checker, run in the unit and top-level tests.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and SDC,
-       outside CI, and the table gives the last run of each unit with
-       ``make pnr-unit-NAME``. ``row``, ``kes``, ``chf``, ``csyn``, ``csr``
-       and ``seq`` were laid out on the current RTL with two decode contexts,
-       ``csyn`` with a hold margin of 10 ps in the flow's repair
-       (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, for that unit only). The
-       die of ``seq`` is 35,841.3 um2 at a utilization of 0.454, and that of
-       ``csyn`` 91,984.8 um2 at 0.434. ``buf`` was laid out on its RTL with
-       per-slot corrections, ``ing`` (row flag store and the reposition bit)
-       on its RTL of combining two reads, ``fmt`` after its rewrite queue took
-       a one-hot copy of the head slot, and ``dtd``, ``enc`` and ``out`` again
-       on their own RTL. None of these six reads
-       the context fields that the shared interfaces have gained since.
-       Every unit routed with no DRC error and no unrouted net, and every
-       routed netlist was proved equal to its RTL by the equivalence checker
-       (exit 0). Every unit has positive setup slack at the slow corner and
-       positive hold slack at the fast corner.
+       outside CI, and the table gives the last run of each unit on the
+       current RTL and the port arrivals of ``syn/constraints.sdc``
+       (``make pnr-unit-NAME``). The fast-corner hold slack of every unit is
+       taken against the output hold of the final constraints or a stricter
+       one: ``csr``, ``dtd``, ``out``, ``fmt``, ``chf``, ``kes``, ``seq`` and
+       ``row`` were laid out before the outputs were given half the clock
+       latency to hold and before the host and verify readies were moved to
+       1,100 ps, changes that only relax their ports. Every unit routed with
+       no DRC error and no unrouted net.
 
        ======  =================  ================  ==================  ==========  ===========
        Unit    Setup slack, slow  Hold slack, fast  Cells after layout  DRC errors  Equivalence
        ======  =================  ================  ==================  ==========  ===========
-       ing     +421.3 ps          +10.7 ps          44,337              0           proved
-       dtd     +964.9 ps          +13.6 ps          7,029               0           proved
-       buf     +444.9 ps          +13.4 ps          159,810             0           proved
-       csyn    +338.9 ps          +1.1 ps           167,168             0           proved
-       kes     +744.9 ps          +14.2 ps          56,197              0           proved
-       chf     +712.8 ps          +14.4 ps          43,547              0           proved
-       row     +951.6 ps          +6.4 ps           58,903              0           proved
-       seq     +369.1 ps          +11.3 ps          115,139             0           proved
-       out     +1,224.9 ps        +12.9 ps          13,247              0           proved
-       csr     +600.1 ps          +15.2 ps          15,775              0           proved
-       enc     +482.1 ps          +5.3 ps           66,851              0           proved
-       fmt     +726.4 ps          +1.9 ps           58,999              0           proved
+       ing     +65.1 ps           +6.6 ps           40,731              0           proved
+       dtd     +387.1 ps          +13.8 ps          7,304               0           proved
+       buf     -233.7 ps          +13.6 ps          159,652             0           proved
+       csyn    -11.4 ps           +8.5 ps           701,745             0           not proved
+       kes     +68.8 ps           +0.1 ps           56,363              0           proved
+       chf     +311.0 ps          +4.8 ps           43,578              0           proved
+       row     +78.2 ps           +6.0 ps           60,401              0           not proved
+       seq     +43.8 ps           +12.1 ps          118,417             0           proved
+       out     +153.3 ps          +5.9 ps           13,961              0           proved
+       csr     +165.2 ps          +4.6 ps           17,523              0           proved
+       enc     +145.9 ps          +1.3 ps           63,964              0           proved
+       fmt     +4.7 ps            +4.5 ps           57,948              0           proved
        ======  =================  ================  ==================  ==========  ===========
 
-       The hold margin of ``csyn`` is the smallest of the design. Its flag
-       RAMs ask 50 ps of hold on their write data, and the detailed route
-       takes back up to 10 ps of what the hold repair after global routing
-       leaves. Without the margin, its first layout on the current RTL
-       missed hold at the fast corner by 6.2 ps on four paths from
-       ``u_pass.u_flagmap.shadow[0][N]`` through one inverter to
-       ``wd_in[N]`` of flag bank 0 (total -12.6 ps, +380.1 ps of setup
-       slack, 166,840 cells, proved equal). The formatter, the encoder and
-       the row unit have the next smallest hold margins. The decode contexts
-       took the row unit from 32,798 to 58,903 cells and its hold margin from
-       +8.3 to +6.4 ps, and the sequencer from 78,666 to 115,139 cells, with
-       +439.6 and +13.4 ps before them. Before the decode contexts, ``kes``
-       gave +750.5 and +22.2 ps (50,416 cells), ``chf`` +728.5 and +11.6 ps
-       (43,379 cells), ``csr`` +588.1 and +15.5 ps (15,636 cells) and
-       ``csyn`` +540.3 and +4.2 ps (162,106 cells), all proved equal. The
-       unit synthesis of ``buf`` with per-slot corrections missed the clock
-       by 45.2 ps before buffering, on 163
-       endpoints from a correction engine's read pointer to its write entry
-       and count, and the layout's timing repair closed them.
-       Cross-unit paths are timed only against the port budgets of the SDC,
-       because no layout of the whole design has been done. Two of the three
-       failing paths of the run before the last whole-design synthesis
-       (Timing margin of the whole design) were such paths, from the syndrome
-       store into a solver and from the row unit into the sequencer.
+       The buffer misses the clock. In write mode the formatter's request
+       reaches the buffer's ingest port at 1,100 ps, because it follows the
+       buffer's own ready and the reset through the formatter, and the
+       buffer's arbitration needs about 470 ps from it to the readies of the
+       other ports and about 1,050 ps to the macros' write data. The first
+       layout with these arrivals gave -66.4 ps of setup at the slow corner
+       (``ing_port.req_valid`` to a macro's write data) and -56.3 ps of hold
+       at the fast corner on the drain port's read data, and the second,
+       with the output hold relaxed and the ports' clock at the measured
+       410 ps, -233.7 ps at the slow corner (``ing_port.req_valid`` to
+       ``syn_port.req_ready``) and -39.8 ps of setup at the fast corner.
+       The split cannot hold that chain at both ends. The syndrome store
+       misses by 11.4 ps at the slow corner on the reset into its
+       ``row_corr.ready`` output, after a first run that took its ports'
+       clock at 150 ps, against a tree of about 650 ps for its 172,088
+       registers, was stopped during repair at -627 ps. A request held in a
+       register at the formatter's side, or the chain laid out in one piece,
+       would close it. The equivalence of the routed row unit ended with no
+       answer after its budget of 3,600 s (exit 2), because the checker
+       found no relation between the registers, where the run before this
+       change of constraints proved it in 22 s. Two more runs of it, one with
+       the reset named, and the equivalence of the syndrome store, had not
+       ended when these figures were written, so neither unit is proved
+       equal to its RTL. Ingest needed four runs: the first two showed its
+       clock tree at about 510 ps against the 150 ps the constraints took,
+       and the next two moved the row status ready behind its read request.
+       The port clock latency of each unit is a fixed figure from an earlier
+       layout of that unit, and the fast corner takes half of it, so the
+       fast-corner hold of inputs is checked against a later input change
+       than the neighbour's faster tree gives.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
        ``make gl-test-mode``, ``make gl-test-combine`` and

@@ -197,20 +197,18 @@ and by start and end register.
 
 No layout of the whole design has been run. The layout runs unit by unit from
 one config and SDC (`make pnr`, outside CI), because the whole design is far
-past 40,000 cells. The sequencer, row, solver, Chien-Forney, syndrome and
-register units were laid out on the RTL with two decode contexts before
-accumulation (`make pnr-unit-NAME`). Ingest was laid out on the current RTL
-with its accumulation events (`make pnr-unit-ing`): 47,726 cells, no DRC
-error, +263.9 ps setup and +43.3 ps hold at the slow corner, +887.7 ps and
-+8.5 ps at the fast corner, proved equal to its RTL. The syndrome store with
-the accumulators was not laid out, because its synthesis misses the clock. Each routed with no DRC error and no unrouted net, was
-proved equal to its RTL, and has positive setup slack at the slow corner and
-positive hold slack at the fast corner. The syndrome unit meets hold with
-only +1.1 ps (`make pnr-unit-csyn`). Its flag RAMs need 50 ps of hold on their
-write data, so the layout config gives that unit alone a hold margin of 10 ps
-in the repair, without which it missed hold by 6.2 ps. The other units keep
-the figures of their last layout, and the known issues give each unit's
-figures.
+past 40,000 cells. Every signal between two units has one arrival time in the
+constraints, which the driving unit must meet 100 ps early and the receiving
+unit takes as its input delay, so the two layouts of a path together fit the
+clock (design description, Timing constraints). All twelve units were laid out
+on the current RTL with these constraints (`make pnr-unit-NAME`). Each routed
+with no DRC error and no unrouted net. Ten units meet setup at the slow corner
+and hold at the fast corner, with their routed netlists proved equal to their
+RTL except the row unit's, whose proof gave no answer within its budget. The
+buffer misses setup by 233.7 ps at the slow corner on the write path's chain
+from the formatter through its arbitration, and the syndrome store, 701,745
+cells, by 11.4 ps on the reset into one output, with its proof not finished.
+The known issues give each unit's figures.
 
 On the netlist of the current RTL, `make gl-xreset` and `make gl-test` (two
 clean blocks, both accumulated) pass with no unknown control output and no
