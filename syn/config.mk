@@ -45,17 +45,12 @@ endif
 # buffer spans 66 macros, ingest and the encoder have tall or wide cores with 12 and 32 macros,
 # and their trees reached about 410, 510 and 390 ps in their layouts. The syndrome store's
 # tree drives 172,000 registers and reached about 650 ps.
-ifeq ($(UNIT),buf)
-export IO_CLOCK_LATENCY = 410
-endif
-ifeq ($(UNIT),ing)
-export IO_CLOCK_LATENCY = 500
-endif
-ifeq ($(UNIT),enc)
-export IO_CLOCK_LATENCY = 380
-endif
-ifeq ($(UNIT),csyn)
-export IO_CLOCK_LATENCY = 650
+UNIT_CLOCK_LATENCY_buf = 410
+UNIT_CLOCK_LATENCY_ing = 500
+UNIT_CLOCK_LATENCY_enc = 380
+UNIT_CLOCK_LATENCY_csyn = 650
+ifneq ($(UNIT_CLOCK_LATENCY_$(UNIT)),)
+export IO_CLOCK_LATENCY = $(UNIT_CLOCK_LATENCY_$(UNIT))
 endif
 
 # The flag store macros of the syndrome store need 50 ps of hold on their write data, and
