@@ -851,10 +851,10 @@ Checks outside CI or incomplete
        would close it. The equivalence of the routed row unit ended with no
        answer after its budget of 3,600 s (exit 2), because the checker
        found no relation between the registers, where the run before this
-       change of constraints proved it in 22 s. Two more runs of it, one with
-       the reset named, and the equivalence of the syndrome store, had not
-       ended when these figures were written, so neither unit is proved
-       equal to its RTL. Ingest needed four runs: the first two showed its
+       change of constraints proved it in 22 s. A second run on 4 threads
+       ended the same way after 1,983 s. A third, with the reset named, and
+       the equivalence of the syndrome store had not ended when these
+       figures were written, so neither unit is proved equal to its RTL. Ingest needed four runs: the first two showed its
        clock tree at about 510 ps against the 150 ps the constraints took,
        and the next two moved the row status ready behind its read request.
        The port clock latency of each unit is a fixed figure from an earlier
