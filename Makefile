@@ -44,6 +44,10 @@ SIM_MAKE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 MUTANT_CXX_OPT ?= OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og
 MUTANT_VL_FLAGS := --output-groups 0
 MUTANT_BUILD := $(BUILD)/mutant
+# Extra sources ahead of the unit's list, and a run folder and plusargs, given by the mutant runner
+MUTANT_VL_FILES ?=
+MUTANT_RUN_DIR ?=
+MUTANT_RUN_FLAGS ?=
 
 COV_BUILD := $(BUILD)/cov
 COV_DATA := $(COV_BUILD)/data
@@ -105,16 +109,23 @@ test-unit-%: $(BUILD)/unit/%/Vtb
 	@echo "unit $*: running"
 	@$(call unit_run,$*)
 
-# The same test on a build without coverage, which stops at its first failed check
-mutant-unit-%:
+# The same test on a build without coverage, which stops at its first failed check. The mutant
+# runner builds and runs in two steps, so that it can hold back builds when memory is short.
+mutant-unit-%: mutant-build-%
+	@$(MAKE) --no-print-directory mutant-run-$*
+
+mutant-build-%:
 	@mkdir -p $(MUTANT_BUILD)/$*
 	@echo "unit $*: building without coverage"
 	@$(VERILATOR) $(VL_FLAGS) $(MUTANT_VL_FLAGS) --build --build-jobs $(JOBS) \
 	  $(foreach flag,$(MUTANT_CXX_OPT),-MAKEFLAGS $(flag)) --top-module tb \
-	  -Mdir $(MUTANT_BUILD)/$* -F dv/unit/$*/tb.f \
+	  -Mdir $(MUTANT_BUILD)/$* $(MUTANT_VL_FILES) -F dv/unit/$*/tb.f \
 	  > $(MUTANT_BUILD)/$*/build.log 2>&1 || { tail -40 $(MUTANT_BUILD)/$*/build.log; exit 1; }
+
+mutant-run-%:
 	@echo "unit $*: running"
-	@cd $(MUTANT_BUILD)/$* && ./Vtb $(VL_RUN_FLAGS) +seed=$(SEED) +stop_on_fail
+	@cd $(or $(MUTANT_RUN_DIR),$(MUTANT_BUILD)/$*) && ./Vtb $(VL_RUN_FLAGS) +seed=$(SEED) +stop_on_fail \
+	  $(MUTANT_RUN_FLAGS)
 
 test-units:
 	@bash scripts/run_tests.sh units $(UNIT_TESTS)

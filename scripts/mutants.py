@@ -25,6 +25,25 @@ COLUMNS = ["id", "unit", "kind", "operator", "file", "line", "old", "new", "test
 MAX_WAIVERS = 2
 WATCHDOG = re.compile(r"\bwatchdog\b", re.IGNORECASE)
 CHECK_FAILED = re.compile(r"\bERROR\b|\bFAIL(ED)?\b|%Error|Assertion failed")
+# A build stopped by the machine rather than by its code, such as a compiler killed for memory
+BUILD_STOPPED = re.compile(
+    r"Killed signal terminated program|internal compiler error: (Killed|Segmentation fault)|"
+    r"virtual memory exhausted|[Cc]annot allocate memory|[Oo]ut of memory|std::bad_alloc|"
+    r"Error 137|^Killed\b|: Killed\b|\d Killed\b",
+    re.MULTILINE,
+)
+# Verdicts that load can give, so the row runs once more alone at the end with the full limit
+RETRIED = ("timed-out", "build-stopped", "watchdog")
+
+# Peak resident memory of a test build, for the gate that holds builds back. The largest
+# single compile job peaks near 0.4 GiB, and a whole build of two jobs, summed over its
+# processes, near 1.2 GiB for seq and 1.75 GiB for csyn. Half the machine is left to the
+# proofs and the assertion run, which run beside the mutants in CI.
+GIB = 1 << 30
+BUILD_MEMORY_BASE = 0.3 * GIB
+BUILD_MEMORY_JOB = 0.75 * GIB
+BUILD_MEMORY_SHARE = 0.5
+MEMORY_RESERVE = 2 * GIB
 
 # Share of the faults per unit, as (control, datapath). The read path holds the
 # first 30 rows; the write-path units add three each once their tests pass.
@@ -554,6 +573,95 @@ def build_env():
     return env
 
 
+# Selected builds
+
+SELECT = "sam_mutant_pkg::selected"
+SELECT_PACKAGE = """package sam_mutant_pkg;
+  function automatic int read_selected();
+    int value = 0;
+    void'($value$plusargs("mutant=%d", value));
+    return value;
+  endfunction
+  int selected = read_selected();
+endpackage
+"""
+
+
+def balanced(text):
+    depth = 0
+    for char in text:
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+            if depth < 0:
+                return False
+    return depth == 0
+
+
+def assignment_at(code, begin):
+    """Index and length of the first assignment operator outside brackets from begin, or None."""
+    depth = 0
+    for index in range(begin, len(code)):
+        char = code[index]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0:
+            if code.startswith("<=", index) and code[index - 1] != "<":
+                return index, 2
+            if char == "=" and code[index - 1] not in "=!<>" and not code.startswith("==", index):
+                return index, 1
+    return None
+
+
+def selectable_spans(code):
+    """Yield the spans of a line that a selected change may replace whole: the inside of the if
+    condition, the right-hand side of the assignment, then each parenthesised group, innermost
+    first."""
+    span = condition_span(code)
+    after = 0
+    if span:
+        yield span[0] + 1, span[1] - 1
+        after = span[1]
+    found = assignment_at(code, after)
+    end = code.rfind(";")
+    if found and end > found[0]:
+        yield found[0] + found[1], end
+    opens = []
+    groups = []
+    for index, char in enumerate(code):
+        if char == "(":
+            opens.append(index)
+        elif char == ")" and opens:
+            start = opens.pop()
+            groups.append((index - start, start + 1, index))
+    for _, start, stop in sorted(groups):
+        yield start, stop
+
+
+def selected_line(old, new, select):
+    """The old line with the new line's change taken only while the select holds, or None.
+
+    The change must lie inside one balanced span that both lines share the text around.
+    """
+    old_code = strip_comment(old).strip()
+    new_code = strip_comment(new).strip()
+    for start, end in selectable_spans(old_code):
+        tail = len(old_code) - end
+        if new_code[:start] != old_code[:start] or new_code[len(new_code) - tail:] != old_code[end:]:
+            continue
+        old_part = old_code[start:end].strip()
+        new_part = new_code[start:len(new_code) - tail].strip()
+        if not old_part or not new_part or not balanced(old_part) or not balanced(new_part):
+            continue
+        head = old_code[:start]
+        space = " " if head.endswith("=") else ""
+        return f"{head}{space}({SELECT} == {select}) ? ({new_part}) : ({old_part}){old_code[end:]}"
+    return None
+
+
 class Slots:
     """One copy of the tree per worker, kept for the whole run.
 
@@ -575,18 +683,59 @@ class Slots:
         self.free.put(tree)
 
 
-def run_test(tree, test, jobs, timeout, cxx_opt):
-    """Run one test in a tree; returns a verdict, wall and CPU seconds and the output tail."""
-    start = time.time()
-    unit = test.removeprefix("test-unit-")
-    unit_dir = tree / "build" / "mutant" / unit
-    (unit_dir / "Vtb").unlink(missing_ok=True)
-    command = ["make", "-C", str(tree), "--no-print-directory", f"mutant-unit-{unit}", f"JOBS={jobs}", "SEED=1"]
-    if cxx_opt:
-        command.append(f"MUTANT_CXX_OPT={cxx_opt}")
+def memory_figure(name):
+    """One figure of /proc/meminfo in bytes, or None where there is none."""
+    try:
+        for line in Path("/proc/meminfo").read_text().splitlines():
+            if line.startswith(name + ":"):
+                return int(line.split()[1]) * 1024
+    except OSError:
+        pass
+    return None
 
+
+class BuildGate:
+    """Hold test builds back while memory is short.
+
+    At most limit builds run at once, and a build starts beside others only while the machine
+    has the build's peak and a reserve available. A build always starts when none runs.
+    """
+
+    def __init__(self, jobs, parallel):
+        self.need = BUILD_MEMORY_BASE + jobs * BUILD_MEMORY_JOB
+        total = memory_figure("MemTotal")
+        self.limit = parallel if total is None else max(1, min(parallel, int(total * BUILD_MEMORY_SHARE // self.need)))
+        self.running = 0
+        self.held = 0
+        self.condition = threading.Condition()
+
+    def room(self):
+        if self.running == 0:
+            return True
+        if self.running >= self.limit:
+            return False
+        available = memory_figure("MemAvailable")
+        return available is None or available >= self.need + MEMORY_RESERVE
+
+    def __enter__(self):
+        with self.condition:
+            if not self.room():
+                self.held += 1
+            while not self.room():
+                self.condition.wait(timeout=2)
+            self.running += 1
+        return self
+
+    def __exit__(self, *_):
+        with self.condition:
+            self.running -= 1
+            self.condition.notify_all()
+
+
+def run_step(command, timeout):
+    """Run one make step; returns the exit code, the output, the CPU seconds and whether it timed out."""
     # Run in a session of its own, so that a time-out ends the simulator too. The process is
-    # reaped with wait4, which gives the CPU time of the build and the run.
+    # reaped with wait4, which gives the CPU time of the step.
     process = subprocess.Popen(
         command,
         stdout=subprocess.PIPE,
@@ -604,30 +753,77 @@ def run_test(tree, test, jobs, timeout, cxx_opt):
         except ProcessLookupError:
             pass
 
-    timer = threading.Timer(timeout, stop)
+    timer = threading.Timer(max(1.0, timeout), stop)
     timer.start()
     output = process.stdout.read()
     process.stdout.close()
     _, status, usage = os.wait4(process.pid, 0)
     timer.cancel()
-    process.returncode = os.waitstatus_to_exitcode(status)
-    cpu = usage.ru_utime + usage.ru_stime
-    seconds = time.time() - start
-    if expired.is_set():
-        return "timed-out", seconds, cpu, ""
-    tail = "\n".join(output.splitlines()[-6:])
-    if not (unit_dir / "Vtb").exists():
-        return "no-build", seconds, cpu, tail
-    if process.returncode == 0:
-        return "passed", seconds, cpu, tail
+    return os.waitstatus_to_exitcode(status), output, usage.ru_utime + usage.ru_stime, expired.is_set()
+
+
+def run_verdict(code, output, expired):
+    if expired:
+        return "timed-out"
+    if code == 0:
+        return "passed"
     # A hang caught only by the watchdog is no kill, a check that failed before it is one
     hang = WATCHDOG.search(output)
     if hang and not CHECK_FAILED.search(output, 0, hang.start()):
-        return "watchdog", seconds, cpu, tail
-    return "failed", seconds, cpu, tail
+        return "watchdog"
+    return "failed"
 
 
-def run_mutant(slots, row, jobs, timeout, keep, cxx_opt):
+def make_command(tree, jobs, cxx_opt, extra=()):
+    command = ["make", "-C", str(tree), "--no-print-directory", f"JOBS={jobs}", "SEED=1", *extra]
+    if cxx_opt:
+        command.append(f"MUTANT_CXX_OPT={cxx_opt}")
+    return command
+
+
+def run_test(tree, test, jobs, timeout, cxx_opt, gate, extra=()):
+    """Build and run one test in a tree; returns a verdict, wall and CPU seconds and the output tail.
+
+    The limit counts from the start of the build, and the time the build waits for memory is
+    not counted.
+    """
+    unit = test.removeprefix("test-unit-")
+    unit_dir = tree / "build" / "mutant" / unit
+    (unit_dir / "Vtb").unlink(missing_ok=True)
+    make = make_command(tree, jobs, cxx_opt, extra)
+
+    # Build
+    with gate:
+        start = time.time()
+        code, output, cpu, expired = run_step(make + [f"mutant-build-{unit}"], timeout)
+    seconds = time.time() - start
+    if expired:
+        return "timed-out", seconds, cpu, "stopped at the limit while building"
+    if code != 0 or not (unit_dir / "Vtb").exists():
+        log_path = unit_dir / "build.log"
+        build_log = log_path.read_text(errors="replace") if log_path.exists() else ""
+        stopped = BUILD_STOPPED.search(output) or BUILD_STOPPED.search(build_log)
+        tail = "\n".join(output.splitlines()[-12:])
+        return ("build-stopped" if stopped else "no-build"), seconds, cpu, tail
+
+    # Run
+    code, run_output, run_cpu, expired = run_step(make + [f"mutant-run-{unit}"], timeout - seconds)
+    output += run_output
+    cpu += run_cpu
+    seconds = time.time() - start
+    tail = "\n".join(output.splitlines()[-6:])
+    return run_verdict(code, run_output, expired), seconds, cpu, tail
+
+
+def line_frame(lines, index):
+    original = lines[index]
+    indent = original[: len(original) - len(original.lstrip())]
+    ending = "\n" if original.endswith("\n") else ""
+    return indent, ending
+
+
+def run_mutant(slots, row, jobs, timeout, keep, cxx_opt, gate):
+    """Build one row's mutant on its own and run its test."""
     tree = slots.take()
     try:
         lines, index = locate(row, tree)
@@ -635,13 +831,11 @@ def run_mutant(slots, row, jobs, timeout, keep, cxx_opt):
             return row, "gone", 0.0, 0.0, ""
         path = tree / row["file"]
         original_text = path.read_text()
-        original = lines[index]
-        indent = original[: len(original) - len(original.lstrip())]
-        ending = "\n" if original.endswith("\n") else ""
+        indent, ending = line_frame(lines, index)
         lines[index] = indent + row["new"] + ending
         path.write_text("".join(lines))
         try:
-            outcome, seconds, cpu, tail = run_test(tree, row["test"], jobs, timeout, cxx_opt)
+            outcome, seconds, cpu, tail = run_test(tree, row["test"], jobs, timeout, cxx_opt, gate)
             if keep:
                 kept = WORK / row["id"]
                 if kept.exists():
@@ -655,13 +849,96 @@ def run_mutant(slots, row, jobs, timeout, keep, cxx_opt):
     return row, verdict, seconds, cpu, tail
 
 
-def run_baseline(slots, test, jobs, timeout, cxx_opt):
+def select_number(row):
+    return int(row["id"].lstrip("M"))
+
+
+def plan_selected(rows):
+    """Split a test's rows into those that one selected build holds and those built one by one.
+
+    Returns the edits of the selected build, as {file: {line index: text}}, and the two lists.
+    """
+    edits = {}
+    held, alone = [], []
+    for row in rows:
+        lines, index = locate(row, ROOT)
+        file_edits = edits.setdefault(row["file"], {})
+        if index is None:
+            alone.append(row)
+            continue
+
+        # Join the lines that follow while the change needs them, such as a condition or a
+        # right-hand side that goes on, and leave the joined lines empty to keep the numbering
+        text = None
+        span = 0
+        old_text, new_text = strip_comment(lines[index]).strip(), row["new"]
+        while text is None and span < 8 and index + span < len(lines):
+            if span:
+                following = strip_comment(lines[index + span]).strip()
+                old_text += " " + following
+                new_text += " " + following
+            text = selected_line(old_text, new_text, select_number(row))
+            span += 1
+        taken = range(index, index + span)
+        if text is None or any(line in file_edits for line in taken):
+            alone.append(row)
+            continue
+        indent, ending = line_frame(lines, index)
+        file_edits[index] = indent + text.strip() + ending
+        for line in taken[1:]:
+            file_edits[line] = "\n"
+        held.append(row)
+    return {name: lines for name, lines in edits.items() if lines}, held, alone
+
+
+def run_baseline(slots, test, jobs, timeout, cxx_opt, gate, edits=None):
+    """Run a test on the product, or on its selected build with no row selected.
+
+    A selected build holds every row of the test that it can, each behind its own select value,
+    and is copied out so that the rows run from it without a build of their own.
+    """
     tree = slots.take()
+    originals = {}
+    extra = ()
     try:
-        outcome, seconds, cpu, tail = run_test(tree, test, jobs, timeout, cxx_opt)
+        if edits:
+            package = tree / "build" / "mutant" / "sam_mutant_pkg.sv"
+            package.parent.mkdir(parents=True, exist_ok=True)
+            package.write_text(SELECT_PACKAGE)
+            extra = ("MUTANT_VL_FILES=build/mutant/sam_mutant_pkg.sv",)
+            for name, changes in edits.items():
+                path = tree / name
+                originals[path] = path.read_text()
+                lines = originals[path].splitlines(keepends=True)
+                for index, text in changes.items():
+                    lines[index] = text
+                path.write_text("".join(lines))
+        try:
+            outcome, seconds, cpu, tail = run_test(tree, test, jobs, timeout, cxx_opt, gate, extra)
+            if edits and outcome == "passed":
+                unit = test.removeprefix("test-unit-")
+                target = WORK / "selected" / unit
+                target.mkdir(parents=True, exist_ok=True)
+                shutil.copy2(tree / "build" / "mutant" / unit / "Vtb", target / "Vtb")
+        finally:
+            for path, text in originals.items():
+                path.write_text(text)
     finally:
         slots.give(tree)
     return test, outcome, seconds, cpu, tail
+
+
+def run_selected(row, timeout, cxx_opt):
+    """Run a row's test on the selected build with the row selected."""
+    unit = row["test"].removeprefix("test-unit-")
+    folder = WORK / "selected" / unit
+    extra = (f"MUTANT_RUN_DIR={folder}", f"MUTANT_RUN_FLAGS=+mutant={select_number(row)}")
+    start = time.time()
+    code, output, cpu, expired = run_step(make_command(ROOT, 1, cxx_opt, extra) + [f"mutant-run-{unit}"], timeout)
+    seconds = time.time() - start
+    outcome = run_verdict(code, output, expired)
+    verdict = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
+    return row, verdict, seconds, cpu, "\n".join(output.splitlines()[-6:])
 
 
 def known_issue(name):
@@ -673,8 +950,8 @@ def known_issue(name):
     return result.returncode == 0
 
 
-def judge(rows, selected, results, failing_tests):
-    """Return the reasons that fail the run."""
+def judge(rows, selected, results, failing_tests, first_verdicts):
+    """Return the reasons that fail the run, then a line for each row that fails it."""
     problems = []
     unwaived = [row["id"] for row in selected if not row["waiver"] and results[row["id"]] != "killed"]
     listed = [row_id for row_id in unwaived if results[row_id] == "survived" and known_issue(f"mutant/{row_id}")]
@@ -694,6 +971,17 @@ def judge(rows, selected, results, failing_tests):
         problems.append("rows that do not build or whose line is gone (prune them): " + " ".join(broken))
     if failing_tests:
         problems.append("tests failing without a mutant: " + " ".join(sorted(failing_tests)))
+
+    # Name each failing row with its verdicts
+    named = set(unwaived) | set(stale) | set(broken)
+    for row in selected:
+        if row["id"] not in named:
+            continue
+        verdict = results[row["id"]]
+        first = first_verdicts.get(row["id"])
+        again = f", {first} at the first attempt and {verdict} alone" if first else ""
+        problems.append(f"{row['id']} not killed: {verdict}{again}, {row['unit']} {row['operator']} "
+                        f"{row['file']}:{row['line']}, {row['test']}")
     return problems
 
 
@@ -711,38 +999,84 @@ def run(arguments):
     parallel = max(1, arguments.parallel)
     jobs = max(1, arguments.jobs)
     busy = 0.0
-    log(f"mutants: {parallel} workers, {jobs} compile jobs each")
+    gate = BuildGate(jobs, parallel)
+    log(f"mutants: {parallel} workers, {jobs} compile jobs each, at most {gate.limit} builds at once "
+        f"({gate.need / GIB:.1f} GiB each)")
     slots = Slots(parallel)
 
-    # Each test must pass on the unchanged tree first, and its time sets the limit of its mutants.
-    # The baselines go first. A test's mutants are ready once its baseline has passed, and a free
-    # worker takes the ready mutant of the slowest test, so no worker waits for the slowest baseline
-    # and the long runs do not come last.
+    # Plan one selected build per test, unless every row is to build on its own
     tests = sorted({row["test"] for row in selected})
+    plans = {}
+    for test in tests:
+        rows_of_test = [row for row in selected if row["test"] == test]
+        if arguments.plain or arguments.keep:
+            plans[test] = ({}, [], rows_of_test)
+        else:
+            plans[test] = plan_selected(rows_of_test)
+        edits, held, alone = plans[test]
+        log(f"mutants: {test}: {len(held)} of {len(held) + len(alone)} rows in one selected build"
+            + (f" ({' '.join(row['id'] for row in alone)})" if alone and held else ""))
+
+    # Each test must pass first, on its selected build with no row selected or on the product,
+    # and its time sets the limit of its rows. The baselines go first. A test's rows are ready
+    # once its baseline has passed, and a free worker takes the ready row of the slowest test, so
+    # no worker waits for the slowest baseline and the long runs do not come last.
     failing_tests = set()
     results = {}
+    first_verdicts = {}
+    retries = []
+    baseline_tries = {}
     queue = [(float("inf"), index, "baseline", name) for index, name in enumerate(tests)]
     order = len(queue)
     done = 0
+
+    def report(row, verdict, seconds, cpu, tail, attempt):
+        waiver = f" (waived: {row['waiver']})" if row["waiver"] and verdict != "killed" else ""
+        log(f"mutant {row['id']} {row['unit']} {row['operator']} {row['file']}:{row['line']}{attempt}: "
+            f"{verdict} ({seconds:.0f} s, {cpu:.0f} s CPU, {done} done at {time.time() - started:.0f} s)"
+            f"{waiver}")
+        if verdict in ("no-build", "build-stopped", "watchdog", "timed-out") and (arguments.verbose or attempt):
+            log(tail)
+
+    def start(pool, role, item):
+        if role == "baseline":
+            edits = plans[item][0]
+            return pool.submit(run_baseline, slots, item, jobs, arguments.timeout, arguments.cxx_opt, gate, edits)
+        row, limit = item
+        if role == "selected":
+            return pool.submit(run_selected, row, limit, arguments.cxx_opt)
+        return pool.submit(run_mutant, slots, row, jobs, limit, arguments.keep, arguments.cxx_opt, gate)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
         running = {}
         while queue or running:
             while queue and len(running) < parallel:
                 queue.sort(key=lambda task: (-task[0], task[1]))
                 _, _, role, item = queue.pop(0)
-                if role == "baseline":
-                    future = pool.submit(run_baseline, slots, item, jobs, arguments.timeout, arguments.cxx_opt)
-                else:
-                    row, limit = item
-                    future = pool.submit(run_mutant, slots, row, jobs, limit, arguments.keep, arguments.cxx_opt)
-                running[future] = role
+                running[start(pool, role, item)] = role
             finished, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
                 role = running.pop(future)
                 if role == "baseline":
                     test, outcome, seconds, cpu, tail = future.result()
+                    edits, held, alone = plans[test]
                     busy += seconds
-                    log(f"mutants: baseline {test}: {outcome} ({seconds:.0f} s, {cpu:.0f} s CPU)")
+                    kind = "selected build" if edits else "product"
+                    baseline_tries[test] = baseline_tries.get(test, 0) + 1
+                    log(f"mutants: baseline {test} on the {kind}: {outcome} ({seconds:.0f} s, {cpu:.0f} s CPU)")
+                    if outcome in RETRIED and baseline_tries[test] == 1:
+                        log(tail)
+                        log(f"mutants: baseline {test} runs once more")
+                        queue.append((float("inf"), -1, "baseline", test))
+                        continue
+                    if outcome != "passed" and edits:
+                        # Build every row on its own when the selected build fails
+                        log(tail)
+                        log(f"mutants: the selected build of {test} did not pass, its rows build on their own")
+                        plans[test] = ({}, [], held + alone)
+                        baseline_tries[test] = 0
+                        queue.append((float("inf"), -1, "baseline", test))
+                        continue
                     if outcome != "passed":
                         failing_tests.add(test)
                         log(tail)
@@ -750,19 +1084,34 @@ def run(arguments):
                     limit = min(arguments.timeout, max(arguments.min_timeout, arguments.timeout_factor * seconds))
                     for row in selected:
                         if row["test"] == test:
-                            queue.append((seconds, order, "mutant", (row, limit)))
+                            queue.append((seconds, order, "selected" if row in held else "mutant", (row, limit)))
                             order += 1
                     continue
                 row, verdict, seconds, cpu, tail = future.result()
                 busy += seconds
+                if verdict in RETRIED:
+                    first_verdicts[row["id"]] = verdict
+                    retries.append((role, row))
+                    report(row, verdict, seconds, cpu, tail, ", first attempt")
+                    log(f"mutant {row['id']} runs again alone at the end, with the full limit of "
+                        f"{arguments.timeout:.0f} s")
+                    continue
                 done += 1
                 results[row["id"]] = verdict
-                waiver = f" (waived: {row['waiver']})" if row["waiver"] and verdict != "killed" else ""
-                log(f"mutant {row['id']} {row['unit']} {row['operator']} {row['file']}:{row['line']}: "
-                    f"{verdict} ({seconds:.0f} s, {cpu:.0f} s CPU, {done} done at {time.time() - started:.0f} s)"
-                    f"{waiver}")
-                if verdict in ("no-build", "watchdog") and arguments.verbose:
-                    log(tail)
+                report(row, verdict, seconds, cpu, tail, "")
+
+    # Run each row that timed out, was stopped by the watchdog or whose build was stopped once
+    # more, with no other row beside it, and keep its second verdict
+    for role, row in retries:
+        if role == "selected":
+            row, verdict, seconds, cpu, tail = run_selected(row, arguments.timeout, arguments.cxx_opt)
+        else:
+            row, verdict, seconds, cpu, tail = run_mutant(
+                slots, row, jobs, arguments.timeout, arguments.keep, arguments.cxx_opt, gate)
+        busy += seconds
+        done += 1
+        results[row["id"]] = verdict
+        report(row, verdict, seconds, cpu, tail, ", again alone")
     for row in selected:
         if row["test"] in failing_tests:
             results[row["id"]] = "baseline-fails"
@@ -771,17 +1120,19 @@ def run(arguments):
     record = WORK / "results.tsv"
     with open(record, "w") as handle:
         for row in selected:
-            handle.write(f"{row['id']}\t{results[row['id']]}\n")
+            handle.write(f"{row['id']}\t{results[row['id']]}\t{first_verdicts.get(row['id'], '')}\n")
     counts = {}
     for verdict in results.values():
         counts[verdict] = counts.get(verdict, 0) + 1
     summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
     waived = [row["id"] for row in selected if row["waiver"] and results[row["id"]] == "survived"]
-    log(f"mutants: {summary} of {len(selected)}; {len(waived)} survivors waived")
+    log(f"mutants: {summary} of {len(selected)}; {len(waived)} survivors waived; "
+        f"{len(retries)} rows run again alone")
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     log(f"mutants: {time.time() - started:.0f} s wall clock, {busy:.0f} s of test time and "
-        f"{usage.ru_utime + usage.ru_stime:.0f} s of CPU time on {parallel} workers of {jobs} jobs")
-    problems = judge(rows, selected, results, failing_tests)
+        f"{usage.ru_utime + usage.ru_stime:.0f} s of CPU time on {parallel} workers of {jobs} jobs; "
+        f"{gate.held} builds held back for memory")
+    problems = judge(rows, selected, results, failing_tests, first_verdicts)
     for problem in problems:
         log(f"mutants: {problem}")
     log("mutants: " + ("FAILED" if problems else "passed"))
@@ -816,7 +1167,7 @@ def prune(arguments):
     record = WORK / "results.tsv"
     if record.exists():
         for line in record.read_text().splitlines():
-            identifier, verdict = line.split("\t")
+            identifier, verdict = line.split("\t")[:2]
             if verdict == "no-build":
                 no_build.add(identifier)
     kept = []
@@ -865,7 +1216,8 @@ def main():
                             help="limit of a mutant's test as a multiple of its baseline time")
     run_parser.add_argument("--cxx-opt", help="C++ optimization of the test builds, as make variables "
                             "(MUTANT_CXX_OPT of the Makefile by default)")
-    run_parser.add_argument("--keep", action="store_true", help="keep the mutated trees")
+    run_parser.add_argument("--keep", action="store_true", help="keep the mutated trees (builds every row on its own)")
+    run_parser.add_argument("--plain", action="store_true", help="build every row on its own, with no selected build")
     run_parser.add_argument("--verbose", action="store_true")
     apply_parser = commands.add_parser("apply", help="write one row's mutated file")
     apply_parser.add_argument("id")
