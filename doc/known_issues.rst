@@ -180,8 +180,7 @@ Missed targets
        simulation, and about 45 tests were added with them and since. How
        much of the figure came from the machine being shared was not
        measured. The top-level tests need shorter streams or a lighter
-       simulation build, and the mutant rows of the large units a cheaper
-       unit test
+       simulation build
    * - First two half-iterations within 10,000 cycles of each block's last
        row, sync-loss stream (four dead tracks)
      - 22,752 cycles mean and 22,941 highest, all 64 blocks past 10,000
@@ -741,11 +740,17 @@ Checks outside CI or incomplete
        proved equivalent and listed under Failing tests, because the table
        has no waiver left.
    * - Mutant run time
-     - The last full run, in the last 8-core CI run beside the proofs and the
-       assertion run, took 689 s for 88 rows on 8 workers of two compile
-       jobs, with 4,673 s of CPU time. Run alone on two cores it took 2,529 s
-       and 4,562 s of CPU time. It is, with ``make test``, the largest share
-       of the CPU time of CI.
+     - ``make mutants JOBS=8`` alone, with one selected build per test, took
+       925 s and 3,226 s of CPU time for the 131 rows with an empty cache,
+       with every verdict as when each row was built on its own. M50 and
+       M129 were then taken into the selected builds, which is estimated to
+       bring it to about 2,800 s. That figure and a run beside the proofs
+       and the assertion run were not measured. The baseline of each test
+       runs on its selected build with no row named, not on the product,
+       and the equality of the two rests on the rule that replaces one
+       balanced expression and on that one comparison of verdicts. The
+       memory of the proofs and the assertion run beside the builds was not
+       measured.
    * - Coverage run time
      - ``make coverage`` now merges the data that ``make test`` leaves on the
        same builds, in 10 s in the last CI run. The test runs on the coverage

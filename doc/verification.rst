@@ -3134,17 +3134,41 @@ formatter and the top level, against a reference of the queue that numbers
 every push, and run in the unit and top-level tests.
 
 ``make mutants`` runs ``scripts/mutants.py run``. It plants each row of
-``dv/mutants/mutants.tsv`` whose unit is listed in ``dv/mutants/ready.txt`` in
-its own copy of the tree and runs the unit test named in the row. First every
-named test must pass on an unchanged copy, and its time sets the wall-clock
-limit of its mutants (four times as long, at least 300 and at most 1,200
-seconds). The runs take ``JOBS`` workers, every core by default, and each test
-build has two compile jobs, with the C++ compiled at ``-O1``. A test's mutants
-start as soon as its own baseline has passed, and a free worker takes a mutant
-of the slowest test first. When ccache is installed, the copies share their
-compiled objects, so a mutant's build compiles again only the files that its
-change touches. The last line gives the wall-clock time and the CPU time of
-the run. Each row ends in one of these verdicts.
+``dv/mutants/mutants.tsv`` whose unit is listed in ``dv/mutants/ready.txt``
+and runs the unit test named in the row. The rows of one test share one
+selected build of its testbench. In that build each row's change is taken only
+while the plusarg ``+mutant=N`` names the row (``+mutant=93`` for M93), and
+with no row named every line computes what the product computes. The changed
+part of the row's line, an ``if`` condition, the right-hand side of an
+assignment or a group in parentheses, is replaced by
+``(sam_mutant_pkg::selected == 93) ? (new) : (old)``. A change that goes on to
+the next lines takes them into the same replacement, and the lines it takes
+are left empty, so the numbering stays. A row that fits none of these, or
+shares its line with another row, is planted in its own copy of the tree and
+built on its own, as every row is with ``--plain`` or ``--keep``.
+
+First every named test must pass on its selected build with no row named, and
+its time sets the wall-clock limit of its rows (four times as long, at least
+300 and at most 1,200 seconds). When the selected build does not build or
+does not pass, the test's rows are built on their own after a baseline on the
+product. The runs take ``JOBS`` workers, every core by default, and each test
+build has two compile jobs, with the C++ compiled at ``-Og``. A test's rows
+start as soon as its own baseline has passed, and a free worker takes a row of
+the slowest test first. When ccache is installed, the copies share their
+compiled objects, so a row built on its own compiles again only the files that
+its change touches.
+
+A build starts beside others only while the machine has 1.8 GiB available for
+it beyond a reserve of 2 GiB, and at most as many builds run at once as fit in
+half the machine's memory (six on 24 GiB). The largest builds, two compile
+jobs of ``csyn`` and ``seq``, peak at 1.75 GiB and 1.2 GiB, summed over their
+processes. A row that timed out, that hung until the watchdog stopped it or
+whose build was stopped by the machine (a killed compiler or a lack of memory,
+not a compile error) runs once more at the end, alone and with the full limit
+of 1,200 seconds, and its second verdict counts. The log gives both attempts.
+The last lines give the wall-clock time and the CPU time of the run, then
+each reason that fails it and each row that fails it with its verdicts. Each
+row ends in one of these verdicts.
 
 .. list-table::
    :header-rows: 1
@@ -3159,6 +3183,8 @@ the run. Each row ends in one of these verdicts.
      - The test hung and only its cycle watchdog stopped it, which is no kill
    * - timed-out
      - The wall-clock limit ended the test, which is no kill
+   * - build-stopped
+     - The machine stopped the build, which is no kill
    * - no-build
      - The mutant does not build, so the row must be pruned
 
@@ -3274,7 +3300,10 @@ quarter of the cores each (at least one job). These three write their logs to
 ``build/ci/``, and the logs are printed in full when all three have ended. The
 wall and CPU time (user and system, children included) of every stage is
 printed as the stage ends and again at the end of the run, followed by the
-CPU time of the whole run. The run fails when any target fails or cannot run.
+CPU time of the whole run. For each of the three that failed, the lines of its
+log that name a failure and its last 20 lines follow, so the end of the output
+names the failing tests, proofs or mutant rows. The run fails when any target
+fails or cannot run.
 
 CI stops a run after two hours, and a CI machine can have two cores, so the
 whole run must stay within three CPU-hours. Each simulator is therefore built
@@ -3288,13 +3317,14 @@ once per run:
   its testbench build or its test file, then merges and checks the data. On
   its own it runs every test, and after ``make test`` on the same tree it only
   merges. ``make coverage-clean`` drops the data.
-* ``make mutants`` keeps one copy of the tree per worker. A row changes its
-  line in that copy and puts it back afterwards. The unit testbench of the row
-  is built without coverage at ``-Og``, with every generated C++ file compiled
-  alone, so that ccache compiles again only the files that the row changed.
-  The test ends at its first failed check (``+stop_on_fail``), which is all
-  that the verdict needs. A surviving row runs its test to the end. Each row
-  and baseline prints its wall and CPU time.
+* ``make mutants`` builds each unit testbench once, without coverage and at
+  ``-Og``, with every row of its test behind its own select value, and runs
+  each row on that build. A row built on its own changes its line in a copy
+  of the tree kept per worker, with every generated C++ file compiled alone,
+  so that ccache compiles again only the files that the row changed. The
+  test ends at its first failed check (``+stop_on_fail``), which is all that
+  the verdict needs. A surviving row runs its test to the end. Each row and
+  baseline prints its wall and CPU time.
 * ``make formal`` runs the two mutant equivalence proofs beside the other
   proofs.
 
@@ -3605,6 +3635,47 @@ Together the tests above take about 400 s less, and ``make mutants`` about
 ``flagext`` missed two branches of ingest that they hit at the line rate,
 ``malformed`` failed a check and ``combinec3`` failed its slot prediction, so
 these four keep the line rate. The proofs were not changed.
+
+Selected mutant builds
+~~~~~~~~~~~~~~~~~~~~~~
+
+A row built on its own spent most of its CPU time compiling. Every module of
+a unit testbench is inlined into one or two classes, so a row whose change
+removes a signal changes the class header and compiles every generated file
+again, about 300 s of CPU time for each such row of ``seq``. With one selected
+build per test, a row costs only its test run. Both runs below are
+``make mutants JOBS=8`` on 131 rows with an empty ccache, measured with
+``/usr/bin/time`` on the shared 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Wall
+     - CPU (user and system)
+     - Verdicts
+   * - Every row built on its own, load 40 to 55
+     - 2,160 s
+     - 9,262 s
+     - 122 killed, 9 survived
+   * - One selected build per test, load 6 to 20
+     - 925 s
+     - 3,226 s
+     - the same verdict for every row
+   * - The same with M50 and M129 in the selected builds (their two tests
+       alone, ``scripts/mutants.py run M50 M129``)
+     - 280 s
+     - 480 s, against 910 s for the same two baselines and rows before
+     - both killed, as before
+
+In the second run M50 and M129, whose changes go on to the next line, were
+still built on their own and took 297 s and 113 s of CPU time, because the
+cache held only the selected builds. Their lines are now taken into the
+selected builds as well, which leaves about 2,800 s of CPU time for the whole
+stage. The 13 baselines take about 1,750 s of it, and the 131 rows together
+about 1,050 s. The three survivors of ``seq`` (M49, M61 and M62) run their
+test to the end in 51 s to 58 s of CPU time each, and the slowest kills of
+``csyn`` take up to 65 s.
 
 Not covered
 -----------
