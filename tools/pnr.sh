@@ -10,7 +10,8 @@ config=$5
 threads=$6
 libraries=$7
 budget=$8
-shift 8
+golden_x=$9
+shift 9
 file_lists=("$@")
 
 netlist="$synth_dir/$top.v"
@@ -50,56 +51,20 @@ echo "pnr $unit: layout took $(($(date +%s) - start)) s"
 test -s "$reports/signoff.txt"
 
 # Prove the routed netlist equal to the RTL
-eq_dir="$pnr_dir/eq"
-mkdir -p "$eq_dir/in"
-eq_dir=$(realpath "$eq_dir")
-lib_words=()
-used_libs=()
-for library in $libraries; do
-  name=$(basename "$library")
-  case "$name" in
-    fake*) [[ " $macros " == *" ${name%.lib} "* ]] || continue ;;
-  esac
-  lib_words+=(--lib "$library")
-  used_libs+=("'$library'")
-done
-list_words=()
-for list in "${file_lists[@]}"; do
-  list_words+=(-f "$list")
-done
-echo "pnr $unit: equivalence of the routed netlist"
-gatesyn ref --top "$top" "${lib_words[@]}" -o "$eq_dir/in/ref.v" --findings "$eq_dir/in/findings.txt" \
-  "${list_words[@]}" >"$eq_dir/ref.log" 2>&1
-cp "$results/6_final.v" "$eq_dir/in/net.v"
-cp -r "$synth_dir/stages" "$eq_dir/in/stages"
-{
-  echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$top'"
-  echo "verilog_design2_top: '$top'"
-  echo "liberty_files: [$(IFS=,; echo "${used_libs[*]}")]"
-  echo "mode: replace"
-  echo "golden_x: free"
-  echo "coarse_cells: true"
-  echo "clock: ['clk']"
-  echo "hints: ['in/stages']"
-  echo "threads: $threads"
-  echo "budget_wall_s: $budget"
-  echo "report_json: 'report.json'"
-} >"$eq_dir/job.yaml"
 set +e
-(cd "$eq_dir" && eqcheck --config job.yaml >eq.log 2>&1)
+bash tools/eq.sh "$unit" "$top" "$results/6_final.v" "$synth_dir/stages" "$pnr_dir/eq" "$threads" "$budget" \
+  "$libraries" "$golden_x" "${file_lists[@]}"
 eq_status=$?
 set -e
-eq_verdict=$(grep -o 'Verdict: [A-Z_-]*' "$eq_dir/eq.log" | tail -1 | cut -d' ' -f2)
+eq_verdict=$(awk '$1 == "verdict" {print $2}' "$pnr_dir/eq/summary.txt" 2>/dev/null || true)
 
 # Summarize and judge
-python3 - "$logs" "$reports/signoff.txt" "$eq_status" "${eq_verdict:-none}" "$pnr_dir/report.txt" "$unit" <<'PYTHON'
+python3 - "$logs" "$reports/signoff.txt" "$eq_status" "${eq_verdict:-none}" "$pnr_dir/report.txt" "$unit" \
+  "$golden_x" <<'PYTHON'
 import json
 import sys
 
-logs, signoff, eq_status, eq_verdict, out_path, unit = sys.argv[1:7]
+logs, signoff, eq_status, eq_verdict, out_path, unit, golden_x = sys.argv[1:8]
 finish = json.load(open(f"{logs}/6_report.json"))
 route = json.load(open(f"{logs}/5_2_route.json"))
 lines = [
@@ -121,7 +86,7 @@ for line in open(signoff):
         failures.append("unrouted nets")
 if route["detailedroute__route__drc_errors"] > 0:
     failures.append("router DRC errors")
-lines.append(f"equivalence {eq_verdict} exit {eq_status}")
+lines.append(f"equivalence {eq_verdict} exit {eq_status} golden_x {golden_x}")
 if eq_status != "0":
     failures.append("equivalence not proved")
 lines.append("verdict " + ("passed" if not failures else "FAILED: " + ", ".join(failures)))

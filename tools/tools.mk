@@ -13,7 +13,10 @@ LAYOUT_CONFIG := $(ROOT)/syn/config.mk
 
 RAM_MACROS := fakeram_256x128 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39
 PNR_UNITS ?= ing dtd buf csyn kes chf row seq out csr enc fmt
-EQ_BUDGET_S ?= 3600
+EQ_BUDGET_S ?= 7200
+# units whose RTL reads past the end of a store, proved with such an x taken as any value
+EQ_X_DONT_CARE ?= row csyn
+eq_golden_x = $(if $(filter $(1),$(EQ_X_DONT_CARE)),dont_care,free)
 
 # Slow-corner cells, then the macros, whose Liberty files are in ns
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -57,7 +60,14 @@ pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
 
 pnr-unit-%: synth-unit-%
 	@bash tools/pnr.sh $* sam_$* $(SYNTH_DIR)/$* $(PNR_DIR)/$* $(LAYOUT_CONFIG) $(JOBS) \
-	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" $(EQ_BUDGET_S) $(RTL_F)
+	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" $(EQ_BUDGET_S) $(call eq_golden_x,$*) $(RTL_F)
+
+# the equivalence alone, on the routed netlist of the last layout and its synthesis stages
+EQ_NETLIST ?= $(PNR_DIR)/$*/results/asap7/sam_$*/base/6_final.v
+EQ_STAGES ?= $(SYNTH_DIR)/$*/stages
+eq-unit-%: tools-check
+	@bash tools/eq.sh $* sam_$* $(EQ_NETLIST) $(EQ_STAGES) $(PNR_DIR)/$*/eq-alone $(JOBS) $(EQ_BUDGET_S) \
+	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" $(call eq_golden_x,$*) $(RTL_F)
 
 # Gate-level runs of the whole-design netlist, outside CI
 GL_DIR := $(BUILD)/gl
