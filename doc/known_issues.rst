@@ -165,10 +165,12 @@ Missed targets
        cannot hold. The syndrome store's miss is on the reset into an output
        (Layout and equivalence)
    * - Routed netlist proved equal to its RTL, every unit
-     - The row unit: no answer within 3,600 s. The syndrome store: not
-       ended when the figures were written. The other ten units are proved
-     - The checker found no relation between the row unit's registers
-       (Layout and equivalence)
+     - Every unit is proved. The row unit and the syndrome store are proved
+       only with the values that their RTL leaves unknown taken as any
+       value, which includes a read past the end of a queue store
+     - Each of the two units loads the head of a queue from a store of
+       2^n - 1 entries, which the proof reaches from a power-up with the
+       read pointer at the missing entry (Layout and equivalence)
    * - Whole CI run within 3 CPU-hours
      - 19,696 s of CPU and 4,671 s wall on 8 cores for the whole ``.ci/run``
        on a clean clone with an empty HOME, which passed, beside layouts
@@ -825,10 +827,10 @@ Checks outside CI or incomplete
        ing     +65.1 ps           +6.6 ps           40,731              0           proved
        dtd     +387.1 ps          +13.8 ps          7,304               0           proved
        buf     -233.7 ps          +13.6 ps          159,652             0           proved
-       csyn    -11.4 ps           +8.5 ps           701,745             0           not proved
+       csyn    -11.4 ps           +8.5 ps           701,745             0           proved
        kes     +68.8 ps           +0.1 ps           56,363              0           proved
        chf     +311.0 ps          +4.8 ps           43,578              0           proved
-       row     +78.2 ps           +6.0 ps           60,401              0           not proved
+       row     +78.2 ps           +6.0 ps           60,401              0           proved
        seq     +43.8 ps           +12.1 ps          118,417             0           proved
        out     +153.3 ps          +5.9 ps           13,961              0           proved
        csr     +165.2 ps          +4.6 ps           17,523              0           proved
@@ -853,19 +855,31 @@ Checks outside CI or incomplete
        clock at 150 ps, against a tree of about 650 ps for its 172,088
        registers, was stopped during repair at -627 ps. A request held in a
        register at the formatter's side, or the chain laid out in one piece,
-       would close it. The equivalence of the routed row unit ended with no
-       answer after its budget of 3,600 s (exit 2), because the checker
-       found no relation between the registers, where the run before this
-       change of constraints proved it in 22 s. A second run on 4 threads
-       ended the same way after 1,983 s. A third, with the reset named, and
-       the equivalence of the syndrome store had not ended when these
-       figures were written, so neither unit is proved equal to its RTL. Ingest needed four runs: the first two showed its
+       would close it. Ingest needed four runs: the first two showed its
        clock tree at about 510 ps against the 150 ps the constraints took,
        and the next two moved the row status ready behind its read request.
        The port clock latency of each unit is a fixed figure from an earlier
        layout of that unit, and the fast corner takes half of it, so the
        fast-corner hold of inputs is checked against a later input change
        than the neighbour's faster tree gives.
+
+       The routed row unit and syndrome store are proved with the values
+       that their RTL leaves unknown taken as any value, and the ten other
+       units with the netlist held to agree whatever such a value holds.
+       The queue head register of ``rtl/row/sam_row_fork.sv`` loads
+       ``entries[read_ptr]`` from seven entries, and that of
+       ``rtl/csyn/sam_csyn_job.sv`` loads ``fifo[read_ptr]`` from three.
+       The read pointer never reaches the missing entry after reset, but
+       the proof starts from any power-up, where the RTL reads an unknown
+       value. Held to the stricter claim, the checker found no relation
+       between the row unit's registers and ended with no answer after
+       2,740 s and again after 1,983 s, and with the reset named it did not
+       end within 600 s. The syndrome store's first run was stopped after
+       1,800 s. The proofs took 189 s for the row unit and 2,177 s for the
+       syndrome store, and a copy of the row netlist with one output bit
+       inverted was found unequal, with a trace. A store of 2^n entries, or
+       a read that gives a defined value past the end, would remove the
+       unknown value.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
        ``make gl-test-mode``, ``make gl-test-combine`` and

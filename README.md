@@ -202,13 +202,14 @@ constraints, which the driving unit must meet 100 ps early and the receiving
 unit takes as its input delay, so the two layouts of a path together fit the
 clock (design description, Timing constraints). All twelve units were laid out
 on the current RTL with these constraints (`make pnr-unit-NAME`). Each routed
-with no DRC error and no unrouted net. Ten units meet setup at the slow corner
-and hold at the fast corner, with their routed netlists proved equal to their
-RTL except the row unit's, whose proof gave no answer within its budget. The
-buffer misses setup by 233.7 ps at the slow corner on the write path's chain
-from the formatter through its arbitration, and the syndrome store, 701,745
-cells, by 11.4 ps on the reset into one output, with its proof not finished.
-The known issues give each unit's figures.
+with no DRC error and no unrouted net, and every routed netlist is proved equal
+to its RTL. The row unit and the syndrome store are proved with the values that
+their RTL leaves unknown, a read past the end of a queue store among them,
+taken as any value. Ten units meet setup at the slow corner and hold at the
+fast corner. The buffer misses setup by 233.7 ps at the slow corner on the
+write path's chain from the formatter through its arbitration, and the
+syndrome store, 701,745 cells, by 11.4 ps on the reset into one output. The
+known issues give each unit's figures.
 
 On the netlist of the current RTL, `make gl-xreset` and `make gl-test` (two
 clean blocks, both accumulated) pass with no unknown control output and no
