@@ -45,8 +45,12 @@ done
 
 # Write the reference and copy the netlist and the stages
 echo "eq $unit: reference of $top"
-gatesyn ref --top "$top" "${lib_words[@]}" -o "$eq_dir/in/ref.v" --findings "$eq_dir/in/findings.txt" \
-  "${list_words[@]}" >"$eq_dir/ref.log" 2>&1
+if ! gatesyn ref --top "$top" "${lib_words[@]}" -o "$eq_dir/in/ref.v" --findings "$eq_dir/in/findings.txt" \
+  "${list_words[@]}" >"$eq_dir/ref.log" 2>&1; then
+  tail -20 "$eq_dir/ref.log"
+  echo "eq $unit: FAILED to write the reference"
+  exit 1
+fi
 cp "$netlist" "$eq_dir/in/net.v"
 cp -r "$stages" "$eq_dir/in/stages"
 
