@@ -71,6 +71,12 @@ class sam_tb_cfg;
   int reset_rows[$];
   int reset_cycles = 8;
 
+  // resets and flushes aimed at the n-th cycle, from their stream position, in which the row unit
+  // offers a correction to the syndrome store, one count per reset or flush in turn
+  int corr_reset[$];
+  int corr_flush[$];
+  int corr_aim_limit = 60000;
+
   // background register traffic, with BSQ_POP until this many descriptors
   bit irq_storm;
   int storm_pop_descriptors = 12;
@@ -251,6 +257,9 @@ class sam_tb_cfg;
     void'($value$plusargs("reset_block=%d", reset_block));
     void'($value$plusargs("reset_row=%d", reset_row));
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    if ($value$plusargs("corr_reset=%s", text)) parse_list(text, corr_reset);
+    if ($value$plusargs("corr_flush=%s", text)) parse_list(text, corr_flush);
+    void'($value$plusargs("corr_aim_limit=%d", corr_aim_limit));
     if ($value$plusargs("reset_at=%s", text)) begin
       int pairs[$];
       parse_list(text, pairs);

@@ -20,6 +20,8 @@ class sam_env extends sam_marker_sink;
   int resets_in_drain;
   int dtd_writes;
   int flush_kinds[2][3];
+  int corr_resets;
+  int corr_flushes;
   longint unsigned rewrite_start[int unsigned];
   int rewrites_inside;
   int mode_changes;
@@ -82,6 +84,7 @@ class sam_env extends sam_marker_sink;
     monitor = new(vif, ingest);
     driver = new(cfg, vif, stimulus, this);
     apb = new(vif);
+    corr_aim.vif = vif;
     host = new(vif, cfg);
     board = new(cfg, ingest, host);
     window = cfg.dtd_window > 0 ? (cfg.dtd_window > DTD_WINDOW_MAX ? DTD_WINDOW_MAX : cfg.dtd_window) :
@@ -175,6 +178,12 @@ class sam_env extends sam_marker_sink;
       MARK_FLUSH: begin
         if (entry.values.size() > 0 && entry.values[0] == 1) begin
           flush_in_beat(entry.value);
+          return;
+        end
+        if (cfg.corr_flush.size() > 0 && entry.value == 0) begin
+          flush_kinds[0][ingest.open_blocks.size()]++;
+          flush_at_correction(cfg.corr_flush[corr_flushes%cfg.corr_flush.size()]);
+          corr_flushes++;
           return;
         end
         repeat (20) @(posedge vif.clk);
@@ -443,6 +452,53 @@ class sam_env extends sam_marker_sink;
     sam_report::check(!status[4], $sformatf("read mode back (STATUS %08h)", status));
   endtask
 
+  // Wait for the aimed cycle, or give up after the limit. A reset aim pulls rst_n low in that
+  // cycle, and a flush aim drives the whole CTRL write itself while it holds the bus.
+  task aim_at_correction(aim_kind_e kind, int count);
+    longint unsigned start;
+    start = cycle_now;
+    corr_aim.arm(kind, count);
+    while (!corr_aim.done && cycle_now - start < longint'(cfg.corr_aim_limit)) @(posedge vif.clk);
+    if (!corr_aim.done) begin
+      corr_aim.disarm();
+      sam_report::fail($sformatf("%s aim: fewer than %0d row corrections offered to the syndrome store in %0d cycles",
+                                 kind.name(), count, cfg.corr_aim_limit));
+      return;
+    end
+    sam_report::note($sformatf(
+                     "%s at cycle %0d, %0d cycles after its stream position: row correction %s%s (offer %0d)",
+                     kind == AIM_RESET ? "reset edge" : "flush action",
+                     corr_aim.act_cycle,
+                     corr_aim.act_cycle - start,
+                     corr_aim.act_offered ? "offered" : "not offered",
+                     corr_aim.act_offered ? (corr_aim.act_ready ? " and taken" : ", syndrome store not ready") : "",
+                     corr_aim.offered
+                     ));
+    sam_report::check(corr_aim.act_offered, $sformatf(
+                      "%s at cycle %0d lands on a row correction offered to the syndrome store",
+                      kind == AIM_RESET ? "reset edge" : "flush action", corr_aim.act_cycle));
+  endtask
+
+  // CTRL.FLUSH acting in a cycle in which a row correction is offered
+  task flush_at_correction(int count);
+    apb.lock.get(1);
+    aim_at_correction(AIM_FLUSH, count);
+    if (corr_aim.done) begin
+      sam_report::check(corr_aim.access_ready, "PREADY high in the access phase of the aimed flush");
+      apb.accesses++;
+    end else begin
+      logic [31:0] rdata;
+      bit error;
+      apb.lock.put(1);
+      apb.access(1'b1, REG_CTRL, 32'h0000_0100, 4'hF, rdata, error);
+      apb.lock.get(1);
+    end
+    apb.lock.put(1);
+    monitor.cut_by_flush();
+    ingest.flush();
+    repeat (4) @(posedge vif.clk);
+  endtask
+
   task flush();
     logic [31:0] rdata;
     bit error;
@@ -511,6 +567,11 @@ class sam_env extends sam_marker_sink;
     bit decoding;
     bit draining;
 
+    if (cfg.corr_reset.size() > 0) begin
+      aim_at_correction(AIM_RESET, cfg.corr_reset[corr_resets%cfg.corr_reset.size()]);
+      corr_resets++;
+    end
+
     // the decoder context covers the syndrome pass too, passes begin with the first job
     syndromes = hub.current != null && hub.current.col_jobs == 0 && hub.current.row_jobs == 0;
     decoding  = hub.current != null && !syndromes;
@@ -534,7 +595,15 @@ class sam_env extends sam_marker_sink;
     watch_pause = 1'b1;
     while (watch_in_access) @(posedge vif.clk);
     judge_samples(1'b1);
-    pulse_reset(cfg.reset_cycles);
+
+    // an aimed reset is already low, and this is its first edge
+    if (!vif.rst_n) begin
+      reset_references();
+      repeat (cfg.reset_cycles > 1 ? cfg.reset_cycles - 1 : 0) @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+    end else begin
+      pulse_reset(cfg.reset_cycles);
+    end
     host.hold_until = 0;
     vif.hout_tready <= 1'b1;
     vif.sts_tready  <= 1'b1;
@@ -945,6 +1014,12 @@ class sam_env extends sam_marker_sink;
     real blocks;
     real activity;
     real period;
+    if (corr_resets + corr_flushes > 0) begin
+      sam_report::figure($sformatf(
+                         "aims: %0d resets and %0d flushes, %0d on an offered row correction (%0d taken at that edge, %0d waiting), %0d missed, %0d offer cycles in all",
+                         corr_resets, corr_flushes, corr_aim.hits, corr_aim.hits_taken, corr_aim.hits_stalled,
+                         corr_aim.misses, corr_aim.offers));
+    end
     apb.read(REG_CNT_BUF_READS, reads);
     apb.read(REG_CNT_SOLVER, solver);
     apb.read(REG_CNT_CHIEN, chien);
@@ -1348,6 +1423,14 @@ class sam_env extends sam_marker_sink;
       sam_report::check(
           dtd_writes > 0 && ingest.dead_ever != 0, $sformatf(
           "%0d detector settings writes, tracks ever dead %08h", dtd_writes, ingest.dead_ever));
+      "corr_reset":
+      sam_report::check(corr_resets > 0 && corr_aim.hits == corr_resets + corr_flushes && corr_aim.misses == 0,
+                        $sformatf("%0d resets aimed at row corrections, %0d landed on one, %0d missed",
+                                  corr_resets, corr_aim.hits, corr_aim.misses));
+      "corr_flush":
+      sam_report::check(corr_flushes > 0 && corr_aim.hits == corr_resets + corr_flushes && corr_aim.misses == 0,
+                        $sformatf("%0d flushes aimed at row corrections, %0d landed on one, %0d missed",
+                                  corr_flushes, corr_aim.hits, corr_aim.misses));
       "resets":
       sam_report::check(
           resets_in_ingest > 0 && resets_in_syndromes > 0 && resets_in_decode > 0 && resets_in_drain > 0,

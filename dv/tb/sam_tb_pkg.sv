@@ -7,6 +7,7 @@ package sam_tb_pkg;
   `include "sam_tb_defs.svh"
   `include "sam_tb_rand.svh"
   `include "sam_tb_cfg.svh"
+  `include "sam_tb_aim.svh"
   `include "sam_tb_items.svh"
   `include "sam_tb_retain.svh"
   `include "sam_tb_hub.svh"

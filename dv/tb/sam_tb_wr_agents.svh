@@ -128,6 +128,20 @@ class sam_wr_channel;
   int dead_rows;
   longint unsigned ovf_release;
 
+  // last beat of row 255 of one block, held until an action's cycle
+  bit edge_armed;
+  bit edge_hold;
+  int edge_number;
+  int edge_beats;
+  longint unsigned edge_taken;
+
+  // phases of the toggling pace
+  int phase_kind;
+  int phase_left;
+  bit phase_bit;
+  int toggle_cycles;
+  int low_phases;
+
   // fault rows of the first copy, by block index
   int fault_of[int][int];
 
@@ -150,6 +164,65 @@ class sam_wr_channel;
     fault_of.delete();
     ovf_release = 0;
     hold_until = 0;
+    edge_armed = 1'b0;
+    edge_hold = 1'b0;
+  endfunction
+
+  // hold the last beat of row 255 of this block
+  function void arm_edge(int number);
+    edge_number = number;
+    edge_beats = 0;
+    edge_hold = 1'b0;
+    edge_armed = 1'b1;
+  endfunction
+
+  function void edge_sample();
+    if (!(edge_armed && vif.rst_n && vif.wr_tvalid && vif.wr_tready)) return;
+    if (vif.wr_tuser[TU_FLAG_BIT] || int'(vif.wr_tuser[TU_ROW_LSB+:8]) != EXT_ROW
+        || int'(vif.wr_tuser[TU_BLOCK_LSB+:16]) != edge_number)
+      return;
+    edge_beats++;
+    if (vif.wr_tlast) begin
+      edge_armed = 1'b0;
+      edge_hold = 1'b0;
+      edge_taken = cycle_now;
+    end else if (edge_beats == BEATS_PER_ROW - 1) begin
+      edge_hold = 1'b1;
+    end
+  endfunction
+
+  // Toggling pace: ready toggling every cycle, long stretches low, stretches high and random
+  // stretches, each of a drawn length
+  function bit toggle_ready();
+    if (phase_left <= 0) begin
+      int pick;
+      pick = sam_rand::range(0, 99);
+      phase_bit = sam_rand::chance(50);
+      if (pick < 40) begin
+        phase_kind = 0;
+        phase_left = sam_rand::range(20, 400);
+      end else if (pick < 55) begin
+        phase_kind = 1;
+        phase_left = sam_rand::range(100, 3000);
+        low_phases++;
+      end else if (pick < 85) begin
+        phase_kind = 2;
+        phase_left = sam_rand::range(10, 300);
+      end else begin
+        phase_kind = 3;
+        phase_left = sam_rand::range(20, 300);
+      end
+    end
+    phase_left--;
+    case (phase_kind)
+      0: begin
+        toggle_cycles++;
+        return 1'(phase_left) ^ phase_bit;
+      end
+      1: return 1'b0;
+      2: return 1'b1;
+      default: return sam_rand::chance(50);
+    endcase
   endfunction
 
   // pacing of wr_tready for the next cycle
@@ -159,13 +232,15 @@ class sam_wr_channel;
       if (vif.wr_tvalid && vif.wr_tready) credit -= longint'($countones(vif.wr_tkeep)) * TAPE_CYCLES;
       credit += TAPE_BYTES;
       if (credit > 64 * TAPE_CYCLES) credit = 64 * TAPE_CYCLES;
-      if (cycle_now < hold_until) vif.wr_tready <= 1'b0;
+      edge_sample();
+      if (edge_hold) vif.wr_tready <= 1'b0;
+      else if (cycle_now < hold_until) vif.wr_tready <= 1'b0;
       else begin
         case (wcfg.pace)
           WR_FREE: vif.wr_tready <= 1'b1;
           WR_RANDOM: vif.wr_tready <= !sam_rand::chance(wcfg.stall_pct);
           WR_TAPE: vif.wr_tready <= credit >= 16 * TAPE_CYCLES;
-          default: vif.wr_tready <= 1'b1;
+          WR_TOGGLE: vif.wr_tready <= toggle_ready();
         endcase
       end
     end
@@ -200,6 +275,7 @@ class sam_wr_channel;
       else fault_of[index][rows[i]] = VFY_LOST;
     end
     if (last_block && wcfg.tail_flip) fault_of[index][250] = VFY_FLIP;
+    foreach (wcfg.flip_list[i]) fault_of[index][wcfg.flip_list[i]] = VFY_FLIP;
     for (int r = 32; r < 32 + wcfg.ovf_rows_of(index) && r < NUM_ROWS; r++) fault_of[index][r] = VFY_FLIP;
   endfunction
 

@@ -33,8 +33,15 @@ localparam int ENC_BLOCK_CYCLES = NUM_ROWS * (BEATS_PER_ROW + 1);
 typedef enum int {
   WR_FREE,
   WR_RANDOM,
-  WR_TAPE
+  WR_TAPE,
+  WR_TOGGLE
 } wr_pace_e;
+
+typedef enum int {
+  EDGE_FLUSH,
+  EDGE_MODE,
+  EDGE_RESET
+} wr_edge_e;
 
 typedef enum int {
   VFY_EXACT,
@@ -82,6 +89,7 @@ class sam_wr_cfg;
   int discard_rows;
   int vfy_flag_pct;
   int rd_flag_pct;
+  int flip_list[$];
 
   // registers, -1 keeps the reset value
   int retry = -1;
@@ -101,10 +109,19 @@ class sam_wr_cfg;
   int reset_block = -1;
   int reset_beat = 1200;
   bit reset_in_burst;
+  int edge_reset_cycles = 8;
   bit measure_cycles;
   bit measure_rate;
   int margin = 48;
   string expect_kind = "";
+
+  // Actions at the last beat of row 255 of a block, which is held on wr until the action's cycle:
+  // CTRL.FLUSH and resets as block:offset pairs, by the order in which blocks start since the test
+  // began, and the write of MODE = read by its offset at the last block of a mode test. The offset is
+  // the action's cycle less the cycle in which the beat is taken.
+  int edge_flush[$];
+  int edge_reset[$];
+  int edge_mode = -100;
 
   function new();
     string text;
@@ -121,6 +138,7 @@ class sam_wr_cfg;
         "free": pace = WR_FREE;
         "random": pace = WR_RANDOM;
         "tape": pace = WR_TAPE;
+        "toggle": pace = WR_TOGGLE;
         default: $fatal(1, "unknown write channel pace '%s'", text);
       endcase
     end
@@ -168,6 +186,11 @@ class sam_wr_cfg;
     measure_rate = $test$plusargs("measure_rate");
     void'($value$plusargs("vfy_flags=%d", vfy_flag_pct));
     void'($value$plusargs("rd_flags=%d", rd_flag_pct));
+    if ($value$plusargs("flip_list=%s", text)) sam_tb_cfg::parse_list(text, flip_list);
+    if ($value$plusargs("edge_flush=%s", text)) sam_tb_cfg::parse_list(text, edge_flush);
+    if ($value$plusargs("edge_reset=%s", text)) sam_tb_cfg::parse_list(text, edge_reset);
+    void'($value$plusargs("edge_mode=%d", edge_mode));
+    void'($value$plusargs("wr_reset_cycles=%d", edge_reset_cycles));
     void'($value$plusargs("margin=%d", margin));
     void'($value$plusargs("expect=%s", expect_kind));
   endfunction

@@ -52,6 +52,13 @@ class sam_wr_env;
   int resets;
   int blocks_lost_to_reset;
 
+  // actions at the last beat of a block, by the order in which blocks start since the test began
+  int starts_total;
+  wr_edge_e edge_kind;
+  int edge_offset;
+  int edge_done[3];
+  bit edge_mode_done;
+
   function new(sam_tb_cfg cfg, virtual sam_tb_if vif, sam_apb_driver apb);
     this.cfg = cfg;
     this.vif = vif;
@@ -147,6 +154,8 @@ class sam_wr_env;
       void'(sm_wr_block_start(number, handle));
       channel.plan_block(index, index == wcfg.blocks - 1 + (wcfg.long_block >= 0 ? 1 : 0));
       row0_times.push_back(cycle_now);
+      if (edge_planned(starts_total)) channel.arm_edge(number);
+      starts_total++;
       if (cfg.verbose > 0 || index % 4 == 0 || wcfg.measure_rate)
         sam_report::note($sformatf("wr: block %0d (index %0d) starts", number, index));
     end
@@ -157,6 +166,28 @@ class sam_wr_env;
     row_index = sm_wr_find(number);
     void'(sm_wr_row_sent(number, row, int'(rewrite), longint'(cycle_now)));
     sam_wr_drain_model();
+  endfunction
+
+  // the action planned for the block that starts in this order, if any
+  function bit edge_planned(int order);
+    for (int i = 0; i + 1 < wcfg.edge_flush.size(); i += 2) begin
+      if (wcfg.edge_flush[i] != order) continue;
+      edge_kind = EDGE_FLUSH;
+      edge_offset = wcfg.edge_flush[i+1];
+      return 1'b1;
+    end
+    for (int i = 0; i + 1 < wcfg.edge_reset.size(); i += 2) begin
+      if (wcfg.edge_reset[i] != order) continue;
+      edge_kind = EDGE_RESET;
+      edge_offset = wcfg.edge_reset[i+1];
+      return 1'b1;
+    end
+    if (wcfg.mode_test && wcfg.edge_mode > -100 && order == wcfg.blocks - 1) begin
+      edge_kind = EDGE_MODE;
+      edge_offset = wcfg.edge_mode;
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function void row_end();
@@ -458,10 +489,6 @@ class sam_wr_env;
   // Reset in mid-write, then an access on every port in the first cycle after it. The mode is
   // read after reset, so hin and vfy must hold their offered transfers off.
   task mid_write_reset();
-    logic [31:0] rdata;
-    bit error;
-    sam_vfy_item stray;
-    int junk;
     sam_report::note($sformatf(
                      "reset in mid-write: host block %0d beat %0d, %0d blocks awaiting descriptors, %0d verify rows pending",
                      host.block_now, host.beat_now, sm_wr_pending(), channel.pending.size()));
@@ -475,6 +502,16 @@ class sam_wr_env;
     pulse_reset(8);
     host.abort = 1'b0;
     channel.abort = 1'b0;
+    after_reset();
+  endtask
+
+  // The first cycle after reset: a stray verify row, a read row and an APB access on every port.
+  // The mode is read after reset, so hin and vfy must hold their offered transfers off.
+  task after_reset();
+    logic [31:0] rdata;
+    bit error;
+    sam_vfy_item stray;
+    int junk;
 
     // a stray verify row of a block never written
     stray = new();
@@ -526,6 +563,104 @@ class sam_wr_env;
     configure();
     set_mode(1'b1);
   endtask
+
+  // Hold the last beat of row 255 of the armed block, then place the action and the beat's transfer
+  // at their cycles. Both are driven at falling edges, so that each lands in the cycle chosen.
+  task edge_watch();
+    forever begin
+      wait (channel.edge_armed);
+      edge_act(edge_kind, edge_offset);
+    end
+  endtask
+
+  task edge_act(wr_edge_e kind, int offset);
+    int lead;
+    int start_at;
+    int release_at;
+    int number;
+    bit access_ready;
+    longint unsigned act_cycle;
+    longint unsigned release_cycle;
+    number = channel.edge_number;
+    do @(negedge vif.clk); while (channel.edge_armed && !(channel.edge_hold && vif.wr_tvalid && vif.wr_tlast));
+    if (!channel.edge_armed) return;
+
+    // CTRL.FLUSH acts at the end of the cycle after its access phase, MODE at the end of it
+    lead = kind == EDGE_FLUSH ? 2 : (kind == EDGE_MODE ? 1 : 0);
+    start_at = offset > lead ? offset - lead : 0;
+    release_at = start_at + lead - offset;
+    if (kind != EDGE_RESET) apb.lock.get(1);
+    for (int c = 0; c <= start_at + 2 || c <= release_at; c++) begin
+      if (c > 0) @(negedge vif.clk);
+      if (c == release_at) begin
+        vif.wr_tready <= 1'b1;
+        release_cycle = cycle_now;
+      end
+      if (c == start_at + lead) act_cycle = cycle_now;
+      if (kind == EDGE_RESET) begin
+        if (c == start_at) begin
+          edge_reset_enter(number, offset);
+          break;
+        end
+        continue;
+      end
+      if (c == start_at) begin
+        vif.psel <= 1'b1;
+        vif.penable <= 1'b0;
+        vif.pwrite <= 1'b1;
+        vif.paddr <= REG_CTRL;
+        vif.pwdata <= kind == EDGE_FLUSH ? 32'h0000_0101 : 32'h0000_0000;
+        vif.pstrb <= 4'hF;
+        vif.pprot <= 3'h0;
+      end
+      if (c == start_at + 1) begin
+        vif.penable <= 1'b1;
+        access_ready = vif.pready;
+      end
+      if (c == start_at + 2) begin
+        vif.psel <= 1'b0;
+        vif.penable <= 1'b0;
+      end
+    end
+    edge_done[int'(kind)]++;
+    if (kind == EDGE_RESET) begin
+      @(posedge vif.clk);
+      forget_traffic();
+      repeat (wcfg.edge_reset_cycles > 1 ? wcfg.edge_reset_cycles - 1 : 0) @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+      host.abort = 1'b0;
+      channel.abort = 1'b0;
+      after_reset();
+      return;
+    end
+    apb.accesses++;
+    apb.lock.put(1);
+    sam_report::check(access_ready, $sformatf("PREADY high in the access phase of the CTRL write at block %0d", number));
+    if (kind == EDGE_MODE) edge_mode_done = 1'b1;
+
+    // the held beat must have been taken at the end of its release cycle
+    while (cycle_now <= release_cycle) @(negedge vif.clk);
+    sam_report::check(!channel.edge_armed, $sformatf(
+                      "last beat of block %0d row 255 taken in its release cycle %0d", number, release_cycle));
+    sam_report::note($sformatf("%s acted in cycle %0d, %0d cycles after the last beat of block %0d row 255 (cycle %0d)",
+                               kind == EDGE_FLUSH ? "CTRL.FLUSH" : "MODE = read", act_cycle,
+                               longint'(act_cycle) - longint'(release_cycle), number, release_cycle));
+  endtask
+
+  // rst_n falls in this cycle, so that its first edge ends it
+  function void edge_reset_enter(int number, int offset);
+    sam_report::note($sformatf(
+                     "reset edge ends cycle %0d, %0d cycles after the release of the last beat of block %0d row 255%s: %0d blocks awaiting descriptors, %0d verify rows pending",
+                     cycle_now, offset, number, offset == 0 ? " (so never taken)" : "", sm_wr_pending(),
+                     channel.pending.size()));
+    blocks_lost_to_reset += sm_wr_pending();
+    resets++;
+    vif.rst_n <= 1'b0;
+    vif.hin_tvalid <= 1'b0;
+    vif.vfy_tvalid <= 1'b0;
+    host.abort = 1'b1;
+    channel.abort = 1'b1;
+  endfunction
 
   task wait_read_descriptors(int count, int limit);
     longint unsigned start;
@@ -597,9 +732,13 @@ class sam_wr_env;
     repeat (2) @(posedge vif.clk);
     count_rd_discard = 1'b0;
     sam_report::note($sformatf("%0d rd beats sent in write mode", rd_beats_write_mode));
-    wait (host.block_now == wcfg.blocks - 1 && host.beat_now > 400);
-    apb.write(REG_CTRL, 32'h0);
-    sam_report::note("MODE = read written while the host is in its last block");
+    if (wcfg.edge_mode > -100) begin
+      wait (edge_mode_done);
+    end else begin
+      wait (host.block_now == wcfg.blocks - 1 && host.beat_now > 400);
+      apb.write(REG_CTRL, 32'h0);
+      sam_report::note("MODE = read written while the host is in its last block");
+    end
     if (wcfg.rd_during_change) begin
       count_rd_discard = 1'b1;
       for (int r = 4; r < 8; r++) rd_row(handle, 60, r);
@@ -826,6 +965,12 @@ class sam_wr_env;
                        channel.dead_rows,
                        channel.rows_deferred
                        ));
+    if (edge_done[0] + edge_done[1] + edge_done[2] > 0 || wcfg.pace == WR_TOGGLE) begin
+      sam_report::figure($sformatf(
+                         "edges: %0d flushes, %0d mode writes and %0d resets at a held last beat, wr ready toggled in %0d cycles with %0d long stretches low",
+                         edge_done[int'(EDGE_FLUSH)], edge_done[int'(EDGE_MODE)], edge_done[int'(EDGE_RESET)],
+                         channel.toggle_cycles, channel.low_phases));
+    end
     if (row0_times.size() > 1) begin
       blocks = longint'(row0_times.size() - 1);
       period = real'(row0_times[row0_times.size()-1] - row0_times[0]) / real'(blocks);
@@ -956,6 +1101,16 @@ class sam_wr_env;
                           "%0d verify rows discarded", sm_wr_count(SM_WR_CNT_DISCARD, 0)));
         "reset":
         sam_report::check(resets > 0, $sformatf("%0d resets in mid-write", resets));
+        "edges":
+        sam_report::check(edge_done[int'(EDGE_FLUSH)] == wcfg.edge_flush.size() / 2
+                          && edge_done[int'(EDGE_RESET)] == wcfg.edge_reset.size() / 2
+                          && edge_done[int'(EDGE_MODE)] == (wcfg.edge_mode > -100 ? 1 : 0), $sformatf(
+                          "actions at a last beat: %0d flushes, %0d resets, %0d mode writes",
+                          edge_done[int'(EDGE_FLUSH)], edge_done[int'(EDGE_RESET)], edge_done[int'(EDGE_MODE)]));
+        "toggled":
+        sam_report::check(channel.toggle_cycles > 1000 && channel.low_phases > 2, $sformatf(
+                          "wr ready toggled in %0d cycles, %0d long stretches low",
+                          channel.toggle_cycles, channel.low_phases));
         default: $fatal(1, "unknown expectation '%s'", names[n]);
       endcase
     end
@@ -996,6 +1151,7 @@ class sam_wr_env;
       channel.pace();
       channel.verify_head();
       watchdog();
+      edge_watch();
     join_none
     check_write_registers();
     configure();

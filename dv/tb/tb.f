@@ -16,4 +16,5 @@ sam_tb_ctx_cover.sv
 sam_tb_acc_cover.sv
 sam_tb_bind.sv
 sam_tb_retain_tap.sv
+sam_tb_corr_tap.sv
 tb.sv
