@@ -986,6 +986,17 @@ Top-level tests
      - Reset in mid-row, register reset values
    * - resets
      - Resets during the syndrome pass, the decode and the drain
+   * - corrreset
+     - Two resets whose first edge ends a cycle in which the row unit offers a
+       row correction to the syndrome store, at the first and at the twelfth
+       offer of a row pass, with three failing columns of 24 single-bit rows
+       per block. The blocks after each reset decode and the counters start
+       again from zero
+   * - corrflush
+     - As corrreset with two flushes, one with no block open and one that
+       closes a block of three rows, each acting in a cycle with an offered
+       row correction. The flush starts once eight cycles in a row have had an
+       offer, and the test fails if it acts in a cycle without one
    * - randinit
      - One-cycle reset from a random initial state
    * - rewrite
@@ -1723,8 +1734,8 @@ Write-path testbench
 A test whose plusargs carry ``+write`` runs the write-path environment
 (``dv/tb/sam_tb_wr_*.svh``) in place of the read stream. It drives ``hin``
 with random user data, idle cycles between beats and framing errors on demand,
-paces ``wr_tready`` (never stalled, random stalls, or the tape rate of 44,800
-bytes per 17,440 cycles as a byte credit), plays every written row back on
+paces ``wr_tready`` (never stalled, random stalls, the tape rate of 44,800
+bytes per 17,440 cycles as a byte credit, or phases that toggle it), plays every written row back on
 ``vfy`` after a delay with a fixed skew per track, and writes CTRL, WR_BLOCK,
 RETRY, VFY_TIMEOUT and DEADLINE over APB.
 
@@ -1780,6 +1791,14 @@ entry that may or may not be sent. Verify rows of a block that has ended but
 whose descriptor has not yet been seen may be counted or discarded. These
 cases widen VFY_BAD, CNT_VFY_BAD and CNT_VFY_DISCARD to a range, and each
 test prints how many uncertain entries it made.
+
+To place a flush, a MODE write or a reset against the end of a block, the
+testbench holds ``wr_tready`` low on the last beat of the block's row 255,
+drives the APB write or ``rst_n`` at falling edges so that it acts in a chosen
+cycle, and raises ``wr_tready`` for exactly the cycle that puts the beat the
+given number of cycles before the action. The same is done for the read-path
+tests corrreset and corrflush, which watch the row unit's correction stream to
+the syndrome store at falling edges.
 
 .. list-table:: Write-path tests
    :header-rows: 1
@@ -1866,6 +1885,23 @@ test prints how many uncertain entries it made.
      - Reset 1,000 cycles into a verify burst of 66 bad rows with ``wr``
        held and the host waiting on ``hin``, an access on every port in the
        first cycle after it, then a second burst that overflows the queue
+   * - wedgeflush
+     - CTRL.FLUSH (with MODE kept at write) acting 0 to 3 cycles after the
+       last beat of row 255 of five blocks written back to back. Verify rows
+       return in the cycle after each row, and rows 0 to 2 and 253 to 255 of
+       every block come back bad, so rewrites read rows of a block that has
+       just started and of the block before it
+   * - wedgereset, wedgereset1
+     - Resets 0 to 2 cycles after the last beat of row 255 (at 0 the beat is
+       never taken), with 8-cycle resets and a 1-cycle reset, early verify
+       and the same bad edge rows, then the later blocks written in full
+   * - wedgemode
+     - As wmodepend, with MODE = read written in the cycle of the last beat of
+       the last block, whose edge rows are still to be rewritten
+   * - wedgetoggle
+     - ``wr_tready`` toggling every cycle, low for stretches of up to 3,000
+       cycles, high and random in turn, with early verify and up to 18 bad
+       rows per block, so rewrites and new rows interleave
    * - wrate, wratedead
      - Long. Host rate at the tape rate with rewrites from flipped rows and
        from a dead track
