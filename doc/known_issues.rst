@@ -403,6 +403,18 @@ Weaknesses
        the queue full and flag its block OVERFLOW with fewer than 64 live
        entries. The rule is stated in the interface specification (Rewrite
        queue).
+   * - Actions aimed at a block's last beat and at row corrections
+     - The edge tests hold the last beat of row 255 on ``wr`` for one to
+       three cycles before it is taken, so a last beat taken with no stall
+       and followed at once by a flush, a reset or a MODE write is not
+       tested, nor an action before the beat. The flushes of ``corrflush``
+       are started after eight cycles in a row with an offered row
+       correction and land two cycles later, which a stream with gaps in its
+       corrections could miss (the test then fails on the aim). Aimed resets
+       and flushes change ``rst_n`` and the APB pins at a falling edge, which
+       the RTL sees exactly as a change at the rising edge before, and no
+       gate-level run uses them. Both aimed resets found the correction taken
+       at the reset edge, and both aimed flushes found it waiting
    * - Verify row of a row not yet sent
      - The verify checker takes a row of a held block without checking that
        the row has been sent. An exact copy of a row of the block being
