@@ -72,8 +72,12 @@ module sam_fmt_checker
 
   // nothing moves in reset
   a_reset_quiet :
-  assert property (@(posedge clk)
-      !rst_n |-> !wr_tvalid && !vfy_tready && !wrow_ready && !buf_wr_valid);
+  assert property (@(posedge clk) !rst_n |-> !vfy_tready && !wrow_ready);
+
+  // Registered outputs are cleared by the first edge in reset, so their check starts at the
+  // second. It uses the sampled rst_n of both edges, because checker state would start unknown.
+  a_reset_quiet_registered :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !wr_tvalid && !buf_wr_valid);
 
   // write channel, AXI4-Stream
   a_wr_hold :

@@ -106,7 +106,7 @@ module sam_fmt_send
   assign boundary = !mid_row && !rewrite_active;
 
   // new row beats wait for queued rewrites at a row boundary
-  assign wrow.ready = rst_n && mode_write && credit && buf_wr.req_ready &&
+  assign wrow.ready = rst_n && mode_write && credit &&
       (mid_row || (!rewrite_active && !head_valid && (block_open || any_free)));
   assign new_fire = wrow.valid && wrow.ready;
 
@@ -146,13 +146,27 @@ module sam_fmt_send
     end
   end
 
-  // each new beat is written into its slot as it is taken
-  assign buf_wr.req_valid = new_fire;
+  // Write each new beat into its slot in the cycle after it is taken. The request leaves a
+  // register, so the buffer's arbitration of the other ports does not wait for the encoder. The
+  // buffer never refuses its ingest port, and the mode changes only once the formatter is idle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buf_wr.req_valid <= 1'b0;
+    end else begin
+      buf_wr.req_valid <= new_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (new_fire) begin
+      buf_wr.req_slot  <= row_slot;
+      buf_wr.req_slice <= wrow.slice;
+      buf_wr.req_row   <= wrow.row;
+      buf_wr.req_wdata <= wrow.data;
+    end
+  end
+
   assign buf_wr.req_write = 1'b1;
-  assign buf_wr.req_slot = row_slot;
-  assign buf_wr.req_slice = wrow.slice;
-  assign buf_wr.req_row = wrow.row;
-  assign buf_wr.req_wdata = wrow.data;
 
   assign last_valid = new_fire && wrow.block_last;
   assign last_slot = row_slot;
@@ -300,7 +314,8 @@ module sam_fmt_send
     end
   end
 
-  assign wr_tvalid = rst_n && out_count != '0;
+  // The count is reset, so the channel is quiet from the first edge in reset.
+  assign wr_tvalid = out_count != '0;
   assign wr_tdata = out_queue[out_read].data;
   // Qualify TLAST with TVALID, because the queue entries are not reset.
   assign wr_tlast = wr_tvalid && out_queue[out_read].last;
@@ -313,6 +328,9 @@ module sam_fmt_send
   assign sent_row = wr_tuser[TU_ROW_LSB+:8];
   assign sent_rewrite = wr_tuser[TU_FLAG_BIT];
 
-  assign busy = mid_row || rewrite_active || reserved != '0 || block_open;
+  assign busy = mid_row || rewrite_active || reserved != '0 || block_open || buf_wr.req_valid;
+
+  logic unused_ready;
+  assign unused_ready = buf_wr.req_ready;
 
 endmodule
