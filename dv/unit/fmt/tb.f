@@ -1,3 +1,4 @@
++incdir+../buf
 ../../../rtl/pkg/sam_gf_tables_pkg.sv
 ../../../rtl/pkg/sam_pkg.sv
 ../../../rtl/if/sam_bufport_if.sv

@@ -355,6 +355,31 @@ module tb;
     return b.plan[row][(attempt>3)?3 : attempt];
   endfunction
 
+  // macro words of a slot
+  `define SAM_BUF_INST u_buf
+  `include "sam_buf_words.svh"
+  `undef SAM_BUF_INST
+
+  // A new row's last beat leaves the write channel at least two cycles after the row's last
+  // buffer write, so the whole row must already be in the slot of its block.
+  function automatic void check_slot_row(tb_block b, int row);
+    int slot;
+    slot = -1;
+    for (int index = 0; index < NUM_SLOTS; index++) begin
+      if (dut.u_table.held[index] && int'(dut.u_table.block_of[index]) == b.number) slot = index;
+    end
+    if (slot < 0) begin
+      fail($sformatf("block %0d row %0d sent with no slot held", b.number, row));
+      return;
+    end
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (buffer_word(slot, slice, row) !== b.rows[row][slice]) begin
+        fail($sformatf("block %0d row %0d slice %0d not in slot %0d", b.number, row, slice, slot));
+        return;
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && monitors_on && wr_tvalid && wr_tready) begin
       if (wr_beat == 0) wr_user = wr_tuser;
@@ -388,6 +413,7 @@ module tb;
             if (row == 0) b.started = cycle;
             if (row == NUM_ROWS - 1) b.finished = cycle;
             if (b.sends[row] != 0) fail($sformatf("block %0d row %0d sent new twice", number, row));
+            check_slot_row(b, row);
           end else begin
             b.rewrites++;
             if (b.sends[row] == 0)
