@@ -64,19 +64,24 @@ lappend arrival_by_port {*}{
   rst_wr.* 1000
 }
 
-# Write path through the buffer. The buffer passes the reset to ing_port.req_ready within about
-# 170 ps. The formatter turns that ready into wrow.ready and into its own request within 50 ps,
-# and the reset reaches the request within 370 ps. The buffer then weighs that request against
-# the syndrome, combine and drain ports, whose readies go back to their clients within 470 ps of
-# a request. The drain port's ready, which weighs all three other ports, gets the most room,
-# because its clients have time behind it. The buffer's address decode needs the ingest slot by
-# 810 ps.
+# Write path into the buffer. Ingest and the formatter both send their buffer writes from registers.
+# The buffer never refuses ingest, so no client uses ing_port.req_ready in its logic, and it takes
+# the arrival of the other readies, the reset crossing the buffer's die. The buffer weighs the
+# ingest request against the syndrome, combine and drain ports, whose readies go back to their
+# clients within about 470 ps of a request. Every macro's address follows the ingest slot through
+# the same weighing, within about 1,400 ps, so the ingest request arrives first. The syndrome
+# store's write data leaves its copy queue's registers, and the buffer spreads it over all 66 macros
+# in about 1,330 ps, so it arrives at 800 ps. The drain port's ready, which weighs all three other
+# ports, gets the most room, because its clients have time behind it. The formatter forms wrow.ready
+# from its own registers and from the reset, within about 160 ps.
 lappend arrival_by_port {*}{
-  ing_port.req_ready 900
-  ing_port.req_valid 1100
-  ing_port.req_slot 750
+  ing_port.req_valid 600
+  ing_port.req_slot 600
+  ing_port.req_slice 600
+  ing_port.req_row 600
+  syn_port.req_wdata 800
   drain_port.req_ready 1550
-  wrow.ready 1150
+  wrow.ready 1000
   wrow.* 700
   *.req_ready 1450
 }
