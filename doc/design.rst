@@ -1748,23 +1748,25 @@ cycle per row keeps a read and a write off one macro at the wrap from slice 10
 to slice 0, so a block leaves in 3,072 cycles.
 
 The formatter sends each row on ``wr`` and writes it into the block's slot
-through the buffer's ingest port, which nothing else uses in write mode. A
-block takes the lowest free slot at its first row, and the encoder waits there
-while no slot is free. Verify rows are framed and checked like read rows. An
-exact row is marked in the slot's verified map, and a bad row enters the
-rewrite queue. At each row boundary the head of the queue goes out ahead of
-the next new row, read back from the slot through the drain port and flagged
-as a rewrite. A verify window closes on a verify row of a block started two or
-more blocks later and on VFY_TIMEOUT. Each slot keeps a four-bit start count
-for the first of these, because block numbers can jump at a write to WR_BLOCK.
-A close marks every row that is neither verified nor queued as queued in one
-cycle and copies those rows into the slot's pending map. A walk of 16 rows a
-step then counts and pushes them, one per cycle in which no verify row is
-judged, so a lost verify row is rewritten rather than waited for. A block is
-done when all 256 rows are verified. It is flagged for full rewrite on a full
-queue, at a row's retry limit or at DEADLINE, and its queue entries are then
-purged. Descriptors go to the drain in block order with no data, and each
-slot is freed at its hand-off.
+through the buffer's ingest port, which nothing else uses in write mode. Each
+beat's write request leaves a register in the cycle after the beat is taken.
+The buffer never refuses its ingest port, so the register needs no ready, and
+a write still in it keeps the formatter busy. A block takes the lowest free
+slot at its first row, and the encoder waits there while no slot is free.
+Verify rows are framed and checked like read rows. An exact row is marked in
+the slot's verified map, and a bad row enters the rewrite queue. At each row
+boundary the head of the queue goes out ahead of the next new row, read back
+from the slot through the drain port and flagged as a rewrite. A verify window
+closes on a verify row of a block started two or more blocks later and on
+VFY_TIMEOUT. Each slot keeps a four-bit start count for the first of these,
+because block numbers can jump at a write to WR_BLOCK. A close marks every row
+that is neither verified nor queued as queued in one cycle and copies those
+rows into the slot's pending map. A walk of 16 rows a step then counts and
+pushes them, one per cycle in which no verify row is judged, so a lost verify
+row is rewritten rather than waited for. A block is done when all 256 rows are
+verified. It is flagged for full rewrite on a full queue, at a row's retry
+limit or at DEADLINE, and its queue entries are then purged. Descriptors go to
+the drain in block order with no data, and each slot is freed at its hand-off.
 
 A bad verify row sets its bit in the slot's queued map whether or not the bit
 is already set, because setting a set bit changes nothing. The queued bit
@@ -1772,8 +1774,8 @@ read by the registered verify row then only decides whether the row is
 counted and pushed, and its 256-row select is not on the path into the map.
 A block start clears the map of a free slot only, and a bad verify row needs
 a held slot, so the two never meet in one cycle. The unit synthesis
-(``make synth-unit-fmt``, slow corner) gives 48,364 cells and a worst setup
-slack of +331.2 ps, from ``look_slot`` into a slot's reason register.
+(``make synth-unit-fmt``, slow corner) gives 48,194 cells and a worst setup
+slack of +115.8 ps, from the output queue's read pointer to ``wr_tuser``.
 
 Two muxes give the shared ports to the mode in force: sam_bufport_mux on the
 buffer's ingest and drain ports, and sam_desc_mux on the drain's descriptor
@@ -1903,12 +1905,11 @@ The buffer's clients name their buffer ports after themselves (``buf_port``,
 own (``ing_port``, ``syn_port``, ``drain_port``) so that both ends of a buffer
 port get the same arrival.
 
-The longest chain is the write path. The buffer drives ``ing_port.req_ready``
-from the reset alone. The formatter turns that ready into ``wrow.ready`` for
-the encoder and into its own request, and the buffer weighs the request
-against the other three ports to form their readies, which go to the syndrome
-store, the drain and the formatter's read port. The whole-design synthesis
-times such chains in one piece.
+The buffer weighs every port's request against the others to form their
+readies, which go back to the syndrome store, the drain and the formatter's
+read port, and to steer every macro's address and write data. Ingest and the
+formatter therefore send the ingest port's request from registers, and it
+arrives early. The whole-design synthesis times such chains in one piece.
 
 .. list-table:: Arrivals other than 900 ps
    :header-rows: 1
@@ -1919,30 +1920,34 @@ times such chains in one piece.
    * - ``rst_n``, ``cfg.*``, ``ctx.prio``
      - 600
      - Reach outputs through logic in several units
-   * - ``ing_port.req_ready``
-     - 900
-     - Taken from the reset in the buffer, within about 170 ps
-   * - ``ing_port.req_valid``
-     - 1,100
-     - The formatter's request follows the buffer's ready within 50 ps and
-       the reset within 370 ps
-   * - ``ing_port.req_slot``
-     - 750
-     - Decoded into macro addresses in the buffer, needed by about 810 ps
+   * - ``ing_port.req_valid``, ``ing_port.req_slot``,
+       ``ing_port.req_slice``, ``ing_port.req_row``
+     - 600
+     - Sent from registers in ingest and the formatter. The buffer weighs
+       them into the other ports' readies and into every macro's address,
+       which takes about 1,400 ps from the slot
+   * - ``syn_port.req_wdata``
+     - 800
+     - Leaves the syndrome store's copy queue registers, and the buffer
+       spreads it over all 66 macros in about 1,330 ps
    * - ``drain_port.req_ready``
      - 1,550
      - Weighs the requests of all three other buffer ports, and its clients
        have time to spare behind it
    * - ``wrow.ready``
-     - 1,150
-     - The formatter computes it from ``ing_port.req_ready`` within 50 ps
+     - 1,000
+     - The formatter computes it from its own registers and from the reset,
+       within about 160 ps
    * - Other ``wrow`` fields
      - 700
-     - The formatter passes them on to its buffer request
+     - The formatter loads them into its buffer request and its issue
+       pipeline
    * - Other ``req_ready``
      - 1,450
      - The buffer's arbitration takes up to 470 ps from a request, and ingest
-       forms the row syndrome readies from the requests
+       forms the row syndrome readies from the requests. The buffer takes
+       ``ing_port.req_ready`` from the reset alone, and no client uses it in
+       its logic
    * - ``slot.alloc_block``
      - 500
      - The sequencer turns it into the descriptor within about 1,000 ps
