@@ -46,8 +46,10 @@ module sam_csyn_checker
   logic [OPEN_W-1:0] open_jobs;
 
   // no port accepts a transfer during reset
+  // The update ready is left out, because it comes from the update stages alone and is high in
+  // reset, where reset wins over the capture.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !start_ready && !req_ready && !update_ready);
+  assert property (@(posedge clk) !rst_n |-> !start_ready && !req_ready);
 
   // buffer requests and column jobs hold until taken
   a_buf_hold :

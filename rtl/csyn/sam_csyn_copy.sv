@@ -173,7 +173,7 @@ module sam_csyn_copy
   assign credit_ok = fifo_count + flight_count < (FIFO_W + 1)'(FIFO_DEPTH);
 
   // A hold stops new staging reads but keeps a read that is already waiting for the store.
-  assign stage.rd_valid = rst_n && (!hold || read_wait) && queue_count != '0 && credit_ok &&
+  assign stage.rd_valid = (!hold || read_wait) && queue_count != '0 && credit_ok &&
       (read_slice[0] || flag_credit);
   assign stage.rd_index = current.index;
   assign stage.rd_slice = read_slice;
@@ -246,7 +246,7 @@ module sam_csyn_copy
     end
   end
 
-  assign write_valid = rst_n && fifo_count != '0;
+  assign write_valid = fifo_count != '0;
   assign write_slice = fifo[fifo_head].place.slice;
   assign write_row   = fifo[fifo_head].place.row;
   assign write_data  = fifo[fifo_head].data;
@@ -290,7 +290,7 @@ module sam_csyn_copy
     end
   end
 
-  assign flag_valid = rst_n && flag_count != '0 && !flag_busy;
+  assign flag_valid = flag_count != '0 && !flag_busy;
   assign flag_row   = flag_fifo[flag_head].row;
   assign flag_word  = flag_fifo[flag_head].word;
   assign flag_data  = flag_fifo[flag_head].data;

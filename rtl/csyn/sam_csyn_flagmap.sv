@@ -74,7 +74,7 @@ module sam_csyn_flagmap
 
   // Step through the block slice by slice like the buffer reads. A missing row steps without a
   // read, and no read of the slot goes out while ingest still has a flag write of it pending.
-  assign rd_valid = rst_n && going && !issue_missing && !busy && !pause;
+  assign rd_valid = going && !issue_missing && !busy && !pause;
   assign step = going && !pause && (issue_missing || (rd_valid && rd_ready));
   assign next_row = rd_row + 1'b1;
   assign rd_word = issue_slice[$bits(slice_t)-1:1];

@@ -354,7 +354,7 @@ module sam_csyn_pass
       buf_port.req_row   = zero_row;
       buf_port.req_wdata = '0;
     end else begin
-      buf_port.req_valid = rst_n && phase == PHASE_READ && !issue_done && word_room && !buf_pause;
+      buf_port.req_valid = phase == PHASE_READ && !issue_done && word_room && !buf_pause;
       buf_port.req_write = issue_missing;
       buf_port.req_slice = issue_slice;
       buf_port.req_row   = issue_row;

@@ -98,7 +98,7 @@ module sam_csyn_sparse
       .busy(zero_busy)
   );
 
-  assign zero_valid = rst_n && zero_any;
+  assign zero_valid = zero_any;
   assign zero_fire  = zero_valid && zero_ready;
   assign zero_pop   = zero_fire && zero_slice == LAST_SLICE;
   assign zero_row   = row_t'({zero_group, zero_bit});
@@ -130,7 +130,7 @@ module sam_csyn_sparse
 
   // Visit the flag words in order. Each word's rows are read one per cycle, then the maps of
   // each of its two slices that holds a flag are written out.
-  assign rd_valid = rst_n && state == FLAG_READ && !scan_ahead && scan_valid && !busy;
+  assign rd_valid = state == FLAG_READ && !scan_ahead && scan_valid && !busy;
   assign rd_row = row_t'({scan_group, scan_bit});
   assign rd_word = word;
   assign read_fire = rd_valid && rd_ready;

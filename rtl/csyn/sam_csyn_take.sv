@@ -121,7 +121,7 @@ module sam_csyn_take
   // back keeps the request from flickering.
   assign word_clash = read_valid && read_slot == slot && read_slice == words[word_head].slice;
 
-  assign cmb_port.req_valid = rst_n && word_count != '0 && !word_clash;
+  assign cmb_port.req_valid = word_count != '0 && !word_clash;
   assign cmb_port.req_write = 1'b1;
   assign cmb_port.req_slot = slot;
   assign cmb_port.req_slice = words[word_head].slice;
@@ -167,7 +167,7 @@ module sam_csyn_take
   // the pass reads another slot or no slot.
   assign flag_clash = flag_read_valid && flag_read_slot == slot;
 
-  assign write_valid = rst_n && flag_count != '0 && !flag_clash && !write_busy;
+  assign write_valid = flag_count != '0 && !flag_clash && !write_busy;
   assign write_row = flags[flag_head].row;
   assign write_word = flags[flag_head].word;
   assign write_flags = flags[flag_head].flags;

@@ -92,7 +92,7 @@ module sam_csyn_take_checker
 
   // no write in reset, from the first edge on
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !cmb_valid && !write_valid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !cmb_valid && !write_valid);
 
 endmodule
 

@@ -121,9 +121,11 @@ module sam_csyn_upd
 
 
   // stage one, register the correction
+  // The ready comes from the stage registers alone, so the reset reaches the output through no
+  // logic. It is high in reset once the stages are clear, and reset wins over the capture.
   assign head_free = !head_valid || pop;
   assign power_free = !power_valid || head_free;
-  assign in_ready = rst_n && (!taken_valid || power_free);
+  assign in_ready = !taken_valid || power_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
