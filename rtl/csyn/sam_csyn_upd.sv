@@ -96,6 +96,8 @@ module sam_csyn_upd
   csyn_vec_t                 read_rdata;
   bank_sel_t                 head_sel;
   bank_sel_t                 read_sel;
+  logic                      read_busy   [NUM_BANKS];
+  logic                      write_busy  [NUM_BANKS];
 
   // select the head's bank and the read entry's bank
   assign head_sel = bank_select(head_bank);
@@ -250,12 +252,26 @@ module sam_csyn_upd
       (write_valid && write_entry.bank == query_bank && write_entry.col == query_col);
 
   // busy per bank, a killed read still holds its zero write
+  // The read and write stages keep their bank's busy bit in flops of their own, so that the
+  // outputs share no logic with the selects of the macro port and the read data.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_busy  <= '{default: 1'b0};
+      write_busy <= '{default: 1'b0};
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        read_busy[b]  <= read_issue && !head_killed && head_bank == bank_t'(b);
+        write_busy[b] <= read_busy[b];
+      end
+    end
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_busy
     assign bank_busy[b] = (taken_valid && taken_bank == bank_t'(b)) ||
         (power_valid && power_bank == bank_t'(b)) ||
         (head_valid && head_bank == bank_t'(b)) ||
-        (read_valid && read_entry.bank == bank_t'(b)) ||
-        (write_valid && write_entry.bank == bank_t'(b));
+        read_busy[b] ||
+        write_busy[b];
   end
 
 endmodule
