@@ -88,6 +88,10 @@ module sam_csyn_acc_ctrl
   logic       add_busy_n;
   acc_t       add_acc_q;
   acc_t       add_acc_n;
+  logic       adding_q       [   NUM_ACC];
+  logic       adding_n       [   NUM_ACC];
+  acc_t       turn_q;
+  acc_t       turn_n;
   slice_t     add_slice_q;
   slice_t     add_slice_n;
   logic       pipe_valid_q   [PIPE_DEPTH];
@@ -108,8 +112,14 @@ module sam_csyn_acc_ctrl
   ptr_t       holder_rows    [   NUM_ACC];
   logic       inflight       [   NUM_ACC];
   logic       avail          [   NUM_ACC];
+  logic       finishing      [   NUM_ACC];
+  ptr_t       drop_tail      [   NUM_ACC];
+  ptr_t       rows_n         [   NUM_ACC];
   logic       eligible       [   NUM_ACC];
+  logic       last_slice;
   logic       can_pick;
+  logic       pick;
+  acc_t       picked;
   logic       free_found;
   acc_t       free_acc;
 
@@ -158,15 +168,38 @@ module sam_csyn_acc_ctrl
   end
 
   // derive each accumulator's status from its registers
+  // The pool takes the adder's accumulator from adding_q, one flop per accumulator, because
+  // add_acc_q also selects the stage read and the sideband of every add and drives a large load.
+  assign last_slice = add_slice_q == LAST_SLICE;
+
   always_comb begin
     for (int a = 0; a < NUM_ACC; a++) begin
       holder_rows[a] = (waiter_q[a] ? boundary_q[a] : tail_q[a]) - head_q[a];
-      inflight[a] = add_busy_q && add_acc_q == acc_t'(a);
+      finishing[a] = adding_q[a] && last_slice;
+      inflight[a] = adding_q[a];
       for (int k = 0; k < PIPE_DEPTH; k++) begin
         inflight[a] |= pipe_valid_q[k] && pipe_acc_q[k] == acc_t'(a);
       end
       avail[a] = (state_q[a] == ACC_OPEN || state_q[a] == ACC_CLOSED) &&
-          holder_rows[a] > ptr_t'(add_busy_q && add_acc_q == acc_t'(a));
+          holder_rows[a] > ptr_t'(adding_q[a]);
+    end
+  end
+
+  // The two stages take turns when both have rows, so a stage that waits for a hand-over
+  // never holds back the other. turn_q names the stage not picked last.
+  always_comb begin
+    can_pick = !add_busy_q || last_slice;
+    pick = can_pick && (avail[0] || avail[1]);
+    picked = (avail[0] && avail[1]) ? turn_q : acc_t'(avail[1]);
+    for (int a = 0; a < NUM_ACC; a++) begin
+      adding_n[a] = pick ? picked == acc_t'(a) : adding_q[a] && !last_slice;
+    end
+  end
+
+  // A stage that falls back keeps only the row that the adder holds in the next cycle.
+  always_comb begin
+    for (int a = 0; a < NUM_ACC; a++) begin
+      drop_tail[a] = head_q[a] + ptr_t'(finishing[a]) + ptr_t'(adding_n[a]);
     end
   end
 
@@ -183,6 +216,7 @@ module sam_csyn_acc_ctrl
     last_opened_n = last_opened_q;
     add_busy_n = add_busy_q;
     add_acc_n = add_acc_q;
+    turn_n = turn_q;
     add_slice_n = add_slice_q;
     ho_acc_n = ho_acc_q;
     fb_disabled_n = 1'b0;
@@ -195,29 +229,33 @@ module sam_csyn_acc_ctrl
     take_n = '{default: 1'b0};
     row_start = '{default: 1'b0};
     stage_write = '{default: 1'b0};
-    stage_read = '{default: 1'b0};
 
     // step the adder one beat, and pick the next row when a row ends
     stage_read_entry = head_q[add_acc_q][ENTRY_W-1:0];
     stage_read_slice = add_slice_q;
-    can_pick = !add_busy_q;
+    for (int a = 0; a < NUM_ACC; a++) begin
+      stage_read[a] = adding_q[a];
+      head_n[a] = head_q[a] + ptr_t'(finishing[a]);
+    end
     if (add_busy_q) begin
-      stage_read[add_acc_q] = 1'b1;
-      if (add_slice_q == LAST_SLICE) begin
-        head_n[add_acc_q] = head_q[add_acc_q] + ptr_t'(1);
+      if (last_slice) begin
         add_busy_n = 1'b0;
-        can_pick = 1'b1;
       end else begin
         add_slice_n = add_slice_q + slice_t'(1);
       end
     end
-
-    // The two stages take turns when both have rows, so a stage that waits for a hand-over
-    // never holds back the other.
-    if (can_pick && (avail[0] || avail[1])) begin
+    if (pick) begin
       add_busy_n  = 1'b1;
       add_slice_n = '0;
-      add_acc_n   = (avail[0] && avail[1]) ? !add_acc_q : acc_t'(avail[1]);
+      add_acc_n   = picked;
+      turn_n      = acc_t'(!picked);
+    end
+
+    // count each stage's rows after its row end
+    // A duplicate end drops its stage to at most the adder's row, so the count takes 0 there,
+    // which keeps the pick off the overflow check.
+    for (int a = 0; a < NUM_ACC; a++) begin
+      rows_n[a] = tail_q[a] - head_n[a];
     end
 
     // retire closed blocks, hand-overs and drains
@@ -259,21 +297,29 @@ module sam_csyn_acc_ctrl
           if (end_duplicate) begin
             state_n[a] = ACC_DRAIN;
             collecting_n[a] = 1'b0;
-            tail_n[a] = head_n[a] + ptr_t'(add_busy_n && add_acc_n == acc_t'(a));
+            tail_n[a] = drop_tail[a];
+            rows_n[a] = '0;
             fb_dup_n = 1'b1;
           end else if (collecting_n[a]) begin
             collecting_n[a] = 1'b0;
-            if (end_accept) tail_n[a] = tail_n[a] + ptr_t'(1);
+            if (end_accept) begin
+              tail_n[a] = tail_n[a] + ptr_t'(1);
+              rows_n[a] = rows_n[a] + ptr_t'(1);
+            end
           end
         end else if (waiter_n[a] && !waiter_closed_n[a] && waiter_slot_n[a] == end_slot) begin
           if (end_duplicate) begin
             waiter_n[a] = 1'b0;
             collecting_n[a] = 1'b0;
             tail_n[a] = boundary_n[a];
+            rows_n[a] = boundary_n[a] - head_n[a];
             fb_dup_n = 1'b1;
           end else if (collecting_n[a]) begin
             collecting_n[a] = 1'b0;
-            if (end_accept) tail_n[a] = tail_n[a] + ptr_t'(1);
+            if (end_accept) begin
+              tail_n[a] = tail_n[a] + ptr_t'(1);
+              rows_n[a] = rows_n[a] + ptr_t'(1);
+            end
           end
         end
       end
@@ -330,9 +376,9 @@ module sam_csyn_acc_ctrl
       for (int a = 0; a < NUM_ACC; a++) begin
         if (state_n[a] == ACC_OPEN && holder_n[a] == beat_slot) begin
           if (!collecting_n[a]) begin
-            if (tail_n[a] - head_n[a] >= ptr_t'(ACC_STAGE_ROWS)) begin
+            if (rows_n[a] >= ptr_t'(ACC_STAGE_ROWS)) begin
               state_n[a] = ACC_DRAIN;
-              tail_n[a]  = head_n[a] + ptr_t'(add_busy_n && add_acc_n == acc_t'(a));
+              tail_n[a]  = drop_tail[a];
               fb_ovf_n   = 1'b1;
             end else begin
               collecting_n[a] = 1'b1;
@@ -342,7 +388,7 @@ module sam_csyn_acc_ctrl
           stage_write[a] = collecting_n[a];
         end else if (waiter_n[a] && !waiter_closed_n[a] && waiter_slot_n[a] == beat_slot) begin
           if (!collecting_n[a]) begin
-            if (tail_n[a] - head_n[a] >= ptr_t'(ACC_STAGE_ROWS)) begin
+            if (rows_n[a] >= ptr_t'(ACC_STAGE_ROWS)) begin
               waiter_n[a] = 1'b0;
               tail_n[a]   = boundary_n[a];
               fb_ovf_n    = 1'b1;
@@ -371,6 +417,8 @@ module sam_csyn_acc_ctrl
       last_opened_q <= '0;
       add_busy_q <= 1'b0;
       add_acc_q <= '0;
+      adding_q <= '{default: 1'b0};
+      turn_q <= acc_t'(1);
       add_slice_q <= '0;
       pipe_valid_q <= '{default: 1'b0};
       ho_acc_q <= '0;
@@ -392,6 +440,8 @@ module sam_csyn_acc_ctrl
       last_opened_q <= last_opened_n;
       add_busy_q <= add_busy_n;
       add_acc_q <= add_acc_n;
+      adding_q <= adding_n;
+      turn_q <= turn_n;
       add_slice_q <= add_slice_n;
       pipe_valid_q[0] <= add_busy_q;
       for (int k = 1; k < PIPE_DEPTH; k++) pipe_valid_q[k] <= pipe_valid_q[k-1];
