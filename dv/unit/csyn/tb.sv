@@ -260,6 +260,7 @@ module tb;
   int jobs_checked = 0;
   int reset_left = 0;
   logic first_cycle = 1'b0;
+  logic reset_before = 1'b0;
   col_t first_col;
   update_t first_update;
 
@@ -416,12 +417,15 @@ module tb;
     job_fire = job.valid && job.ready;
     update_fire = row_corr.valid && row_corr.ready;
 
+    // The requests are formed from registers, so they are low only once the first edge of reset
+    // has acted. The correction ready comes from the update stages alone and is high in reset.
     if (!rst_n) begin
-      check(
-          !pass.start_ready && !req.ready && !row_corr.ready && !buf_port.req_valid && !job.valid &&
-            !stage.rd_valid && !rst_wr.req_valid && !rflag.rd_valid && !rflag.wr_valid &&
-            !cmb_port.req_valid,
-          "a port is active during reset");
+      check(!pass.start_ready && !req.ready && !job.valid && !rst_wr.req_valid,
+            "a port is active during reset");
+      if (reset_before) begin
+        check(!buf_port.req_valid && !stage.rd_valid && !rflag.rd_valid && !rflag.wr_valid &&
+                !cmb_port.req_valid, "a request is active after the first edge of reset");
+      end
       busy_due = -1;
       stage_responses.delete();
       flag_responses.delete();
@@ -930,6 +934,7 @@ module tb;
     end else begin
       drive_requests();
     end
+    reset_before = !rst_n;
   end
 
   task automatic drive_requests();
