@@ -1157,6 +1157,18 @@ has a default value. The one exception is the bank-done
 bit that the sequencer's pass control reads by index, which synthesis
 reports as a read that can pass the third bank.
 
+The store forms its requests to the buffer, to the staging store and to the
+row flag tables, and its correction ready ``row_corr.ready``, from registers
+alone, because the reset net drives about 172,000 flops and its buffer tree
+leaves no room for logic between ``rst_n`` and an output. The requests are
+low from the first edge of reset, which clears their state. Before that edge
+they can still show the state from before the reset, and nothing is taken
+then, because the buffer and ingest hold their readies low in reset.
+``row_corr.ready`` is high in reset once the first edge has cleared the update
+stages, and a correction offered in reset is not taken, because reset wins
+over its capture. A correction offered in the first cycle after reset is
+taken.
+
 Syndrome pass
 ~~~~~~~~~~~~~
 
@@ -1606,6 +1618,9 @@ leaves that update in place.
 bank b, including a killed read that still writes its zero. A clear takes
 effect at the end of its own cycle and holds nothing after it. The
 sequencer's pass boundary of a context reads only the bit of its own bank.
+The read and write stages keep their bank's busy bit in flops of their own,
+so that ``pass.upd_busy`` shares no logic with the bank selects of the macro
+port, which drive more than 100 loads.
 
 The path never waits for a macro, because no pass writes a bank in which a
 context decodes. ``a_pass_bank`` in the store's checker asserts this.
@@ -1675,6 +1690,13 @@ written, at most 17 cycles after the fallback (``a_drain_bounded``). A block
 that waits and falls back drops only its own rows. Note that a hand-over
 that waits for a free bank shows as a stage overflow of the block that waits
 on its accumulator.
+
+The control reads the adder's accumulator from one flop per accumulator, not
+from the register that selects the stage read and the sideband of every add.
+It checks the overflow on a row count that follows each change of the tail at
+a row end, and a duplicate end sets that count to 0, so the adder's pick of
+its next row reaches a stage's tail only through the last select of a dropped
+stage.
 
 .. list-table:: Slot status on ``accho``
    :header-rows: 1
