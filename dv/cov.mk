@@ -10,9 +10,14 @@ COV_TOP_TESTS := $(sort $(basename $(notdir $(shell grep -L -w -e '+long' dv/tes
 COV_RUNS := $(addprefix top-,$(COV_TOP_TESTS)) $(addprefix unit-,$(COV_UNIT_TESTS))
 
 # Start the runs that took longest last time first, so that no long run is left to the end
-# while the other jobs sit idle. Runs without a time keep the order above.
+# while the other jobs sit idle. Runs without a time keep the order above. The times are read
+# only for coverage-runs, because every test target parses this file and one process per run
+# would cost each test about a second of CPU time.
+COV_ORDER := $(COV_RUNS)
+ifneq ($(filter coverage-runs,$(MAKECMDGOALS)),)
 COV_ORDER := $(shell for run in $(COV_RUNS); do \
   echo "$$(cat $(COV_TIMES)/$$run 2>/dev/null || echo 0) $$run"; done | sort -s -k1,1 -n -r | cut -d' ' -f2)
+endif
 
 .PHONY: coverage coverage-runs coverage-clean
 
