@@ -12,6 +12,11 @@ TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/tb.f dv/unit/buf/sam_buf_w
 TB_LIBS := $(addprefix -y ,$(filter-out rtl/pkg/ rtl/if/ rtl/top/,$(sort $(dir $(wildcard rtl/*/*.sv)))))
 TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# The top-level model compiles for size, unlike the unit builds. A 14-block stream then takes
+# about a sixth less CPU time than at -O1 (-O2 gains nothing) for about a third more compile
+# time, which the top-level runs repay many times over.
+TB_CXX_OPT := OPT_FAST=-Os OPT_SLOW=-O0 OPT_GLOBAL=-Os
+
 # tests whose plusargs carry +long run only with LONG=1 or through test-top-long
 TOP_TESTS_LONG := $(sort $(basename $(notdir $(shell grep -l -w -e '+long' dv/tests/*.test 2>/dev/null))))
 ifneq ($(LONG),1)
@@ -32,7 +37,7 @@ $(TB_BUILD)/Vtb: $(TB_SOURCES)
 	@$(VERILATOR) $(VL_FLAGS) $(VL_COV_FLAGS) --top-module tb -Mdir $(TB_BUILD) \
 	  $(TB_LIBS) -f $(RTL_F) -f $(MODELS_F) $(addprefix -f ,$(wildcard $(TB_CHECKERS_F))) -F dv/tb/tb.f \
 	  $(TB_MODEL_C) > $(TB_BUILD)/build.log 2>&1 || { tail -40 $(TB_BUILD)/build.log; exit 1; }
-	@$(MAKE) --no-print-directory -C $(TB_BUILD) -f Vtb.mk $(SIM_MAKE_JOBS) $(SIM_CXX_OPT) \
+	@$(MAKE) --no-print-directory -C $(TB_BUILD) -f Vtb.mk $(SIM_MAKE_JOBS) $(TB_CXX_OPT) \
 	  >> $(TB_BUILD)/build.log 2>&1 || { tail -40 $(TB_BUILD)/build.log; exit 1; }
 	@touch $@
 	@echo "tb: built in $$(($$(date +%s) - $$(cat $(TB_BUILD)/build.start))) s"
