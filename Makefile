@@ -30,7 +30,10 @@ VL_FLAGS := --cc --exe --main --timing --assert -j $(JOBS) \
   --x-assign unique --x-initial unique -O2 \
   -CFLAGS "-std=gnu++17 -I$(ROOT)/dv/model"
 VL_COV_FLAGS := --coverage-line --coverage-user
-SIM_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# A unit test spends most of its CPU time in its build, so the unit builds compile the model at
+# -Og. The top-level build has its own levels in dv/tb/tb.mk.
+UNIT_CXX_OPT := OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Compile the generated C++ in the job server of a calling make, or with JOBS jobs alone
@@ -87,7 +90,7 @@ $(BUILD)/unit/%/Vtb: $$(wildcard dv/unit/$$*/*) $$(call unit_list_files,$$*) $(U
 	@echo "unit $*: building"
 	@$(VERILATOR) $(VL_FLAGS) $(VL_COV_FLAGS) --top-module tb -Mdir $(BUILD)/unit/$* -F dv/unit/$*/tb.f \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
-	@$(MAKE) --no-print-directory -C $(BUILD)/unit/$* -f Vtb.mk $(SIM_MAKE_JOBS) $(SIM_CXX_OPT) \
+	@$(MAKE) --no-print-directory -C $(BUILD)/unit/$* -f Vtb.mk $(SIM_MAKE_JOBS) $(UNIT_CXX_OPT) \
 	  >> $(BUILD)/unit/$*/build.log 2>&1 || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 	@touch $@
 

@@ -3541,12 +3541,47 @@ proofs, and the rest of the run was not repeated. The margin to three
 CPU-hours is thin, and ``make test`` and ``make mutants`` take nine tenths of
 it.
 
-The coverage counters, not the C++ optimization, set the run time of a
-top-level test on the coverage build. ``irqstorm`` took 22 s of CPU time
-with line coverage alone (no covergroups), 26 s with the line coverage
-limited to the RTL, and 21 s with every C++ file at ``-O2``, at a build of
-999 s of CPU time. The top-level tests are therefore the largest share of
-``make test``.
+The top-level build compiles its generated C++ for size (``-Os``) and the unit
+builds compile at ``-Og``, with the one-time setup code at ``-O0`` in both. A
+top-level test spends nearly all of its CPU time in the evaluation of the
+model, and about 200 runs share one build. A unit test spends about nine
+tenths of its CPU time in its own build. At ``-O2`` the top-level build took
+1,327 s of CPU time and ran ``hoststall`` no faster than at ``-O1``. The
+figures below are user plus system time on the shared machine at a load of 15
+to 25, with the compiler cache not read. The top-level pairs ran side by side,
+and the two sets of unit tests one after the other. Every log was the same at
+both levels, and so was the coverage file of each top-level pair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - ``-O1``
+     - ``-Os`` or ``-Og``
+   * - Top-level build (``make tb-build JOBS=4``)
+     - 591 s
+     - 771 s
+   * - ``hoststall`` (14 blocks)
+     - 58.2 s
+     - 48.5 s
+   * - ``throughput`` (64 blocks)
+     - 550.3 s
+     - 522.7 s
+   * - ``wmode``
+     - 11.5 s
+     - 11.0 s
+   * - The 15 unit tests, each built and run (``make test-unit-NAME``)
+     - 2,997 s
+     - 2,215 s
+   * - ``make test-unit-seq``
+     - 632 s
+     - 424 s
+   * - ``make test-unit-csyn``
+     - 661 s
+     - 510 s
+   * - ``make test-unit-coldec``, the only unit that took longer
+     - 168 s
+     - 183 s
 
 Room for the two decode contexts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
