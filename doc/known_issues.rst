@@ -177,7 +177,13 @@ Missed targets
        and a whole-design synthesis (load 15 to 30). ``make test`` took
        9,837 s of CPU, ``make mutants`` 7,828 s, ``make formal`` 1,300 s
        and ``make test-sim-assert`` 677 s. The whole run before
-       accumulation took 8,407 s
+       accumulation took 8,407 s. A later ``make test JOBS=8`` alone, with
+       the top-level build at ``-Os`` and the unit builds still at ``-O1``,
+       took 11,071 s of CPU and 4,534 s wall at a load of about 20 (2 to
+       30), which inflates the CPU time of every run. In that run the build
+       of the ``seq`` unit test stopped without a compiler message, and the
+       test passed when run again. The unit builds at ``-Og`` save about
+       780 s more (verification guide, Measurements)
      - The accumulators add about 115,000 flops to every top-level
        simulation, and about 45 tests were added with them and since. How
        much of the figure came from the machine being shared was not
