@@ -69,6 +69,12 @@ eq-unit-%: tools-check
 	@bash tools/eq.sh $* sam_$* $(EQ_NETLIST) $(EQ_STAGES) $(PNR_DIR)/$*/eq-alone $(JOBS) $(EQ_BUDGET_S) \
 	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" $(call eq_golden_x,$*) $(RTL_F)
 
+# the last layout of a unit timed again against the current constraints, at both corners
+STA_LAYOUT ?= $(PNR_DIR)/$*
+STA_DIR := $(BUILD)/sta
+sta-unit-%: tools-check
+	@bash tools/sta.sh $* sam_$* $(STA_LAYOUT) $(STA_DIR)/$* $(LAYOUT_CONFIG) $(SDC) $(JOBS)
+
 # Gate-level runs of the whole-design netlist, outside CI
 GL_DIR := $(BUILD)/gl
 GL_NETLIST := $(SYNTH_DIR)/$(TOP).v
