@@ -139,30 +139,15 @@ Missed targets
    * - Target
      - Measured
      - Reason
-   * - Positive setup slack before buffering, whole design
-     - -39.3 ps on 4 endpoints (total -113.6 ps, 1,076,399 cells,
-       361,207.1 um2), layout estimate missed by 111 ps (``make synth``).
-       The run before it, with the chip's host and verify readies at the
-       default arrival, gave -65.5 ps on 2 endpoints
-     - One path inside the syndrome store's accumulator control
-       (``u_csyn.u_acc.u_ctrl.add_acc_q`` to ``tail_q``, -39.3 ps), which
-       met the clock in ``make synth-unit-csyn``, and the reset into three
-       chip outputs of the write channel (``rst_n`` to ``wr_tkeep``,
-       ``wr_tlast`` and ``wr_tvalid``, -35.8 to -18.0 ps), which the port
-       arrivals of the constraints leave 200 ps for. Two attempts were made
-       on the RTL with accumulation: the pipelined scans of the sparse pass,
-       and the port arrivals of the chip's readies
    * - Layout with no negative setup or hold slack at the slow and fast
        corners, every unit
-     - The buffer: -233.7 ps of setup at the slow corner and -39.8 ps at the
-       fast corner in its last run, -66.4 ps of setup and -56.3 ps of hold
-       in the run before. The syndrome store: -11.4 ps of setup at the slow
-       corner. The other ten units meet both corners
-       (``make pnr-unit-NAME``)
-     - The formatter's write request passes through the buffer's arbitration
-       into the readies of the other ports and the macros' write data in
-       the same cycle, which the split of the period between the two units
-       cannot hold. The syndrome store's miss is on the reset into an output
+     - The buffer: -2.8 ps of setup at the slow corner, on
+       ``cmb_port.req_slot`` to the write data of a macro
+       (``make pnr-unit-buf``). The other eleven units meet both corners
+     - The buffer's arbitration weighs the request of every port before it
+       selects each macro's address and write data, about 1,330 to 1,400 ps
+       of logic after the inputs. A one-hot select in the bank, or a
+       registered select, would shorten it and was not tried
        (Layout and equivalence)
    * - Routed netlist proved equal to its RTL, every unit
      - Every unit is proved. The row unit and the syndrome store are proved
@@ -833,8 +818,8 @@ Checks outside CI or incomplete
        current RTL and the port arrivals of ``syn/constraints.sdc``
        (``make pnr-unit-NAME``). The fast-corner hold slack of every unit is
        taken against the output hold of the final constraints or a stricter
-       one: ``csr``, ``dtd``, ``out``, ``fmt``, ``chf``, ``kes``, ``seq`` and
-       ``row`` were laid out before the outputs were given half the clock
+       one: ``csr``, ``dtd``, ``out``, ``chf``, ``kes``, ``seq`` and ``row``
+       were laid out before the outputs were given half the clock
        latency to hold and before the host and verify readies were moved to
        1,100 ps, changes that only relax their ports. Every unit routed with
        no DRC error and no unrouted net.
@@ -842,10 +827,10 @@ Checks outside CI or incomplete
        ======  =================  ================  ==================  ==========  ===========
        Unit    Setup slack, slow  Hold slack, fast  Cells after layout  DRC errors  Equivalence
        ======  =================  ================  ==================  ==========  ===========
-       ing     +65.1 ps           +6.6 ps           40,731              0           proved
+       ing     +57.8 ps           +4.0 ps           40,550              0           proved
        dtd     +387.1 ps          +13.8 ps          7,304               0           proved
-       buf     -233.7 ps          +13.6 ps          159,652             0           proved
-       csyn    -11.4 ps           +8.5 ps           701,745             0           proved
+       buf     -2.8 ps            +16.4 ps          166,788             0           proved
+       csyn    +20.7 ps           +8.6 ps           702,208             0           proved
        kes     +68.8 ps           +0.1 ps           56,363              0           proved
        chf     +311.0 ps          +4.8 ps           43,578              0           proved
        row     +78.2 ps           +6.0 ps           60,401              0           proved
@@ -853,33 +838,31 @@ Checks outside CI or incomplete
        out     +153.3 ps          +5.9 ps           13,961              0           proved
        csr     +165.2 ps          +4.6 ps           17,523              0           proved
        enc     +145.9 ps          +1.3 ps           63,964              0           proved
-       fmt     +4.7 ps            +4.5 ps           57,948              0           proved
+       fmt     +141.8 ps          +7.5 ps           58,116              0           proved
        ======  =================  ================  ==================  ==========  ===========
 
-       The buffer misses the clock. In write mode the formatter's request
-       reaches the buffer's ingest port at 1,100 ps, because it follows the
-       buffer's own ready and the reset through the formatter, and the
-       buffer's arbitration needs about 470 ps from it to the readies of the
-       other ports and about 1,050 ps to the macros' write data. The first
-       layout with these arrivals gave -66.4 ps of setup at the slow corner
-       (``ing_port.req_valid`` to a macro's write data) and -56.3 ps of hold
-       at the fast corner on the drain port's read data, and the second,
-       with the output hold relaxed and the ports' clock at the measured
-       410 ps, -233.7 ps at the slow corner (``ing_port.req_valid`` to
-       ``syn_port.req_ready``) and -39.8 ps of setup at the fast corner.
-       The split cannot hold that chain at both ends. The syndrome store
-       misses by 11.4 ps at the slow corner on the reset into its
-       ``row_corr.ready`` output, after a first run that took its ports'
-       clock at 150 ps, against a tree of about 650 ps for its 172,088
-       registers, was stopped during repair at -627 ps. A request held in a
-       register at the formatter's side, or the chain laid out in one piece,
-       would close it. Ingest needed four runs: the first two showed its
-       clock tree at about 510 ps against the 150 ps the constraints took,
-       and the next two moved the row status ready behind its read request.
-       The port clock latency of each unit is a fixed figure from an earlier
-       layout of that unit, and the fast corner takes half of it, so the
-       fast-corner hold of inputs is checked against a later input change
-       than the neighbour's faster tree gives.
+       The formatter sends its buffer writes from a register, and ingest,
+       the formatter and the syndrome store drive no output from the reset,
+       so the buffer, formatter, ingest and syndrome store were laid out
+       again with the final arrivals. The buffer misses the clock by 2.8 ps
+       at the slow corner on ``cmb_port.req_slot`` to the write data of a
+       macro. Every macro's address and write data follow the requests of
+       all four ports through the buffer's arbitration, about 1,330 to
+       1,400 ps, and the clock tree reaches its macros at about 384 ps
+       against the 410 ps that its ports' clock takes. The first layout with
+       the registered write request gave -31.8 ps on the reset into
+       ``ing_port.req_ready``, which no client uses in its logic and which
+       then took the arrival of the other readies, and the layouts before
+       the registered request gave -66.4 ps and -233.7 ps. The syndrome
+       store's row is its layout timed again by ``make sta-unit-csyn``
+       against its ports' clock at 480 ps, the slow-corner depth of the tree
+       that this layout built (429 to 480 ps, against about 650 ps in the
+       layout before). The layout's own timing at the end of the flow, with
+       650 ps, gave +20.7 ps of setup at the slow corner and -28.7 ps of hold
+       on 1,542 outputs at the fast corner. The port clock latency of each
+       unit is a fixed figure from a layout of that unit, and the fast
+       corner takes half of it, so the fast-corner hold of inputs is checked
+       against a later input change than the neighbour's faster tree gives.
 
        The routed row unit and syndrome store are proved with the values
        that their RTL leaves unknown taken as any value, and the ten other
@@ -902,11 +885,13 @@ Checks outside CI or incomplete
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
        ``make gl-test-mode``, ``make gl-test-combine`` and
        ``make gl-test-contexts`` run the whole-design netlist from unknown
-       registers, outside CI. On the netlist of the current RTL (1,076,399
-       cells), ``make gl-xreset`` (910 cycles, 212 APB read cycles compared) and
-       ``make gl-test`` (38,161 cycles, 4,844 ``hout`` cycles compared, two
-       accumulated clean blocks) passed with no unknown control output and no
-       difference from the RTL copy. The other four were not run on it. On
+       registers, outside CI. On the netlist of the current RTL (1,070,796
+       cells), ``make gl-xreset`` (910 cycles, control outputs compared in
+       every cycle) and ``make gl-test`` (38,161 cycles, 4,844 ``hout``
+       cycles compared, two accumulated clean blocks) passed with no unknown
+       control output and no difference from the RTL copy. The other four
+       were not run on it. On the netlist of the RTL before the registered
+       write request (1,076,399 cells) the same two passed in the same way. On
        the netlist of the RTL with two decode contexts (594,197 cells) all
        six passed in the same way, and the first five passed on the netlists
        of the two runs before as well (540,093 and 538,692 cells):

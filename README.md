@@ -99,10 +99,9 @@ This is release 1.0. Every feature of the requirements is built and tested at
 the top level against the C reference model, in read mode, in write mode and
 across mode changes, and no test shows data corruption or a hang. Two targets
 were missed at the release: synthesis of the whole design left negative setup
-slack before buffering, which later runs closed and the last run does not
-(below), and the drain delivers 2,422 beats in 2,464 cycles rather than one
-beat in every cycle, which is listed with its figures in the
-known issues. Wrong bytes reported clean at eps = 32 are a limit of the code,
+slack before buffering, which the last run closes (below), and the drain
+delivers 2,422 beats in 2,464 cycles rather than one beat in every cycle,
+which is listed with its figures in the known issues. Wrong bytes reported clean at eps = 32 are a limit of the code,
 stated in the algorithm specification, not of the design.
 
 Since the release, main adds the first four items of the requirements' later
@@ -176,7 +175,7 @@ targets are given beside them.
 | Syndrome pass | 2,834 cycles | 2,816 plus a tail | `make test-unit-csyn` |
 | Hand-over of accumulated syndromes, with the sparse pass | 179 cycles with no missing row and no flag, 277 with 10 missing rows, 703 with flags in every slice | 200, plus 11 per missing row, 1 per flag word read and 16 per slice with flags | `make test-unit-csyn` |
 | Drain of one block | 2,464 cycles for 2,422 beats | one beat per cycle | `make test-unit-out` |
-| Line and branch coverage of the RTL | 99.2% of lines (4,901 of 4,943), 98.7% of branches (1,757 of 1,780), and 191 of the 196 cover points of the test plan hit. The other 5, of the two decode contexts, are reachable but waived, as the known issues list | 90%, every cover point | `make coverage` |
+| Line and branch coverage of the RTL | 99.2% of lines (4,942 of 4,984), 98.7% of branches (1,765 of 1,788), and 191 of the 196 cover points of the test plan hit. The other 5, of the two decode contexts, are reachable but waived, as the known issues list | 90%, every cover point | `make coverage` |
 
 The rows of `make test-top-activity`, `linerate`, `flagthroughput`,
 `flagbenefit`, `concurrent`, `concurrent1`, `combine`, `trackdie`,
@@ -187,13 +186,11 @@ before its sparse pass was pipelined, and the `syncloss` rows and the unit
 figures on the current RTL.
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the current RTL gave 1,076,399 cells and 361,207.1 um2 with the RAM
-macros, and a worst setup slack before buffering of -39.3 ps on 4 endpoints,
-with the synthesis tool's estimate of the layout missing the clock by 111 ps.
-One path lies inside the syndrome store's accumulator control and the other
-three run from the reset into chip outputs of the write channel, as the known
-issues list. `build/synth/failing.txt` groups any failing endpoints by unit
-and by start and end register.
+ps) of the current RTL gave 1,070,796 cells and 360,855.9 um2 with the RAM
+macros, and a worst setup slack before buffering of +84.6 ps with no failing
+endpoint. The synthesis tool's estimate of the layout misses the clock by 2 ps.
+`build/synth/failing.txt` groups any failing endpoints by unit and by start
+and end register.
 
 No layout of the whole design has been run. The layout runs unit by unit from
 one config and SDC (`make pnr`, outside CI), because the whole design is far
@@ -205,17 +202,19 @@ on the current RTL with these constraints (`make pnr-unit-NAME`). Each routed
 with no DRC error and no unrouted net, and every routed netlist is proved equal
 to its RTL. The row unit and the syndrome store are proved with the values that
 their RTL leaves unknown, a read past the end of a queue store among them,
-taken as any value. Ten units meet setup at the slow corner and hold at the
-fast corner. The buffer misses setup by 233.7 ps at the slow corner on the
-write path's chain from the formatter through its arbitration, and the
-syndrome store, 701,745 cells, by 11.4 ps on the reset into one output. The
-known issues give each unit's figures.
+taken as any value. Eleven units meet setup at the slow corner and hold at the
+fast corner, the syndrome store (702,208 cells) as timed again against its
+ports' clock at the depth of its own tree (`make sta-unit-csyn`). The buffer
+misses setup by 2.8 ps at the slow corner, on a combine request through its
+arbitration into the write data of a macro. The known issues give each unit's
+figures.
 
-On the netlist of the current RTL, `make gl-xreset` and `make gl-test` (two
-clean blocks, both accumulated) pass with no unknown control output and no
-difference from the RTL copy. `make gl-test-write`, `make gl-test-mode`,
-`make gl-test-combine` and `make gl-test-contexts` last passed on the netlist
-of the RTL before accumulation. See `tools/README.rst` for the tools behind each target.
+On the netlist of the current RTL, `make gl-xreset` (910 cycles) and
+`make gl-test` (38,161 cycles, two clean blocks, both accumulated) pass with
+no unknown control output and no difference from the RTL copy.
+`make gl-test-write`, `make gl-test-mode`, `make gl-test-combine` and
+`make gl-test-contexts` last passed on the netlist of the RTL before
+accumulation. See `tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
 failed and some end clean with wrong bytes, because live rows with two flipped
