@@ -1913,7 +1913,7 @@ from a virtual clock whose source latency is the insertion delay of the unit's
 clock tree in layout (``IO_CLOCK_LATENCY`` in syn/config.mk), because the whole
 design is taken to clock every register at the same time. It is 150 ps by
 default and the measured delay of the deeper trees: 410 ps for the buffer, 500
-ps for ingest, 380 ps for the encoder and 650 ps for the syndrome store. At the
+ps for ingest, 380 ps for the encoder and 480 ps for the syndrome store. At the
 fast corner the trees take about half that time, so an output need only hold
 until half the latency after the edge. Synthesis takes both clocks as ideal.
 Inputs are driven by a BUFx2 cell and outputs load 3 fF.
