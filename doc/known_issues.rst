@@ -157,20 +157,21 @@ Missed targets
        2^n - 1 entries, which the proof reaches from a power-up with the
        read pointer at the missing entry (Layout and equivalence)
    * - Whole CI run within 3 CPU-hours
-     - 19,696 s of CPU and 4,671 s wall on 8 cores for the whole ``.ci/run``
-       on a clean clone with an empty HOME, which passed, beside layouts
-       and a whole-design synthesis (load 15 to 30). ``make test`` took
-       9,837 s of CPU, ``make mutants`` 7,828 s, ``make formal`` 1,300 s
-       and ``make test-sim-assert`` 677 s. The whole run before
-       accumulation took 8,407 s. A later ``make test JOBS=8`` alone, with
-       the top-level build at ``-Os`` and the unit builds still at ``-O1``,
-       took 11,071 s of CPU and 4,534 s wall at a load of about 20 (2 to
-       30), which inflates the CPU time of every run. In that run the build
-       of the ``seq`` unit test stopped without a compiler message, and the
-       test passed when run again. The unit builds at ``-Og`` save about
-       780 s more (verification guide, Measurements)
+     - 16,136 s of CPU and 3,262 s wall on 8 cores for the whole ``.ci/run``
+       on a clean clone with an empty HOME, which passed, beside a
+       whole-design synthesis, a gate-level run and an equivalence run (load
+       about 12 to 20). ``make test`` took 10,864 s of CPU, ``make mutants``
+       2,750 s, ``make formal`` 1,719 s and ``make test-sim-assert`` 742 s.
+       The CI machine's run before the selected mutant builds and the build
+       levels gave 17,274 s, with 9,034 s for ``make test`` and 6,172 s for
+       ``make mutants``. ``make mutants`` alone took 9,262 s of CPU before the
+       selected builds and 3,226 s after (verification guide,
+       Measurements). In a ``make test JOBS=8`` at a load of about 20, the
+       build of the ``seq`` unit test once stopped without a compiler
+       message, and the test passed when run again
      - The accumulators add about 115,000 flops to every top-level
-       simulation, and about 45 tests were added with them and since. How
+       simulation, and about 45 tests were added with them and since. About
+       nine tenths of a top-level run is the evaluation of the design. How
        much of the figure came from the machine being shared was not
        measured. The top-level tests need shorter streams or a lighter
        simulation build
