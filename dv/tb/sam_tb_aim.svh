@@ -8,8 +8,11 @@ typedef enum int {
 
 // Watches the row unit's corrections to the syndrome store, one sample per cycle at the falling
 // edge, and places a reset edge or the action of CTRL.FLUSH in a cycle in which one is offered.
+typedef class sam_apb_driver;
+
 class sam_corr_aim;
   virtual sam_tb_if vif;
+  sam_apb_driver apb;
 
   // request
   aim_kind_e kind;
@@ -78,13 +81,7 @@ class sam_corr_aim;
           0: begin
             if (valid) offered++;
             if (offered >= count_wanted && run >= run_wanted) begin
-              vif.psel <= 1'b1;
-              vif.penable <= 1'b0;
-              vif.pwrite <= 1'b1;
-              vif.paddr <= REG_CTRL;
-              vif.pwdata <= 32'h0000_0100;
-              vif.pstrb <= 4'hF;
-              vif.pprot <= 3'h0;
+              apb.setup_write(REG_CTRL, 32'h0000_0100);
               step = 1;
             end
           end
@@ -94,8 +91,7 @@ class sam_corr_aim;
             step = 2;
           end
           default: begin
-            vif.psel <= 1'b0;
-            vif.penable <= 1'b0;
+            apb.end_transfer();
             finish(valid, ready);
           end
         endcase

@@ -21,6 +21,23 @@ class sam_apb_driver;
     vif.pprot <= '0;
   endfunction
 
+  // Drive the setup phase of a write now and end a transfer now, for callers that place the
+  // phases in chosen cycles themselves while they hold the lock
+  function void setup_write(logic [11:0] addr, logic [31:0] data);
+    vif.psel <= 1'b1;
+    vif.penable <= 1'b0;
+    vif.pwrite <= 1'b1;
+    vif.paddr <= addr;
+    vif.pwdata <= data;
+    vif.pstrb <= 4'hF;
+    vif.pprot <= 3'h0;
+  endfunction
+
+  function void end_transfer();
+    vif.psel <= 1'b0;
+    vif.penable <= 1'b0;
+  endfunction
+
   // setup phase at the next edge, access phase until PREADY
   task access (bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
                output logic [31:0] rdata, output bit error, input bit start_now = 1'b0);

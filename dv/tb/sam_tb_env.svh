@@ -85,6 +85,7 @@ class sam_env extends sam_marker_sink;
     driver = new(cfg, vif, stimulus, this);
     apb = new(vif);
     corr_aim.vif = vif;
+    corr_aim.apb = apb;
     host = new(vif, cfg);
     board = new(cfg, ingest, host);
     window = cfg.dtd_window > 0 ? (cfg.dtd_window > DTD_WINDOW_MAX ? DTD_WINDOW_MAX : cfg.dtd_window) :

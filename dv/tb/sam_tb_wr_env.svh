@@ -604,23 +604,12 @@ class sam_wr_env;
         end
         continue;
       end
-      if (c == start_at) begin
-        vif.psel <= 1'b1;
-        vif.penable <= 1'b0;
-        vif.pwrite <= 1'b1;
-        vif.paddr <= REG_CTRL;
-        vif.pwdata <= kind == EDGE_FLUSH ? 32'h0000_0101 : 32'h0000_0000;
-        vif.pstrb <= 4'hF;
-        vif.pprot <= 3'h0;
-      end
+      if (c == start_at) apb.setup_write(REG_CTRL, kind == EDGE_FLUSH ? 32'h0000_0101 : 32'h0000_0000);
       if (c == start_at + 1) begin
         vif.penable <= 1'b1;
         access_ready = vif.pready;
       end
-      if (c == start_at + 2) begin
-        vif.psel <= 1'b0;
-        vif.penable <= 1'b0;
-      end
+      if (c == start_at + 2) apb.end_transfer();
     end
     edge_done[int'(kind)]++;
     if (kind == EDGE_RESET) begin
