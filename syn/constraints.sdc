@@ -31,8 +31,9 @@ set arrival_default 900
 # A unit that passes a signal through its logic to an output (a ready from a request, a
 # descriptor field from a slot number) needs the arrival of the output to follow that of the
 # input by the logic between them plus the top-level wire. Such outputs arrive later, and the
-# inputs that feed them earlier. A name stands for the same signal on both sides of an
-# interface, and the buffer's clients take the buffer's names. The first matching name counts,
+# inputs that feed them earlier. A name stands for one signal, the same at each of its ends.
+# Where two units name their ends of one interface differently, or one port name stands for two
+# interfaces, port_alias below gives the port the signal's name. The first matching name counts,
 # so exact names go ahead of patterns.
 set arrival_by_port {}
 
@@ -51,8 +52,8 @@ lappend arrival_by_port {*}{
 # the row status writes of a pass leave at about 960 ps. Ingest answers them with a ready that
 # it forms from the row status read request, about 260 ps behind it across its tall core.
 lappend arrival_by_port {*}{
-  req.col 750
-  req.ready 1300
+  colreq.col 750
+  colreq.ready 1300
   rflag.wr_busy 700
   rflag.wr_valid 1050
   rflag.rd_valid 1050
@@ -105,15 +106,15 @@ lappend arrival_by_port {*}{
   desc.ready 1000
 }
 
-# Registered fields that the solver and the sequencer decode deeply, and the row job's context,
-# which the row unit turns into its ready, sent early
+# Registered fields that the solver and the sequencer decode deeply, the row job's context,
+# which the row unit turns into its ready, and the context of the row unit's corrections, sent
+# early
 lappend arrival_by_port {*}{
   ctx.erase_map 800
-  job.ctx 800
+  coljob.ctx 800
   rowjob.ctx 800
-  row_corr.ctx 700
-  corr_syn.ctx 700
-  corr_buf.ctx 700
+  row_corr_buf.ctx 700
+  row_corr_syn.ctx 700
 }
 
 # Readies and status that follow a request or a key through the receiving unit
@@ -124,7 +125,7 @@ lappend arrival_by_port {*}{
   rflag.wr_ready 1250
   rflag.rd_ready 1250
   stage.rd_ready 1250
-  job.ready 1100
+  coljob.ready 1100
   rowjob.ready 1100
   rd_tready 1100
   hin_tready 1100
@@ -132,13 +133,31 @@ lappend arrival_by_port {*}{
   pready 1100
 }
 
-# Buffer ports as each client names them
+# Signal names of the ports whose names differ at their two ends or stand for two interfaces:
+# unit, port, name. The buffer's clients take the buffer's names, and the other interfaces the
+# names of their instances at the top level.
 set port_alias {
   sam_ing buf_port ing_port
   sam_fmt buf_wr ing_port
   sam_fmt buf_rd drain_port
   sam_out buf_port drain_port
   sam_csyn buf_port syn_port
+  sam_ing acc_out acc_in
+  sam_csyn req colreq
+  sam_csyn job coljob
+  sam_kes job coljob
+  sam_row job rowjob
+  sam_row res rowres
+  sam_chf corr_buf col_corr_buf
+  sam_buf col_corr col_corr_buf
+  sam_chf corr_row col_corr_row
+  sam_row col_corr col_corr_row
+  sam_seq col_corr col_corr_row
+  sam_row corr_buf row_corr_buf
+  sam_buf row_corr row_corr_buf
+  sam_row corr_syn row_corr_syn
+  sam_csyn row_corr row_corr_syn
+  sam_seq row_corr row_corr_syn
 }
 
 # Earliest change at a port, after the clock edge
@@ -158,9 +177,10 @@ set unit_design [design_name]
 proc port_arrival {port} {
   set name [get_name $port]
   regsub {\[[0-9]+\]$} $name {} name
-  foreach {unit client buffer} $::port_alias {
-    if {$unit eq $::unit_design && [string match "$client.*" $name]} {
-      set name $buffer[string range $name [string length $client] end]
+  foreach {unit unit_port signal} $::port_alias {
+    if {$unit eq $::unit_design && [string match "$unit_port.*" $name]} {
+      set name $signal[string range $name [string length $unit_port] end]
+      break
     }
   }
   foreach {pattern arrival} $::arrival_by_port {
