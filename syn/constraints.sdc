@@ -31,10 +31,8 @@ set arrival_default 900
 # A unit that passes a signal through its logic to an output (a ready from a request, a
 # descriptor field from a slot number) needs the arrival of the output to follow that of the
 # input by the logic between them plus the top-level wire. Such outputs arrive later, and the
-# inputs that feed them earlier. A name stands for one signal, the same at each of its ends.
-# Where two units name their ends of one interface differently, or one port name stands for two
-# interfaces, port_alias below gives the port the signal's name. The first matching name counts,
-# so exact names go ahead of patterns.
+# inputs that feed them earlier. A name stands for one signal at all of its ends (see
+# port_alias below). The first matching name counts, so exact names go ahead of patterns.
 set arrival_by_port {}
 
 # Reset and register fields, which reach outputs through logic in several units
@@ -44,16 +42,19 @@ lappend arrival_by_port {*}{
   ctx.prio 600
 }
 
-# Syndrome store. It answers a column request by looking the column up, about 430 ps from the
-# column to the ready, and the sequencer picks that column in its arbiter. The flag table's busy
-# slots reach the store's flag requests within about 180 ps, and the reset within 330 ps. A
-# re-pass start reaches the start ready within 80 ps. The combine port's request leaves the pass
-# state at about 900 ps, so its ready follows later than the other readies of the buffer, and
-# the row status writes of a pass leave at about 960 ps. Ingest answers them with a ready that
-# it forms from the row status read request, about 260 ps behind it across its tall core.
+# Syndrome store. It answers a column request by looking the column and the context's bank up,
+# about 420 ps from the column to the ready. The sequencer sends the column and context from its
+# arbiter within about 400 ps, and takes the ready into the arbiter's lock and the worklist's pop
+# in about 610 ps. The flag table's busy slots reach the store's flag requests within about 180 ps,
+# and the reset within 330 ps. A re-pass start reaches the start ready within 80 ps. The combine
+# port's request leaves the pass state at about 900 ps, so its ready follows later than the other
+# readies of the buffer, and the row status writes of a pass leave at about 960 ps. Ingest answers
+# them with a ready that it forms from the row status read request, about 260 ps behind it across
+# its tall core.
 lappend arrival_by_port {*}{
-  colreq.col 750
-  colreq.ready 1300
+  colreq.col 650
+  colreq.ctx 650
+  colreq.ready 1400
   rflag.wr_busy 700
   rflag.wr_valid 1050
   rflag.rd_valid 1050
@@ -106,9 +107,7 @@ lappend arrival_by_port {*}{
   desc.ready 1000
 }
 
-# Registered fields that the solver and the sequencer decode deeply, the row job's context,
-# which the row unit turns into its ready, and the context of the row unit's corrections, sent
-# early
+# Registered fields that their receivers decode deeply or form a ready from
 lappend arrival_by_port {*}{
   ctx.erase_map 800
   coljob.ctx 800
@@ -133,9 +132,10 @@ lappend arrival_by_port {*}{
   pready 1100
 }
 
-# Signal names of the ports whose names differ at their two ends or stand for two interfaces:
-# unit, port, name. The buffer's clients take the buffer's names, and the other interfaces the
-# names of their instances at the top level.
+# Ports that take another name, as unit, port and signal name. Two units that name their ends of
+# one interface differently would otherwise give one signal two arrivals, and a port name that
+# stands for two interfaces would give two signals one. The buffer's clients take the buffer's port names, and the other
+# interfaces the names of their instances at the top level.
 set port_alias {
   sam_ing buf_port ing_port
   sam_fmt buf_wr ing_port
