@@ -44,11 +44,13 @@ endif
 # whose clock tree is deeper must expect its ports' clock as late as its own registers. The
 # buffer spans 66 macros, ingest and the encoder have tall or wide cores with 12 and 32 macros,
 # and their trees reached about 410, 510 and 390 ps in their layouts. The syndrome store's
-# tree drives 172,000 registers and reached 429 to 480 ps at the slow corner.
+# tree drives 172,000 registers and reached 429 to 484 ps at the slow corner in its last two
+# layouts, and the sequencer's, with 16,700 registers around its macro, about 300 ps.
 UNIT_CLOCK_LATENCY_buf = 410
 UNIT_CLOCK_LATENCY_ing = 500
 UNIT_CLOCK_LATENCY_enc = 380
 UNIT_CLOCK_LATENCY_csyn = 480
+UNIT_CLOCK_LATENCY_seq = 300
 ifneq ($(UNIT_CLOCK_LATENCY_$(UNIT)),)
 export IO_CLOCK_LATENCY = $(UNIT_CLOCK_LATENCY_$(UNIT))
 endif
