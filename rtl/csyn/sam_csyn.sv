@@ -182,7 +182,7 @@ module sam_csyn
 
   // pass writes first, then updates, then job reads, which take both macros of the bank
   // Compare each context's bank ahead of the request's context, so that req.ctx only drives the
-  // last 2:1 select into req.ready.
+  // last 2:1 select of job_macro_free.
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_free
     assign ctx_macro_free[c] = !((flag_write || pass_write) && pass_bank == ctx.bank[c]) &&
         !(update_op && update_bank == ctx.bank[c]);
