@@ -512,8 +512,8 @@ Size and timing
 ^^^^^^^^^^^^^^^
 
 The figures below come from ``make synth-unit-seq`` (sam_seq alone, slow
-corner) on the two-context RTL. A context holds about 4,400 flops, most of
-them in its vote counters, worklists and anchors, and the arbiter holds 30.
+corner). A context holds about 4,400 flops, most of them in its vote
+counters, worklists and anchors, and the arbiter holds 30.
 
 .. list-table::
    :header-rows: 1
@@ -523,33 +523,34 @@ them in its vote counters, worklists and anchors, and the arbiter holds 30.
      - Two contexts
    * - Registers in sam_seq
      - 11,426
-     - 16,021
+     - 16,681
    * - Registers per context (``g_ctx[0]``, ``g_ctx[1]``)
      -
-     - 4,445 and 4,389
+     - 4,454 and 4,398
    * - Cells
      - 64,741
-     - 90,303
+     - 92,699
    * - Area (um2)
      - 10,279.1
-     - 13,711.5
+     - 14,025.6
    * - Worst setup slack before buffering (ps)
      - +237.4
-     - +163.1
+     - +57.9
    * - Layout estimate, spare time (ps)
      - 0
-     - 59
+     - -18
 
 The one-context figures are those of the same target on the RTL just before
-the second context. Two selections were moved into registers to keep the
-pass boundary and the judge short. Each context decodes its bank number into
-a one-hot register when it takes a block, and the judge reads a copy of the
-bank's column map that is one cycle old. The judge runs only at a pass boundary, after the map
-has held still through the settle cycles, so the copy is then exact. The
-longest path in the one-context estimate ran from the bank number through
-the bank select into the vote counters, and the longest path left runs from
-the vote event register into the vote counters. The whole design has not
-been synthesized with two contexts.
+the second context. The estimate of the two-context run misses the clock by 18
+ps on the port-to-port path from ``slot.alloc`` to ``desc.desc``, and the
+layout of the unit meets it (known issues, Layout and equivalence). Two
+selections were moved into registers to keep the pass boundary and the judge
+short. Each context decodes its bank number into a one-hot register when it
+takes a block, and the judge reads a copy of the bank's column map that is one
+cycle old. The judge runs only at a pass boundary, after the map has held
+still through the settle cycles, so the copy is then exact. The longest path
+in the one-context estimate ran from the bank number through the bank select
+into the vote counters.
 
 Accumulated first passes
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1032,7 +1033,7 @@ that are ready while none is held leave in the order of ``ctx.prio``.
      - no negative slack at 2,222 ps
      - ``make synth-unit-kes``
    * - Synthesis of sam_chf, slow corner
-     - 36,202 cells, worst setup slack +356.3 ps
+     - 36,172 cells, worst setup slack +251.1 ps
      - no negative slack at 2,222 ps
      - ``make synth-unit-chf``
 
@@ -1118,24 +1119,26 @@ of its context are open brings the column map that they used.
 
 The update pipeline registers each column correction before the locator
 lookup, because the lookup from the port missed the clock by 77 ps in the unit
-synthesis. With the second table and the maps per context the unit synthesis
-(``make synth-unit-row``, slow corner) gives 52,539 cells (7,801.9 um2) and a
-worst setup slack of +642.2 ps at 2,222 ps. Without the maps it gave 51,216
-cells (7,618.9 um2) and +643.8 ps, and with one table 28,841 cells. With the
-maps written only at the handshake, the fan-out of ``rowjob.ready`` to their
-enables became the worst path, at +489.6 ps.
+synthesis. With the second table and the maps per context, and before the
+result queue's head register, the unit synthesis (``make synth-unit-row``,
+slow corner) gave 52,539 cells (7,801.9 um2) and a worst setup slack of +642.2
+ps at 2,222 ps. Without the maps it gave 51,216 cells (7,618.9 um2) and +643.8
+ps, and with one table 28,841 cells. With the maps written only at the
+handshake, the fan-out of ``rowjob.ready`` to their enables became the worst
+path, at +489.6 ps.
 
-The result queue (``sam_row_fork``) holds its head entry in a register and
-the other seven of its eight entries in a store. Both correction streams and
-the result are taken from that register, so the store's read pointer is not
-on the path into the sequencer's post-processing. An entry written into an
-empty queue, or in the cycle in which the only entry leaves, goes straight
-into the head register, so no latency is added. The checker
-``sam_row_fork_checker`` asserts that the head register is full exactly when
-the queue holds an entry and that the queue never overflows. The unit
-synthesis (``make synth-unit-row``) then gives 51,122 cells and a worst setup
-slack of +458.2 ps, from the port ``corr_syn.ready`` through the pop into the
-head register's load enable.
+The result queue (``sam_row_fork``) holds its head entry in a register and the
+other seven of its eight entries in a store. Both correction streams and the
+result are taken from that register, so the store's read pointer is not on the
+path into the sequencer's post-processing. An entry written into an empty
+queue, or in the cycle in which the only entry leaves, goes straight into the
+head register, so no latency is added. The checker ``sam_row_fork_checker``
+asserts that the head register is full exactly when the queue holds an entry
+and that the queue never overflows. Under the current port arrivals the unit
+synthesis (``make synth-unit-row``) gives 51,884 cells and a worst setup slack
+of -17.4 ps before buffering, from the port ``corr_buf.ready`` through the pop
+into the head register, and the layout of the unit meets the clock (known
+issues, Layout and equivalence).
 
 Syndrome store
 --------------
@@ -1464,9 +1467,9 @@ and every later word finds its first row ready.
      - Target
      - Target run
    * - Synthesis of sam_csyn with the accumulators, slow corner
-     - 600,182 cells, 117,249.2 um2, worst setup slack +161.3 ps on a path
-       from the update path's column into the nonzero map, no failing
-       endpoint, layout estimate met with 24 ps to spare
+     - 600,036 cells, 117,288.6 um2, worst setup slack +40.3 ps on the
+       port path from ``rflag.wr_busy`` to ``rflag.wr_valid``, layout
+       estimate missed by 76 ps
      - no negative slack at 2,222 ps
      - ``make synth-unit-csyn``
    * - Synthesis of the sparse pass alone, slow corner
@@ -1589,17 +1592,19 @@ unflagged. Pass writes to a bank come first, then syndrome updates, then job
 reads, and a job waits while either macro of its own bank is taken. Each
 bank is judged alone, so a job of one context reads its bank in the cycle in
 which an update of the other context writes the other bank. The request's
-context only picks between two busy bits that are compared ahead of it, which
-keeps ``req.ctx`` off the bank compares on the path to ``req.ready``.
+context only picks between two macro busy bits that are compared ahead of it.
+The look-up of pending updates compares the bank of ``req.ctx``, so
+``req.ctx`` and ``req.col`` both reach ``req.ready`` through it.
 
 The read data go into a job FIFO of four entries (JOB_DEPTH). Its head entry
 is held in a register and the other three in a store, so the solvers read
 ``job`` straight from flops and the store's read pointer only selects the next
 head. An entry that arrives while the FIFO is empty, or while the only entry
 leaves, is loaded into the head register at once. A job therefore leaves two
-cycles after its request is taken, as before. With the head register the unit synthesis
-(``make synth-unit-csyn``, slow corner) gives 127,319 cells and a worst setup
-slack of +453.8 ps, on a path inside the syndrome pass.
+cycles after its request is taken. With the head register, the unit synthesis
+of the store before the accumulators (``make synth-unit-csyn``, slow corner)
+gave 127,319 cells and a worst setup slack of +453.8 ps, on a path inside the
+syndrome pass.
 
 Syndrome updates
 ~~~~~~~~~~~~~~~~
@@ -1754,8 +1759,7 @@ unit, masks and pool. The macro build would also need a bypass for a row's
 wrap from slice 10 to slice 0, where a read and a write fall into the same
 bank, which the estimate leaves out. The accumulators were synthesized alone
 through the synthesis script of the units, and their longest path runs
-through a multiplier of the term unit. ``make synth-unit-csyn``, the whole
-store with them, was not run.
+through a multiplier of the term unit.
 
 Write path
 ----------
@@ -1910,22 +1914,19 @@ signal therefore add up to the period less the uncertainty, and a path that
 passes through both layouts meets the clock.
 Every input may change 20 ps after the edge at the earliest. Port delays count
 from a virtual clock whose source latency is the insertion delay of the unit's
-clock tree in layout (``IO_CLOCK_LATENCY`` in syn/config.mk), because the whole
-design is taken to clock every register at the same time. It is 150 ps by
-default and the measured delay of the deeper trees: 410 ps for the buffer, 500
-ps for ingest, 380 ps for the encoder and 480 ps for the syndrome store. At the
-fast corner the trees take about half that time, so an output need only hold
-until half the latency after the edge. Synthesis takes both clocks as ideal.
-Inputs are driven by a BUFx2 cell and outputs load 3 fF.
+clock tree in layout (``IO_CLOCK_LATENCY`` in syn/config.mk), because the
+whole design is taken to clock every register at the same time. It is 150 ps
+by default and the measured delay of the deeper trees: 410 ps for the buffer,
+500 ps for ingest, 380 ps for the encoder, 480 ps for the syndrome store and
+300 ps for the sequencer. At the fast corner the trees take about half that
+time, so an output need only hold until half the latency after the edge.
+Synthesis takes both clocks as ideal. Inputs are driven by a BUFx2 cell and
+outputs load 3 fF.
 
 Most signals arrive at 900 ps, because the units do more logic behind their
 inputs than in front of their outputs. When a unit computes an output from an
 input in the same cycle, the output arrives later than the input by the logic
 between them plus the 100 ps of wire, so such a chain steps through the units.
-The buffer's clients name their buffer ports after themselves (``buf_port``,
-``buf_wr``, ``buf_rd``), and the constraints map those names to the buffer's
-own (``ing_port``, ``syn_port``, ``drain_port``) so that both ends of a buffer
-port get the same arrival.
 
 The buffer weighs every port's request against the others to form their
 readies, which go back to the syndrome store, the drain and the formatter's
@@ -1990,13 +1991,15 @@ arrives early. The whole-design synthesis times such chains in one piece.
    * - ``slot.close_*``
      - 1,100
      - Leave the walk's queue head in ingest at about 1,030 ps
-   * - ``req.col``
-     - 750
-     - Picked by the sequencer's arbiter, and looked up in the syndrome
-       store for its ready
-   * - ``req.ready``
-     - 1,300
-     - The syndrome store computes it from ``req.col`` within about 430 ps
+   * - ``colreq.col``, ``colreq.ctx``
+     - 650
+     - Picked by the sequencer's arbiter within about 400 ps, and looked up
+       in the syndrome store for its ready
+   * - ``colreq.ready``
+     - 1,400
+     - The syndrome store computes it from ``colreq.col`` and the bank of
+       ``colreq.ctx`` within about 420 ps, and the sequencer takes it into
+       its arbiter and worklist in about 610 ps
    * - ``rflag.wr_busy``
      - 700
      - Formed in ingest from its registered flag write
@@ -2035,12 +2038,15 @@ arrives early. The whole-design synthesis times such chains in one piece.
    * - ``ctx.erase_map``
      - 800
      - Sent from a register and needed by the solver's start logic
-   * - ``job.ctx``, ``rowjob.ctx``
+   * - ``coljob.ctx``, ``rowjob.ctx``
      - 800
-     - Sent from a register, and the row unit computes its ready from it
-   * - ``row_corr.ctx``, ``corr_syn.ctx``, ``corr_buf.ctx``
+     - Sent from registers. The solvers' front stages select the context's
+       erasure and flag settings by ``coljob.ctx``, and the row unit
+       computes its ready from ``rowjob.ctx``
+   * - ``row_corr_buf.ctx``, ``row_corr_syn.ctx``
      - 700
-     - Sent from a register and needed by the sequencer's anchor update
+     - Sent from the row unit's result queue register. The sequencer's
+       anchor update needs ``row_corr_syn.ctx``
    * - ``key.*``
      - 1,150
      - The solver computes the key from ``ctx.prio`` within about 310 ps
@@ -2050,10 +2056,49 @@ arrives early. The whole-design synthesis times such chains in one piece.
    * - ``rflag.wr_ready``, ``rflag.rd_ready``, ``stage.rd_ready``
      - 1,250
      - Ingest computes them from the request's slot or index within 190 ps
-   * - ``job.ready``, ``rowjob.ready``
+   * - ``coljob.ready``, ``rowjob.ready``
      - 1,100
-     - The row unit computes it from ``job.ctx`` within 80 ps
+     - The solvers form ``coljob.ready`` from the reset and their idle
+       cores, and the row unit computes ``rowjob.ready`` from
+       ``rowjob.ctx`` within 80 ps
    * - ``rd_tready``, ``hin_tready``, ``vfy_tready``, ``pready``
      - 1,100
      - Computed from the reset in ingest, the encoder, the formatter and the
        register block
+
+The constraints find a port's arrival by its name, and a name stands for one
+signal at each of its ends. Where a unit names its port differently from the
+other end, or gives one port name to two interfaces (``job`` of the syndrome
+store and of the row unit, for example), the port is looked up under the name
+of its signal. The buffer's clients take the buffer's port names, and every
+other such port takes the name of its interface instance in sam_top.
+
+.. list-table:: Ports looked up under their signal's name
+   :header-rows: 1
+
+   * - Signal
+     - Ports
+   * - ``ing_port``
+     - ingest ``buf_port``, formatter ``buf_wr``
+   * - ``drain_port``
+     - formatter ``buf_rd``, drain ``buf_port``
+   * - ``syn_port``
+     - syndrome store ``buf_port``
+   * - ``colreq``
+     - syndrome store ``req``
+   * - ``coljob``
+     - syndrome store ``job``, solvers ``job``
+   * - ``rowjob``, ``rowres``
+     - row unit ``job``, ``res``
+   * - ``acc_in``
+     - ingest ``acc_out``
+   * - ``col_corr_buf``
+     - Chien-Forney ``corr_buf``, buffer ``col_corr``
+   * - ``col_corr_row``
+     - Chien-Forney ``corr_row``, row unit ``col_corr``, sequencer
+       ``col_corr``
+   * - ``row_corr_buf``
+     - row unit ``corr_buf``, buffer ``row_corr``
+   * - ``row_corr_syn``
+     - row unit ``corr_syn``, syndrome store ``row_corr``, sequencer
+       ``row_corr``

@@ -143,7 +143,7 @@ Missed targets
        corners, every unit
      - The buffer: -2.8 ps of setup at the slow corner, on
        ``cmb_port.req_slot`` to the write data of a macro
-       (``make pnr-unit-buf``). The other eleven units meet both corners
+       (``make pnr-unit-buf``). The other units meet both corners
      - The buffer's arbitration weighs the request of every port before it
        selects each macro's address and write data, about 1,330 to 1,400 ps
        of logic after the inputs. A one-hot select in the bank, or a
@@ -165,8 +165,8 @@ Missed targets
        The CI machine's run before the selected mutant builds and the build
        levels gave 17,274 s, with 9,034 s for ``make test`` and 6,172 s for
        ``make mutants``. ``make mutants`` alone took 9,262 s of CPU before the
-       selected builds and 3,226 s after (verification guide,
-       Measurements). In a ``make test JOBS=8`` at a load of about 20, the
+       selected builds and 3,226 s after (verification guide, Selected
+       mutant builds). In a ``make test JOBS=8`` at a load of about 20, the
        build of the ``seq`` unit test once stopped without a compiler
        message, and the test passed when run again
      - The accumulators add about 115,000 flops to every top-level
@@ -513,9 +513,8 @@ Weaknesses
        that takes the retained slot), and the combine decision, the next
        free-slot picks and the load enable of the source map's 550 flops
        depend on that release. The RETAINED bit written into the drain queue
-       RAM also depends on it. The sequencer's layout and the whole-design
-       synthesis meet the clock with these paths, which have not been
-       registered.
+       RAM also depends on it. The whole-design synthesis meets the clock
+       with these paths, which have not been registered.
    * - Free-slot offer one cycle after a release
      - The offer to ingest is picked from the retained slot of the cycle
        before, so a block that opens in the cycle right after a release can
@@ -587,56 +586,27 @@ Weaknesses
      - Checked in the tests with flags and only for the first column pass,
        from the column jobs the probe sees.
    * - Timing margin of the whole design
-     - The last ``make synth`` run, on the RTL with the accumulators, missed
-       the clock before buffering by 1,056.3 ps (see Missed targets). The
-       run before it, on the same RTL without accumulation, missed it by
-       5.5 ps, with 2 failing endpoints (total -9.0 ps, 598,544 cells,
-       278,756.7 um2). The synthesis tool's layout estimate met it with 13 ps
-       to spare, its latest path running from ``rst_n`` into a write entry of
-       a buffer bank's correction queue. Both failing endpoints lie in one
-       group that no earlier run listed, inside the first solver:
-
-       ======  =========  ======================================  =========================================================
-       Unit    Endpoints  Start                                   End (worst slack)
-       ======  =========  ======================================  =========================================================
-       u_kes   2          ``u_kes.g_core.u_core.step``            ``u_kes.g_core.u_front.scan`` (-5.5 ps)
-       ======  =========  ======================================  =========================================================
-
-       The solver was not changed, so this miss came from the netlist being
-       drawn anew. The five worst endpoints of the run all end in
-       ``u_front.scan`` (-5.5, -3.5, +1.2, +50.8 and +59.2 ps), so every
-       endpoint of the three groups that failed in the run before has at
-       least +59.2 ps. Their own slack was not reported, and the aim of
-       +60 ps on each is therefore not shown. The goal of positive slack
-       before buffering is not met by this run.
-
-       The run before, on the RTL that read the syndrome store's job FIFO,
-       the row result queue and the formatter's queued bit through their
-       read selects, missed the clock by 56.0 ps with 15 failing endpoints
-       (total -166.3 ps, 598,054 cells, 278,550.7 um2) and a layout estimate
-       of 17 ps to spare. Its groups were ``u_csyn.u_job.read_ptr`` into
-       ``u_kes.g_core.u_core.coef_basis`` (3 endpoints, -56.0 ps),
-       ``u_fmt.u_table.look_row`` into ``u_fmt.u_table.queued`` (8, -7.2 ps)
-       and ``u_row.u_fork.read_ptr`` into
-       ``u_seq.g_ctx.u_dec.u_post.group_low_q`` (4, -6.5 ps). The job FIFO
-       and the result queue now hold their head entries in registers, and
-       the queued bit is set without being read first. A run in between, with
-       the job FIFO's head register loaded by two selects that both waited
-       for the solver's ready and with ``rst_n`` gating ``job.valid``, met the
-       clock with +9.6 ps (598,559 cells, 278,786.2 um2), its worst path
-       running from ``rst_n`` through the pop into that register.
-
-       The run before the close register met the clock before buffering with
-       +22.3 ps and no failing endpoint (594,197 cells, 278,110.4 um2). The
-       run before the decode contexts met it with +60.7 ps (540,093 cells).
-       A run with the deadline select reading a three-entry array by a two-bit
-       index missed it by 218.1 ps with 605 failing endpoints, from
-       ``u_ing.u_walk.queue_head`` into the slot records, a path now cut by
-       ``sam_seq_close`` at the cost of one cycle before the block's syndrome
-       pass may start. Earlier runs gave +58.1, +80.1, +22.0, -20.4, +50.6,
-       +38.0 and -318.3 ps, and one path moved by about 200 ps between two
-       runs whose RTL differed only in the solvers' front stage, so the slack
-       of one run is not a bound.
+     - The last ``make synth`` run, on the current RTL, meets the clock
+       before buffering with +84.6 ps and no failing endpoint, and the
+       synthesis tool's estimate of the layout misses it by 2 ps. Runs differ
+       by more than that margin. The run before it missed by 39.3 ps on 4
+       endpoints, and one path moved by about 200 ps between two runs whose
+       RTL differed only in the solvers' front stage, because any change of
+       the RTL draws the netlist anew. The slack of one run is therefore not
+       a bound (tools document, Synthesis).
+   * - Port names of the constraints
+     - The port arrivals of ``syn/constraints.sdc`` are found by port name,
+       and ``port_alias`` gives the signal's name to every port whose name
+       differs at the two ends of its interface or stands for two
+       interfaces. No check in CI ties that table to the top level, so a port
+       renamed or added later takes the default arrival, or the arrival of
+       another signal, until the table is changed by hand. The table was
+       checked once against the ports of every unit's synthesized netlist,
+       by a script outside the project. Every signal between two units takes
+       one arrival at all of its ends. The exception is the mode select
+       (``cfg.mode_write``, 600 ps), which steers the multiplexers in front
+       of the buffer and descriptor ports, and whose delays there add up to
+       more than the budget.
    * - Detector figure under flagged bursts
      - The lowest exact count of a filled window is taken at row reports
        only. A window that fills on a missing row at block close is not
@@ -712,11 +682,7 @@ Checks outside CI or incomplete
        (M21, M60, M81 and M82) are killed, as are M135 to M137, drawn over
        the pipelined scanners of the sparse pass. No proof covers the
        hand-over or the sparse pass. The top-level accumulation tests run
-       both. Synthesis of the sparse pass alone meets 2,222 ps with +305.8 ps
-       (``make synth-unit-csyn_sparse``). ``make synth-unit-csyn`` met the
-       clock with +161.3 ps under the port budgets of 440 ps, and gives
-       -64.6 ps under the port arrivals of the constraints, on the row status
-       writes of a pass (``rst_wr.req_s2``), before its layout
+       both
    * - Mutants
      - ``make mutants`` runs in CI over the twelve units and their 131 rows.
        M129 to M137 were drawn over the lines changed for the row cut by a
@@ -763,20 +729,25 @@ Checks outside CI or incomplete
        build take about 2.4 times the CPU time of a build without coverage
        (verification guide, Continuous integration).
    * - Formal
-     - ``make formal`` runs ten proofs and the M17 and M49 equivalences
-       in CI, and in the last CI run all twelve passed in 1,499 s with
-       ``JOBS=1``, their share in CI. ``seq_entry`` was added after that
-       run and takes about 46 s of CPU time for its two tasks (verification
-       guide, Decode contexts). The solver handshake, the solvers' front stage
-       (``kes_front``), the port owners, the rewrite queue, the drain's
-       descriptor queue, decoder progress and the retained slot's ownership
-       (``seq_retain``) are proved by induction. The
-       others are bounded, because induction and PDR did not close: the
-       buffer correction engine (12 cycles), the sequencer's order queue (20
-       cycles, every held slot owned by exactly one queued block, pointers in
-       order, at most 16 entries, no slot offered without room, every dropped
-       block counted once; the queue fills at step 17, so a long run of the
-       spill record is not reached) and the syndrome update path (9 cycles).
+     - ``make formal`` runs 15 proofs and the M17 and M49 equivalences in
+       CI, and all of them passed in the last CI run (Missed targets, Whole
+       CI run within 3 CPU-hours). ``seq_entry`` takes about 46 s of CPU time
+       for its two tasks (verification guide, Decode contexts). The solver
+       handshake, the solvers' front stage (``kes_front``), the port owners,
+       the rewrite queue, the drain's descriptor queue, the engine
+       arbitration (``seq_arb``), the entry rule (``seq_entry``), decoder
+       progress and the retained slot's ownership (``seq_retain``) are
+       proved by induction. The accumulator's term products (``acc_term``)
+       are checked for every input at step 2 of a 3-step run from any state,
+       because the pipeline has no feedback. The others are bounded, because
+       induction and PDR did not close: the buffer correction engine (12
+       cycles), the accumulator control (``acc_ctrl``, 15 cycles), the
+       sequencer's bank and slot ownership (``seq_owner``, 20 cycles), the
+       sequencer's order queue (``seq_slots``, 20 cycles, every held slot
+       owned by exactly one queued block, pointers in order, at most 16
+       entries, no slot offered without room, every dropped block counted
+       once; the queue fills at step 17, so a long run of the spill record
+       is not reached) and the syndrome update path (9 cycles).
    * - Progress proof at small sizes
      - ``seq_progress`` proves that every block ends within 126 cycles of its
        take only at CAP = 3, 2 settle cycles, partners that answer within 2
@@ -787,12 +758,12 @@ Checks outside CI or incomplete
        bound of 16,384 cycles is a margin over the budgets of the design
        description, not a proved figure.
    * - Formal run time
-     - The last ``make formal`` passed all eight proofs and the M17
-       equivalence in 5 min 9 s with ``JOBS=4`` on a machine shared with
-       other runs (load about 11 on 8 cores), down from 17 min 30 s. In CPU
-       seconds as SymbiYosys reports them, before and after: ``buf_corr`` 396
-       and 46 and ``seq_slots`` 635 and 74, both moved from yices to bitwuzla
-       at unchanged depth and strength. ``fmt_rwq`` 37 bounded and 74 by
+     - A ``make formal`` of eight proofs and the M17 equivalence passed in
+       5 min 9 s with ``JOBS=4`` on a machine shared with other runs (load
+       about 11 on 8 cores), down from 17 min 30 s. In CPU seconds as
+       SymbiYosys reports them, before and after: ``buf_corr`` 396 and 46
+       and ``seq_slots`` 635 and 74, both moved from yices to bitwuzla at
+       unchanged depth and strength. ``fmt_rwq`` 37 bounded and 74 by
        induction, ``out_queue`` 12 bounded and 32 by induction. The new
        ``seq_progress`` takes 215 for its induction and 103 for its cover
        task, which run side by side, and sets the time of the whole run. The
@@ -800,8 +771,7 @@ Checks outside CI or incomplete
        counts, ``buf_corr`` alone took 161 CPU seconds (6 min 55 s of wall
        time at a load of about 25), and ``seq_progress`` 195, ``seq_slots``
        77, ``seq_retain`` 44 and ``kes_handshake`` 28, each run by itself
-       through its ``build/formal/NAME.result`` target. The whole
-       ``make formal`` was not run again.
+       through its ``build/formal/NAME.result`` target.
    * - Formal proofs of the write path
      - ``port_owner`` and ``fmt_rwq`` are proved by induction. ``fmt_rwq``
        closed at depth 3 once it ran on bitwuzla (it did not close in 6
@@ -817,13 +787,13 @@ Checks outside CI or incomplete
      - ``make pnr`` lays out each of the twelve units from one config and SDC,
        outside CI, and the table gives the last run of each unit on the
        current RTL and the port arrivals of ``syn/constraints.sdc``
-       (``make pnr-unit-NAME``). The fast-corner hold slack of every unit is
-       taken against the output hold of the final constraints or a stricter
-       one: ``csr``, ``dtd``, ``out``, ``chf``, ``kes``, ``seq`` and ``row``
-       were laid out before the outputs were given half the clock
+       (``make pnr-unit-NAME``). ``csr``, ``dtd``, ``out``, ``kes`` and
+       ``row`` were laid out before the outputs were given half the clock
        latency to hold and before the host and verify readies were moved to
-       1,100 ps, changes that only relax their ports. Every unit routed with
-       no DRC error and no unrouted net.
+       1,100 ps. Both changes only relax their ports, so their fast-corner
+       hold slack is taken against a stricter output hold than the
+       constraints now give. Every unit routed with no DRC error and no
+       unrouted net.
 
        ======  =================  ================  ==================  ==========  ===========
        Unit    Setup slack, slow  Hold slack, fast  Cells after layout  DRC errors  Equivalence
@@ -831,39 +801,40 @@ Checks outside CI or incomplete
        ing     +57.8 ps           +4.0 ps           40,550              0           proved
        dtd     +387.1 ps          +13.8 ps          7,304               0           proved
        buf     -2.8 ps            +16.4 ps          166,788             0           proved
-       csyn    +20.7 ps           +8.6 ps           702,208             0           proved
+       csyn    +15.3 ps           +6.7 ps           708,706             0           proved
        kes     +68.8 ps           +0.1 ps           56,363              0           proved
-       chf     +311.0 ps          +4.8 ps           43,578              0           proved
+       chf     +364.8 ps          +13.6 ps          42,991              0           proved
        row     +78.2 ps           +6.0 ps           60,401              0           proved
-       seq     +43.8 ps           +12.1 ps          118,417             0           proved
+       seq     +54.9 ps           +10.2 ps          113,185             0           proved
        out     +153.3 ps          +5.9 ps           13,961              0           proved
        csr     +165.2 ps          +4.6 ps           17,523              0           proved
        enc     +145.9 ps          +1.3 ps           63,964              0           proved
        fmt     +141.8 ps          +7.5 ps           58,116              0           proved
        ======  =================  ================  ==================  ==========  ===========
 
-       The formatter sends its buffer writes from a register, and ingest,
-       the formatter and the syndrome store drive no output from the reset,
-       so the buffer, formatter, ingest and syndrome store were laid out
-       again with the final arrivals. The buffer misses the clock by 2.8 ps
-       at the slow corner on ``cmb_port.req_slot`` to the write data of a
-       macro. Every macro's address and write data follow the requests of
-       all four ports through the buffer's arbitration, about 1,330 to
-       1,400 ps, and the clock tree reaches its macros at about 384 ps
-       against the 410 ps that its ports' clock takes. The first layout with
-       the registered write request gave -31.8 ps on the reset into
-       ``ing_port.req_ready``, which no client uses in its logic and which
-       then took the arrival of the other readies, and the layouts before
-       the registered request gave -66.4 ps and -233.7 ps. The syndrome
-       store's row is its layout timed again by ``make sta-unit-csyn``
-       against its ports' clock at 480 ps, the slow-corner depth of the tree
-       that this layout built (429 to 480 ps, against about 650 ps in the
-       layout before). The layout's own timing at the end of the flow, with
-       650 ps, gave +20.7 ps of setup at the slow corner and -28.7 ps of hold
-       on 1,542 outputs at the fast corner. The port clock latency of each
-       unit is a fixed figure from a layout of that unit, and the fast
-       corner takes half of it, so the fast-corner hold of inputs is checked
-       against a later input change than the neighbour's faster tree gives.
+       The syndrome store's row is its layout timed again against the
+       current constraints (``make sta-unit-csyn``). That layout was made
+       under constraints that were stricter at its column request ports.
+       The other rows are layouts with the current port arrivals, those of
+       ``csr``, ``dtd``, ``out``, ``kes`` and ``row`` under the stricter
+       output hold named above.
+
+       The buffer misses the clock by 2.8 ps at the slow corner on
+       ``cmb_port.req_slot`` to the write data of a macro. Every macro's
+       address and write data follow the requests of all four ports through
+       the buffer's arbitration, about 1,330 to 1,400 ps, and the clock tree
+       reaches its macros at about 384 ps against the 410 ps that its ports'
+       clock takes. The syndrome store's ports take their clock at 480 ps,
+       the slow-corner depth of the tree that an earlier layout of the store
+       built, and the tree of the layout in the table reaches the store's
+       registers at 433 to 484 ps at the slow corner on the paths that
+       ``make sta-unit-csyn`` reports. The port clock latency of each unit is a fixed
+       figure from a layout of that unit, and the fast corner takes half of
+       it, so the fast-corner hold of inputs is checked against a later input
+       change than the neighbour's faster tree gives. The trees of the units
+       at the default of 150 ps were measured again only for Chien-Forney
+       (162 to 178 ps at the slow corner on the paths that
+       ``make sta-unit-chf`` reports).
 
        The routed row unit and syndrome store are proved with the values
        that their RTL leaves unknown taken as any value, and the ten other
@@ -877,11 +848,10 @@ Checks outside CI or incomplete
        between the row unit's registers and ended with no answer after
        2,740 s and again after 1,983 s, and with the reset named it did not
        end within 600 s. The syndrome store's first run was stopped after
-       1,800 s. The proofs took 189 s for the row unit and 2,177 s for the
-       syndrome store, and a copy of the row netlist with one output bit
-       inverted was found unequal, with a trace. A store of 2^n entries, or
-       a read that gives a defined value past the end, would remove the
-       unknown value.
+       1,800 s. The row unit's proof took 189 s, and a copy of the row
+       netlist with one output bit inverted was found unequal, with a trace.
+       A store of 2^n entries, or a read that gives a defined value past the
+       end, would remove the unknown value.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
        ``make gl-test-mode``, ``make gl-test-combine`` and

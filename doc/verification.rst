@@ -737,9 +737,8 @@ Running the tests
      - Outside CI. The combine test ``undecodedcombine`` on the synthesized
        netlist: read 1 is left undecoded and retained, firmware arms it, and
        the failed re-read is combined with it and decoded again, compared in
-       the same way. On the netlist of the current RTL it passed over 50,660
-       cycles with no difference from the RTL copy and 298 checks passed
-       (tools document, Gate-level runs)
+       the same way. It last passed on the netlist of the RTL before
+       accumulation (tools document, Gate-level runs)
    * - ``make gl-xreset``
      - Outside CI. The synthesized netlist from unknown registers through a
        10-cycle reset, the register reset values and error responses, with
@@ -3370,15 +3369,17 @@ goals and kill rules are unchanged.
 Measurements
 ~~~~~~~~~~~~
 
-The last whole run on the 8-core machine, on a clean clone of the tree with two
-decode contexts and an empty HOME, passed in 1,423 s of wall time and 8,407 s
-of CPU time: ``make lint`` 12 s, ``make elab`` 2 s, ``make test`` 676 s of
-wall time and 4,196 s of CPU time (model cross-check, 14 unit tests and 165
-top-level tests passed, ``ctxtrail`` failing as listed), ``make coverage``
-10 s, ``make formal`` 722 s and 704 s of CPU time (every proof passed),
-``make mutants`` 475 s and 3,220 s of CPU time (every row killed, waived or
-listed), and ``make test-sim-assert`` 326 s and 262 s of CPU time (15 of 15
-passed). The whole run was not repeated on two cores.
+The last whole run is given in the known issues (Missed targets, Whole CI run
+within 3 CPU-hours). The whole run before accumulation on the 8-core machine,
+on a clean clone of the tree with two decode contexts and an empty HOME,
+passed in 1,423 s of wall time and 8,407 s of CPU time: ``make lint`` 12 s,
+``make elab`` 2 s, ``make test`` 676 s of wall time and 4,196 s of CPU time
+(model cross-check, 14 unit tests and 165 top-level tests passed,
+``ctxtrail`` failing as then listed), ``make coverage`` 10 s, ``make formal``
+722 s and 704 s of CPU time (every proof passed), ``make mutants`` 475 s and
+3,220 s of CPU time (every row killed, waived or listed), and
+``make test-sim-assert`` 326 s and 262 s of CPU time (15 of 15 passed). The
+whole run was not repeated on two cores.
 
 The earlier layout built the top-level and unit testbenches twice (once for
 ``make test`` and once with coverage), copied the tree and built its unit
@@ -3487,11 +3488,11 @@ CPU-hours, though the tests added since make ``make test`` somewhat longer.
 The wall time on two cores was not measured for the whole run, and the load
 of the machine alone puts it beyond two hours.
 
-The last whole run on the 8-core machine, on a clean clone of the final tree
-with an empty HOME (``env -i HOME=$(mktemp -d) PATH=$PATH TERM=dumb
-TMPDIR=/tmp CI=true bash .ci/run``, load 4 to 22 from other builds), took
-1,675 s of wall time and 10,690 s of CPU time, 110 s inside the three
-CPU-hours. Its stages took the following times.
+An earlier whole run on the 8-core machine, on a clean clone with an empty
+HOME (``env -i HOME=$(mktemp -d) PATH=$PATH TERM=dumb TMPDIR=/tmp CI=true
+bash .ci/run``, load 4 to 22 from other builds), took 1,675 s of wall time
+and 10,690 s of CPU time, 110 s inside the three CPU-hours. Its stages took
+the following times.
 
 .. list-table::
    :header-rows: 1
@@ -3620,7 +3621,7 @@ used.
      - 29 s
      - 22 s
    * - ``make mutants``
-     - 4,675 s in the last CI run (88 rows, eight workers)
+     - 4,675 s in the CI run above (88 rows, eight workers)
      - 2,080 s with ``JOBS=2`` and an empty cache, on an earlier tree whose
        ``seq`` unit testbench still builds (89 rows with M40, whose line is
        gone there)

@@ -198,16 +198,16 @@ past 40,000 cells. Every signal between two units has one arrival time in the
 constraints, which the driving unit must meet 100 ps early and the receiving
 unit takes as its input delay, so the two layouts of a path together fit the
 clock (design description, Timing constraints). All twelve units were laid out
-on the current RTL with these constraints (`make pnr-unit-NAME`). Each routed
-with no DRC error and no unrouted net, and every routed netlist is proved equal
-to its RTL. The row unit and the syndrome store are proved with the values that
-their RTL leaves unknown, a read past the end of a queue store among them,
-taken as any value. Eleven units meet setup at the slow corner and hold at the
-fast corner, the syndrome store (702,208 cells) as timed again against its
-ports' clock at the depth of its own tree (`make sta-unit-csyn`). The buffer
-misses setup by 2.8 ps at the slow corner, on a combine request through its
-arbitration into the write data of a macro. The known issues give each unit's
-figures.
+on the current RTL (`make pnr-unit-NAME`), and the syndrome store's layout,
+made under constraints that were stricter at its column request ports, was
+timed again against the current constraints (`make sta-unit-csyn`). Each unit routed with no DRC error
+and no unrouted net, and every routed netlist is proved equal to its RTL. The
+row unit and the syndrome store are proved with the values that their RTL
+leaves unknown, a read past the end of a queue store among them, taken as any
+value. The buffer misses setup by 2.8 ps at the slow corner, on a combine
+request through its arbitration into the write data of a macro. Every other
+unit meets setup at the slow corner and hold at the fast corner. The known
+issues give each unit's figures.
 
 On the netlist of the current RTL, `make gl-xreset` (910 cycles) and
 `make gl-test` (38,161 cycles, two clean blocks, both accumulated) pass with
