@@ -157,24 +157,25 @@ Missed targets
        2^n - 1 entries, which the proof reaches from a power-up with the
        read pointer at the missing entry (Layout and equivalence)
    * - Whole CI run within 3 CPU-hours
-     - 16,136 s of CPU and 3,262 s wall on 8 cores for the whole ``.ci/run``
-       on a clean clone with an empty HOME, which passed, beside a
-       whole-design synthesis, a gate-level run and an equivalence run (load
-       about 12 to 20). ``make test`` took 10,864 s of CPU, ``make mutants``
-       2,750 s, ``make formal`` 1,719 s and ``make test-sim-assert`` 742 s.
-       The CI machine's run before the selected mutant builds and the build
-       levels gave 17,274 s, with 9,034 s for ``make test`` and 6,172 s for
-       ``make mutants``. ``make mutants`` alone took 9,262 s of CPU before the
-       selected builds and 3,226 s after (verification guide, Selected
-       mutant builds). In a ``make test JOBS=8`` at a load of about 20, the
-       build of the ``seq`` unit test once stopped without a compiler
-       message, and the test passed when run again
+     - The last whole ``.ci/run`` on a clean clone with an empty HOME passed
+       in 9,711 s of CPU and 1,588 s wall on 8 cores, with little else on the
+       machine. ``make test`` took 7,097 s of CPU, ``make mutants`` 1,415 s,
+       ``make formal`` 805 s and ``make test-sim-assert`` 359 s. The run
+       before it, beside a whole-design synthesis, a gate-level run and an
+       equivalence run (load about 12 to 20), took 16,136 s of CPU and 3,262 s
+       wall, with 10,864 s for ``make test``. The CI machine's run before the
+       selected mutant builds and the build levels gave 17,274 s, with 9,034 s
+       for ``make test`` and 6,172 s for ``make mutants``. ``make mutants``
+       alone took 9,262 s of CPU before the selected builds and 3,226 s after
+       (verification guide, Selected mutant builds). In a ``make test JOBS=8``
+       at a load of about 20, the build of the ``seq`` unit test once stopped
+       without a compiler message, and the test passed when run again
      - The accumulators add about 115,000 flops to every top-level
        simulation, and about 45 tests were added with them and since. About
        nine tenths of a top-level run is the evaluation of the design. How
-       much of the figure came from the machine being shared was not
-       measured. The top-level tests need shorter streams or a lighter
-       simulation build
+       much CPU time the run takes on the CI machine depends on its load,
+       which is not known, so the target is kept listed. The top-level tests
+       need shorter streams or a lighter simulation build
    * - First two half-iterations within 10,000 cycles of each block's last
        row, sync-loss stream (four dead tracks)
      - 22,752 cycles mean and 22,941 highest, all 64 blocks past 10,000
