@@ -86,7 +86,7 @@ class sam_corr_aim;
             end
           end
           1: begin
-            vif.penable <= 1'b1;
+            apb.enable();
             access_ready = vif.pready;
             step = 2;
           end

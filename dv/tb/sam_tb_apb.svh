@@ -21,16 +21,25 @@ class sam_apb_driver;
     vif.pprot <= '0;
   endfunction
 
-  // Drive the setup phase of a write now and end a transfer now, for callers that place the
-  // phases in chosen cycles themselves while they hold the lock
-  function void setup_write(logic [11:0] addr, logic [31:0] data);
+  // Drive each phase of a transfer now. Callers that place the phases in chosen cycles
+  // themselves call these while they hold the lock.
+  function void setup(bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
+                      logic [2:0] prot);
     vif.psel <= 1'b1;
     vif.penable <= 1'b0;
-    vif.pwrite <= 1'b1;
+    vif.pwrite <= write;
     vif.paddr <= addr;
-    vif.pwdata <= data;
-    vif.pstrb <= 4'hF;
-    vif.pprot <= 3'h0;
+    vif.pwdata <= wdata;
+    vif.pstrb <= strb;
+    vif.pprot <= prot;
+  endfunction
+
+  function void setup_write(logic [11:0] addr, logic [31:0] data);
+    setup(1'b1, addr, data, 4'hF, 3'h0);
+  endfunction
+
+  function void enable();
+    vif.penable <= 1'b1;
   endfunction
 
   function void end_transfer();
@@ -42,17 +51,17 @@ class sam_apb_driver;
   task access (bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
                output logic [31:0] rdata, output bit error, input bit start_now = 1'b0);
     int wait_cycles;
+    logic [31:0] data;
+    logic [2:0] prot;
     lock.get(1);
     if (!start_now) @(posedge vif.clk);
-    vif.psel <= 1'b1;
-    vif.penable <= 1'b0;
-    vif.pwrite <= write;
-    vif.paddr <= addr;
-    vif.pwdata <= write ? wdata : 32'(sam_rand::next());
-    vif.pstrb <= write ? strb : 4'h0;
-    vif.pprot <= 3'(sam_rand::range(0, 7));
+
+    // random write data on reads and a random protection type, drawn in this order
+    data = write ? wdata : 32'(sam_rand::next());
+    prot = 3'(sam_rand::range(0, 7));
+    setup(write, addr, data, write ? strb : 4'h0, prot);
     @(posedge vif.clk);
-    vif.penable <= 1'b1;
+    enable();
     wait_cycles = 0;
     do begin
       @(posedge vif.clk);
@@ -61,8 +70,7 @@ class sam_apb_driver;
     if (vif.pready !== 1'b1) timeouts++;
     rdata = vif.prdata;
     error = vif.pslverr;
-    vif.psel <= 1'b0;
-    vif.penable <= 1'b0;
+    end_transfer();
     accesses++;
     lock.put(1);
   endtask

@@ -606,7 +606,7 @@ class sam_wr_env;
       end
       if (c == start_at) apb.setup_write(REG_CTRL, kind == EDGE_FLUSH ? 32'h0000_0101 : 32'h0000_0000);
       if (c == start_at + 1) begin
-        vif.penable <= 1'b1;
+        apb.enable();
         access_ready = vif.pready;
       end
       if (c == start_at + 2) apb.end_transfer();
