@@ -134,8 +134,8 @@ lappend arrival_by_port {*}{
 
 # Ports that take another name, as unit, port and signal name. Two units that name their ends of
 # one interface differently would otherwise give one signal two arrivals, and a port name that
-# stands for two interfaces would give two signals one. The buffer's clients take the buffer's port names, and the other
-# interfaces the names of their instances at the top level.
+# stands for two interfaces would give two signals one. The buffer's clients take the buffer's
+# port names, and the other interfaces the names of their instances at the top level.
 set port_alias {
   sam_ing buf_port ing_port
   sam_fmt buf_wr ing_port
