@@ -158,9 +158,9 @@ Missed targets
        read pointer at the missing entry (Layout and equivalence)
    * - Whole CI run within 3 CPU-hours
      - The last whole ``.ci/run`` on a clean clone with an empty HOME passed
-       in 9,711 s of CPU and 1,588 s wall on 8 cores, with little else on the
-       machine. ``make test`` took 7,097 s of CPU, ``make mutants`` 1,415 s,
-       ``make formal`` 805 s and ``make test-sim-assert`` 359 s. The run
+       in 8,658 s of CPU and 1,445 s wall on 8 cores, with little else on the
+       machine. ``make test`` took 6,102 s of CPU, ``make mutants`` 1,349 s,
+       ``make formal`` 810 s and ``make test-sim-assert`` 368 s. The run
        before it, beside a whole-design synthesis, a gate-level run and an
        equivalence run (load about 12 to 20), took 16,136 s of CPU and 3,262 s
        wall, with 10,864 s for ``make test``. The CI machine's run before the
