@@ -71,6 +71,7 @@ module sam_row_fork
   } entry_t;
 
   entry_t          entries     [STORE_DEPTH];
+  entry_t          padded      [2**PW];
   logic   [PW-1:0] write_ptr;
   logic   [PW-1:0] read_ptr;
   entry_t          in_entry;
@@ -138,11 +139,17 @@ module sam_row_fork
     end
   end
 
+  // The pointer values past the store read its last entry. The pointer never gets there from
+  // reset, but the read still needs a defined value for a check that starts from any state.
+  for (genvar i = 0; i < 2 ** PW; i++) begin : g_padded
+    assign padded[i] = entries[(i < STORE_DEPTH) ? i : STORE_DEPTH - 1];
+  end
+
   // The sequencer's post-processing reads the fork outputs, so the read pointer's select is kept
   // in front of this register. The source depends on the count alone.
   always_ff @(posedge clk) begin
     if (head_load) begin
-      head <= store_empty ? in_entry : entries[read_ptr];
+      head <= store_empty ? in_entry : padded[read_ptr];
     end
   end
 
