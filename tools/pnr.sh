@@ -58,34 +58,80 @@ eq_status=$?
 set -e
 eq_verdict=$(awk '$1 == "verdict" {print $2}' "$pnr_dir/eq/summary.txt" 2>/dev/null || true)
 
-# Summarize and judge
+# The corners that the layout configuration times
+corners=$(sed -n 's/^export CORNERS *= *//p' "$config")
+
+# Summarize and judge. A missing or unreadable figure fails the unit, as a check that did not run.
 python3 - "$logs" "$reports/signoff.txt" "$eq_status" "${eq_verdict:-none}" "$pnr_dir/report.txt" "$unit" \
-  "$golden_x" <<'PYTHON'
+  "$golden_x" "$corners" <<'PYTHON'
 import json
+import math
 import sys
 
-logs, signoff, eq_status, eq_verdict, out_path, unit, golden_x = sys.argv[1:8]
-finish = json.load(open(f"{logs}/6_report.json"))
-route = json.load(open(f"{logs}/5_2_route.json"))
-lines = [
-    f"unit {unit}",
-    f"stdcells {finish['finish__design__instance__count__stdcell']}",
-    f"stdcell_area_um2 {finish['finish__design__instance__area__stdcell']:.1f}",
-    f"macros {finish['finish__design__instance__count__macros']}",
-    f"die_area_um2 {finish['finish__design__die__area']:.1f}",
-    f"utilization {finish['finish__design__instance__utilization']:.3f}",
-    f"route_drc_errors {route['detailedroute__route__drc_errors']}",
-]
+logs, signoff, eq_status, eq_verdict, out_path, unit, golden_x, corners = sys.argv[1:9]
+lines = [f"unit {unit}"]
 failures = []
-for line in open(signoff):
+
+
+def figure(path, key):
+    try:
+        return json.load(open(path))[key]
+    except (OSError, ValueError, KeyError) as error:
+        failures.append(f"no {key} in {path} ({type(error).__name__})")
+        return None
+
+
+finish = f"{logs}/6_report.json"
+for name, key, form in [
+    ("stdcells", "finish__design__instance__count__stdcell", "{}"),
+    ("stdcell_area_um2", "finish__design__instance__area__stdcell", "{:.1f}"),
+    ("macros", "finish__design__instance__count__macros", "{}"),
+    ("die_area_um2", "finish__design__die__area", "{:.1f}"),
+    ("utilization", "finish__design__instance__utilization", "{:.3f}"),
+]:
+    value = figure(finish, key)
+    lines.append(f"{name} {form.format(value) if value is not None else 'missing'}")
+
+drc = figure(f"{logs}/5_2_route.json", "detailedroute__route__drc_errors")
+lines.append(f"route_drc_errors {drc if drc is not None else 'missing'}")
+if drc is not None and drc != 0:
+    failures.append("router DRC errors")
+
+# every corner once, with finite slacks, and the unrouted count
+seen = set()
+unrouted = None
+try:
+    summary = open(signoff).read().splitlines()
+except OSError:
+    summary = []
+    failures.append(f"no timing summary at {signoff}")
+for line in summary:
     words = line.split()
     lines.append(line.strip())
-    if words[0] == "corner" and (float(words[3]) < 0 or float(words[5]) < 0):
-        failures.append(f"negative slack at {words[1]}")
-    if words[0] == "unrouted_nets" and int(words[1]) > 0:
-        failures.append("unrouted nets")
-if route["detailedroute__route__drc_errors"] > 0:
-    failures.append("router DRC errors")
+    try:
+        if len(words) == 6 and words[0] == "corner" and words[2] == "setup_slack_ps" and words[4] == "hold_slack_ps":
+            setup, hold = float(words[3]), float(words[5])
+            if not (math.isfinite(setup) and math.isfinite(hold)) or max(abs(setup), abs(hold)) > 1e5:
+                failures.append(f"no timed path at {words[1]}")
+            elif setup < 0 or hold < 0:
+                failures.append(f"negative slack at {words[1]}")
+            seen.add(words[1])
+        elif len(words) == 2 and words[0] == "unrouted_nets":
+            unrouted = int(words[1])
+        else:
+            failures.append(f"unparsed timing line: {line.strip()}")
+    except ValueError:
+        failures.append(f"unparsed timing line: {line.strip()}")
+if not corners.split():
+    failures.append("no corners in the layout configuration")
+for corner in corners.split():
+    if corner not in seen:
+        failures.append(f"no timing at {corner}")
+if unrouted is None:
+    failures.append("no unrouted net count")
+elif unrouted > 0:
+    failures.append("unrouted nets")
+
 lines.append(f"equivalence {eq_verdict} exit {eq_status} golden_x {golden_x}")
 if eq_status != "0":
     failures.append("equivalence not proved")

@@ -55,8 +55,24 @@ synth-unit-%: tools-check
 	@bash tools/synth.sh sam_$* $(SYNTH_DIR)/$* $(JOBS) "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" "$(SYNTH_DONT_USE)" \
 	  $(SDC) $(RTL_F)
 
-# layout of each unit in PNR_UNITS, then the routed netlist against the RTL
-pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
+# Layout of each unit in PNR_UNITS with its routed netlist against the RTL, then the
+# whole-design netlist in one top-level test and through reset from unknown registers. Every
+# step runs even after one fails, and the target fails if any did.
+pnr: tools-check
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed="$$failed pnr-unit-$$unit"; \
+	done; \
+	for step in gl-test gl-xreset; do \
+	  $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
+	done; \
+	for unit in $(PNR_UNITS); do \
+	  verdict=$$(awk '$$1 == "verdict" {$$1 = ""; print substr($$0, 2)}' \
+	    $(PNR_DIR)/$$unit/report.txt 2>/dev/null); \
+	  echo "pnr: $$unit $${verdict:-FAILED: no report}"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
+	echo "pnr: passed, $(words $(PNR_UNITS)) units, gl-test and gl-xreset"
 
 pnr-unit-%: synth-unit-%
 	@bash tools/pnr.sh $* sam_$* $(SYNTH_DIR)/$* $(PNR_DIR)/$* $(LAYOUT_CONFIG) $(JOBS) \
