@@ -33,6 +33,11 @@ module sam_seq_ffs #(
   group_word_t               word_low;
   group_word_t               word_rest;
   logic        [  BIT_W-1:0] word_bit;
+  logic                      word_nz;
+  logic                      advance_taken;
+  logic                      advance_held;
+  logic                      refill_taken;
+  logic                      refill_held;
   logic                      advance;
   logic                      refill;
 
@@ -62,9 +67,15 @@ module sam_seq_ffs #(
     end
   end
 
-  // pop when the output register is free, refill when the word runs dry
-  assign advance = (word_q != '0) && (!out_valid_q || out_ready);
-  assign refill  = any_group && ((word_q == '0) || (advance && (word_rest == '0)));
+  // Pop when the output register is free, refill when the word runs dry. Both are formed for
+  // each value of out_ready and selected by it last, because out_ready arrives late from a port.
+  assign word_nz        = word_q != '0;
+  assign advance_taken  = word_nz;
+  assign advance_held   = word_nz && !out_valid_q;
+  assign refill_taken   = any_group && (!word_nz || (word_rest == '0));
+  assign refill_held    = any_group && (!word_nz || (advance_held && (word_rest == '0)));
+  assign advance        = out_ready ? advance_taken : advance_held;
+  assign refill         = out_ready ? refill_taken : refill_held;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
