@@ -35,6 +35,7 @@ module sam_csyn_job
   // the head register holds one entry, the store the rest
   localparam int STORE_DEPTH = DEPTH - 1;
   localparam int STORE_W = (STORE_DEPTH > 1) ? $clog2(STORE_DEPTH) : 1;
+  localparam int STORE_CODES = 2 ** STORE_W;
 
   if (DEPTH < 2) begin : g_depth_check
     $error("sam_csyn_job: DEPTH must be at least two");
@@ -69,6 +70,7 @@ module sam_csyn_job
   bank_sel_t                 fetch_sel;
 
   entry_t                    fifo          [STORE_DEPTH];
+  entry_t                    store_view    [STORE_CODES];
   logic      [  STORE_W-1:0] write_ptr;
   logic      [  STORE_W-1:0] read_ptr;
   logic      [      PTR_W:0] count;
@@ -174,12 +176,18 @@ module sam_csyn_job
     end
   end
 
+  // Pointer codes past the store's end read its last entry. The pointer never takes them after
+  // reset, but the equivalence proof starts from any power-up state and needs the read defined.
+  for (genvar i = 0; i < STORE_CODES; i++) begin : g_store_view
+    assign store_view[i] = fifo[(i < STORE_DEPTH) ? i : STORE_DEPTH - 1];
+  end
+
   // The solvers' front stage reads the job straight from this register, so the read pointer's
   // select stays off the path into the basis registers. The source depends on the count alone,
   // and only the load enable waits for the pop.
   always_ff @(posedge clk) begin
     if (head_load) begin
-      head <= store_empty ? fetch_entry : fifo[read_ptr];
+      head <= store_empty ? fetch_entry : store_view[read_ptr];
     end
   end
 
