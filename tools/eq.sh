@@ -16,10 +16,7 @@ file_lists=("$@")
 
 test -s "$netlist" || { echo "eq $unit: no netlist at $netlist"; exit 1; }
 test -s "$stages/ladder.txt" || { echo "eq $unit: no synthesis stages in $stages"; exit 1; }
-case "$golden_x" in
-  free | dont_care) ;;
-  *) echo "eq $unit: golden_x must be free or dont_care, not $golden_x"; exit 1 ;;
-esac
+test "$golden_x" = free || { echo "eq $unit: golden_x must be free, not $golden_x"; exit 1; }
 
 # Start from a clean folder, with the inputs one level below it
 rm -rf "$eq_dir"
@@ -54,9 +51,7 @@ fi
 cp "$netlist" "$eq_dir/in/net.v"
 cp -r "$stages" "$eq_dir/in/stages"
 
-# Under golden_x free the netlist must agree whatever an x of the reference holds. A read
-# past the end of a store is x in the reference and any value in the netlist, so a unit whose
-# power-up can reach such a read is proved under dont_care, which is what the RTL allows.
+# Under golden_x free the netlist must agree whatever an x of the reference holds
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"

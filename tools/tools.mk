@@ -14,9 +14,6 @@ LAYOUT_CONFIG := $(ROOT)/syn/config.mk
 RAM_MACROS := fakeram_256x128 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39
 PNR_UNITS ?= ing dtd buf csyn kes chf row seq out csr enc fmt
 EQ_BUDGET_S ?= 7200
-# units whose RTL reads past the end of a store, proved with such an x taken as any value
-EQ_X_DONT_CARE ?= row csyn
-eq_golden_x = $(if $(filter $(1),$(EQ_X_DONT_CARE)),dont_care,free)
 
 # Slow-corner cells, then the macros, whose Liberty files are in ns
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -74,16 +71,22 @@ pnr: tools-check
 	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
 	echo "pnr: passed, $(words $(PNR_UNITS)) units, gl-test and gl-xreset"
 
+# Clock tree options of a unit's layout, the flow's own where none is given. Left free, the
+# buffer's tree spread its macros' clocks over 300 ps, up to 220 ps behind the clock of its ports,
+# and the hold buffers that its inputs then needed cost more setup than the skew gave. Its skew
+# is bounded, which brings every macro within about 100 ps of the ports' clock.
+PNR_CTS_ARGS_buf := -sink_clustering_enable -repair_clock_nets -max_skew 60
+
 pnr-unit-%: synth-unit-%
-	@bash tools/pnr.sh $* sam_$* $(SYNTH_DIR)/$* $(PNR_DIR)/$* $(LAYOUT_CONFIG) $(JOBS) \
-	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" $(EQ_BUDGET_S) $(call eq_golden_x,$*) $(RTL_F)
+	@CTS_ARGS="$(PNR_CTS_ARGS_$*)" bash tools/pnr.sh $* sam_$* $(SYNTH_DIR)/$* $(PNR_DIR)/$* $(LAYOUT_CONFIG) $(JOBS) \
+	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" $(EQ_BUDGET_S) free $(RTL_F)
 
 # the equivalence alone, on the routed netlist of the last layout and its synthesis stages
 EQ_NETLIST ?= $(PNR_DIR)/$*/results/asap7/sam_$*/base/6_final.v
 EQ_STAGES ?= $(SYNTH_DIR)/$*/stages
 eq-unit-%: tools-check
 	@bash tools/eq.sh $* sam_$* $(EQ_NETLIST) $(EQ_STAGES) $(PNR_DIR)/$*/eq-alone $(JOBS) $(EQ_BUDGET_S) \
-	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" $(call eq_golden_x,$*) $(RTL_F)
+	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" free $(RTL_F)
 
 # the last layout of a unit timed again against the current constraints, at both corners
 STA_LAYOUT ?= $(PNR_DIR)/$*
