@@ -110,6 +110,7 @@ module sam_seq_pass
   logic                        settled;
   logic                        settling;
   logic                        in_block;
+  logic                        bank_done_padded [2**$bits(bank_t)];
 
   // worklists
   col_map_t                    col_work;
@@ -159,6 +160,12 @@ module sam_seq_pass
   assign in_block = (state_q == DEC_CTX) || (state_q == DEC_LOAD) || (state_q == DEC_PASS) ||
       (state_q == DEC_JUDGE);
 
+  // The bank numbers past the last bank read the last bank. The bank never gets there from
+  // reset, but the read still needs a defined value for a check that starts from any state.
+  for (genvar b = 0; b < 2 ** $bits(bank_t); b++) begin : g_bank_done_padded
+    assign bank_done_padded[b] = bank_done[(b < NUM_BANKS) ? b : NUM_BANKS - 1];
+  end
+
   // decide at each boundary
   always_comb begin
     action = ACT_NONE;
@@ -170,7 +177,7 @@ module sam_seq_pass
     end_undecoded_now = 1'b0;
     case (state_q)
       DEC_LOAD: begin
-        if ((load_seen_q || rowjob.load_done) && bank_done[ctx_bank_q]) begin
+        if ((load_seen_q || rowjob.load_done) && bank_done_padded[ctx_bank_q]) begin
           if (undecoded) begin
             action = ACT_END;
             end_undecoded_now = 1'b1;
