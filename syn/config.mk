@@ -41,11 +41,12 @@ export CORE_ASPECT_RATIO = 2
 endif
 
 # The port delays take every register of the design as clocked at the same time, so a unit
-# whose clock tree is deeper must expect its ports' clock as late as its own registers. The
-# buffer spans 66 macros, ingest and the encoder have tall or wide cores with 12 and 32 macros,
-# and their trees reached about 410, 510 and 390 ps in their layouts. The syndrome store's
-# tree drives 172,000 registers and reached 429 to 484 ps at the slow corner in its last two
-# layouts, and the sequencer's, with 16,700 registers around its macro, about 300 ps.
+# whose clock tree is deeper must expect its ports' clock as late as its own registers. Each
+# figure is the depth of the tree in an earlier layout of the unit: the buffer with its 66 macros,
+# ingest and the encoder with their tall or wide cores and 12 and 32 macros, the syndrome store
+# with 172,000 registers and the sequencer with 16,700 around its macro. Later layouts built
+# deeper trees for several units (the known issues give them), and the figures were kept, so
+# inputs are padded for hold where a tree comes later than its ports' clock.
 UNIT_CLOCK_LATENCY_buf = 410
 UNIT_CLOCK_LATENCY_ing = 500
 UNIT_CLOCK_LATENCY_enc = 380
