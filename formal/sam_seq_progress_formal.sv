@@ -403,8 +403,8 @@ module sam_seq_progress_formal
       assert ((u_dec.u_pass.pp_q == '0) || (u_dec.u_pass.pp_q < PPW'(u_dec.u_pass.h_q)));
       assert (!open || (u_dec.u_pass.h_q < CAP));
       assert (open == u_dec.u_pass.in_block);
-      // The pass selects its bank's done by compare, so a bank number past the last bank
-      // would never see its pass end. Induction needs this stated.
+      // A bank number past the last bank reads the last bank's done, which need not follow
+      // that bank number's pass. Induction needs the bank number stated in range.
       assert (u_dec.u_pass.ctx_bank_q < bank_t'(NUM_BANKS));
 
       // invariants the induction needs
