@@ -1132,7 +1132,9 @@ other seven of its eight entries in a store. Both correction streams and the
 result are taken from that register, so the store's read pointer is not on the
 path into the sequencer's post-processing. An entry written into an empty
 queue, or in the cycle in which the only entry leaves, goes straight into the
-head register, so no latency is added. The checker ``sam_row_fork_checker``
+head register, so no latency is added. The read pointer has three bits, and
+its eighth value, which it never takes, reads the last entry, so the read has
+a value at every pointer value. The checker ``sam_row_fork_checker``
 asserts that the head register is full exactly when the queue holds an entry
 and that the queue never overflows. Under the current port arrivals the unit
 synthesis (``make synth-unit-row``) gives 51,884 cells and a worst setup slack
@@ -1457,7 +1459,10 @@ start, and with those of the next word as soon as the current word has issued
 its last read. The next word's reads still wait until its maps have been
 cleared. A scanner gives its first row three cycles after its load, so the
 first zero write and the first flag read come three cycles after the start,
-and every later word finds its first row ready.
+and every later word finds its first row ready. The zero scanner's output
+ready is the buffer's request ready, which arrives late in the cycle, so the
+scanner forms its pop and refill for both values of the ready and selects
+them by it last.
 
 .. list-table::
    :header-rows: 1
@@ -1916,9 +1921,11 @@ Every input may change 20 ps after the edge at the earliest. Port delays count
 from a virtual clock whose source latency is the insertion delay of the unit's
 clock tree in layout (``IO_CLOCK_LATENCY`` in syn/config.mk), because the
 whole design is taken to clock every register at the same time. It is 150 ps
-by default and the measured delay of the deeper trees: 410 ps for the buffer,
-500 ps for ingest, 380 ps for the encoder, 480 ps for the syndrome store and
-300 ps for the sequencer. At the fast corner the trees take about half that
+by default and, for the deeper trees, their delay in an earlier layout: 410 ps
+for the buffer, 500 ps for ingest, 380 ps for the encoder, 480 ps for the
+syndrome store and 300 ps for the sequencer. Several later trees came later
+than these figures (known issues, Port clocks behind the clock trees). At the
+fast corner the trees take about half that
 time, so an output need only hold until half the latency after the edge.
 Synthesis takes both clocks as ideal. Inputs are driven by a BUFx2 cell and
 outputs load 3 fF.
