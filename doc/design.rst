@@ -529,21 +529,22 @@ counters, worklists and anchors, and the arbiter holds 30.
      - 4,454 and 4,398
    * - Cells
      - 64,741
-     - 92,699
+     - 92,579
    * - Area (um2)
      - 10,279.1
-     - 14,025.6
+     - 14,040.2
    * - Worst setup slack before buffering (ps)
      - +237.4
-     - +57.9
+     - +97.7
    * - Layout estimate, spare time (ps)
      - 0
-     - -18
+     - +28
 
 The one-context figures are those of the same target on the RTL just before
-the second context. The estimate of the two-context run misses the clock by 18
-ps on the port-to-port path from ``slot.alloc`` to ``desc.desc``, and the
-layout of the unit meets it (known issues, Layout and equivalence). Two
+the second context. The per-context register counts come from an earlier run
+of the two-context RTL, whose total of 16,681 registers the current run
+repeats. The layout of the unit meets the clock (known issues, Layout and
+equivalence). Two
 selections were moved into registers to keep the pass boundary and the judge
 short. Each context decodes its bank number into a one-hot register when it
 takes a block, and the judge reads a copy of the bank's column map that is one
@@ -1137,10 +1138,10 @@ its eighth value, which it never takes, reads the last entry, so the read has
 a value at every pointer value. The checker ``sam_row_fork_checker``
 asserts that the head register is full exactly when the queue holds an entry
 and that the queue never overflows. Under the current port arrivals the unit
-synthesis (``make synth-unit-row``) gives 51,884 cells and a worst setup slack
-of -17.4 ps before buffering, from the port ``corr_buf.ready`` through the pop
-into the head register, and the layout of the unit meets the clock (known
-issues, Layout and equivalence).
+synthesis (``make synth-unit-row``) gives 51,961 cells and a worst setup slack
+of +113.1 ps before buffering, on the port-to-port path from ``job.ctx`` to
+``job.ready``, and the layout of the unit meets the clock (known issues,
+Layout and equivalence).
 
 Syndrome store
 --------------
@@ -1472,9 +1473,10 @@ them by it last.
      - Target
      - Target run
    * - Synthesis of sam_csyn with the accumulators, slow corner
-     - 600,036 cells, 117,288.6 um2, worst setup slack +40.3 ps on the
+     - 601,562 cells, 117,291.1 um2, worst setup slack +51.1 ps on the
        port path from ``rflag.wr_busy`` to ``rflag.wr_valid``, layout
-       estimate missed by 76 ps
+       estimate missed by 25 ps, layout met (known issues, Layout and
+       equivalence)
      - no negative slack at 2,222 ps
      - ``make synth-unit-csyn``
    * - Synthesis of the sparse pass alone, slow corner

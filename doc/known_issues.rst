@@ -139,29 +139,14 @@ Missed targets
    * - Target
      - Measured
      - Reason
-   * - Layout with no negative setup or hold slack at the slow and fast
-       corners, every unit
-     - The buffer: -2.8 ps of setup at the slow corner, on
-       ``cmb_port.req_slot`` to the write data of a macro
-       (``make pnr-unit-buf``). The other units meet both corners
-     - The buffer's arbitration weighs the request of every port before it
-       selects each macro's address and write data, about 1,330 to 1,400 ps
-       of logic after the inputs. A one-hot select in the bank, or a
-       registered select, would shorten it and was not tried
-       (Layout and equivalence)
-   * - Routed netlist proved equal to its RTL, every unit
-     - Every unit is proved. The row unit and the syndrome store are proved
-       only with the values that their RTL leaves unknown taken as any
-       value, which includes a read past the end of a queue store
-     - Each of the two units loads the head of a queue from a store of
-       2^n - 1 entries, which the proof reaches from a power-up with the
-       read pointer at the missing entry (Layout and equivalence)
    * - Whole CI run within 3 CPU-hours
      - The last whole ``.ci/run`` on a clean clone with an empty HOME passed
-       in 8,658 s of CPU and 1,445 s wall on 8 cores, with little else on the
-       machine. ``make test`` took 6,102 s of CPU, ``make mutants`` 1,349 s,
-       ``make formal`` 810 s and ``make test-sim-assert`` 368 s. The run
-       before it, beside a whole-design synthesis, a gate-level run and an
+       in 14,263 s of CPU and 2,751 s wall on 8 cores, beside a ``make pnr``
+       and four gate-level runs. ``make test`` took 9,012 s of CPU,
+       ``make mutants`` 2,902 s, ``make formal`` 1,543 s and
+       ``make test-sim-assert`` 749 s. A run of the RTL before the defined
+       store reads, with little else on the machine, passed in 8,658 s of
+       CPU and 1,445 s wall. A run before it, beside a whole-design synthesis, a gate-level run and an
        equivalence run (load about 12 to 20), took 16,136 s of CPU and 3,262 s
        wall, with 10,864 s for ``make test``. The CI machine's run before the
        selected mutant builds and the build levels gave 17,274 s, with 9,034 s
@@ -447,14 +432,14 @@ Weaknesses
        the top-level tests ``yieldrewrite`` and ``yieldcombine``.
    * - Bank-done bit read by index
      - ``rtl/seq/sam_seq_pass.sv`` reads the bank-done bit of its bank by
-       index, and synthesis warns that the read can pass the third bank
-       (bank number 3 never occurs). A select by compare made the induction
-       of the ``seq_progress`` proof fail, because its harness reads the
-       same bit by index and leaves bank 3 free in the induction start
-       state, so the read stays as it was until the harness is changed.
-       The sequencer's deadline check read ``bank_expired`` by index in the
-       same way, which left the routed sequencer's equivalence without an
-       answer, and now selects it by compare.
+       index, through a copy padded to four entries in which bank number 3,
+       which never occurs, reads bank 2. The read therefore has a value at
+       every index, and synthesis no longer warns about it. The read stays
+       by index, because a select by compare made the induction of the
+       ``seq_progress`` proof fail, whose harness reads the same bit by
+       index. That proof passed with the padded copy. The sequencer's
+       deadline check reads ``bank_expired`` by compare, which the routed
+       sequencer's equivalence needed.
    * - First pass with every bank held
      - A first pass yields only with a free bank. When a held block's re-pass
        takes the last free bank while one block decodes and the next waits
@@ -588,10 +573,11 @@ Weaknesses
        from the column jobs the probe sees.
    * - Timing margin of the whole design
      - The last ``make synth`` run, on the current RTL, meets the clock
-       before buffering with +84.6 ps and no failing endpoint, and the
-       synthesis tool's estimate of the layout misses it by 2 ps. Runs differ
-       by more than that margin. The run before it missed by 39.3 ps on 4
-       endpoints, and one path moved by about 200 ps between two runs whose
+       before buffering with +7.7 ps and no failing endpoint, and the
+       synthesis tool's estimate of the layout meets it with 15 ps to spare.
+       Runs differ by more than that margin. The run on the RTL before the
+       defined store reads and the scanner's late select met it with +84.6
+       ps, another before it missed by 39.3 ps on 4 endpoints, and one path moved by about 200 ps between two runs whose
        RTL differed only in the solvers' front stage, because any change of
        the RTL draws the netlist anew. The slack of one run is therefore not
        a bound (tools document, Synthesis).
@@ -608,6 +594,43 @@ Weaknesses
        (``cfg.mode_write``, 600 ps), which steers the multiplexers in front
        of the buffer and descriptor ports, and whose delays there add up to
        more than the budget.
+   * - Port clocks behind the clock trees
+     - Each unit's ports take their clock at a fixed figure of
+       ``syn/config.mk``, 150 ps unless the unit has its own, which is the
+       depth of the unit's tree in an earlier layout. Where a later tree
+       comes later than that, the hold repair pads the unit's inputs, since
+       an input may change 20 ps after the ports' clock, and the padding
+       costs those inputs setup. This is what made the buffer and the
+       syndrome store miss the clock before the fixes in Layout and
+       equivalence. In the layouts of that table the tree builder reported
+       these latencies at the slow corner:
+
+       ======  ===========  ===============
+       Unit    Port clock   Tree
+       ======  ===========  ===============
+       ing     500 ps       476 to 491 ps
+       dtd     150 ps       150 to 152 ps
+       buf     410 ps       483 to 513 ps
+       csyn    480 ps       500 to 523 ps
+       kes     150 ps       217 to 221 ps
+       chf     150 ps       184 to 188 ps
+       row     150 ps       232 to 235 ps
+       seq     300 ps       327 to 330 ps
+       out     150 ps       108 to 167 ps
+       csr     150 ps       152 to 156 ps
+       enc     380 ps       346 to 422 ps
+       fmt     150 ps       234 to 238 ps
+       ======  ===========  ===============
+
+       Layouts of the store on the RTL before the fixes built trees of 610 to
+       630 ps. At the top level every unit's tree would have to reach one
+       latency, which no layout of this project has done.
+   * - Top-level multiplexers outside every layout
+     - The layout runs unit by unit, so the mode multiplexers in front of
+       the buffer and descriptor ports (``sam_bufport_mux`` and
+       ``sam_desc_mux``) and the wires between units are in no layout.
+       Their delay must fit the 100 ps that every interface keeps between
+       the driver's output and the receiver's input, which no run checks.
    * - Detector figure under flagged bursts
      - The lowest exact count of a filled window is taken at row reports
        only. A window that fills on a missing row at block close is not
@@ -786,99 +809,79 @@ Checks outside CI or incomplete
        checker, run in the unit and top-level tests.
    * - Layout and equivalence
      - ``make pnr`` lays out each of the twelve units from one config and SDC,
-       outside CI, and the table gives the last run of each unit on the
-       current RTL and the port arrivals of ``syn/constraints.sdc``
-       (``make pnr-unit-NAME``). ``csr``, ``dtd``, ``out``, ``kes`` and
-       ``row`` were laid out before the outputs were given half the clock
-       latency to hold and before the host and verify readies were moved to
-       1,100 ps. Both changes only relax their ports, so their fast-corner
-       hold slack is taken against a stricter output hold than the
-       constraints now give. Every unit routed with no DRC error and no
-       unrouted net.
+       outside CI. It proves each routed netlist equal to its RTL under the
+       strict setting, in which the netlist must agree whatever value an
+       unknown of the RTL holds, and runs ``make gl-test`` and
+       ``make gl-xreset`` on the whole-design netlist (Gate level). After
+       ``make synth`` on a clean clone of the current RTL it passed with
+       ``JOBS=8``, beside other runs. Every unit routed with no DRC error and
+       no unrouted net and met setup and hold at the slow (WC) and fast (BC)
+       corners. A first attempt of that run stopped when the disk filled,
+       after ``ing`` and ``dtd``, and was run again whole.
 
-       ======  =================  ================  ==================  ==========  ===========
-       Unit    Setup slack, slow  Hold slack, fast  Cells after layout  DRC errors  Equivalence
-       ======  =================  ================  ==================  ==========  ===========
-       ing     +57.8 ps           +4.0 ps           40,550              0           proved
-       dtd     +387.1 ps          +13.8 ps          7,304               0           proved
-       buf     -2.8 ps            +16.4 ps          166,788             0           proved
-       csyn    +15.3 ps           +6.7 ps           708,706             0           proved
-       kes     +68.8 ps           +0.1 ps           56,363              0           proved
-       chf     +364.8 ps          +13.6 ps          42,991              0           proved
-       row     +78.2 ps           +6.0 ps           60,401              0           proved
-       seq     +54.9 ps           +10.2 ps          113,185             0           proved
-       out     +153.3 ps          +5.9 ps           13,961              0           proved
-       csr     +165.2 ps          +4.6 ps           17,523              0           proved
-       enc     +145.9 ps          +1.3 ps           63,964              0           proved
-       fmt     +141.8 ps          +7.5 ps           58,116              0           proved
-       ======  =================  ================  ==================  ==========  ===========
+       ======  ===========  ===========  ===========  ===========  =========  =====  ===========
+       Unit    Setup, WC    Hold, WC     Setup, BC    Hold, BC     Cells      DRC    Proof
+       ======  ===========  ===========  ===========  ===========  =========  =====  ===========
+       ing     +57.8 ps     +45.2 ps     +103.9 ps    +4.0 ps      40,550     0      21 s
+       dtd     +386.6 ps    +54.9 ps     +786.3 ps    +13.9 ps     7,133      0      4 s
+       buf     +27.4 ps     +59.1 ps     +125.4 ps    +15.1 ps     163,757    0      52 s
+       csyn    +46.2 ps     +44.2 ps     +150.5 ps    +9.1 ps      710,400    0      363 s
+       kes     +77.2 ps     +32.6 ps     +257.0 ps    +17.0 ps     56,346     0      20 s
+       chf     +364.8 ps    +39.6 ps     +409.1 ps    +13.6 ps     42,991     0      24 s
+       row     +77.9 ps     +35.5 ps     +140.8 ps    +8.1 ps      60,377     0      16 s
+       seq     +97.8 ps     +43.0 ps     +198.7 ps    +8.9 ps      112,957    0      65 s
+       out     +187.8 ps    +32.2 ps     +243.0 ps    +13.0 ps     13,259     0      5 s
+       csr     +225.7 ps    +41.1 ps     +254.4 ps    +18.8 ps     16,691     0      8 s
+       enc     +115.5 ps    +56.5 ps     +289.2 ps    +2.4 ps      65,000     0      25 s
+       fmt     +141.8 ps    +31.5 ps     +223.3 ps    +7.5 ps      58,116     0      50 s
+       ======  ===========  ===========  ===========  ===========  =========  =====  ===========
 
-       The syndrome store's row is its layout timed again against the
-       current constraints (``make sta-unit-csyn``). That layout was made
-       under constraints that were stricter at its column request ports.
-       The other rows are layouts with the current port arrivals, those of
-       ``csr``, ``dtd``, ``out``, ``kes`` and ``row`` under the stricter
-       output hold named above.
+       Before these figures, a ``make pnr`` from a clean clone of the
+       previous RTL and settings failed in two units. The buffer missed
+       setup by 2.8 ps at the slow corner on ``cmb_port.req_slot`` into the
+       write data of a macro. Its clock tree, left free, clocked its macros
+       up to about 630 ps after the clock pin against the 410 ps of its
+       ports, and the hold repair padded its inputs with up to about 370 ps
+       of buffers. Its layout now bounds the skew of its tree to 60 ps
+       (tools document, Clock tree and hold settings). Bounds of 120 ps and
+       40 ps gave -37.1 ps and +1.4 ps on the same netlist, so its margin
+       depends on the bound. The syndrome store missed by 12.7 ps on the
+       buffer's request ready into its zero scanner, with about 200 ps of
+       hold buffers on that input. The scanner now selects its pop and
+       refill by that ready last. The margin of a layout moves with any
+       change of its netlist (Timing margin of the whole design), and inputs
+       are padded for hold wherever a tree comes later than its ports' clock
+       (Port clocks behind the clock trees).
 
-       The buffer misses the clock by 2.8 ps at the slow corner on
-       ``cmb_port.req_slot`` to the write data of a macro. Every macro's
-       address and write data follow the requests of all four ports through
-       the buffer's arbitration, about 1,330 to 1,400 ps, and the clock tree
-       reaches its macros at about 384 ps against the 410 ps that its ports'
-       clock takes. The syndrome store's ports take their clock at 480 ps,
-       the slow-corner depth of the tree that an earlier layout of the store
-       built, and the tree of the layout in the table reaches the store's
-       registers at 433 to 484 ps at the slow corner on the paths that
-       ``make sta-unit-csyn`` reports. The port clock latency of each unit is a fixed
-       figure from a layout of that unit, and the fast corner takes half of
-       it, so the fast-corner hold of inputs is checked against a later input
-       change than the neighbour's faster tree gives. The trees of the units
-       at the default of 150 ps were measured again only for Chien-Forney
-       (162 to 178 ps at the slow corner on the paths that
-       ``make sta-unit-chf`` reports).
-
-       The routed row unit and syndrome store are proved with the values
-       that their RTL leaves unknown taken as any value, and the ten other
-       units with the netlist held to agree whatever such a value holds.
-       The queue head register of ``rtl/row/sam_row_fork.sv`` loads
-       ``entries[read_ptr]`` from seven entries, and that of
-       ``rtl/csyn/sam_csyn_job.sv`` loads ``fifo[read_ptr]`` from three.
-       The read pointer never reaches the missing entry after reset, but
-       the proof starts from any power-up, where the RTL reads an unknown
-       value. Held to the stricter claim, the checker found no relation
-       between the row unit's registers and ended with no answer after
-       2,740 s and again after 1,983 s, and with the reset named it did not
-       end within 600 s. The syndrome store's first run was stopped after
-       1,800 s. The row unit's proof took 189 s, and a copy of the row
-       netlist with one output bit inverted was found unequal, with a trace.
-       A store of 2^n entries, or a read that gives a defined value past the
-       end, would remove the unknown value.
+       The row unit, the syndrome store and the sequencer each read a store
+       or a bit by an index that could pass its end. Each read now has a
+       value at every index, and the row unit and the store, which were
+       proved only with such values taken as any value, are proved strictly.
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
        ``make gl-test-mode``, ``make gl-test-combine`` and
        ``make gl-test-contexts`` run the whole-design netlist from unknown
-       registers, outside CI. On the netlist of the current RTL (1,070,796
-       cells), ``make gl-xreset`` (910 cycles, control outputs compared in
-       every cycle) and ``make gl-test`` (38,161 cycles, 4,844 ``hout``
-       cycles compared, two accumulated clean blocks) passed with no unknown
-       control output and no difference from the RTL copy. The other four
-       were not run on it. On the netlist of the RTL before the registered
-       write request (1,076,399 cells) the same two passed in the same way. On
-       the netlist of the RTL with two decode contexts (594,197 cells) all
-       six passed in the same way, and the first five passed on the netlists
-       of the two runs before as well (540,093 and 538,692 cells):
+       registers, outside CI, and ``make pnr`` runs the first two. On the
+       netlist of the current RTL (1,071,558 cells) all six passed with no
+       unknown control output, no difference from the RTL copy and no
+       testbench failure. The first two ran in ``make pnr`` and the other
+       four beside it. Earlier netlists passed the same runs, most recently
+       the netlist of the RTL with two decode contexts (594,197 cells).
 
        ============================  ======  ==============================================
        Run                           Cycles  Cycles compared
        ============================  ======  ==============================================
-       ``make gl-xreset``            793     173 APB
-       ``make gl-test``              40,674  4,844 ``hout``, clean channel, two blocks
-       ``make gl-test-write``        8,716   7,319 ``wr``
-       ``make gl-test-mode``         27,260  5,676 ``wr`` and 7,266 ``hout``
-       ``make gl-test-combine``      50,667  4,844 ``hout``, 53 rows taken in the combine
-       ``make gl-test-contexts``     30,387  9,688 ``hout``, 12,229 cycles with both contexts decoding
+       ``make gl-xreset``            910     212 APB
+       ``make gl-test``              38,161  4,844 ``hout``, clean channel, two blocks
+       ``make gl-test-write``        8,889   7,392 ``wr``
+       ``make gl-test-mode``         22,102  5,676 ``wr`` and 7,266 ``hout``
+       ``make gl-test-combine``      45,923  4,844 ``hout``
+       ``make gl-test-contexts``     27,923  9,688 ``hout``
        ============================  ======  ==============================================
 
+       The logs of the four runs beside ``make pnr`` warn twice, before the
+       first stimulus, that a unique case of ``rtl/row/sam_row_solve.sv`` in
+       the RTL copy matched no item. The warning was not looked into.
        ``make gl-test-contexts`` runs ``ctxdead4``, in which two
        four-dead-track blocks decode at once, one in each context, and a
        block at eps = 0 decodes beside the second of them, with every block

@@ -137,7 +137,7 @@ make formal      # proofs of the sequencer, buffer, syndrome store, queues and p
 make mutants     # deliberate one-line test bugs, each run against its test
 make test-sim-assert   # top-level tests in the sign-off simulator with every checker, from X and from a random start
 make synth       # whole-design synthesis and timing, outside CI
-make pnr         # layout and equivalence of the twelve units, outside CI
+make pnr         # layout and equivalence of the twelve units, gl-test and gl-xreset, outside CI
 make gl-test     # clean-channel test on the synthesized netlist, outside CI
 make gl-xreset   # synthesized netlist from unknown registers through reset
 make gl-test-write   # write mode with rewrites on the synthesized netlist
@@ -186,9 +186,10 @@ before its sparse pass was pipelined, and the `syncloss` rows and the unit
 figures on the current RTL.
 
 Synthesis of the whole design at the ASAP7 slow corner (`make synth`, 2,222
-ps) of the current RTL gave 1,070,796 cells and 360,855.9 um2 with the RAM
-macros, and a worst setup slack before buffering of +84.6 ps with no failing
-endpoint. The synthesis tool's estimate of the layout misses the clock by 2 ps.
+ps) of the current RTL gave 1,071,558 cells and 360,923.2 um2 with the RAM
+macros, and a worst setup slack before buffering of +7.7 ps with no failing
+endpoint. The synthesis tool's estimate of the layout meets the clock with 15
+ps to spare.
 `build/synth/failing.txt` groups any failing endpoints by unit and by start
 and end register.
 
@@ -197,24 +198,18 @@ one config and SDC (`make pnr`, outside CI), because the whole design is far
 past 40,000 cells. Every signal between two units has one arrival time in the
 constraints, which the driving unit must meet 100 ps early and the receiving
 unit takes as its input delay, so the two layouts of a path together fit the
-clock (design description, Timing constraints). All twelve units were laid out
-on the current RTL (`make pnr-unit-NAME`), and the syndrome store's layout,
-made under constraints that were stricter at its column request ports, was
-timed again against the current constraints (`make sta-unit-csyn`). Each unit routed with no DRC error
-and no unrouted net, and every routed netlist is proved equal to its RTL. The
-row unit and the syndrome store are proved with the values that their RTL
-leaves unknown, a read past the end of a queue store among them, taken as any
-value. The buffer misses setup by 2.8 ps at the slow corner, on a combine
-request through its arbitration into the write data of a macro. Every other
-unit meets setup at the slow corner and hold at the fast corner. The known
-issues give each unit's figures.
+clock (design description, Timing constraints). `make synth` and then
+`make pnr` from a clean clone of the current RTL passed. Each of the twelve
+units routed with no DRC error and no unrouted net and meets setup and hold at
+the slow and fast corners, and every routed netlist is proved equal to its RTL
+whatever value an unknown of the RTL holds. The buffer's layout bounds the skew
+of its clock tree (`tools/README.rst`). The known issues give each unit's
+figures and what a layout unit by unit leaves unchecked.
 
-On the netlist of the current RTL, `make gl-xreset` (910 cycles) and
-`make gl-test` (38,161 cycles, two clean blocks, both accumulated) pass with
-no unknown control output and no difference from the RTL copy.
+On the netlist of the current RTL, `make gl-test`, `make gl-xreset`,
 `make gl-test-write`, `make gl-test-mode`, `make gl-test-combine` and
-`make gl-test-contexts` last passed on the netlist of the RTL before
-accumulation. See `tools/README.rst` for the tools behind each target.
+`make gl-test-contexts` pass with no unknown control output and no difference
+from the RTL copy. See `tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
 failed and some end clean with wrong bytes, because live rows with two flipped
