@@ -10,13 +10,11 @@ eq_dir=$5
 threads=$6
 budget=$7
 libraries=$8
-golden_x=$9
-shift 9
+shift 8
 file_lists=("$@")
 
 test -s "$netlist" || { echo "eq $unit: no netlist at $netlist"; exit 1; }
 test -s "$stages/ladder.txt" || { echo "eq $unit: no synthesis stages in $stages"; exit 1; }
-test "$golden_x" = free || { echo "eq $unit: golden_x must be free, not $golden_x"; exit 1; }
 
 # Start from a clean folder, with the inputs one level below it
 rm -rf "$eq_dir"
@@ -51,7 +49,9 @@ fi
 cp "$netlist" "$eq_dir/in/net.v"
 cp -r "$stages" "$eq_dir/in/stages"
 
-# Under golden_x free the netlist must agree whatever an x of the reference holds
+# Every unit is proved under golden_x free, where the netlist must agree whatever an x of the
+# reference holds
+golden_x=free
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"

@@ -10,8 +10,7 @@ config=$5
 threads=$6
 libraries=$7
 budget=$8
-golden_x=$9
-shift 9
+shift 8
 file_lists=("$@")
 
 netlist="$synth_dir/$top.v"
@@ -53,17 +52,18 @@ test -s "$reports/signoff.txt"
 # Prove the routed netlist equal to the RTL
 set +e
 bash tools/eq.sh "$unit" "$top" "$results/6_final.v" "$synth_dir/stages" "$pnr_dir/eq" "$threads" "$budget" \
-  "$libraries" "$golden_x" "${file_lists[@]}"
+  "$libraries" "${file_lists[@]}"
 eq_status=$?
 set -e
 eq_verdict=$(awk '$1 == "verdict" {print $2}' "$pnr_dir/eq/summary.txt" 2>/dev/null || true)
+golden_x=$(awk '$1 == "golden_x" {print $2}' "$pnr_dir/eq/summary.txt" 2>/dev/null || true)
 
 # The corners that the layout configuration times
 corners=$(sed -n 's/^export CORNERS *= *//p' "$config")
 
 # Summarize and judge. A missing or unreadable figure fails the unit, as a check that did not run.
 python3 - "$logs" "$reports/signoff.txt" "$eq_status" "${eq_verdict:-none}" "$pnr_dir/report.txt" "$unit" \
-  "$golden_x" "$corners" <<'PYTHON'
+  "${golden_x:-none}" "$corners" <<'PYTHON'
 import json
 import math
 import sys

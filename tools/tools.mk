@@ -79,14 +79,14 @@ PNR_CTS_ARGS_buf := -sink_clustering_enable -repair_clock_nets -max_skew 60
 
 pnr-unit-%: synth-unit-%
 	@CTS_ARGS="$(PNR_CTS_ARGS_$*)" bash tools/pnr.sh $* sam_$* $(SYNTH_DIR)/$* $(PNR_DIR)/$* $(LAYOUT_CONFIG) $(JOBS) \
-	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" $(EQ_BUDGET_S) free $(RTL_F)
+	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" $(EQ_BUDGET_S) $(RTL_F)
 
 # the equivalence alone, on the routed netlist of the last layout and its synthesis stages
 EQ_NETLIST ?= $(PNR_DIR)/$*/results/asap7/sam_$*/base/6_final.v
 EQ_STAGES ?= $(SYNTH_DIR)/$*/stages
 eq-unit-%: tools-check
 	@bash tools/eq.sh $* sam_$* $(EQ_NETLIST) $(EQ_STAGES) $(PNR_DIR)/$*/eq-alone $(JOBS) $(EQ_BUDGET_S) \
-	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" free $(RTL_F)
+	  "$(SLOW_CELL_LIBS) $(MACRO_LIBS)" $(RTL_F)
 
 # the last layout of a unit timed again against the current constraints, at both corners
 STA_LAYOUT ?= $(PNR_DIR)/$*
