@@ -30,9 +30,6 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
 export TNS_END_PERCENT = 100
 
-# Expected clock insertion delay, which the port delays follow
-export IO_CLOCK_LATENCY ?= 150
-
 # The 2048 x 39 macros of ingest (row status) and the formatter (retry table) are
 # 167 um tall, so those units get a tall core
 ifneq ($(filter $(UNIT),ing fmt),)
@@ -40,21 +37,10 @@ export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 2
 endif
 
-# The port delays take every register of the design as clocked at the same time, so a unit
-# whose clock tree is deeper must expect its ports' clock as late as its own registers. Each
-# figure is the depth of the tree in an earlier layout of the unit: the buffer with its 66 macros,
-# ingest and the encoder with their tall or wide cores and 12 and 32 macros, the syndrome store
-# with 172,000 registers and the sequencer with 16,700 around its macro. Later layouts built
-# deeper trees for several units (the known issues give them), and the figures were kept, so
-# inputs are padded for hold where a tree comes later than its ports' clock.
-UNIT_CLOCK_LATENCY_buf = 410
-UNIT_CLOCK_LATENCY_ing = 500
-UNIT_CLOCK_LATENCY_enc = 380
-UNIT_CLOCK_LATENCY_csyn = 480
-UNIT_CLOCK_LATENCY_seq = 300
-ifneq ($(UNIT_CLOCK_LATENCY_$(UNIT)),)
-export IO_CLOCK_LATENCY = $(UNIT_CLOCK_LATENCY_$(UNIT))
-endif
+# The port delays count from the built clock tree, so the clock tree step's own repair waits
+# until the hook has moved them
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(LAYOUT_DIR)/cts_post.tcl
 
 # The flag store macros of the syndrome store need 50 ps of hold on their write data, and
 # detailed routing takes back up to 10 ps of what the hold repair after global routing left

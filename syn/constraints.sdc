@@ -3,18 +3,12 @@
 # Clock at 450 MHz, in picoseconds
 set clock_period 2222
 set clock_uncertainty 20
-create_clock -name core_clock -period $clock_period [get_ports clk]
 
 # Port budgets
-# Every register of the design is taken to be clocked at the same time, IO_CLOCK_LATENCY after the
-# clock port of a unit in its own layout. Port delays therefore count from a virtual clock with
-# that source latency, so that a budget is measured from the registers' clock edge in synthesis
-# and in layout alike. Synthesis leaves the latency out and takes the clock as ideal.
-create_clock -name io_clock -period $clock_period
-set_clock_uncertainty $clock_uncertainty [all_clocks]
-if {[info exists ::env(IO_CLOCK_LATENCY)] && $::env(IO_CLOCK_LATENCY) > 0} {
-  set_clock_latency -source $::env(IO_CLOCK_LATENCY) [get_clocks io_clock]
-}
+# Every register of the design is taken to be clocked at the same time. Synthesis and placement,
+# with an ideal clock, count the port delays from a virtual clock at that time. Once the clock tree
+# is built, syn/port_clocks.tcl counts them from the registers and macros at each port's other
+# end, at each corner, from the same budgets.
 
 # A signal between two units is given one arrival time at the receiving port, counted from the
 # clock edge. The receiver takes it as its maximum input delay, and the driver must reach its port
@@ -191,25 +185,30 @@ proc port_arrival {port} {
   return $::arrival_default
 }
 
-# Set the delays of each port
+# Interface budget, from edge to edge
 set budget [expr {$clock_period - $clock_uncertainty + $top_wire}]
+
+# The port clock script reads the budgets alone
+if {[info exists ::port_budgets_only]} {
+  return
+}
+
+# Clocks
+create_clock -name core_clock -period $clock_period [get_ports clk]
+create_clock -name io_clock -period $clock_period
+set_clock_uncertainty $clock_uncertainty [all_clocks]
+
+# Set the delays of each port
+# An output holds until its receiver's inputs may change, the earliest change after the edge.
 foreach port [all_inputs -no_clocks] {
   set arrival [port_arrival $port]
   set_input_delay -max $arrival -clock io_clock $port
   set_input_delay -min $arrival_min -clock io_clock $port
 }
-# The receiving unit's registers are clocked at the fast corner about half the expected insertion
-# delay after the edge, as the unit's own are, so an output holds only until then. Against the
-# full latency, hold repair at the fast corner would fill every output path with buffers.
-set io_latency 0
-if {[info exists ::env(IO_CLOCK_LATENCY)]} {
-  set io_latency $::env(IO_CLOCK_LATENCY)
-}
-set output_min [expr {$io_latency / 2 - $arrival_min}]
 foreach port [all_outputs] {
   set arrival [port_arrival $port]
   set_output_delay -max [expr {$budget - $arrival}] -clock io_clock $port
-  set_output_delay -min $output_min -clock io_clock $port
+  set_output_delay -min [expr {-$arrival_min}] -clock io_clock $port
 }
 
 # Ports are driven by a small buffer and see a few fF beyond the port buffer

@@ -7,8 +7,13 @@ load_design 6_final.odb 6_retime.sdc
 set_propagated_clock [get_clocks core_clock]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+# Count the port delays from the clocks of the registers behind them
+source [file join [file dirname [info script]] port_clocks.tcl]
+set port_clock [set_port_clocks]
+
 # Report each corner
 set summary [open $::env(REPORTS_DIR)/retime.txt w]
+puts $summary $port_clock
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]

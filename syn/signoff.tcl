@@ -4,6 +4,10 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+# Count the port delays from the routed clock tree
+source [file join [file dirname [info script]] port_clocks.tcl]
+set port_clock [set_port_clocks]
+
 # Count signal nets with pins but no wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
@@ -19,6 +23,7 @@ foreach net [[ord::get_db_block] getNets] {
 
 # Report each corner
 set summary [open $::env(REPORTS_DIR)/signoff.txt w]
+puts $summary $port_clock
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
