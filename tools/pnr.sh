@@ -97,9 +97,10 @@ lines.append(f"route_drc_errors {drc if drc is not None else 'missing'}")
 if drc is not None and drc != 0:
     failures.append("router DRC errors")
 
-# every corner once, with finite slacks, and the unrouted count
+# every corner once, with finite slacks, the port clock and the unrouted count
 seen = set()
 unrouted = None
+port_clock = None
 try:
     summary = open(signoff).read().splitlines()
 except OSError:
@@ -118,15 +119,23 @@ for line in summary:
             seen.add(words[1])
         elif len(words) == 2 and words[0] == "unrouted_nets":
             unrouted = int(words[1])
+        elif len(words) % 2 == 0 and words[0] == "port_clock":
+            fields = dict(zip(words[2::2], words[3::2]))
+            for corner in corners.split():
+                if not math.isfinite(float(fields[f"{corner}_ps"])):
+                    failures.append(f"no port clock at {corner}")
+            port_clock = words[1]
         else:
             failures.append(f"unparsed timing line: {line.strip()}")
-    except ValueError:
+    except (ValueError, KeyError):
         failures.append(f"unparsed timing line: {line.strip()}")
 if not corners.split():
     failures.append("no corners in the layout configuration")
 for corner in corners.split():
     if corner not in seen:
         failures.append(f"no timing at {corner}")
+if port_clock is None:
+    failures.append("ports not moved onto the clock tree")
 if unrouted is None:
     failures.append("no unrouted net count")
 elif unrouted > 0:

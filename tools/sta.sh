@@ -53,7 +53,9 @@ ports = []
 failures = []
 for line in open(retime):
     words = line.split()
-    if words[0] == "corner":
+    if words[0] == "port_clock":
+        lines.append(line.strip())
+    elif words[0] == "corner":
         lines.append(line.strip())
         if float(words[3]) < 0 or float(words[5]) < 0:
             failures.append(f"negative slack at {words[1]}")
@@ -64,6 +66,8 @@ for line in open(retime):
             lines.append(line.strip())
 if not any(line.startswith("corner") for line in lines):
     failures.append("no corner timed")
+if not any(line.startswith("port_clock") for line in lines):
+    failures.append("ports not moved onto the clock tree")
 lines.append("verdict " + ("passed" if not failures else "FAILED: " + ", ".join(failures)))
 with open(out_path, "w") as handle:
     handle.write("\n".join(lines + ports) + "\n")

@@ -71,10 +71,9 @@ pnr: tools-check
 	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
 	echo "pnr: passed, $(words $(PNR_UNITS)) units, gl-test and gl-xreset"
 
-# Clock tree options of a unit's layout, the flow's own where none is given. Left free, the
-# buffer's tree spread its macros' clocks over 300 ps, up to 220 ps behind the clock of its ports,
-# and the hold buffers that its inputs then needed cost more setup than the skew gave. Its skew
-# is bounded, which brings every macro within about 100 ps of the ports' clock.
+# Clock tree options of a unit's layout, the flow's own where none is given. Each of the buffer's
+# client ports reaches many macros and is timed against the latest of their clocks for setup and
+# the earliest for hold, so its tree's skew is bounded.
 PNR_CTS_ARGS_buf := -sink_clustering_enable -repair_clock_nets -max_skew 60
 
 pnr-unit-%: synth-unit-%
