@@ -1,19 +1,15 @@
 # Port clocks from the built clock tree
 
-# Every register of the design is taken to be clocked at the same time, so a port's budget counts
-# from the clock of the register or macro at its other end. Each port takes its clock at one of
-# those registers: an input at the earliest it reaches, an output at the latest that launches it,
-# so that hold is timed against the nearest clock at every corner. Its other delay then moves by
-# the widest gap to its other registers over the corners, with the early and late arrivals that the
-# timer uses, since the timer gives a path through a port no credit for the common part of the
-# tree. A port with no register takes the median register of the unit. An output reached from an
-# input moves further where needed, so that the path between them keeps at least its budget.
-# Every path through a port is therefore timed at least as strictly as against its own register.
+# The budgets take every register as clocked at the same time, so each port's delays count from a
+# register or macro at its other end. One port keeps one reference, so its other delay moves by the
+# widest gap to its other registers and to the inputs that reach it, with the early and late
+# arrivals that the timer uses. That times every path through a port at least as strictly as
+# against a clock with no skew at its own register, and more strictly where the clocks spread.
 
-# The budgets are in the constraints beside this script
+# Find the budgets beside this script
 set ::port_clocks_constraints [file join [file dirname [file normalize [info script]]] constraints.sdc]
 
-# Clock arrival at each register, early and late, at each corner
+# Time each register's clock, early and late, at each corner
 proc port_clock_arrivals {instances} {
   set arrivals [dict create]
   foreach corner $::env(CORNERS) {
@@ -35,7 +31,7 @@ proc port_clock_arrivals {instances} {
   return $arrivals
 }
 
-# Sum of one arrival over the corners, to rank registers
+# Rank a register by one arrival summed over the corners
 proc port_clock_rank {arrivals name edge} {
   set sum 0.0
   foreach corner $::env(CORNERS) {
@@ -44,7 +40,7 @@ proc port_clock_rank {arrivals name edge} {
   return $sum
 }
 
-# Widest gaps over the corners between a reference and a port's registers, the reference
+# Find the widest gaps over the corners between a reference and a port's registers, the reference
 # launching late and capturing early and each register the other way
 proc port_clock_gaps {arrivals names reference} {
   set up ""
@@ -64,7 +60,7 @@ proc port_clock_gaps {arrivals names reference} {
   return [list $up $down]
 }
 
-# Other ports and registers at the far end of a port's paths
+# Split the far ends of a port's paths into ports and registers
 proc port_ends {port pins} {
   set ports [dict create]
   set names [dict create]
@@ -117,7 +113,7 @@ proc set_port_clocks {} {
     }
   }
 
-  # Median register, for ports that reach no register
+  # Take the median register for ports that reach no register
   set order [lsort -real -index 1 [lmap name [dict keys $instances] {
     list $name [port_clock_rank $arrivals $name early]
   }]]
@@ -126,11 +122,16 @@ proc set_port_clocks {} {
   # Drop the delays counted from the ideal clock
   set clock [get_clocks core_clock]
   suppress_message STA 3442
-  foreach old {io_clock core_clock} {
-    unset_input_delay -clock [get_clocks $old] $inputs
-    unset_output_delay -clock [get_clocks $old] $outputs
-  }
+  set failed [catch {
+    foreach old {io_clock core_clock} {
+      unset_input_delay -clock [get_clocks $old] $inputs
+      unset_output_delay -clock [get_clocks $old] $outputs
+    }
+  } message options]
   unsuppress_message STA 3442
+  if {$failed} {
+    return -options $options $message
+  }
 
   # Clock each input at its earliest register
   set moves [dict create]
