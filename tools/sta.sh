@@ -53,6 +53,8 @@ ports = []
 failures = []
 for line in open(retime):
     words = line.split()
+    if not words:
+        continue
     if words[0] == "port_clock":
         lines.append(line.strip())
     elif words[0] == "corner":

@@ -71,10 +71,12 @@ pnr: tools-check
 	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
 	echo "pnr: passed, $(words $(PNR_UNITS)) units, gl-test and gl-xreset"
 
-# Clock tree options of a unit's layout, the flow's own where none is given. Each of the buffer's
-# client ports reaches many macros and is timed against the latest of their clocks for setup and
-# the earliest for hold, so its tree's skew is bounded.
+# Clock tree options of a unit's layout, the flow's own where none is given. A port keeps one
+# reference clock, so the spread of the clocks behind it is added to its setup or hold check. The
+# buffer's client ports each reach many macros, and ingest's feed-through ports sit between
+# registers that a free tree spreads over 200 ps, so both trees bound their skew.
 PNR_CTS_ARGS_buf := -sink_clustering_enable -repair_clock_nets -max_skew 60
+PNR_CTS_ARGS_ing := -sink_clustering_enable -repair_clock_nets -max_skew 60
 
 pnr-unit-%: synth-unit-%
 	@CTS_ARGS="$(PNR_CTS_ARGS_$*)" bash tools/pnr.sh $* sam_$* $(SYNTH_DIR)/$* $(PNR_DIR)/$* $(LAYOUT_CONFIG) $(JOBS) \
