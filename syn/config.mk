@@ -43,9 +43,12 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(LAYOUT_DIR)/cts_post.tcl
 
 # The flag store macros of the syndrome store need 50 ps of hold on their write data, and
-# detailed routing takes back up to 10 ps of what the hold repair after global routing left
+# detailed routing takes back up to 10 ps of what the hold repair after global routing left.
+# The store's feed-through from the flag table's busy slots to its flag request has about 250 ps
+# between the two arrivals, so its repair aims 25 ps past the clock.
 ifeq ($(UNIT),csyn)
 export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 25
 endif
 
 # The reset net is buffered only at placement, so it stays untimed in the floorplan step.
