@@ -4,7 +4,9 @@
 # register or macro at its other end. One port keeps one reference, so its other delay moves by the
 # widest gap to its other registers and to the inputs that reach it, with the early and late
 # arrivals that the timer uses. That times every path through a port at least as strictly as
-# against a clock with no skew at its own register, and more strictly where the clocks spread.
+# against its own register's clock, and more strictly where the clocks spread. The exception is a
+# port whose reference is the register at its other end, where the timer credits the common clock
+# path and the check is lenient by up to that clock's difference of late and early arrival.
 
 # Find the budgets beside this script
 set ::port_clocks_constraints [file join [file dirname [file normalize [info script]]] constraints.sdc]
