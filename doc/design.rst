@@ -1918,19 +1918,33 @@ takes it as its maximum input delay, and the driving unit must reach its port
 100 ps before it, which leaves room for the top-level wire and the mode
 multiplexers. The driver's share, the wire and the receiver's share of a
 signal therefore add up to the period less the uncertainty, and a path that
-passes through both layouts meets the clock.
-Every input may change 20 ps after the edge at the earliest. Port delays count
-from a virtual clock whose source latency is the insertion delay of the unit's
-clock tree in layout (``IO_CLOCK_LATENCY`` in syn/config.mk), because the
-whole design is taken to clock every register at the same time. It is 150 ps
-by default and, for the deeper trees, their delay in an earlier layout: 410 ps
-for the buffer, 500 ps for ingest, 380 ps for the encoder, 480 ps for the
-syndrome store and 300 ps for the sequencer. Several later trees came later
-than these figures (known issues, Port clocks behind the clock trees). At the
-fast corner the trees take about half that
-time, so an output need only hold until half the latency after the edge.
-Synthesis takes both clocks as ideal. Inputs are driven by a BUFx2 cell and
-outputs load 3 fF.
+passes through both layouts meets the clock. Inputs are driven by a BUFx2 cell
+and outputs load 3 fF.
+
+Every register of the design is taken to be clocked at the same time, and
+every input may change 20 ps after the edge at the earliest, so an output holds
+for 20 ps after the clock of the register that launches it. Synthesis and
+placement, with an ideal clock, time the ports against a virtual clock at the
+edge. Once the clock tree is built, syn/port_clocks.tcl counts each port's
+delays from the clock of a register or macro at its other end, at each corner.
+An input counts from the earliest register it reaches, and an output from the
+latest register that launches it. A port keeps one reference, so its other
+delay is moved by the widest gap to the port's other registers over both
+corners, and an output reached from an input in the same cycle is moved further
+where that path needs it. Every path through a port is then timed at least as
+strictly as against its own register's clock, except where the timer credits
+the path with a common part of the two clock paths. That happens where a
+port's reference is the register at its other end, and the check is then
+lenient by up to that clock's difference of late and early arrival. The delays are moved in a
+hook after the clock tree step, whose own repair runs after them, and again in
+the signoff timing of every layout and in the re-timing of a finished layout
+(``make sta-unit-NAME``). A layout whose signoff timing has not moved them
+fails.
+
+The single reference costs margin where the clocks behind one port spread.
+Such a port is checked pessimistically for setup into its earliest registers
+and for hold into its latest, and an output fed by several inputs takes the
+worst of their bounds (known issues, Port clocks from the clock trees).
 
 Most signals arrive at 900 ps, because the units do more logic behind their
 inputs than in front of their outputs. When a unit computes an output from an

@@ -178,6 +178,17 @@ Missed targets
      - 2,422 beats in 2,464 cycles (``make test-unit-out``)
      - The drain reads one 16-byte word per cycle and a row holds 173 user
        bytes in 11 words. Full rate would need a buffer of about 42 beats.
+   * - Layout of the syndrome store at 2,222 ps
+     - -13.5 ps of setup at WC, with +15.4 ps of hold at WC and +112.4 ps
+       and +9.7 ps at BC (``make pnr-unit-csyn``), so ``make pnr`` fails.
+       A layout without the repair's 25 ps aim gave -19.9 ps
+     - In both layouts the worst path is the feed-through from the input
+       ``rflag.wr_busy`` (arrival 700 ps) to the output ``rflag.wr_valid``
+       (arrival 1,050 ps, so due at its port 950 ps after the edge). It has
+       250.7 ps of logic against the 250 ps between the two arrivals (257 ps
+       in the first layout), so it misses by 0.7 ps when both ends are timed
+       from one edge, and the moves of the port clocks add about 13 ps. The
+       path needs less logic in the store or a new split of the two arrivals
 
 Features not built
 ------------------
@@ -594,37 +605,58 @@ Weaknesses
        (``cfg.mode_write``, 600 ps), which steers the multiplexers in front
        of the buffer and descriptor ports, and whose delays there add up to
        more than the budget.
-   * - Port clocks behind the clock trees
-     - Each unit's ports take their clock at a fixed figure of
-       ``syn/config.mk``, 150 ps unless the unit has its own, which is the
-       depth of the unit's tree in an earlier layout. Where a later tree
-       comes later than that, the hold repair pads the unit's inputs, since
-       an input may change 20 ps after the ports' clock, and the padding
-       costs those inputs setup. This is what made the buffer and the
-       syndrome store miss the clock before the fixes in Layout and
-       equivalence. In the layouts of that table the tree builder reported
-       these latencies at the slow corner:
+   * - Port clocks from the clock trees
+     - Each unit's ports take their clock from the unit's own routed tree at
+       each corner, from a register or macro at the other end of each port
+       (design description, Timing constraints). No port is timed against a
+       clock that its registers do not have. A port keeps one reference,
+       though, so where the clocks behind it spread its check is pessimistic
+       by up to the widest move of its other delay, and an output fed by
+       several inputs takes the worst of their bounds. The signoff timing of
+       the layouts in Layout and equivalence reported the clock of the median
+       register and the widest move of any port:
 
-       ======  ===========  ===============
-       Unit    Port clock   Tree
-       ======  ===========  ===============
-       ing     500 ps       476 to 491 ps
-       dtd     150 ps       150 to 152 ps
-       buf     410 ps       483 to 513 ps
-       csyn    480 ps       500 to 523 ps
-       kes     150 ps       217 to 221 ps
-       chf     150 ps       184 to 188 ps
-       row     150 ps       232 to 235 ps
-       seq     300 ps       327 to 330 ps
-       out     150 ps       108 to 167 ps
-       csr     150 ps       152 to 156 ps
-       enc     380 ps       346 to 422 ps
-       fmt     150 ps       234 to 238 ps
-       ======  ===========  ===============
+       ======  ================  ================  ============
+       Unit    Median clock, WC  Median clock, BC  Widest move
+       ======  ================  ================  ============
+       ing     299.2 ps          185.8 ps          28.1 ps
+       dtd     80.1 ps           47.9 ps           7.4 ps
+       buf     420.1 ps          256.2 ps          30.8 ps
+       csyn    518.2 ps          323.6 ps          18.1 ps
+       kes     169.0 ps          99.7 ps           11.1 ps
+       chf     127.1 ps          79.7 ps           11.0 ps
+       row     178.3 ps          105.4 ps          10.9 ps
+       seq     310.7 ps          183.3 ps          212.4 ps
+       out     186.5 ps          103.2 ps          118.8 ps
+       csr     131.3 ps          76.0 ps           9.8 ps
+       enc     274.6 ps          167.3 ps          37.5 ps
+       fmt     192.1 ps          118.0 ps          13.5 ps
+       ======  ================  ================  ============
 
-       Layouts of the store on the RTL before the fixes built trees of 610 to
-       630 ps. At the top level every unit's tree would have to reach one
-       latency, which no layout of this project has done.
+       The moves are taken from the late arrival of one clock to the early
+       arrival of the other, which is strict only where the timer gives the
+       path no credit for a common part of the two clock paths. Where a port's
+       reference is the register at its other end, the timer credits the
+       whole of that clock's late and early difference, so the check is
+       lenient by that difference. A check outside the project timed every
+       port path of the layouts in Layout and equivalence (the store's first
+       layout rather than its second) against its own register's clock, and
+       found
+       the signoff timing 6 to 9 ps more lenient on a few output paths of
+       ``dtd``, ``csr`` and ``enc`` (own-clock slacks of +703.1, +243.0 and
+       +90.7 ps) and no unit whose signoff passed with a negative own-clock
+       slack. Taking the moves edge for edge closes that gap but adds the
+       same difference everywhere. Tried on one round of layouts, it left
+       ingest 64.3 ps short of setup at WC, on a feed-through padded for hold,
+       so the moves stay as they are.
+
+       The repair after global routing sees the moves of the clock tree step,
+       not those of the routed tree, and the flow's clock tree report is
+       written before the hook and times the ports against the ideal clock.
+       Only the signoff timing moves the ports on the routed tree.
+
+       At the top level every unit's tree would have to reach one latency,
+       which no layout of this project has done or checks.
    * - Top-level multiplexers outside every layout
      - The layout runs unit by unit, so the mode multiplexers in front of
        the buffer and descriptor ports (``sam_bufport_mux`` and
@@ -812,61 +844,54 @@ Checks outside CI or incomplete
        outside CI. It proves each routed netlist equal to its RTL under the
        strict setting, in which the netlist must agree whatever value an
        unknown of the RTL holds, and runs ``make gl-test`` and
-       ``make gl-xreset`` on the whole-design netlist (Gate level). After
-       ``make synth`` on a clean clone of the current RTL it passed with
-       ``JOBS=8``, beside other runs. Every unit routed with no DRC error and
-       no unrouted net and met setup and hold at the slow (WC) and fast (BC)
-       corners. A first attempt of that run stopped when the disk filled,
-       after ``ing`` and ``dtd``, and was run again whole.
+       ``make gl-xreset`` on the whole-design netlist (Gate level). The
+       layouts below were made one unit at a time with
+       ``make pnr-unit-NAME`` (``JOBS`` of 3 or 4, two or three units side by
+       side) on the current RTL and settings, and ``make pnr`` was not run as
+       a whole. Every unit routed
+       with no DRC error and no unrouted net, and every routed netlist was
+       proved equivalent with exit 0. Eleven units met setup and hold at the
+       slow (WC) and fast (BC) corners. Ingest met them once its clock tree
+       bounded its skew (tools document, Clock tree and hold settings). The
+       syndrome store missed setup at WC in two layouts, by 19.9 ps and then
+       by 13.5 ps with its repair aiming 25 ps past the clock, so
+       ``make pnr`` fails (Missed targets). The table gives that second
+       layout.
 
        ======  ===========  ===========  ===========  ===========  =========  =====  ===========
        Unit    Setup, WC    Hold, WC     Setup, BC    Hold, BC     Cells      DRC    Proof
        ======  ===========  ===========  ===========  ===========  =========  =====  ===========
-       ing     +57.8 ps     +45.2 ps     +103.9 ps    +4.0 ps      40,550     0      21 s
-       dtd     +386.6 ps    +54.9 ps     +786.3 ps    +13.9 ps     7,133      0      4 s
-       buf     +27.4 ps     +59.1 ps     +125.4 ps    +15.1 ps     163,757    0      52 s
-       csyn    +46.2 ps     +44.2 ps     +150.5 ps    +9.1 ps      710,400    0      363 s
-       kes     +77.2 ps     +32.6 ps     +257.0 ps    +17.0 ps     56,346     0      20 s
-       chf     +364.8 ps    +39.6 ps     +409.1 ps    +13.6 ps     42,991     0      24 s
-       row     +77.9 ps     +35.5 ps     +140.8 ps    +8.1 ps      60,377     0      16 s
-       seq     +97.8 ps     +43.0 ps     +198.7 ps    +8.9 ps      112,957    0      65 s
-       out     +187.8 ps    +32.2 ps     +243.0 ps    +13.0 ps     13,259     0      5 s
-       csr     +225.7 ps    +41.1 ps     +254.4 ps    +18.8 ps     16,691     0      8 s
-       enc     +115.5 ps    +56.5 ps     +289.2 ps    +2.4 ps      65,000     0      25 s
-       fmt     +141.8 ps    +31.5 ps     +223.3 ps    +7.5 ps      58,116     0      50 s
+       ing     +18.5 ps     +22.6 ps     +96.3 ps     +9.2 ps      40,399     0      5 s
+       dtd     +411.3 ps    +54.0 ps     +710.3 ps    +13.6 ps     7,132      0      1 s
+       buf     +62.3 ps     +56.7 ps     +141.3 ps    +12.0 ps     168,630    0      17 s
+       csyn    -13.5 ps     +15.4 ps     +112.4 ps    +9.7 ps      696,574    0      267 s
+       kes     +55.9 ps     +28.6 ps     +253.8 ps    +14.0 ps     55,194     0      9 s
+       chf     +361.2 ps    +23.0 ps     +410.2 ps    +12.7 ps     42,682     0      12 s
+       row     +70.7 ps     +18.1 ps     +140.2 ps    +8.8 ps      59,219     0      10 s
+       seq     +60.6 ps     +13.9 ps     +192.3 ps    +10.2 ps     117,047    0      22 s
+       out     +81.3 ps     +22.4 ps     +138.1 ps    +4.4 ps      13,360     0      2 s
+       csr     +252.2 ps    +21.1 ps     +336.7 ps    +10.4 ps     16,607     0      2 s
+       enc     +96.7 ps     +31.7 ps     +269.2 ps    +9.1 ps      73,736     0      7 s
+       fmt     +122.0 ps    +25.4 ps     +221.2 ps    +8.0 ps      56,705     0      17 s
        ======  ===========  ===========  ===========  ===========  =========  =====  ===========
 
-       Before these figures, a ``make pnr`` from a clean clone of the
-       previous RTL and settings failed in two units. The buffer missed
-       setup by 2.8 ps at the slow corner on ``cmb_port.req_slot`` into the
-       write data of a macro. Its clock tree, left free, clocked its macros
-       up to about 630 ps after the clock pin against the 410 ps of its
-       ports, and the hold repair padded its inputs with up to about 370 ps
-       of buffers. Its layout now bounds the skew of its tree to 60 ps
-       (tools document, Clock tree and hold settings). Bounds of 120 ps and
-       40 ps gave -37.1 ps and +1.4 ps on the same netlist, so its margin
-       depends on the bound. The syndrome store missed by 12.7 ps on the
-       buffer's request ready into its zero scanner, with about 200 ps of
-       hold buffers on that input. The scanner now selects its pop and
-       refill by that ready last. The margin of a layout moves with any
-       change of its netlist (Timing margin of the whole design), and inputs
-       are padded for hold wherever a tree comes later than its ports' clock
-       (Port clocks behind the clock trees).
-
-       The row unit, the syndrome store and the sequencer each read a store
-       or a bit by an index that could pass its end. Each read now has a
-       value at every index, and the row unit and the store, which were
-       proved only with such values taken as any value, are proved strictly.
+       The row unit, the syndrome store and the sequencer read a store or a
+       bit by an index that can pass its end, and each such read has a value
+       at every index, so these units are proved under the strict setting as
+       well (tools document, Layout and equivalence).
    * - Gate level
      - ``make gl-xreset``, ``make gl-test``, ``make gl-test-write``,
        ``make gl-test-mode``, ``make gl-test-combine`` and
        ``make gl-test-contexts`` run the whole-design netlist from unknown
-       registers, outside CI, and ``make pnr`` runs the first two. On the
-       netlist of the current RTL (1,071,558 cells) all six passed with no
-       unknown control output, no difference from the RTL copy and no
-       testbench failure. The first two ran in ``make pnr`` and the other
-       four beside it. Earlier netlists passed the same runs, most recently
-       the netlist of the RTL with two decode contexts (594,197 cells).
+       registers, outside CI, and ``make pnr`` runs the first two. The
+       netlist of the current RTL and constraints (``make synth``, 1,071,558
+       cells, +7.7 ps) has the cell count, area and slacks of the netlist
+       before the port clock change. On it ``make gl-xreset`` and
+       ``make gl-test`` passed again with no unknown control output, no
+       difference from the RTL copy and no testbench failure. The other four
+       passed on the netlist made before the change and were not run again.
+       Earlier netlists passed the same runs, most recently the netlist of
+       the RTL with two decode contexts (594,197 cells).
 
        ============================  ======  ==============================================
        Run                           Cycles  Cycles compared
@@ -879,9 +904,9 @@ Checks outside CI or incomplete
        ``make gl-test-contexts``     27,923  9,688 ``hout``
        ============================  ======  ==============================================
 
-       The logs of the four runs beside ``make pnr`` warn twice, before the
-       first stimulus, that a unique case of ``rtl/row/sam_row_solve.sv`` in
-       the RTL copy matched no item. The warning was not looked into.
+       The logs of those four runs warn twice, before the first stimulus,
+       that a unique case of ``rtl/row/sam_row_solve.sv`` in the RTL copy
+       matched no item. The warning was not looked into.
        ``make gl-test-contexts`` runs ``ctxdead4``, in which two
        four-dead-track blocks decode at once, one in each context, and a
        block at eps = 0 decodes beside the second of them, with every block

@@ -198,17 +198,28 @@ one config and SDC (`make pnr`, outside CI), because the whole design is far
 past 40,000 cells. Every signal between two units has one arrival time in the
 constraints, which the driving unit must meet 100 ps early and the receiving
 unit takes as its input delay, so the two layouts of a path together fit the
-clock (design description, Timing constraints). `make synth` and then
-`make pnr` from a clean clone of the current RTL passed. Each of the twelve
-units routed with no DRC error and no unrouted net and meets setup and hold at
-the slow and fast corners, and every routed netlist is proved equal to its RTL
-whatever value an unknown of the RTL holds. The buffer's layout bounds the skew
-of its clock tree (`tools/README.rst`). The known issues give each unit's
-figures and what a layout unit by unit leaves unchecked.
+clock. Once a unit's clock tree is built, each port is timed from the clock of
+a register at its other end (design description, Timing constraints). A port
+keeps one reference clock, so where the clocks behind it spread, its setup and
+hold checks are stricter by up to that spread. Where the reference is the
+register at the port's other end, the timer credits the common clock path and
+the check is lenient by that clock's difference of late and early arrival, 6
+to 9 ps where it was measured (known issues, Port clocks from the clock
+trees). On the
+current RTL every unit routes with no DRC error and no unrouted net, and every
+routed netlist is proved equal to its RTL whatever value an unknown of the RTL
+holds. Eleven of the twelve units meet setup and hold at the slow and fast
+corners. The syndrome store misses setup by 13.5 ps at the slow corner, so
+`make pnr` fails (known issues, Missed targets). The layouts of the buffer
+and of ingest bound the skew of their clock trees (tools document, Clock tree
+and hold settings). The known issues give each unit's figures and what a layout
+unit by unit leaves unchecked.
 
-On the netlist of the current RTL, `make gl-test`, `make gl-xreset`,
-`make gl-test-write`, `make gl-test-mode`, `make gl-test-combine` and
-`make gl-test-contexts` pass with no unknown control output and no difference
+On the netlist of the current RTL, `make gl-test` and `make gl-xreset` pass
+with no unknown control output and no difference from the RTL copy. On the
+same RTL's netlist before the port clock change, which has the same cell
+count, area and slacks, `make gl-test-write`, `make gl-test-mode`,
+`make gl-test-combine` and `make gl-test-contexts` pass with no unknown control output and no difference
 from the RTL copy. See `tools/README.rst` for the tools behind each target.
 
 On the four-dead-track channel of the throughput target, most blocks end
