@@ -141,8 +141,11 @@ Missed targets
      - Reason
    * - Whole CI run within 3 CPU-hours
      - The last whole ``.ci/run`` on a clean clone with an empty HOME passed
-       in 14,263 s of CPU and 2,751 s wall on 8 cores, beside a ``make pnr``
-       and four gate-level runs. ``make test`` took 9,012 s of CPU,
+       in 7,504 s of CPU and 1,451 s wall on 8 cores, beside unit layouts and
+       gate-level runs. ``make test`` took 5,546 s of CPU, ``make mutants``
+       1,083 s, ``make formal`` 574 s and ``make test-sim-assert`` 271 s. An
+       earlier run passed in 14,263 s of CPU and 2,751 s wall, beside a
+       ``make pnr`` and four gate-level runs. ``make test`` took 9,012 s of CPU,
        ``make mutants`` 2,902 s, ``make formal`` 1,543 s and
        ``make test-sim-assert`` 749 s. A run of the RTL before the defined
        store reads, with little else on the machine, passed in 8,658 s of
