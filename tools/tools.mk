@@ -75,8 +75,9 @@ pnr: tools-check
 # reference clock, so the spread of the clocks behind it is added to its setup or hold check. The
 # buffer's client ports each reach many macros, and ingest's feed-through ports sit between
 # registers that a free tree spreads over 200 ps, so both trees bound their skew.
-PNR_CTS_ARGS_buf := -sink_clustering_enable -repair_clock_nets -max_skew 60
-PNR_CTS_ARGS_ing := -sink_clustering_enable -repair_clock_nets -max_skew 60
+PNR_CTS_BOUNDED := -sink_clustering_enable -repair_clock_nets -max_skew 60
+PNR_CTS_ARGS_buf := $(PNR_CTS_BOUNDED)
+PNR_CTS_ARGS_ing := $(PNR_CTS_BOUNDED)
 
 pnr-unit-%: synth-unit-%
 	@CTS_ARGS="$(PNR_CTS_ARGS_$*)" bash tools/pnr.sh $* sam_$* $(SYNTH_DIR)/$* $(PNR_DIR)/$* $(LAYOUT_CONFIG) $(JOBS) \
